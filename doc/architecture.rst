@@ -1,0 +1,235 @@
+============================
+Corcovado-HN Microarchitecture
+============================
+
+.. sectnum::
+
+Block
+=====
+
+``cvh_top`` holds eight ``cvh_slice`` instances, the I/O bridge
+(``cvh_iobridge``) and the register block (``cvh_regs``). Every slice is
+identical except for its slice number, which is a parameter. All logic runs
+on ``clk`` and is reset synchronously by ``rst_n``. RAMs sit behind
+``cvh_ram_1rw`` (snoop filter) and ``cvh_ram_1r1w`` (data buffers).
+
+A slice is divided into the units in the following table.
+
+=================  ==========================================================
+Module             Job
+=================  ==========================================================
+``cvh_ingress``    input buffers per class, credits, hash check, tracker
+                   pick, RetryAck and PCrdGrant with reservations
+``cvh_tracker``    64 entries, hazard CAM and per-line chain, flow flags,
+                   busy-way query, release
+``cvh_sf``         snoop-filter pipeline P0 to P4, banks, write queues,
+                   initialization
+``cvh_snoop``      ``m_snp`` sender, ``s_rsp`` decode
+``cvh_egress``     ``m_rsp`` arbiter and output register with the fast Grant
+``cvh_dsend``      CompData from the line buffer to ``m_dat``
+``cvh_mem``        AXI4 master: reads by tracker, writes from victim entries
+``cvh_victim``     victim entries, WriteData intake, write ordering and holds
+``cvh_databuf``    line buffer and victim data RAMs with SECDED and poison
+=================  ==========================================================
+
+Timing
+======
+
+One clock of 2604 ps at the ASAP7 slow corner. A stage holds one wide
+compare tree, one 64-input arbiter, one SECDED decode or one adder.
+
+The path of a permission-only grant in an idle slice is given in the
+following table. Cycle 0 is the edge at which ``s_req`` is accepted.
+
+=====  =================================================================
+Edge   Registered at the end of the stage
+=====  =================================================================
+0      request in the ingress acceptance register
+1      ingress: class check, tracker pick, allocation request register
+2      tracker: entry written, hazard CAM result, new lookup candidate
+3      P0: arbitration, bank select, interlock, queue match
+4      P1: RAM read, busy-way query
+5      P2: SECDED decode of 12 entries
+6      P3: tag compare, hit way, victim choice
+7      P4: transition; Grant loaded into the ``m_rsp`` output register
+=====  =================================================================
+
+Data for an early-granted request reaches ``m_dat`` as follows: last R beat
+written to the line buffer (1), tracker sees ``rd_done`` and the CompData
+sender picks it (2), RAM read (3), SECDED decode and ``m_dat`` register (4),
+second beat (5).
+
+Slice interfaces
+================
+
+Internal interfaces use single-cycle valid pulses unless a ready is listed.
+Per-tracker fields are exported as flat vectors with entry *t* in bits
+``[t*W +: W]``. A unit that serves a per-tracker request flag arbitrates
+among the flags itself, reads the fields it needs from the flat vectors and
+reports back with a pulse naming the tracker.
+
+Ingress to tracker
+------------------
+
+Allocation is one request per cycle, registered in the ingress. The signals
+are listed in the following table.
+
+===================  =====  ===============================================
+Signal               Width  Meaning
+===================  =====  ===============================================
+``alloc_valid``      1      write entry ``alloc_trk``
+``alloc_trk``        6      entry, chosen by the ingress from the free vector
+``alloc_class``      2      request class
+``alloc_opcode``     4      request opcode
+``alloc_la``         42     line address
+``alloc_src``        5      requesting core
+``alloc_txn``        8      requester's transaction ID
+``trk_free``         64     entries that are neither valid nor releasing
+``rel_valid``        1      an entry is released this cycle
+``rel_trk``          6      released entry
+``rel_class``        2      its class
+===================  =====  ===============================================
+
+The tracker releases at most one entry per cycle. The ingress keeps the
+per-class counts, the reserved entries and the retry queues, and never picks
+a reserved entry for anyone but its holder.
+
+Tracker to snoop filter
+-----------------------
+
+The tracker offers two lookup candidates. ``new`` is the entry allocated on
+the previous edge when its hazard check found no older entry for the line.
+``rep`` is chosen round-robin among entries whose lookup is pending
+(replays and new entries that P0 did not take). Each has the fields in the
+following table and its own ready from P0.
+
+=================  =====  ============================================
+Signal             Width  Meaning
+=================  =====  ============================================
+``*_valid``        1      candidate present
+``*_ready``        1      P0 takes it this cycle
+``*_trk``          6      tracker
+``*_opcode``       4      request opcode
+``*_la``           42     line address
+``*_src``          5      requester
+=================  =====  ============================================
+
+A ``new`` candidate that is not taken in its cycle becomes a pending lookup.
+The busy-way query is ``bw_set`` (set index, driven in P1) and
+``bw_ways`` (12 bits, registered, valid one cycle later): the ways of that
+set recorded by live tracker entries.
+
+Snoop filter result
+-------------------
+
+P4 reports one result per pass, registered, with the fields in the following
+table.
+
+======================  =====  ===========================================
+Signal                  Width  Meaning
+======================  =====  ===========================================
+``res_valid``           1      result for ``res_trk``
+``res_trk``             6      tracker
+``res_wait_way``        1      set full: nothing written, replay when an
+                               entry holding a way of ``res_set`` releases
+``res_hold_way``        1      entry now holds ``res_set`` / ``res_way``
+``res_set``             13     set index (width from ``SF_SETS``)
+``res_way``             4      way
+``res_snp_valid``       1      send snoop ``res_snp_op`` to ``res_snp_targets``
+``res_snp_op``          3      snoop opcode
+``res_snp_targets``     32     target cores
+``res_fwd_valid``       1      after every response of the first snoop has
+                               arrived (or at once if there is none), send
+                               SnpUniqueFwd to ``res_fwd_core``
+``res_fwd_core``        5      that core
+``res_grant``           2      0 none, 1 Grant already loaded by P4,
+                               2 Grant still to send
+``res_rd_now``          1      read memory now
+``res_rd_nofwd``        1      read memory if no response was SnpRespFwded
+``res_reply``           2      0 CompData from the line buffer once read,
+                               1 CompUpgrade after all responses,
+                               2 Comp, 3 WriteDataGo then Comp after data
+``res_gstate``          2      granted state of home CompData
+``res_dirty``           1      CompUpgrade dirty
+``res_need_ack``        1      CompAck expected
+======================  =====  ===========================================
+
+A CompData reply is sent only if memory was read. When the data was
+forwarded, the tracker only waits for the CompAck.
+
+The fast Grant is offered by P4 on ``fg_valid`` with ``fg_trk``; the egress
+answers ``fg_ready`` in the same cycle when its output register can take it.
+
+Tracker flags and service pulses
+--------------------------------
+
+The tracker exports the request flags and fields in the following table.
+
+======================  ========  =========================================
+Signal                  Width     Meaning
+======================  ========  =========================================
+``trk_la``              64 x 42   line address
+``trk_src``             64 x 5    requester
+``trk_txn``             64 x 8    requester's transaction ID
+``trk_gstate``          64 x 2    granted state of home CompData
+``trk_dirty``           64        CompUpgrade dirty
+``trk_snp_req``         64        a snoop is waiting to be sent
+``trk_snp_op``          64 x 3    its opcode
+``trk_snp_targets``     64 x 32   its targets
+``trk_rd_req``          64        a memory read is waiting to be issued
+``trk_data_req``        64        line buffer full, CompData to send
+``trk_msg_req``         64        an ``m_rsp`` message is waiting
+``trk_msg_op``          64 x 3    its opcode (Grant, CompUpgrade, Comp,
+                                  WriteDataGo)
+======================  ========  =========================================
+
+Units report service with the pulses in the following table.
+
+=============================  =====  ======================================
+Signal                         Width  Meaning
+=============================  =====  ======================================
+``snp_sent_valid`` / ``_trk``  1 / 6  snoop accepted on ``m_snp``
+``rsp_valid``                  2      per ``s_rsp`` slot: a snoop response
+``rsp_fwded``                  2      per slot: it was SnpRespFwded
+``ack_valid``                  2      per slot: a CompAck
+``rsp_trk``                    2 x 6  per slot: tracker named by the htid
+``rd_issue_valid`` / ``_trk``  1 / 6  AR accepted
+``rd_done_valid`` / ``_trk``   1 / 6  both beats written to the line buffer
+``data_sent_valid`` / ``_trk`` 1 / 6  second CompData beat accepted
+``msg_sent_valid`` / ``_trk``  1 / 6  ``m_rsp`` message accepted
+``wdata_done_valid`` / ``_trk`` 1 / 6 WriteData complete in the victim entry
+=============================  =====  ======================================
+
+Victim entries
+--------------
+
+WriteDataGo needs a free victim entry. The egress sends it only when
+``vic_free_valid`` is high, and on acceptance pulses ``vic_alloc_valid`` with
+the tracker and line. The message's ``htid`` is the entry, top bit set. The
+victim unit writes the two WriteData beats into the entry's data rows,
+reports ``wdata_done`` for the owning tracker, and offers the entry to the
+memory port. An entry issues its write only after every older entry of the
+same line has received its BRESP. A memory read is held while
+``vic_hold`` reports any occupied entry of the line.
+
+Data buffer
+-----------
+
+The line buffer holds rows ``2t`` and ``2t+1`` for tracker *t*, the victim
+data rows ``2v`` and ``2v+1`` for entry *v*. A row is 289 bits: four 64-bit
+words, four 8-bit check fields and one poison bit. Each check field is a
+SECDED code over its word and the poison bit, so an upset of the poison bit
+is corrected like any other. Reads return data two cycles after the
+request, decoded, with poison and error flags.
+
+Snoop filter
+============
+
+Each of the four banks is one ``cvh_ram_1rw`` of ``SF_SETS``/4 rows by 12
+SECDED-coded entries. An entry is tag, state, presence and forwarder. Every
+request makes one read-modify-write pass. P0 holds a candidate whose set
+matches a pass in P1 to P4 and may issue the other candidate meanwhile.
+Writes wait in a per-bank queue and drain in cycles when the bank is not
+read. A read whose set matches a queued write takes the queued row. A full
+queue stalls P0. After reset the initialization engine writes every row as
+invalid with valid check bits, one row per bank per cycle.
