@@ -1,0 +1,68 @@
+// ============================================================================
+// cvh_dsend_chk.sv
+// CompData output checks
+// ============================================================================
+`include "cvh_defs.vh"
+
+module cvh_dsend_chk (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    lb_rd_data_valid,
+    input logic                    dec_valid_reg,
+    input logic                    m_dat_valid,
+    input logic                    m_dat_ready,
+    input logic [ `CVH_CORE_W-1:0] m_dat_tgt,
+    input logic [  `CVH_TXN_W-1:0] m_dat_txn,
+    input logic [ `CVH_HTID_W-1:0] m_dat_htid,
+    input logic [`CVH_STATE_W-1:0] m_dat_state,
+    input logic                    m_dat_beat,
+    input logic [ `CVH_DATA_W-1:0] m_dat_data,
+    input logic                    m_dat_poison
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n); a_stable :
+  assert property (m_dat_valid && !m_dat_ready |=> m_dat_valid && $stable(
+      {m_dat_tgt, m_dat_txn, m_dat_htid, m_dat_state, m_dat_beat, m_dat_data, m_dat_poison}
+  ))
+  else $error("%m: m_dat dropped or changed before ready");
+
+  a_read_latency :
+  assert property (lb_rd_data_valid == dec_valid_reg)
+  else $error("%m: line buffer data out of step with the read pipeline");
+
+  // Beat 1 follows beat 0 of the same transaction
+  logic                   open;
+  logic [`CVH_HTID_W-1:0] open_htid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open <= 1'b0;
+    end else if (m_dat_valid && m_dat_ready) begin
+      open      <= !m_dat_beat;
+      open_htid <= m_dat_htid;
+    end
+  end
+
+  a_beat_order :
+  assert property (m_dat_valid |-> (m_dat_beat == open) && (!open || m_dat_htid == open_htid))
+  else $error("%m: beat %0d of htid %h out of order", m_dat_beat, m_dat_htid);
+
+endmodule
+
+bind cvh_dsend cvh_dsend_chk u_dsend_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .lb_rd_data_valid(lb_rd_data_valid),
+    .dec_valid_reg   (dec_valid_reg),
+    .m_dat_valid     (m_dat_valid),
+    .m_dat_ready     (m_dat_ready),
+    .m_dat_tgt       (m_dat_tgt),
+    .m_dat_txn       (m_dat_txn),
+    .m_dat_htid      (m_dat_htid),
+    .m_dat_state     (m_dat_state),
+    .m_dat_beat      (m_dat_beat),
+    .m_dat_data      (m_dat_data),
+    .m_dat_poison    (m_dat_poison)
+);

@@ -1,0 +1,207 @@
+// ============================================================================
+// cvh_dsend.v
+// CompData sender from the line buffer
+// ============================================================================
+`include "cvh_defs.vh"
+
+module cvh_dsend #(
+    parameter TRACKERS = 64
+) (
+    input  wire                              clk,
+    input  wire                              rst_n,
+    // Tracker requests and fields
+    input  wire [              TRACKERS-1:0] trk_data_req,
+    input  wire [  TRACKERS*`CVH_CORE_W-1:0] trk_src,
+    input  wire [   TRACKERS*`CVH_TXN_W-1:0] trk_txn,
+    input  wire [TRACKERS*`CVH_GSTATE_W-1:0] trk_gstate,
+    // Line buffer read
+    output wire                              lb_rd_valid,
+    output wire [              `CVH_TRK_W:0] lb_rd_row,
+    input  wire                              lb_rd_data_valid,
+    input  wire [           `CVH_DATA_W-1:0] lb_rd_data,
+    input  wire                              lb_rd_poison,
+    // Outbound data channel
+    output wire                              m_dat_valid,
+    input  wire                              m_dat_ready,
+    output wire [        `CVH_MDAT_OP_W-1:0] m_dat_opcode,
+    output wire [           `CVH_CORE_W-1:0] m_dat_tgt,
+    output wire [            `CVH_TXN_W-1:0] m_dat_txn,
+    output wire [           `CVH_HTID_W-1:0] m_dat_htid,
+    output wire [          `CVH_STATE_W-1:0] m_dat_state,
+    output wire                              m_dat_beat,
+    output wire [           `CVH_DATA_W-1:0] m_dat_data,
+    output wire                              m_dat_poison,
+    // Service report
+    output wire                              data_sent_valid,
+    output wire [            `CVH_TRK_W-1:0] data_sent_trk
+);
+
+  localparam SKID_DEPTH = 4;
+  localparam SKID_CNT_W = $clog2(SKID_DEPTH + 1);
+  localparam HDR_W = `CVH_TRK_W + 1 + `CVH_CORE_W + `CVH_TXN_W + `CVH_GSTATE_W;
+  localparam BEAT_W = HDR_W + 1 + `CVH_DATA_W;
+  localparam [TRACKERS-1:0] TRK_ONE = {{(TRACKERS - 1) {1'b0}}, 1'b1};
+
+  // --------------------------------------------------------------------------
+  // Pick
+  // --------------------------------------------------------------------------
+  reg  [  TRACKERS-1:0] busy_reg;
+  reg                   second_reg;
+  reg  [`CVH_TRK_W-1:0] second_trk_reg;
+  reg                   ram_valid_reg;
+  reg  [`CVH_TRK_W-1:0] ram_trk_reg;
+  reg                   ram_beat_reg;
+  reg                   dec_valid_reg;
+  reg  [     HDR_W-1:0] dec_hdr_reg;
+  reg                   out_valid_reg;
+  wire [SKID_CNT_W-1:0] skid_count;
+  wire [  TRACKERS-1:0] grant;
+  wire [`CVH_TRK_W-1:0] grant_idx;
+  wire                  grant_valid;
+
+  // Every beat already committed downstream, plus the two of a new pick, must fit
+  wire [SKID_CNT_W-1:0] ram_beat = {{(SKID_CNT_W - 1) {1'b0}}, ram_valid_reg};
+  wire [SKID_CNT_W-1:0] dec_beat = {{(SKID_CNT_W - 1) {1'b0}}, dec_valid_reg};
+  wire [SKID_CNT_W-1:0] out_beat = {{(SKID_CNT_W - 1) {1'b0}}, out_valid_reg};
+  wire [SKID_CNT_W-1:0] pipe_beats = ram_beat + dec_beat + out_beat;
+  wire [  SKID_CNT_W:0] committed = {1'b0, skid_count} + {1'b0, pipe_beats};
+  wire                  room = (committed <= SKID_DEPTH - 1);
+  wire                  pick = grant_valid && room && !second_reg;
+
+  cvh_rr_arb #(
+      .N(TRACKERS)
+  ) u_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (trk_data_req & ~busy_reg),
+      .advance    (pick),
+      .grant_valid(grant_valid),
+      .grant      (grant),
+      .grant_idx  (grant_idx)
+  );
+
+  // The first row read leaves straight from the arbiter to meet the CompData latency.
+  assign lb_rd_valid = pick || second_reg;
+  assign lb_rd_row   = second_reg ? {second_trk_reg, 1'b1} : {grant_idx, 1'b0};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      second_reg <= 1'b0;
+    end else begin
+      second_reg <= pick;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pick) begin
+      second_trk_reg <= grant_idx;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // RAM read and decode stages
+  // --------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ram_valid_reg <= 1'b0;
+      dec_valid_reg <= 1'b0;
+    end else begin
+      ram_valid_reg <= lb_rd_valid;
+      dec_valid_reg <= ram_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    ram_trk_reg <= lb_rd_row[`CVH_TRK_W:1];
+    ram_beat_reg <= lb_rd_row[0];
+    dec_hdr_reg <= {
+      ram_trk_reg,
+      ram_beat_reg,
+      trk_src[ram_trk_reg*`CVH_CORE_W+:`CVH_CORE_W],
+      trk_txn[ram_trk_reg*`CVH_TXN_W+:`CVH_TXN_W],
+      trk_gstate[ram_trk_reg*`CVH_GSTATE_W+:`CVH_GSTATE_W]
+    };
+  end
+
+  // --------------------------------------------------------------------------
+  // Skid queue and output register
+  // --------------------------------------------------------------------------
+  reg  [BEAT_W-1:0] out_reg;
+  wire [BEAT_W-1:0] arrive = {dec_hdr_reg, lb_rd_poison, lb_rd_data};
+  wire [BEAT_W-1:0] skid_head;
+  wire              skid_empty;
+  wire              unused_skid_full;
+  wire              out_free = !out_valid_reg || m_dat_ready;
+  wire              skid_pop = !skid_empty && out_free;
+  wire              skid_push = lb_rd_data_valid && !(skid_empty && out_free);
+
+  cvh_fifo #(
+      .WIDTH(BEAT_W),
+      .DEPTH(SKID_DEPTH)
+  ) u_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (skid_push),
+      .push_data(arrive),
+      .full     (unused_skid_full),
+      .pop      (skid_pop),
+      .pop_data (skid_head),
+      .empty    (skid_empty),
+      .count    (skid_count)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid_reg <= 1'b0;
+    end else if (out_free) begin
+      out_valid_reg <= skid_pop || lb_rd_data_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (skid_pop) begin
+      out_reg <= skid_head;
+    end else if (out_free && lb_rd_data_valid) begin
+      out_reg <= arrive;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Outputs
+  // --------------------------------------------------------------------------
+  wire [`CVH_TRK_W-1:0] out_trk = out_reg[BEAT_W-1-:`CVH_TRK_W];
+
+  assign m_dat_valid = out_valid_reg;
+  assign m_dat_opcode = `CVH_MDAT_COMP_DATA;
+  assign m_dat_htid = {`CVH_HTID_TRK, out_trk};
+  assign m_dat_beat = out_reg[BEAT_W-1-`CVH_TRK_W];
+  assign {m_dat_tgt, m_dat_txn, m_dat_state, m_dat_poison, m_dat_data} =
+      out_reg[BEAT_W-2-`CVH_TRK_W:0];
+
+  // --------------------------------------------------------------------------
+  // Completion and busy mask
+  // --------------------------------------------------------------------------
+  reg                   sent_valid_reg;
+  reg  [`CVH_TRK_W-1:0] sent_trk_reg;
+
+  wire [  TRACKERS-1:0] pick_mask = pick ? grant : {TRACKERS{1'b0}};
+  wire [  TRACKERS-1:0] sent_mask = sent_valid_reg ? (TRK_ONE << sent_trk_reg) : {TRACKERS{1'b0}};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sent_valid_reg <= 1'b0;
+      busy_reg       <= {TRACKERS{1'b0}};
+    end else begin
+      sent_valid_reg <= out_valid_reg && m_dat_ready && m_dat_beat;
+      busy_reg       <= (busy_reg | pick_mask) & ~sent_mask;
+    end
+  end
+
+  always @(posedge clk) begin
+    sent_trk_reg <= out_trk;
+  end
+
+  assign data_sent_valid = sent_valid_reg;
+  assign data_sent_trk   = sent_trk_reg;
+
+endmodule

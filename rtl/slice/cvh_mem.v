@@ -1,0 +1,500 @@
+// ============================================================================
+// cvh_mem.v
+// Slice AXI4 master for line reads and victim writes
+// ============================================================================
+`include "cvh_defs.vh"
+
+module cvh_mem #(
+    parameter MEM_READS = 48,
+    parameter TRACKERS  = 64,
+    parameter VICTIMS   = 64
+) (
+    input  wire                          clk,
+    input  wire                          rst_n,
+    // Read requests from the trackers
+    input  wire [          TRACKERS-1:0] trk_rd_req,
+    input  wire [TRACKERS*`CVH_LA_W-1:0] trk_la,
+    output wire                          rd_issue_valid,
+    output wire [        `CVH_TRK_W-1:0] rd_issue_trk,
+    output wire                          rd_done_valid,
+    output wire [        `CVH_TRK_W-1:0] rd_done_trk,
+    // Victim hold query
+    output wire [         `CVH_LA_W-1:0] hold_la,
+    input  wire                          hold_hit,
+    // Line buffer write
+    output wire                          lb_wr_valid,
+    output wire [          `CVH_TRK_W:0] lb_wr_row,
+    output wire [       `CVH_DATA_W-1:0] lb_wr_data,
+    output wire                          lb_wr_poison,
+    // Write requests from the victim entries
+    input  wire [           VICTIMS-1:0] vic_wr_req,
+    input  wire [ VICTIMS*`CVH_LA_W-1:0] vic_la,
+    output wire                          wr_issue_valid,
+    output wire [        `CVH_VIC_W-1:0] wr_issue_vic,
+    output wire                          wr_done_valid,
+    output wire [        `CVH_VIC_W-1:0] wr_done_vic,
+    output wire [                   1:0] wr_done_resp,
+    // Victim data read
+    output wire                          vd_rd_valid,
+    output wire [          `CVH_VIC_W:0] vd_rd_row,
+    input  wire                          vd_rd_data_valid,
+    input  wire [       `CVH_DATA_W-1:0] vd_rd_data,
+    input  wire                          vd_rd_poison,
+    // AXI4 write address
+    output wire                          m_axi_awvalid,
+    input  wire                          m_axi_awready,
+    output wire [     `CVH_AXI_ID_W-1:0] m_axi_awid,
+    output wire [         `CVH_PA_W-1:0] m_axi_awaddr,
+    output wire [                   7:0] m_axi_awlen,
+    output wire [                   2:0] m_axi_awsize,
+    output wire [                   1:0] m_axi_awburst,
+    // AXI4 write data
+    output wire                          m_axi_wvalid,
+    input  wire                          m_axi_wready,
+    output wire [       `CVH_DATA_W-1:0] m_axi_wdata,
+    output wire [       `CVH_STRB_W-1:0] m_axi_wstrb,
+    output wire                          m_axi_wlast,
+    output wire                          m_axi_wuser,
+    // AXI4 write response
+    input  wire                          m_axi_bvalid,
+    output wire                          m_axi_bready,
+    input  wire [     `CVH_AXI_ID_W-1:0] m_axi_bid,
+    input  wire [                   1:0] m_axi_bresp,
+    // AXI4 read address
+    output wire                          m_axi_arvalid,
+    input  wire                          m_axi_arready,
+    output wire [     `CVH_AXI_ID_W-1:0] m_axi_arid,
+    output wire [         `CVH_PA_W-1:0] m_axi_araddr,
+    output wire [                   7:0] m_axi_arlen,
+    output wire [                   2:0] m_axi_arsize,
+    output wire [                   1:0] m_axi_arburst,
+    // AXI4 read data
+    input  wire                          m_axi_rvalid,
+    output wire                          m_axi_rready,
+    input  wire [     `CVH_AXI_ID_W-1:0] m_axi_rid,
+    input  wire [       `CVH_DATA_W-1:0] m_axi_rdata,
+    input  wire [                   1:0] m_axi_rresp,
+    input  wire                          m_axi_rlast
+);
+
+  localparam READS_W = $clog2(MEM_READS + 1);
+  localparam W_DEPTH = 4;
+  localparam W_CNT_W = $clog2(W_DEPTH + 1);
+  localparam W_ENTRY_W = `CVH_DATA_W + 2;
+  localparam [TRACKERS-1:0] TRK_ONE = {{(TRACKERS - 1) {1'b0}}, 1'b1};
+  localparam [VICTIMS-1:0] VIC_ONE = {{(VICTIMS - 1) {1'b0}}, 1'b1};
+
+  // ==========================================================================
+  // Reads
+  // ==========================================================================
+
+  // --------------------------------------------------------------------------
+  // Pick
+  // --------------------------------------------------------------------------
+  reg  [  TRACKERS-1:0] rd_busy_reg;
+  wire [  TRACKERS-1:0] rd_grant;
+  wire [`CVH_TRK_W-1:0] rd_grant_idx;
+  wire                  rd_grant_valid;
+  wire                  rd_pick;
+  reg  [ `CVH_LA_W-1:0] rd_grant_la;
+
+  cvh_rr_arb #(
+      .N(TRACKERS)
+  ) u_rd_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (trk_rd_req & ~rd_busy_reg),
+      .advance    (rd_pick),
+      .grant_valid(rd_grant_valid),
+      .grant      (rd_grant),
+      .grant_idx  (rd_grant_idx)
+  );
+
+  always @* begin : b_rd_grant_la
+    integer t;
+    rd_grant_la = {`CVH_LA_W{1'b0}};
+    for (t = 0; t < TRACKERS; t = t + 1) begin
+      rd_grant_la = rd_grant_la | ({`CVH_LA_W{rd_grant[t]}} & trk_la[t*`CVH_LA_W+:`CVH_LA_W]);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Hold and pool check
+  // --------------------------------------------------------------------------
+  reg                      chk_valid_reg;
+  reg  [   `CVH_TRK_W-1:0] chk_trk_reg;
+  reg  [    `CVH_LA_W-1:0] chk_la_reg;
+  reg  [      READS_W-1:0] reads_reg;
+  reg                      arvalid_reg;
+  reg  [`CVH_AXI_ID_W-1:0] arid_reg;
+  reg  [    `CVH_PA_W-1:0] araddr_reg;
+
+  wire                     ar_free = !arvalid_reg || m_axi_arready;
+  wire                     pool_free = (reads_reg < MEM_READS[READS_W-1:0]);
+  wire                     chk_drop = chk_valid_reg && hold_hit;
+  wire                     chk_issue = chk_valid_reg && !hold_hit && pool_free && ar_free;
+  wire                     chk_free = !chk_valid_reg || chk_drop || chk_issue;
+
+  assign rd_pick = rd_grant_valid && chk_free;
+  assign hold_la = chk_la_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      chk_valid_reg <= 1'b0;
+    end else if (chk_free) begin
+      chk_valid_reg <= rd_pick;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rd_pick) begin
+      chk_trk_reg <= rd_grant_idx;
+      chk_la_reg  <= rd_grant_la;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // AR register
+  // --------------------------------------------------------------------------
+  reg                  rd_issue_valid_reg;
+  reg [`CVH_TRK_W-1:0] rd_issue_trk_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      arvalid_reg <= 1'b0;
+    end else if (ar_free) begin
+      arvalid_reg <= chk_issue;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (chk_issue) begin
+      arid_reg   <= {`CVH_HTID_TRK, chk_trk_reg};
+      araddr_reg <= {chk_la_reg, {`CVH_LINE_OFS_W{1'b0}}};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_issue_valid_reg <= 1'b0;
+    end else begin
+      rd_issue_valid_reg <= arvalid_reg && m_axi_arready;
+    end
+  end
+
+  always @(posedge clk) begin
+    rd_issue_trk_reg <= arid_reg[`CVH_TRK_W-1:0];
+  end
+
+  assign m_axi_arvalid  = arvalid_reg;
+  assign m_axi_arid     = arid_reg;
+  assign m_axi_araddr   = araddr_reg;
+  assign m_axi_arlen    = `CVH_AXI_LINE_LEN;
+  assign m_axi_arsize   = `CVH_AXI_LINE_SIZE;
+  assign m_axi_arburst  = `CVH_AXI_BURST_INCR;
+  assign rd_issue_valid = rd_issue_valid_reg;
+  assign rd_issue_trk   = rd_issue_trk_reg;
+
+  // --------------------------------------------------------------------------
+  // R beats into the line buffer
+  // --------------------------------------------------------------------------
+  reg                    rready_reg;
+  reg                    lb_wr_valid_reg;
+  reg  [   `CVH_TRK_W:0] lb_wr_row_reg;
+  reg  [`CVH_DATA_W-1:0] lb_wr_data_reg;
+  reg                    lb_wr_poison_reg;
+  reg                    rd_done_valid_reg;
+  reg  [ `CVH_TRK_W-1:0] rd_done_trk_reg;
+
+  wire                   r_to_trk = (m_axi_rid[`CVH_TRK_W] == `CVH_HTID_TRK);
+  wire                   r_take = m_axi_rvalid && rready_reg && r_to_trk;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rready_reg        <= 1'b0;
+      lb_wr_valid_reg   <= 1'b0;
+      rd_done_valid_reg <= 1'b0;
+    end else begin
+      rready_reg        <= 1'b1;
+      lb_wr_valid_reg   <= r_take;
+      rd_done_valid_reg <= lb_wr_valid_reg && lb_wr_row_reg[0];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (r_take) begin
+      lb_wr_row_reg    <= {m_axi_rid[`CVH_TRK_W-1:0], m_axi_rlast};
+      lb_wr_data_reg   <= m_axi_rdata;
+      lb_wr_poison_reg <= (m_axi_rresp != `CVH_AXI_RESP_OKAY);
+    end
+  end
+
+  // Done is reported only once the second row is in the RAM
+  always @(posedge clk) begin
+    rd_done_trk_reg <= lb_wr_row_reg[`CVH_TRK_W:1];
+  end
+
+  assign m_axi_rready  = rready_reg;
+  assign lb_wr_valid   = lb_wr_valid_reg;
+  assign lb_wr_row     = lb_wr_row_reg;
+  assign lb_wr_data    = lb_wr_data_reg;
+  assign lb_wr_poison  = lb_wr_poison_reg;
+  assign rd_done_valid = rd_done_valid_reg;
+  assign rd_done_trk   = rd_done_trk_reg;
+
+  // --------------------------------------------------------------------------
+  // Read bookkeeping
+  // --------------------------------------------------------------------------
+  wire [TRACKERS-1:0] rd_pick_mask = {TRACKERS{rd_pick}} & rd_grant;
+  wire [TRACKERS-1:0] rd_drop_mask = {TRACKERS{chk_drop}} & (TRK_ONE << chk_trk_reg);
+  wire [TRACKERS-1:0] rd_done_mask = {TRACKERS{rd_done_valid_reg}} & (TRK_ONE << rd_done_trk_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_busy_reg <= {TRACKERS{1'b0}};
+      reads_reg   <= {READS_W{1'b0}};
+    end else begin
+      rd_busy_reg <= (rd_busy_reg | rd_pick_mask) & ~rd_drop_mask & ~rd_done_mask;
+      if (chk_issue && !rd_done_valid_reg) begin
+        reads_reg <= reads_reg + 1'b1;
+      end else if (rd_done_valid_reg && !chk_issue) begin
+        reads_reg <= reads_reg - 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Writes
+  // ==========================================================================
+
+  // --------------------------------------------------------------------------
+  // Pick
+  // --------------------------------------------------------------------------
+  reg  [      VICTIMS-1:0] wr_busy_reg;
+  wire [      VICTIMS-1:0] wr_grant;
+  wire [   `CVH_VIC_W-1:0] wr_grant_idx;
+  wire                     wr_grant_valid;
+  reg  [    `CVH_LA_W-1:0] wr_grant_la;
+  reg                      awvalid_reg;
+  reg  [`CVH_AXI_ID_W-1:0] awid_reg;
+  reg  [    `CVH_PA_W-1:0] awaddr_reg;
+  reg                      vd_rd_valid_reg;
+  reg  [     `CVH_VIC_W:0] vd_rd_row_reg;
+  reg                      vd_second_reg;
+  reg  [      W_CNT_W-1:0] w_pending_reg;
+  wire [      W_CNT_W-1:0] w_count;
+
+  wire                     aw_free = !awvalid_reg || m_axi_awready;
+  wire                     w_room = ({1'b0, w_count} + {1'b0, w_pending_reg}) <= (W_DEPTH - 2);
+  wire                     wr_pick = wr_grant_valid && aw_free && w_room && !vd_second_reg;
+
+  cvh_rr_arb #(
+      .N(VICTIMS)
+  ) u_wr_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (vic_wr_req & ~wr_busy_reg),
+      .advance    (wr_pick),
+      .grant_valid(wr_grant_valid),
+      .grant      (wr_grant),
+      .grant_idx  (wr_grant_idx)
+  );
+
+  always @* begin : b_wr_grant_la
+    integer t;
+    wr_grant_la = {`CVH_LA_W{1'b0}};
+    for (t = 0; t < VICTIMS; t = t + 1) begin
+      wr_grant_la = wr_grant_la | ({`CVH_LA_W{wr_grant[t]}} & vic_la[t*`CVH_LA_W+:`CVH_LA_W]);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // AW register
+  // --------------------------------------------------------------------------
+  reg                  wr_issue_valid_reg;
+  reg [`CVH_VIC_W-1:0] wr_issue_vic_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      awvalid_reg <= 1'b0;
+    end else if (aw_free) begin
+      awvalid_reg <= wr_pick;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (wr_pick) begin
+      awid_reg   <= {`CVH_HTID_VIC, wr_grant_idx};
+      awaddr_reg <= {wr_grant_la, {`CVH_LINE_OFS_W{1'b0}}};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wr_issue_valid_reg <= 1'b0;
+    end else begin
+      wr_issue_valid_reg <= awvalid_reg && m_axi_awready;
+    end
+  end
+
+  always @(posedge clk) begin
+    wr_issue_vic_reg <= awid_reg[`CVH_VIC_W-1:0];
+  end
+
+  assign m_axi_awvalid  = awvalid_reg;
+  assign m_axi_awid     = awid_reg;
+  assign m_axi_awaddr   = awaddr_reg;
+  assign m_axi_awlen    = `CVH_AXI_LINE_LEN;
+  assign m_axi_awsize   = `CVH_AXI_LINE_SIZE;
+  assign m_axi_awburst  = `CVH_AXI_BURST_INCR;
+  assign wr_issue_valid = wr_issue_valid_reg;
+  assign wr_issue_vic   = wr_issue_vic_reg;
+
+  // --------------------------------------------------------------------------
+  // Victim data read, two rows per write
+  // --------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      vd_rd_valid_reg <= 1'b0;
+      vd_second_reg   <= 1'b0;
+    end else begin
+      vd_rd_valid_reg <= wr_pick || vd_second_reg;
+      vd_second_reg   <= wr_pick;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (wr_pick) begin
+      vd_rd_row_reg <= {wr_grant_idx, 1'b0};
+    end else if (vd_second_reg) begin
+      vd_rd_row_reg <= {vd_rd_row_reg[`CVH_VIC_W:1], 1'b1};
+    end
+  end
+
+  assign vd_rd_valid = vd_rd_valid_reg;
+  assign vd_rd_row   = vd_rd_row_reg;
+
+  // --------------------------------------------------------------------------
+  // W beat queue
+  // --------------------------------------------------------------------------
+  reg                  w_arrive_last_reg;
+  wire                 unused_w_full;
+  wire                 w_empty;
+  wire                 w_pop;
+  wire [W_ENTRY_W-1:0] w_head;
+
+  // Rows come back in pick order, beat 0 then beat 1
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      w_arrive_last_reg <= 1'b0;
+    end else if (vd_rd_data_valid) begin
+      w_arrive_last_reg <= !w_arrive_last_reg;
+    end
+  end
+
+  cvh_fifo #(
+      .WIDTH(W_ENTRY_W),
+      .DEPTH(W_DEPTH)
+  ) u_w_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (vd_rd_data_valid),
+      .push_data({w_arrive_last_reg, vd_rd_poison, vd_rd_data}),
+      .full     (unused_w_full),
+      .pop      (w_pop),
+      .pop_data (w_head),
+      .empty    (w_empty),
+      .count    (w_count)
+  );
+
+  wire [W_CNT_W-1:0] w_pick_beats = {{(W_CNT_W - 2) {1'b0}}, wr_pick, 1'b0};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      w_pending_reg <= {W_CNT_W{1'b0}};
+    end else begin
+      w_pending_reg <= w_pending_reg + w_pick_beats - {{(W_CNT_W - 1) {1'b0}}, vd_rd_data_valid};
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // W register
+  // --------------------------------------------------------------------------
+  reg                    wvalid_reg;
+  reg  [`CVH_DATA_W-1:0] wdata_reg;
+  reg                    wlast_reg;
+  reg                    wuser_reg;
+  reg  [            2:0] aw_open_reg;
+
+  // A burst starts only after its AW has been accepted
+  wire                   head_last = w_head[W_ENTRY_W-1];
+  wire                   w_load_ok = head_last || (aw_open_reg != 3'd0);
+  wire                   w_reg_free = !wvalid_reg || m_axi_wready;
+  wire                   aw_take = awvalid_reg && m_axi_awready;
+
+  assign w_pop = !w_empty && w_reg_free && w_load_ok;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wvalid_reg  <= 1'b0;
+      aw_open_reg <= 3'd0;
+    end else begin
+      if (w_reg_free) begin
+        wvalid_reg <= w_pop;
+      end
+      aw_open_reg <= aw_open_reg + {2'd0, aw_take} - {2'd0, w_pop && !head_last};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (w_pop) begin
+      wlast_reg <= head_last;
+      wuser_reg <= w_head[`CVH_DATA_W];
+      wdata_reg <= w_head[`CVH_DATA_W-1:0];
+    end
+  end
+
+  assign m_axi_wvalid = wvalid_reg;
+  assign m_axi_wdata  = wdata_reg;
+  assign m_axi_wstrb  = {`CVH_STRB_W{1'b1}};
+  assign m_axi_wlast  = wlast_reg;
+  assign m_axi_wuser  = wuser_reg;
+
+  // --------------------------------------------------------------------------
+  // B responses
+  // --------------------------------------------------------------------------
+  reg                   bready_reg;
+  reg                   wr_done_valid_reg;
+  reg  [`CVH_VIC_W-1:0] wr_done_vic_reg;
+  reg  [           1:0] wr_done_resp_reg;
+
+  wire                  b_to_vic = (m_axi_bid[`CVH_VIC_W] == `CVH_HTID_VIC);
+  wire                  b_take = m_axi_bvalid && bready_reg && b_to_vic;
+  wire [   VICTIMS-1:0] wr_pick_mask = {VICTIMS{wr_pick}} & wr_grant;
+  wire [   VICTIMS-1:0] wr_done_mask = {VICTIMS{wr_done_valid_reg}} & (VIC_ONE << wr_done_vic_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bready_reg        <= 1'b0;
+      wr_done_valid_reg <= 1'b0;
+      wr_busy_reg       <= {VICTIMS{1'b0}};
+    end else begin
+      bready_reg        <= 1'b1;
+      wr_done_valid_reg <= b_take;
+      wr_busy_reg       <= (wr_busy_reg | wr_pick_mask) & ~wr_done_mask;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (b_take) begin
+      wr_done_vic_reg  <= m_axi_bid[`CVH_VIC_W-1:0];
+      wr_done_resp_reg <= m_axi_bresp;
+    end
+  end
+
+  assign m_axi_bready  = bready_reg;
+  assign wr_done_valid = wr_done_valid_reg;
+  assign wr_done_vic   = wr_done_vic_reg;
+  assign wr_done_resp  = wr_done_resp_reg;
+
+endmodule

@@ -1,0 +1,335 @@
+// ============================================================================
+// cvh_victim.v
+// Victim entries, WriteData intake and write ordering
+// ============================================================================
+`include "cvh_defs.vh"
+
+module cvh_victim #(
+    parameter VICTIMS  = 64,
+    parameter TRACKERS = 64
+) (
+    input  wire                         clk,
+    input  wire                         rst_n,
+    input  wire                         init_done,
+    // Allocation
+    output wire                         vic_free_valid,
+    output wire [       `CVH_VIC_W-1:0] vic_free_idx,
+    input  wire                         vic_alloc_valid,
+    input  wire [       `CVH_TRK_W-1:0] vic_alloc_trk,
+    input  wire [        `CVH_LA_W-1:0] vic_alloc_la,
+    // Inbound data channel
+    input  wire                         s_dat_valid,
+    output wire                         s_dat_ready,
+    input  wire [   `CVH_SDAT_OP_W-1:0] s_dat_opcode,
+    input  wire [      `CVH_HTID_W-1:0] s_dat_htid,
+    input  wire [      `CVH_CORE_W-1:0] s_dat_src,
+    input  wire                         s_dat_dirty,
+    input  wire                         s_dat_beat,
+    input  wire [      `CVH_DATA_W-1:0] s_dat_data,
+    input  wire                         s_dat_poison,
+    output wire                         s_dat_crd,
+    // Victim data write
+    output wire                         vd_wr_valid,
+    output wire [         `CVH_VIC_W:0] vd_wr_row,
+    output wire [      `CVH_DATA_W-1:0] vd_wr_data,
+    output wire                         vd_wr_poison,
+    output wire                         wdata_done_valid,
+    output wire [       `CVH_TRK_W-1:0] wdata_done_trk,
+    // Memory writes
+    output wire [          VICTIMS-1:0] vic_wr_req,
+    output wire [VICTIMS*`CVH_LA_W-1:0] vic_la,
+    input  wire                         wr_issue_valid,
+    input  wire [       `CVH_VIC_W-1:0] wr_issue_vic,
+    input  wire                         wr_done_valid,
+    input  wire [       `CVH_VIC_W-1:0] wr_done_vic,
+    input  wire [                  1:0] wr_done_resp,
+    output wire                         err_wr_valid,
+    // Snoop data for trackers
+    output wire                         drsp_valid,
+    output wire [       `CVH_TRK_W-1:0] drsp_trk,
+    output wire                         drsp_dirty,
+    output wire                         proto_err_valid,
+    // Read hold query
+    input  wire [        `CVH_LA_W-1:0] hold_la,
+    output wire                         hold_hit
+);
+
+  localparam CRD_W = $clog2(`CVH_CRD_DAT + 1) + 1;
+  localparam [VICTIMS-1:0] ONE = {{(VICTIMS - 1) {1'b0}}, 1'b1};
+
+  // --------------------------------------------------------------------------
+  // Entry state
+  // --------------------------------------------------------------------------
+  reg [          VICTIMS-1:0] occ_reg;
+  reg [          VICTIMS-1:0] data_done_reg;
+  reg [          VICTIMS-1:0] issued_reg;
+  reg [          VICTIMS-1:0] tail_reg;
+  reg [          VICTIMS-1:0] pred_valid_reg;
+  reg [       `CVH_VIC_W-1:0] pred_idx_reg   [0:VICTIMS-1];
+  reg [       `CVH_TRK_W-1:0] owner_reg      [0:VICTIMS-1];
+  reg [VICTIMS*`CVH_LA_W-1:0] la_reg;
+
+  // --------------------------------------------------------------------------
+  // Line compares
+  // --------------------------------------------------------------------------
+  reg [          VICTIMS-1:0] alloc_match;
+  reg [          VICTIMS-1:0] hold_match;
+
+  always @* begin : b_line_match
+    integer                 v;
+    reg     [`CVH_LA_W-1:0] line;
+    for (v = 0; v < VICTIMS; v = v + 1) begin
+      line           = la_reg[v*`CVH_LA_W+:`CVH_LA_W];
+      alloc_match[v] = vic_alloc_valid && occ_reg[v] && (line == vic_alloc_la);
+      hold_match[v]  = occ_reg[v] && (line == hold_la);
+    end
+  end
+
+  assign hold_hit = |hold_match;
+
+  // --------------------------------------------------------------------------
+  // Free entry choice
+  // --------------------------------------------------------------------------
+  reg                   free_valid_reg;
+  reg  [`CVH_VIC_W-1:0] free_idx_reg;
+  reg  [`CVH_VIC_W-1:0] free_first_idx;
+
+  wire [   VICTIMS-1:0] offer_mask = {VICTIMS{free_valid_reg}} & (ONE << free_idx_reg);
+  wire [   VICTIMS-1:0] alloc_mask = {VICTIMS{vic_alloc_valid}} & offer_mask;
+  wire [   VICTIMS-1:0] free_vec = ~occ_reg & ~offer_mask;
+  wire [   VICTIMS-1:0] free_first = free_vec & (~free_vec + ONE);
+
+  always @* begin : b_free_first
+    integer v;
+    free_first_idx = {`CVH_VIC_W{1'b0}};
+    for (v = 0; v < VICTIMS; v = v + 1) begin
+      if (free_first[v]) free_first_idx = free_first_idx | v[`CVH_VIC_W-1:0];
+    end
+  end
+
+  // The next index is chosen with the offered entry already excluded, so the allocation
+  // pulse only enables the update and stays off the priority chain.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      free_valid_reg <= 1'b0;
+      free_idx_reg   <= {`CVH_VIC_W{1'b0}};
+    end else if (!free_valid_reg || vic_alloc_valid) begin
+      free_valid_reg <= |free_vec;
+      free_idx_reg   <= free_first_idx;
+    end
+  end
+
+  assign vic_free_valid = free_valid_reg;
+  assign vic_free_idx   = free_idx_reg;
+
+  // --------------------------------------------------------------------------
+  // Predecessor of a new entry
+  // --------------------------------------------------------------------------
+  reg  [`CVH_VIC_W-1:0] pred_first_idx;
+
+  wire                  release_valid = wr_done_valid && issued_reg[wr_done_vic];
+  wire [   VICTIMS-1:0] release_mask = release_valid ? (ONE << wr_done_vic) : {VICTIMS{1'b0}};
+  wire [   VICTIMS-1:0] pred_vec = alloc_match & tail_reg & ~release_mask;
+
+  always @* begin : b_pred_first
+    integer v;
+    pred_first_idx = {`CVH_VIC_W{1'b0}};
+    for (v = 0; v < VICTIMS; v = v + 1) begin
+      if (pred_vec[v]) pred_first_idx = pred_first_idx | v[`CVH_VIC_W-1:0];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Data intake
+  // --------------------------------------------------------------------------
+  reg                       ready_reg;
+  reg                       in_valid_reg;
+  reg  [`CVH_SDAT_OP_W-1:0] in_opcode_reg;
+  reg  [   `CVH_HTID_W-1:0] in_htid_reg;
+  reg                       in_dirty_reg;
+  reg                       in_beat_reg;
+  reg  [   `CVH_DATA_W-1:0] in_data_reg;
+  reg                       in_poison_reg;
+
+  wire                      s_dat_take = s_dat_valid && ready_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in_valid_reg <= 1'b0;
+    end else begin
+      in_valid_reg <= s_dat_take;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_dat_take) begin
+      in_opcode_reg <= s_dat_opcode;
+      in_htid_reg   <= s_dat_htid;
+      in_dirty_reg  <= s_dat_dirty;
+      in_beat_reg   <= s_dat_beat;
+      in_data_reg   <= s_dat_data;
+      in_poison_reg <= s_dat_poison;
+    end
+  end
+
+  // Classify
+  wire [ `CVH_VIC_W-1:0] in_entry = in_htid_reg[`CVH_VIC_W-1:0];
+  wire                   in_to_victim = (in_htid_reg[`CVH_HTID_W-1] == `CVH_HTID_VIC);
+  wire                   in_is_write = (in_opcode_reg == `CVH_SDAT_WRITE_DATA);
+  wire                   in_is_snoop = (in_opcode_reg == `CVH_SDAT_SNP_DATA);
+  wire                   in_entry_open = occ_reg[in_entry] && !data_done_reg[in_entry];
+  wire                   in_trk_known = ({1'b0, in_htid_reg[`CVH_TRK_W-1:0]} < TRACKERS);
+  wire                   in_write_ok = in_is_write && in_to_victim && in_entry_open;
+  wire                   in_snoop_ok = in_is_snoop && !in_to_victim && in_trk_known;
+
+  reg                    vd_wr_valid_reg;
+  reg  [   `CVH_VIC_W:0] vd_wr_row_reg;
+  reg  [`CVH_DATA_W-1:0] vd_wr_data_reg;
+  reg                    vd_wr_poison_reg;
+  reg                    drsp_valid_reg;
+  reg  [ `CVH_TRK_W-1:0] drsp_trk_reg;
+  reg                    drsp_dirty_reg;
+  reg                    proto_err_valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      vd_wr_valid_reg     <= 1'b0;
+      drsp_valid_reg      <= 1'b0;
+      proto_err_valid_reg <= 1'b0;
+    end else begin
+      vd_wr_valid_reg     <= in_valid_reg && in_write_ok;
+      drsp_valid_reg      <= in_valid_reg && in_snoop_ok && in_beat_reg;
+      proto_err_valid_reg <= in_valid_reg && !in_write_ok && !in_snoop_ok && in_beat_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    vd_wr_row_reg    <= {in_entry, in_beat_reg};
+    vd_wr_data_reg   <= in_data_reg;
+    vd_wr_poison_reg <= in_poison_reg;
+    drsp_trk_reg     <= in_htid_reg[`CVH_TRK_W-1:0];
+    drsp_dirty_reg   <= in_dirty_reg;
+  end
+
+  assign s_dat_ready     = ready_reg;
+  assign vd_wr_valid     = vd_wr_valid_reg;
+  assign vd_wr_row       = vd_wr_row_reg;
+  assign vd_wr_data      = vd_wr_data_reg;
+  assign vd_wr_poison    = vd_wr_poison_reg;
+  assign drsp_valid      = drsp_valid_reg;
+  assign drsp_trk        = drsp_trk_reg;
+  assign drsp_dirty      = drsp_dirty_reg;
+  assign proto_err_valid = proto_err_valid_reg;
+
+  // Write complete
+  wire [`CVH_VIC_W-1:0] vd_wr_entry = vd_wr_row_reg[`CVH_VIC_W:1];
+  wire                  wdata_last = vd_wr_valid_reg && vd_wr_row_reg[0];
+  wire [   VICTIMS-1:0] data_done_mask = wdata_last ? (ONE << vd_wr_entry) : {VICTIMS{1'b0}};
+
+  reg                   wdata_done_valid_reg;
+  reg  [`CVH_TRK_W-1:0] wdata_done_trk_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wdata_done_valid_reg <= 1'b0;
+    end else begin
+      wdata_done_valid_reg <= wdata_last;
+    end
+  end
+
+  always @(posedge clk) begin
+    wdata_done_trk_reg <= owner_reg[vd_wr_entry];
+  end
+
+  assign wdata_done_valid = wdata_done_valid_reg;
+  assign wdata_done_trk   = wdata_done_trk_reg;
+
+  // --------------------------------------------------------------------------
+  // Credits
+  // --------------------------------------------------------------------------
+  reg              init_seen_reg;
+  reg              crd_reg;
+  reg  [CRD_W-1:0] crd_count_reg;
+
+  wire             init_rise = init_done && !init_seen_reg;
+  wire             msg_done = s_dat_take && s_dat_beat;
+  wire [CRD_W-1:0] crd_new = init_rise ? `CVH_CRD_DAT : {{(CRD_W - 1) {1'b0}}, msg_done};
+  wire [CRD_W-1:0] crd_avail = crd_count_reg + crd_new;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      init_seen_reg <= 1'b0;
+      ready_reg     <= 1'b0;
+      crd_reg       <= 1'b0;
+      crd_count_reg <= {CRD_W{1'b0}};
+    end else begin
+      init_seen_reg <= init_seen_reg || init_done;
+      ready_reg     <= init_seen_reg || init_done;
+      crd_reg       <= (crd_avail != {CRD_W{1'b0}});
+      crd_count_reg <= (crd_avail != {CRD_W{1'b0}}) ? crd_avail - 1'b1 : crd_avail;
+    end
+  end
+
+  assign s_dat_crd = crd_reg;
+
+  // --------------------------------------------------------------------------
+  // Entry update
+  // --------------------------------------------------------------------------
+  wire [VICTIMS-1:0] issue_mask = wr_issue_valid ? (ONE << wr_issue_vic) : {VICTIMS{1'b0}};
+
+  always @(posedge clk) begin : b_entry_state
+    integer v;
+    if (!rst_n) begin
+      occ_reg        <= {VICTIMS{1'b0}};
+      data_done_reg  <= {VICTIMS{1'b0}};
+      issued_reg     <= {VICTIMS{1'b0}};
+      tail_reg       <= {VICTIMS{1'b0}};
+      pred_valid_reg <= {VICTIMS{1'b0}};
+    end else begin
+      occ_reg       <= (occ_reg | alloc_mask) & ~release_mask;
+      data_done_reg <= (data_done_reg | data_done_mask) & ~alloc_mask;
+      issued_reg    <= (issued_reg | issue_mask) & ~alloc_mask & ~release_mask;
+      tail_reg      <= (tail_reg & ~pred_vec & ~release_mask) | alloc_mask;
+      for (v = 0; v < VICTIMS; v = v + 1) begin
+        if (alloc_mask[v]) begin
+          pred_valid_reg[v] <= |pred_vec;
+        end else if (release_valid && pred_idx_reg[v] == wr_done_vic) begin
+          pred_valid_reg[v] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin : b_entry_fields
+    integer v;
+    for (v = 0; v < VICTIMS; v = v + 1) begin
+      if (alloc_mask[v]) begin
+        pred_idx_reg[v]                <= pred_first_idx;
+        owner_reg[v]                   <= vic_alloc_trk;
+        la_reg[v*`CVH_LA_W+:`CVH_LA_W] <= vic_alloc_la;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Outputs to the memory port
+  // --------------------------------------------------------------------------
+  reg err_wr_valid_reg;
+
+  // An error response frees the entry like OKAY and the line data is lost. Retry is not
+  // supported, so the error is only reported.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      err_wr_valid_reg <= 1'b0;
+    end else begin
+      err_wr_valid_reg <= release_valid && (wr_done_resp != `CVH_AXI_RESP_OKAY);
+    end
+  end
+
+  assign vic_wr_req   = occ_reg & data_done_reg & ~pred_valid_reg & ~issued_reg;
+  assign vic_la       = la_reg;
+  assign err_wr_valid = err_wr_valid_reg;
+
+  wire unused_src = ^s_dat_src;
+
+endmodule
