@@ -1,0 +1,249 @@
+// ============================================================================
+// cvh_tracker_chk.sv
+// Assertions for the transaction trackers
+// ============================================================================
+`include "cvh_defs.vh"
+
+module cvh_tracker_chk #(
+    parameter TRACKERS = 64,
+    parameter SF_SETS  = 8192
+) (
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input logic                                     alloc_valid,
+    input logic [                   `CVH_TRK_W-1:0] alloc_trk,
+    input logic [                     TRACKERS-1:0] trk_free,
+    input logic                                     rel_valid,
+    input logic [                   `CVH_TRK_W-1:0] rel_trk,
+    input logic                                     new_valid,
+    input logic [                   `CVH_TRK_W-1:0] new_trk,
+    input logic                                     rep_valid,
+    input logic                                     rep_ready,
+    input logic [                   `CVH_TRK_W-1:0] rep_trk,
+    input logic [                `CVH_REQ_OP_W-1:0] rep_opcode,
+    input logic [                    `CVH_LA_W-1:0] rep_la,
+    input logic [                  `CVH_CORE_W-1:0] rep_src,
+    input logic                                     res_valid,
+    input logic [                   `CVH_TRK_W-1:0] res_trk,
+    input logic [                     TRACKERS-1:0] trk_snp_req,
+    input logic [                     TRACKERS-1:0] trk_rd_req,
+    input logic [                     TRACKERS-1:0] trk_data_req,
+    input logic [                     TRACKERS-1:0] trk_msg_req,
+    input logic                                     snp_sent_valid,
+    input logic [                   `CVH_TRK_W-1:0] snp_sent_trk,
+    input logic                                     rd_issue_valid,
+    input logic [                   `CVH_TRK_W-1:0] rd_issue_trk,
+    input logic                                     rd_done_valid,
+    input logic [                   `CVH_TRK_W-1:0] rd_done_trk,
+    input logic                                     data_sent_valid,
+    input logic [                   `CVH_TRK_W-1:0] data_sent_trk,
+    input logic                                     msg_sent_valid,
+    input logic [                   `CVH_TRK_W-1:0] msg_sent_trk,
+    input logic                                     timeout_valid,
+    input logic [                   `CVH_TRK_W-1:0] timeout_trk,
+    input logic [                     TRACKERS-1:0] valid_reg,
+    input logic [                     TRACKERS-1:0] chain_reg,
+    input logic [                     TRACKERS-1:0] pend_reg,
+    input logic [                     TRACKERS-1:0] wway_reg,
+    input logic [                     TRACKERS-1:0] hold_reg,
+    input logic [           TRACKERS*`CVH_LA_W-1:0] la_reg,
+    input logic [     TRACKERS*$clog2(SF_SETS)-1:0] set_reg,
+    input logic [                   TRACKERS*4-1:0] way_reg,
+    input logic [                     TRACKERS-1:0] resolved_reg,
+    input logic [                     TRACKERS-1:0] rd_busy_reg,
+    input logic [TRACKERS*$clog2(`CVH_CORES+1)-1:0] rsp_cnt_reg
+);
+
+  localparam LA_W = `CVH_LA_W;
+  localparam SET_W = $clog2(SF_SETS);
+  localparam CNT_W = $clog2(`CVH_CORES + 1);
+
+  // ==========================================================================
+  // Line and way exclusion
+  // ==========================================================================
+
+  logic line_clash;
+  logic way_clash;
+  logic cnt_wrapped;
+
+  always_comb begin
+    line_clash  = 1'b0;
+    way_clash   = 1'b0;
+    cnt_wrapped = 1'b0;
+    for (int a = 0; a < TRACKERS; a++) begin
+      if (rsp_cnt_reg[a*CNT_W+:CNT_W] > CNT_W'(`CVH_CORES)) cnt_wrapped = 1'b1;
+      for (int b = a + 1; b < TRACKERS; b++) begin
+        if (valid_reg[a] && valid_reg[b] && !chain_reg[a] && !chain_reg[b]
+            && la_reg[a*LA_W+:LA_W] == la_reg[b*LA_W+:LA_W]) begin
+          line_clash = 1'b1;
+        end
+        if (valid_reg[a] && valid_reg[b] && hold_reg[a] && hold_reg[b]
+            && set_reg[a*SET_W+:SET_W] == set_reg[b*SET_W+:SET_W]
+            && way_reg[a*4+:4] == way_reg[b*4+:4]) begin
+          way_clash = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_one_head_per_line :
+  assert property (@(posedge clk) disable iff (!rst_n) !line_clash)
+  else $error("two entries of one line are past their hazard wait");
+
+  a_one_holder_per_way :
+  assert property (@(posedge clk) disable iff (!rst_n) !way_clash)
+  else $error("two live entries hold the same set and way");
+
+  a_rsp_count_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) !cnt_wrapped)
+  else $error("snoop response counter underflowed");
+
+  // ==========================================================================
+  // Allocation and release
+  // ==========================================================================
+
+  logic [TRACKERS-1:0] allocated;
+  logic [TRACKERS-1:0] timed_out;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      allocated <= '0;
+      timed_out <= '0;
+    end else begin
+      if (rel_valid) allocated[rel_trk] <= 1'b0;
+      if (alloc_valid) begin
+        allocated[alloc_trk] <= 1'b1;
+        timed_out[alloc_trk] <= 1'b0;
+      end
+      if (timeout_valid) timed_out[timeout_trk] <= 1'b1;
+    end
+  end
+
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   alloc_valid |-> !allocated[alloc_trk] && trk_free[alloc_trk])
+  else $error("entry allocated while live");
+
+  a_release_once :
+  assert property (@(posedge clk) disable iff (!rst_n) rel_valid |-> allocated[rel_trk])
+  else $error("entry released without an allocation");
+
+  a_free_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) trk_free == ~valid_reg)
+  else $error("free vector disagrees with the valid bits");
+
+  a_release_resolved :
+  assert property (@(posedge clk) disable iff (!rst_n) rel_valid |-> resolved_reg[rel_trk])
+  else $error("entry released before its lookup result");
+
+  a_timeout_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   timeout_valid |-> valid_reg[timeout_trk] && !timed_out[timeout_trk])
+  else $error("timeout reported twice for one allocation");
+
+  // ==========================================================================
+  // Lookup candidates
+  // ==========================================================================
+
+  a_new_is_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   new_valid |-> valid_reg[new_trk] && !chain_reg[new_trk])
+  else $error("new candidate is waiting on its line");
+
+  a_rep_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rep_valid && !rep_ready |=> rep_valid
+                   && $stable(
+      {rep_trk, rep_opcode, rep_la, rep_src}
+  ))
+  else $error("replay candidate changed before it was taken");
+
+  a_rep_is_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rep_valid |-> valid_reg[rep_trk] && !chain_reg[rep_trk])
+  else $error("replay candidate is waiting on its line");
+
+  // Input assumption: a result names an entry that is being looked up
+  a_res_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   res_valid |-> valid_reg[res_trk] && !chain_reg[res_trk] && !pend_reg[res_trk]
+                   && !wway_reg[res_trk] && !resolved_reg[res_trk])
+  else $error("lookup result for an entry that is not being looked up");
+
+  // ==========================================================================
+  // Service pulses
+  // ==========================================================================
+
+  // Input assumptions: each unit serves only a flag that is raised
+  a_snp_sent_req :
+  assert property (@(posedge clk) disable iff (!rst_n) snp_sent_valid |-> trk_snp_req[snp_sent_trk])
+  else $error("snoop sent for an entry with no snoop waiting");
+
+  a_rd_issue_req :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_issue_valid |-> trk_rd_req[rd_issue_trk])
+  else $error("read issued for an entry with no read waiting");
+
+  a_rd_done_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_done_valid |-> rd_busy_reg[rd_done_trk])
+  else $error("read completed for an entry with no read in flight");
+
+  a_data_sent_req :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   data_sent_valid |-> trk_data_req[data_sent_trk])
+  else $error("data sent for an entry with no data waiting");
+
+  a_msg_sent_req :
+  assert property (@(posedge clk) disable iff (!rst_n) msg_sent_valid |-> trk_msg_req[msg_sent_trk])
+  else $error("message sent for an entry with no message waiting");
+
+endmodule
+
+bind cvh_tracker cvh_tracker_chk #(
+    .TRACKERS(TRACKERS),
+    .SF_SETS (SF_SETS)
+) u_cvh_tracker_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .alloc_valid    (alloc_valid),
+    .alloc_trk      (alloc_trk),
+    .trk_free       (trk_free),
+    .rel_valid      (rel_valid),
+    .rel_trk        (rel_trk),
+    .new_valid      (new_valid),
+    .new_trk        (new_trk),
+    .rep_valid      (rep_valid),
+    .rep_ready      (rep_ready),
+    .rep_trk        (rep_trk),
+    .rep_opcode     (rep_opcode),
+    .rep_la         (rep_la),
+    .rep_src        (rep_src),
+    .res_valid      (res_valid),
+    .res_trk        (res_trk),
+    .trk_snp_req    (trk_snp_req),
+    .trk_rd_req     (trk_rd_req),
+    .trk_data_req   (trk_data_req),
+    .trk_msg_req    (trk_msg_req),
+    .snp_sent_valid (snp_sent_valid),
+    .snp_sent_trk   (snp_sent_trk),
+    .rd_issue_valid (rd_issue_valid),
+    .rd_issue_trk   (rd_issue_trk),
+    .rd_done_valid  (rd_done_valid),
+    .rd_done_trk    (rd_done_trk),
+    .data_sent_valid(data_sent_valid),
+    .data_sent_trk  (data_sent_trk),
+    .msg_sent_valid (msg_sent_valid),
+    .msg_sent_trk   (msg_sent_trk),
+    .timeout_valid  (timeout_valid),
+    .timeout_trk    (timeout_trk),
+    .valid_reg      (valid_reg),
+    .chain_reg      (chain_reg),
+    .pend_reg       (pend_reg),
+    .wway_reg       (wway_reg),
+    .hold_reg       (hold_reg),
+    .la_reg         (la_reg),
+    .set_reg        (set_reg),
+    .way_reg        (way_reg),
+    .resolved_reg   (u_flow.resolved_reg),
+    .rd_busy_reg    (u_flow.rd_busy_reg),
+    .rsp_cnt_reg    (u_flow.rsp_cnt_reg)
+);

@@ -1,0 +1,525 @@
+// ============================================================================
+// cvh_tracker.v
+// Transaction trackers with hazard chain and release
+// ============================================================================
+`include "cvh_defs.vh"
+
+module cvh_tracker #(
+    parameter TRACKERS       = 64,
+    parameter SF_SETS        = 8192,
+    parameter TIMEOUT_CYCLES = 65536
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Allocation and release
+    input  wire                     alloc_valid,
+    input  wire [   `CVH_TRK_W-1:0] alloc_trk,
+    input  wire [ `CVH_CLASS_W-1:0] alloc_class,
+    input  wire [`CVH_REQ_OP_W-1:0] alloc_opcode,
+    input  wire [    `CVH_LA_W-1:0] alloc_la,
+    input  wire [  `CVH_CORE_W-1:0] alloc_src,
+    input  wire [   `CVH_TXN_W-1:0] alloc_txn,
+    output wire [     TRACKERS-1:0] trk_free,
+    output wire                     rel_valid,
+    output wire [   `CVH_TRK_W-1:0] rel_trk,
+    output wire [ `CVH_CLASS_W-1:0] rel_class,
+
+    // Lookup candidates
+    output wire                     new_valid,
+    input  wire                     new_ready,
+    output wire [   `CVH_TRK_W-1:0] new_trk,
+    output wire [`CVH_REQ_OP_W-1:0] new_opcode,
+    output wire [    `CVH_LA_W-1:0] new_la,
+    output wire [  `CVH_CORE_W-1:0] new_src,
+    output wire                     rep_valid,
+    input  wire                     rep_ready,
+    output wire [   `CVH_TRK_W-1:0] rep_trk,
+    output wire [`CVH_REQ_OP_W-1:0] rep_opcode,
+    output wire [    `CVH_LA_W-1:0] rep_la,
+    output wire [  `CVH_CORE_W-1:0] rep_src,
+
+    // Busy-way query
+    input  wire [$clog2(SF_SETS)-1:0] bw_set,
+    output wire [               11:0] bw_ways,
+
+    // Lookup result
+    input wire                       res_valid,
+    input wire [     `CVH_TRK_W-1:0] res_trk,
+    input wire                       res_wait_way,
+    input wire                       res_hold_way,
+    input wire [$clog2(SF_SETS)-1:0] res_set,
+    input wire [                3:0] res_way,
+    input wire                       res_snp_valid,
+    input wire [  `CVH_SNP_OP_W-1:0] res_snp_op,
+    input wire [     `CVH_CORES-1:0] res_snp_targets,
+    input wire                       res_fwd_valid,
+    input wire [    `CVH_CORE_W-1:0] res_fwd_core,
+    input wire [                1:0] res_grant,
+    input wire                       res_rd_now,
+    input wire                       res_rd_nofwd,
+    input wire [                1:0] res_reply,
+    input wire [  `CVH_GSTATE_W-1:0] res_gstate,
+    input wire                       res_dirty,
+    input wire                       res_need_ack,
+
+    // Per-tracker flags and fields
+    output wire [     TRACKERS*`CVH_LA_W-1:0] trk_la,
+    output wire [   TRACKERS*`CVH_CORE_W-1:0] trk_src,
+    output wire [    TRACKERS*`CVH_TXN_W-1:0] trk_txn,
+    output wire [ TRACKERS*`CVH_GSTATE_W-1:0] trk_gstate,
+    output wire [               TRACKERS-1:0] trk_dirty,
+    output wire [               TRACKERS-1:0] trk_snp_req,
+    output wire [ TRACKERS*`CVH_SNP_OP_W-1:0] trk_snp_op,
+    output wire [    TRACKERS*`CVH_CORES-1:0] trk_snp_targets,
+    output wire [               TRACKERS-1:0] trk_rd_req,
+    output wire [               TRACKERS-1:0] trk_data_req,
+    output wire [               TRACKERS-1:0] trk_msg_req,
+    output wire [TRACKERS*`CVH_MRSP_OP_W-1:0] trk_msg_op,
+
+    // Service pulses
+    input wire                                 snp_sent_valid,
+    input wire [               `CVH_TRK_W-1:0] snp_sent_trk,
+    input wire [           `CVH_RSP_SLOTS-1:0] rsp_valid,
+    input wire [           `CVH_RSP_SLOTS-1:0] rsp_fwded,
+    input wire [           `CVH_RSP_SLOTS-1:0] ack_valid,
+    input wire [`CVH_RSP_SLOTS*`CVH_TRK_W-1:0] rsp_trk,
+    input wire                                 drsp_valid,
+    input wire [               `CVH_TRK_W-1:0] drsp_trk,
+    input wire                                 rd_issue_valid,
+    input wire [               `CVH_TRK_W-1:0] rd_issue_trk,
+    input wire                                 rd_done_valid,
+    input wire [               `CVH_TRK_W-1:0] rd_done_trk,
+    input wire                                 data_sent_valid,
+    input wire [               `CVH_TRK_W-1:0] data_sent_trk,
+    input wire                                 msg_sent_valid,
+    input wire [               `CVH_TRK_W-1:0] msg_sent_trk,
+    input wire                                 wdata_done_valid,
+    input wire [               `CVH_TRK_W-1:0] wdata_done_trk,
+
+    // Errors
+    output wire                  timeout_valid,
+    output wire [`CVH_TRK_W-1:0] timeout_trk,
+    output wire                  proto_err_valid
+);
+
+  localparam TRK_W = `CVH_TRK_W;
+  localparam LA_W = `CVH_LA_W;
+  localparam CORE_W = `CVH_CORE_W;
+  localparam TXN_W = `CVH_TXN_W;
+  localparam OP_W = `CVH_REQ_OP_W;
+  localparam CLASS_W = `CVH_CLASS_W;
+  localparam SET_W = $clog2(SF_SETS);
+  localparam WAY_W = 4;
+  localparam WAYS = 12;
+  localparam PICK_W = (TRACKERS > 1) ? $clog2(TRACKERS) : 1;
+
+  // ==========================================================================
+  // Entry registers
+  // ==========================================================================
+
+  reg  [        TRACKERS-1:0] valid_reg;
+  reg  [        TRACKERS-1:0] chain_reg;
+  reg  [        TRACKERS-1:0] tail_reg;
+  reg  [        TRACKERS-1:0] pend_reg;
+  reg  [        TRACKERS-1:0] wway_reg;
+  reg  [        TRACKERS-1:0] hold_reg;
+
+  reg  [TRACKERS*CLASS_W-1:0] class_reg;
+  reg  [   TRACKERS*OP_W-1:0] opcode_reg;
+  reg  [   TRACKERS*LA_W-1:0] la_reg;
+  reg  [ TRACKERS*CORE_W-1:0] src_reg;
+  reg  [  TRACKERS*TXN_W-1:0] txn_reg;
+  reg  [  TRACKERS*TRK_W-1:0] pred_reg;
+  reg  [  TRACKERS*SET_W-1:0] set_reg;
+  reg  [  TRACKERS*WAY_W-1:0] way_reg;
+
+  reg                         rel_valid_reg;
+  reg  [           TRK_W-1:0] rel_trk_reg;
+  reg  [         CLASS_W-1:0] rel_class_reg;
+  reg                         rel_hold_reg;
+  reg  [           SET_W-1:0] rel_set_reg;
+
+  // The entry being released stays valid for its release cycle and is left
+  // out of the hazard compare, so a request to its line allocated in that
+  // cycle does not chain behind it and miss the wake-up.
+  wire [        TRACKERS-1:0] rel_mask;
+  wire [        TRACKERS-1:0] live;
+
+  assign rel_mask = rel_valid_reg ? ({{(TRACKERS - 1) {1'b0}}, 1'b1} << rel_trk_reg)
+                                  : {TRACKERS{1'b0}};
+  assign live = valid_reg & ~rel_mask;
+
+  assign trk_free = ~valid_reg;
+  assign trk_la = la_reg;
+  assign trk_src = src_reg;
+  assign trk_txn = txn_reg;
+
+  // ==========================================================================
+  // Hazard compare
+  // ==========================================================================
+
+  // Only the youngest entry of a line carries the tail bit, so at most one
+  // entry matches.
+  reg     [TRACKERS-1:0] cam_match;
+  reg     [   TRK_W-1:0] cam_idx;
+
+  always @* begin : p_hazard
+    integer t;
+    cam_idx = {TRK_W{1'b0}};
+    for (t = 0; t < TRACKERS; t = t + 1) begin
+      cam_match[t] = live[t] && tail_reg[t] && (la_reg[t*LA_W+:LA_W] == alloc_la);
+      if (cam_match[t]) begin
+        cam_idx = cam_idx | t[TRK_W-1:0];
+      end
+    end
+  end
+
+  wire              cam_hit = |cam_match;
+
+  // ==========================================================================
+  // New candidate
+  // ==========================================================================
+
+  reg               new_valid_reg;
+  reg  [ TRK_W-1:0] new_trk_reg;
+  reg  [  OP_W-1:0] new_opcode_reg;
+  reg  [  LA_W-1:0] new_la_reg;
+  reg  [CORE_W-1:0] new_src_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      new_valid_reg <= 1'b0;
+    end else begin
+      new_valid_reg <= alloc_valid && !cam_hit;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (alloc_valid) begin
+      new_trk_reg    <= alloc_trk;
+      new_opcode_reg <= alloc_opcode;
+      new_la_reg     <= alloc_la;
+      new_src_reg    <= alloc_src;
+    end
+  end
+
+  assign new_valid  = new_valid_reg;
+  assign new_trk    = new_trk_reg;
+  assign new_opcode = new_opcode_reg;
+  assign new_la     = new_la_reg;
+  assign new_src    = new_src_reg;
+
+  // ==========================================================================
+  // Pending lookups
+  // ==========================================================================
+
+  reg               rep_valid_reg;
+  reg  [ TRK_W-1:0] rep_trk_reg;
+  reg  [  OP_W-1:0] rep_opcode_reg;
+  reg  [  LA_W-1:0] rep_la_reg;
+  reg  [CORE_W-1:0] rep_src_reg;
+
+  wire              pend_any;
+  wire [PICK_W-1:0] pend_idx;
+  wire              rep_load = pend_any && (!rep_valid_reg || rep_ready);
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  cvh_rr_arb #(
+      .N(TRACKERS)
+  ) u_rep_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (pend_reg),
+      .advance    (rep_load),
+      .grant_valid(pend_any),
+      .grant      (),
+      .grant_idx  (pend_idx)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rep_valid_reg <= 1'b0;
+    end else if (rep_load) begin
+      rep_valid_reg <= 1'b1;
+    end else if (rep_ready) begin
+      rep_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rep_load) begin
+      rep_trk_reg    <= pend_idx;
+      rep_opcode_reg <= opcode_reg[pend_idx*OP_W+:OP_W];
+      rep_la_reg     <= la_reg[pend_idx*LA_W+:LA_W];
+      rep_src_reg    <= src_reg[pend_idx*CORE_W+:CORE_W];
+    end
+  end
+
+  assign rep_valid  = rep_valid_reg;
+  assign rep_trk    = rep_trk_reg;
+  assign rep_opcode = rep_opcode_reg;
+  assign rep_la     = rep_la_reg;
+  assign rep_src    = rep_src_reg;
+
+  // ==========================================================================
+  // Entry control
+  // ==========================================================================
+
+  reg  [TRACKERS-1:0] valid_next;
+  reg  [TRACKERS-1:0] chain_next;
+  reg  [TRACKERS-1:0] tail_next;
+  reg  [TRACKERS-1:0] pend_next;
+  reg  [TRACKERS-1:0] wway_next;
+  reg  [TRACKERS-1:0] hold_next;
+
+  wire                rel_frees_way = rel_valid_reg && rel_hold_reg;
+
+  always @* begin : p_entry_next
+    integer t;
+    valid_next = valid_reg;
+    chain_next = chain_reg;
+    tail_next  = tail_reg;
+    pend_next  = pend_reg;
+    wway_next  = wway_reg;
+    hold_next  = hold_reg;
+
+    // Release
+    if (rel_valid_reg) begin
+      valid_next[rel_trk_reg] = 1'b0;
+      tail_next[rel_trk_reg]  = 1'b0;
+      hold_next[rel_trk_reg]  = 1'b0;
+    end
+
+    // Wake the successor and the waiters on a freed way
+    for (t = 0; t < TRACKERS; t = t + 1) begin
+      if (chain_reg[t] && rel_valid_reg && (pred_reg[t*TRK_W+:TRK_W] == rel_trk_reg)) begin
+        chain_next[t] = 1'b0;
+        pend_next[t]  = 1'b1;
+      end
+      if (wway_reg[t] && rel_frees_way && (set_reg[t*SET_W+:SET_W] == rel_set_reg)) begin
+        wway_next[t] = 1'b0;
+        pend_next[t] = 1'b1;
+      end
+    end
+
+    // Lookup offers
+    if (new_valid_reg && !new_ready) begin
+      pend_next[new_trk_reg] = 1'b1;
+    end
+    if (rep_load) begin
+      pend_next[pend_idx] = 1'b0;
+    end
+
+    // Lookup result. A set that frees a way in the same cycle replays at once.
+    if (res_valid) begin
+      if (res_wait_way) begin
+        if (rel_frees_way && (res_set == rel_set_reg)) begin
+          pend_next[res_trk] = 1'b1;
+        end else begin
+          wway_next[res_trk] = 1'b1;
+        end
+      end else begin
+        hold_next[res_trk] = res_hold_way;
+      end
+    end
+
+    // Allocation
+    if (alloc_valid) begin
+      valid_next[alloc_trk] = 1'b1;
+      chain_next[alloc_trk] = cam_hit;
+      tail_next[alloc_trk]  = 1'b1;
+      pend_next[alloc_trk]  = 1'b0;
+      wway_next[alloc_trk]  = 1'b0;
+      hold_next[alloc_trk]  = 1'b0;
+      tail_next             = tail_next & ~cam_match;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      valid_reg <= {TRACKERS{1'b0}};
+      chain_reg <= {TRACKERS{1'b0}};
+      tail_reg  <= {TRACKERS{1'b0}};
+      pend_reg  <= {TRACKERS{1'b0}};
+      wway_reg  <= {TRACKERS{1'b0}};
+      hold_reg  <= {TRACKERS{1'b0}};
+    end else begin
+      valid_reg <= valid_next;
+      chain_reg <= chain_next;
+      tail_reg  <= tail_next;
+      pend_reg  <= pend_next;
+      wway_reg  <= wway_next;
+      hold_reg  <= hold_next;
+    end
+  end
+
+  // Entry fields
+  integer e;
+
+  always @(posedge clk) begin
+    for (e = 0; e < TRACKERS; e = e + 1) begin
+      if (alloc_valid && (alloc_trk == e[TRK_W-1:0])) begin
+        class_reg[e*CLASS_W+:CLASS_W] <= alloc_class;
+        opcode_reg[e*OP_W+:OP_W]      <= alloc_opcode;
+        la_reg[e*LA_W+:LA_W]          <= alloc_la;
+        src_reg[e*CORE_W+:CORE_W]     <= alloc_src;
+        txn_reg[e*TXN_W+:TXN_W]       <= alloc_txn;
+        pred_reg[e*TRK_W+:TRK_W]      <= cam_idx;
+      end
+      if (res_valid && (res_trk == e[TRK_W-1:0])) begin
+        set_reg[e*SET_W+:SET_W] <= res_set;
+        way_reg[e*WAY_W+:WAY_W] <= res_way;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Busy-way query
+  // ==========================================================================
+
+  reg [WAYS-1:0] bw_hit;
+  reg [WAYS-1:0] bw_ways_reg;
+
+  always @* begin : p_busy_ways
+    integer t;
+    bw_hit = {WAYS{1'b0}};
+    for (t = 0; t < TRACKERS; t = t + 1) begin
+      if (valid_reg[t] && hold_reg[t] && (set_reg[t*SET_W+:SET_W] == bw_set)) begin
+        bw_hit = bw_hit | ({{(WAYS - 1) {1'b0}}, 1'b1} << way_reg[t*WAY_W+:WAY_W]);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bw_ways_reg <= {WAYS{1'b0}};
+    end else begin
+      bw_ways_reg <= bw_hit;
+    end
+  end
+
+  assign bw_ways = bw_ways_reg;
+
+  // ==========================================================================
+  // Service flags
+  // ==========================================================================
+
+  wire [TRACKERS-1:0] done;
+
+  cvh_tracker_flow #(
+      .TRACKERS(TRACKERS)
+  ) u_flow (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .alloc_valid     (alloc_valid),
+      .alloc_trk       (alloc_trk),
+      .rel_valid       (rel_valid_reg),
+      .rel_trk         (rel_trk_reg),
+      .res_valid       (res_valid),
+      .res_trk         (res_trk),
+      .res_wait_way    (res_wait_way),
+      .res_snp_valid   (res_snp_valid),
+      .res_snp_op      (res_snp_op),
+      .res_snp_targets (res_snp_targets),
+      .res_fwd_valid   (res_fwd_valid),
+      .res_fwd_core    (res_fwd_core),
+      .res_grant       (res_grant),
+      .res_rd_now      (res_rd_now),
+      .res_rd_nofwd    (res_rd_nofwd),
+      .res_reply       (res_reply),
+      .res_gstate      (res_gstate),
+      .res_dirty       (res_dirty),
+      .res_need_ack    (res_need_ack),
+      .snp_sent_valid  (snp_sent_valid),
+      .snp_sent_trk    (snp_sent_trk),
+      .rsp_valid       (rsp_valid),
+      .rsp_fwded       (rsp_fwded),
+      .ack_valid       (ack_valid),
+      .rsp_trk         (rsp_trk),
+      .drsp_valid      (drsp_valid),
+      .drsp_trk        (drsp_trk),
+      .rd_issue_valid  (rd_issue_valid),
+      .rd_issue_trk    (rd_issue_trk),
+      .rd_done_valid   (rd_done_valid),
+      .rd_done_trk     (rd_done_trk),
+      .data_sent_valid (data_sent_valid),
+      .data_sent_trk   (data_sent_trk),
+      .msg_sent_valid  (msg_sent_valid),
+      .msg_sent_trk    (msg_sent_trk),
+      .wdata_done_valid(wdata_done_valid),
+      .wdata_done_trk  (wdata_done_trk),
+      .trk_gstate      (trk_gstate),
+      .trk_dirty       (trk_dirty),
+      .trk_snp_req     (trk_snp_req),
+      .trk_snp_op      (trk_snp_op),
+      .trk_snp_targets (trk_snp_targets),
+      .trk_rd_req      (trk_rd_req),
+      .trk_data_req    (trk_data_req),
+      .trk_msg_req     (trk_msg_req),
+      .trk_msg_op      (trk_msg_op),
+      .done            (done),
+      .proto_err_valid (proto_err_valid)
+  );
+
+  // ==========================================================================
+  // Release
+  // ==========================================================================
+
+  wire              rel_any;
+  wire [PICK_W-1:0] rel_idx;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  cvh_rr_arb #(
+      .N(TRACKERS)
+  ) u_rel_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (live & done),
+      .advance    (rel_any),
+      .grant_valid(rel_any),
+      .grant      (),
+      .grant_idx  (rel_idx)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rel_valid_reg <= 1'b0;
+    end else begin
+      rel_valid_reg <= rel_any;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rel_any) begin
+      rel_trk_reg   <= rel_idx;
+      rel_class_reg <= class_reg[rel_idx*CLASS_W+:CLASS_W];
+      rel_hold_reg  <= hold_reg[rel_idx];
+      rel_set_reg   <= set_reg[rel_idx*SET_W+:SET_W];
+    end
+  end
+
+  assign rel_valid = rel_valid_reg;
+  assign rel_trk   = rel_trk_reg;
+  assign rel_class = rel_class_reg;
+
+  // ==========================================================================
+  // Timeouts
+  // ==========================================================================
+
+  cvh_tracker_timer #(
+      .TRACKERS      (TRACKERS),
+      .TIMEOUT_CYCLES(TIMEOUT_CYCLES)
+  ) u_timer (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .alloc_valid  (alloc_valid),
+      .alloc_trk    (alloc_trk),
+      .live         (live),
+      .timeout_valid(timeout_valid),
+      .timeout_trk  (timeout_trk)
+  );
+
+endmodule

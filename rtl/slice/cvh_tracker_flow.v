@@ -1,0 +1,398 @@
+// ============================================================================
+// cvh_tracker_flow.v
+// Per-entry service flags after the lookup result
+// ============================================================================
+`include "cvh_defs.vh"
+
+module cvh_tracker_flow #(
+    parameter TRACKERS = 64
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Entry lifetime
+    input wire                  alloc_valid,
+    input wire [`CVH_TRK_W-1:0] alloc_trk,
+    input wire                  rel_valid,
+    input wire [`CVH_TRK_W-1:0] rel_trk,
+
+    // Lookup result
+    input wire                     res_valid,
+    input wire [   `CVH_TRK_W-1:0] res_trk,
+    input wire                     res_wait_way,
+    input wire                     res_snp_valid,
+    input wire [`CVH_SNP_OP_W-1:0] res_snp_op,
+    input wire [   `CVH_CORES-1:0] res_snp_targets,
+    input wire                     res_fwd_valid,
+    input wire [  `CVH_CORE_W-1:0] res_fwd_core,
+    input wire [              1:0] res_grant,
+    input wire                     res_rd_now,
+    input wire                     res_rd_nofwd,
+    input wire [              1:0] res_reply,
+    input wire [`CVH_GSTATE_W-1:0] res_gstate,
+    input wire                     res_dirty,
+    input wire                     res_need_ack,
+
+    // Service pulses
+    input wire                                 snp_sent_valid,
+    input wire [               `CVH_TRK_W-1:0] snp_sent_trk,
+    input wire [           `CVH_RSP_SLOTS-1:0] rsp_valid,
+    input wire [           `CVH_RSP_SLOTS-1:0] rsp_fwded,
+    input wire [           `CVH_RSP_SLOTS-1:0] ack_valid,
+    input wire [`CVH_RSP_SLOTS*`CVH_TRK_W-1:0] rsp_trk,
+    input wire                                 drsp_valid,
+    input wire [               `CVH_TRK_W-1:0] drsp_trk,
+    input wire                                 rd_issue_valid,
+    input wire [               `CVH_TRK_W-1:0] rd_issue_trk,
+    input wire                                 rd_done_valid,
+    input wire [               `CVH_TRK_W-1:0] rd_done_trk,
+    input wire                                 data_sent_valid,
+    input wire [               `CVH_TRK_W-1:0] data_sent_trk,
+    input wire                                 msg_sent_valid,
+    input wire [               `CVH_TRK_W-1:0] msg_sent_trk,
+    input wire                                 wdata_done_valid,
+    input wire [               `CVH_TRK_W-1:0] wdata_done_trk,
+
+    // Flags and fields
+    output wire [ TRACKERS*`CVH_GSTATE_W-1:0] trk_gstate,
+    output wire [               TRACKERS-1:0] trk_dirty,
+    output wire [               TRACKERS-1:0] trk_snp_req,
+    output wire [ TRACKERS*`CVH_SNP_OP_W-1:0] trk_snp_op,
+    output wire [    TRACKERS*`CVH_CORES-1:0] trk_snp_targets,
+    output wire [               TRACKERS-1:0] trk_rd_req,
+    output wire [               TRACKERS-1:0] trk_data_req,
+    output wire [               TRACKERS-1:0] trk_msg_req,
+    output wire [TRACKERS*`CVH_MRSP_OP_W-1:0] trk_msg_op,
+    output wire [               TRACKERS-1:0] done,
+    output wire                               proto_err_valid
+);
+
+  localparam TRK_W = `CVH_TRK_W;
+  localparam CORES = `CVH_CORES;
+  localparam CORE_W = `CVH_CORE_W;
+  localparam SOP_W = `CVH_SNP_OP_W;
+  localparam MOP_W = `CVH_MRSP_OP_W;
+  localparam GS_W = `CVH_GSTATE_W;
+  localparam CNT_W = $clog2(CORES + 1);
+
+  localparam [1:0] GRANT_LATER = 2'd2;
+  localparam [1:0] REPLY_UPGRADE = 2'd1;
+  localparam [1:0] REPLY_COMP = 2'd2;
+  localparam [1:0] REPLY_WRITE = 2'd3;
+
+  // ==========================================================================
+  // Snoop target count
+  // ==========================================================================
+
+  function [CNT_W-1:0] ones;
+    input [CORES-1:0] vector;
+    integer i;
+    begin
+      ones = {CNT_W{1'b0}};
+      for (i = 0; i < CORES; i = i + 1) begin
+        ones = ones + {{(CNT_W - 1) {1'b0}}, vector[i]};
+      end
+    end
+  endfunction
+
+  // Only one entry takes a result per cycle, so one counter serves them all
+  wire    [          CNT_W-1:0] res_first_count = ones(res_snp_targets);
+  wire    [          CORES-1:0] res_fwd_target = {{(CORES - 1) {1'b0}}, 1'b1} << res_fwd_core;
+
+  // ==========================================================================
+  // Flag registers
+  // ==========================================================================
+
+  reg     [       TRACKERS-1:0] resolved_reg;
+  reg     [       TRACKERS-1:0] snp_req_reg;
+  reg     [ TRACKERS*SOP_W-1:0] snp_op_reg;
+  reg     [ TRACKERS*CORES-1:0] targets_reg;
+  reg     [       TRACKERS-1:0] fwd_pend_reg;
+  reg     [TRACKERS*CORE_W-1:0] fwd_core_reg;
+  reg     [ TRACKERS*CNT_W-1:0] rsp_cnt_reg;
+  reg     [       TRACKERS-1:0] fwd_seen_reg;
+  reg     [       TRACKERS-1:0] rd_wait_reg;
+  reg     [       TRACKERS-1:0] rd_req_reg;
+  reg     [       TRACKERS-1:0] rd_busy_reg;
+  reg     [       TRACKERS-1:0] data_req_reg;
+  reg     [       TRACKERS-1:0] msg_req_reg;
+  reg     [ TRACKERS*MOP_W-1:0] msg_op_reg;
+  reg     [       TRACKERS-1:0] upg_wait_reg;
+  reg     [       TRACKERS-1:0] comp_wait_reg;
+  reg     [       TRACKERS-1:0] wdata_seen_reg;
+  reg     [       TRACKERS-1:0] ack_wait_reg;
+  reg     [  TRACKERS*GS_W-1:0] gstate_reg;
+  reg     [       TRACKERS-1:0] dirty_reg;
+
+  reg     [       TRACKERS-1:0] resolved_next;
+  reg     [       TRACKERS-1:0] snp_req_next;
+  reg     [ TRACKERS*SOP_W-1:0] snp_op_next;
+  reg     [ TRACKERS*CORES-1:0] targets_next;
+  reg     [       TRACKERS-1:0] fwd_pend_next;
+  reg     [TRACKERS*CORE_W-1:0] fwd_core_next;
+  reg     [ TRACKERS*CNT_W-1:0] rsp_cnt_next;
+  reg     [       TRACKERS-1:0] fwd_seen_next;
+  reg     [       TRACKERS-1:0] rd_wait_next;
+  reg     [       TRACKERS-1:0] rd_req_next;
+  reg     [       TRACKERS-1:0] rd_busy_next;
+  reg     [       TRACKERS-1:0] data_req_next;
+  reg     [       TRACKERS-1:0] msg_req_next;
+  reg     [ TRACKERS*MOP_W-1:0] msg_op_next;
+  reg     [       TRACKERS-1:0] upg_wait_next;
+  reg     [       TRACKERS-1:0] comp_wait_next;
+  reg     [       TRACKERS-1:0] wdata_seen_next;
+  reg     [       TRACKERS-1:0] ack_wait_next;
+  reg     [  TRACKERS*GS_W-1:0] gstate_next;
+  reg     [       TRACKERS-1:0] dirty_next;
+
+  reg     [       TRACKERS-1:0] all_rsp;
+  reg     [       TRACKERS-1:0] rsp_over;
+  reg     [       TRACKERS-1:0] ack_over;
+
+  // ==========================================================================
+  // Next state per entry
+  // ==========================================================================
+
+  reg     [          TRK_W-1:0] index;
+  reg     [          CNT_W-1:0] count;
+  reg     [                1:0] rsp_hits;
+  reg     [                1:0] ack_hits;
+  reg                           fwd_hit;
+  reg                           res_hit;
+  reg                           fwd_launch;
+  integer                       t;
+  integer                       j;
+
+  always @* begin
+    resolved_next   = resolved_reg;
+    snp_req_next    = snp_req_reg;
+    snp_op_next     = snp_op_reg;
+    targets_next    = targets_reg;
+    fwd_pend_next   = fwd_pend_reg;
+    fwd_core_next   = fwd_core_reg;
+    rsp_cnt_next    = rsp_cnt_reg;
+    fwd_seen_next   = fwd_seen_reg;
+    rd_wait_next    = rd_wait_reg;
+    rd_req_next     = rd_req_reg;
+    rd_busy_next    = rd_busy_reg;
+    data_req_next   = data_req_reg;
+    msg_req_next    = msg_req_reg;
+    msg_op_next     = msg_op_reg;
+    upg_wait_next   = upg_wait_reg;
+    comp_wait_next  = comp_wait_reg;
+    wdata_seen_next = wdata_seen_reg;
+    ack_wait_next   = ack_wait_reg;
+    gstate_next     = gstate_reg;
+    dirty_next      = dirty_reg;
+
+    for (t = 0; t < TRACKERS; t = t + 1) begin
+      index    = t[TRK_W-1:0];
+      count    = rsp_cnt_reg[t*CNT_W+:CNT_W];
+
+      // Responses naming this entry, up to two on s_rsp and one on s_dat
+      rsp_hits = {1'b0, drsp_valid && (drsp_trk == index)};
+      ack_hits = 2'd0;
+      fwd_hit  = 1'b0;
+      for (j = 0; j < `CVH_RSP_SLOTS; j = j + 1) begin
+        if (rsp_trk[j*TRK_W+:TRK_W] == index) begin
+          rsp_hits = rsp_hits + {1'b0, rsp_valid[j]};
+          ack_hits = ack_hits + {1'b0, ack_valid[j]};
+          fwd_hit  = fwd_hit || (rsp_valid[j] && rsp_fwded[j]);
+        end
+      end
+      rsp_over[t] = {{(CNT_W - 2) {1'b0}}, rsp_hits} > count;
+      ack_over[t] = ack_hits > {1'b0, ack_wait_reg[t]};
+
+      all_rsp[t]  = !snp_req_reg[t] && !fwd_pend_reg[t] && (count == {CNT_W{1'b0}});
+      res_hit     = res_valid && !res_wait_way && (res_trk == index);
+
+      // SnpUniqueFwd follows once every first-phase response is in
+      fwd_launch  = fwd_pend_reg[t] && !snp_req_reg[t] && (count == {CNT_W{1'b0}});
+
+      // Snoops
+      if (res_hit) begin
+        resolved_next[t]                = 1'b1;
+        snp_req_next[t]                 = res_snp_valid || res_fwd_valid;
+        fwd_pend_next[t]                = res_snp_valid && res_fwd_valid;
+        fwd_core_next[t*CORE_W+:CORE_W] = res_fwd_core;
+        if (res_snp_valid) begin
+          snp_op_next[t*SOP_W+:SOP_W]  = res_snp_op;
+          targets_next[t*CORES+:CORES] = res_snp_targets;
+          rsp_cnt_next[t*CNT_W+:CNT_W] = res_first_count;
+        end else begin
+          snp_op_next[t*SOP_W+:SOP_W]  = `CVH_SNP_UNIQUE_FWD;
+          targets_next[t*CORES+:CORES] = res_fwd_target;
+          rsp_cnt_next[t*CNT_W+:CNT_W] = {{(CNT_W - 1) {1'b0}}, res_fwd_valid};
+        end
+      end else if (fwd_launch) begin
+        snp_req_next[t] = 1'b1;
+        fwd_pend_next[t] = 1'b0;
+        snp_op_next[t*SOP_W+:SOP_W] = `CVH_SNP_UNIQUE_FWD;
+        targets_next[t*CORES+:CORES] = {{(CORES - 1) {1'b0}}, 1'b1}
+                                       << fwd_core_reg[t*CORE_W+:CORE_W];
+        rsp_cnt_next[t*CNT_W+:CNT_W] = {{(CNT_W - 1) {1'b0}}, 1'b1};
+      end else begin
+        if (snp_sent_valid && (snp_sent_trk == index)) begin
+          snp_req_next[t] = 1'b0;
+        end
+
+        // Surplus responses are dropped and reported
+        rsp_cnt_next[t*CNT_W+:CNT_W] = rsp_over[t] ? {CNT_W{1'b0}}
+                                                   : count - {{(CNT_W - 2) {1'b0}}, rsp_hits};
+      end
+      if (fwd_hit && (count != {CNT_W{1'b0}})) begin
+        fwd_seen_next[t] = 1'b1;
+      end
+
+      // Memory read and line data
+      if (res_hit) begin
+        rd_req_next[t]  = res_rd_now;
+        rd_wait_next[t] = res_rd_nofwd && !res_rd_now;
+      end else if (rd_wait_reg[t] && all_rsp[t]) begin
+        rd_wait_next[t] = 1'b0;
+        rd_req_next[t]  = !fwd_seen_reg[t];
+      end else if (rd_issue_valid && (rd_issue_trk == index)) begin
+        rd_req_next[t] = 1'b0;
+      end
+      if (rd_issue_valid && (rd_issue_trk == index)) begin
+        rd_busy_next[t] = 1'b1;
+      end else if (rd_done_valid && (rd_done_trk == index)) begin
+        rd_busy_next[t] = 1'b0;
+      end
+      if (rd_done_valid && (rd_done_trk == index)) begin
+        data_req_next[t] = 1'b1;
+      end else if (data_sent_valid && (data_sent_trk == index)) begin
+        data_req_next[t] = 1'b0;
+      end
+
+      // Messages on m_rsp
+      if (wdata_done_valid && (wdata_done_trk == index)) begin
+        wdata_seen_next[t] = 1'b1;
+      end
+      if (res_hit) begin
+        gstate_next[t*GS_W+:GS_W] = res_gstate;
+        dirty_next[t] = res_dirty;
+        upg_wait_next[t] = (res_grant != GRANT_LATER) && (res_reply == REPLY_UPGRADE);
+        comp_wait_next[t] = (res_grant != GRANT_LATER) && (res_reply == REPLY_WRITE);
+        msg_req_next[t] = (res_grant == GRANT_LATER) || (res_reply == REPLY_COMP)
+                          || (res_reply == REPLY_WRITE);
+        if (res_grant == GRANT_LATER) begin
+          msg_op_next[t*MOP_W+:MOP_W] = `CVH_MRSP_GRANT;
+        end else if (res_reply == REPLY_WRITE) begin
+          msg_op_next[t*MOP_W+:MOP_W] = `CVH_MRSP_WDATA_GO;
+        end else begin
+          msg_op_next[t*MOP_W+:MOP_W] = `CVH_MRSP_COMP;
+        end
+      end else if (msg_req_reg[t]) begin
+        if (msg_sent_valid && (msg_sent_trk == index)) begin
+          msg_req_next[t] = 1'b0;
+        end
+      end else if (upg_wait_reg[t] && all_rsp[t]) begin
+        upg_wait_next[t]            = 1'b0;
+        msg_req_next[t]             = 1'b1;
+        msg_op_next[t*MOP_W+:MOP_W] = `CVH_MRSP_COMP_UPG;
+      end else if (comp_wait_reg[t] && wdata_seen_reg[t]) begin
+        comp_wait_next[t]           = 1'b0;
+        msg_req_next[t]             = 1'b1;
+        msg_op_next[t*MOP_W+:MOP_W] = `CVH_MRSP_COMP;
+      end
+
+      // CompAck
+      if (res_hit) begin
+        ack_wait_next[t] = res_need_ack;
+      end else if (ack_hits != 2'd0) begin
+        ack_wait_next[t] = 1'b0;
+      end
+
+      // Clear on allocation and release
+      if ((alloc_valid && (alloc_trk == index)) || (rel_valid && (rel_trk == index))) begin
+        resolved_next[t]             = 1'b0;
+        snp_req_next[t]              = 1'b0;
+        fwd_pend_next[t]             = 1'b0;
+        rsp_cnt_next[t*CNT_W+:CNT_W] = {CNT_W{1'b0}};
+        fwd_seen_next[t]             = 1'b0;
+        rd_wait_next[t]              = 1'b0;
+        rd_req_next[t]               = 1'b0;
+        rd_busy_next[t]              = 1'b0;
+        data_req_next[t]             = 1'b0;
+        msg_req_next[t]              = 1'b0;
+        upg_wait_next[t]             = 1'b0;
+        comp_wait_next[t]            = 1'b0;
+        wdata_seen_next[t]           = 1'b0;
+        ack_wait_next[t]             = 1'b0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Registers
+  // ==========================================================================
+
+  reg proto_err_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      resolved_reg   <= {TRACKERS{1'b0}};
+      snp_req_reg    <= {TRACKERS{1'b0}};
+      fwd_pend_reg   <= {TRACKERS{1'b0}};
+      rsp_cnt_reg    <= {(TRACKERS * CNT_W) {1'b0}};
+      fwd_seen_reg   <= {TRACKERS{1'b0}};
+      rd_wait_reg    <= {TRACKERS{1'b0}};
+      rd_req_reg     <= {TRACKERS{1'b0}};
+      rd_busy_reg    <= {TRACKERS{1'b0}};
+      data_req_reg   <= {TRACKERS{1'b0}};
+      msg_req_reg    <= {TRACKERS{1'b0}};
+      upg_wait_reg   <= {TRACKERS{1'b0}};
+      comp_wait_reg  <= {TRACKERS{1'b0}};
+      wdata_seen_reg <= {TRACKERS{1'b0}};
+      ack_wait_reg   <= {TRACKERS{1'b0}};
+      proto_err_reg  <= 1'b0;
+    end else begin
+      resolved_reg   <= resolved_next;
+      snp_req_reg    <= snp_req_next;
+      fwd_pend_reg   <= fwd_pend_next;
+      rsp_cnt_reg    <= rsp_cnt_next;
+      fwd_seen_reg   <= fwd_seen_next;
+      rd_wait_reg    <= rd_wait_next;
+      rd_req_reg     <= rd_req_next;
+      rd_busy_reg    <= rd_busy_next;
+      data_req_reg   <= data_req_next;
+      msg_req_reg    <= msg_req_next;
+      upg_wait_reg   <= upg_wait_next;
+      comp_wait_reg  <= comp_wait_next;
+      wdata_seen_reg <= wdata_seen_next;
+      ack_wait_reg   <= ack_wait_next;
+      proto_err_reg  <= |{rsp_over, ack_over};
+    end
+  end
+
+  // Fields that are read only while their flag is set
+  always @(posedge clk) begin
+    snp_op_reg   <= snp_op_next;
+    targets_reg  <= targets_next;
+    fwd_core_reg <= fwd_core_next;
+    msg_op_reg   <= msg_op_next;
+    gstate_reg   <= gstate_next;
+    dirty_reg    <= dirty_next;
+  end
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+
+  assign trk_gstate = gstate_reg;
+  assign trk_dirty = dirty_reg;
+  assign trk_snp_req = snp_req_reg;
+  assign trk_snp_op = snp_op_reg;
+  assign trk_snp_targets = targets_reg;
+  assign trk_rd_req = rd_req_reg;
+  assign trk_data_req = data_req_reg;
+  assign trk_msg_req = msg_req_reg;
+  assign trk_msg_op = msg_op_reg;
+  assign proto_err_valid = proto_err_reg;
+
+  // An entry is done when nothing is left to send or to wait for
+  assign done = resolved_reg & all_rsp & ~rd_wait_reg & ~rd_req_reg & ~rd_busy_reg
+                & ~data_req_reg & ~msg_req_reg & ~upg_wait_reg & ~comp_wait_reg & ~ack_wait_reg;
+
+endmodule
