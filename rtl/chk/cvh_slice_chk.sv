@@ -1,0 +1,148 @@
+// ============================================================================
+// cvh_slice_chk.sv
+// Assertions on the inbound lanes of one slice
+// ============================================================================
+`include "cvh_defs.vh"
+
+module cvh_slice_chk (
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        s_req_valid,
+    input logic                        s_req_ready,
+    input logic [   `CVH_REQ_OP_W-1:0] s_req_opcode,
+    input logic [`CVH_REQ_CLASSES-1:0] s_req_crd,
+    input logic                        s_dat_valid,
+    input logic                        s_dat_ready,
+    input logic [  `CVH_SDAT_OP_W-1:0] s_dat_opcode,
+    input logic [     `CVH_HTID_W-1:0] s_dat_htid,
+    input logic [     `CVH_CORE_W-1:0] s_dat_src,
+    input logic                        s_dat_dirty,
+    input logic                        s_dat_beat,
+    input logic                        s_dat_crd
+);
+
+  localparam CLASSES = `CVH_REQ_CLASSES;
+
+  // ==========================================================================
+  // Request lane
+  // ==========================================================================
+
+  // Input assumption: the crossbar never offers a transfer the slice is not ready for
+  a_req_no_valid_unready :
+  assert property (@(posedge clk) disable iff (!rst_n) s_req_valid |-> s_req_ready)
+  else $error("s_req_valid while s_req_ready is low");
+
+  // Credit class of each request opcode
+  logic [CLASSES-1:0] req_class_hit;
+  always_comb begin
+    req_class_hit = '0;
+    case (s_req_opcode)
+      `CVH_REQ_READ_SHARED, `CVH_REQ_READ_UNIQUE, `CVH_REQ_MAKE_UNIQUE:
+      req_class_hit[`CVH_CLASS_READ] = 1'b1;
+      `CVH_REQ_WRITE_BACK, `CVH_REQ_EVICT: req_class_hit[`CVH_CLASS_WREVICT] = 1'b1;
+      `CVH_REQ_ATOMIC: req_class_hit[`CVH_CLASS_ATOMIC] = 1'b1;
+      default: req_class_hit = '0;
+    endcase
+  end
+
+  wire req_take = s_req_valid && s_req_ready;
+
+  // Credits held by the sender per class: returned pulses minus transfers
+  logic [3:0] req_credits[CLASSES];
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int c = 0; c < CLASSES; c++) req_credits[c] <= '0;
+    end else begin
+      for (int c = 0; c < CLASSES; c++) begin
+        req_credits[c] <= req_credits[c] + 4'(s_req_crd[c]) - 4'(req_take && req_class_hit[c]);
+      end
+    end
+  end
+
+  a_req_read_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   req_take && req_class_hit[`CVH_CLASS_READ] |-> req_credits[`CVH_CLASS_READ] != '0)
+  else $error("read request without a credit");
+
+  a_req_wrevict_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   req_take && req_class_hit[`CVH_CLASS_WREVICT]
+                   |-> req_credits[`CVH_CLASS_WREVICT] != '0)
+  else $error("write-evict request without a credit");
+
+  a_req_atomic_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   req_take && req_class_hit[`CVH_CLASS_ATOMIC]
+                   |-> req_credits[`CVH_CLASS_ATOMIC] != '0)
+  else $error("atomic request without a credit");
+
+  a_req_read_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   req_credits[`CVH_CLASS_READ] <= `CVH_CRD_READ)
+  else $error("more read credits returned than the buffer holds");
+
+  a_req_wrevict_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   req_credits[`CVH_CLASS_WREVICT] <= `CVH_CRD_WREVICT)
+  else $error("more write-evict credits returned than the buffer holds");
+
+  a_req_atomic_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   req_credits[`CVH_CLASS_ATOMIC] <= `CVH_CRD_ATOMIC)
+  else $error("more atomic credits returned than the buffer holds");
+
+  // ==========================================================================
+  // Data lane
+  // ==========================================================================
+
+  a_dat_no_valid_unready :
+  assert property (@(posedge clk) disable iff (!rst_n) s_dat_valid |-> s_dat_ready)
+  else $error("s_dat_valid while s_dat_ready is low");
+
+  wire dat_take = s_dat_valid && s_dat_ready;
+
+  // Beat 1 follows beat 0 of the same message with the header held
+  logic dat_mid_reg;
+  logic [`CVH_SDAT_OP_W+`CVH_HTID_W+`CVH_CORE_W:0] dat_header_reg;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dat_mid_reg    <= 1'b0;
+      dat_header_reg <= '0;
+    end else if (dat_take) begin
+      dat_mid_reg    <= !s_dat_beat;
+      dat_header_reg <= {s_dat_opcode, s_dat_htid, s_dat_src, s_dat_dirty};
+    end
+  end
+
+  a_dat_beat_order :
+  assert property (@(posedge clk) disable iff (!rst_n) dat_take |-> s_dat_beat == dat_mid_reg)
+  else $error("s_dat beats out of order");
+
+  a_dat_header_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   dat_take && s_dat_beat |->
+                   {s_dat_opcode, s_dat_htid, s_dat_src, s_dat_dirty} == dat_header_reg)
+  else $error("s_dat header changed on beat 1");
+
+  // One credit per message, spent on beat 0
+  logic [3:0] dat_credits;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dat_credits <= '0;
+    end else begin
+      dat_credits <= dat_credits + 4'(s_dat_crd) - 4'(dat_take && !s_dat_beat);
+    end
+  end
+
+  a_dat_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   dat_take && !s_dat_beat |-> dat_credits != '0)
+  else $error("s_dat message without a credit");
+
+  a_dat_credit_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) dat_credits <= `CVH_CRD_DAT)
+  else $error("more s_dat credits returned than the lane holds");
+
+endmodule
+
+bind cvh_slice cvh_slice_chk u_cvh_slice_chk (.*);

@@ -1,0 +1,16 @@
+// ============================================================================
+// cvh_chk.f
+// Bound assertion checkers of the home node
+// ============================================================================
++incdir+rtl/include
+
+rtl/chk/cvh_fifo_chk.sv
+rtl/chk/cvh_mem_chk.sv
+rtl/chk/cvh_victim_chk.sv
+rtl/chk/cvh_dsend_chk.sv
+rtl/chk/cvh_sf_chk.sv
+rtl/chk/cvh_ingress_chk.sv
+rtl/chk/cvh_tracker_chk.sv
+rtl/chk/cvh_snoop_chk.sv
+rtl/chk/cvh_egress_chk.sv
+rtl/chk/cvh_slice_chk.sv

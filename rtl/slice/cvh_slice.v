@@ -1,0 +1,740 @@
+// ============================================================================
+// cvh_slice.v
+// One home node slice
+// ============================================================================
+`include "cvh_defs.vh"
+
+module cvh_slice #(
+    parameter SF_SETS   = 8192,
+    parameter MEM_READS = 48
+) (
+    input wire                    clk,
+    input wire                    rst_n,
+    // Constant per instance; a port rather than a parameter, so that every
+    // slice is the same module in simulation and in hierarchical synthesis
+    input wire [`CVH_SLICE_W-1:0] slice_id,
+
+    // Request channel
+    input  wire                        s_req_valid,
+    output wire                        s_req_ready,
+    input  wire [   `CVH_REQ_OP_W-1:0] s_req_opcode,
+    input  wire [       `CVH_PA_W-1:0] s_req_addr,
+    input  wire [     `CVH_CORE_W-1:0] s_req_src,
+    input  wire [      `CVH_TXN_W-1:0] s_req_txn,
+    input  wire                        s_req_resv,
+    input  wire [     `CVH_ATOP_W-1:0] s_req_atop,
+    input  wire                        s_req_atsize,
+    input  wire [                63:0] s_req_operand,
+    input  wire [                63:0] s_req_compare,
+    output wire [`CVH_REQ_CLASSES-1:0] s_req_crd,
+
+    // Response channel in
+    input  wire                                    s_rsp_valid,
+    output wire                                    s_rsp_ready,
+    input  wire [              `CVH_RSP_SLOTS-1:0] s_rsp_slot_valid,
+    input  wire [`CVH_RSP_SLOTS*`CVH_RSP_OP_W-1:0] s_rsp_opcode,
+    input  wire [  `CVH_RSP_SLOTS*`CVH_HTID_W-1:0] s_rsp_htid,
+    input  wire [  `CVH_RSP_SLOTS*`CVH_CORE_W-1:0] s_rsp_src,
+    output wire                                    s_rsp_crd,
+
+    // Data channel in
+    input  wire                      s_dat_valid,
+    output wire                      s_dat_ready,
+    input  wire [`CVH_SDAT_OP_W-1:0] s_dat_opcode,
+    input  wire [   `CVH_HTID_W-1:0] s_dat_htid,
+    input  wire [   `CVH_CORE_W-1:0] s_dat_src,
+    input  wire                      s_dat_dirty,
+    input  wire                      s_dat_beat,
+    input  wire [   `CVH_DATA_W-1:0] s_dat_data,
+    input  wire                      s_dat_poison,
+    output wire                      s_dat_crd,
+
+    // Snoop channel
+    output wire                     m_snp_valid,
+    input  wire                     m_snp_ready,
+    output wire [`CVH_SNP_OP_W-1:0] m_snp_opcode,
+    output wire [    `CVH_PA_W-1:0] m_snp_addr,
+    output wire [   `CVH_CORES-1:0] m_snp_targets,
+    output wire [  `CVH_HTID_W-1:0] m_snp_htid,
+    output wire [  `CVH_CORE_W-1:0] m_snp_fwd_core,
+    output wire [   `CVH_TXN_W-1:0] m_snp_fwd_txn,
+
+    // Response channel out
+    output wire                      m_rsp_valid,
+    input  wire                      m_rsp_ready,
+    output wire [`CVH_MRSP_OP_W-1:0] m_rsp_opcode,
+    output wire [   `CVH_CORE_W-1:0] m_rsp_tgt,
+    output wire [    `CVH_TXN_W-1:0] m_rsp_txn,
+    output wire [   `CVH_HTID_W-1:0] m_rsp_htid,
+    output wire                      m_rsp_dirty,
+    output wire [  `CVH_CLASS_W-1:0] m_rsp_class,
+
+    // Data channel out
+    output wire                      m_dat_valid,
+    input  wire                      m_dat_ready,
+    output wire [`CVH_MDAT_OP_W-1:0] m_dat_opcode,
+    output wire [   `CVH_CORE_W-1:0] m_dat_tgt,
+    output wire [    `CVH_TXN_W-1:0] m_dat_txn,
+    output wire [   `CVH_HTID_W-1:0] m_dat_htid,
+    output wire [ `CVH_GSTATE_W-1:0] m_dat_state,
+    output wire                      m_dat_beat,
+    output wire [   `CVH_DATA_W-1:0] m_dat_data,
+    output wire                      m_dat_poison,
+
+    // Memory port
+    output wire                     m_axi_awvalid,
+    input  wire                     m_axi_awready,
+    output wire [`CVH_AXI_ID_W-1:0] m_axi_awid,
+    output wire [    `CVH_PA_W-1:0] m_axi_awaddr,
+    output wire [              7:0] m_axi_awlen,
+    output wire [              2:0] m_axi_awsize,
+    output wire [              1:0] m_axi_awburst,
+    output wire                     m_axi_wvalid,
+    input  wire                     m_axi_wready,
+    output wire [  `CVH_DATA_W-1:0] m_axi_wdata,
+    output wire [  `CVH_STRB_W-1:0] m_axi_wstrb,
+    output wire                     m_axi_wlast,
+    output wire                     m_axi_wuser,
+    input  wire                     m_axi_bvalid,
+    output wire                     m_axi_bready,
+    input  wire [`CVH_AXI_ID_W-1:0] m_axi_bid,
+    input  wire [              1:0] m_axi_bresp,
+    output wire                     m_axi_arvalid,
+    input  wire                     m_axi_arready,
+    output wire [`CVH_AXI_ID_W-1:0] m_axi_arid,
+    output wire [    `CVH_PA_W-1:0] m_axi_araddr,
+    output wire [              7:0] m_axi_arlen,
+    output wire [              2:0] m_axi_arsize,
+    output wire [              1:0] m_axi_arburst,
+    input  wire                     m_axi_rvalid,
+    output wire                     m_axi_rready,
+    input  wire [`CVH_AXI_ID_W-1:0] m_axi_rid,
+    input  wire [  `CVH_DATA_W-1:0] m_axi_rdata,
+    input  wire [              1:0] m_axi_rresp,
+    input  wire                     m_axi_rlast,
+
+    // Error and timeout pulses
+    output wire                       err_sf_corr_valid,
+    output wire                       err_sf_uncorr_valid,
+    output wire [$clog2(SF_SETS)-1:0] err_sf_set,
+    output wire                       err_lb_corr_valid,
+    output wire                       err_lb_uncorr_valid,
+    output wire                       err_vd_corr_valid,
+    output wire                       err_vd_uncorr_valid,
+    output wire                       err_ingress_proto_valid,
+    output wire                       err_tracker_proto_valid,
+    output wire                       err_snoop_proto_valid,
+    output wire                       err_victim_proto_valid,
+    output wire                       err_victim_write_valid,
+    output wire                       err_timeout_valid,
+    output wire [     `CVH_TRK_W-1:0] err_timeout_trk
+);
+
+  localparam TRACKERS = 64;
+  localparam VICTIMS = 64;
+  localparam SET_W = $clog2(SF_SETS);
+  localparam LB_ROW_W = $clog2(2 * TRACKERS);
+  localparam VD_ROW_W = $clog2(2 * VICTIMS);
+
+  // ==========================================================================
+  // Internal signals
+  // ==========================================================================
+
+  // Initialization
+  wire                                 init_done;
+
+  // Allocation and release
+  wire                                 alloc_valid;
+  wire [               `CVH_TRK_W-1:0] alloc_trk;
+  wire [             `CVH_CLASS_W-1:0] alloc_class;
+  wire [            `CVH_REQ_OP_W-1:0] alloc_opcode;
+  wire [                `CVH_LA_W-1:0] alloc_la;
+  wire [              `CVH_CORE_W-1:0] alloc_src;
+  wire [               `CVH_TXN_W-1:0] alloc_txn;
+  wire [                 TRACKERS-1:0] trk_free;
+  wire                                 rel_valid;
+  wire [               `CVH_TRK_W-1:0] rel_trk;
+  wire [             `CVH_CLASS_W-1:0] rel_class;
+
+  // Ingress messages
+  wire                                 ing_msg_valid;
+  wire                                 ing_msg_ready;
+  wire [           `CVH_MRSP_OP_W-1:0] ing_msg_op;
+  wire [              `CVH_CORE_W-1:0] ing_msg_tgt;
+  wire [               `CVH_TXN_W-1:0] ing_msg_txn;
+  wire [             `CVH_CLASS_W-1:0] ing_msg_class;
+
+  // Lookup candidates and busy ways
+  wire                                 new_valid;
+  wire                                 new_ready;
+  wire [               `CVH_TRK_W-1:0] new_trk;
+  wire [            `CVH_REQ_OP_W-1:0] new_opcode;
+  wire [                `CVH_LA_W-1:0] new_la;
+  wire [              `CVH_CORE_W-1:0] new_src;
+  wire                                 rep_valid;
+  wire                                 rep_ready;
+  wire [               `CVH_TRK_W-1:0] rep_trk;
+  wire [            `CVH_REQ_OP_W-1:0] rep_opcode;
+  wire [                `CVH_LA_W-1:0] rep_la;
+  wire [              `CVH_CORE_W-1:0] rep_src;
+  wire [                    SET_W-1:0] bw_set;
+  wire [                         11:0] bw_ways;
+
+  // Lookup result
+  wire                                 res_valid;
+  wire [               `CVH_TRK_W-1:0] res_trk;
+  wire                                 res_wait_way;
+  wire                                 res_hold_way;
+  wire [                    SET_W-1:0] res_set;
+  wire [                          3:0] res_way;
+  wire                                 res_snp_valid;
+  wire [            `CVH_SNP_OP_W-1:0] res_snp_op;
+  wire [               `CVH_CORES-1:0] res_snp_targets;
+  wire                                 res_fwd_valid;
+  wire [              `CVH_CORE_W-1:0] res_fwd_core;
+  wire [                          1:0] res_grant;
+  wire                                 res_rd_now;
+  wire                                 res_rd_nofwd;
+  wire [                          1:0] res_reply;
+  wire [            `CVH_GSTATE_W-1:0] res_gstate;
+  wire                                 res_dirty;
+  wire                                 res_need_ack;
+
+  // Fast Grant
+  wire                                 fg_valid;
+  wire [               `CVH_TRK_W-1:0] fg_trk;
+  wire                                 fg_ready;
+
+  // Tracker flags and fields
+  wire [       TRACKERS*`CVH_LA_W-1:0] trk_la;
+  wire [     TRACKERS*`CVH_CORE_W-1:0] trk_src;
+  wire [      TRACKERS*`CVH_TXN_W-1:0] trk_txn;
+  wire [   TRACKERS*`CVH_GSTATE_W-1:0] trk_gstate;
+  wire [                 TRACKERS-1:0] trk_dirty;
+  wire [                 TRACKERS-1:0] trk_snp_req;
+  wire [   TRACKERS*`CVH_SNP_OP_W-1:0] trk_snp_op;
+  wire [      TRACKERS*`CVH_CORES-1:0] trk_snp_targets;
+  wire [                 TRACKERS-1:0] trk_rd_req;
+  wire [                 TRACKERS-1:0] trk_data_req;
+  wire [                 TRACKERS-1:0] trk_msg_req;
+  wire [  TRACKERS*`CVH_MRSP_OP_W-1:0] trk_msg_op;
+
+  // Service pulses
+  wire                                 snp_sent_valid;
+  wire [               `CVH_TRK_W-1:0] snp_sent_trk;
+  wire [           `CVH_RSP_SLOTS-1:0] rsp_valid;
+  wire [           `CVH_RSP_SLOTS-1:0] rsp_fwded;
+  wire [           `CVH_RSP_SLOTS-1:0] ack_valid;
+  wire [`CVH_RSP_SLOTS*`CVH_TRK_W-1:0] rsp_trk;
+  wire                                 drsp_valid;
+  wire [               `CVH_TRK_W-1:0] drsp_trk;
+  // verilator lint_off UNUSEDSIGNAL
+  // Snoop data is dropped in this build, so its dirty flag has no reader.
+  wire                                 drsp_dirty;
+  // verilator lint_on UNUSEDSIGNAL
+  wire                                 rd_issue_valid;
+  wire [               `CVH_TRK_W-1:0] rd_issue_trk;
+  wire                                 rd_done_valid;
+  wire [               `CVH_TRK_W-1:0] rd_done_trk;
+  wire                                 data_sent_valid;
+  wire [               `CVH_TRK_W-1:0] data_sent_trk;
+  wire                                 msg_sent_valid;
+  wire [               `CVH_TRK_W-1:0] msg_sent_trk;
+  wire                                 wdata_done_valid;
+  wire [               `CVH_TRK_W-1:0] wdata_done_trk;
+
+  // Victim entries and memory writes
+  wire                                 vic_free_valid;
+  wire [               `CVH_VIC_W-1:0] vic_free_idx;
+  wire                                 vic_alloc_valid;
+  wire [               `CVH_TRK_W-1:0] vic_alloc_trk;
+  wire [                `CVH_LA_W-1:0] vic_alloc_la;
+  wire [                  VICTIMS-1:0] vic_wr_req;
+  wire [        VICTIMS*`CVH_LA_W-1:0] vic_la;
+  wire                                 wr_issue_valid;
+  wire [               `CVH_VIC_W-1:0] wr_issue_vic;
+  wire                                 wr_done_valid;
+  wire [               `CVH_VIC_W-1:0] wr_done_vic;
+  wire [                          1:0] wr_done_resp;
+  wire [                `CVH_LA_W-1:0] hold_la;
+  wire                                 hold_hit;
+
+  // Data buffer ports
+  wire                                 lb_wr_valid;
+  wire [                 LB_ROW_W-1:0] lb_wr_row;
+  wire [              `CVH_DATA_W-1:0] lb_wr_data;
+  wire                                 lb_wr_poison;
+  wire                                 lb_rd_valid;
+  wire [                 LB_ROW_W-1:0] lb_rd_row;
+  wire                                 lb_rd_data_valid;
+  wire [              `CVH_DATA_W-1:0] lb_rd_data;
+  wire                                 lb_rd_poison;
+  wire                                 lb_rd_corr;
+  wire                                 lb_rd_uncorr;
+  wire                                 vd_wr_valid;
+  wire [                 VD_ROW_W-1:0] vd_wr_row;
+  wire [              `CVH_DATA_W-1:0] vd_wr_data;
+  wire                                 vd_wr_poison;
+  wire                                 vd_rd_valid;
+  wire [                 VD_ROW_W-1:0] vd_rd_row;
+  wire                                 vd_rd_data_valid;
+  wire [              `CVH_DATA_W-1:0] vd_rd_data;
+  wire                                 vd_rd_poison;
+  wire                                 vd_rd_corr;
+  wire                                 vd_rd_uncorr;
+
+  // ==========================================================================
+  // Ingress
+  // ==========================================================================
+
+  cvh_ingress #(
+      .TRACKERS(TRACKERS)
+  ) u_ingress (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .slice_id       (slice_id),
+      .init_done      (init_done),
+      .s_req_valid    (s_req_valid),
+      .s_req_ready    (s_req_ready),
+      .s_req_opcode   (s_req_opcode),
+      .s_req_addr     (s_req_addr),
+      .s_req_src      (s_req_src),
+      .s_req_txn      (s_req_txn),
+      .s_req_resv     (s_req_resv),
+      .s_req_atop     (s_req_atop),
+      .s_req_atsize   (s_req_atsize),
+      .s_req_operand  (s_req_operand),
+      .s_req_compare  (s_req_compare),
+      .s_req_crd      (s_req_crd),
+      .alloc_valid    (alloc_valid),
+      .alloc_trk      (alloc_trk),
+      .alloc_class    (alloc_class),
+      .alloc_opcode   (alloc_opcode),
+      .alloc_la       (alloc_la),
+      .alloc_src      (alloc_src),
+      .alloc_txn      (alloc_txn),
+      .trk_free       (trk_free),
+      .rel_valid      (rel_valid),
+      .rel_trk        (rel_trk),
+      .rel_class      (rel_class),
+      .ing_msg_valid  (ing_msg_valid),
+      .ing_msg_ready  (ing_msg_ready),
+      .ing_msg_op     (ing_msg_op),
+      .ing_msg_tgt    (ing_msg_tgt),
+      .ing_msg_txn    (ing_msg_txn),
+      .ing_msg_class  (ing_msg_class),
+      .err_proto_valid(err_ingress_proto_valid)
+  );
+
+  // ==========================================================================
+  // Tracker
+  // ==========================================================================
+
+  cvh_tracker #(
+      .TRACKERS(TRACKERS),
+      .SF_SETS (SF_SETS)
+  ) u_tracker (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .alloc_valid     (alloc_valid),
+      .alloc_trk       (alloc_trk),
+      .alloc_class     (alloc_class),
+      .alloc_opcode    (alloc_opcode),
+      .alloc_la        (alloc_la),
+      .alloc_src       (alloc_src),
+      .alloc_txn       (alloc_txn),
+      .trk_free        (trk_free),
+      .rel_valid       (rel_valid),
+      .rel_trk         (rel_trk),
+      .rel_class       (rel_class),
+      .new_valid       (new_valid),
+      .new_ready       (new_ready),
+      .new_trk         (new_trk),
+      .new_opcode      (new_opcode),
+      .new_la          (new_la),
+      .new_src         (new_src),
+      .rep_valid       (rep_valid),
+      .rep_ready       (rep_ready),
+      .rep_trk         (rep_trk),
+      .rep_opcode      (rep_opcode),
+      .rep_la          (rep_la),
+      .rep_src         (rep_src),
+      .bw_set          (bw_set),
+      .bw_ways         (bw_ways),
+      .res_valid       (res_valid),
+      .res_trk         (res_trk),
+      .res_wait_way    (res_wait_way),
+      .res_hold_way    (res_hold_way),
+      .res_set         (res_set),
+      .res_way         (res_way),
+      .res_snp_valid   (res_snp_valid),
+      .res_snp_op      (res_snp_op),
+      .res_snp_targets (res_snp_targets),
+      .res_fwd_valid   (res_fwd_valid),
+      .res_fwd_core    (res_fwd_core),
+      .res_grant       (res_grant),
+      .res_rd_now      (res_rd_now),
+      .res_rd_nofwd    (res_rd_nofwd),
+      .res_reply       (res_reply),
+      .res_gstate      (res_gstate),
+      .res_dirty       (res_dirty),
+      .res_need_ack    (res_need_ack),
+      .trk_la          (trk_la),
+      .trk_src         (trk_src),
+      .trk_txn         (trk_txn),
+      .trk_gstate      (trk_gstate),
+      .trk_dirty       (trk_dirty),
+      .trk_snp_req     (trk_snp_req),
+      .trk_snp_op      (trk_snp_op),
+      .trk_snp_targets (trk_snp_targets),
+      .trk_rd_req      (trk_rd_req),
+      .trk_data_req    (trk_data_req),
+      .trk_msg_req     (trk_msg_req),
+      .trk_msg_op      (trk_msg_op),
+      .snp_sent_valid  (snp_sent_valid),
+      .snp_sent_trk    (snp_sent_trk),
+      .rsp_valid       (rsp_valid),
+      .rsp_fwded       (rsp_fwded),
+      .ack_valid       (ack_valid),
+      .rsp_trk         (rsp_trk),
+      .drsp_valid      (drsp_valid),
+      .drsp_trk        (drsp_trk),
+      .rd_issue_valid  (rd_issue_valid),
+      .rd_issue_trk    (rd_issue_trk),
+      .rd_done_valid   (rd_done_valid),
+      .rd_done_trk     (rd_done_trk),
+      .data_sent_valid (data_sent_valid),
+      .data_sent_trk   (data_sent_trk),
+      .msg_sent_valid  (msg_sent_valid),
+      .msg_sent_trk    (msg_sent_trk),
+      .wdata_done_valid(wdata_done_valid),
+      .wdata_done_trk  (wdata_done_trk),
+      .timeout_valid   (err_timeout_valid),
+      .timeout_trk     (err_timeout_trk),
+      .proto_err_valid (err_tracker_proto_valid)
+  );
+
+  // ==========================================================================
+  // Snoop filter
+  // ==========================================================================
+
+  cvh_sf #(
+      .SF_SETS (SF_SETS),
+      .TRACKERS(TRACKERS)
+  ) u_sf (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .init_done       (init_done),
+      .new_valid       (new_valid),
+      .new_ready       (new_ready),
+      .new_trk         (new_trk),
+      .new_opcode      (new_opcode),
+      .new_la          (new_la),
+      .new_src         (new_src),
+      .rep_valid       (rep_valid),
+      .rep_ready       (rep_ready),
+      .rep_trk         (rep_trk),
+      .rep_opcode      (rep_opcode),
+      .rep_la          (rep_la),
+      .rep_src         (rep_src),
+      .bw_set          (bw_set),
+      .bw_ways         (bw_ways),
+      .res_valid       (res_valid),
+      .res_trk         (res_trk),
+      .res_wait_way    (res_wait_way),
+      .res_hold_way    (res_hold_way),
+      .res_set         (res_set),
+      .res_way         (res_way),
+      .res_snp_valid   (res_snp_valid),
+      .res_snp_op      (res_snp_op),
+      .res_snp_targets (res_snp_targets),
+      .res_fwd_valid   (res_fwd_valid),
+      .res_fwd_core    (res_fwd_core),
+      .res_grant       (res_grant),
+      .res_rd_now      (res_rd_now),
+      .res_rd_nofwd    (res_rd_nofwd),
+      .res_reply       (res_reply),
+      .res_gstate      (res_gstate),
+      .res_dirty       (res_dirty),
+      .res_need_ack    (res_need_ack),
+      .fg_valid        (fg_valid),
+      .fg_trk          (fg_trk),
+      .fg_ready        (fg_ready),
+      .err_corr_valid  (err_sf_corr_valid),
+      .err_uncorr_valid(err_sf_uncorr_valid),
+      .err_set         (err_sf_set)
+  );
+
+  // ==========================================================================
+  // Snoops and responses
+  // ==========================================================================
+
+  cvh_snoop #(
+      .TRACKERS(TRACKERS)
+  ) u_snoop (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .slice_id        (slice_id),
+      .init_done       (init_done),
+      .trk_snp_req     (trk_snp_req),
+      .trk_snp_op      (trk_snp_op),
+      .trk_snp_targets (trk_snp_targets),
+      .trk_la          (trk_la),
+      .trk_src         (trk_src),
+      .trk_txn         (trk_txn),
+      .snp_sent_valid  (snp_sent_valid),
+      .snp_sent_trk    (snp_sent_trk),
+      .m_snp_valid     (m_snp_valid),
+      .m_snp_ready     (m_snp_ready),
+      .m_snp_opcode    (m_snp_opcode),
+      .m_snp_addr      (m_snp_addr),
+      .m_snp_targets   (m_snp_targets),
+      .m_snp_htid      (m_snp_htid),
+      .m_snp_fwd_core  (m_snp_fwd_core),
+      .m_snp_fwd_txn   (m_snp_fwd_txn),
+      .s_rsp_valid     (s_rsp_valid),
+      .s_rsp_ready     (s_rsp_ready),
+      .s_rsp_slot_valid(s_rsp_slot_valid),
+      .s_rsp_opcode    (s_rsp_opcode),
+      .s_rsp_htid      (s_rsp_htid),
+      .s_rsp_src       (s_rsp_src),
+      .s_rsp_crd       (s_rsp_crd),
+      .rsp_valid       (rsp_valid),
+      .rsp_fwded       (rsp_fwded),
+      .ack_valid       (ack_valid),
+      .rsp_trk         (rsp_trk),
+      .proto_err_valid (err_snoop_proto_valid)
+  );
+
+  // ==========================================================================
+  // Response channel
+  // ==========================================================================
+
+  cvh_egress #(
+      .TRACKERS(TRACKERS)
+  ) u_egress (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .fg_valid       (fg_valid),
+      .fg_trk         (fg_trk),
+      .fg_ready       (fg_ready),
+      .trk_msg_req    (trk_msg_req),
+      .trk_msg_op     (trk_msg_op),
+      .trk_src        (trk_src),
+      .trk_txn        (trk_txn),
+      .trk_dirty      (trk_dirty),
+      .trk_la         (trk_la),
+      .msg_sent_valid (msg_sent_valid),
+      .msg_sent_trk   (msg_sent_trk),
+      .ing_msg_valid  (ing_msg_valid),
+      .ing_msg_ready  (ing_msg_ready),
+      .ing_msg_op     (ing_msg_op),
+      .ing_msg_tgt    (ing_msg_tgt),
+      .ing_msg_txn    (ing_msg_txn),
+      .ing_msg_class  (ing_msg_class),
+      .vic_free_valid (vic_free_valid),
+      .vic_free_idx   (vic_free_idx),
+      .vic_alloc_valid(vic_alloc_valid),
+      .vic_alloc_trk  (vic_alloc_trk),
+      .vic_alloc_la   (vic_alloc_la),
+      .m_rsp_valid    (m_rsp_valid),
+      .m_rsp_ready    (m_rsp_ready),
+      .m_rsp_opcode   (m_rsp_opcode),
+      .m_rsp_tgt      (m_rsp_tgt),
+      .m_rsp_txn      (m_rsp_txn),
+      .m_rsp_htid     (m_rsp_htid),
+      .m_rsp_dirty    (m_rsp_dirty),
+      .m_rsp_class    (m_rsp_class)
+  );
+
+  // ==========================================================================
+  // CompData sender
+  // ==========================================================================
+
+  cvh_dsend #(
+      .TRACKERS(TRACKERS)
+  ) u_dsend (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .trk_data_req    (trk_data_req),
+      .trk_src         (trk_src),
+      .trk_txn         (trk_txn),
+      .trk_gstate      (trk_gstate),
+      .lb_rd_valid     (lb_rd_valid),
+      .lb_rd_row       (lb_rd_row),
+      .lb_rd_data_valid(lb_rd_data_valid),
+      .lb_rd_data      (lb_rd_data),
+      .lb_rd_poison    (lb_rd_poison),
+      .m_dat_valid     (m_dat_valid),
+      .m_dat_ready     (m_dat_ready),
+      .m_dat_opcode    (m_dat_opcode),
+      .m_dat_tgt       (m_dat_tgt),
+      .m_dat_txn       (m_dat_txn),
+      .m_dat_htid      (m_dat_htid),
+      .m_dat_state     (m_dat_state),
+      .m_dat_beat      (m_dat_beat),
+      .m_dat_data      (m_dat_data),
+      .m_dat_poison    (m_dat_poison),
+      .data_sent_valid (data_sent_valid),
+      .data_sent_trk   (data_sent_trk)
+  );
+
+  // ==========================================================================
+  // Memory port
+  // ==========================================================================
+
+  cvh_mem #(
+      .MEM_READS(MEM_READS),
+      .TRACKERS (TRACKERS),
+      .VICTIMS  (VICTIMS)
+  ) u_mem (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .trk_rd_req      (trk_rd_req),
+      .trk_la          (trk_la),
+      .hold_la         (hold_la),
+      .hold_hit        (hold_hit),
+      .rd_issue_valid  (rd_issue_valid),
+      .rd_issue_trk    (rd_issue_trk),
+      .rd_done_valid   (rd_done_valid),
+      .rd_done_trk     (rd_done_trk),
+      .lb_wr_valid     (lb_wr_valid),
+      .lb_wr_row       (lb_wr_row),
+      .lb_wr_data      (lb_wr_data),
+      .lb_wr_poison    (lb_wr_poison),
+      .vic_wr_req      (vic_wr_req),
+      .vic_la          (vic_la),
+      .vd_rd_valid     (vd_rd_valid),
+      .vd_rd_row       (vd_rd_row),
+      .vd_rd_data_valid(vd_rd_data_valid),
+      .vd_rd_data      (vd_rd_data),
+      .vd_rd_poison    (vd_rd_poison),
+      .wr_issue_valid  (wr_issue_valid),
+      .wr_issue_vic    (wr_issue_vic),
+      .wr_done_valid   (wr_done_valid),
+      .wr_done_vic     (wr_done_vic),
+      .wr_done_resp    (wr_done_resp),
+      .m_axi_awvalid   (m_axi_awvalid),
+      .m_axi_awready   (m_axi_awready),
+      .m_axi_awid      (m_axi_awid),
+      .m_axi_awaddr    (m_axi_awaddr),
+      .m_axi_awlen     (m_axi_awlen),
+      .m_axi_awsize    (m_axi_awsize),
+      .m_axi_awburst   (m_axi_awburst),
+      .m_axi_wvalid    (m_axi_wvalid),
+      .m_axi_wready    (m_axi_wready),
+      .m_axi_wdata     (m_axi_wdata),
+      .m_axi_wstrb     (m_axi_wstrb),
+      .m_axi_wlast     (m_axi_wlast),
+      .m_axi_wuser     (m_axi_wuser),
+      .m_axi_bvalid    (m_axi_bvalid),
+      .m_axi_bready    (m_axi_bready),
+      .m_axi_bid       (m_axi_bid),
+      .m_axi_bresp     (m_axi_bresp),
+      .m_axi_arvalid   (m_axi_arvalid),
+      .m_axi_arready   (m_axi_arready),
+      .m_axi_arid      (m_axi_arid),
+      .m_axi_araddr    (m_axi_araddr),
+      .m_axi_arlen     (m_axi_arlen),
+      .m_axi_arsize    (m_axi_arsize),
+      .m_axi_arburst   (m_axi_arburst),
+      .m_axi_rvalid    (m_axi_rvalid),
+      .m_axi_rready    (m_axi_rready),
+      .m_axi_rid       (m_axi_rid),
+      .m_axi_rdata     (m_axi_rdata),
+      .m_axi_rresp     (m_axi_rresp),
+      .m_axi_rlast     (m_axi_rlast)
+  );
+
+  // ==========================================================================
+  // Victim entries
+  // ==========================================================================
+
+  cvh_victim #(
+      .VICTIMS (VICTIMS),
+      .TRACKERS(TRACKERS)
+  ) u_victim (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .init_done       (init_done),
+      .vic_free_valid  (vic_free_valid),
+      .vic_free_idx    (vic_free_idx),
+      .vic_alloc_valid (vic_alloc_valid),
+      .vic_alloc_trk   (vic_alloc_trk),
+      .vic_alloc_la    (vic_alloc_la),
+      .s_dat_valid     (s_dat_valid),
+      .s_dat_ready     (s_dat_ready),
+      .s_dat_opcode    (s_dat_opcode),
+      .s_dat_htid      (s_dat_htid),
+      .s_dat_src       (s_dat_src),
+      .s_dat_dirty     (s_dat_dirty),
+      .s_dat_beat      (s_dat_beat),
+      .s_dat_data      (s_dat_data),
+      .s_dat_poison    (s_dat_poison),
+      .s_dat_crd       (s_dat_crd),
+      .vd_wr_valid     (vd_wr_valid),
+      .vd_wr_row       (vd_wr_row),
+      .vd_wr_data      (vd_wr_data),
+      .vd_wr_poison    (vd_wr_poison),
+      .wdata_done_valid(wdata_done_valid),
+      .wdata_done_trk  (wdata_done_trk),
+      .vic_wr_req      (vic_wr_req),
+      .vic_la          (vic_la),
+      .wr_issue_valid  (wr_issue_valid),
+      .wr_issue_vic    (wr_issue_vic),
+      .wr_done_valid   (wr_done_valid),
+      .wr_done_vic     (wr_done_vic),
+      .wr_done_resp    (wr_done_resp),
+      .drsp_valid      (drsp_valid),
+      .drsp_trk        (drsp_trk),
+      .drsp_dirty      (drsp_dirty),
+      .hold_la         (hold_la),
+      .hold_hit        (hold_hit),
+      .err_wr_valid    (err_victim_write_valid),
+      .proto_err_valid (err_victim_proto_valid)
+  );
+
+  // ==========================================================================
+  // Data buffers
+  // ==========================================================================
+
+  cvh_databuf #(
+      .TRACKERS(TRACKERS),
+      .VICTIMS (VICTIMS)
+  ) u_databuf (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .lb_wr_valid     (lb_wr_valid),
+      .lb_wr_row       (lb_wr_row),
+      .lb_wr_data      (lb_wr_data),
+      .lb_wr_poison    (lb_wr_poison),
+      .lb_rd_valid     (lb_rd_valid),
+      .lb_rd_row       (lb_rd_row),
+      .lb_rd_data_valid(lb_rd_data_valid),
+      .lb_rd_data      (lb_rd_data),
+      .lb_rd_poison    (lb_rd_poison),
+      .lb_rd_corr      (lb_rd_corr),
+      .lb_rd_uncorr    (lb_rd_uncorr),
+      .vd_wr_valid     (vd_wr_valid),
+      .vd_wr_row       (vd_wr_row),
+      .vd_wr_data      (vd_wr_data),
+      .vd_wr_poison    (vd_wr_poison),
+      .vd_rd_valid     (vd_rd_valid),
+      .vd_rd_row       (vd_rd_row),
+      .vd_rd_data_valid(vd_rd_data_valid),
+      .vd_rd_data      (vd_rd_data),
+      .vd_rd_poison    (vd_rd_poison),
+      .vd_rd_corr      (vd_rd_corr),
+      .vd_rd_uncorr    (vd_rd_uncorr)
+  );
+
+  // ==========================================================================
+  // Error pulses
+  // ==========================================================================
+
+  assign err_lb_corr_valid   = lb_rd_data_valid && lb_rd_corr;
+  assign err_lb_uncorr_valid = lb_rd_data_valid && lb_rd_uncorr;
+  assign err_vd_corr_valid   = vd_rd_data_valid && vd_rd_corr;
+  assign err_vd_uncorr_valid = vd_rd_data_valid && vd_rd_uncorr;
+
+endmodule

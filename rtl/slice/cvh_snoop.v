@@ -1,0 +1,259 @@
+// ============================================================================
+// cvh_snoop.v
+// Snoop sender and snoop response decode
+// ============================================================================
+`include "cvh_defs.vh"
+
+module cvh_snoop #(
+    parameter TRACKERS = 64
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire init_done,
+    // The bound checker reads slice_id to check the hash of every snoop address.
+    // verilator lint_off UNUSEDSIGNAL
+    input wire [`CVH_SLICE_W-1:0] slice_id,
+    // verilator lint_on UNUSEDSIGNAL
+
+    // Tracker flags and fields
+    input  wire [              TRACKERS-1:0] trk_snp_req,
+    input  wire [TRACKERS*`CVH_SNP_OP_W-1:0] trk_snp_op,
+    input  wire [   TRACKERS*`CVH_CORES-1:0] trk_snp_targets,
+    input  wire [    TRACKERS*`CVH_LA_W-1:0] trk_la,
+    input  wire [  TRACKERS*`CVH_CORE_W-1:0] trk_src,
+    input  wire [   TRACKERS*`CVH_TXN_W-1:0] trk_txn,
+    output wire                              snp_sent_valid,
+    output wire [            `CVH_TRK_W-1:0] snp_sent_trk,
+
+    // Snoop channel
+    output wire                     m_snp_valid,
+    input  wire                     m_snp_ready,
+    output wire [`CVH_SNP_OP_W-1:0] m_snp_opcode,
+    output wire [    `CVH_PA_W-1:0] m_snp_addr,
+    output wire [   `CVH_CORES-1:0] m_snp_targets,
+    output wire [  `CVH_HTID_W-1:0] m_snp_htid,
+    output wire [  `CVH_CORE_W-1:0] m_snp_fwd_core,
+    output wire [   `CVH_TXN_W-1:0] m_snp_fwd_txn,
+
+    // Response channel
+    input  wire                                    s_rsp_valid,
+    output wire                                    s_rsp_ready,
+    input  wire [              `CVH_RSP_SLOTS-1:0] s_rsp_slot_valid,
+    input  wire [`CVH_RSP_SLOTS*`CVH_RSP_OP_W-1:0] s_rsp_opcode,
+    input  wire [  `CVH_RSP_SLOTS*`CVH_HTID_W-1:0] s_rsp_htid,
+    // verilator lint_off UNUSEDSIGNAL
+    // The sending core is not compared with the snoop targets in this build.
+    input  wire [  `CVH_RSP_SLOTS*`CVH_CORE_W-1:0] s_rsp_src,
+    // verilator lint_on UNUSEDSIGNAL
+    output wire                                    s_rsp_crd,
+
+    // Decoded responses, one cycle after the transfer
+    output wire [           `CVH_RSP_SLOTS-1:0] rsp_valid,
+    output wire [           `CVH_RSP_SLOTS-1:0] rsp_fwded,
+    output wire [           `CVH_RSP_SLOTS-1:0] ack_valid,
+    output wire [`CVH_RSP_SLOTS*`CVH_TRK_W-1:0] rsp_trk,
+    output wire                                 proto_err_valid
+);
+
+  localparam TRK_W = `CVH_TRK_W;
+  localparam SLOTS = `CVH_RSP_SLOTS;
+  localparam CRD_W = $clog2(`CVH_CRD_RSP + 1);
+
+  // ==========================================================================
+  // Snoop pick
+  // ==========================================================================
+
+  // A tracker stays out of the arbiter from its pick until its snp_sent pulse,
+  // because its request flag only drops on the edge after that pulse.
+  reg                 pick_valid_reg;
+  reg  [   TRK_W-1:0] pick_trk_reg;
+  reg                 out_valid_reg;
+  reg  [   TRK_W-1:0] out_trk_reg;
+
+  wire [TRACKERS-1:0] pick_mask = {{(TRACKERS - 1) {1'b0}}, pick_valid_reg} << pick_trk_reg;
+  wire [TRACKERS-1:0] out_mask = {{(TRACKERS - 1) {1'b0}}, out_valid_reg} << out_trk_reg;
+  wire [TRACKERS-1:0] arb_req = trk_snp_req & ~pick_mask & ~out_mask;
+
+  wire                arb_valid;
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the index of the grant is used.
+  wire [TRACKERS-1:0] arb_grant;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [   TRK_W-1:0] arb_idx;
+
+  wire                out_open = !out_valid_reg || m_snp_ready;
+  wire                pick_move = pick_valid_reg && out_open;
+  wire                pick_open = !pick_valid_reg || pick_move;
+  wire                pick_load = arb_valid && pick_open;
+
+  cvh_rr_arb #(
+      .N(TRACKERS)
+  ) u_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (arb_req),
+      .advance    (pick_load),
+      .grant_valid(arb_valid),
+      .grant      (arb_grant),
+      .grant_idx  (arb_idx)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pick_valid_reg <= 1'b0;
+      pick_trk_reg   <= {TRK_W{1'b0}};
+    end else if (pick_open) begin
+      pick_valid_reg <= arb_valid;
+      pick_trk_reg   <= arb_idx;
+    end
+  end
+
+  // ==========================================================================
+  // Snoop output register
+  // ==========================================================================
+
+  reg [`CVH_SNP_OP_W-1:0] out_opcode_reg;
+  reg [    `CVH_LA_W-1:0] out_la_reg;
+  reg [   `CVH_CORES-1:0] out_targets_reg;
+  reg [  `CVH_CORE_W-1:0] out_fwd_core_reg;
+  reg [   `CVH_TXN_W-1:0] out_fwd_txn_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid_reg    <= 1'b0;
+      out_trk_reg      <= {TRK_W{1'b0}};
+      out_opcode_reg   <= {`CVH_SNP_OP_W{1'b0}};
+      out_la_reg       <= {`CVH_LA_W{1'b0}};
+      out_targets_reg  <= {`CVH_CORES{1'b0}};
+      out_fwd_core_reg <= {`CVH_CORE_W{1'b0}};
+      out_fwd_txn_reg  <= {`CVH_TXN_W{1'b0}};
+    end else if (out_open) begin
+      out_valid_reg    <= pick_valid_reg;
+      out_trk_reg      <= pick_trk_reg;
+      out_opcode_reg   <= trk_snp_op[pick_trk_reg*`CVH_SNP_OP_W+:`CVH_SNP_OP_W];
+      out_la_reg       <= trk_la[pick_trk_reg*`CVH_LA_W+:`CVH_LA_W];
+      out_targets_reg  <= trk_snp_targets[pick_trk_reg*`CVH_CORES+:`CVH_CORES];
+      out_fwd_core_reg <= trk_src[pick_trk_reg*`CVH_CORE_W+:`CVH_CORE_W];
+      out_fwd_txn_reg  <= trk_txn[pick_trk_reg*`CVH_TXN_W+:`CVH_TXN_W];
+    end
+  end
+
+  assign m_snp_valid    = out_valid_reg;
+  assign m_snp_opcode   = out_opcode_reg;
+  assign m_snp_addr     = {out_la_reg, {`CVH_LINE_OFS_W{1'b0}}};
+  assign m_snp_targets  = out_targets_reg;
+  assign m_snp_htid     = {`CVH_HTID_TRK, out_trk_reg};
+  assign m_snp_fwd_core = out_fwd_core_reg;
+  assign m_snp_fwd_txn  = out_fwd_txn_reg;
+
+  assign snp_sent_valid = out_valid_reg && m_snp_ready;
+  assign snp_sent_trk   = out_trk_reg;
+
+  // ==========================================================================
+  // Response credits
+  // ==========================================================================
+
+  reg              ready_reg;
+  reg  [CRD_W-1:0] crd_owed_reg;
+  reg              crd_reg;
+
+  wire             rsp_accept = s_rsp_valid && ready_reg;
+  wire             crd_give = (crd_owed_reg != {CRD_W{1'b0}});
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ready_reg    <= 1'b0;
+      crd_owed_reg <= {CRD_W{1'b0}};
+      crd_reg      <= 1'b0;
+    end else begin
+      if (!ready_reg && init_done) begin
+        ready_reg    <= 1'b1;
+        crd_owed_reg <= `CVH_CRD_RSP;
+      end else begin
+        crd_owed_reg <= crd_owed_reg + {{(CRD_W - 1) {1'b0}}, rsp_accept}
+                                     - {{(CRD_W - 1) {1'b0}}, crd_give};
+      end
+      crd_reg <= crd_give;
+    end
+  end
+
+  assign s_rsp_ready = ready_reg;
+  assign s_rsp_crd   = crd_reg;
+
+  // ==========================================================================
+  // Response decode
+  // ==========================================================================
+
+  reg     [        SLOTS-1:0] rsp_valid_next;
+  reg     [        SLOTS-1:0] rsp_fwded_next;
+  reg     [        SLOTS-1:0] ack_valid_next;
+  reg     [  SLOTS*TRK_W-1:0] rsp_trk_next;
+  reg                         proto_err_next;
+
+  reg     [  `CVH_HTID_W-1:0] slot_htid;
+  reg     [`CVH_RSP_OP_W-1:0] slot_opcode;
+  reg                         slot_take;
+  reg                         slot_to_trk;
+
+  integer                     j;
+  always @* begin
+    rsp_valid_next = {SLOTS{1'b0}};
+    rsp_fwded_next = {SLOTS{1'b0}};
+    ack_valid_next = {SLOTS{1'b0}};
+    rsp_trk_next   = {(SLOTS * TRK_W) {1'b0}};
+    proto_err_next = 1'b0;
+    for (j = 0; j < SLOTS; j = j + 1) begin
+      slot_htid = s_rsp_htid[j*`CVH_HTID_W+:`CVH_HTID_W];
+      slot_opcode = s_rsp_opcode[j*`CVH_RSP_OP_W+:`CVH_RSP_OP_W];
+      slot_take = rsp_accept && s_rsp_slot_valid[j];
+      slot_to_trk = (slot_htid[`CVH_HTID_W-1] == `CVH_HTID_TRK);
+      rsp_trk_next[j*TRK_W+:TRK_W] = slot_htid[TRK_W-1:0];
+
+      if (slot_take && slot_to_trk) begin
+        case (slot_opcode)
+          `CVH_RSP_COMP_ACK: ack_valid_next[j] = 1'b1;
+          `CVH_RSP_SNP_RESP: rsp_valid_next[j] = 1'b1;
+          `CVH_RSP_SNP_FWDED: begin
+            rsp_valid_next[j] = 1'b1;
+            rsp_fwded_next[j] = 1'b1;
+          end
+          default:           proto_err_next = 1'b1;
+        endcase
+      end
+
+      // A response naming a victim entry is dropped because recall is not built yet
+      if (slot_take && !slot_to_trk) begin
+        proto_err_next = 1'b1;
+      end
+    end
+  end
+
+  reg [      SLOTS-1:0] rsp_valid_reg;
+  reg [      SLOTS-1:0] rsp_fwded_reg;
+  reg [      SLOTS-1:0] ack_valid_reg;
+  reg [SLOTS*TRK_W-1:0] rsp_trk_reg;
+  reg                   proto_err_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_valid_reg <= {SLOTS{1'b0}};
+      rsp_fwded_reg <= {SLOTS{1'b0}};
+      ack_valid_reg <= {SLOTS{1'b0}};
+      rsp_trk_reg   <= {(SLOTS * TRK_W) {1'b0}};
+      proto_err_reg <= 1'b0;
+    end else begin
+      rsp_valid_reg <= rsp_valid_next;
+      rsp_fwded_reg <= rsp_fwded_next;
+      ack_valid_reg <= ack_valid_next;
+      rsp_trk_reg   <= rsp_trk_next;
+      proto_err_reg <= proto_err_next;
+    end
+  end
+
+  assign rsp_valid       = rsp_valid_reg;
+  assign rsp_fwded       = rsp_fwded_reg;
+  assign ack_valid       = ack_valid_reg;
+  assign rsp_trk         = rsp_trk_reg;
+  assign proto_err_valid = proto_err_reg;
+
+endmodule
