@@ -14,6 +14,8 @@ module cvh_egress #(
     input  wire                  fg_valid,
     input  wire [`CVH_TRK_W-1:0] fg_trk,
     output wire                  fg_ready,
+    output wire                  fg_sent_valid,
+    output wire [`CVH_TRK_W-1:0] fg_sent_trk,
 
     // Tracker flags and fields
     input  wire [               TRACKERS-1:0] trk_msg_req,
@@ -63,6 +65,7 @@ module cvh_egress #(
   reg                    pick_wdata_go_reg;
   reg                    out_valid_reg;
   reg                    out_from_trk_reg;
+  reg                    out_fast_reg;
   reg                    out_wdata_go_reg;
   reg     [   TRK_W-1:0] out_trk_reg;
 
@@ -168,6 +171,7 @@ module cvh_egress #(
     if (!rst_n) begin
       out_valid_reg    <= 1'b0;
       out_from_trk_reg <= 1'b0;
+      out_fast_reg     <= 1'b0;
       out_wdata_go_reg <= 1'b0;
       out_trk_reg      <= {TRK_W{1'b0}};
       out_opcode_reg   <= {OP_W{1'b0}};
@@ -180,6 +184,7 @@ module cvh_egress #(
     end else if (take_fast) begin
       out_valid_reg    <= 1'b1;
       out_from_trk_reg <= 1'b0;
+      out_fast_reg     <= 1'b1;
       out_wdata_go_reg <= 1'b0;
       out_trk_reg      <= fg_trk;
       out_opcode_reg   <= `CVH_MRSP_GRANT;
@@ -191,6 +196,7 @@ module cvh_egress #(
     end else if (take_trk) begin
       out_valid_reg    <= 1'b1;
       out_from_trk_reg <= 1'b1;
+      out_fast_reg     <= 1'b0;
       out_wdata_go_reg <= pick_wdata_go_reg;
       out_trk_reg      <= pick_trk_reg;
       out_opcode_reg   <= pick_op;
@@ -203,6 +209,7 @@ module cvh_egress #(
     end else if (take_ing) begin
       out_valid_reg    <= 1'b1;
       out_from_trk_reg <= 1'b0;
+      out_fast_reg     <= 1'b0;
       out_wdata_go_reg <= 1'b0;
       out_opcode_reg   <= ing_msg_op;
       out_tgt_reg      <= ing_msg_tgt;
@@ -228,6 +235,9 @@ module cvh_egress #(
 
   assign msg_sent_valid  = out_valid_reg && m_rsp_ready && out_from_trk_reg;
   assign msg_sent_trk    = out_trk_reg;
+
+  assign fg_sent_valid   = out_valid_reg && m_rsp_ready && out_fast_reg;
+  assign fg_sent_trk     = out_trk_reg;
 
   assign vic_alloc_valid = msg_sent_valid && out_wdata_go_reg;
   assign vic_alloc_trk   = out_trk_reg;

@@ -204,6 +204,8 @@ module cvh_slice #(
   wire                                 fg_valid;
   wire [               `CVH_TRK_W-1:0] fg_trk;
   wire                                 fg_ready;
+  wire                                 fg_sent_valid;
+  wire [               `CVH_TRK_W-1:0] fg_sent_trk;
 
   // Tracker flags and fields
   wire [       TRACKERS*`CVH_LA_W-1:0] trk_la;
@@ -407,6 +409,8 @@ module cvh_slice #(
       .data_sent_trk   (data_sent_trk),
       .msg_sent_valid  (msg_sent_valid),
       .msg_sent_trk    (msg_sent_trk),
+      .fg_sent_valid   (fg_sent_valid),
+      .fg_sent_trk     (fg_sent_trk),
       .wdata_done_valid(wdata_done_valid),
       .wdata_done_trk  (wdata_done_trk),
       .timeout_valid   (err_timeout_valid),
@@ -518,6 +522,8 @@ module cvh_slice #(
       .fg_valid       (fg_valid),
       .fg_trk         (fg_trk),
       .fg_ready       (fg_ready),
+      .fg_sent_valid  (fg_sent_valid),
+      .fg_sent_trk    (fg_sent_trk),
       .trk_msg_req    (trk_msg_req),
       .trk_msg_op     (trk_msg_op),
       .trk_src        (trk_src),

@@ -94,6 +94,8 @@ module cvh_tracker #(
     input wire [               `CVH_TRK_W-1:0] data_sent_trk,
     input wire                                 msg_sent_valid,
     input wire [               `CVH_TRK_W-1:0] msg_sent_trk,
+    input wire                                 fg_sent_valid,
+    input wire [               `CVH_TRK_W-1:0] fg_sent_trk,
     input wire                                 wdata_done_valid,
     input wire [               `CVH_TRK_W-1:0] wdata_done_trk,
 
@@ -448,6 +450,8 @@ module cvh_tracker #(
       .data_sent_trk   (data_sent_trk),
       .msg_sent_valid  (msg_sent_valid),
       .msg_sent_trk    (msg_sent_trk),
+      .fg_sent_valid   (fg_sent_valid),
+      .fg_sent_trk     (fg_sent_trk),
       .wdata_done_valid(wdata_done_valid),
       .wdata_done_trk  (wdata_done_trk),
       .trk_gstate      (trk_gstate),

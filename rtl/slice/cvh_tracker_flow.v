@@ -50,6 +50,8 @@ module cvh_tracker_flow #(
     input wire [               `CVH_TRK_W-1:0] data_sent_trk,
     input wire                                 msg_sent_valid,
     input wire [               `CVH_TRK_W-1:0] msg_sent_trk,
+    input wire                                 fg_sent_valid,
+    input wire [               `CVH_TRK_W-1:0] fg_sent_trk,
     input wire                                 wdata_done_valid,
     input wire [               `CVH_TRK_W-1:0] wdata_done_trk,
 
@@ -75,6 +77,7 @@ module cvh_tracker_flow #(
   localparam GS_W = `CVH_GSTATE_W;
   localparam CNT_W = $clog2(CORES + 1);
 
+  localparam [1:0] GRANT_NOW = 2'd1;
   localparam [1:0] GRANT_LATER = 2'd2;
   localparam [1:0] REPLY_UPGRADE = 2'd1;
   localparam [1:0] REPLY_COMP = 2'd2;
@@ -121,6 +124,7 @@ module cvh_tracker_flow #(
   reg     [       TRACKERS-1:0] comp_wait_reg;
   reg     [       TRACKERS-1:0] wdata_seen_reg;
   reg     [       TRACKERS-1:0] ack_wait_reg;
+  reg     [       TRACKERS-1:0] fast_wait_reg;
   reg     [  TRACKERS*GS_W-1:0] gstate_reg;
   reg     [       TRACKERS-1:0] dirty_reg;
 
@@ -133,6 +137,7 @@ module cvh_tracker_flow #(
   reg     [ TRACKERS*CNT_W-1:0] rsp_cnt_next;
   reg     [       TRACKERS-1:0] fwd_seen_next;
   reg     [       TRACKERS-1:0] rd_wait_next;
+  reg     [       TRACKERS-1:0] fast_wait_next;
   reg     [       TRACKERS-1:0] rd_req_next;
   reg     [       TRACKERS-1:0] rd_busy_next;
   reg     [       TRACKERS-1:0] data_req_next;
@@ -176,6 +181,7 @@ module cvh_tracker_flow #(
     rd_req_next     = rd_req_reg;
     rd_busy_next    = rd_busy_reg;
     data_req_next   = data_req_reg;
+    fast_wait_next  = fast_wait_reg;
     msg_req_next    = msg_req_reg;
     msg_op_next     = msg_op_reg;
     upg_wait_next   = upg_wait_reg;
@@ -297,6 +303,13 @@ module cvh_tracker_flow #(
         msg_op_next[t*MOP_W+:MOP_W] = `CVH_MRSP_COMP;
       end
 
+      // Fast Grant still in the m_rsp register
+      if (res_hit) begin
+        fast_wait_next[t] = (res_grant == GRANT_NOW) && !(fg_sent_valid && (fg_sent_trk == index));
+      end else if (fg_sent_valid && (fg_sent_trk == index)) begin
+        fast_wait_next[t] = 1'b0;
+      end
+
       // CompAck
       if (res_hit) begin
         ack_wait_next[t] = res_need_ack;
@@ -320,6 +333,7 @@ module cvh_tracker_flow #(
         comp_wait_next[t]            = 1'b0;
         wdata_seen_next[t]           = 1'b0;
         ack_wait_next[t]             = 1'b0;
+        fast_wait_next[t]            = 1'b0;
       end
     end
   end
@@ -346,6 +360,7 @@ module cvh_tracker_flow #(
       comp_wait_reg  <= {TRACKERS{1'b0}};
       wdata_seen_reg <= {TRACKERS{1'b0}};
       ack_wait_reg   <= {TRACKERS{1'b0}};
+      fast_wait_reg  <= {TRACKERS{1'b0}};
       proto_err_reg  <= 1'b0;
     end else begin
       resolved_reg   <= resolved_next;
@@ -362,6 +377,7 @@ module cvh_tracker_flow #(
       comp_wait_reg  <= comp_wait_next;
       wdata_seen_reg <= wdata_seen_next;
       ack_wait_reg   <= ack_wait_next;
+      fast_wait_reg  <= fast_wait_next;
       proto_err_reg  <= |{rsp_over, ack_over};
     end
   end
@@ -386,13 +402,23 @@ module cvh_tracker_flow #(
   assign trk_snp_op = snp_op_reg;
   assign trk_snp_targets = targets_reg;
   assign trk_rd_req = rd_req_reg;
-  assign trk_data_req = data_req_reg;
+  // CompData never overtakes its Grant, so the core always sees Grant first
+  reg [TRACKERS-1:0] grant_queued;
+  integer g;
+  always @* begin
+    for (g = 0; g < TRACKERS; g = g + 1) begin
+      grant_queued[g] = msg_req_reg[g] && (msg_op_reg[g*MOP_W+:MOP_W] == `CVH_MRSP_GRANT);
+    end
+  end
+
+  assign trk_data_req = data_req_reg & ~fast_wait_reg & ~grant_queued;
   assign trk_msg_req = msg_req_reg;
   assign trk_msg_op = msg_op_reg;
   assign proto_err_valid = proto_err_reg;
 
   // An entry is done when nothing is left to send or to wait for
   assign done = resolved_reg & all_rsp & ~rd_wait_reg & ~rd_req_reg & ~rd_busy_reg
-                & ~data_req_reg & ~msg_req_reg & ~upg_wait_reg & ~comp_wait_reg & ~ack_wait_reg;
+                & ~data_req_reg & ~msg_req_reg & ~upg_wait_reg & ~comp_wait_reg & ~ack_wait_reg
+                & ~fast_wait_reg;
 
 endmodule
