@@ -38,6 +38,8 @@ Parameter      Default  Meaning
 
 The following constants are fixed: 32 cores (``CORES``), 8 slices
 (``SLICES``), 48-bit physical addresses, 64-byte lines and 256-bit data.
+Only ``SF_SETS`` and ``MEM_READS`` are parameters of ``cvh_top``. The rows
+marked fixed are constants at the values shown.
 
 Ports
 =====
@@ -350,19 +352,24 @@ Evict          R not in P                  none                             Comp
 Atomic         any                         see Far atomics                  AtomicData                            see Far atomics
 =============  ==========================  ===============================  ====================================  ==================
 
-X, the forwarder of a ReadUnique, is F in state O, the one holder in state
-U, and the lowest-numbered core of P - R in state S. In the row with two or
-more other holders, every SnpInvalidate response must reach the home before
-the SnpUniqueFwd is sent, so R never holds the line while another core
-still does.
+Where two rows match, the first applies. This happens only for a ReadShared
+that finds O with P = {R}, which is served by the first row.
 
-CompData from memory carries state E for ReadShared on I and for every
-unique request, and S otherwise. A forwarding core sends CompData S on
-SnpSharedFwd. On SnpUniqueFwd it sends M if its copy was dirty and E
-otherwise, and then invalidates its copy.
+X, the forwarder of a ReadUnique, is F in state O, the one holder in state
+U, and the lowest-numbered core of P - R in state S, or in state O when
+F = R. In the row with two or more other holders, every SnpInvalidate
+response must reach the home before the SnpUniqueFwd is sent, so R never
+holds the line while another core still does.
+
+CompData from memory carries state E for ReadShared on I or with P - R
+empty and for every unique request, and S otherwise. A forwarding core sends
+CompData S on SnpSharedFwd. On SnpUniqueFwd it sends M if its copy was dirty
+and E otherwise, and then invalidates its copy.
 
 Only the rows marked "Grant" produce a permission-only grant. A Grant is
-always followed by exactly one CompData for the same transaction.
+always followed by exactly one CompData for the same transaction. The home
+sends that CompData only after the Grant has been accepted on ``m_rsp``, and
+requester obligation 11 keeps the two in order up to the core.
 
 Completions and acknowledgements
 --------------------------------
@@ -406,7 +413,9 @@ SnpInvalidateSet     6     invalidate every line of the named slice and set;
 
 A core that has a WriteBack of the line waiting for Comp answers from its
 writeback buffer as if it still held the line dirty, without cancelling the
-WriteBack.
+WriteBack. After it has answered a snoop that invalidates, it no longer
+holds the line and answers later snoops of it with SnpResp, although its
+WriteBack still waits for Comp.
 
 Requester obligations
 ---------------------
@@ -416,8 +425,8 @@ The testbench checks each of them.
 
 1. The crossbar and cores accept every snoop, completion and data beat.
 2. A core answers every snoop. It may hold a snoop response to a line only
-   while it has stores that hold permission and have not yet been written.
-   It may hold it until all such stores have been written.
+   while it has stores, to any line, that hold permission and have not yet
+   been written. It may hold it until all such stores have been written.
 3. A core sends no new request for a line while its WriteBack or Evict of
    that line waits for Comp.
 4. A core sends MakeUnique only while it holds a valid copy, and keeps that
@@ -428,6 +437,19 @@ The testbench checks each of them.
 6. A core that sent MakeUnique accepts either CompUpgrade or CompData as its
    completion, and a core whose exclusive request got Grant keeps its stores
    to the line until the CompData arrives.
+7. A core sends again each request that received RetryAck. For each
+   PCrdGrant it sends one request of the named class with ``s_req_resv``
+   set.
+8. A core keeps the poison mark of each beat it received poisoned, also
+   after storing into the beat, and sends it with the beat in WriteData,
+   SnpRespData and forwarded CompData.
+9. A core sends its SnpResp to SnpInvalidateSet after its SnpRespData
+   messages, and the crossbar delivers them to the home in that order.
+10. A core answers SnpInvalidateSet from its writeback buffer only for a
+    WriteBack that has not yet received WriteDataGo. Once WriteDataGo has
+    arrived, the home has taken the data.
+11. The crossbar delivers a Grant to its core before the CompData of the same
+    transaction.
 
 Ordering and races
 ------------------
@@ -448,10 +470,905 @@ follows from the transaction table, as follows.
 * A request to a line under a permission-only grant waits until the
   requester's CompAck.
 
+The races with recall, with far atomics and I/O accesses, and with set
+recovery are given in sections `Recall races`_, `Races of atomics and I/O
+accesses`_ and `Recovery races`_.
+
 Reset
 -----
 
-Every control register in the block is cleared by ``rst_n``. A transfer in
-flight on any port when ``rst_n`` falls is lost, which is safe only because
-the crossbar and the memory controllers are reset with the home. The first
-access after reset is the first credited transfer after the initial credits.
+Every control register in the block is set to its reset value by ``rst_n``.
+A transfer in flight on any port when ``rst_n`` falls is lost, which is safe
+only because the crossbar and the memory controllers are reset with the
+home. The first access after reset is the first credited transfer after the
+initial credits.
+
+There is one clock domain, so a reset always covers the whole block together
+with the crossbar, the cores and the memory controllers. ``rst_n`` must be
+low for at least one rising edge of ``clk``. A reset has the following
+effects.
+
+* Trackers, victim entries, queues, reservations, retry counts, credit
+  counters, failed-line table entries, poison flags, error records, counters
+  and interrupts return to their reset values.
+* RAM contents are not reset. The snoop filter is rewritten by
+  initialization, and no data buffer row is read before it has been written.
+* Transfers in flight are lost, memory writes included. Memory keeps what it
+  held.
+* The cores hold no line after reset, which matches the all-invalid snoop
+  filter.
+
+No port accepts a transfer while the logic behind it is in reset or
+initializing. When each port first accepts a transfer is given in the
+following table.
+
+================  ================================================================
+Port              First access after reset
+================  ================================================================
+``s_req``         the cycle after the first credit pulse of the class, which
+                  follows the end of initialization
+``s_rsp``         the cycle after the first credit pulse of the lane
+``s_dat``         the cycle after the first credit pulse of the lane
+``s_axi``         the first cycle with ``awready`` or ``arready`` high, which is
+                  after all slices have initialized
+``s_apb``         the first cycle with ``rst_n`` high for a global register, and
+                  the end of initialization of the slice for a slice window
+================  ================================================================
+
+The outputs ``m_snp``, ``m_rsp``, ``m_dat`` and ``m_axi`` stay idle until
+initialization ends, and then carry only answers to transfers that have
+been accepted.
+
+Message encodings
+=================
+
+Request opcodes
+---------------
+
+The request opcodes are given in the following table. The class of a request
+selects its credit counter, its bit of ``s_req_crd`` (bit *c* for class *c*)
+and the value of ``m_rsp_class`` in RetryAck and PCrdGrant.
+
+============  =====  ==================  ========================================
+Request       Code   Class               Carried on
+============  =====  ==================  ========================================
+ReadShared    0      read (0)            ``s_req``
+ReadUnique    1      read (0)            ``s_req``
+MakeUnique    2      read (0)            ``s_req``
+WriteBack     3      write-evict (1)     ``s_req``
+Evict         4      write-evict (1)     ``s_req``
+Atomic        5      atomic (2)          ``s_req``
+I/O read      8      I/O (3)             bridge to slice only
+I/O write     9      I/O (3)             bridge to slice only
+============  =====  ==================  ========================================
+
+Codes 8 and 9 are used only between the bridge and the slices. On ``s_req``
+they and the codes not listed are unknown opcodes, and the sender spends a
+read-class credit on them. The home ignores ``s_req_addr[5:0]`` for all
+requests but Atomic.
+
+Atomic operations
+-----------------
+
+The values of ``s_req_atop`` are given in the following table. Code 7 is
+unknown.
+
+======  ======  ==================================================
+Code    Name    New value written to the operand
+======  ======  ==================================================
+0       SWAP    operand
+1       ADD     old value plus operand, wrapping at the operand
+                size
+2       SMIN    the smaller of old value and operand, signed
+3       SMAX    the larger of old value and operand, signed
+4       UMIN    the smaller of old value and operand, unsigned
+5       UMAX    the larger of old value and operand, unsigned
+6       CAS     operand if the old value equals ``s_req_compare``,
+                else the old value
+======  ======  ==================================================
+
+The operand is 4 bytes (``s_req_atsize`` 0) or 8 bytes (1) at byte offset
+``s_req_addr[5:0]`` of the line, little-endian. The offset must be a multiple
+of the size. A 32-bit operation uses bits 31:0 of ``s_req_operand`` and
+``s_req_compare``.
+
+Inbound message opcodes
+-----------------------
+
+The opcodes of ``s_rsp`` and ``s_dat`` are given in the following table.
+
+==========  =====  ==============  ==============================================
+Channel     Code   Message         Meaning
+==========  =====  ==============  ==============================================
+``s_rsp``   0      CompAck         requester acknowledges CompData or CompUpgrade
+``s_rsp``   1      SnpResp         snoop answered, nothing forwarded, no data
+``s_rsp``   2      SnpRespFwded    snoop answered, CompData forwarded to the fwd
+                                   core
+``s_rsp``   3      none            protocol error
+``s_dat``   0      WriteData       WriteBack data, quoting the htid of
+                                   WriteDataGo
+``s_dat``   1      SnpRespData     snoop answered with the line
+==========  =====  ==============  ==============================================
+
+Each message is applied to the tracker or victim entry named by its htid.
+
+Outbound message fields
+-----------------------
+
+The ``m_rsp`` messages and the fields that carry meaning in each are given in
+the following table. Fields not listed for a message carry no meaning.
+
+============  =====  ==========================  ======================================
+Message       Code   Fields                      Notes
+============  =====  ==========================  ======================================
+Grant         0      tgt, txn, htid              htid names the tracker
+CompUpgrade   1      tgt, txn, htid, dirty       CompAck quotes htid
+Comp          2      tgt, txn                    no CompAck
+WriteDataGo   3      tgt, txn, htid              htid names the victim entry for
+                                                 WriteData
+RetryAck      4      tgt, txn, class             txn of the request that was not
+                                                 accepted
+PCrdGrant     5      tgt, class                  one reserved tracker of that class
+============  =====  ==========================  ======================================
+
+CompData is two beats with ``m_dat_state`` 1 (S), 2 (E) or 3 (M), and CompAck
+quotes its htid. AtomicData is one beat with ``m_dat_beat`` 0 and
+``m_dat_state`` 0. Bits 63:0 of its data hold the old value, zero-extended for
+a 32-bit operation, and the other bits are zero.
+
+An htid names a tracker when bit 6 is clear (bits 5:0 are the tracker) and a
+victim entry when bit 6 is set. Snoops sent for a request carry its tracker.
+SnpRecall and SnpInvalidateSet carry a victim entry.
+
+Filter tightness and the early grant
+====================================
+
+A WriteBack or Evict removes its sender from P, and one that leaves P empty
+writes the entry as I, which frees the way. The early grant depends on this. A
+Grant goes out in the lookup pass only when P holds no core other than the
+requester. A core left in P after it has given up the line would turn the next
+exclusive request into a snoop round trip followed by a memory read, with no
+Grant. An entry left valid with an empty P would keep its way, so a later miss
+in the set could have to choose a victim, or wait for a victim entry, before
+it is granted. Far atomics and I/O writes rely on the same rule, because they
+treat any entry other than I as held and snoop P, and a full-line I/O write
+skips the memory read only for a line in I.
+
+Victim entries and memory order
+===============================
+
+All memory writes of a slice leave through its 64 victim entries. An entry is
+taken by one of the following.
+
+* A WriteBack, when WriteDataGo is sent. The WriteData beats go straight into
+  the entry named by the htid, and Comp is sent once both have arrived.
+* A recall (section `Replacement and recall`_).
+* An atomic result or an I/O write, copied from the line buffer.
+* Set recovery (section `Set recovery`_).
+
+An entry sends AW and W only after all older entries of the same line have
+freed, with AWID equal to the entry index and bit 6 set. It frees on an OKAY
+BRESP (section `Memory errors`_ covers the others). A memory read of a line is
+not issued while a victim entry holds a write of that line, from the time the
+entry is taken until it frees, whether or not the AW has gone out. AXI orders
+neither a read after a write nor two writes with different IDs, and a write
+still queued in an entry has not reached memory.
+
+Four entries are kept for recall and set recovery. WriteDataGo, an atomic
+result and an I/O write take an entry only while more than four are free, so
+posted writes cannot stop replacement. A WriteBack whose lookup is done waits
+for an entry before WriteDataGo is sent. In this release, where nothing
+recalls, WriteDataGo may take any free entry.
+
+Retry and reservation
+=====================
+
+Tracker classes
+---------------
+
+The 64 trackers of a slice form one pool. Each class except read keeps a
+minimum number of trackers, as given in the following table.
+
+==============  ========  ==================================
+Class           Minimum   Requests come from
+==============  ========  ==================================
+read            0         ``s_req``
+write-evict     4         ``s_req``
+atomic          1         ``s_req``
+I/O             2         the I/O bridge
+==============  ========  ==================================
+
+A request of class *c* may take a free tracker only if the free trackers left
+afterwards still cover, for each other class, its minimum less the trackers it
+already holds, where that is above zero. A reserved tracker counts as held by
+the class of its reservation.
+
+Retry
+-----
+
+A request from ``s_req`` that cannot take a tracker is answered with RetryAck,
+carrying its txn and class, and its input buffer entry is freed and credited
+as usual. A request answered with RetryAck is not accepted. It receives no
+completion and must be sent again (requester obligation 7).
+
+A request of class *c* that does not use a reservation is also retried while
+any retried requester of class *c* is waiting, even if a tracker is free, so
+that it cannot overtake an older requester. A request does not wait at the
+head of its input buffer for a tracker, so it cannot block the requests behind
+it.
+
+Age order and reservation
+-------------------------
+
+Each class keeps a queue of the cores that wait for a tracker, in which a core
+appears at most once, and a count per core of its retried requests (up to 256,
+one per transaction ID). A RetryAck adds the core at the tail if it is not
+already queued and increments its count.
+
+Whenever a free tracker that is not reserved may serve a class whose queue is
+not empty, the tracker is reserved for the core at the head of that queue, the
+core's count is decremented and PCrdGrant is sent to it with the class. A core
+whose count is still above zero goes back to the tail. When the tracker could
+serve more than one waiting class, the classes take turns in round-robin
+order.
+
+The core then sends one request of that class with ``s_req_resv`` set. It
+takes the reserved tracker, passes the hazard check like any request, and is
+not retried again for any reason. A request with ``s_req_resv`` set from a
+core that holds no reservation of its class is handled as a normal request. A
+reservation is kept until it is used.
+
+The I/O class has no retry path. An I/O line operation waits at the head of
+the bridge's input buffer for its slice until it can take a tracker, and it
+takes its turn in the round-robin between classes as if it were a queue of one
+core.
+
+Full sets
+---------
+
+An allocating miss (ReadShared, ReadUnique or MakeUnique on a line that is not
+in the filter) needs a way. It takes an invalid way that no live tracker
+holds, or else a victim (section `Replacement and recall`_). When live
+trackers hold all 12 ways of the set, the pass writes nothing, and the outcome
+depends on the request.
+
+* A request without a reservation is retried. Its tracker is freed, RetryAck
+  is sent, and the core joins the age order as above.
+* A request with a reservation keeps its tracker and is looked up again when a
+  tracker that holds a way of the set frees.
+
+While a reservation holder waits for a way of a set, other allocating misses
+to that set without a reservation are retried, even if they find one, so that
+the next freed way goes to the holder. Several holders waiting on one set are
+looked up again in the round-robin order of replays, and each freed way goes
+to the first of them to reach the lookup.
+
+Progress
+--------
+
+No requester waits without bound, for the following reasons.
+
+1. Each live tracker frees in bounded time. A tracker that has been looked up
+   waits only for snoop responses and CompAck, which requester obligations 1
+   and 2 bound, for memory, and for victim entries, which free on BRESP. A
+   tracker that has not been looked up waits for the trackers ahead of it on
+   its line, for a recalling victim entry, for a set in recovery or for a way
+   of a full set, and each of these waits ends once trackers that have been
+   looked up free. The waits therefore form no cycle. A tracker whose wait
+   begins in or after the cycle of the event it waits for must go on at once,
+   and a request allocated in the cycle its predecessor on the line frees must
+   not be chained behind it, so no wakeup is lost.
+2. A waiting core has at most 31 cores ahead of it in its class queue, and
+   each of them is served once before the core reaches the head. Classes with
+   waiting requesters share freed trackers in round-robin order, and a class
+   below its minimum has trackers kept for it.
+3. A request that uses a reservation is not retried. On a full set it waits,
+   and because other misses to the set are retried, the ways that free in the
+   set go to the waiting holders in turn.
+4. The I/O class gets no RetryAck. Whenever it holds fewer than two trackers
+   its minimum keeps a free one for it, and the two it may hold free in
+   bounded time by reason 1.
+
+Replacement and recall
+======================
+
+Victim choice
+-------------
+
+An allocating miss in a set with no invalid way that is free chooses a victim
+among the valid ways that no live tracker holds. An S entry is chosen before
+an O or U entry, and the choice within the preferred group is pseudo-random,
+so a test must accept any way of that group. The new line takes the victim's
+way in the same pass and is then served as if the way had been invalid, Grant
+included. A way whose tracker still waits for data after a Grant is held by
+that tracker and cannot be chosen.
+
+Recall
+------
+
+The victim's line address, state and presence move to a free victim entry,
+which sends SnpRecall to the cores in P with the entry's htid. Each target
+answers once. A SnpRespData marked dirty is written into the entry and then to
+memory, and a SnpRespData not marked dirty is discarded. The entry is in the
+hazard check until all responses have arrived, and in the write hold of
+section `Victim entries and memory order`_ until its BRESP if it writes. If no
+victim entry is free, the pass writes nothing and the tracker is looked up
+again when an entry frees.
+
+A lookup whose line matches a victim entry that is still recalling writes
+nothing. Its tracker waits for that entry and is then looked up again.
+
+Recall races
+------------
+
+The outcome of each race with a recall is given in the following table.
+
+============================  ====================================================
+Race                          Outcome
+============================  ====================================================
+Request to a line in recall   It waits in the hazard chain behind the victim entry
+                              until all recall responses have arrived. Its lookup
+                              then misses, and a memory read it needs is held
+                              until the recall write, if any, has its BRESP, so it
+                              returns the recalled data.
+Replay of a recalled line     The lookup matches the recalling entry, writes
+                              nothing and waits for it. It then misses as above,
+                              so no Grant goes out while the old holder still has
+                              the line.
+WriteBack crossing SnpRecall  The core answers from its writeback buffer with
+                              SnpRespData marked dirty, and the recall writes that
+                              data to memory. The WriteBack then finds the line
+                              absent, is stale and gets Comp with no data taken.
+Evict crossing SnpRecall      The core answers SnpResp. The Evict finds the line
+                              absent and gets Comp.
+Victim with a pending Grant   Cannot occur, because the granted tracker holds the
+                              way until its data has been delivered and
+                              acknowledged.
+============================  ====================================================
+
+Replacement is not built in this release. Until it is, an allocating miss that
+finds no invalid way that is free waits as a reservation holder does, with or
+without a reservation, and tests keep fewer than 12 lines in a set.
+
+Far atomics
+===========
+
+A far atomic is executed at the home on the line buffer of its tracker. It
+does not allocate a way and always leaves the entry in I. The operations are
+given in section `Atomic operations`_, and each returns the old value in
+AtomicData without CompAck.
+
+The source of the old line depends on the entry found at lookup.
+
+* Entry I or absent. Memory is read.
+* Entry S, O or U. SnpUnique goes to all cores in P, the requester included if
+  it is in P. Each holder invalidates its copy and returns it, clean or dirty.
+  The first SnpRespData supplies the line and later copies are discarded. If
+  no response carries data, memory is read. A held entry does not prove that a
+  holder still has the line, because a clean copy may have been dropped
+  without a message. The pass writes the entry as I.
+
+The operation is then applied, AtomicData is sent and the new line is copied
+into a victim entry and written to memory. The line is written even when its
+value is unchanged (a CAS that fails), because the snooped copy may have been
+the only current one. The tracker frees once AtomicData has been sent, all
+snoop responses have arrived and the line is in the victim entry.
+
+If the beat that holds the operand is poisoned, the operation is not applied,
+AtomicData is poisoned, and the line is written back with its poison marks, so
+it stays poisoned. A poisoned beat that does not hold the operand is written
+back poisoned and does not poison the result.
+
+Far atomics are not built in this release. Until they are, an Atomic is
+answered with one Comp and changes nothing.
+
+I/O-coherent bridge
+===================
+
+The bridge splits each burst on ``s_axi`` into line operations with byte
+strobes and sends each to the slice that owns the line, on the I/O class,
+which has its own input buffer in each slice. A line operation is a tracker
+transaction like any other, looked up in the order the slice accepted it. It
+does not allocate a way.
+
+Bursts
+------
+
+INCR and WRAP bursts of any length and size that AXI4 allows are accepted. A
+FIXED burst accesses nothing and is answered with SLVERR (on each read beat,
+or in BRESP). AxCACHE and AxPROT are ignored. An exclusive access (AxLOCK set)
+is served as a normal access and answered OKAY, never EXOKAY. A line whose
+write strobes are all clear is not sent to its slice.
+
+Reads
+-----
+
+An I/O read of a line in U sends SnpCopy to its holder, and of a line in O
+sends SnpCopy to F. The holder keeps its state and returns the line, clean or
+dirty. If it returns no data, or the line is in S or I, memory is read. The
+entry is not changed.
+
+RRESP is SLVERR on each beat whose 32-byte half line is poisoned and OKAY
+otherwise. Read data of one ARID is returned in order, and beats of different
+bursts are not interleaved.
+
+Writes
+------
+
+An I/O write is served as given in the following table. A write is full when
+all 64 strobes of the line are set and partial otherwise.
+
+==========  ============  ==========================  ==================================
+Write       Entry         Snoop                       Data merged into
+==========  ============  ==========================  ==================================
+full        I or absent   none                        nothing, no memory read
+full        S, O or U     SnpInvalidate to P          nothing, no data returned
+partial     I or absent   none                        the line read from memory
+partial     S, O or U     SnpUnique to P              the first SnpRespData, or the line
+                                                      read from memory if no response
+                                                      has data
+==========  ============  ==========================  ==================================
+
+The pass writes the entry, if there is one, as I. Bytes with a strobe set take
+the write data. A poisoned beat stays poisoned unless the write sets all 32
+strobes of that beat. The result is copied into a victim entry and written to
+memory, and the line operation completes when its tracker frees, once the line
+is in the victim entry and all snoop responses have arrived.
+
+Ordering
+--------
+
+Writes with the same AWID are made visible in order. A line operation of a
+later write is sent to its slice only after all line operations of the earlier
+write with that AWID have completed. BRESP is OKAY and is returned once all
+line operations of the burst have completed. A completed write is seen by all
+later accesses, because of the read hold of section `Victim entries and memory
+order`_. Writes with different AWIDs, and reads and writes, are not ordered
+with each other. Line operations of one ARID may be served in any order, and
+their data is returned in order.
+
+The I/O bridge is not built in this release. Until it is, ``s_axi`` accepts no
+transfer.
+
+Races of atomics and I/O accesses
+=================================
+
+The outcome of each race is given in the following table. Both follow from
+serving the requests to one line in order of acceptance.
+
+==============================  ====================================================
+Race                            Outcome
+==============================  ====================================================
+Late snoop response             An atomic or DMA write arrives while a snoop
+                                response for an earlier transaction on the same line
+                                is still outstanding, for example a SnpRespFwded
+                                that a core holds under requester obligation 2 after
+                                the data has been forwarded. The new request waits
+                                in the hazard chain until the earlier tracker frees,
+                                which needs that response, and is then looked up
+                                against the state the earlier transaction wrote.
+Queued victim write             An I/O read, a partial I/O write or an atomic needs
+                                memory for a line whose write is still in a victim
+                                entry. Its memory read is held until that write has
+                                its BRESP, so it returns the written data. A
+                                full-line I/O write is queued behind the older write
+                                of the line in the same way.
+==============================  ====================================================
+
+Errors and poison
+=================
+
+Each error is handled where it is found, counted and recorded in its class in
+the slice that found it (section `Registers`_), and turned into poison
+wherever data is lost. The error classes are given in the following table.
+
+======  ===============  ============================================================
+Class   Name             Errors counted
+======  ===============  ============================================================
+0       SF_CORR          snoop-filter entry corrected, one count per entry
+1       SF_UNCORR        snoop-filter entry uncorrectable
+2       DB_CORR          line buffer or victim data row corrected, one count per row
+                         read
+3       DB_UNCORR        line buffer or victim data row with an uncorrectable word
+4       MEM_RECOVERED    memory read or write error cleared by a retry
+5       MEM_RD_FAIL      memory read delivered poisoned after its retries, or DECERR
+6       MEM_WR_FAIL      memory write failed after its retries, line entered in the
+                         failed-line table
+7       FLT_FULL         memory write failed with the failed-line table full
+8       PROTO            protocol error
+9       TIMEOUT          tracker timeout
+======  ===============  ============================================================
+
+Error responses
+---------------
+
+The response to each error is given in the following table.
+
+==========================  ==============================================  ===============
+Error                       Response                                        Class
+==========================  ==============================================  ===============
+Snoop filter, single bit    Corrected in the pass, which writes the         SF_CORR
+                            corrected row. A scrubber read writes the row
+                            back.
+Snoop filter, double bit    The pass writes nothing and set recovery        SF_UNCORR
+                            starts.
+Data buffer, single bit     Corrected on read.                              DB_CORR
+Data buffer, double bit     The beat is poisoned.                           DB_UNCORR
+Read RRESP SLVERR           Retried up to ``MEM_RETRY`` times, then the     MEM_RECOVERED
+                            beat is poisoned.                               or MEM_RD_FAIL
+Read RRESP DECERR           Poisoned without retry.                         MEM_RD_FAIL
+Write BRESP error           Retried up to ``MEM_RETRY`` times, then the     MEM_RECOVERED
+                            line enters the failed-line table and the       or MEM_WR_FAIL
+                            victim entry frees.
+Failed-line table full      The slice poison flag is set and the victim     FLT_FULL
+                            entry frees.
+Poison from a core          Carried with the beat.                          none
+Tracker timeout             Recorded, no abort.                             TIMEOUT
+Protocol error              Dropped, or answered with one Comp.             PROTO
+==========================  ==============================================  ===============
+
+Each of the four check fields of a data buffer row covers its 64-bit word and
+the row's poison bit, so an upset of the stored poison bit is corrected like
+any other single-bit error.
+
+Memory errors
+-------------
+
+A line read is retried when either beat returns SLVERR and neither returns
+DECERR, until ``MEM_RETRY`` retries have been made. A retry is a new AR with
+the same ARID, sent after the last beat of the failed attempt. Each beat of
+the last attempt that returned SLVERR or DECERR is delivered poisoned, so the
+``m_axi_rresp`` entry of section `Ports`_ applies to the last attempt. A Grant
+that has already gone out stands, and its CompData carries the poison.
+
+A write whose BRESP is SLVERR or DECERR is sent again from its victim entry,
+with the same data, up to ``MEM_RETRY`` times. The entry keeps its line in the
+write hold while it retries. If the write still fails, its line enters the
+failed-line table of the slice, which holds 8 lines, and the entry frees. A
+read of a line in the table delivers both beats poisoned, and a later write of
+the line that gets OKAY removes it from the table.
+
+If the table is full, the slice sets its sticky poison flag instead and the
+entry frees. Each memory read of that slice whose data arrives after the flag
+is set is then delivered with both beats poisoned, and only reset clears the
+flag. A failed write therefore does not keep its victim entry, and no request
+waits on a memory that keeps failing.
+
+Memory retries and the failed-line table are not built in this release. Until
+they are, a read that returns SLVERR or DECERR is delivered poisoned without a
+retry, and a write that fails frees its victim entry and is lost.
+
+Poison
+------
+
+Poison marks one 32-byte beat. It is set by a memory read error, by an
+uncorrectable data buffer word, by the failed-line table or the slice poison
+flag, or by a core that sends a poisoned beat, and is stored with the beat in
+the line buffer or victim data. It reaches each consumer as given in the
+following table.
+
+========================  ========================================================
+Consumer                  Mark
+========================  ========================================================
+Core                      ``m_dat_poison`` on CompData or AtomicData
+Memory                    ``m_axi_wuser`` on the written beat
+I/O master                RRESP SLVERR on each AXI beat of the half line
+Atomic unit               operation not applied, result poisoned (section `Far
+                          atomics`_)
+========================  ========================================================
+
+Tracker timeout
+---------------
+
+Each tracker counts its age from allocation in ticks of 256 cycles. When the
+age reaches ``TIMEOUT.LIMIT`` while ``TIMEOUT_EN`` is set, a TIMEOUT error is
+recorded and ``irq_timeout`` is raised, once per allocation. The transaction
+is not aborted, because a response arriving after an abort would land on the
+next transaction of that tracker.
+
+Protocol errors
+---------------
+
+The protocol errors and their handling are given in the following table. A
+request answered with Comp changes nothing. The code is the syndrome of the
+error record.
+
+======  ==================================================  ==========================
+Code    Error                                               Handling
+======  ==================================================  ==========================
+0       Request whose address hashes to another slice       one Comp
+1       Unknown request opcode                              one Comp
+2       Atomic with atop 7 or a misaligned offset           one Comp
+3       ``s_rsp`` opcode 3                                  dropped
+4       Response naming a free tracker or victim entry      dropped
+5       Response or CompAck not expected by its target      dropped
+6       Data naming an entry that expects no data           dropped, credit returned
+7       Second dirty SnpRespData for one recall             dropped
+======  ==================================================  ==========================
+
+Error injection
+---------------
+
+Injection flips bits of a stored codeword after it has been encoded, so the
+read path decodes the upset as it would a real one. The target is the snoop
+filter, the line buffer or the victim data of the slices selected in
+``INJ_CTRL``. One bit, or two adjacent bits of one codeword, are flipped on
+the next write of the target or on each N-th write, at a programmed or a
+pseudo-random position. Codeword bit 0 is bit 0 of the entry or word. The data
+bits come first, followed in a data buffer word by the poison bit (bit 64) and
+then by the check bits. A test that injects into the snoop filter ends with
+one full scrub pass, so that all injected entries have been read and counted.
+
+Set recovery
+============
+
+Set recovery starts when a lookup or the scrubber finds an uncorrectable
+snoop-filter entry. A slice recovers one set at a time, and a set found
+meanwhile is marked and recovered next. The sequence is as follows.
+
+1. The set is marked as recovering. The pass that found the error and each
+   later lookup of the set write nothing, and their trackers are parked
+   without being freed.
+2. The sequencer waits until no tracker that has been looked up has a line in
+   the set, whether or not it holds a way (a WriteBack waiting for its data,
+   an atomic and an I/O write included), and until no victim entry of the set
+   is recalling.
+3. It takes 12 victim entries. Other users get no victim entry until it has
+   them.
+4. It sends SnpInvalidateSet to all 32 cores, with the htid of the first of
+   these entries and an ``m_snp_addr`` whose set bits are the set, whose tag
+   bits are zero and whose bits ``LA[2:0]`` make it hash to the slice.
+5. Each core invalidates all lines of that slice and set that it holds,
+   answers one SnpRespData for each dirty line and then one SnpResp. The
+   sequencer writes each dirty line to memory through one of its entries and
+   waits for 32 SnpResp, which arrive after the data (requester obligation 9).
+6. It writes the row as all invalid and clears the mark, and the parked
+   trackers are looked up again in arrival order. Entries it did not use are
+   freed at once, and the others when their writes are done.
+
+Release is timed from detection against the target of section `Performance
+targets`_. Twelve entries are enough, because the row covers all lines of the
+set that a core holds, at most one core holds a line dirty, and a WriteBack
+already looked up has delivered its data by step 2, after which requester
+obligation 10 keeps its copy out of the answer.
+
+A SnpRespData that answers SnpInvalidateSet must name its line, which the
+fields of ``s_dat`` do not do. Set recovery is not built in this release, and
+``s_dat`` needs a line address before it can be.
+
+Recovery races
+--------------
+
+The outcome of each race with set recovery is given in the following table.
+
+==============================  ====================================================
+Race                            Outcome
+==============================  ====================================================
+Request to a recovering set     Its tracker is parked and looked up after release,
+                                when the line is absent.
+Early grant in the set          Step 2 waits until its data has been delivered and
+                                acknowledged. The requester then holds the line and
+                                answers SnpInvalidateSet with it if dirty.
+WriteBack in flight             The core answers SnpInvalidateSet from its writeback
+                                buffer. The parked WriteBack then finds the line
+                                absent, is stale and gets Comp with no data taken.
+Stale WriteBack after release   As above, Comp with no data taken.
+Evict in flight                 The parked Evict finds the line absent and gets
+                                Comp.
+==============================  ====================================================
+
+Registers
+=========
+
+Software reaches the block through ``s_apb``, with a 16-bit byte address and
+32-bit registers on 4-byte boundaries. The global registers control the
+scrubber, memory retries, timeouts, injection and interrupts. Each slice has a
+window holding its error records and counters.
+
+Register map
+------------
+
+The register map is given in the following table.
+
+======================  ==============  ========  ========================================
+Address                 Register        Access    Contents
+======================  ==============  ========  ========================================
+0x0000                  CTRL            RW        enables
+0x0004                  SCRUB_RATE      RW        scrub interval
+0x0008                  MEM_RETRY       RW        memory retries
+0x000C                  TIMEOUT         RW        tracker timeout threshold
+0x0010                  INJ_CTRL        RW        injection control
+0x0014                  INJ_INTERVAL    RW        injection interval
+0x0018                  INJ_POS         RW        injection position
+0x0020                  IRQ_STATUS      W1C       interrupt status
+0x0024                  IRQ_ENABLE      RW        interrupt enables
+0x0028                  IRQ_RAW         RO        raw interrupt status
+0x002C                  INIT_STATUS     RO        initialization status
+0x1000 + *k* x 0x100    slice *k*                 window of slice *k*, *k* = 0 to 7
+======================  ==============  ========  ========================================
+
+The registers of a slice window, at offsets from the window base, are given in
+the following table. Class *c* is a class of section `Errors and poison`_.
+
+======================  ==============  ========  ========================================
+Offset                  Register        Access    Contents
+======================  ==============  ========  ========================================
+*c* x 0x10 + 0x0        REC_INFO        mixed     record of class *c*, *c* = 0 to 9
+*c* x 0x10 + 0x4        REC_ADDR_LO     RO        line address of the record, bits 31:0
+*c* x 0x10 + 0x8        REC_ADDR_HI     RO        line address of the record, bits 41:32
+*c* x 0x10 + 0xC        COUNT           WC        errors of class *c*
+0xA0                    SLICE_STATUS    RO        slice status
+======================  ==============  ========  ========================================
+
+The access types are RO (read only), RW (read and write), W1C (a one written
+to a bit clears it) and WC (any write clears the register). Reserved bits read
+as zero and ignore writes, and writes to RO fields are ignored.
+
+Global registers
+----------------
+
+The fields of the global registers are given in the following table.
+
+==============  ==============  =======  ======  ========  ========================================
+Register        Field           Bits     Access  Reset     Meaning
+==============  ==============  =======  ======  ========  ========================================
+CTRL            SCRUB_EN        0        RW      1         scrubber enabled
+CTRL            TIMEOUT_EN      1        RW      1         tracker timeouts enabled
+SCRUB_RATE      RATE            15:0     RW      0x0400    cycles between scrub reads of a slice, 0
+                                                           stops the scrubber
+MEM_RETRY       COUNT           3:0      RW      1         retries of a failed memory read or write
+TIMEOUT         LIMIT           15:0     RW      0x0100    age in ticks of 256 cycles at which a
+                                                           tracker times out, 0 for never
+INJ_CTRL        ARM             0        RW      0         injection armed, cleared by the block
+                                                           after a single injection in each
+                                                           selected slice
+INJ_CTRL        TARGET          2:1      RW      0         0 snoop filter, 1 line buffer, 2 victim
+                                                           data, 3 none
+INJ_CTRL        DOUBLE          3        RW      0         0 one bit, 1 bits BIT and BIT + 1 of one
+                                                           codeword
+INJ_CTRL        REPEAT          4        RW      0         0 once, 1 every INJ_INTERVAL writes
+INJ_CTRL        RANDOM          5        RW      0         0 position from INJ_POS, 1 pseudo-random
+INJ_CTRL        SLICES          15:8     RW      0         one bit per slice that injects
+INJ_INTERVAL    N               15:0     RW      0x03E8    writes of the target between injections,
+                                                           0 acts as 1
+INJ_POS         BIT             6:0      RW      0         codeword bit, a bit past the codeword
+                                                           flips nothing
+INJ_POS         WORD            11:8     RW      0         way (0 to 11) of the snoop filter, or
+                                                           word (0 to 3) of a data row
+IRQ_STATUS      STATUS          9:0      W1C     0         IRQ_RAW and IRQ_ENABLE, a one written
+                                                           clears the IRQ_RAW bit
+IRQ_ENABLE      ENABLE          9:0      RW      0x3EA     one bit per class, correctable and
+                                                           recovered classes off
+IRQ_RAW         RAW             9:0      RO      0         bit *c* set when any slice records an
+                                                           error of class *c*
+INIT_STATUS     SLICE_DONE      7:0      RO      0         slice *k* has initialized
+INIT_STATUS     DONE            8        RO      0         all slices have initialized
+==============  ==============  =======  ======  ========  ========================================
+
+``irq_error`` is high while any of bits 8:0 of IRQ_STATUS is set, and
+``irq_timeout`` while bit 9 is set.
+
+Slice registers
+---------------
+
+The fields of the slice registers are given in the following table.
+
+==============  ==============  =======  ======  ========  ========================================
+Register        Field           Bits     Access  Reset     Meaning
+==============  ==============  =======  ======  ========  ========================================
+REC_INFO        VALID           0        W1C     0         record holds the first error of the
+                                                           class since it was cleared, a one
+                                                           written clears the record
+REC_INFO        OVERFLOW        1        RO      0         another error of the class arrived while
+                                                           VALID was set
+REC_INFO        UNIT            5:2      RO      0         unit that found the error (table below)
+REC_INFO        SYNDROME        13:6     RO      0         detail of the error (table below)
+REC_INFO        HTID            20:14    RO      0         tracker or victim entry involved, as an
+                                                           htid
+REC_INFO        WAY             24:21    RO      0         snoop-filter way, or word of a data row
+REC_INFO        BEAT            25       RO      0         beat of a data row
+REC_INFO        HTID_VALID      26       RO      0         HTID names a tracker or victim entry
+REC_ADDR_LO     LA              31:0     RO      0         bits 31:0 of the line address
+REC_ADDR_HI     LA              9:0      RO      0         bits 41:32 of the line address
+COUNT           COUNT           31:0     WC      0         errors of the class, saturating
+SLICE_STATUS    INIT_DONE       0        RO      0         slice has initialized
+SLICE_STATUS    RECOVERING      1        RO      0         a set of the slice is in recovery
+SLICE_STATUS    POISON_ALL      2        RO      0         sticky poison flag of section `Memory
+                                                           errors`_
+SLICE_STATUS    FLT_USED        7:4      RO      0         lines in the failed-line table
+==============  ==============  =======  ======  ========  ========================================
+
+For a snoop-filter error the address is that of the entry, and for an
+uncorrectable entry only its set bits are certain. The units and syndromes are
+given in the following table.
+
+======  ====================  ======================================================
+Unit    Name                  SYNDROME
+======  ====================  ======================================================
+0       snoop-filter pass     decoder syndrome of the entry
+1       scrubber              decoder syndrome of the entry
+2       line buffer           decoder syndrome of the word
+3       victim data           decoder syndrome of the word
+4       memory read           bits 1:0 the last RRESP, bits 7:4 the attempts made
+5       memory write          bits 1:0 the last BRESP, bits 7:4 the attempts made
+6       tracker               wait flags: bit 0 lookup, 1 snoop responses, 2 memory
+                              read, 3 data to send, 4 write data, 5 CompAck
+7       ingress               protocol error code
+8       response intake       protocol error code
+9       data intake           protocol error code
+======  ====================  ======================================================
+
+Access rules
+------------
+
+A transfer to an address that maps to no register, or with ``paddr[1:0]`` not
+zero, completes with PSLVERR and changes nothing. PSTRB selects the bytes
+written and PPROT is ignored. A global register answers with no wait state and
+a slice register with at most 4. While ``rst_n`` is low ``pready`` is low and
+no register changes. An access to the window of a slice that is initializing
+is held with ``pready`` low until its initialization ends.
+
+The register block is not built in this release, and ``s_apb`` accepts no
+transfer.
+
+Performance targets
+===================
+
+The targets and how each is measured are given in the following table.
+
+======================  ======================  ============================================
+Target                  Value                   Measured
+======================  ======================  ============================================
+Permission latency      8 cycles                ``s_req`` handshake of an exclusive request
+                                                to a line held by no core, in an idle slice,
+                                                to the Grant handshake on ``m_rsp``, with
+                                                ``m_rsp_ready`` high
+Data latency            6 cycles                last R beat handshake to the first CompData
+                                                beat handshake of an early-granted request,
+                                                with ``m_dat_ready`` high
+Throughput              0.9 per cycle           requests accepted per cycle per slice, under
+                                                the conditions below
+Single-bit errors       no corruption           one single-bit injection per 1,000 writes
+                                                into the snoop filter and the line buffer,
+                                                all errors counted
+Set recovery            2,000 cycles            detection of an uncorrectable entry to
+                                                release of the set, no core reading stale
+                                                data
+======================  ======================  ============================================
+
+Throughput test
+---------------
+
+The throughput test runs under the conditions given in the following table,
+which are taken from the requirement of a random mix from 32 cores with 70 %
+snoop-filter hits and no address conflicts.
+
+======================  ============================================================
+Condition               Value
+======================  ============================================================
+Requesters              32 core models, each sending to all slices
+Request mix             ReadShared 40 %, ReadUnique 15 %, MakeUnique 10 %, WriteBack
+                        20 %, Evict 15 %
+Snoop-filter hits       70 % of requests. WriteBack, Evict and MakeUnique always
+                        hit, and 30 % of all requests are ReadShared or ReadUnique
+                        to a line held by no core.
+Read hits               to a line held by another core, so that a core forwards the
+                        data
+Address conflicts       none. No two requests to one line are in flight together,
+                        and no set fills.
+Clean evictions         by Evict, no silent drops
+Crossbar hop            4 cycles each way, core to home, home to core and core to
+                        core
+Snoop-response delay    uniform over 0 to 7 cycles from the snoop reaching the core,
+                        and no response held longer
+Memory                  160 cycles from AR to the first R beat and from the last W
+                        beat to B, no errors
+Reads in flight         48 per slice
+Back-pressure           none on ``m_snp``, ``m_rsp``, ``m_dat`` and ``m_axi``
+Offered load            a request whenever the sender holds a credit of its class
+Window                  8,000 cycles, after 3,000 cycles of warm-up
+======================  ============================================================
+
+The figure is the number of requests each slice accepts without RetryAck,
+divided by the cycles of the window. It is reported for the slowest slice and
+as the mean of the eight, against 0.9, whatever it is.

@@ -1,0 +1,183 @@
+===========================
+Corcovado-HN Design Review
+===========================
+
+.. sectnum::
+
+Result
+======
+
+The plan of Corcovado-HN was reviewed before design work by reviewers who had
+no part in it and were given only the requirements and the plan. They worked
+concrete cases through it, among them operations meeting on one line, full
+queues, and errors and resets in mid-operation, recomputed its budgets, and
+reported only faults they could show with a failing case. A second review
+found six further cases. The fixes of both reviews are part of the
+interface specification or the microarchitecture.
+
+The covering column names tests as the top-level and unit test lists do,
+with unit tests marked. Where the covering part is not built yet, the test is
+described as planned.
+
+First review
+============
+
+The findings of the first review are given in the following table.
+
+====  ============================================  ========  ========================================  ==================================
+No.   Failing case                                  Severity  Fix                                       Covering test or run
+====  ============================================  ========  ========================================  ==================================
+1     Two misses to one set enter the pipeline a    high      No two passes to one set are in P1 to P4  sf_interlock (unit), set_misses,
+      cycle apart. The second reads the row and               together. A pass records its way at P4    the pipeline model with its
+      its busy-way vector before the first records            and the next pass to the set sees it as   cex_no_interlock run, and the
+      its way, so both take one invalid way, or               busy. P4 is not forwarded to P3, which    assertion that no two live
+      the second recalls the line the first has               would not meet the clock.                 trackers hold one set and way
+      just granted.
+2     A tracker waiting to be looked up again       high      Every lookup is compared with the victim  not built yet (replacement).
+      loses its line to a recall started by                   entries still recalling. On a match the   Planned: a replay racing a recall
+      another miss. Its lookup then misses and it             pass writes nothing and the tracker       of its own line, and the message
+      is granted while the old owner still holds              waits for that entry.                     model with recall
+      the line in M.
+3     A core sends Evict of a line and then         high      Requester obligation 3: no new request    the crossbar-side assertion, on in
+      ReadUnique of it on another credit. The read            for a line while its WriteBack or Evict   every top-level test
+      is served first, and the late Evict removes             waits for Comp.
+      the core from P while it holds the line in
+      M.
+4     A WriteBack lands in a victim entry whose AW  high      A read or write of a line is held while   row_wb, and random_backpressure
+      has not gone out. A read of the line misses             any victim entry holds a write of it,     with AW back-pressure from the
+      and its AR is issued, because the hold                  queued or issued, until its BRESP.        memory model
+      covered only issued writes, and the core
+      receives old data.
+5     A line is O at core 0 (dirty) and S at        medium    CompUpgrade on an O line is marked        row_mu, sf_random (unit), and the
+      core 1. MakeUnique from core 1 invalidates              dirty, so the requester takes M. Data     message model with its
+      core 0, and a clean CompUpgrade leaves                  forwarded on SnpUniqueFwd carries the     cex_upgrade_clean run
+      core 1 clean. Core 1 never stores and                   dirty state.
+      drops the line, so the write is lost.
+6     A write still gets an error BRESP after       high      Failed-line table. Reads of a line in it  not built yet (memory error
+      every retry. The victim entry frees, the                return poison until a later write of the  handling). Planned: a persistent
+      hold ends, and a later read returns the old             line succeeds.                            write error followed by a read of
+      memory value unmarked.                                                                            the line
+7     A reset in mid-traffic follows an accepted    high      One clock domain and one reset. The       reset_mid, which checks the
+      AW whose W beats have not been sent, and the            crossbar, cores and memory controllers    request sent in the cycle after
+      first write after reset pairs with the old              are reset with the home, as the           the first credit
+      AW. Cores also keep credits from before the             specification states.
+      reset and receive the initial credits again.
+8     A set holds 12 dirty lines. A WriteBack of    medium    The drain waits for every looked-up       not built yet (set recovery).
+      one has freed its way and waits for its data            tracker with a line in the set, whether   Planned: an uncorrectable entry in
+      while a new line fills the way. Recovery                or not it holds a way.                    a set with a WriteBack waiting for
+      starts because no tracker holds a way, and                                                        its data
+      13 dirty lines come back for 12 reserved
+      entries.
+9     Under tracker exhaustion every freed tracker  medium    A minimum of trackers per class, two for  exhaustion and exhaustion_axi for
+      is reserved for a retried core. The I/O                 I/O, and a freed tracker is reserved      the core classes. The I/O part is
+      class has no retry path, never gets a                   only for a class it may serve.            not built yet. Planned: DMA writes
+      tracker, and its per-ID order stalls every                                                        during a core load that saturates
+      later DMA write.                                                                                  the trackers
+10    A reservation holder waits for a way of a     medium    While a reservation holder waits for a    not built yet (replacement).
+      full set. Each time a way frees, a new miss             way of a set, other misses to that set    Planned: many cores missing in one
+      already in the pipeline takes it.                       without a reservation are retried.        full set, with a bound on the wait
+                                                                                                        of each requester
+11    Victim entries live about 170 cycles, and     high      ``VICTIMS`` = 64.                         throughput. The testbench does not
+      writebacks, atomics and I/O writes reach 0.3                                                      yet report victim entries in use
+      lines per cycle, needing about 51 entries.
+      With 32, writebacks and replacement stall.
+12    Misses use 0.27 of the 0.3 lines per cycle    high      Atomic and I/O snoops return data from    throughput, which reports tracker
+      that 48 reads at 160 cycles allow. Atomic               any holder. The specification fixes the   occupancy and reads in flight. The
+      and I/O snoops that return only dirty data              hop latency and snoop delays of the       atomic and I/O part is not built
+      turn hits on clean lines into memory reads,             throughput test.                          yet
+      which overload the read pool and the
+      trackers.
+13    CompAck and snoop responses reach 0.8 to 1.0  medium    ``s_rsp`` carries two messages per        throughput and rsp_pair
+      per cycle on a lane that takes one message,             transfer and response collection takes
+      adding several cycles of queueing to every              two updates per cycle.
+      hit.
+14    A Grant that goes through the tracker flag,   medium    P4 loads the ``m_rsp`` output register    latency
+      the 64-input arbiter and the egress stage               directly when it is free.
+      leaves after 10 cycles, not 8.
+15    One slice is about 70,000 cells even at 256   medium    Widths are derived from ``SF_SETS``.      ``make synth`` cell count and
+      sets, past the 40,000-cell layout limit, and            Layout runs at further reduced sizes or   ``make pnr``
+      the row at 256 sets is wider than the plan              unit by unit, chosen from the
+      stated.                                                 synthesized cell count.
+====  ============================================  ========  ========================================  ==================================
+
+Second review
+=============
+
+The cases of the second review are given in the following table.
+
+====  ============================================  ========  ========================================  ==================================
+No.   Failing case                                  Severity  Fix                                       Covering test or run
+====  ============================================  ========  ========================================  ==================================
+16    A core drops a clean copy without a message   high      Requester obligation 4: MakeUnique only   random_private and random_shared,
+      and then sends MakeUnique. It is still in P,            while the core holds a valid copy, which  in which the core models drop
+      so it receives CompUpgrade and holds                    it keeps until the completion unless a    clean lines silently
+      permission with no data.                                snoop invalidates it. A core without a
+                                                              copy sends ReadUnique.
+17    A core holds the response to a snoop of one   high      Requester obligation 2 allows a hold      litmus_zfence, litmus_zfence_hold,
+      line while its store to another line,                   until every store that holds permission   random_shared with held snoop
+      granted without data, waits for memory. The             has been written. Granted data comes      responses, and the message model
+      plan allowed a hold only for a store to the             from memory alone, which never waits on
+      snooped line, so cores of the relaxed memory            a snoop response, so the hold cannot
+      model break the protocol and no argument                close a cycle.
+      covered their longer hold.
+18    A shared read moves a line from U to O        medium    The forwarder field F. F forwards on a    row_rs_o, row_rs_s (which evicts
+      although its holder was clean. Nothing turns            shared read whether clean or dirty, and   F) and throughput
+      the line back to S, each later shared read              the entry becomes S when F evicts or
+      snoops all holders, none forwards because               writes back.
+      none is dirty, and every such hit becomes a
+      memory read that the read budget cannot
+      afford.
+19    The poison bit of a data buffer row has no    high      Each of the four SECDED check fields      not built yet (error injection).
+      check bits. An upset clears it and corrupt              covers its word and the poison bit, so    Planned: injection into bit 64 of
+      data is delivered unmarked, or sets it and              an upset of the poison bit is corrected.  a data buffer word
+      good data is reported poisoned.
+20    Writes keep failing after the failed-line     high      A sticky poison flag per slice. Every     not built yet (memory error
+      table is full. Each failing victim entry                later memory read of the slice returns    handling). Planned: persistent
+      keeps its line and retries, the victim                  poison, the error is logged, the victim   write errors on more lines than
+      buffer fills, writebacks and recalls stop,              entry frees, and only reset clears the    the table holds, then reads
+      and every request in the slice eventually               flag.
+      hangs.
+21    An atomic or partial I/O write finds a held   high      Memory is read when no snooped core       not built yet (far atomics, I/O
+      line whose holders all dropped their clean              returns data, and a WriteBack or Evict    bridge). Planned: an atomic and a
+      copies without a message. Every snoop                   that empties P writes the entry as I.     partial DMA write to a line whose
+      response comes back without data and nothing                                                      holders dropped it
+      reads memory, so the request waits forever.
+====  ============================================  ========  ========================================  ==================================
+
+Protocol models
+===============
+
+The message model and the pipeline model, described in the document
+Corcovado-HN Protocol Models, found the cases given in the following table.
+Each model run named here rebuilds the counterexample with its fix removed
+and passes only if the property fails. Fix 22 is part of the interface
+specification. Fixes 23 and 24 appear there only as the rule that no wakeup
+is lost, and fix 25 is internal to the snoop-filter pipeline.
+
+====  ============================================  ========  ========================================  ==================================
+No.   Failing case                                  Severity  Fix                                       Covering test or run
+====  ============================================  ========  ========================================  ==================================
+22    A ReadUnique to a line held by no core gets   high      The home sends the CompData of a granted  cex_grant_order (model run).
+      Grant, and its CompData overtakes the Grant             request only after the Grant has been     Planned directed test grant_order
+      on the way to the core, because nothing                 accepted, and the crossbar delivers the
+      orders ``m_dat`` behind ``m_rsp``. The late             two in that order (requester obligation
+      Grant can then be taken as permission for a             11).
+      later request of the same core.
+23    A request is allocated in the cycle in which  high      The CAM ignores the entry that releases   cex_cam_release (model run).
+      the tracker ahead of it on the line                     in the same cycle, so the request is not  Planned directed test
+      releases. The CAM still sees that tracker,              chained.                                  chain_at_release
+      chains the request behind it, and the
+      release wakes nobody.
+24    A miss finds its set full while the last      high      A tracker that receives a wait result     cex_wait_recheck (model run).
+      tracker holding a way of the set releases               goes on at once when nothing it could     Planned directed test
+      between the busy-way query and the result.              wait for is left, counting an entry that  way_wait_release
+      The miss starts to wait after the release               frees in that cycle as gone.
+      pulse and never replays. Waits for a
+      recalling or a free victim entry have the
+      same window.
+25    Passes to three sets of one bank are issued   high      P0 issues a pass only while the queued    cex_queue_credits (model run),
+      with the write queue empty. One pass reads              writes and the passes in P1 to P4         sf_wqueue (unit). Planned directed
+      the bank in the cycle the queue would drain,            together are fewer than the queue depth.  test queue_overflow
+      and a later pass writes into the full queue,
+      losing a row.
+====  ============================================  ========  ========================================  ==================================
