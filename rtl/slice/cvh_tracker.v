@@ -278,6 +278,19 @@ module cvh_tracker #(
 
   wire                rel_frees_way = rel_valid_reg && rel_hold_reg;
 
+  // Live holders of the result's set
+  reg                 res_set_held;
+
+  always @* begin : p_res_set_held
+    integer t;
+    res_set_held = 1'b0;
+    for (t = 0; t < TRACKERS; t = t + 1) begin
+      if (live[t] && hold_reg[t] && (set_reg[t*SET_W+:SET_W] == res_set)) begin
+        res_set_held = 1'b1;
+      end
+    end
+  end
+
   always @* begin : p_entry_next
     integer t;
     valid_next = valid_reg;
@@ -314,10 +327,12 @@ module cvh_tracker #(
       pend_next[pend_idx] = 1'b0;
     end
 
-    // Lookup result. A set that frees a way in the same cycle replays at once.
+    // Lookup result. A holder of the set may have released between the busy
+    // query in P1 and this result, so the wait starts only while some other
+    // live entry still holds a way of the set; otherwise the request replays.
     if (res_valid) begin
       if (res_wait_way) begin
-        if (rel_frees_way && (res_set == rel_set_reg)) begin
+        if (!res_set_held) begin
           pend_next[res_trk] = 1'b1;
         end else begin
           wway_next[res_trk] = 1'b1;
