@@ -1,0 +1,307 @@
+// ============================================================================
+// cvh_sf_chk.sv
+// Assertions for the snoop-filter pipeline
+// ============================================================================
+`include "cvh_defs.vh"
+
+module cvh_sf_chk #(
+    parameter SF_SETS      = 8192,
+    parameter TRACKERS     = 64,
+    parameter CODE_W       = 73,
+    parameter QUEUE_DEPTH  = 2,
+    parameter WRITE_BUDGET = 4
+) (
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               init_done,
+    input logic                               init_active,
+    input logic [        $clog2(SF_SETS)-3:0] init_row,
+    input logic                               new_valid,
+    input logic                               new_ready,
+    input logic [       $clog2(TRACKERS)-1:0] new_trk,
+    input logic [          `CVH_REQ_OP_W-1:0] new_opcode,
+    input logic                               rep_valid,
+    input logic                               rep_ready,
+    input logic [       $clog2(TRACKERS)-1:0] rep_trk,
+    input logic [          `CVH_REQ_OP_W-1:0] rep_opcode,
+    input logic                               p1_valid_reg,
+    input logic [        $clog2(SF_SETS)-1:0] p1_set_reg,
+    input logic                               p2_valid_reg,
+    input logic [        $clog2(SF_SETS)-1:0] p2_set_reg,
+    input logic                               p3_valid_reg,
+    input logic [        $clog2(SF_SETS)-1:0] p3_set_reg,
+    input logic                               p4_valid_reg,
+    input logic [        $clog2(SF_SETS)-1:0] p4_set_reg,
+    input logic [          `CVH_REQ_OP_W-1:0] p4_op_reg,
+    input logic [            `CVH_CORE_W-1:0] p4_src_reg,
+    input logic                               p4_hit_reg,
+    input logic [             `CVH_CORES-1:0] p4_hit_presence_reg,
+    input logic                               p4_uncorr_reg,
+    input logic                               p4_wait_way,
+    input logic                               wq_push_any,
+    input logic [                        3:0] wq_push,
+    input logic [                        3:0] wq_drain,
+    input logic [4*$clog2(QUEUE_DEPTH+1)-1:0] queue_count,
+    input logic [              12*CODE_W-1:0] wq_data,
+    input logic                               fg_valid,
+    input logic                               fg_ready,
+    input logic [       $clog2(TRACKERS)-1:0] fg_trk,
+    input logic                               res_valid,
+    input logic [       $clog2(TRACKERS)-1:0] res_trk,
+    input logic                               res_wait_way,
+    input logic                               res_hold_way,
+    input logic [                        1:0] res_grant
+);
+
+  localparam SET_W = $clog2(SF_SETS);
+  localparam ROWS = SF_SETS / 4;
+  localparam WAYS = 12;
+  localparam CORES = `CVH_CORES;
+  localparam STATE_W = `CVH_STATE_W;
+  localparam TAG_W = `CVH_LA_W - 3 - SET_W;
+  localparam CNT_W = $clog2(QUEUE_DEPTH + 1);
+
+  // ==========================================================================
+  // Row contents
+  // ==========================================================================
+
+  function automatic logic [STATE_W-1:0] entry_state(input logic [12*CODE_W-1:0] row,
+                                                     input int way);
+    return row[way*CODE_W+TAG_W+:STATE_W];
+  endfunction
+
+  function automatic logic [TAG_W-1:0] entry_tag(input logic [12*CODE_W-1:0] row, input int way);
+    return row[way*CODE_W+:TAG_W];
+  endfunction
+
+  function automatic logic [CORES-1:0] entry_presence(input logic [12*CODE_W-1:0] row,
+                                                      input int way);
+    return row[way*CODE_W+TAG_W+STATE_W+:CORES];
+  endfunction
+
+  // Two valid entries with one tag
+  function automatic logic row_tag_twice(input logic [12*CODE_W-1:0] row);
+    row_tag_twice = 1'b0;
+    for (int a = 0; a < WAYS; a++) begin
+      for (int c = a + 1; c < WAYS; c++) begin
+        if (entry_state(
+                row, a
+            ) != `CVH_SF_I && entry_state(
+                row, c
+            ) != `CVH_SF_I && entry_tag(
+                row, a
+            ) == entry_tag(
+                row, c
+            )) begin
+          row_tag_twice = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  // Two U entries with one tag
+  function automatic logic row_u_twice(input logic [12*CODE_W-1:0] row);
+    row_u_twice = 1'b0;
+    for (int a = 0; a < WAYS; a++) begin
+      for (int c = a + 1; c < WAYS; c++) begin
+        if (entry_state(
+                row, a
+            ) == `CVH_SF_U && entry_state(
+                row, c
+            ) == `CVH_SF_U && entry_tag(
+                row, a
+            ) == entry_tag(
+                row, c
+            )) begin
+          row_u_twice = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  // A U entry whose presence is not exactly one core
+  function automatic logic row_u_not_single(input logic [12*CODE_W-1:0] row);
+    row_u_not_single = 1'b0;
+    for (int a = 0; a < WAYS; a++) begin
+      if (entry_state(row, a) == `CVH_SF_U && !$onehot(entry_presence(row, a))) begin
+        row_u_not_single = 1'b1;
+      end
+    end
+  endfunction
+
+  // ==========================================================================
+  // Candidates
+  // ==========================================================================
+
+  function automatic logic known_opcode(input logic [`CVH_REQ_OP_W-1:0] opcode);
+    return opcode == `CVH_REQ_READ_SHARED || opcode == `CVH_REQ_READ_UNIQUE ||
+        opcode == `CVH_REQ_MAKE_UNIQUE || opcode == `CVH_REQ_WRITE_BACK ||
+        opcode == `CVH_REQ_EVICT;
+  endfunction
+
+  a_new_opcode :
+  assert property (@(posedge clk) disable iff (!rst_n) new_valid |-> known_opcode(new_opcode));
+
+  a_rep_opcode :
+  assert property (@(posedge clk) disable iff (!rst_n) rep_valid |-> known_opcode(rep_opcode));
+
+  a_new_ready_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) new_ready |-> new_valid && init_done);
+
+  a_rep_ready_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) rep_ready |-> rep_valid && init_done);
+
+  a_one_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) !(new_ready && rep_ready));
+
+  // The result is registered four edges after the edge that takes the
+  // candidate, so it is sampled on the fifth.
+  a_latency_new :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   new_ready |-> ##5 res_valid && res_trk == $past(
+      new_trk, 5
+  ));
+
+  a_latency_rep :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rep_ready |-> ##5 res_valid && res_trk == $past(
+      rep_trk, 5
+  ));
+
+  // ==========================================================================
+  // Same-set interlock
+  // ==========================================================================
+
+  wire [3:0] stage_valid = {p4_valid_reg, p3_valid_reg, p2_valid_reg, p1_valid_reg};
+  wire [SET_W-1:0] stage_set[0:3];
+  assign stage_set[0] = p1_set_reg;
+  assign stage_set[1] = p2_set_reg;
+  assign stage_set[2] = p3_set_reg;
+  assign stage_set[3] = p4_set_reg;
+
+  logic set_twice;
+  always_comb begin
+    set_twice = 1'b0;
+    for (int a = 0; a < 4; a++) begin
+      for (int c = a + 1; c < 4; c++) begin
+        if (stage_valid[a] && stage_valid[c] && stage_set[a] == stage_set[c]) begin
+          set_twice = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_one_pass_per_set :
+  assert property (@(posedge clk) disable iff (!rst_n) !set_twice);
+
+  // ==========================================================================
+  // Rows written
+  // ==========================================================================
+
+  a_row_tag_once :
+  assert property (@(posedge clk) disable iff (!rst_n) wq_push_any |-> !row_tag_twice(wq_data));
+
+  a_row_u_once :
+  assert property (@(posedge clk) disable iff (!rst_n) wq_push_any |-> !row_u_twice(wq_data));
+
+  a_row_u_single :
+  assert property (@(posedge clk) disable iff (!rst_n) wq_push_any |-> !row_u_not_single(wq_data));
+
+  a_uncorr_no_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   p4_valid_reg && p4_uncorr_reg |-> !wq_push_any && p4_wait_way);
+
+  // ==========================================================================
+  // Grant
+  // ==========================================================================
+
+  wire [CORES-1:0] p4_src_bit = CORES'(1) << p4_src_reg;
+
+  a_grant_found_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   fg_valid |-> p4_valid_reg && !p4_uncorr_reg && !p4_wait_way &&
+                   (!p4_hit_reg || (p4_hit_presence_reg & ~p4_src_bit) == '0));
+
+  a_grant_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   fg_valid |-> p4_op_reg == `CVH_REQ_READ_UNIQUE ||
+                   (p4_op_reg == `CVH_REQ_MAKE_UNIQUE &&
+                    !(p4_hit_reg && (p4_hit_presence_reg & p4_src_bit) != '0)));
+
+  a_grant_reported :
+  assert property (@(posedge clk) disable iff (!rst_n) fg_valid |=> res_valid && res_trk == $past(
+      fg_trk
+  ) && res_grant == ($past(
+      fg_ready
+  ) ? 2'd1 : 2'd2));
+
+  a_grant_only_offered :
+  assert property (@(posedge clk) disable iff (!rst_n) res_valid && res_grant != 2'd0 |-> $past(
+      fg_valid
+  ));
+
+  a_wait_no_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   res_valid |-> !(res_wait_way && res_hold_way));
+
+  // ==========================================================================
+  // Write queues
+  // ==========================================================================
+
+  genvar g;
+  generate
+    for (g = 0; g < 4; g++) begin : g_queue
+      wire [CNT_W-1:0] count = queue_count[g*CNT_W+:CNT_W];
+      wire [2:0] in_flight = 3'(p1_valid_reg && p1_set_reg[1:0] == g) +
+          3'(p2_valid_reg && p2_set_reg[1:0] == g) + 3'(p3_valid_reg && p3_set_reg[1:0] == g) +
+          3'(p4_valid_reg && p4_set_reg[1:0] == g);
+
+      a_no_overflow :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       wq_push[g] |-> (count < QUEUE_DEPTH) || wq_drain[g]);
+
+      a_count_bound :
+      assert property (@(posedge clk) disable iff (!rst_n) count <= QUEUE_DEPTH);
+
+      a_slots_reserved :
+      assert property (@(posedge clk) disable iff (!rst_n) 4'(count) + 4'(in_flight) <= WRITE_BUDGET);
+
+      a_no_drain_during_init :
+      assert property (@(posedge clk) disable iff (!rst_n) init_active |-> !wq_drain[g]);
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Initialization
+  // ==========================================================================
+
+  logic [ROWS-1:0] init_written;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      init_written <= '0;
+    end else if (init_active) begin
+      init_written[init_row] <= 1'b1;
+    end
+  end
+
+  a_init_row_once :
+  assert property (@(posedge clk) disable iff (!rst_n) init_active |-> !init_written[init_row]);
+
+  a_init_all_rows :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(init_done) |-> &init_written);
+
+  a_init_done_stays :
+  assert property (@(posedge clk) disable iff (!rst_n) init_done |=> init_done);
+
+  a_init_no_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) init_active |-> !p1_valid_reg);
+
+endmodule
+
+bind cvh_sf cvh_sf_chk #(
+    .SF_SETS     (SF_SETS),
+    .TRACKERS    (TRACKERS),
+    .CODE_W      (CODE_W),
+    .QUEUE_DEPTH (QUEUE_DEPTH),
+    .WRITE_BUDGET(WRITE_BUDGET)
+) u_cvh_sf_chk (.*);
