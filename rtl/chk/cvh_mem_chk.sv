@@ -9,6 +9,7 @@ module cvh_mem_chk #(
 ) (
     input logic                     clk,
     input logic                     rst_n,
+    input logic                     init_done,
     input logic                     m_axi_awvalid,
     input logic                     m_axi_awready,
     input logic [`CVH_AXI_ID_W-1:0] m_axi_awid,
@@ -81,8 +82,12 @@ module cvh_mem_chk #(
   else $error("%m: partial strobes");
 
   a_ready_high :
-  assert property ($past(rst_n) |-> m_axi_rready && m_axi_bready)
+  assert property ($past(rst_n) && $past(init_done) |-> m_axi_rready && m_axi_bready)
   else $error("%m: rready or bready low");
+
+  a_ready_quiet :
+  assert property (!$past(rst_n) || !$past(init_done) |-> !m_axi_rready && !m_axi_bready)
+  else $error("%m: rready or bready high before initialization");
 
   // --------------------------------------------------------------------------
   // Reads in flight and ID reuse
@@ -167,6 +172,7 @@ bind cvh_mem cvh_mem_chk #(
     .m_axi_wstrb  (m_axi_wstrb),
     .m_axi_wlast  (m_axi_wlast),
     .m_axi_wuser  (m_axi_wuser),
+    .init_done    (init_done),
     .m_axi_bready (m_axi_bready),
     .m_axi_arvalid(m_axi_arvalid),
     .m_axi_arready(m_axi_arready),

@@ -11,6 +11,7 @@ module cvh_mem #(
 ) (
     input  wire                          clk,
     input  wire                          rst_n,
+    input  wire                          init_done,
     // Read requests from the trackers
     input  wire [          TRACKERS-1:0] trk_rd_req,
     input  wire [TRACKERS*`CVH_LA_W-1:0] trk_la,
@@ -215,7 +216,7 @@ module cvh_mem #(
       lb_wr_valid_reg   <= 1'b0;
       rd_done_valid_reg <= 1'b0;
     end else begin
-      rready_reg        <= 1'b1;
+      rready_reg        <= init_done;
       lb_wr_valid_reg   <= r_take;
       rd_done_valid_reg <= lb_wr_valid_reg && lb_wr_row_reg[0];
     end
@@ -479,7 +480,7 @@ module cvh_mem #(
       wr_done_valid_reg <= 1'b0;
       wr_busy_reg       <= {VICTIMS{1'b0}};
     end else begin
-      bready_reg        <= 1'b1;
+      bready_reg        <= init_done;
       wr_done_valid_reg <= b_take;
       wr_busy_reg       <= (wr_busy_reg | wr_pick_mask) & ~wr_done_mask;
     end

@@ -596,6 +596,7 @@ module cvh_slice #(
   ) u_mem (
       .clk             (clk),
       .rst_n           (rst_n),
+      .init_done       (init_done),
       .trk_rd_req      (trk_rd_req),
       .trk_la          (trk_la),
       .hold_la         (hold_la),
