@@ -1,0 +1,49 @@
+# ============================================================================
+# Makefile
+# Verilator build and run of the top-level testbench
+# ============================================================================
+ROOT      := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+BUILD     ?= $(ROOT)/build/top
+SIZES     ?= sf256 full
+JOBS      ?= 2
+VERILATOR ?= verilator
+
+# ----------------------------------------------------------------------------
+# Sources
+# ----------------------------------------------------------------------------
+TB_DIR     := $(ROOT)/dv/top
+TB_SOURCES := $(TB_DIR)/tb_main.cpp $(TB_DIR)/tb_core.cpp $(TB_DIR)/tb_xbar.cpp \
+              $(TB_DIR)/tb_mem.cpp $(TB_DIR)/tb_ref.cpp $(TB_DIR)/tb_tests.cpp
+TB_HEADERS := $(wildcard $(TB_DIR)/*.h)
+RTL_FILES  := $(wildcard $(ROOT)/rtl/*.f $(ROOT)/rtl/*/*.v $(ROOT)/rtl/*/*.sv $(ROOT)/rtl/include/*.vh)
+
+# The design list is used once it exists; before that the top file alone elaborates
+DESIGN     := $(if $(wildcard $(ROOT)/rtl/cvh_top.f),-f rtl/cvh_top.f,rtl/top/cvh_top.v)
+CHECKERS   := $(if $(wildcard $(ROOT)/rtl/cvh_chk.f),-f rtl/cvh_chk.f,)
+
+SETS_sf256 := 256
+SETS_full  := 8192
+
+VFLAGS := --cc --exe --build -j $(JOBS) --top-module cvh_top -Irtl/include \
+          --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style --unroll-count 4 \
+          -CFLAGS "-O1 -std=c++17 -I$(TB_DIR)" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0"
+
+# ----------------------------------------------------------------------------
+# Targets
+# ----------------------------------------------------------------------------
+.PHONY: all test clean
+
+all: $(foreach size,$(SIZES),$(BUILD)/$(size)/Vcvh_top)
+
+$(BUILD)/%/Vcvh_top: $(TB_SOURCES) $(TB_HEADERS) $(RTL_FILES)
+	@mkdir -p $(BUILD)/$*
+	cd $(ROOT) && $(VERILATOR) $(VFLAGS) -GSF_SETS=$(SETS_$*) \
+	  -CFLAGS "-DTB_SF_SETS=$(SETS_$*)" --Mdir $(BUILD)/$* -o Vcvh_top \
+	  $(DESIGN) $(CHECKERS) $(TB_SOURCES) > $(BUILD)/$*/build.log 2>&1 \
+	  || (tail -40 $(BUILD)/$*/build.log; exit 1)
+
+test: all
+	python3 $(TB_DIR)/run_tests.py --build $(BUILD) --jobs $(JOBS)
+
+clean:
+	rm -rf $(foreach size,$(SIZES),$(BUILD)/$(size))

@@ -1,0 +1,646 @@
+// ============================================================================
+// tb.h
+// Top-level testbench models and shared types
+// ============================================================================
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <map>
+#include <memory>
+#include <queue>
+#include <random>
+#include <set>
+#include <string>
+#include <unordered_map>
+#include <unordered_set>
+#include <vector>
+
+class Vcvh_top;
+
+// ----------------------------------------------------------------------------
+// Constants
+// ----------------------------------------------------------------------------
+constexpr int kCores         = 32;
+constexpr int kSlices        = 8;
+constexpr int kWords         = 8;
+constexpr int kClasses       = 3;
+constexpr int kRspCredits    = 4;
+constexpr int kDatCredits    = 4;
+constexpr int kReqCredits[kClasses] = {8, 4, 2};
+
+#ifndef TB_SF_SETS
+#define TB_SF_SETS 8192
+#endif
+#ifndef TB_MEM_READS
+#define TB_MEM_READS 48
+#endif
+
+// Request opcodes
+constexpr int kReadShared    = 0;
+constexpr int kReadUnique    = 1;
+constexpr int kMakeUnique    = 2;
+constexpr int kWriteBack     = 3;
+constexpr int kEvict         = 4;
+
+// Request classes
+constexpr int kClassRead     = 0;
+constexpr int kClassWrEvict  = 1;
+
+// Inbound responses and data
+constexpr int kCompAck       = 0;
+constexpr int kSnpResp       = 1;
+constexpr int kSnpRespFwded  = 2;
+constexpr int kWriteData     = 0;
+constexpr int kSnpRespData   = 1;
+
+// Snoops
+constexpr int kSnpSharedFwd  = 0;
+constexpr int kSnpUniqueFwd  = 1;
+constexpr int kSnpInvalidate = 2;
+constexpr int kSnpUnique     = 3;
+constexpr int kSnpCopy       = 4;
+constexpr int kSnpRecall     = 5;
+constexpr int kSnpInvSet     = 6;
+
+// Outbound responses
+constexpr int kGrant         = 0;
+constexpr int kCompUpgrade   = 1;
+constexpr int kComp          = 2;
+constexpr int kWriteDataGo   = 3;
+constexpr int kRetryAck      = 4;
+constexpr int kPCrdGrant     = 5;
+
+// Outbound data and granted states
+constexpr int kCompData      = 0;
+constexpr int kGrantS        = 1;
+constexpr int kGrantE        = 2;
+constexpr int kGrantM        = 3;
+
+// Directory states
+constexpr int kDirI          = 0;
+constexpr int kDirS          = 1;
+constexpr int kDirO          = 2;
+constexpr int kDirU          = 3;
+
+const char* request_name(int opcode);
+const char* snoop_name(int opcode);
+const char* out_response_name(int opcode);
+int request_class(int opcode);
+
+// ----------------------------------------------------------------------------
+// Lines and addresses
+// ----------------------------------------------------------------------------
+using LineData = std::array<uint64_t, kWords>;
+
+int line_slice(uint64_t line);
+int line_set(uint64_t line);
+uint64_t make_line(int slice, int set, uint64_t tag);
+LineData initial_line(uint64_t line);
+int lowest_core(uint32_t mask);
+int popcount(uint32_t mask);
+
+// ----------------------------------------------------------------------------
+// Messages
+// ----------------------------------------------------------------------------
+struct Request {
+  int      opcode = 0;
+  uint64_t line   = 0;
+  int      source = 0;
+  int      txn    = 0;
+  bool     resv   = false;
+};
+
+struct InResponse {
+  int opcode = 0;
+  int htid   = 0;
+  int source = 0;
+};
+
+struct InData {
+  int      opcode = 0;
+  int      htid   = 0;
+  int      source = 0;
+  bool     dirty  = false;
+  LineData data{};
+  bool     poison = false;
+};
+
+struct Snoop {
+  int      opcode   = 0;
+  uint64_t line     = 0;
+  uint32_t targets  = 0;
+  int      htid     = 0;
+  int      fwd_core = 0;
+  int      fwd_txn  = 0;
+  int      slice    = 0;
+};
+
+struct OutResponse {
+  int  opcode    = 0;
+  int  target    = 0;
+  int  txn       = 0;
+  int  htid      = 0;
+  bool dirty     = false;
+  int  req_class = 0;
+  int  slice     = 0;
+};
+
+struct OutData {
+  int      target    = 0;
+  int      txn       = 0;
+  int      htid      = 0;
+  int      state     = 0;
+  LineData data{};
+  bool     poison[2] = {false, false};
+  int      slice     = 0;
+  int      from_core = -1;
+};
+
+// ----------------------------------------------------------------------------
+// Options
+// ----------------------------------------------------------------------------
+struct Config {
+  std::string test         = "smoke";
+  uint64_t    seed         = 1;
+  uint64_t    max_cycles   = 200000;
+  uint64_t    watchdog     = 20000;
+  int         hop_min      = 2;
+  int         hop_max      = 6;
+  double      snp_ready    = 1.0;
+  double      rsp_ready    = 1.0;
+  double      dat_ready    = 1.0;
+  double      axi_ready    = 1.0;
+  double      req_gap      = 0.0;
+  double      pack_rsp     = 0.5;
+  int         mem_latency  = 160;
+  int         mem_jitter   = 24;
+  int         write_delay  = 6;
+  double      hold_prob    = 0.5;
+  int         cache_lines  = 8;
+  int         wb_entries   = 4;
+  int         sb_entries   = 8;
+  int         outstanding  = 16;
+  int         ops          = 400;
+  int         lines        = 64;
+  int         per_set      = 4;
+  int         reset_at     = 0;
+  int         window       = 8000;
+  bool        verbose      = false;
+  bool        long_run     = false;
+  bool        strict_reset = false;
+  int         tb_fault     = 0;
+};
+
+// ----------------------------------------------------------------------------
+// Statistics
+// ----------------------------------------------------------------------------
+struct Figure {
+  uint64_t count = 0;
+  double   sum   = 0;
+  double   peak  = 0;
+  void add(double value) {
+    count++;
+    sum += value;
+    if (value > peak) peak = value;
+  }
+  double mean() const { return count ? sum / count : 0; }
+};
+
+struct Stats {
+  Figure   permission_latency;
+  Figure   data_latency;
+  Figure   trackers[kSlices];
+  Figure   reads_in_flight[kSlices];
+  Figure   queued[kSlices];
+  Figure   read_credits[kSlices];
+  uint64_t accepted[kSlices]   = {};
+  uint64_t retried[kSlices]    = {};
+  uint64_t lookups             = 0;
+  uint64_t sf_hits             = 0;
+  bool     window_open         = false;
+  uint64_t window_start        = 0;
+  uint64_t window_end          = 0;
+  uint64_t window_accepted[kSlices] = {};
+  uint64_t window_retried[kSlices]  = {};
+  uint64_t init_cycles[kSlices]     = {};
+  uint64_t completions         = 0;
+};
+
+// ----------------------------------------------------------------------------
+// Random numbers
+// ----------------------------------------------------------------------------
+class Random {
+ public:
+  void seed(uint64_t value) { engine_.seed(value); }
+  uint64_t next() { return engine_(); }
+  int range(int low, int high) {
+    if (high <= low) return low;
+    return low + static_cast<int>(engine_() % static_cast<uint64_t>(high - low + 1));
+  }
+  bool chance(double probability) {
+    if (probability >= 1.0) return true;
+    if (probability <= 0.0) return false;
+    return (engine_() >> 11) * (1.0 / 9007199254740992.0) < probability;
+  }
+
+ private:
+  std::mt19937_64 engine_;
+};
+
+// ----------------------------------------------------------------------------
+// Memory model, one AXI4 slave per slice
+// ----------------------------------------------------------------------------
+struct Backing {
+  std::unordered_map<uint64_t, LineData> content;
+  std::unordered_set<uint64_t>           poisoned;
+  std::unordered_set<uint64_t>           write_errors;
+  std::unordered_map<uint64_t, int>      transient_errors;
+  LineData read(uint64_t line) const;
+};
+
+class Memory {
+ public:
+  void reset();
+  void drive(Vcvh_top* top);
+  void sample_outputs(Vcvh_top* top);
+  void sample_inputs(Vcvh_top* top);
+  bool idle() const;
+  int  reads_in_flight() const { return static_cast<int>(reads_.size()); }
+
+  int slice = 0;
+
+ private:
+  struct Read {
+    int      id;
+    uint64_t line;
+    uint64_t due;
+    int      beat;
+    LineData data;
+    bool     error;
+    uint64_t order;
+  };
+  struct Write {
+    int      id;
+    uint64_t line;
+    int      beats;
+    LineData data;
+    bool     poison;
+    uint64_t due;
+  };
+
+  std::vector<Read>  reads_;
+  std::deque<Write>  writes_;
+  std::deque<std::pair<LineData, bool>> early_w_;
+  int                w_beat_      = 0;
+  LineData           w_data_{};
+  bool               w_poison_    = false;
+  std::vector<Write> responses_;
+  int                r_active_    = -1;
+  int                b_active_    = -1;
+  bool               aw_ready_    = false;
+  bool               w_ready_     = false;
+  bool               ar_ready_    = false;
+  uint64_t           order_       = 0;
+  bool               aw_waiting_  = false;
+  uint64_t           aw_held_addr_ = 0;
+  bool               ar_waiting_  = false;
+  uint64_t           ar_held_addr_ = 0;
+};
+
+// ----------------------------------------------------------------------------
+// Core model
+// ----------------------------------------------------------------------------
+enum class CacheState { I, S, E, O, M };
+const char* cache_state_name(CacheState state);
+
+struct Operation {
+  enum Kind { Load, LoadAhead, Store, Fence, Wait, WaitUntil, Flush, Signal, Await, Stop };
+  Kind     kind   = Stop;
+  uint64_t line   = 0;
+  int      word   = 0;
+  uint64_t value  = 0;
+  int      count  = 0;
+  int      tag    = -1;
+  int      opcode = 0;
+};
+
+struct LoadResult {
+  int      tag;
+  uint64_t line;
+  int      word;
+  uint64_t value;
+  uint64_t cycle;
+};
+
+class Core {
+ public:
+  struct CacheLine {
+    CacheState state      = CacheState::I;
+    LineData   data{};
+    bool       poison     = false;
+    bool       data_valid = false;
+    uint64_t   used       = 0;
+  };
+  struct WriteBackEntry {
+    int      txn      = 0;
+    bool     evict    = false;
+    bool     valid    = false;
+    LineData data{};
+    bool     poison   = false;
+    bool     go       = false;
+    bool     sent     = false;
+  };
+  struct StoreEntry {
+    LineData data{};
+    uint8_t  mask        = 0;
+    bool     permission  = false;
+    uint64_t write_after = 0;
+    bool     write_timed = false;
+  };
+  struct Outstanding {
+    int      opcode      = 0;
+    uint64_t line        = 0;
+    int      slice       = 0;
+    uint64_t issued      = 0;
+    bool     retried     = false;
+    bool     granted     = false;
+    bool     completed   = false;
+    bool     had_copy    = false;
+    int      load_tag    = -1;
+    int      load_word   = -1;
+  };
+
+  void reset(int index);
+  void step();
+  void receive_snoop(const Snoop& snoop);
+  void receive_response(const OutResponse& response);
+  void receive_data(const OutData& data);
+  bool quiet() const;
+  bool program_done() const { return pc_ >= program.size() && !blocked_; }
+  std::string describe_oldest(uint64_t& issued) const;
+  int  outstanding_count() const { return static_cast<int>(outstanding_.size()); }
+  bool holds(uint64_t line) const;
+  bool holds_unique(uint64_t line) const;
+  bool line_busy(uint64_t line) const;
+  const CacheLine* find_line(uint64_t line) const;
+  const WriteBackEntry* find_writeback(uint64_t line) const;
+  bool has_store(uint64_t line) const { return stores_.count(line) != 0; }
+
+  int                     index = 0;
+  std::vector<Operation>  program;
+  std::vector<LoadResult> loads;
+  std::function<void(Core&)> refill;
+  uint64_t                done_cycle = 0;
+
+ private:
+  bool execute(const Operation& operation);
+  void run_store_buffer();
+  void run_snoops();
+  bool snoop_must_hold(uint64_t line) const;
+  bool permission_pending() const;
+  void process_snoop(const Snoop& snoop);
+  bool issue(int opcode, uint64_t line, int load_tag = -1, int load_word = -1);
+  int  allocate_txn();
+  void install(uint64_t line, CacheState state, const LineData& data, bool poison);
+  void make_room(uint64_t keep);
+  bool evict(uint64_t line, bool force_message);
+  void complete(int txn);
+  void send_comp_ack(uint64_t line, int htid);
+  CacheLine* line_entry(uint64_t line);
+
+  std::unordered_map<uint64_t, CacheLine>      cache_;
+  std::unordered_map<uint64_t, WriteBackEntry> writebacks_;
+  std::map<uint64_t, StoreEntry>               stores_;
+  std::map<int, Outstanding>                   outstanding_;
+  std::unordered_map<uint64_t, int>            line_txn_;
+  std::deque<Snoop>                            snoops_;
+  bool                                         snoop_timed_ = false;
+  uint64_t                                     snoop_release_ = 0;
+  std::set<uint64_t>                           snoop_wait_lines_;
+  std::deque<int>                              retried_[kSlices][kClasses];
+  int                                          next_txn_ = 0;
+  size_t                                       pc_ = 0;
+  bool                                         blocked_ = false;
+  uint64_t                                     wait_until_ = 0;
+  uint64_t                                     clock_ = 0;
+};
+
+// ----------------------------------------------------------------------------
+// Crossbar model
+// ----------------------------------------------------------------------------
+class Crossbar {
+ public:
+  void reset();
+  void send_request(int core, const Request& request);
+  void send_response(int core, int slice, const InResponse& response);
+  void send_data(int core, int slice, const InData& data);
+  void forward_data(int core, const OutData& data);
+  void note_release_done(int core, uint64_t line);
+  void deliver();
+  void drive(Vcvh_top* top);
+  void sample_outputs(Vcvh_top* top);
+  void sample_inputs(Vcvh_top* top);
+  bool idle() const;
+  bool initialized(int slice) const { return lanes_[slice].initialized; }
+  bool all_initialized() const;
+  int  queued_requests(int slice) const { return static_cast<int>(lanes_[slice].requests.size()); }
+  int  request_credits(int slice) const { return lanes_[slice].req_credits[0]; }
+  uint64_t first_use[kSlices]    = {};
+  uint64_t first_credit[kSlices] = {};
+
+ private:
+  struct Timed {
+    uint64_t   time;
+    Request    request;
+    InResponse response;
+    InData     data;
+    int        core;
+  };
+  struct Event {
+    uint64_t    time;
+    uint64_t    sequence;
+    int         kind;
+    int         core;
+    Snoop       snoop;
+    OutResponse response;
+    OutData     data;
+    bool operator>(const Event& other) const {
+      return time != other.time ? time > other.time : sequence > other.sequence;
+    }
+  };
+  struct Lane {
+    std::deque<Timed> requests;
+    std::deque<Timed> responses;
+    std::deque<Timed> datas;
+    int      req_credits[kClasses] = {};
+    int      rsp_credits = 0;
+    int      dat_credits = 0;
+    bool     initialized = false;
+    bool     req_driven  = false;
+    Timed    req_current{};
+    int      rsp_driven  = 0;
+    Timed    rsp_current[2]{};
+    bool     dat_active  = false;
+    int      dat_beat    = 0;
+    bool     dat_driven  = false;
+    Timed    dat_current{};
+    bool     snp_ready = false, rsp_ready = false, dat_ready = false;
+    std::map<std::pair<int, int>, OutData> assembly;
+    std::map<std::pair<int, int>, int>     next_beat;
+  };
+  void schedule(Event event, int channel);
+  int  hop();
+
+  Lane lanes_[kSlices];
+  std::priority_queue<Event, std::vector<Event>, std::greater<Event>> events_;
+  uint64_t sequence_ = 0;
+  std::map<std::pair<int, int>, uint64_t> last_txn_time_;
+  std::map<std::pair<int, int>, uint64_t> last_channel_time_;
+  std::map<std::pair<int, uint64_t>, int> releases_;
+};
+
+// ----------------------------------------------------------------------------
+// Reference model
+// ----------------------------------------------------------------------------
+class Reference {
+ public:
+  void reset();
+  void resync_shadow();
+
+  // Home ports
+  void on_accept(int slice, const Request& request);
+  void on_snoop(const Snoop& snoop);
+  void on_out_response(const OutResponse& response);
+  void on_out_data_beat(int slice, const OutData& beat, int beat_index, bool last);
+  void on_in_response(int slice, const InResponse& response);
+  void on_in_data(int slice, const InData& data);
+  void on_mem_read(int slice, uint64_t line);
+  void on_mem_read_error(int slice, uint64_t line);
+  void on_mem_write(int slice, uint64_t line, const LineData& data, bool poison);
+
+  // Cores
+  void on_store_written(int core, uint64_t line, int word, uint64_t value);
+  void on_data_at_core(int core, uint64_t line, const OutData& data);
+  void on_grant_at_core(int core, uint64_t line);
+  void on_load(int core, uint64_t line, int word, uint64_t value, bool from_store);
+
+  void sample_occupancy();
+  bool idle() const;
+  std::string describe_oldest(uint64_t& accepted) const;
+  void final_check();
+  int active_in_slice(int slice) const { return active_[slice]; }
+  bool line_active(uint64_t line) const {
+    auto found = lines_.find(line);
+    return found != lines_.end() && !found->second.queue.empty();
+  }
+  int directory_state(uint64_t line) const {
+    auto found = lines_.find(line);
+    return found == lines_.end() ? kDirI : found->second.directory.state;
+  }
+
+  struct Shadow {
+    LineData data{};
+    bool     poison = false;
+  };
+  std::unordered_map<uint64_t, Shadow> shadow;
+  Shadow& shadow_of(uint64_t line);
+
+ private:
+  enum Reply { kReplyMemory, kReplyGrant, kReplyForward, kReplyUpgrade, kReplyWriteBack, kReplyComp };
+  struct Directory {
+    int      state   = kDirI;
+    uint32_t present = 0;
+    int      owner   = 0;
+  };
+  struct Transaction {
+    Request  request;
+    int      slice        = 0;
+    uint64_t accepted     = 0;
+    int      htid         = -1;
+    bool     head         = false;
+    Reply    reply        = kReplyComp;
+    unsigned memory_states = 0;
+    bool     upgrade_dirty = false;
+    uint32_t invalidate_mask = 0;
+    uint32_t invalidate_sent = 0;
+    uint32_t invalidate_wait = 0;
+    int      forward_op   = -1;
+    uint32_t forward_mask = 0;
+    uint32_t forward_sent = 0;
+    uint32_t forward_wait = 0;
+    bool     forwarded    = false;
+    bool     grant_sent   = false;
+    bool     data_sent    = false;
+    int      data_beats   = 0;
+    bool     comp_sent    = false;
+    bool     go_sent      = false;
+    bool     write_data   = false;
+    bool     acked        = false;
+    int      memory_reads = 0;
+    int      memory_errors = 0;
+    bool     retried      = false;
+    uint64_t grant_cycle  = 0;
+    Directory next;
+    bool     idle_slice   = false;
+  };
+  using TransactionPtr = std::shared_ptr<Transaction>;
+  struct LineState {
+    Directory directory;
+    std::deque<TransactionPtr> queue;
+    std::deque<std::pair<LineData, bool>> pending_writes;
+    bool under_grant = false;
+  };
+
+  void start(LineState& state, TransactionPtr transaction);
+  void try_retire(uint64_t line);
+  bool expects_ack(const Transaction& transaction) const;
+  bool complete(const Transaction& transaction) const;
+  TransactionPtr by_txn(int core, int txn, const char* what);
+  TransactionPtr by_htid(int slice, int htid, const char* what);
+  void bind_htid(TransactionPtr transaction, int htid, const char* what);
+  std::string describe(const Transaction& transaction) const;
+
+  std::unordered_map<uint64_t, LineState> lines_;
+  std::map<std::pair<int, int>, TransactionPtr> by_txn_;
+  std::map<std::pair<int, int>, TransactionPtr> by_htid_;
+  int retries_[kCores][kSlices][kClasses] = {};
+  int active_[kSlices] = {};
+  uint64_t last_r_[kSlices] = {};
+  friend class Crossbar;
+};
+
+// ----------------------------------------------------------------------------
+// Environment
+// ----------------------------------------------------------------------------
+struct Environment {
+  Config      config;
+  Random      random;
+  uint64_t    cycle      = 0;
+  bool        in_reset   = true;
+  uint64_t    reset_end  = 0;
+  Vcvh_top*   top        = nullptr;
+  Crossbar    crossbar;
+  Memory      memory[kSlices];
+  Backing     backing;
+  Core        cores[kCores];
+  Reference   reference;
+  Stats       stats;
+  int         errors     = 0;
+  uint64_t    progress   = 0;
+  uint64_t    last_r_cycle[kSlices] = {};
+  std::unordered_map<uint64_t, uint64_t> last_r_line;
+  std::map<std::string, uint64_t> coverage;
+  std::set<int> signals;
+  void cover(const char* name) { coverage[name]++; }
+  int         soft_errors = 0;
+  std::string first_error;
+  std::set<std::string> flagged;
+  void fail(const char* format, ...) __attribute__((format(printf, 2, 3)));
+  void flag(const char* format, ...) __attribute__((format(printf, 2, 3)));
+  void note(const char* format, ...) __attribute__((format(printf, 2, 3)));
+};
+
+extern Environment* env;

@@ -1,0 +1,25 @@
+// ============================================================================
+// tb_tests.h
+// Top-level test scenarios
+// ============================================================================
+#pragma once
+
+#include <functional>
+#include <string>
+#include <vector>
+
+#include "tb.h"
+
+struct TestCase {
+  const char*                  name;
+  std::function<void(Config&)> configure;
+  std::function<void()>        setup;
+  std::function<void()>        after_reset;
+  std::function<void()>        each_cycle;
+  std::function<void()>        check;
+  std::vector<const char*>     covers;
+  bool                         latency_verdict = false;
+  bool                         throughput      = false;
+};
+
+const TestCase* find_test(const std::string& name);
