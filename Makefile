@@ -1,0 +1,106 @@
+# ============================================================================
+# Makefile
+# Lint, test, elaboration and model targets
+# ============================================================================
+
+SHELL       := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+
+BUILD     ?= build
+JOBS      ?= 2
+VERILATOR ?= verilator
+SLANG     ?= slang
+YOSYS     ?= yosys
+
+RTL_F     := rtl/cvh_top.f
+CHK_F     := rtl/cvh_chk.f
+WAIVERS   := dv/lint/waivers.vlt
+TOP       := cvh_top
+BUILD_ABS := $(abspath $(BUILD))
+
+export TMPDIR ?= /tmp
+
+.PHONY: all lint test elab model mutants clean unit-build top-build check-files
+
+all: lint test elab
+
+# ----------------------------------------------------------------------------
+# Inputs
+# ----------------------------------------------------------------------------
+check-files:
+	@for f in $(RTL_F) $(CHK_F) $(WAIVERS); do \
+	  if [ ! -f "$$f" ]; then echo "missing file: $$f"; exit 1; fi; \
+	done
+	@for t in $(VERILATOR) $(SLANG) $(YOSYS); do \
+	  if ! command -v "$$t" > /dev/null; then echo "missing tool: $$t"; exit 1; fi; \
+	done
+
+# ----------------------------------------------------------------------------
+# Lint
+# ----------------------------------------------------------------------------
+lint: check-files
+	$(VERILATOR) --lint-only -Wall -Irtl/include --top-module $(TOP) \
+	  $(WAIVERS) -f $(RTL_F) -f $(CHK_F)
+	$(SLANG) --top $(TOP) -Irtl/include -Werror -f $(RTL_F) -f $(CHK_F)
+	@echo "lint: verilator and slang clean"
+
+# ----------------------------------------------------------------------------
+# Unit and top-level tests
+# ----------------------------------------------------------------------------
+unit-build:
+	$(MAKE) -k -C dv/unit BUILD=$(BUILD_ABS)/unit JOBS=$(JOBS)
+
+top-build: check-files
+	$(MAKE) -C dv/top BUILD=$(BUILD_ABS)/top JOBS=$(JOBS)
+
+# A bench that does not build reports its tests as failed, and a suite that
+# prints no summary counts as one failure. The last line is the sum.
+test:
+	@mkdir -p $(BUILD_ABS)/logs
+	@passed=0; failed=0; \
+	for suite in unit top; do \
+	  log=$(BUILD_ABS)/logs/$$suite.log; \
+	  rc=0; \
+	  if [ $$suite = unit ]; then \
+	    { $(MAKE) --no-print-directory unit-build > $(BUILD_ABS)/logs/unit-build.log 2>&1 \
+	        || echo "unit build incomplete, see $(BUILD_ABS)/logs/unit-build.log"; \
+	      dv/unit/run.sh $(BUILD_ABS)/unit dv/unit/tests.txt; } 2>&1 | tee $$log || rc=$$?; \
+	  else \
+	    { $(MAKE) --no-print-directory top-build > $(BUILD_ABS)/logs/top-build.log 2>&1 \
+	      && python3 dv/top/run_tests.py --build $(BUILD_ABS)/top --jobs $(JOBS); } \
+	      2>&1 | tee $$log || rc=$$?; \
+	  fi; \
+	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $$log | tail -n 1 || true); \
+	  if [ -z "$$line" ]; then \
+	    echo "FAIL $$suite suite did not run, see $(BUILD_ABS)/logs/$$suite-build.log"; \
+	    failed=$$((failed + 1)); \
+	  else \
+	    p=$${line%% passed*}; f=$${line#*passed, }; f=$${f%% failed}; \
+	    if [ $$rc -ne 0 ] && [ $$f -eq 0 ]; then \
+	      echo "FAIL $$suite suite exited with status $$rc"; f=1; \
+	    fi; \
+	    passed=$$((passed + p)); failed=$$((failed + f)); \
+	  fi; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+# ----------------------------------------------------------------------------
+# Elaboration
+# ----------------------------------------------------------------------------
+elab: check-files
+	@mkdir -p $(BUILD_ABS)/elab
+	$(YOSYS) -q -l $(BUILD_ABS)/elab/elab.log -s syn/elab.ys
+	@echo "elab: cvh_top and cvh_slice (SF_SETS=256) clean"
+
+# ----------------------------------------------------------------------------
+# Protocol models and mutants
+# ----------------------------------------------------------------------------
+model:
+	$(MAKE) -C model
+
+mutants: check-files
+	JOBS=$(JOBS) dv/mutants/run.sh $(BUILD_ABS)/mutants
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,5 @@
+// ============================================================================
+// waivers.vlt
+// Lint waivers, each with its reason
+// ============================================================================
+`verilator_config

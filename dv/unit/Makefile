@@ -1,0 +1,55 @@
+# ============================================================================
+# Makefile
+# Unit testbench builds with Verilator
+# ============================================================================
+
+ROOT      := $(abspath ../..)
+BUILD     ?= $(ROOT)/build/unit
+VERILATOR ?= verilator
+JOBS      ?= 2
+COPT      ?= -O2
+
+INCLUDE   := $(ROOT)/rtl/include
+COMMON    := $(wildcard $(ROOT)/rtl/common/*.v)
+SF_RTL    := $(wildcard $(ROOT)/rtl/slice/cvh_sf*.v)
+SF_CHK    := $(wildcard $(ROOT)/rtl/chk/cvh_sf_chk.sv)
+TRK_RTL   := $(wildcard $(ROOT)/rtl/slice/cvh_tracker*.v)
+TRK_CHK   := $(wildcard $(ROOT)/rtl/chk/cvh_tracker_chk.sv)
+
+# Random initial state comes from +verilator+rand+reset+2 at run time
+VFLAGS    := --binary --timing --assert --x-assign unique --x-initial unique \
+             -Wno-lint -Wno-style -Wno-MULTIDRIVEN -Wwarn-PINMISSING -Werror-PINMISSING -I$(INCLUDE) \
+             -y $(ROOT)/rtl/common -y $(ROOT)/rtl/slice +libext+.v \
+             --build-jobs $(JOBS) -CFLAGS $(COPT) -o sim
+
+.PHONY: all sf sf_full tracker clean
+
+all: sf sf_full tracker
+
+sf: $(BUILD)/sf/sim
+sf_full: $(BUILD)/sf_full/sim
+tracker: $(BUILD)/tracker/sim
+
+$(BUILD)/sf/sim: tb_sf.sv cvh_ram_upset.sv $(SF_RTL) $(SF_CHK) $(COMMON)
+	@rm -f $@
+	@mkdir -p $(dir $@)
+	@test -f $(ROOT)/rtl/slice/cvh_sf.v || { echo "missing rtl/slice/cvh_sf.v"; exit 1; }
+	$(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/sf --top-module tb_sf -GSF_SETS=256 \
+	  tb_sf.sv cvh_ram_upset.sv $(SF_CHK)
+
+$(BUILD)/sf_full/sim: tb_sf.sv cvh_ram_upset.sv $(SF_RTL) $(SF_CHK) $(COMMON)
+	@rm -f $@
+	@mkdir -p $(dir $@)
+	@test -f $(ROOT)/rtl/slice/cvh_sf.v || { echo "missing rtl/slice/cvh_sf.v"; exit 1; }
+	$(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/sf_full --top-module tb_sf -GSF_SETS=8192 \
+	  tb_sf.sv cvh_ram_upset.sv $(SF_CHK)
+
+$(BUILD)/tracker/sim: tb_tracker.sv $(TRK_RTL) $(TRK_CHK) $(COMMON)
+	@rm -f $@
+	@mkdir -p $(dir $@)
+	@test -f $(ROOT)/rtl/slice/cvh_tracker.v || { echo "missing rtl/slice/cvh_tracker.v"; exit 1; }
+	$(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/tracker --top-module tb_tracker \
+	  tb_tracker.sv $(TRK_CHK)
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,40 @@
+#!/usr/bin/env bash
+# ============================================================================
+# run.sh
+# Runs the unit tests of a list
+# ============================================================================
+set -uo pipefail
+
+build=${1:?build folder}
+list=${2:?test list}
+only=${3:-}
+mkdir -p "$build/logs"
+
+passed=0
+failed=0
+while read -r bench test seed options; do
+  case "$bench" in ''|'#'*) continue ;; esac
+  if [ -n "$only" ] && [ "$test" != "$only" ]; then continue; fi
+  log="$build/logs/$bench-$test-$seed.log"
+  sim="$build/$bench/sim"
+  if [ ! -x "$sim" ]; then
+    echo "FAIL $bench $test seed=$seed (no simulator built)"
+    failed=$((failed + 1))
+    continue
+  fi
+  # shellcheck disable=SC2086
+  timeout 900 "$sim" +test="$test" +seed="$seed" $options \
+    +verilator+rand+reset+2 +verilator+seed+"$seed" > "$log" 2>&1
+  rc=$?
+  if [ $rc -eq 0 ] && grep -q "^PASS $test seed=$seed" "$log"; then
+    echo "PASS $bench $test seed=$seed"
+    passed=$((passed + 1))
+  else
+    echo "FAIL $bench $test seed=$seed (exit $rc, log $log)"
+    grep -m 6 -E '^(ERROR|FAIL|%Error)|Assertion' "$log" | sed 's/^/    /'
+    failed=$((failed + 1))
+  fi
+done < "$list"
+
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]
