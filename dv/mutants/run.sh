@@ -1,0 +1,101 @@
+#!/usr/bin/env bash
+# ============================================================================
+# run.sh
+# Applies each mutant to a copy and runs its test
+# ============================================================================
+set -uo pipefail
+
+root=$(cd "$(dirname "$0")/../.." && pwd)
+out=${1:-$root/build/mutants}
+jobs=${JOBS:-2}
+table=$root/dv/mutants/table.tsv
+
+# Units whose own unit tests all pass; rows of other units are not run
+joined=${JOINED:-sf tracker}
+
+if [ ! -f "$table" ]; then
+  echo "error: $table is missing" >&2
+  exit 1
+fi
+mkdir -p "$out"
+
+# ----------------------------------------------------------------------------
+# One mutant: copy, apply, build, run; prints one result line
+# ----------------------------------------------------------------------------
+run_one() {
+  local index=$1 file=$2 line=$3 old=$4 new=$5 test=$6
+  local dir=$out/m$index bench result
+
+  case "$(basename "$file")" in
+    cvh_sf*) bench=sf ;;
+    cvh_tracker*) bench=tracker ;;
+    *) bench=unknown ;;
+  esac
+  if [[ " $joined " != *" $bench "* ]]; then
+    echo "NOT RUN  m$index $file:$line ($bench not joined)"
+    return
+  fi
+
+  rm -rf "$dir"
+  mkdir -p "$dir/dv"
+  cp -r "$root/rtl" "$dir/rtl"
+  cp -r "$root/dv/unit" "$dir/dv/unit"
+
+  # The row's text is looked for at its line, else at the nearest line that
+  # holds exactly the same text, because the file may have moved since the draw
+  line=$(MUTANT_OLD=$old MUTANT_NEW=$new python3 - "$dir/$file" "$line" <<'EOF'
+import os
+import sys
+path, line = sys.argv[1], int(sys.argv[2])
+lines = open(path).read().split('\n')
+old, new = os.environ['MUTANT_OLD'], os.environ['MUTANT_NEW']
+found = [n for n, text in enumerate(lines, 1) if text == old]
+if not found:
+    print(0)
+    sys.exit()
+target = min(found, key=lambda n: abs(n - line))
+lines[target - 1] = new
+open(path, 'w').write('\n'.join(lines))
+print(target)
+EOF
+)
+  if [ "$line" = 0 ]; then
+    echo "STALE    m$index $file (old text not found)"
+    return
+  fi
+
+  if ! make -C "$dir/dv/unit" BUILD="$dir/build" JOBS=1 COPT=-O1 "$bench" > "$dir/build.log" 2>&1; then
+    echo "NO KILL  m$index $file:$line (build error)"
+    return
+  fi
+
+  timeout 600 "$dir/build/$bench/sim" +test="$test" +seed=1 \
+    +verilator+rand+reset+2 +verilator+seed+1 > "$dir/run.log" 2>&1
+  result=$?
+  if [ $result -eq 124 ]; then
+    echo "NO KILL  m$index $file:$line (wall-clock time-out)"
+  elif grep -q "^PASS $test seed=1" "$dir/run.log" && [ $result -eq 0 ]; then
+    echo "SURVIVED m$index $file:$line $test"
+  elif grep -qE "^FAIL $test|Assertion failed|%Error" "$dir/run.log"; then
+    echo "KILLED   m$index $file:$line $test"
+  else
+    echo "NO KILL  m$index $file:$line (no result, exit $result)"
+  fi
+}
+export -f run_one
+export out joined root
+
+# ----------------------------------------------------------------------------
+# All rows, in parallel
+# ----------------------------------------------------------------------------
+grep -v '^#' "$table" | awk -F'\t' '{ printf "%d\t%s\n", NR, $0 }' \
+  | tr '\n' '\0' \
+  | xargs -0 -P "$jobs" -I{} bash -c 'IFS=$'"'"'\t'"'"' read -r i f l o n t <<< "$1"; run_one "$i" "$f" "$l" "$o" "$n" "$t"' _ {} \
+  | sort -k2,2V | tee "$out/results.txt"
+
+killed=$(grep -c '^KILLED' "$out/results.txt")
+survived=$(grep -c '^SURVIVED' "$out/results.txt")
+nokill=$(grep -cE '^(NO KILL|STALE)' "$out/results.txt")
+notrun=$(grep -c '^NOT RUN' "$out/results.txt")
+echo "mutants: $killed killed, $survived survived, $nokill no kill, $notrun not run (joined: $joined)"
+[ "$survived" -eq 0 ] && [ "$nokill" -eq 0 ]
