@@ -20,7 +20,7 @@ BUILD_ABS := $(abspath $(BUILD))
 
 export TMPDIR ?= /tmp
 
-.PHONY: all lint test elab model mutants clean unit-build top-build check-files
+.PHONY: all lint test elab model mutants synth clean unit-build top-build check-files
 
 all: lint test elab
 
@@ -58,13 +58,16 @@ top-build: check-files
 test:
 	@mkdir -p $(BUILD_ABS)/logs
 	@passed=0; failed=0; \
-	for suite in unit top; do \
+	for suite in unit regs top; do \
 	  log=$(BUILD_ABS)/logs/$$suite.log; \
 	  rc=0; \
 	  if [ $$suite = unit ]; then \
 	    { $(MAKE) --no-print-directory unit-build > $(BUILD_ABS)/logs/unit-build.log 2>&1 \
 	        || echo "unit build incomplete, see $(BUILD_ABS)/logs/unit-build.log"; \
 	      dv/unit/run.sh $(BUILD_ABS)/unit dv/unit/tests.txt; } 2>&1 | tee $$log || rc=$$?; \
+	  elif [ $$suite = regs ]; then \
+	    $(MAKE) --no-print-directory -C dv/unit/regs BUILD=$(BUILD_ABS)/regs JOBS=$(JOBS) test \
+	      2>&1 | tee $$log || rc=$$?; \
 	  else \
 	    { $(MAKE) --no-print-directory top-build > $(BUILD_ABS)/logs/top-build.log 2>&1 \
 	      && python3 dv/top/run_tests.py --build $(BUILD_ABS)/top --jobs $(JOBS); } \
@@ -98,6 +101,9 @@ elab: check-files
 # ----------------------------------------------------------------------------
 model:
 	$(MAKE) -C model
+
+synth: check-files
+	syn/run_synth.sh $(BUILD_ABS)/syn
 
 mutants: check-files
 	JOBS=$(JOBS) dv/mutants/run.sh $(BUILD_ABS)/mutants

@@ -18,7 +18,7 @@ TRK_CHK   := $(wildcard $(ROOT)/rtl/chk/cvh_tracker_chk.sv)
 
 # Random initial state comes from +verilator+rand+reset+2 at run time
 VFLAGS    := --binary --timing --assert --x-assign unique --x-initial unique \
-             -Wno-lint -Wno-style -Wno-MULTIDRIVEN -Wwarn-PINMISSING -Werror-PINMISSING -I$(INCLUDE) \
+             -Wno-lint -Wno-style -Wno-MULTIDRIVEN --unroll-count 4 -Wwarn-PINMISSING -Werror-PINMISSING -I$(INCLUDE) \
              -y $(ROOT)/rtl/common -y $(ROOT)/rtl/slice +libext+.v \
              --build-jobs $(JOBS) -CFLAGS $(COPT) -o sim
 

@@ -1,0 +1,85 @@
+# ============================================================================
+# synth.tcl
+# Yosys mapping of one slice to ASAP7
+# ============================================================================
+
+yosys -import
+
+set root     $::env(CVH_ROOT)
+set out      $::env(CVH_OUT)
+set sets     $::env(CVH_SF_SETS)
+set period   $::env(CVH_PERIOD)
+set top      cvh_slice
+set std_libs $::env(CVH_STD_LIBS)
+set seq_lib  $::env(CVH_SEQ_LIB)
+set ram_libs $::env(CVH_RAM_LIBS)
+
+# Same list as the platform's DONT_USE_CELLS
+set dont_use {}
+foreach pattern {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} {
+  lappend dont_use -dont_use $pattern
+}
+
+set lib_args {}
+foreach lib [concat $std_libs $ram_libs] {
+  lappend lib_args -liberty $lib
+}
+
+# ----------------------------------------------------------------------------
+# Read
+# ----------------------------------------------------------------------------
+foreach lib [concat $std_libs $ram_libs] {
+  read_liberty -lib $lib
+}
+
+cd $root
+read_slang -j 2 -D CVH_ASAP7 -f rtl/cvh_top.f --top $top -G SF_SETS=$sets
+hierarchy -check -top $top
+
+# ----------------------------------------------------------------------------
+# Generic synthesis
+# ----------------------------------------------------------------------------
+# Adders use the flow's Kogge-Stone carry map so that the timing matches what
+# the layout build will see. The generic ABC pass is skipped because the
+# liberty mapping below replaces it.
+synth -top $top -flatten -noabc \
+  -extra-map $::env(FLOW_HOME)/platforms/common/lcu_kogge_stone.v
+check -assert
+select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr t:\$mem_v2
+
+# Name flops after the registers they hold
+yosys rename -wire t:\$_*DFF*
+
+# ----------------------------------------------------------------------------
+# Technology mapping
+# ----------------------------------------------------------------------------
+dfflibmap -liberty $seq_lib {*}$dont_use
+opt -fast
+
+set constr $out/abc.constr
+set handle [open $constr w]
+puts $handle "set_driving_cell BUFx2_ASAP7_75t_R"
+puts $handle "set_load 3.898"
+close $handle
+
+set abc_libs {}
+foreach lib $std_libs {
+  lappend abc_libs -liberty $lib
+}
+abc -D $period -constr $constr {*}$abc_libs {*}$dont_use
+
+setundef -zero
+splitnets
+opt_clean -purge
+hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
+insbuf -buf BUFx2_ASAP7_75t_R A Y
+autoname
+
+# ----------------------------------------------------------------------------
+# Reports and netlist
+# ----------------------------------------------------------------------------
+check -assert -mapped
+tee -o $out/stat.txt stat {*}$lib_args
+tee -o $out/stat_std.txt stat {*}$lib_args t:*_ASAP7_75t_R
+tee -o $out/stat_macro.txt stat {*}$lib_args t:fake*
+write_verilog -noattr -noexpr -nohex -nodec $out/$top.v
