@@ -14,3 +14,4 @@ rtl/chk/cvh_tracker_chk.sv
 rtl/chk/cvh_snoop_chk.sv
 rtl/chk/cvh_egress_chk.sv
 rtl/chk/cvh_slice_chk.sv
+rtl/chk/cvh_regs_chk.sv

@@ -41,3 +41,9 @@ rtl/slice/cvh_slice.v
 // Top level
 // ----------------------------------------------------------------------------
 rtl/top/cvh_top.v
+
+// ----------------------------------------------------------------------------
+// Error records and registers
+// ----------------------------------------------------------------------------
+rtl/slice/cvh_err.v
+rtl/top/cvh_regs.v

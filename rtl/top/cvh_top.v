@@ -3,150 +3,162 @@
 // Corcovado-HN home node top level
 // ============================================================================
 `include "cvh_defs.vh"
+`include "cvh_regs.vh"
 
 module cvh_top #(
-  parameter SF_SETS   = 8192,
-  parameter MEM_READS = 48
+    parameter SF_SETS   = 8192,
+    parameter MEM_READS = 48
 ) (
-  input  wire                                          clk,
-  input  wire                                          rst_n,
-  output wire                                          irq_error,
-  output wire                                          irq_timeout,
-  input  wire [`CVH_SLICES-1:0]                        s_req_valid,
-  output wire [`CVH_SLICES-1:0]                        s_req_ready,
-  input  wire [`CVH_SLICES*(`CVH_REQ_OP_W)-1:0]        s_req_opcode,
-  input  wire [`CVH_SLICES*(`CVH_PA_W)-1:0]            s_req_addr,
-  input  wire [`CVH_SLICES*(`CVH_CORE_W)-1:0]          s_req_src,
-  input  wire [`CVH_SLICES*(`CVH_TXN_W)-1:0]           s_req_txn,
-  input  wire [`CVH_SLICES-1:0]                        s_req_resv,
-  input  wire [`CVH_SLICES*(`CVH_ATOP_W)-1:0]          s_req_atop,
-  input  wire [`CVH_SLICES-1:0]                        s_req_atsize,
-  input  wire [`CVH_SLICES*(64)-1:0]                   s_req_operand,
-  input  wire [`CVH_SLICES*(64)-1:0]                   s_req_compare,
-  output wire [`CVH_SLICES*(`CVH_REQ_CLASSES)-1:0]     s_req_crd,
-  input  wire [`CVH_SLICES-1:0]                        s_rsp_valid,
-  output wire [`CVH_SLICES-1:0]                        s_rsp_ready,
-  input  wire [`CVH_SLICES*(`CVH_RSP_SLOTS)-1:0]       s_rsp_slot_valid,
-  input  wire [`CVH_SLICES*(`CVH_RSP_SLOTS*`CVH_RSP_OP_W)-1:0] s_rsp_opcode,
-  input  wire [`CVH_SLICES*(`CVH_RSP_SLOTS*`CVH_HTID_W)-1:0] s_rsp_htid,
-  input  wire [`CVH_SLICES*(`CVH_RSP_SLOTS*`CVH_CORE_W)-1:0] s_rsp_src,
-  output wire [`CVH_SLICES-1:0]                        s_rsp_crd,
-  input  wire [`CVH_SLICES-1:0]                        s_dat_valid,
-  output wire [`CVH_SLICES-1:0]                        s_dat_ready,
-  input  wire [`CVH_SLICES*(`CVH_SDAT_OP_W)-1:0]       s_dat_opcode,
-  input  wire [`CVH_SLICES*(`CVH_HTID_W)-1:0]          s_dat_htid,
-  input  wire [`CVH_SLICES*(`CVH_CORE_W)-1:0]          s_dat_src,
-  input  wire [`CVH_SLICES-1:0]                        s_dat_dirty,
-  input  wire [`CVH_SLICES-1:0]                        s_dat_beat,
-  input  wire [`CVH_SLICES*(`CVH_DATA_W)-1:0]          s_dat_data,
-  input  wire [`CVH_SLICES-1:0]                        s_dat_poison,
-  output wire [`CVH_SLICES-1:0]                        s_dat_crd,
-  output wire [`CVH_SLICES-1:0]                        m_snp_valid,
-  input  wire [`CVH_SLICES-1:0]                        m_snp_ready,
-  output wire [`CVH_SLICES*(`CVH_SNP_OP_W)-1:0]        m_snp_opcode,
-  output wire [`CVH_SLICES*(`CVH_PA_W)-1:0]            m_snp_addr,
-  output wire [`CVH_SLICES*(`CVH_CORES)-1:0]           m_snp_targets,
-  output wire [`CVH_SLICES*(`CVH_HTID_W)-1:0]          m_snp_htid,
-  output wire [`CVH_SLICES*(`CVH_CORE_W)-1:0]          m_snp_fwd_core,
-  output wire [`CVH_SLICES*(`CVH_TXN_W)-1:0]           m_snp_fwd_txn,
-  output wire [`CVH_SLICES-1:0]                        m_rsp_valid,
-  input  wire [`CVH_SLICES-1:0]                        m_rsp_ready,
-  output wire [`CVH_SLICES*(`CVH_MRSP_OP_W)-1:0]       m_rsp_opcode,
-  output wire [`CVH_SLICES*(`CVH_CORE_W)-1:0]          m_rsp_tgt,
-  output wire [`CVH_SLICES*(`CVH_TXN_W)-1:0]           m_rsp_txn,
-  output wire [`CVH_SLICES*(`CVH_HTID_W)-1:0]          m_rsp_htid,
-  output wire [`CVH_SLICES-1:0]                        m_rsp_dirty,
-  output wire [`CVH_SLICES*(`CVH_CLASS_W)-1:0]         m_rsp_class,
-  output wire [`CVH_SLICES-1:0]                        m_dat_valid,
-  input  wire [`CVH_SLICES-1:0]                        m_dat_ready,
-  output wire [`CVH_SLICES*(`CVH_MDAT_OP_W)-1:0]       m_dat_opcode,
-  output wire [`CVH_SLICES*(`CVH_CORE_W)-1:0]          m_dat_tgt,
-  output wire [`CVH_SLICES*(`CVH_TXN_W)-1:0]           m_dat_txn,
-  output wire [`CVH_SLICES*(`CVH_HTID_W)-1:0]          m_dat_htid,
-  output wire [`CVH_SLICES*(`CVH_GSTATE_W)-1:0]        m_dat_state,
-  output wire [`CVH_SLICES-1:0]                        m_dat_beat,
-  output wire [`CVH_SLICES*(`CVH_DATA_W)-1:0]          m_dat_data,
-  output wire [`CVH_SLICES-1:0]                        m_dat_poison,
-  output wire [`CVH_SLICES-1:0]                        m_axi_awvalid,
-  input  wire [`CVH_SLICES-1:0]                        m_axi_awready,
-  output wire [`CVH_SLICES*(`CVH_AXI_ID_W)-1:0]        m_axi_awid,
-  output wire [`CVH_SLICES*(`CVH_PA_W)-1:0]            m_axi_awaddr,
-  output wire [`CVH_SLICES*(8)-1:0]                    m_axi_awlen,
-  output wire [`CVH_SLICES*(3)-1:0]                    m_axi_awsize,
-  output wire [`CVH_SLICES*(2)-1:0]                    m_axi_awburst,
-  output wire [`CVH_SLICES-1:0]                        m_axi_wvalid,
-  input  wire [`CVH_SLICES-1:0]                        m_axi_wready,
-  output wire [`CVH_SLICES*(`CVH_DATA_W)-1:0]          m_axi_wdata,
-  output wire [`CVH_SLICES*(`CVH_STRB_W)-1:0]          m_axi_wstrb,
-  output wire [`CVH_SLICES-1:0]                        m_axi_wlast,
-  output wire [`CVH_SLICES-1:0]                        m_axi_wuser,
-  input  wire [`CVH_SLICES-1:0]                        m_axi_bvalid,
-  output wire [`CVH_SLICES-1:0]                        m_axi_bready,
-  input  wire [`CVH_SLICES*(`CVH_AXI_ID_W)-1:0]        m_axi_bid,
-  input  wire [`CVH_SLICES*(2)-1:0]                    m_axi_bresp,
-  output wire [`CVH_SLICES-1:0]                        m_axi_arvalid,
-  input  wire [`CVH_SLICES-1:0]                        m_axi_arready,
-  output wire [`CVH_SLICES*(`CVH_AXI_ID_W)-1:0]        m_axi_arid,
-  output wire [`CVH_SLICES*(`CVH_PA_W)-1:0]            m_axi_araddr,
-  output wire [`CVH_SLICES*(8)-1:0]                    m_axi_arlen,
-  output wire [`CVH_SLICES*(3)-1:0]                    m_axi_arsize,
-  output wire [`CVH_SLICES*(2)-1:0]                    m_axi_arburst,
-  input  wire [`CVH_SLICES-1:0]                        m_axi_rvalid,
-  output wire [`CVH_SLICES-1:0]                        m_axi_rready,
-  input  wire [`CVH_SLICES*(`CVH_AXI_ID_W)-1:0]        m_axi_rid,
-  input  wire [`CVH_SLICES*(`CVH_DATA_W)-1:0]          m_axi_rdata,
-  input  wire [`CVH_SLICES*(2)-1:0]                    m_axi_rresp,
-  input  wire [`CVH_SLICES-1:0]                        m_axi_rlast,
-  input  wire                                          s_axi_awvalid,
-  output wire                                          s_axi_awready,
-  input  wire [`CVH_IO_ID_W-1:0]                       s_axi_awid,
-  input  wire [`CVH_PA_W-1:0]                          s_axi_awaddr,
-  input  wire [8-1:0]                                  s_axi_awlen,
-  input  wire [3-1:0]                                  s_axi_awsize,
-  input  wire [2-1:0]                                  s_axi_awburst,
-  input  wire                                          s_axi_awlock,
-  input  wire [4-1:0]                                  s_axi_awcache,
-  input  wire [3-1:0]                                  s_axi_awprot,
-  input  wire                                          s_axi_wvalid,
-  output wire                                          s_axi_wready,
-  input  wire [`CVH_DATA_W-1:0]                        s_axi_wdata,
-  input  wire [`CVH_STRB_W-1:0]                        s_axi_wstrb,
-  input  wire                                          s_axi_wlast,
-  output wire                                          s_axi_bvalid,
-  input  wire                                          s_axi_bready,
-  output wire [`CVH_IO_ID_W-1:0]                       s_axi_bid,
-  output wire [2-1:0]                                  s_axi_bresp,
-  input  wire                                          s_axi_arvalid,
-  output wire                                          s_axi_arready,
-  input  wire [`CVH_IO_ID_W-1:0]                       s_axi_arid,
-  input  wire [`CVH_PA_W-1:0]                          s_axi_araddr,
-  input  wire [8-1:0]                                  s_axi_arlen,
-  input  wire [3-1:0]                                  s_axi_arsize,
-  input  wire [2-1:0]                                  s_axi_arburst,
-  input  wire                                          s_axi_arlock,
-  input  wire [4-1:0]                                  s_axi_arcache,
-  input  wire [3-1:0]                                  s_axi_arprot,
-  output wire                                          s_axi_rvalid,
-  input  wire                                          s_axi_rready,
-  output wire [`CVH_IO_ID_W-1:0]                       s_axi_rid,
-  output wire [`CVH_DATA_W-1:0]                        s_axi_rdata,
-  output wire [2-1:0]                                  s_axi_rresp,
-  output wire                                          s_axi_rlast,
-  input  wire                                          s_apb_psel,
-  input  wire                                          s_apb_penable,
-  input  wire                                          s_apb_pwrite,
-  input  wire [`CVH_APB_ADDR_W-1:0]                    s_apb_paddr,
-  input  wire [`CVH_APB_DATA_W-1:0]                    s_apb_pwdata,
-  input  wire [4-1:0]                                  s_apb_pstrb,
-  input  wire [3-1:0]                                  s_apb_pprot,
-  output wire                                          s_apb_pready,
-  output wire [`CVH_APB_DATA_W-1:0]                    s_apb_prdata,
-  output wire                                          s_apb_pslverr
+    input  wire                                                  clk,
+    input  wire                                                  rst_n,
+    output wire                                                  irq_error,
+    output wire                                                  irq_timeout,
+    input  wire [                               `CVH_SLICES-1:0] s_req_valid,
+    output wire [                               `CVH_SLICES-1:0] s_req_ready,
+    input  wire [               `CVH_SLICES*(`CVH_REQ_OP_W)-1:0] s_req_opcode,
+    input  wire [                   `CVH_SLICES*(`CVH_PA_W)-1:0] s_req_addr,
+    input  wire [                 `CVH_SLICES*(`CVH_CORE_W)-1:0] s_req_src,
+    input  wire [                  `CVH_SLICES*(`CVH_TXN_W)-1:0] s_req_txn,
+    input  wire [                               `CVH_SLICES-1:0] s_req_resv,
+    input  wire [                 `CVH_SLICES*(`CVH_ATOP_W)-1:0] s_req_atop,
+    input  wire [                               `CVH_SLICES-1:0] s_req_atsize,
+    input  wire [                          `CVH_SLICES*(64)-1:0] s_req_operand,
+    input  wire [                          `CVH_SLICES*(64)-1:0] s_req_compare,
+    output wire [            `CVH_SLICES*(`CVH_REQ_CLASSES)-1:0] s_req_crd,
+    input  wire [                               `CVH_SLICES-1:0] s_rsp_valid,
+    output wire [                               `CVH_SLICES-1:0] s_rsp_ready,
+    input  wire [              `CVH_SLICES*(`CVH_RSP_SLOTS)-1:0] s_rsp_slot_valid,
+    input  wire [`CVH_SLICES*(`CVH_RSP_SLOTS*`CVH_RSP_OP_W)-1:0] s_rsp_opcode,
+    input  wire [  `CVH_SLICES*(`CVH_RSP_SLOTS*`CVH_HTID_W)-1:0] s_rsp_htid,
+    input  wire [  `CVH_SLICES*(`CVH_RSP_SLOTS*`CVH_CORE_W)-1:0] s_rsp_src,
+    output wire [                               `CVH_SLICES-1:0] s_rsp_crd,
+    input  wire [                               `CVH_SLICES-1:0] s_dat_valid,
+    output wire [                               `CVH_SLICES-1:0] s_dat_ready,
+    input  wire [              `CVH_SLICES*(`CVH_SDAT_OP_W)-1:0] s_dat_opcode,
+    input  wire [                 `CVH_SLICES*(`CVH_HTID_W)-1:0] s_dat_htid,
+    input  wire [                 `CVH_SLICES*(`CVH_CORE_W)-1:0] s_dat_src,
+    input  wire [                               `CVH_SLICES-1:0] s_dat_dirty,
+    input  wire [                               `CVH_SLICES-1:0] s_dat_beat,
+    input  wire [                 `CVH_SLICES*(`CVH_DATA_W)-1:0] s_dat_data,
+    input  wire [                               `CVH_SLICES-1:0] s_dat_poison,
+    output wire [                               `CVH_SLICES-1:0] s_dat_crd,
+    output wire [                               `CVH_SLICES-1:0] m_snp_valid,
+    input  wire [                               `CVH_SLICES-1:0] m_snp_ready,
+    output wire [               `CVH_SLICES*(`CVH_SNP_OP_W)-1:0] m_snp_opcode,
+    output wire [                   `CVH_SLICES*(`CVH_PA_W)-1:0] m_snp_addr,
+    output wire [                  `CVH_SLICES*(`CVH_CORES)-1:0] m_snp_targets,
+    output wire [                 `CVH_SLICES*(`CVH_HTID_W)-1:0] m_snp_htid,
+    output wire [                 `CVH_SLICES*(`CVH_CORE_W)-1:0] m_snp_fwd_core,
+    output wire [                  `CVH_SLICES*(`CVH_TXN_W)-1:0] m_snp_fwd_txn,
+    output wire [                               `CVH_SLICES-1:0] m_rsp_valid,
+    input  wire [                               `CVH_SLICES-1:0] m_rsp_ready,
+    output wire [              `CVH_SLICES*(`CVH_MRSP_OP_W)-1:0] m_rsp_opcode,
+    output wire [                 `CVH_SLICES*(`CVH_CORE_W)-1:0] m_rsp_tgt,
+    output wire [                  `CVH_SLICES*(`CVH_TXN_W)-1:0] m_rsp_txn,
+    output wire [                 `CVH_SLICES*(`CVH_HTID_W)-1:0] m_rsp_htid,
+    output wire [                               `CVH_SLICES-1:0] m_rsp_dirty,
+    output wire [                `CVH_SLICES*(`CVH_CLASS_W)-1:0] m_rsp_class,
+    output wire [                               `CVH_SLICES-1:0] m_dat_valid,
+    input  wire [                               `CVH_SLICES-1:0] m_dat_ready,
+    output wire [              `CVH_SLICES*(`CVH_MDAT_OP_W)-1:0] m_dat_opcode,
+    output wire [                 `CVH_SLICES*(`CVH_CORE_W)-1:0] m_dat_tgt,
+    output wire [                  `CVH_SLICES*(`CVH_TXN_W)-1:0] m_dat_txn,
+    output wire [                 `CVH_SLICES*(`CVH_HTID_W)-1:0] m_dat_htid,
+    output wire [               `CVH_SLICES*(`CVH_GSTATE_W)-1:0] m_dat_state,
+    output wire [                               `CVH_SLICES-1:0] m_dat_beat,
+    output wire [                 `CVH_SLICES*(`CVH_DATA_W)-1:0] m_dat_data,
+    output wire [                               `CVH_SLICES-1:0] m_dat_poison,
+    output wire [                               `CVH_SLICES-1:0] m_axi_awvalid,
+    input  wire [                               `CVH_SLICES-1:0] m_axi_awready,
+    output wire [               `CVH_SLICES*(`CVH_AXI_ID_W)-1:0] m_axi_awid,
+    output wire [                   `CVH_SLICES*(`CVH_PA_W)-1:0] m_axi_awaddr,
+    output wire [                           `CVH_SLICES*(8)-1:0] m_axi_awlen,
+    output wire [                           `CVH_SLICES*(3)-1:0] m_axi_awsize,
+    output wire [                           `CVH_SLICES*(2)-1:0] m_axi_awburst,
+    output wire [                               `CVH_SLICES-1:0] m_axi_wvalid,
+    input  wire [                               `CVH_SLICES-1:0] m_axi_wready,
+    output wire [                 `CVH_SLICES*(`CVH_DATA_W)-1:0] m_axi_wdata,
+    output wire [                 `CVH_SLICES*(`CVH_STRB_W)-1:0] m_axi_wstrb,
+    output wire [                               `CVH_SLICES-1:0] m_axi_wlast,
+    output wire [                               `CVH_SLICES-1:0] m_axi_wuser,
+    input  wire [                               `CVH_SLICES-1:0] m_axi_bvalid,
+    output wire [                               `CVH_SLICES-1:0] m_axi_bready,
+    input  wire [               `CVH_SLICES*(`CVH_AXI_ID_W)-1:0] m_axi_bid,
+    input  wire [                           `CVH_SLICES*(2)-1:0] m_axi_bresp,
+    output wire [                               `CVH_SLICES-1:0] m_axi_arvalid,
+    input  wire [                               `CVH_SLICES-1:0] m_axi_arready,
+    output wire [               `CVH_SLICES*(`CVH_AXI_ID_W)-1:0] m_axi_arid,
+    output wire [                   `CVH_SLICES*(`CVH_PA_W)-1:0] m_axi_araddr,
+    output wire [                           `CVH_SLICES*(8)-1:0] m_axi_arlen,
+    output wire [                           `CVH_SLICES*(3)-1:0] m_axi_arsize,
+    output wire [                           `CVH_SLICES*(2)-1:0] m_axi_arburst,
+    input  wire [                               `CVH_SLICES-1:0] m_axi_rvalid,
+    output wire [                               `CVH_SLICES-1:0] m_axi_rready,
+    input  wire [               `CVH_SLICES*(`CVH_AXI_ID_W)-1:0] m_axi_rid,
+    input  wire [                 `CVH_SLICES*(`CVH_DATA_W)-1:0] m_axi_rdata,
+    input  wire [                           `CVH_SLICES*(2)-1:0] m_axi_rresp,
+    input  wire [                               `CVH_SLICES-1:0] m_axi_rlast,
+    input  wire                                                  s_axi_awvalid,
+    output wire                                                  s_axi_awready,
+    input  wire [                              `CVH_IO_ID_W-1:0] s_axi_awid,
+    input  wire [                                 `CVH_PA_W-1:0] s_axi_awaddr,
+    input  wire [                                         8-1:0] s_axi_awlen,
+    input  wire [                                         3-1:0] s_axi_awsize,
+    input  wire [                                         2-1:0] s_axi_awburst,
+    input  wire                                                  s_axi_awlock,
+    input  wire [                                         4-1:0] s_axi_awcache,
+    input  wire [                                         3-1:0] s_axi_awprot,
+    input  wire                                                  s_axi_wvalid,
+    output wire                                                  s_axi_wready,
+    input  wire [                               `CVH_DATA_W-1:0] s_axi_wdata,
+    input  wire [                               `CVH_STRB_W-1:0] s_axi_wstrb,
+    input  wire                                                  s_axi_wlast,
+    output wire                                                  s_axi_bvalid,
+    input  wire                                                  s_axi_bready,
+    output wire [                              `CVH_IO_ID_W-1:0] s_axi_bid,
+    output wire [                                         2-1:0] s_axi_bresp,
+    input  wire                                                  s_axi_arvalid,
+    output wire                                                  s_axi_arready,
+    input  wire [                              `CVH_IO_ID_W-1:0] s_axi_arid,
+    input  wire [                                 `CVH_PA_W-1:0] s_axi_araddr,
+    input  wire [                                         8-1:0] s_axi_arlen,
+    input  wire [                                         3-1:0] s_axi_arsize,
+    input  wire [                                         2-1:0] s_axi_arburst,
+    input  wire                                                  s_axi_arlock,
+    input  wire [                                         4-1:0] s_axi_arcache,
+    input  wire [                                         3-1:0] s_axi_arprot,
+    output wire                                                  s_axi_rvalid,
+    input  wire                                                  s_axi_rready,
+    output wire [                              `CVH_IO_ID_W-1:0] s_axi_rid,
+    output wire [                               `CVH_DATA_W-1:0] s_axi_rdata,
+    output wire [                                         2-1:0] s_axi_rresp,
+    output wire                                                  s_axi_rlast,
+    input  wire                                                  s_apb_psel,
+    input  wire                                                  s_apb_penable,
+    input  wire                                                  s_apb_pwrite,
+    input  wire [                           `CVH_APB_ADDR_W-1:0] s_apb_paddr,
+    input  wire [                           `CVH_APB_DATA_W-1:0] s_apb_pwdata,
+    input  wire [                                         4-1:0] s_apb_pstrb,
+    input  wire [                                         3-1:0] s_apb_pprot,
+    output wire                                                  s_apb_pready,
+    output wire [                           `CVH_APB_DATA_W-1:0] s_apb_prdata,
+    output wire                                                  s_apb_pslverr
 );
 
   localparam RSP_OP_W = `CVH_RSP_SLOTS * `CVH_RSP_OP_W;
   localparam RSP_HTID_W = `CVH_RSP_SLOTS * `CVH_HTID_W;
   localparam RSP_SRC_W = `CVH_RSP_SLOTS * `CVH_CORE_W;
+  localparam SET_W = $clog2(SF_SETS);
+  localparam DATA_W = `CVH_APB_DATA_W;
+  localparam CLASSES = `CVH_ERR_CLASSES;
+
+  wire [        `CVH_SLICES-1:0] win_valid;
+  wire                           win_write;
+  wire [   `CVH_SLICE_OFS_W-1:0] win_offset;
+  wire [             DATA_W-1:0] win_wdata;
+  wire [                    3:0] win_wstrb;
+  wire [ `CVH_SLICES*DATA_W-1:0] win_rdata;
+  wire [`CVH_SLICES*CLASSES-1:0] err_event;
 
   // ==========================================================================
   // Slices
@@ -155,8 +167,21 @@ module cvh_top #(
   genvar k;
   generate
     for (k = 0; k < `CVH_SLICES; k = k + 1) begin : g_slice
-      // The error and timeout pulses are left open until the error unit exists.
-      // verilator lint_off PINCONNECTEMPTY
+      wire                  err_sf_corr_valid;
+      wire                  err_sf_uncorr_valid;
+      wire [     SET_W-1:0] err_sf_set;
+      wire                  err_lb_corr_valid;
+      wire                  err_lb_uncorr_valid;
+      wire                  err_vd_corr_valid;
+      wire                  err_vd_uncorr_valid;
+      wire                  err_ingress_proto_valid;
+      wire                  err_tracker_proto_valid;
+      wire                  err_snoop_proto_valid;
+      wire                  err_victim_proto_valid;
+      wire                  err_victim_write_valid;
+      wire                  err_timeout_valid;
+      wire [`CVH_TRK_W-1:0] err_timeout_trk;
+
       cvh_slice #(
           .SF_SETS  (SF_SETS),
           .MEM_READS(MEM_READS)
@@ -250,39 +275,142 @@ module cvh_top #(
           .m_axi_rresp     (m_axi_rresp[k*2+:2]),
           .m_axi_rlast     (m_axi_rlast[k]),
 
-          .err_sf_corr_valid      (),
-          .err_sf_uncorr_valid    (),
-          .err_sf_set             (),
-          .err_lb_corr_valid      (),
-          .err_lb_uncorr_valid    (),
-          .err_vd_corr_valid      (),
-          .err_vd_uncorr_valid    (),
-          .err_ingress_proto_valid(),
-          .err_tracker_proto_valid(),
-          .err_snoop_proto_valid  (),
-          .err_victim_proto_valid (),
-          .err_victim_write_valid (),
-          .err_timeout_valid      (),
-          .err_timeout_trk        ()
+          .err_sf_corr_valid      (err_sf_corr_valid),
+          .err_sf_uncorr_valid    (err_sf_uncorr_valid),
+          .err_sf_set             (err_sf_set),
+          .err_lb_corr_valid      (err_lb_corr_valid),
+          .err_lb_uncorr_valid    (err_lb_uncorr_valid),
+          .err_vd_corr_valid      (err_vd_corr_valid),
+          .err_vd_uncorr_valid    (err_vd_uncorr_valid),
+          .err_ingress_proto_valid(err_ingress_proto_valid),
+          .err_tracker_proto_valid(err_tracker_proto_valid),
+          .err_snoop_proto_valid  (err_snoop_proto_valid),
+          .err_victim_proto_valid (err_victim_proto_valid),
+          .err_victim_write_valid (err_victim_write_valid),
+          .err_timeout_valid      (err_timeout_valid),
+          .err_timeout_trk        (err_timeout_trk)
       );
-      // verilator lint_on PINCONNECTEMPTY
+
+      cvh_err #(
+          .SF_SETS(SF_SETS)
+      ) u_err (
+          .clk                    (clk),
+          .rst_n                  (rst_n),
+          .init_done              (s_req_ready[k]),
+          .err_sf_corr_valid      (err_sf_corr_valid),
+          .err_sf_uncorr_valid    (err_sf_uncorr_valid),
+          .err_sf_set             (err_sf_set),
+          .err_lb_corr_valid      (err_lb_corr_valid),
+          .err_lb_uncorr_valid    (err_lb_uncorr_valid),
+          .err_vd_corr_valid      (err_vd_corr_valid),
+          .err_vd_uncorr_valid    (err_vd_uncorr_valid),
+          .err_ingress_proto_valid(err_ingress_proto_valid),
+          .err_tracker_proto_valid(err_tracker_proto_valid),
+          .err_snoop_proto_valid  (err_snoop_proto_valid),
+          .err_victim_proto_valid (err_victim_proto_valid),
+          .err_victim_write_valid (err_victim_write_valid),
+          .err_timeout_valid      (err_timeout_valid),
+          .err_timeout_trk        (err_timeout_trk),
+          .win_valid              (win_valid[k]),
+          .win_write              (win_write),
+          .win_offset             (win_offset),
+          .win_wdata              (win_wdata),
+          .win_wstrb              (win_wstrb),
+          .win_rdata              (win_rdata[k*DATA_W+:DATA_W]),
+          .err_event              (err_event[k*CLASSES+:CLASSES])
+      );
     end
   endgenerate
 
   // ==========================================================================
-  // Interrupts
+  // Register block
   // ==========================================================================
 
-  // The error unit that raises these is not built yet
-  assign irq_error     = 1'b0;
-  assign irq_timeout   = 1'b0;
+  wire                              scrub_en;
+  wire                              timeout_en;
+  wire [`CVH_SCRUB_RATE_RATE_W-1:0] scrub_rate;
+  wire [`CVH_MEM_RETRY_COUNT_W-1:0] mem_retry;
+  wire [  `CVH_TIMEOUT_LIMIT_W-1:0] timeout_limit;
+  wire                              inj_arm;
+  wire [`CVH_INJ_CTRL_TARGET_W-1:0] inj_target;
+  wire                              inj_double;
+  wire                              inj_repeat;
+  wire                              inj_random;
+  wire [`CVH_INJ_CTRL_SLICES_W-1:0] inj_slices;
+  wire [ `CVH_INJ_INTERVAL_N_W-1:0] inj_interval;
+  wire [    `CVH_INJ_POS_BIT_W-1:0] inj_bit;
+  wire [   `CVH_INJ_POS_WORD_W-1:0] inj_word;
+
+  // A slice has initialized once its s_req_ready is high.
+  cvh_regs u_regs (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_apb_psel     (s_apb_psel),
+      .s_apb_penable  (s_apb_penable),
+      .s_apb_pwrite   (s_apb_pwrite),
+      .s_apb_paddr    (s_apb_paddr),
+      .s_apb_pwdata   (s_apb_pwdata),
+      .s_apb_pstrb    (s_apb_pstrb),
+      .s_apb_pprot    (s_apb_pprot),
+      .s_apb_pready   (s_apb_pready),
+      .s_apb_prdata   (s_apb_prdata),
+      .s_apb_pslverr  (s_apb_pslverr),
+      .slice_init_done(s_req_ready),
+      .err_event      (err_event),
+      .win_valid      (win_valid),
+      .win_write      (win_write),
+      .win_offset     (win_offset),
+      .win_wdata      (win_wdata),
+      .win_wstrb      (win_wstrb),
+      .win_rdata      (win_rdata),
+      .scrub_en       (scrub_en),
+      .timeout_en     (timeout_en),
+      .scrub_rate     (scrub_rate),
+      .mem_retry      (mem_retry),
+      .timeout_limit  (timeout_limit),
+      .inj_arm        (inj_arm),
+      .inj_target     (inj_target),
+      .inj_double     (inj_double),
+      .inj_repeat     (inj_repeat),
+      .inj_random     (inj_random),
+      .inj_slices     (inj_slices),
+      .inj_interval   (inj_interval),
+      .inj_bit        (inj_bit),
+      .inj_word       (inj_word),
+      .inj_done       (1'b0),
+      .irq_error      (irq_error),
+      .irq_timeout    (irq_timeout)
+  );
+
+  // verilator lint_off UNUSEDSIGNAL
+  // The scrubber, memory retries, programmable tracker timeouts and error
+  // injection are not built yet, so these controls have no consumer and
+  // injection never reports that it is done.
+  wire unused_controls = &{
+    1'b0,
+    scrub_en,
+    timeout_en,
+    scrub_rate,
+    mem_retry,
+    timeout_limit,
+    inj_arm,
+    inj_target,
+    inj_double,
+    inj_repeat,
+    inj_random,
+    inj_slices,
+    inj_interval,
+    inj_bit,
+    inj_word
+  };
+  // verilator lint_on UNUSEDSIGNAL
 
   // ==========================================================================
-  // I/O port and register port
+  // I/O port
   // ==========================================================================
 
-  // The I/O bridge and the register block are not built yet. Both ports stay
-  // idle: no transfer is accepted and no response is offered.
+  // The I/O bridge is not built yet. The port stays idle: no transfer is
+  // accepted and no response is offered.
   assign s_axi_awready = 1'b0;
   assign s_axi_wready  = 1'b0;
   assign s_axi_bvalid  = 1'b0;
@@ -295,12 +423,8 @@ module cvh_top #(
   assign s_axi_rresp   = 2'b00;
   assign s_axi_rlast   = 1'b0;
 
-  assign s_apb_pready  = 1'b0;
-  assign s_apb_prdata  = {`CVH_APB_DATA_W{1'b0}};
-  assign s_apb_pslverr = 1'b0;
-
   // verilator lint_off UNUSEDSIGNAL
-  // Inputs of the idle ports are ignored until the bridge and registers exist.
+  // Inputs of the idle port are ignored until the bridge exists.
   wire unused_io = &{
     1'b0,
     s_axi_awvalid,
@@ -326,14 +450,7 @@ module cvh_top #(
     s_axi_arlock,
     s_axi_arcache,
     s_axi_arprot,
-    s_axi_rready,
-    s_apb_psel,
-    s_apb_penable,
-    s_apb_pwrite,
-    s_apb_paddr,
-    s_apb_pwdata,
-    s_apb_pstrb,
-    s_apb_pprot
+    s_axi_rready
   };
   // verilator lint_on UNUSEDSIGNAL
 

@@ -1,0 +1,40 @@
+# ============================================================================
+# Makefile
+# Register block unit testbench
+# ============================================================================
+
+ROOT      := $(abspath ../../..)
+BUILD     ?= $(ROOT)/build/regs
+VERILATOR ?= verilator
+JOBS      ?= 2
+SEED      ?= 1
+
+RTL       := $(ROOT)/rtl/top/cvh_regs.v $(ROOT)/rtl/slice/cvh_err.v
+CHK       := $(ROOT)/rtl/chk/cvh_regs_chk.sv
+INCLUDES  := $(ROOT)/rtl/include/cvh_defs.vh $(ROOT)/rtl/include/cvh_regs.vh
+
+VFLAGS    := --binary --timing --assert --x-assign unique --x-initial unique \
+             -Wno-lint -Wno-style -I$(ROOT)/rtl/include \
+             --build-jobs $(JOBS) -CFLAGS -O1 -o sim
+
+.PHONY: all test clean
+
+all: $(BUILD)/sf256/sim $(BUILD)/full/sim
+
+$(BUILD)/sf256/sim: tb_regs.sv $(RTL) $(CHK) $(INCLUDES)
+	@rm -f $@
+	@mkdir -p $(dir $@)
+	$(VERILATOR) $(VFLAGS) --Mdir $(dir $@) --top-module tb_regs -GSF_SETS=256 \
+	  tb_regs.sv $(RTL) $(CHK)
+
+$(BUILD)/full/sim: tb_regs.sv $(RTL) $(CHK) $(INCLUDES)
+	@rm -f $@
+	@mkdir -p $(dir $@)
+	$(VERILATOR) $(VFLAGS) --Mdir $(dir $@) --top-module tb_regs -GSF_SETS=8192 \
+	  tb_regs.sv $(RTL) $(CHK)
+
+test: all
+	./run.sh $(BUILD) $(SEED)
+
+clean:
+	rm -rf $(BUILD)
