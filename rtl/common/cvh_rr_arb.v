@@ -34,13 +34,14 @@ module cvh_rr_arb #(
     end
   end
 
-  // Priority update
+  // Priority update. Bit j is the OR of grant below j, built as a log-depth
+  // prefix OR because a serial chain of 64 took most of the cycle.
   reg     [N-1:0] mask_next;
-  integer         j;
+  integer         level;
   always @* begin
-    mask_next[0] = 1'b0;
-    for (j = 1; j < N; j = j + 1) begin
-      mask_next[j] = mask_next[j-1] | grant[j-1];
+    mask_next = grant << 1;
+    for (level = 1; level < N; level = level * 2) begin
+      mask_next = mask_next | (mask_next << level);
     end
   end
 
