@@ -618,7 +618,10 @@ a 32-bit operation, and the other bits are zero.
 
 An htid names a tracker when bit 6 is clear (bits 5:0 are the tracker) and a
 victim entry when bit 6 is set. Snoops sent for a request carry its tracker.
-SnpRecall and SnpInvalidateSet carry a victim entry.
+SnpRecall and SnpInvalidateSet carry a victim entry. The victim entry named by
+a WriteDataGo serves only the WriteData. Once the entry has written its line
+to memory it may be named by the WriteDataGo of another WriteBack, which can
+happen before the first WriteBack's Comp has reached its core.
 
 Filter tightness and the early grant
 ====================================
@@ -686,16 +689,21 @@ the class of its reservation.
 Retry
 -----
 
-A request from ``s_req`` that cannot take a tracker is answered with RetryAck,
-carrying its txn and class, and its input buffer entry is freed and credited
-as usual. A request answered with RetryAck is not accepted. It receives no
-completion and must be sent again (requester obligation 7).
+A request from ``s_req`` that cannot take a tracker waits at the head of its
+class buffer for up to 16 cycles. If no tracker it may take has freed by
+then, it is answered with RetryAck, carrying its txn and class, and its input
+buffer entry is freed and credited as usual. A request answered with RetryAck
+is not accepted. It receives no completion and must be sent again (requester
+obligation 7). The wait is short because trackers of hits free every few
+cycles, while a retry costs two ``m_rsp`` messages and a resend. It delays
+the requests behind it in the same class by at most 16 cycles, and never the
+requests of another class.
 
-A request of class *c* that does not use a reservation is also retried while
-any retried requester of class *c* is waiting, even if a tracker is free, so
-that it cannot overtake an older requester. A request does not wait at the
-head of its input buffer for a tracker, so it cannot block the requests behind
-it.
+While retried requesters of class *c* wait, a request of class *c* that does
+not use a reservation may take a tracker only while the free trackers that
+no reservation holds outnumber all retried requests still waiting for a
+PCrdGrant. A new request therefore never takes a tracker that a waiting
+requester needs, so it cannot overtake an older requester.
 
 Age order and reservation
 -------------------------
@@ -1308,8 +1316,11 @@ a slice register with at most 4. While ``rst_n`` is low ``pready`` is low and
 no register changes. An access to the window of a slice that is initializing
 is held with ``pready`` low until its initialization ends.
 
-The register block is not built in this release, and ``s_apb`` accepts no
-transfer.
+In this release the records carry the class, the unit and, for a timeout,
+the tracker. The syndrome, way, beat and line address are recorded as zero,
+except that a snoop-filter record carries its set in the line address. The
+control fields (scrubber, memory retries, timeout, injection) are stored and
+read back but drive no unit yet.
 
 Performance targets
 ===================

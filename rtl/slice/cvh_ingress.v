@@ -356,15 +356,54 @@ module cvh_ingress #(
   reg [CLASSES-1:0] alloc_ok;
   reg [CLASSES-1:0] can_take;
 
-  // A request that finds no tracker is retried at once, so a class head
-  // waits only for a free message slot.
+  // Retried requests still waiting for a PCrdGrant, over all classes. A new
+  // request may pass a waiting class only while the spare trackers outnumber
+  // them, so it never takes a tracker that a waiter needs. Without this a
+  // short burst that fills the trackers leaves the slice retrying every new
+  // request until the message queue has drained every waiter.
+  localparam WAIT_W = 14;
+
+  reg  [WAIT_W-1:0] waiting_total_reg;
+  wire              waiters_covered = {{(WAIT_W - CNT_W) {1'b0}}, spare_reg} > waiting_total_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      waiting_total_reg <= {WAIT_W{1'b0}};
+    end else begin
+      waiting_total_reg <= waiting_total_reg + {{(WAIT_W - 1) {1'b0}}, |retry_event}
+                                             - {{(WAIT_W - 1) {1'b0}}, grant_now};
+    end
+  end
+
+  // A class head that finds no tracker waits up to HOLD_CYCLES for one before
+  // it is retried. Trackers of hits free every few cycles, and a retry costs
+  // two m_rsp messages, which under load turns a short burst into a lasting
+  // retry storm. A misrouted or unknown request is answered at once.
+  localparam HOLD_CYCLES = 16;
+  localparam HOLD_W = $clog2(HOLD_CYCLES + 1);
+
+  reg  [       HOLD_W-1:0] hold_reg       [0:CLASSES-1];
+  reg  [      CLASSES-1:0] hold_done;
+
   always @* begin : p_class_pick
     integer c;
     for (c = 0; c < CLASSES; c = c + 1) begin
-      use_resv[c] = head_entry[c*ENTRY_W+E_RESV] && !head_entry[c*ENTRY_W+E_BAD] && head_held[c];
-      alloc_ok[c] = pick_valid && !head_entry[c*ENTRY_W+E_BAD]
-                    && (use_resv[c] || (may_take[c] && !waiting[c] && !grant_now));
-      can_take[c] = head_valid[c] && (alloc_ok[c] || (!msg_full && !grant_now));
+      use_resv[c]  = head_entry[c*ENTRY_W+E_RESV] && !head_entry[c*ENTRY_W+E_BAD] && head_held[c];
+      alloc_ok[c]  = pick_valid && !head_entry[c*ENTRY_W+E_BAD]
+                     && (use_resv[c] || (may_take[c] && (!waiting[c] || waiters_covered) && !grant_now));
+      hold_done[c] = (hold_reg[c] == HOLD_CYCLES[HOLD_W-1:0]) || head_entry[c*ENTRY_W+E_BAD];
+      can_take[c]  = head_valid[c] && (alloc_ok[c] || (hold_done[c] && !msg_full && !grant_now));
+    end
+  end
+
+  always @(posedge clk) begin : p_class_hold
+    integer c;
+    for (c = 0; c < CLASSES; c = c + 1) begin
+      if (!rst_n || head_take[c] || !head_valid[c]) begin
+        hold_reg[c] <= {HOLD_W{1'b0}};
+      end else if (!hold_done[c]) begin
+        hold_reg[c] <= hold_reg[c] + {{(HOLD_W - 1) {1'b0}}, 1'b1};
+      end
     end
   end
 
