@@ -194,7 +194,10 @@ void Reference::try_retire(uint64_t line) {
     state.directory = t->next;
     state.under_grant = false;
     by_txn_.erase({t->request.source, t->request.txn});
-    if (t->htid >= 0) by_htid_.erase({t->slice, t->htid});
+    if (t->htid >= 0) {
+      auto owner = by_htid_.find({t->slice, t->htid});
+      if (owner != by_htid_.end() && owner->second == t) by_htid_.erase(owner);
+    }
     active_[t->slice]--;
     if (!state.queue.empty()) start(state, state.queue.front());
   }
@@ -302,6 +305,11 @@ void Reference::on_in_data(int slice, const InData& data) {
   }
   t->write_data = true;
   lines_[t->request.line].pending_writes.push_back({data.data, data.poison});
+
+  // The victim entry named by WriteDataGo is needed only for the WriteData;
+  // the home may give it to another WriteBack once the entry has written its
+  // line, which can be before this WriteBack's Comp arrives.
+  if (data.htid & 64) by_htid_.erase({slice, data.htid});
   try_retire(t->request.line);
 }
 
