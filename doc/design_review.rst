@@ -157,8 +157,8 @@ is lost, and fix 25 is internal to the snoop-filter pipeline.
 ====  ============================================  ========  ========================================  ==================================
 No.   Failing case                                  Severity  Fix                                       Covering test or run
 ====  ============================================  ========  ========================================  ==================================
-22    A ReadUnique to a line held by no core gets   high      The home sends the CompData of a granted  cex_grant_order (model run).
-      Grant, and its CompData overtakes the Grant             request only after the Grant has been     Planned directed test grant_order
+22    A ReadUnique to a line held by no core gets   high      The home sends the CompData of a granted  cex_grant_order (model run),
+      Grant, and its CompData overtakes the Grant             request only after the Grant has been     trk_grant_order (unit)
       on the way to the core, because nothing                 accepted, and the crossbar delivers the
       orders ``m_dat`` behind ``m_rsp``. The late             two in that order (requester obligation
       Grant can then be taken as permission for a             11).
@@ -176,8 +176,8 @@ No.   Failing case                                  Severity  Fix               
       recalling or a free victim entry have the
       same window.
 25    Passes to three sets of one bank are issued   high      P0 issues a pass only while the queued    cex_queue_credits (model run),
-      with the write queue empty. One pass reads              writes and the passes in P1 to P4         sf_wqueue (unit). Planned directed
-      the bank in the cycle the queue would drain,            together are fewer than the queue depth.  test queue_overflow
-      and a later pass writes into the full queue,
-      losing a row.
+      with the write queue empty. One pass reads              writes and the passes in P1 to P4 of the  sf_wqueue (unit) and the queue
+      the bank in the cycle the queue would drain,            bank are fewer than four. Two queue       overflow assertion of the snoop
+      and a later pass writes into the full queue,            slots then suffice, and an assertion      filter checker
+      losing a row.                                           checks that none overflows.
 ====  ============================================  ========  ========================================  ==================================
