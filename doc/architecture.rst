@@ -1,17 +1,22 @@
-============================
+==============================
 Corcovado-HN Microarchitecture
-============================
+==============================
 
 .. sectnum::
 
 Block
 =====
 
-``cvh_top`` holds eight ``cvh_slice`` instances, the I/O bridge
-(``cvh_iobridge``) and the register block (``cvh_regs``). Every slice is
-identical except for its slice number, which is a parameter. All logic runs
-on ``clk`` and is reset synchronously by ``rst_n``. RAMs sit behind
-``cvh_ram_1rw`` (snoop filter) and ``cvh_ram_1r1w`` (data buffers).
+``cvh_top`` holds eight ``cvh_slice`` instances, eight error units
+(``cvh_err``), the register block (``cvh_regs``) and, in a later release,
+the I/O bridge (``cvh_iobridge``). Every slice is identical. Its slice number
+is a constant input port (``slice_id``) rather than a parameter, so that
+simulation and hierarchical synthesis build one slice module for all eight.
+All logic runs on ``clk`` and is reset synchronously by ``rst_n``. RAMs sit
+behind ``cvh_ram_1rw`` (snoop filter) and ``cvh_ram_1r1w`` (data buffers).
+Each wrapper holds a behavioural model and, under the define ``CVH_ASAP7``,
+a tiling of the ASAP7 fake macros (``fakeram7_*`` for one-port arrays,
+``fakeregfile_*`` for 1R1W arrays).
 
 A slice is divided into the units in the following table.
 
@@ -54,10 +59,39 @@ Edge   Registered at the end of the stage
 7      P4: transition; Grant loaded into the ``m_rsp`` output register
 =====  =================================================================
 
-Data for an early-granted request reaches ``m_dat`` as follows: last R beat
-written to the line buffer (1), tracker sees ``rd_done`` and the CompData
-sender picks it (2), RAM read (3), SECDED decode and ``m_dat`` register (4),
-second beat (5).
+Data for an early-granted request reaches ``m_dat`` as follows. The last R
+beat is registered and written to the line buffer, and ``rd_done`` follows
+two cycles after the beat. The tracker raises ``trk_data_req`` on the next
+edge, the CompData sender reads the RAM in that cycle, and the decoded first
+beat is in the ``m_dat`` output register 6 cycles after the last R beat. The
+top-level test ``latency`` measures 8 cycles for the Grant and 6 for the data
+in an idle slice.
+
+Synthesis of one slice (``make synth``: Yosys, ASAP7 RVT slow-corner cells,
+RAMs as fake macros, OpenSTA at 2604 ps with 30 % input and output delays,
+before placement) gives the figures in the following table at
+``SF_SETS`` = 256. The worst setup slack was +256 ps, on the round-robin
+masks behind ``m_axi_awready`` and ``m_rsp_ready``. The arbiter mask has
+since been rebuilt as a log-depth prefix OR, and that change has not been
+timed.
+
+=================  ========  =======
+Unit               Cells     Flops
+=================  ========  =======
+``cvh_tracker``    60,914    10,521
+``cvh_sf``         55,470    10,660
+``cvh_ingress``    22,484    3,278
+``cvh_victim``     20,519    4,331
+``cvh_mem``        16,876    2,019
+``cvh_snoop``      11,148    190
+``cvh_egress``     9,839     150
+``cvh_dsend``      9,288     1,577
+``cvh_databuf``    5,901     520
+slice total        217,105   33,246
+=================  ========  =======
+
+A slice is about three times the plan's estimate, so layout must run unit by
+unit or at sizes reduced further than 256 sets.
 
 Slice interfaces
 ================
@@ -91,8 +125,10 @@ Signal               Width  Meaning
 ===================  =====  ===============================================
 
 The tracker releases at most one entry per cycle. The ingress keeps the
-per-class counts, the reserved entries and the retry queues, and never picks
-a reserved entry for anyone but its holder.
+per-class counts, a reservation count per core and class, and the retry
+queues. A class head that finds no tracker waits up to 16 cycles before it
+is answered with RetryAck, and a new request passes waiting requesters only
+while the spare trackers outnumber them.
 
 Tracker to snoop filter
 -----------------------
@@ -185,20 +221,28 @@ Signal                  Width     Meaning
 
 Units report service with the pulses in the following table.
 
-=============================  =====  ======================================
-Signal                         Width  Meaning
-=============================  =====  ======================================
-``snp_sent_valid`` / ``_trk``  1 / 6  snoop accepted on ``m_snp``
-``rsp_valid``                  2      per ``s_rsp`` slot: a snoop response
-``rsp_fwded``                  2      per slot: it was SnpRespFwded
-``ack_valid``                  2      per slot: a CompAck
-``rsp_trk``                    2 x 6  per slot: tracker named by the htid
-``rd_issue_valid`` / ``_trk``  1 / 6  AR accepted
-``rd_done_valid`` / ``_trk``   1 / 6  both beats written to the line buffer
-``data_sent_valid`` / ``_trk`` 1 / 6  second CompData beat accepted
-``msg_sent_valid`` / ``_trk``  1 / 6  ``m_rsp`` message accepted
-``wdata_done_valid`` / ``_trk`` 1 / 6 WriteData complete in the victim entry
-=============================  =====  ======================================
+===============================  =====  ======================================
+Signal                           Width  Meaning
+===============================  =====  ======================================
+``snp_sent_valid`` / ``_trk``    1 / 6  snoop accepted on ``m_snp``
+``rsp_valid``                    2      per ``s_rsp`` slot: a snoop response
+``rsp_fwded``                    2      per slot: it was SnpRespFwded
+``ack_valid``                    2      per slot: a CompAck
+``rsp_trk``                      2 x 6  per slot: tracker named by the htid
+``drsp_valid`` / ``_trk``        1 / 6  SnpRespData for a tracker
+``rd_issue_valid`` / ``_trk``    1 / 6  AR accepted
+``rd_done_valid`` / ``_trk``     1 / 6  both beats written to the line buffer
+``data_sent_valid`` / ``_trk``   1 / 6  second CompData beat accepted
+``msg_sent_valid`` / ``_trk``    1 / 6  tracker ``m_rsp`` message accepted
+``fg_sent_valid`` / ``_trk``     1 / 6  fast Grant accepted on ``m_rsp``
+``wdata_done_valid`` / ``_trk``  1 / 6  WriteData complete in the victim entry
+===============================  =====  ======================================
+
+The tracker raises ``trk_data_req`` only once the Grant of the entry, fast or
+not, has been accepted, so CompData never overtakes its Grant. It releases
+at most one entry per cycle. The hazard compare of a new request ignores the
+entry that releases in the same cycle, and a wait for a way starts only
+while another live entry still holds a way of the set, so no wakeup is lost.
 
 Victim entries
 --------------
@@ -229,7 +273,15 @@ Each of the four banks is one ``cvh_ram_1rw`` of ``SF_SETS``/4 rows by 12
 SECDED-coded entries. An entry is tag, state, presence and forwarder. Every
 request makes one read-modify-write pass. P0 holds a candidate whose set
 matches a pass in P1 to P4 and may issue the other candidate meanwhile.
-Writes wait in a per-bank queue and drain in cycles when the bank is not
-read. A read whose set matches a queued write takes the queued row. A full
-queue stalls P0. After reset the initialization engine writes every row as
-invalid with valid check bits, one row per bank per cycle.
+Writes wait in a per-bank queue of two slots and drain in cycles when the
+bank is not read. A read whose set matches a queued write takes the newest
+queued row, matched in P1 against the queue as it stands in that cycle. P0
+issues a pass to a bank only while its queued writes and its passes in P1 to
+P4 are fewer than four, which keeps the two slots from overflowing. P0
+prefers a replay to a new candidate. After reset the initialization engine
+writes every row as invalid with valid check bits, one row per bank per
+cycle.
+
+In this release no way is ever recalled. An allocating miss that finds no
+invalid way outside the busy-way vector writes nothing and waits for a way,
+and an uncorrectable entry makes its pass write nothing and wait as well.
