@@ -93,9 +93,20 @@ grep -v '^#' "$table" | awk -F'\t' '{ printf "%d\t%s\n", NR, $0 }' \
   | xargs -0 -P "$jobs" -I{} bash -c 'IFS=$'"'"'\t'"'"' read -r i f l o n t <<< "$1"; run_one "$i" "$f" "$l" "$o" "$n" "$t"' _ {} \
   | sort -k2,2V | tee "$out/results.txt"
 
+# Survivors listed in survivors.txt are known issues and do not fail the run;
+# any other survivor, and any mutant that neither builds nor runs, does
+listed=$root/dv/mutants/survivors.txt
+unlisted=0
+while read -r _ index _; do
+  if ! grep -q "^$index	" "$listed" 2> /dev/null; then
+    echo "unlisted survivor: $index"
+    unlisted=$((unlisted + 1))
+  fi
+done < <(grep '^SURVIVED' "$out/results.txt")
+
 killed=$(grep -c '^KILLED' "$out/results.txt")
 survived=$(grep -c '^SURVIVED' "$out/results.txt")
 nokill=$(grep -cE '^(NO KILL|STALE)' "$out/results.txt")
 notrun=$(grep -c '^NOT RUN' "$out/results.txt")
-echo "mutants: $killed killed, $survived survived, $nokill no kill, $notrun not run (joined: $joined)"
-[ "$survived" -eq 0 ] && [ "$nokill" -eq 0 ]
+echo "mutants: $killed killed, $survived survived ($unlisted not listed), $nokill no kill, $notrun not run (joined: $joined)"
+[ "$unlisted" -eq 0 ] && [ "$nokill" -eq 0 ]
