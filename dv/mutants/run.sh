@@ -64,7 +64,7 @@ EOF
     return
   fi
 
-  if ! make -C "$dir/dv/unit" BUILD="$dir/build" JOBS=1 COPT=-O1 "$bench" > "$dir/build.log" 2>&1; then
+  if ! make -C "$dir/dv/unit" BUILD="$dir/build" JOBS=1 COPT=-O0 "$bench" > "$dir/build.log" 2>&1; then
     echo "NO KILL  m$index $file:$line (build error)"
     return
   fi
