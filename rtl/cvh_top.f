@@ -19,6 +19,7 @@ rtl/common/cvh_ram_1r1w.v
 // ----------------------------------------------------------------------------
 rtl/slice/cvh_databuf.v
 rtl/slice/cvh_mem.v
+rtl/slice/cvh_victim_recall.v
 rtl/slice/cvh_victim.v
 rtl/slice/cvh_dsend.v
 rtl/slice/cvh_sf_init.v

@@ -121,9 +121,12 @@ module cvh_egress_chk #(
   ))
   else $error("vic_free_idx still names the entry just allocated");
 
+  // The offer may be withdrawn for new picks while a WriteDataGo already in the
+  // output register waits, but the entry it names stays offered.
   a_vic_alloc_free :
-  assert property (@(posedge clk) disable iff (!rst_n) vic_alloc_valid |-> vic_free_valid)
-  else $error("WriteDataGo sent with no free victim entry");
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   vic_alloc_valid |-> m_rsp_htid == {`CVH_HTID_VIC, vic_free_idx})
+  else $error("WriteDataGo names an entry that is not offered");
 
   // Input assumption: an ingress message is held until it is taken
   a_ing_valid_held :

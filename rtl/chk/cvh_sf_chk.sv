@@ -11,46 +11,56 @@ module cvh_sf_chk #(
     parameter QUEUE_DEPTH  = 2,
     parameter WRITE_BUDGET = 4
 ) (
-    input logic                               clk,
-    input logic                               rst_n,
-    input logic                               init_done,
-    input logic                               init_active,
-    input logic [        $clog2(SF_SETS)-3:0] init_row,
-    input logic                               new_valid,
-    input logic                               new_ready,
-    input logic [       $clog2(TRACKERS)-1:0] new_trk,
-    input logic [          `CVH_REQ_OP_W-1:0] new_opcode,
-    input logic                               rep_valid,
-    input logic                               rep_ready,
-    input logic [       $clog2(TRACKERS)-1:0] rep_trk,
-    input logic [          `CVH_REQ_OP_W-1:0] rep_opcode,
-    input logic                               p1_valid_reg,
-    input logic [        $clog2(SF_SETS)-1:0] p1_set_reg,
-    input logic                               p2_valid_reg,
-    input logic [        $clog2(SF_SETS)-1:0] p2_set_reg,
-    input logic                               p3_valid_reg,
-    input logic [        $clog2(SF_SETS)-1:0] p3_set_reg,
-    input logic                               p4_valid_reg,
-    input logic [        $clog2(SF_SETS)-1:0] p4_set_reg,
-    input logic [          `CVH_REQ_OP_W-1:0] p4_op_reg,
-    input logic [            `CVH_CORE_W-1:0] p4_src_reg,
-    input logic                               p4_hit_reg,
-    input logic [             `CVH_CORES-1:0] p4_hit_presence_reg,
-    input logic                               p4_uncorr_reg,
-    input logic                               p4_wait_way,
-    input logic                               wq_push_any,
-    input logic [                        3:0] wq_push,
-    input logic [                        3:0] wq_drain,
+    input logic clk,
+    input logic rst_n,
+    input logic init_done,
+    input logic init_active,
+    input logic [$clog2(SF_SETS)-3:0] init_row,
+    input logic new_valid,
+    input logic new_ready,
+    input logic [$clog2(TRACKERS)-1:0] new_trk,
+    input logic [`CVH_REQ_OP_W-1:0] new_opcode,
+    input logic rep_valid,
+    input logic rep_ready,
+    input logic [$clog2(TRACKERS)-1:0] rep_trk,
+    input logic [`CVH_REQ_OP_W-1:0] rep_opcode,
+    input logic p1_valid_reg,
+    input logic [$clog2(SF_SETS)-1:0] p1_set_reg,
+    input logic p2_valid_reg,
+    input logic [$clog2(SF_SETS)-1:0] p2_set_reg,
+    input logic p3_valid_reg,
+    input logic [$clog2(SF_SETS)-1:0] p3_set_reg,
+    input logic p3_hit,
+    input logic p3_alloc_ok,
+    input logic p3_victim_ok,
+    input logic [3:0] p3_way,
+    input logic [11:0] p3_busy_reg,
+    input logic [12*(`CVH_CORE_W+`CVH_CORES+`CVH_STATE_W+`CVH_LA_W-3-$clog2(
+SF_SETS
+))-1:0] p3_row_reg,
+    input logic recall_take,
+    input logic p4_alloc_ok_reg,
+    input logic p4_valid_reg,
+    input logic [$clog2(SF_SETS)-1:0] p4_set_reg,
+    input logic [`CVH_REQ_OP_W-1:0] p4_op_reg,
+    input logic [`CVH_CORE_W-1:0] p4_src_reg,
+    input logic p4_hit_reg,
+    input logic [`CVH_CORES-1:0] p4_hit_presence_reg,
+    input logic p4_uncorr_reg,
+    input logic p4_wait_way,
+    input logic wq_push_any,
+    input logic [3:0] wq_push,
+    input logic [3:0] wq_drain,
     input logic [4*$clog2(QUEUE_DEPTH+1)-1:0] queue_count,
-    input logic [              12*CODE_W-1:0] wq_data,
-    input logic                               fg_valid,
-    input logic                               fg_ready,
-    input logic [       $clog2(TRACKERS)-1:0] fg_trk,
-    input logic                               res_valid,
-    input logic [       $clog2(TRACKERS)-1:0] res_trk,
-    input logic                               res_wait_way,
-    input logic                               res_hold_way,
-    input logic [                        1:0] res_grant
+    input logic [12*CODE_W-1:0] wq_data,
+    input logic fg_valid,
+    input logic fg_ready,
+    input logic [$clog2(TRACKERS)-1:0] fg_trk,
+    input logic res_valid,
+    input logic [$clog2(TRACKERS)-1:0] res_trk,
+    input logic res_wait_way,
+    input logic res_hold_way,
+    input logic [1:0] res_grant
 );
 
   localparam SET_W = $clog2(SF_SETS);
@@ -243,6 +253,47 @@ module cvh_sf_chk #(
   a_wait_no_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
                    res_valid |-> !(res_wait_way && res_hold_way));
+
+  // ==========================================================================
+  // Victim choice
+  // ==========================================================================
+
+  localparam ENTRY_W = `CVH_CORE_W + CORES + STATE_W + TAG_W;
+
+  function automatic logic [STATE_W-1:0] p3_state(input int way);
+    return p3_row_reg[way*ENTRY_W+TAG_W+:STATE_W];
+  endfunction
+
+  logic p3_choosing;
+  logic p3_shared_spare;
+  always_comb begin
+    p3_choosing     = p3_valid_reg && !p3_hit && !p3_alloc_ok && p3_victim_ok;
+    p3_shared_spare = 1'b0;
+    for (int w = 0; w < WAYS; w++) begin
+      if (p3_state(w) == `CVH_SF_S && !p3_busy_reg[w]) p3_shared_spare = 1'b1;
+    end
+  end
+
+  a_victim_not_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) p3_choosing |-> !p3_busy_reg[p3_way])
+  else $error("victim way %0d is held by a tracker", p3_way);
+
+  a_victim_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) p3_choosing |-> p3_state(
+      int'(p3_way)
+  ) != `CVH_SF_I)
+  else $error("victim way %0d is invalid", p3_way);
+
+  a_victim_shared_first :
+  assert property (@(posedge clk) disable iff (!rst_n) p3_choosing && p3_shared_spare |-> p3_state(
+      int'(p3_way)
+  ) == `CVH_SF_S)
+  else $error("O or U victim chosen while an S way was free to take");
+
+  a_recall_on_miss :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   recall_take |-> p4_valid_reg && !p4_hit_reg && !p4_alloc_ok_reg && !p4_uncorr_reg)
+  else $error("recall from a pass that did not need a victim");
 
   // ==========================================================================
   // Write queues

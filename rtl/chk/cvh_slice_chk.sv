@@ -4,7 +4,9 @@
 // ============================================================================
 `include "cvh_defs.vh"
 
-module cvh_slice_chk (
+module cvh_slice_chk #(
+    parameter SF_SETS = 8192
+) (
     input logic                        clk,
     input logic                        rst_n,
     input logic                        s_req_valid,
@@ -18,7 +20,20 @@ module cvh_slice_chk (
     input logic [     `CVH_CORE_W-1:0] s_dat_src,
     input logic                        s_dat_dirty,
     input logic                        s_dat_beat,
-    input logic                        s_dat_crd
+    input logic                        s_dat_crd,
+
+    // Trackers and victim entries
+    input logic [                  63:0] trk_valid,
+    input logic [                  63:0] trk_resolved,
+    input logic [                  63:0] trk_hold,
+    input logic [      64*`CVH_LA_W-1:0] trk_la,
+    input logic [64*$clog2(SF_SETS)-1:0] trk_set,
+    input logic [              64*4-1:0] trk_way,
+    input logic [                  63:0] vic_recalling,
+    input logic [      64*`CVH_LA_W-1:0] vic_la,
+    input logic                          recall_take,
+    input logic [   $clog2(SF_SETS)-1:0] p4_set,
+    input logic [                   3:0] p4_way
 );
 
   localparam CLASSES = `CVH_REQ_CLASSES;
@@ -143,6 +158,56 @@ module cvh_slice_chk (
   assert property (@(posedge clk) disable iff (!rst_n) dat_credits <= `CVH_CRD_DAT)
   else $error("more s_dat credits returned than the lane holds");
 
+  // ==========================================================================
+  // Recall
+  // ==========================================================================
+
+  localparam LA_W = `CVH_LA_W;
+  localparam SET_W = $clog2(SF_SETS);
+
+  // A looked-up tracker on a recalling line, and a victim way held by a tracker
+  logic recall_line_live;
+  logic victim_way_held;
+  always_comb begin
+    recall_line_live = 1'b0;
+    victim_way_held  = 1'b0;
+    for (int t = 0; t < 64; t++) begin
+      if (recall_take && trk_valid[t] && trk_hold[t] && trk_set[t*SET_W+:SET_W] == p4_set
+          && trk_way[t*4+:4] == p4_way) begin
+        victim_way_held = 1'b1;
+      end
+      for (int v = 0; v < 64; v++) begin
+        if (vic_recalling[v] && trk_valid[t] && trk_resolved[t]
+            && trk_la[t*LA_W+:LA_W] == vic_la[v*LA_W+:LA_W]) begin
+          recall_line_live = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_recall_no_live_tracker :
+  assert property (@(posedge clk) disable iff (!rst_n) !recall_line_live)
+  else $error("a tracker has been looked up on a line in recall");
+
+  a_victim_way_free :
+  assert property (@(posedge clk) disable iff (!rst_n) !victim_way_held)
+  else $error("victim way %0d of set %0h is held by a live tracker", p4_way, p4_set);
+
 endmodule
 
-bind cvh_slice cvh_slice_chk u_cvh_slice_chk (.*);
+bind cvh_slice cvh_slice_chk #(
+    .SF_SETS(SF_SETS)
+) u_cvh_slice_chk (
+    .*,
+    .trk_valid    (u_tracker.valid_reg),
+    .trk_resolved (u_tracker.u_flow.resolved_reg),
+    .trk_hold     (u_tracker.hold_reg),
+    .trk_la       (trk_la),
+    .trk_set      (u_tracker.set_reg),
+    .trk_way      (u_tracker.way_reg),
+    .vic_recalling(vic_recalling),
+    .vic_la       (vic_la),
+    .recall_take  (recall_take),
+    .p4_set       (u_sf.p4_set_reg),
+    .p4_way       (u_sf.p4_way_reg)
+);

@@ -5,7 +5,8 @@
 `include "cvh_defs.vh"
 
 module cvh_snoop_chk #(
-    parameter TRACKERS = 64
+    parameter TRACKERS = 64,
+    parameter VICTIMS  = 64
 ) (
     input logic                      clk,
     input logic                      rst_n,
@@ -15,6 +16,10 @@ module cvh_snoop_chk #(
     input logic [    `CVH_TRK_W-1:0] pick_trk_reg,
     input logic                      out_valid_reg,
     input logic [    `CVH_TRK_W-1:0] out_trk_reg,
+    input logic                      out_vic_reg,
+    input logic [       VICTIMS-1:0] vic_snp_req,
+    input logic                      vpick_valid_reg,
+    input logic [    `CVH_VIC_W-1:0] vpick_vic_reg,
     input logic                      m_snp_valid,
     input logic                      m_snp_ready,
     input logic [ `CVH_SNP_OP_W-1:0] m_snp_opcode,
@@ -70,10 +75,12 @@ module cvh_snoop_chk #(
   ) == slice_id)
   else $error("snoop address belongs to another slice");
 
-  a_snp_htid_tracker :
+  // Only SnpRecall names a victim entry
+  a_snp_htid_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   m_snp_valid |-> m_snp_htid[`CVH_HTID_W-1] == `CVH_HTID_TRK)
-  else $error("snoop htid names a victim entry");
+                   m_snp_valid |-> (m_snp_htid[`CVH_HTID_W-1] == `CVH_HTID_VIC)
+                   == (m_snp_opcode == `CVH_SNP_RECALL))
+  else $error("snoop htid kind does not match its opcode");
 
   a_snp_opcode_known :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -83,13 +90,24 @@ module cvh_snoop_chk #(
   // One tracker is never in the pick and output registers together
   a_snp_no_double_pick :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   pick_valid_reg && out_valid_reg |-> pick_trk_reg != out_trk_reg)
+                   pick_valid_reg && out_valid_reg && !out_vic_reg |-> pick_trk_reg != out_trk_reg)
   else $error("one tracker picked twice before its snoop was sent");
 
-  // The tracker keeps its flag up until the snoop is sent
+  a_recall_no_double_pick :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   vpick_valid_reg && out_valid_reg && out_vic_reg |-> vpick_vic_reg != out_trk_reg)
+  else $error("one victim entry picked twice before its recall was sent");
+
+  // The tracker or victim entry keeps its flag up until the snoop is sent
   a_snp_req_held :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid_reg |-> trk_snp_req[out_trk_reg])
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   out_valid_reg && !out_vic_reg |-> trk_snp_req[out_trk_reg])
   else $error("tracker withdrew a snoop that is being sent");
+
+  a_recall_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   out_valid_reg && out_vic_reg |-> vic_snp_req[out_trk_reg])
+  else $error("victim entry withdrew a recall that is being sent");
 
   // ==========================================================================
   // Response lane
@@ -134,5 +152,6 @@ module cvh_snoop_chk #(
 endmodule
 
 bind cvh_snoop cvh_snoop_chk #(
-    .TRACKERS(TRACKERS)
+    .TRACKERS(TRACKERS),
+    .VICTIMS (VICTIMS)
 ) u_cvh_snoop_chk (.*);

@@ -45,6 +45,8 @@ module cvh_tracker_chk #(
     input logic [                     TRACKERS-1:0] chain_reg,
     input logic [                     TRACKERS-1:0] pend_reg,
     input logic [                     TRACKERS-1:0] wway_reg,
+    input logic [                     TRACKERS-1:0] wfree_reg,
+    input logic [                     TRACKERS-1:0] wvic_reg,
     input logic [                     TRACKERS-1:0] hold_reg,
     input logic [           TRACKERS*`CVH_LA_W-1:0] la_reg,
     input logic [     TRACKERS*$clog2(SF_SETS)-1:0] set_reg,
@@ -89,6 +91,12 @@ module cvh_tracker_chk #(
   a_one_head_per_line :
   assert property (@(posedge clk) disable iff (!rst_n) !line_clash)
   else $error("two entries of one line are past their hazard wait");
+
+  a_one_wait_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ((chain_reg & wvic_reg) | (wvic_reg & wfree_reg) | (wfree_reg & wway_reg)
+                    | (wvic_reg & wway_reg) | (pend_reg & (wvic_reg | wfree_reg))) == '0)
+  else $error("an entry waits for two things at once");
 
   a_one_holder_per_way :
   assert property (@(posedge clk) disable iff (!rst_n) !way_clash)
@@ -167,7 +175,8 @@ module cvh_tracker_chk #(
   a_res_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
                    res_valid |-> valid_reg[res_trk] && !chain_reg[res_trk] && !pend_reg[res_trk]
-                   && !wway_reg[res_trk] && !resolved_reg[res_trk])
+                   && !wway_reg[res_trk] && !wfree_reg[res_trk] && !wvic_reg[res_trk]
+                   && !resolved_reg[res_trk])
   else $error("lookup result for an entry that is not being looked up");
 
   // ==========================================================================
@@ -239,6 +248,8 @@ bind cvh_tracker cvh_tracker_chk #(
     .chain_reg      (chain_reg),
     .pend_reg       (pend_reg),
     .wway_reg       (wway_reg),
+    .wfree_reg      (wfree_reg),
+    .wvic_reg       (wvic_reg),
     .hold_reg       (hold_reg),
     .la_reg         (la_reg),
     .set_reg        (set_reg),

@@ -7,25 +7,40 @@
 module cvh_victim_chk #(
     parameter VICTIMS = 64
 ) (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic                  vic_free_valid,
-    input logic [`CVH_VIC_W-1:0] vic_free_idx,
-    input logic                  vic_alloc_valid,
-    input logic [ `CVH_LA_W-1:0] vic_alloc_la,
-    input logic                  s_dat_valid,
-    input logic                  s_dat_ready,
-    input logic                  s_dat_beat,
-    input logic                  s_dat_crd,
-    input logic                  vd_wr_valid,
-    input logic [`CVH_VIC_W-1:0] vd_wr_entry,
-    input logic [   VICTIMS-1:0] vic_wr_req,
-    input logic                  wr_issue_valid,
-    input logic [`CVH_VIC_W-1:0] wr_issue_vic,
-    input logic                  wr_done_valid,
-    input logic [`CVH_VIC_W-1:0] wr_done_vic,
-    input logic [ `CVH_LA_W-1:0] hold_la,
-    input logic                  hold_hit
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         vic_free_valid,
+    input logic [       `CVH_VIC_W-1:0] vic_free_idx,
+    input logic                         free_valid_reg,
+    input logic [$clog2(VICTIMS+1)-1:0] free_count_reg,
+    input logic                         rc_offer_valid_reg,
+    input logic [       `CVH_VIC_W-1:0] rc_offer_idx_reg,
+    input logic                         rc_pend_valid_reg,
+    input logic [       `CVH_VIC_W-1:0] rc_pend_idx_reg,
+    input logic                         recall_take,
+    input logic                         res_recall_valid,
+    input logic [        `CVH_LA_W-1:0] res_recall_la,
+    input logic [     `CVH_STATE_W-1:0] res_recall_state,
+    input logic [          VICTIMS-1:0] recalling,
+    input logic [          VICTIMS-1:0] kind_recall_reg,
+    input logic [          VICTIMS-1:0] rc_free_mask,
+    input logic [          VICTIMS-1:0] pred_valid_reg,
+    input logic [       `CVH_VIC_W-1:0] pred_idx_reg      [VICTIMS],
+    input logic                         vic_alloc_valid,
+    input logic [        `CVH_LA_W-1:0] vic_alloc_la,
+    input logic                         s_dat_valid,
+    input logic                         s_dat_ready,
+    input logic                         s_dat_beat,
+    input logic                         s_dat_crd,
+    input logic                         vd_wr_valid,
+    input logic [       `CVH_VIC_W-1:0] vd_wr_entry,
+    input logic [          VICTIMS-1:0] vic_wr_req,
+    input logic                         wr_issue_valid,
+    input logic [       `CVH_VIC_W-1:0] wr_issue_vic,
+    input logic                         wr_done_valid,
+    input logic [       `CVH_VIC_W-1:0] wr_done_vic,
+    input logic [        `CVH_LA_W-1:0] hold_la,
+    input logic                         hold_hit
 );
 
   default clocking cb @(posedge clk);
@@ -37,28 +52,49 @@ module cvh_victim_chk #(
   // --------------------------------------------------------------------------
   logic   [  VICTIMS-1:0] occupied;
   logic   [  VICTIMS-1:0] issued;
-  logic   [`CVH_LA_W-1:0] line     [VICTIMS];
-  longint                 born     [VICTIMS];
+  logic   [  VICTIMS-1:0] by_recall;
+  int                     recall_allocs;
+  int                     recall_frees;
+  logic   [`CVH_LA_W-1:0] line          [VICTIMS];
+  longint                 born          [VICTIMS];
   longint                 now;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      occupied <= '0;
-      issued   <= '0;
-      now      <= 0;
+      occupied      <= '0;
+      issued        <= '0;
+      by_recall     <= '0;
+      recall_allocs <= 0;
+      recall_frees  <= 0;
+      now           <= 0;
     end else begin
       now <= now + 1;
       if (vic_alloc_valid) begin
-        occupied[vic_free_idx] <= 1'b1;
-        issued[vic_free_idx]   <= 1'b0;
-        line[vic_free_idx]     <= vic_alloc_la;
-        born[vic_free_idx]     <= now;
+        occupied[vic_free_idx]  <= 1'b1;
+        issued[vic_free_idx]    <= 1'b0;
+        by_recall[vic_free_idx] <= 1'b0;
+        line[vic_free_idx]      <= vic_alloc_la;
+        born[vic_free_idx]      <= now;
+      end
+      if (res_recall_valid) begin
+        occupied[rc_pend_idx_reg]  <= 1'b1;
+        issued[rc_pend_idx_reg]    <= 1'b0;
+        by_recall[rc_pend_idx_reg] <= 1'b1;
+        line[rc_pend_idx_reg]      <= res_recall_la;
+        born[rc_pend_idx_reg]      <= now;
+        recall_allocs              <= recall_allocs + 1;
       end
       if (wr_issue_valid) issued[wr_issue_vic] <= 1'b1;
       if (wr_done_valid) begin
         occupied[wr_done_vic] <= 1'b0;
         issued[wr_done_vic]   <= 1'b0;
       end
+      for (int v = 0; v < VICTIMS; v++) begin
+        if (rc_free_mask[v]) occupied[v] <= 1'b0;
+      end
+      recall_frees <= recall_frees + $countones(
+          rc_free_mask
+      ) + int'(wr_done_valid && by_recall[wr_done_vic]);
     end
   end
 
@@ -82,16 +118,98 @@ module cvh_victim_chk #(
   // Allocation
   // --------------------------------------------------------------------------
   a_alloc_free :
-  assert property (vic_alloc_valid |-> vic_free_valid && !occupied[vic_free_idx])
+  assert property (vic_alloc_valid |-> free_valid_reg && !occupied[vic_free_idx])
   else $error("%m: entry %0d allocated twice", vic_free_idx);
 
   a_offer_free :
-  assert property (vic_free_valid |-> !occupied[vic_free_idx])
+  assert property (free_valid_reg |-> !occupied[vic_free_idx])
   else $error("%m: offered entry %0d is occupied", vic_free_idx);
 
   a_offer_stable :
-  assert property (vic_free_valid && !vic_alloc_valid |=> vic_free_valid && $stable(vic_free_idx))
+  assert property (free_valid_reg && !vic_alloc_valid |=> free_valid_reg && $stable(vic_free_idx))
   else $error("%m: offered entry moved before use");
+
+  a_free_count :
+  assert property (int'(free_count_reg) == VICTIMS - $countones(occupied) - int'(rc_pend_valid_reg))
+  else $error("%m: free count %0d disagrees with the entries", free_count_reg);
+
+  a_offer_kept :
+  assert property (vic_free_valid |-> free_count_reg > 4)
+  else $error("%m: WriteDataGo offered with %0d entries free", free_count_reg);
+
+  // --------------------------------------------------------------------------
+  // Recall entries
+  // --------------------------------------------------------------------------
+  a_offers_apart :
+  assert property (free_valid_reg && rc_offer_valid_reg |-> vic_free_idx != rc_offer_idx_reg)
+  else $error("%m: one entry offered for WriteDataGo and for recall");
+
+  a_pend_apart :
+  assert property (rc_pend_valid_reg |-> !(free_valid_reg && vic_free_idx == rc_pend_idx_reg)
+                   && !(rc_offer_valid_reg && rc_offer_idx_reg == rc_pend_idx_reg))
+  else $error("%m: pending recall entry %0d offered again", rc_pend_idx_reg);
+
+  a_rc_offer_free :
+  assert property (rc_offer_valid_reg |-> !occupied[rc_offer_idx_reg])
+  else $error("%m: recall offer %0d is occupied", rc_offer_idx_reg);
+
+  a_take_offered :
+  assert property (recall_take |-> rc_offer_valid_reg)
+  else $error("%m: recall taken with no entry offered");
+
+  a_recall_fill :
+  assert property (rc_pend_valid_reg == res_recall_valid)
+  else $error("%m: recall result and pending entry out of step");
+
+  a_recall_alloc_free :
+  assert property (res_recall_valid |-> !occupied[rc_pend_idx_reg])
+  else $error("%m: recall into occupied entry %0d", rc_pend_idx_reg);
+
+  a_recall_valid_state :
+  assert property (res_recall_valid |-> res_recall_state != `CVH_SF_I)
+  else $error("%m: recall of an invalid entry");
+
+  a_recall_free_once :
+  assert property ((rc_free_mask & ~(occupied & by_recall & ~recalling)) == '0)
+  else $error("%m: recall entry freed twice or while recalling");
+
+  a_recall_count :
+  assert property (recall_allocs - recall_frees == $countones(occupied & by_recall))
+  else $error("%m: %0d recalls taken, %0d freed", recall_allocs, recall_frees);
+
+  a_kind_matches :
+  assert property ((occupied & (kind_recall_reg ^ by_recall)) == '0)
+  else $error("%m: entry kind disagrees with its allocation");
+
+  // A write never follows a recall of its line that is still collecting
+  // responses, and a recall that frees without writing is no one's predecessor.
+  logic wdg_on_recall;
+  logic freed_pred;
+  logic recall_line_twice;
+  always_comb begin
+    wdg_on_recall     = 1'b0;
+    freed_pred        = 1'b0;
+    recall_line_twice = 1'b0;
+    for (int v = 0; v < VICTIMS; v++) begin
+      if (vic_alloc_valid && recalling[v] && line[v] == vic_alloc_la) wdg_on_recall = 1'b1;
+      if (occupied[v] && pred_valid_reg[v] && rc_free_mask[pred_idx_reg[v]]) freed_pred = 1'b1;
+      for (int u = v + 1; u < VICTIMS; u++) begin
+        if (recalling[v] && recalling[u] && line[u] == line[v]) recall_line_twice = 1'b1;
+      end
+    end
+  end
+
+  a_wdg_not_recalling :
+  assert property (!wdg_on_recall)
+  else $error("%m: WriteDataGo entry taken for a line in recall");
+
+  a_free_not_pred :
+  assert property (!freed_pred)
+  else $error("%m: recall entry freed while a later entry waits on it");
+
+  a_recall_line_once :
+  assert property (!recall_line_twice)
+  else $error("%m: two entries recall one line");
 
   // --------------------------------------------------------------------------
   // Data and ordering
@@ -139,23 +257,38 @@ endmodule
 bind cvh_victim cvh_victim_chk #(
     .VICTIMS(VICTIMS)
 ) u_victim_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .vic_free_valid (vic_free_valid),
-    .vic_free_idx   (vic_free_idx),
-    .vic_alloc_valid(vic_alloc_valid),
-    .vic_alloc_la   (vic_alloc_la),
-    .s_dat_valid    (s_dat_valid),
-    .s_dat_ready    (s_dat_ready),
-    .s_dat_beat     (s_dat_beat),
-    .s_dat_crd      (s_dat_crd),
-    .vd_wr_valid    (vd_wr_valid),
-    .vd_wr_entry    (vd_wr_row[`CVH_VIC_W:1]),
-    .vic_wr_req     (vic_wr_req),
-    .wr_issue_valid (wr_issue_valid),
-    .wr_issue_vic   (wr_issue_vic),
-    .wr_done_valid  (wr_done_valid),
-    .wr_done_vic    (wr_done_vic),
-    .hold_la        (hold_la),
-    .hold_hit       (hold_hit)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .vic_free_valid    (vic_free_valid),
+    .vic_free_idx      (vic_free_idx),
+    .free_valid_reg    (free_valid_reg),
+    .free_count_reg    (free_count_reg),
+    .rc_offer_valid_reg(rc_offer_valid_reg),
+    .rc_offer_idx_reg  (rc_offer_idx_reg),
+    .rc_pend_valid_reg (rc_pend_valid_reg),
+    .rc_pend_idx_reg   (rc_pend_idx_reg),
+    .recall_take       (recall_take),
+    .res_recall_valid  (res_recall_valid),
+    .res_recall_la     (res_recall_la),
+    .res_recall_state  (res_recall_state),
+    .recalling         (recalling),
+    .kind_recall_reg   (kind_recall_reg),
+    .rc_free_mask      (rc_free_mask),
+    .pred_valid_reg    (pred_valid_reg),
+    .pred_idx_reg      (pred_idx_reg),
+    .vic_alloc_valid   (vic_alloc_valid),
+    .vic_alloc_la      (vic_alloc_la),
+    .s_dat_valid       (s_dat_valid),
+    .s_dat_ready       (s_dat_ready),
+    .s_dat_beat        (s_dat_beat),
+    .s_dat_crd         (s_dat_crd),
+    .vd_wr_valid       (vd_wr_valid),
+    .vd_wr_entry       (vd_wr_row[`CVH_VIC_W:1]),
+    .vic_wr_req        (vic_wr_req),
+    .wr_issue_valid    (wr_issue_valid),
+    .wr_issue_vic      (wr_issue_vic),
+    .wr_done_valid     (wr_done_valid),
+    .wr_done_vic       (wr_done_vic),
+    .hold_la           (hold_la),
+    .hold_hit          (hold_hit)
 );

@@ -8,9 +8,10 @@ module cvh_sf #(
     parameter SF_SETS  = 8192,
     parameter TRACKERS = 64
 ) (
-    input  wire clk,
-    input  wire rst_n,
-    output wire init_done,
+    input  wire                    clk,
+    input  wire                    rst_n,
+    input  wire [`CVH_SLICE_W-1:0] slice_id,
+    output wire                    init_done,
 
     // New lookup candidate
     input  wire                        new_valid,
@@ -32,10 +33,20 @@ module cvh_sf #(
     output wire [$clog2(SF_SETS)-1:0] bw_set,
     input  wire [               11:0] bw_ways,
 
+    // Recall queries
+    output wire [ `CVH_LA_W-4:0] rc_query_line,
+    input  wire                  rc_query_hit,
+    input  wire [`CVH_VIC_W-1:0] rc_query_vic,
+    input  wire                  rc_entry_ok,
+    output wire                  recall_take,
+
     // Lookup result
     output reg                        res_valid,
     output reg [$clog2(TRACKERS)-1:0] res_trk,
     output reg                        res_wait_way,
+    output reg                        res_wait_free,
+    output reg                        res_wait_recall,
+    output reg [      `CVH_VIC_W-1:0] res_wait_vic,
     output reg                        res_hold_way,
     output reg [ $clog2(SF_SETS)-1:0] res_set,
     output reg [                 3:0] res_way,
@@ -51,6 +62,10 @@ module cvh_sf #(
     output reg [   `CVH_GSTATE_W-1:0] res_gstate,
     output reg                        res_dirty,
     output reg                        res_need_ack,
+    output reg                        res_recall_valid,
+    output reg [       `CVH_LA_W-1:0] res_recall_la,
+    output reg [    `CVH_STATE_W-1:0] res_recall_state,
+    output reg [      `CVH_CORES-1:0] res_recall_presence,
 
     // Fast Grant
     output wire                        fg_valid,
@@ -81,6 +96,8 @@ module cvh_sf #(
   localparam CORE_W = `CVH_CORE_W;
   localparam STATE_W = `CVH_STATE_W;
   localparam OP_W = `CVH_REQ_OP_W;
+  localparam VIC_W = `CVH_VIC_W;
+  localparam LA_W = `CVH_LA_W;
   localparam SET_LSB = 3;
   localparam TAG_LSB = SET_LSB + SET_W;
   localparam TAG_W = `CVH_LA_W - TAG_LSB;
@@ -163,6 +180,8 @@ module cvh_sf #(
   reg                   p3_corr_reg;
   reg                   p3_uncorr_reg;
   reg  [      WAYS-1:0] p3_busy_reg;
+  reg                   p3_rc_hit_reg;
+  reg  [     VIC_W-1:0] p3_rc_vic_reg;
   reg  [DATA_ROW_W-1:0] p3_row_reg;
 
   // Pass in P4
@@ -177,6 +196,9 @@ module cvh_sf #(
   reg                   p4_hit_reg;
   reg  [     WAY_W-1:0] p4_way_reg;
   reg                   p4_alloc_ok_reg;
+  reg                   p4_victim_ok_reg;
+  reg                   p4_rc_hit_reg;
+  reg  [     VIC_W-1:0] p4_rc_vic_reg;
   reg  [   STATE_W-1:0] p4_hit_state_reg;
   reg  [     CORES-1:0] p4_hit_presence_reg;
   reg  [    CORE_W-1:0] p4_hit_fwd_reg;
@@ -313,7 +335,8 @@ module cvh_sf #(
   // P1: RAM read or queued row
   // ==========================================================================
 
-  assign bw_set = p1_set_reg;
+  assign bw_set        = p1_set_reg;
+  assign rc_query_line = {p1_tag_reg, p1_set_reg};
 
   reg                  p1_byp;
   reg [CODE_ROW_W-1:0] p1_byp_row;
@@ -403,6 +426,8 @@ module cvh_sf #(
       p3_corr_reg   <= 1'b0;
       p3_uncorr_reg <= 1'b0;
       p3_busy_reg   <= {WAYS{1'b0}};
+      p3_rc_hit_reg <= 1'b0;
+      p3_rc_vic_reg <= {VIC_W{1'b0}};
     end else begin
       p3_valid_reg  <= p2_valid_reg;
       p3_trk_reg    <= p2_trk_reg;
@@ -413,6 +438,8 @@ module cvh_sf #(
       p3_corr_reg   <= p2_valid_reg && |p2_corr;
       p3_uncorr_reg <= p2_valid_reg && |p2_uncorr;
       p3_busy_reg   <= bw_ways;
+      p3_rc_hit_reg <= rc_query_hit;
+      p3_rc_vic_reg <= rc_query_vic;
     end
   end
 
@@ -424,9 +451,27 @@ module cvh_sf #(
   // P3: tag compare and way choice
   // ==========================================================================
 
+  // Victim start position, from a Galois LFSR (x^16 + x^14 + x^13 + x^11 + 1).
+  // Values 12 to 15 fold onto ways 0 to 3.
+  reg  [    15:0] lfsr_reg;
+  reg  [WAYS-1:0] start_mask_reg;
+
+  wire [     3:0] start_way = (lfsr_reg[3:2] == 2'b11) ? {2'b00, lfsr_reg[1:0]} : lfsr_reg[3:0];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lfsr_reg       <= 16'hace1;
+      start_mask_reg <= {WAYS{1'b1}};
+    end else begin
+      lfsr_reg       <= {1'b0, lfsr_reg[15:1]} ^ ({16{lfsr_reg[0]}} & 16'hb400);
+      start_mask_reg <= {WAYS{1'b1}} << start_way;
+    end
+  end
+
   wire               p3_hit;
   wire [  WAY_W-1:0] p3_way;
   wire               p3_alloc_ok;
+  wire               p3_victim_ok;
   wire [STATE_W-1:0] p3_hit_state;
   wire [  CORES-1:0] p3_hit_presence;
   wire [ CORE_W-1:0] p3_hit_fwd;
@@ -443,9 +488,11 @@ module cvh_sf #(
       .tag         (p3_tag_reg),
       .src         (p3_src_reg),
       .busy        (p3_busy_reg),
+      .start_mask  (start_mask_reg),
       .hit         (p3_hit),
       .way         (p3_way),
       .alloc_ok    (p3_alloc_ok),
+      .victim_ok   (p3_victim_ok),
       .hit_state   (p3_hit_state),
       .hit_presence(p3_hit_presence),
       .hit_fwd     (p3_hit_fwd),
@@ -481,6 +528,9 @@ module cvh_sf #(
       p4_hit_reg          <= 1'b0;
       p4_way_reg          <= {WAY_W{1'b0}};
       p4_alloc_ok_reg     <= 1'b0;
+      p4_victim_ok_reg    <= 1'b0;
+      p4_rc_hit_reg       <= 1'b0;
+      p4_rc_vic_reg       <= {VIC_W{1'b0}};
       p4_hit_state_reg    <= `CVH_SF_I;
       p4_hit_presence_reg <= {CORES{1'b0}};
       p4_hit_fwd_reg      <= {CORE_W{1'b0}};
@@ -501,6 +551,9 @@ module cvh_sf #(
       p4_hit_reg          <= p3_hit;
       p4_way_reg          <= p3_way;
       p4_alloc_ok_reg     <= p3_alloc_ok;
+      p4_victim_ok_reg    <= p3_victim_ok;
+      p4_rc_hit_reg       <= p3_rc_hit_reg;
+      p4_rc_vic_reg       <= p3_rc_vic_reg;
       p4_hit_state_reg    <= p3_hit_state;
       p4_hit_presence_reg <= p3_hit_presence;
       p4_hit_fwd_reg      <= p3_hit_fwd;
@@ -521,6 +574,9 @@ module cvh_sf #(
   // ==========================================================================
 
   wire                     p4_wait_way;
+  wire                     p4_wait_free;
+  wire                     p4_wait_recall;
+  wire                     p4_recall;
   wire                     p4_hold_way;
   wire                     p4_write_entry;
   wire [      ENTRY_W-1:0] p4_new_entry;
@@ -545,6 +601,9 @@ module cvh_sf #(
       .tag         (p4_tag_reg),
       .hit         (p4_hit_reg),
       .alloc_ok    (p4_alloc_ok_reg),
+      .victim_ok   (p4_victim_ok_reg),
+      .entry_ok    (rc_entry_ok),
+      .recall_hit  (p4_rc_hit_reg),
       .uncorr      (p4_uncorr_reg),
       .hit_state   (p4_hit_state_reg),
       .hit_presence(p4_hit_presence_reg),
@@ -555,6 +614,9 @@ module cvh_sf #(
       .lowest_idx  (p4_lowest_idx_reg),
       .fwd_other   (p4_fwd_other_reg),
       .wait_way    (p4_wait_way),
+      .wait_free   (p4_wait_free),
+      .wait_recall (p4_wait_recall),
+      .recall      (p4_recall),
       .hold_way    (p4_hold_way),
       .write_entry (p4_write_entry),
       .new_entry   (p4_new_entry),
@@ -575,6 +637,31 @@ module cvh_sf #(
   // Fast Grant
   assign fg_valid = p4_valid_reg && p4_grant;
   assign fg_trk   = p4_trk_reg;
+
+  // Victim entry in the chosen way
+  reg [ENTRY_W-1:0] p4_victim;
+  integer v;
+  always @* begin
+    p4_victim = {ENTRY_W{1'b0}};
+    for (v = 0; v < WAYS; v = v + 1) begin
+      if (p4_way_reg == v[WAY_W-1:0]) begin
+        p4_victim = p4_victim | p4_row_reg[v*CODE_W+:ENTRY_W];
+      end
+    end
+  end
+
+  // Victim line, with LA[2:0] rebuilt from the slice number and the fold
+  wire    [LA_W-4:0] p4_victim_line = {p4_victim[0+:TAG_W], p4_set_reg};
+  reg     [     2:0] p4_victim_fold;
+  integer            g;
+  always @* begin
+    p4_victim_fold = 3'd0;
+    for (g = 0; g < (LA_W - 3) / 3; g = g + 1) begin
+      p4_victim_fold = p4_victim_fold ^ p4_victim_line[3*g+:3];
+    end
+  end
+
+  assign recall_take = p4_valid_reg && p4_recall;
 
   // New entry into its way
   wire [CHECK_W-1:0] p4_new_check;
@@ -605,6 +692,9 @@ module cvh_sf #(
       res_valid        <= 1'b0;
       res_trk          <= {TRK_W{1'b0}};
       res_wait_way     <= 1'b0;
+      res_wait_free    <= 1'b0;
+      res_wait_recall  <= 1'b0;
+      res_wait_vic     <= {VIC_W{1'b0}};
       res_hold_way     <= 1'b0;
       res_set          <= {SET_W{1'b0}};
       res_way          <= {WAY_W{1'b0}};
@@ -620,6 +710,7 @@ module cvh_sf #(
       res_gstate       <= `CVH_GSTATE_I;
       res_dirty        <= 1'b0;
       res_need_ack     <= 1'b0;
+      res_recall_valid <= 1'b0;
       err_corr_valid   <= 1'b0;
       err_uncorr_valid <= 1'b0;
       err_set          <= {SET_W{1'b0}};
@@ -627,6 +718,9 @@ module cvh_sf #(
       res_valid        <= p4_valid_reg;
       res_trk          <= p4_trk_reg;
       res_wait_way     <= p4_wait_way;
+      res_wait_free    <= p4_wait_free;
+      res_wait_recall  <= p4_wait_recall;
+      res_wait_vic     <= p4_rc_vic_reg;
       res_hold_way     <= p4_hold_way;
       res_set          <= p4_set_reg;
       res_way          <= p4_way_reg;
@@ -642,10 +736,18 @@ module cvh_sf #(
       res_gstate       <= p4_gstate;
       res_dirty        <= p4_dirty;
       res_need_ack     <= p4_need_ack;
+      res_recall_valid <= recall_take;
       err_corr_valid   <= p4_valid_reg && p4_corr_reg;
       err_uncorr_valid <= p4_valid_reg && p4_uncorr_reg;
       err_set          <= p4_set_reg;
     end
+  end
+
+  // Recalled entry, read only with res_recall_valid
+  always @(posedge clk) begin
+    res_recall_la       <= {p4_victim_line, slice_id ^ p4_victim_fold};
+    res_recall_state    <= p4_victim[TAG_W+:STATE_W];
+    res_recall_presence <= p4_victim[TAG_W+STATE_W+:CORES];
   end
 
 endmodule

@@ -11,9 +11,11 @@ module cvh_sf_lookup #(
     input  wire [                                         TAG_W-1:0] tag,
     input  wire [                                   `CVH_CORE_W-1:0] src,
     input  wire [                                              11:0] busy,
+    input  wire [                                              11:0] start_mask,
     output wire                                                      hit,
     output wire [                                               3:0] way,
     output wire                                                      alloc_ok,
+    output wire                                                      victim_ok,
     output reg  [                                  `CVH_STATE_W-1:0] hit_state,
     output reg  [                                    `CVH_CORES-1:0] hit_presence,
     output reg  [                                   `CVH_CORE_W-1:0] hit_fwd,
@@ -45,6 +47,8 @@ module cvh_sf_lookup #(
 
   wire [ WAYS-1:0] match;
   wire [ WAYS-1:0] free;
+  wire [ WAYS-1:0] spare_shared;
+  wire [ WAYS-1:0] spare_owned;
   wire [ WAYS-1:0] way_r_in_p;
   wire [ WAYS-1:0] way_pr_empty;
 
@@ -58,6 +62,8 @@ module cvh_sf_lookup #(
 
       assign match[w]        = entry_valid && (entry_tag == tag);
       assign free[w]         = !entry_valid && !busy[w];
+      assign spare_shared[w] = (entry_state == `CVH_SF_S) && !busy[w];
+      assign spare_owned[w]  = (entry_state == `CVH_SF_O || entry_state == `CVH_SF_U) && !busy[w];
       assign way_r_in_p[w]   = |(entry_presence & src_bit);
       assign way_pr_empty[w] = !(|(entry_presence & ~src_bit));
     end
@@ -117,17 +123,28 @@ module cvh_sf_lookup #(
   // Way choice
   // ==========================================================================
 
-  // Lowest free way, by a prefix OR of the ways below each bit
-  reg     [WAYS-1:0] free_below;
-  integer            level;
-  always @* begin
-    free_below = free << 1;
-    for (level = 0; level < WAY_W; level = level + 1) begin
-      free_below = free_below | (free_below << (1 << level));
+  // Lowest set bit, by a prefix OR of the bits below each one
+  function [WAYS-1:0] lowest;
+    input [WAYS-1:0] vector;
+    reg [WAYS-1:0] below;
+    integer level;
+    begin
+      below = vector << 1;
+      for (level = 0; level < WAY_W; level = level + 1) begin
+        below = below | (below << (1 << level));
+      end
+      lowest = vector & ~below;
     end
-  end
+  endfunction
 
-  wire    [ WAYS-1:0] pick = hit ? match : free & ~free_below;
+  // Victim among the valid ways that no tracker holds. S goes before O and U.
+  // Within the group the search starts at the way marked by start_mask and
+  // wraps, so the choice follows the pseudo-random start.
+  wire    [ WAYS-1:0] spare = (|spare_shared) ? spare_shared : spare_owned;
+  wire    [ WAYS-1:0] spare_upper = spare & start_mask;
+  wire    [ WAYS-1:0] victim = (|spare_upper) ? lowest(spare_upper) : lowest(spare);
+
+  wire    [ WAYS-1:0] pick = hit ? match : (|free) ? lowest(free) : victim;
 
   reg     [WAY_W-1:0] pick_idx;
   integer             j;
@@ -138,7 +155,8 @@ module cvh_sf_lookup #(
     end
   end
 
-  assign alloc_ok = |free;
-  assign way      = pick_idx;
+  assign alloc_ok  = |free;
+  assign victim_ok = |spare;
+  assign way       = pick_idx;
 
 endmodule

@@ -12,6 +12,9 @@ module cvh_sf_xform #(
     input  wire [                                    TAG_W-1:0] tag,
     input  wire                                                 hit,
     input  wire                                                 alloc_ok,
+    input  wire                                                 victim_ok,
+    input  wire                                                 entry_ok,
+    input  wire                                                 recall_hit,
     input  wire                                                 uncorr,
     input  wire [                             `CVH_STATE_W-1:0] hit_state,
     input  wire [                               `CVH_CORES-1:0] hit_presence,
@@ -22,6 +25,9 @@ module cvh_sf_xform #(
     input  wire [                              `CVH_CORE_W-1:0] lowest_idx,
     input  wire                                                 fwd_other,
     output wire                                                 wait_way,
+    output wire                                                 wait_free,
+    output wire                                                 wait_recall,
+    output wire                                                 recall,
     output wire                                                 hold_way,
     output reg                                                  write_entry,
     output wire [`CVH_CORE_W+`CVH_CORES+`CVH_STATE_W+TAG_W-1:0] new_entry,
@@ -83,8 +89,19 @@ module cvh_sf_xform #(
   // Lookup found I, or no holder besides the requester
   wire              no_other = !hit || pr_empty;
 
-  assign wait_way = uncorr || (allocating && !hit && !alloc_ok);
-  assign grant    = exclusive && no_other && !wait_way;
+  // A miss with no invalid way that is free takes a victim, which needs a free
+  // recall entry. A line still being recalled is not looked up at all.
+  wire              need_way = allocating && !hit && !alloc_ok;
+  wire              blocked = uncorr || recall_hit;
+
+  assign wait_way    = uncorr || (!recall_hit && need_way && !victim_ok);
+  assign wait_recall = !uncorr && recall_hit;
+  assign wait_free   = !blocked && need_way && victim_ok && !entry_ok;
+  assign recall      = !blocked && need_way && victim_ok && entry_ok;
+
+  wire skip = wait_way || wait_recall || wait_free;
+
+  assign grant = exclusive && no_other && !skip;
 
   // ==========================================================================
   // Transaction table
@@ -111,7 +128,7 @@ module cvh_sf_xform #(
     dirty        = 1'b0;
     need_ack     = 1'b0;
 
-    if (wait_way) begin
+    if (skip) begin
       reply = REPLY_COMP;
 
       // ReadShared
@@ -212,6 +229,6 @@ module cvh_sf_xform #(
   // An entry that goes to I is cleared whole
   assign new_entry = (new_state == `CVH_SF_I) ? {ENTRY_W{1'b0}} :
       {new_fwd, new_presence, new_state, tag};
-  assign hold_way = !wait_way && (hit || allocating) && (new_state != `CVH_SF_I);
+  assign hold_way = !skip && (hit || allocating) && (new_state != `CVH_SF_I);
 
 endmodule

@@ -180,10 +180,29 @@ module cvh_slice #(
   wire [                    SET_W-1:0] bw_set;
   wire [                         11:0] bw_ways;
 
+  // Recall hazards and entries
+  wire [                `CVH_LA_W-4:0] rc_query_line;
+  wire                                 rc_query_hit;
+  wire [               `CVH_VIC_W-1:0] rc_query_vic;
+  wire                                 rc_alloc_hit;
+  wire [               `CVH_VIC_W-1:0] rc_alloc_vic;
+  wire                                 rc_entry_ok;
+  wire                                 recall_take;
+  wire [                  VICTIMS-1:0] vic_recalling;
+  wire [                  VICTIMS-1:0] vic_snp_req;
+  wire [       VICTIMS*`CVH_CORES-1:0] vic_snp_targets;
+  wire                                 vic_snp_sent_valid;
+  wire [               `CVH_VIC_W-1:0] vic_snp_sent_vic;
+  wire [           `CVH_RSP_SLOTS-1:0] vic_rsp_valid;
+  wire [`CVH_RSP_SLOTS*`CVH_VIC_W-1:0] vic_rsp_vic;
+
   // Lookup result
   wire                                 res_valid;
   wire [               `CVH_TRK_W-1:0] res_trk;
   wire                                 res_wait_way;
+  wire                                 res_wait_free;
+  wire                                 res_wait_recall;
+  wire [               `CVH_VIC_W-1:0] res_wait_vic;
   wire                                 res_hold_way;
   wire [                    SET_W-1:0] res_set;
   wire [                          3:0] res_way;
@@ -199,6 +218,10 @@ module cvh_slice #(
   wire [            `CVH_GSTATE_W-1:0] res_gstate;
   wire                                 res_dirty;
   wire                                 res_need_ack;
+  wire                                 res_recall_valid;
+  wire [                `CVH_LA_W-1:0] res_recall_la;
+  wire [             `CVH_STATE_W-1:0] res_recall_state;
+  wire [               `CVH_CORES-1:0] res_recall_presence;
 
   // Fast Grant
   wire                                 fg_valid;
@@ -334,6 +357,7 @@ module cvh_slice #(
 
   cvh_tracker #(
       .TRACKERS(TRACKERS),
+      .VICTIMS (VICTIMS),
       .SF_SETS (SF_SETS)
   ) u_tracker (
       .clk             (clk),
@@ -349,6 +373,10 @@ module cvh_slice #(
       .rel_valid       (rel_valid),
       .rel_trk         (rel_trk),
       .rel_class       (rel_class),
+      .rc_alloc_hit    (rc_alloc_hit),
+      .rc_alloc_vic    (rc_alloc_vic),
+      .vic_recalling   (vic_recalling),
+      .rc_entry_ok     (rc_entry_ok),
       .new_valid       (new_valid),
       .new_ready       (new_ready),
       .new_trk         (new_trk),
@@ -366,6 +394,9 @@ module cvh_slice #(
       .res_valid       (res_valid),
       .res_trk         (res_trk),
       .res_wait_way    (res_wait_way),
+      .res_wait_free   (res_wait_free),
+      .res_wait_recall (res_wait_recall),
+      .res_wait_vic    (res_wait_vic),
       .res_hold_way    (res_hold_way),
       .res_set         (res_set),
       .res_way         (res_way),
@@ -426,47 +457,60 @@ module cvh_slice #(
       .SF_SETS (SF_SETS),
       .TRACKERS(TRACKERS)
   ) u_sf (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .init_done       (init_done),
-      .new_valid       (new_valid),
-      .new_ready       (new_ready),
-      .new_trk         (new_trk),
-      .new_opcode      (new_opcode),
-      .new_la          (new_la),
-      .new_src         (new_src),
-      .rep_valid       (rep_valid),
-      .rep_ready       (rep_ready),
-      .rep_trk         (rep_trk),
-      .rep_opcode      (rep_opcode),
-      .rep_la          (rep_la),
-      .rep_src         (rep_src),
-      .bw_set          (bw_set),
-      .bw_ways         (bw_ways),
-      .res_valid       (res_valid),
-      .res_trk         (res_trk),
-      .res_wait_way    (res_wait_way),
-      .res_hold_way    (res_hold_way),
-      .res_set         (res_set),
-      .res_way         (res_way),
-      .res_snp_valid   (res_snp_valid),
-      .res_snp_op      (res_snp_op),
-      .res_snp_targets (res_snp_targets),
-      .res_fwd_valid   (res_fwd_valid),
-      .res_fwd_core    (res_fwd_core),
-      .res_grant       (res_grant),
-      .res_rd_now      (res_rd_now),
-      .res_rd_nofwd    (res_rd_nofwd),
-      .res_reply       (res_reply),
-      .res_gstate      (res_gstate),
-      .res_dirty       (res_dirty),
-      .res_need_ack    (res_need_ack),
-      .fg_valid        (fg_valid),
-      .fg_trk          (fg_trk),
-      .fg_ready        (fg_ready),
-      .err_corr_valid  (err_sf_corr_valid),
-      .err_uncorr_valid(err_sf_uncorr_valid),
-      .err_set         (err_sf_set)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .slice_id           (slice_id),
+      .init_done          (init_done),
+      .new_valid          (new_valid),
+      .new_ready          (new_ready),
+      .new_trk            (new_trk),
+      .new_opcode         (new_opcode),
+      .new_la             (new_la),
+      .new_src            (new_src),
+      .rep_valid          (rep_valid),
+      .rep_ready          (rep_ready),
+      .rep_trk            (rep_trk),
+      .rep_opcode         (rep_opcode),
+      .rep_la             (rep_la),
+      .rep_src            (rep_src),
+      .bw_set             (bw_set),
+      .bw_ways            (bw_ways),
+      .rc_query_line      (rc_query_line),
+      .rc_query_hit       (rc_query_hit),
+      .rc_query_vic       (rc_query_vic),
+      .rc_entry_ok        (rc_entry_ok),
+      .recall_take        (recall_take),
+      .res_valid          (res_valid),
+      .res_trk            (res_trk),
+      .res_wait_way       (res_wait_way),
+      .res_wait_free      (res_wait_free),
+      .res_wait_recall    (res_wait_recall),
+      .res_wait_vic       (res_wait_vic),
+      .res_hold_way       (res_hold_way),
+      .res_set            (res_set),
+      .res_way            (res_way),
+      .res_snp_valid      (res_snp_valid),
+      .res_snp_op         (res_snp_op),
+      .res_snp_targets    (res_snp_targets),
+      .res_fwd_valid      (res_fwd_valid),
+      .res_fwd_core       (res_fwd_core),
+      .res_grant          (res_grant),
+      .res_rd_now         (res_rd_now),
+      .res_rd_nofwd       (res_rd_nofwd),
+      .res_reply          (res_reply),
+      .res_gstate         (res_gstate),
+      .res_dirty          (res_dirty),
+      .res_need_ack       (res_need_ack),
+      .res_recall_valid   (res_recall_valid),
+      .res_recall_la      (res_recall_la),
+      .res_recall_state   (res_recall_state),
+      .res_recall_presence(res_recall_presence),
+      .fg_valid           (fg_valid),
+      .fg_trk             (fg_trk),
+      .fg_ready           (fg_ready),
+      .err_corr_valid     (err_sf_corr_valid),
+      .err_uncorr_valid   (err_sf_uncorr_valid),
+      .err_set            (err_sf_set)
   );
 
   // ==========================================================================
@@ -474,40 +518,48 @@ module cvh_slice #(
   // ==========================================================================
 
   cvh_snoop #(
-      .TRACKERS(TRACKERS)
+      .TRACKERS(TRACKERS),
+      .VICTIMS (VICTIMS)
   ) u_snoop (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .slice_id        (slice_id),
-      .init_done       (init_done),
-      .trk_snp_req     (trk_snp_req),
-      .trk_snp_op      (trk_snp_op),
-      .trk_snp_targets (trk_snp_targets),
-      .trk_la          (trk_la),
-      .trk_src         (trk_src),
-      .trk_txn         (trk_txn),
-      .snp_sent_valid  (snp_sent_valid),
-      .snp_sent_trk    (snp_sent_trk),
-      .m_snp_valid     (m_snp_valid),
-      .m_snp_ready     (m_snp_ready),
-      .m_snp_opcode    (m_snp_opcode),
-      .m_snp_addr      (m_snp_addr),
-      .m_snp_targets   (m_snp_targets),
-      .m_snp_htid      (m_snp_htid),
-      .m_snp_fwd_core  (m_snp_fwd_core),
-      .m_snp_fwd_txn   (m_snp_fwd_txn),
-      .s_rsp_valid     (s_rsp_valid),
-      .s_rsp_ready     (s_rsp_ready),
-      .s_rsp_slot_valid(s_rsp_slot_valid),
-      .s_rsp_opcode    (s_rsp_opcode),
-      .s_rsp_htid      (s_rsp_htid),
-      .s_rsp_src       (s_rsp_src),
-      .s_rsp_crd       (s_rsp_crd),
-      .rsp_valid       (rsp_valid),
-      .rsp_fwded       (rsp_fwded),
-      .ack_valid       (ack_valid),
-      .rsp_trk         (rsp_trk),
-      .proto_err_valid (err_snoop_proto_valid)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .slice_id          (slice_id),
+      .init_done         (init_done),
+      .trk_snp_req       (trk_snp_req),
+      .trk_snp_op        (trk_snp_op),
+      .trk_snp_targets   (trk_snp_targets),
+      .trk_la            (trk_la),
+      .trk_src           (trk_src),
+      .trk_txn           (trk_txn),
+      .snp_sent_valid    (snp_sent_valid),
+      .snp_sent_trk      (snp_sent_trk),
+      .vic_snp_req       (vic_snp_req),
+      .vic_snp_targets   (vic_snp_targets),
+      .vic_la            (vic_la),
+      .vic_snp_sent_valid(vic_snp_sent_valid),
+      .vic_snp_sent_vic  (vic_snp_sent_vic),
+      .m_snp_valid       (m_snp_valid),
+      .m_snp_ready       (m_snp_ready),
+      .m_snp_opcode      (m_snp_opcode),
+      .m_snp_addr        (m_snp_addr),
+      .m_snp_targets     (m_snp_targets),
+      .m_snp_htid        (m_snp_htid),
+      .m_snp_fwd_core    (m_snp_fwd_core),
+      .m_snp_fwd_txn     (m_snp_fwd_txn),
+      .s_rsp_valid       (s_rsp_valid),
+      .s_rsp_ready       (s_rsp_ready),
+      .s_rsp_slot_valid  (s_rsp_slot_valid),
+      .s_rsp_opcode      (s_rsp_opcode),
+      .s_rsp_htid        (s_rsp_htid),
+      .s_rsp_src         (s_rsp_src),
+      .s_rsp_crd         (s_rsp_crd),
+      .rsp_valid         (rsp_valid),
+      .rsp_fwded         (rsp_fwded),
+      .ack_valid         (ack_valid),
+      .rsp_trk           (rsp_trk),
+      .vic_rsp_valid     (vic_rsp_valid),
+      .vic_rsp_vic       (vic_rsp_vic),
+      .proto_err_valid   (err_snoop_proto_valid)
   );
 
   // ==========================================================================
@@ -660,44 +712,63 @@ module cvh_slice #(
       .VICTIMS (VICTIMS),
       .TRACKERS(TRACKERS)
   ) u_victim (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .init_done       (init_done),
-      .vic_free_valid  (vic_free_valid),
-      .vic_free_idx    (vic_free_idx),
-      .vic_alloc_valid (vic_alloc_valid),
-      .vic_alloc_trk   (vic_alloc_trk),
-      .vic_alloc_la    (vic_alloc_la),
-      .s_dat_valid     (s_dat_valid),
-      .s_dat_ready     (s_dat_ready),
-      .s_dat_opcode    (s_dat_opcode),
-      .s_dat_htid      (s_dat_htid),
-      .s_dat_src       (s_dat_src),
-      .s_dat_dirty     (s_dat_dirty),
-      .s_dat_beat      (s_dat_beat),
-      .s_dat_data      (s_dat_data),
-      .s_dat_poison    (s_dat_poison),
-      .s_dat_crd       (s_dat_crd),
-      .vd_wr_valid     (vd_wr_valid),
-      .vd_wr_row       (vd_wr_row),
-      .vd_wr_data      (vd_wr_data),
-      .vd_wr_poison    (vd_wr_poison),
-      .wdata_done_valid(wdata_done_valid),
-      .wdata_done_trk  (wdata_done_trk),
-      .vic_wr_req      (vic_wr_req),
-      .vic_la          (vic_la),
-      .wr_issue_valid  (wr_issue_valid),
-      .wr_issue_vic    (wr_issue_vic),
-      .wr_done_valid   (wr_done_valid),
-      .wr_done_vic     (wr_done_vic),
-      .wr_done_resp    (wr_done_resp),
-      .drsp_valid      (drsp_valid),
-      .drsp_trk        (drsp_trk),
-      .drsp_dirty      (drsp_dirty),
-      .hold_la         (hold_la),
-      .hold_hit        (hold_hit),
-      .err_wr_valid    (err_victim_write_valid),
-      .proto_err_valid (err_victim_proto_valid)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .init_done          (init_done),
+      .vic_free_valid     (vic_free_valid),
+      .vic_free_idx       (vic_free_idx),
+      .vic_alloc_valid    (vic_alloc_valid),
+      .vic_alloc_trk      (vic_alloc_trk),
+      .vic_alloc_la       (vic_alloc_la),
+      .recall_take        (recall_take),
+      .rc_entry_ok        (rc_entry_ok),
+      .res_recall_valid   (res_recall_valid),
+      .res_recall_la      (res_recall_la),
+      .res_recall_state   (res_recall_state),
+      .res_recall_presence(res_recall_presence),
+      .vic_recalling      (vic_recalling),
+      .rc_alloc_la        (alloc_la),
+      .rc_alloc_hit       (rc_alloc_hit),
+      .rc_alloc_vic       (rc_alloc_vic),
+      .rc_query_line      (rc_query_line),
+      .rc_query_hit       (rc_query_hit),
+      .rc_query_vic       (rc_query_vic),
+      .vic_snp_req        (vic_snp_req),
+      .vic_snp_targets    (vic_snp_targets),
+      .vic_snp_sent_valid (vic_snp_sent_valid),
+      .vic_snp_sent_vic   (vic_snp_sent_vic),
+      .vic_rsp_valid      (vic_rsp_valid),
+      .vic_rsp_vic        (vic_rsp_vic),
+      .s_dat_valid        (s_dat_valid),
+      .s_dat_ready        (s_dat_ready),
+      .s_dat_opcode       (s_dat_opcode),
+      .s_dat_htid         (s_dat_htid),
+      .s_dat_src          (s_dat_src),
+      .s_dat_dirty        (s_dat_dirty),
+      .s_dat_beat         (s_dat_beat),
+      .s_dat_data         (s_dat_data),
+      .s_dat_poison       (s_dat_poison),
+      .s_dat_crd          (s_dat_crd),
+      .vd_wr_valid        (vd_wr_valid),
+      .vd_wr_row          (vd_wr_row),
+      .vd_wr_data         (vd_wr_data),
+      .vd_wr_poison       (vd_wr_poison),
+      .wdata_done_valid   (wdata_done_valid),
+      .wdata_done_trk     (wdata_done_trk),
+      .vic_wr_req         (vic_wr_req),
+      .vic_la             (vic_la),
+      .wr_issue_valid     (wr_issue_valid),
+      .wr_issue_vic       (wr_issue_vic),
+      .wr_done_valid      (wr_done_valid),
+      .wr_done_vic        (wr_done_vic),
+      .wr_done_resp       (wr_done_resp),
+      .drsp_valid         (drsp_valid),
+      .drsp_trk           (drsp_trk),
+      .drsp_dirty         (drsp_dirty),
+      .hold_la            (hold_la),
+      .hold_hit           (hold_hit),
+      .err_wr_valid       (err_victim_write_valid),
+      .proto_err_valid    (err_victim_proto_valid)
   );
 
   // ==========================================================================

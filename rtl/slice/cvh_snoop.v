@@ -5,7 +5,8 @@
 `include "cvh_defs.vh"
 
 module cvh_snoop #(
-    parameter TRACKERS = 64
+    parameter TRACKERS = 64,
+    parameter VICTIMS  = 64
 ) (
     input wire clk,
     input wire rst_n,
@@ -24,6 +25,13 @@ module cvh_snoop #(
     input  wire [   TRACKERS*`CVH_TXN_W-1:0] trk_txn,
     output wire                              snp_sent_valid,
     output wire [            `CVH_TRK_W-1:0] snp_sent_trk,
+
+    // Recall snoops of victim entries
+    input  wire [           VICTIMS-1:0] vic_snp_req,
+    input  wire [VICTIMS*`CVH_CORES-1:0] vic_snp_targets,
+    input  wire [ VICTIMS*`CVH_LA_W-1:0] vic_la,
+    output wire                          vic_snp_sent_valid,
+    output wire [        `CVH_VIC_W-1:0] vic_snp_sent_vic,
 
     // Snoop channel
     output wire                     m_snp_valid,
@@ -52,10 +60,13 @@ module cvh_snoop #(
     output wire [           `CVH_RSP_SLOTS-1:0] rsp_fwded,
     output wire [           `CVH_RSP_SLOTS-1:0] ack_valid,
     output wire [`CVH_RSP_SLOTS*`CVH_TRK_W-1:0] rsp_trk,
+    output wire [           `CVH_RSP_SLOTS-1:0] vic_rsp_valid,
+    output wire [`CVH_RSP_SLOTS*`CVH_VIC_W-1:0] vic_rsp_vic,
     output wire                                 proto_err_valid
 );
 
   localparam TRK_W = `CVH_TRK_W;
+  localparam VIC_W = `CVH_VIC_W;
   localparam SLOTS = `CVH_RSP_SLOTS;
   localparam CRD_W = $clog2(`CVH_CRD_RSP + 1);
 
@@ -63,28 +74,45 @@ module cvh_snoop #(
   // Snoop pick
   // ==========================================================================
 
-  // A tracker stays out of the arbiter from its pick until its snp_sent pulse,
-  // because its request flag only drops on the edge after that pulse.
+  // A tracker or victim entry stays out of its arbiter from its pick until
+  // its sent pulse, because its request flag only drops on the edge after.
   reg                 pick_valid_reg;
   reg  [   TRK_W-1:0] pick_trk_reg;
+  reg                 vpick_valid_reg;
+  reg  [   VIC_W-1:0] vpick_vic_reg;
   reg                 out_valid_reg;
+  reg                 out_vic_reg;
   reg  [   TRK_W-1:0] out_trk_reg;
+  reg                 vic_last_reg;
 
+  wire                out_is_trk = out_valid_reg && !out_vic_reg;
+  wire                out_is_vic = out_valid_reg && out_vic_reg;
   wire [TRACKERS-1:0] pick_mask = {{(TRACKERS - 1) {1'b0}}, pick_valid_reg} << pick_trk_reg;
-  wire [TRACKERS-1:0] out_mask = {{(TRACKERS - 1) {1'b0}}, out_valid_reg} << out_trk_reg;
+  wire [TRACKERS-1:0] out_mask = {{(TRACKERS - 1) {1'b0}}, out_is_trk} << out_trk_reg;
   wire [TRACKERS-1:0] arb_req = trk_snp_req & ~pick_mask & ~out_mask;
+  wire [ VICTIMS-1:0] vpick_mask = {{(VICTIMS - 1) {1'b0}}, vpick_valid_reg} << vpick_vic_reg;
+  wire [ VICTIMS-1:0] vout_mask = {{(VICTIMS - 1) {1'b0}}, out_is_vic} << out_trk_reg;
+  wire [ VICTIMS-1:0] varb_req = vic_snp_req & ~vpick_mask & ~vout_mask;
 
   wire                arb_valid;
+  wire                varb_valid;
   // verilator lint_off UNUSEDSIGNAL
   // Only the index of the grant is used.
   wire [TRACKERS-1:0] arb_grant;
+  wire [ VICTIMS-1:0] varb_grant;
   // verilator lint_on UNUSEDSIGNAL
   wire [   TRK_W-1:0] arb_idx;
+  wire [   VIC_W-1:0] varb_idx;
 
+  // Tracker and recall snoops alternate when both wait
   wire                out_open = !out_valid_reg || m_snp_ready;
-  wire                pick_move = pick_valid_reg && out_open;
-  wire                pick_open = !pick_valid_reg || pick_move;
+  wire                both = pick_valid_reg && vpick_valid_reg;
+  wire                take_trk = out_open && pick_valid_reg && (!both || vic_last_reg);
+  wire                take_vic = out_open && vpick_valid_reg && (!both || !vic_last_reg);
+  wire                pick_open = !pick_valid_reg || take_trk;
   wire                pick_load = arb_valid && pick_open;
+  wire                vpick_open = !vpick_valid_reg || take_vic;
+  wire                vpick_load = varb_valid && vpick_open;
 
   cvh_rr_arb #(
       .N(TRACKERS)
@@ -98,13 +126,37 @@ module cvh_snoop #(
       .grant_idx  (arb_idx)
   );
 
+  cvh_rr_arb #(
+      .N(VICTIMS)
+  ) u_vic_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (varb_req),
+      .advance    (vpick_load),
+      .grant_valid(varb_valid),
+      .grant      (varb_grant),
+      .grant_idx  (varb_idx)
+  );
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      pick_valid_reg <= 1'b0;
-      pick_trk_reg   <= {TRK_W{1'b0}};
-    end else if (pick_open) begin
-      pick_valid_reg <= arb_valid;
-      pick_trk_reg   <= arb_idx;
+      pick_valid_reg  <= 1'b0;
+      pick_trk_reg    <= {TRK_W{1'b0}};
+      vpick_valid_reg <= 1'b0;
+      vpick_vic_reg   <= {VIC_W{1'b0}};
+      vic_last_reg    <= 1'b0;
+    end else begin
+      if (pick_open) begin
+        pick_valid_reg <= arb_valid;
+        pick_trk_reg   <= arb_idx;
+      end
+      if (vpick_open) begin
+        vpick_valid_reg <= varb_valid;
+        vpick_vic_reg   <= varb_idx;
+      end
+      if (both && (take_trk || take_vic)) begin
+        vic_last_reg <= take_vic;
+      end
     end
   end
 
@@ -121,14 +173,25 @@ module cvh_snoop #(
   always @(posedge clk) begin
     if (!rst_n) begin
       out_valid_reg    <= 1'b0;
+      out_vic_reg      <= 1'b0;
       out_trk_reg      <= {TRK_W{1'b0}};
       out_opcode_reg   <= {`CVH_SNP_OP_W{1'b0}};
       out_la_reg       <= {`CVH_LA_W{1'b0}};
       out_targets_reg  <= {`CVH_CORES{1'b0}};
       out_fwd_core_reg <= {`CVH_CORE_W{1'b0}};
       out_fwd_txn_reg  <= {`CVH_TXN_W{1'b0}};
+    end else if (take_vic) begin
+      out_valid_reg    <= 1'b1;
+      out_vic_reg      <= 1'b1;
+      out_trk_reg      <= vpick_vic_reg;
+      out_opcode_reg   <= `CVH_SNP_RECALL;
+      out_la_reg       <= vic_la[vpick_vic_reg*`CVH_LA_W+:`CVH_LA_W];
+      out_targets_reg  <= vic_snp_targets[vpick_vic_reg*`CVH_CORES+:`CVH_CORES];
+      out_fwd_core_reg <= {`CVH_CORE_W{1'b0}};
+      out_fwd_txn_reg  <= {`CVH_TXN_W{1'b0}};
     end else if (out_open) begin
-      out_valid_reg    <= pick_valid_reg;
+      out_valid_reg    <= take_trk;
+      out_vic_reg      <= 1'b0;
       out_trk_reg      <= pick_trk_reg;
       out_opcode_reg   <= trk_snp_op[pick_trk_reg*`CVH_SNP_OP_W+:`CVH_SNP_OP_W];
       out_la_reg       <= trk_la[pick_trk_reg*`CVH_LA_W+:`CVH_LA_W];
@@ -138,16 +201,18 @@ module cvh_snoop #(
     end
   end
 
-  assign m_snp_valid    = out_valid_reg;
-  assign m_snp_opcode   = out_opcode_reg;
-  assign m_snp_addr     = {out_la_reg, {`CVH_LINE_OFS_W{1'b0}}};
-  assign m_snp_targets  = out_targets_reg;
-  assign m_snp_htid     = {`CVH_HTID_TRK, out_trk_reg};
-  assign m_snp_fwd_core = out_fwd_core_reg;
-  assign m_snp_fwd_txn  = out_fwd_txn_reg;
+  assign m_snp_valid        = out_valid_reg;
+  assign m_snp_opcode       = out_opcode_reg;
+  assign m_snp_addr         = {out_la_reg, {`CVH_LINE_OFS_W{1'b0}}};
+  assign m_snp_targets      = out_targets_reg;
+  assign m_snp_htid         = {out_vic_reg ? `CVH_HTID_VIC : `CVH_HTID_TRK, out_trk_reg};
+  assign m_snp_fwd_core     = out_fwd_core_reg;
+  assign m_snp_fwd_txn      = out_fwd_txn_reg;
 
-  assign snp_sent_valid = out_valid_reg && m_snp_ready;
-  assign snp_sent_trk   = out_trk_reg;
+  assign snp_sent_valid     = out_is_trk && m_snp_ready;
+  assign snp_sent_trk       = out_trk_reg;
+  assign vic_snp_sent_valid = out_is_vic && m_snp_ready;
+  assign vic_snp_sent_vic   = out_trk_reg;
 
   // ==========================================================================
   // Response credits
@@ -188,6 +253,7 @@ module cvh_snoop #(
   reg     [        SLOTS-1:0] rsp_fwded_next;
   reg     [        SLOTS-1:0] ack_valid_next;
   reg     [  SLOTS*TRK_W-1:0] rsp_trk_next;
+  reg     [        SLOTS-1:0] vic_rsp_valid_next;
   reg                         proto_err_next;
 
   reg     [  `CVH_HTID_W-1:0] slot_htid;
@@ -200,7 +266,8 @@ module cvh_snoop #(
     rsp_valid_next = {SLOTS{1'b0}};
     rsp_fwded_next = {SLOTS{1'b0}};
     ack_valid_next = {SLOTS{1'b0}};
-    rsp_trk_next   = {(SLOTS * TRK_W) {1'b0}};
+    rsp_trk_next = {(SLOTS * TRK_W) {1'b0}};
+    vic_rsp_valid_next = {SLOTS{1'b0}};
     proto_err_next = 1'b0;
     for (j = 0; j < SLOTS; j = j + 1) begin
       slot_htid = s_rsp_htid[j*`CVH_HTID_W+:`CVH_HTID_W];
@@ -221,9 +288,17 @@ module cvh_snoop #(
         endcase
       end
 
-      // A response naming a victim entry is dropped because recall is not built yet
+      // Only SnpResp answers SnpRecall. A SnpRespFwded is still counted, so
+      // that the entry finishes.
       if (slot_take && !slot_to_trk) begin
-        proto_err_next = 1'b1;
+        case (slot_opcode)
+          `CVH_RSP_SNP_RESP: vic_rsp_valid_next[j] = 1'b1;
+          `CVH_RSP_SNP_FWDED: begin
+            vic_rsp_valid_next[j] = 1'b1;
+            proto_err_next        = 1'b1;
+          end
+          default:           proto_err_next = 1'b1;
+        endcase
       end
     end
   end
@@ -232,6 +307,7 @@ module cvh_snoop #(
   reg [      SLOTS-1:0] rsp_fwded_reg;
   reg [      SLOTS-1:0] ack_valid_reg;
   reg [SLOTS*TRK_W-1:0] rsp_trk_reg;
+  reg [      SLOTS-1:0] vic_rsp_valid_reg;
   reg                   proto_err_reg;
 
   always @(posedge clk) begin
@@ -239,13 +315,15 @@ module cvh_snoop #(
       rsp_valid_reg <= {SLOTS{1'b0}};
       rsp_fwded_reg <= {SLOTS{1'b0}};
       ack_valid_reg <= {SLOTS{1'b0}};
-      rsp_trk_reg   <= {(SLOTS * TRK_W) {1'b0}};
+      rsp_trk_reg <= {(SLOTS * TRK_W) {1'b0}};
+      vic_rsp_valid_reg <= {SLOTS{1'b0}};
       proto_err_reg <= 1'b0;
     end else begin
       rsp_valid_reg <= rsp_valid_next;
       rsp_fwded_reg <= rsp_fwded_next;
       ack_valid_reg <= ack_valid_next;
-      rsp_trk_reg   <= rsp_trk_next;
+      rsp_trk_reg <= rsp_trk_next;
+      vic_rsp_valid_reg <= vic_rsp_valid_next;
       proto_err_reg <= proto_err_next;
     end
   end
@@ -254,6 +332,8 @@ module cvh_snoop #(
   assign rsp_fwded       = rsp_fwded_reg;
   assign ack_valid       = ack_valid_reg;
   assign rsp_trk         = rsp_trk_reg;
+  assign vic_rsp_valid   = vic_rsp_valid_reg;
+  assign vic_rsp_vic     = rsp_trk_reg;
   assign proto_err_valid = proto_err_reg;
 
 endmodule

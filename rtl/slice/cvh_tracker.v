@@ -6,6 +6,7 @@
 
 module cvh_tracker #(
     parameter TRACKERS       = 64,
+    parameter VICTIMS        = 64,
     parameter SF_SETS        = 8192,
     parameter TIMEOUT_CYCLES = 65536
 ) (
@@ -24,6 +25,12 @@ module cvh_tracker #(
     output wire                     rel_valid,
     output wire [   `CVH_TRK_W-1:0] rel_trk,
     output wire [ `CVH_CLASS_W-1:0] rel_class,
+
+    // Recalling victim entries
+    input wire                  rc_alloc_hit,
+    input wire [`CVH_VIC_W-1:0] rc_alloc_vic,
+    input wire [   VICTIMS-1:0] vic_recalling,
+    input wire                  rc_entry_ok,
 
     // Lookup candidates
     output wire                     new_valid,
@@ -47,6 +54,9 @@ module cvh_tracker #(
     input wire                       res_valid,
     input wire [     `CVH_TRK_W-1:0] res_trk,
     input wire                       res_wait_way,
+    input wire                       res_wait_free,
+    input wire                       res_wait_recall,
+    input wire [     `CVH_VIC_W-1:0] res_wait_vic,
     input wire                       res_hold_way,
     input wire [$clog2(SF_SETS)-1:0] res_set,
     input wire [                3:0] res_way,
@@ -106,6 +116,7 @@ module cvh_tracker #(
 );
 
   localparam TRK_W = `CVH_TRK_W;
+  localparam VIC_W = `CVH_VIC_W;
   localparam LA_W = `CVH_LA_W;
   localparam CORE_W = `CVH_CORE_W;
   localparam TXN_W = `CVH_TXN_W;
@@ -125,6 +136,8 @@ module cvh_tracker #(
   reg  [        TRACKERS-1:0] tail_reg;
   reg  [        TRACKERS-1:0] pend_reg;
   reg  [        TRACKERS-1:0] wway_reg;
+  reg  [        TRACKERS-1:0] wfree_reg;
+  reg  [        TRACKERS-1:0] wvic_reg;
   reg  [        TRACKERS-1:0] hold_reg;
 
   reg  [TRACKERS*CLASS_W-1:0] class_reg;
@@ -133,6 +146,7 @@ module cvh_tracker #(
   reg  [ TRACKERS*CORE_W-1:0] src_reg;
   reg  [  TRACKERS*TXN_W-1:0] txn_reg;
   reg  [  TRACKERS*TRK_W-1:0] pred_reg;
+  reg  [  TRACKERS*VIC_W-1:0] wvic_idx_reg;
   reg  [  TRACKERS*SET_W-1:0] set_reg;
   reg  [  TRACKERS*WAY_W-1:0] way_reg;
 
@@ -163,8 +177,8 @@ module cvh_tracker #(
 
   // Only the youngest entry of a line carries the tail bit, so at most one
   // entry matches.
-  reg     [TRACKERS-1:0] cam_match;
-  reg     [   TRK_W-1:0] cam_idx;
+  reg [TRACKERS-1:0] cam_match;
+  reg [   TRK_W-1:0] cam_idx;
 
   always @* begin : p_hazard
     integer t;
@@ -193,7 +207,7 @@ module cvh_tracker #(
     if (!rst_n) begin
       new_valid_reg <= 1'b0;
     end else begin
-      new_valid_reg <= alloc_valid && !cam_hit;
+      new_valid_reg <= alloc_valid && !cam_hit && !rc_alloc_hit;
     end
   end
 
@@ -274,6 +288,8 @@ module cvh_tracker #(
   reg  [TRACKERS-1:0] tail_next;
   reg  [TRACKERS-1:0] pend_next;
   reg  [TRACKERS-1:0] wway_next;
+  reg  [TRACKERS-1:0] wfree_next;
+  reg  [TRACKERS-1:0] wvic_next;
   reg  [TRACKERS-1:0] hold_next;
 
   wire                rel_frees_way = rel_valid_reg && rel_hold_reg;
@@ -298,6 +314,8 @@ module cvh_tracker #(
     tail_next  = tail_reg;
     pend_next  = pend_reg;
     wway_next  = wway_reg;
+    wfree_next = wfree_reg;
+    wvic_next  = wvic_reg;
     hold_next  = hold_reg;
 
     // Release
@@ -319,6 +337,19 @@ module cvh_tracker #(
       end
     end
 
+    // Victim waits are levels, so a wait that starts after its event ends at
+    // once and no wake-up is lost.
+    for (t = 0; t < TRACKERS; t = t + 1) begin
+      if (wfree_reg[t] && rc_entry_ok) begin
+        wfree_next[t] = 1'b0;
+        pend_next[t]  = 1'b1;
+      end
+      if (wvic_reg[t] && !vic_recalling[wvic_idx_reg[t*VIC_W+:VIC_W]]) begin
+        wvic_next[t] = 1'b0;
+        pend_next[t] = 1'b1;
+      end
+    end
+
     // Lookup offers
     if (new_valid_reg && !new_ready) begin
       pend_next[new_trk_reg] = 1'b1;
@@ -331,7 +362,11 @@ module cvh_tracker #(
     // query in P1 and this result, so the wait starts only while some other
     // live entry still holds a way of the set; otherwise the request replays.
     if (res_valid) begin
-      if (res_wait_way) begin
+      if (res_wait_recall) begin
+        wvic_next[res_trk] = 1'b1;
+      end else if (res_wait_free) begin
+        wfree_next[res_trk] = 1'b1;
+      end else if (res_wait_way) begin
         if (!res_set_held) begin
           pend_next[res_trk] = 1'b1;
         end else begin
@@ -349,6 +384,8 @@ module cvh_tracker #(
       tail_next[alloc_trk]  = 1'b1;
       pend_next[alloc_trk]  = 1'b0;
       wway_next[alloc_trk]  = 1'b0;
+      wfree_next[alloc_trk] = 1'b0;
+      wvic_next[alloc_trk]  = !cam_hit && rc_alloc_hit;
       hold_next[alloc_trk]  = 1'b0;
       tail_next             = tail_next & ~cam_match;
     end
@@ -361,6 +398,8 @@ module cvh_tracker #(
       tail_reg  <= {TRACKERS{1'b0}};
       pend_reg  <= {TRACKERS{1'b0}};
       wway_reg  <= {TRACKERS{1'b0}};
+      wfree_reg <= {TRACKERS{1'b0}};
+      wvic_reg  <= {TRACKERS{1'b0}};
       hold_reg  <= {TRACKERS{1'b0}};
     end else begin
       valid_reg <= valid_next;
@@ -368,6 +407,8 @@ module cvh_tracker #(
       tail_reg  <= tail_next;
       pend_reg  <= pend_next;
       wway_reg  <= wway_next;
+      wfree_reg <= wfree_next;
+      wvic_reg  <= wvic_next;
       hold_reg  <= hold_next;
     end
   end
@@ -384,10 +425,12 @@ module cvh_tracker #(
         src_reg[e*CORE_W+:CORE_W]     <= alloc_src;
         txn_reg[e*TXN_W+:TXN_W]       <= alloc_txn;
         pred_reg[e*TRK_W+:TRK_W]      <= cam_idx;
+        wvic_idx_reg[e*VIC_W+:VIC_W]  <= rc_alloc_vic;
       end
       if (res_valid && (res_trk == e[TRK_W-1:0])) begin
-        set_reg[e*SET_W+:SET_W] <= res_set;
-        way_reg[e*WAY_W+:WAY_W] <= res_way;
+        set_reg[e*SET_W+:SET_W]      <= res_set;
+        way_reg[e*WAY_W+:WAY_W]      <= res_way;
+        wvic_idx_reg[e*VIC_W+:VIC_W] <= res_wait_vic;
       end
     end
   end
@@ -424,6 +467,7 @@ module cvh_tracker #(
   // ==========================================================================
 
   wire [TRACKERS-1:0] done;
+  wire                res_wait = res_wait_way || res_wait_free || res_wait_recall;
 
   cvh_tracker_flow #(
       .TRACKERS(TRACKERS)
@@ -436,7 +480,7 @@ module cvh_tracker #(
       .rel_trk         (rel_trk_reg),
       .res_valid       (res_valid),
       .res_trk         (res_trk),
-      .res_wait_way    (res_wait_way),
+      .res_wait        (res_wait),
       .res_snp_valid   (res_snp_valid),
       .res_snp_op      (res_snp_op),
       .res_snp_targets (res_snp_targets),

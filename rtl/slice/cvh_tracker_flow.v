@@ -19,7 +19,7 @@ module cvh_tracker_flow #(
     // Lookup result
     input wire                     res_valid,
     input wire [   `CVH_TRK_W-1:0] res_trk,
-    input wire                     res_wait_way,
+    input wire                     res_wait,
     input wire                     res_snp_valid,
     input wire [`CVH_SNP_OP_W-1:0] res_snp_op,
     input wire [   `CVH_CORES-1:0] res_snp_targets,
@@ -210,7 +210,7 @@ module cvh_tracker_flow #(
       ack_over[t] = ack_hits > {1'b0, ack_wait_reg[t]};
 
       all_rsp[t]  = !snp_req_reg[t] && !fwd_pend_reg[t] && (count == {CNT_W{1'b0}});
-      res_hit     = res_valid && !res_wait_way && (res_trk == index);
+      res_hit     = res_valid && !res_wait && (res_trk == index);
 
       // SnpUniqueFwd follows once every first-phase response is in
       fwd_launch  = fwd_pend_reg[t] && !snp_req_reg[t] && (count == {CNT_W{1'b0}});

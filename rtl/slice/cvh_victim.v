@@ -8,134 +8,217 @@ module cvh_victim #(
     parameter VICTIMS  = 64,
     parameter TRACKERS = 64
 ) (
-    input  wire                         clk,
-    input  wire                         rst_n,
-    input  wire                         init_done,
+    input  wire                                 clk,
+    input  wire                                 rst_n,
+    input  wire                                 init_done,
     // Allocation
-    output wire                         vic_free_valid,
-    output wire [       `CVH_VIC_W-1:0] vic_free_idx,
-    input  wire                         vic_alloc_valid,
-    input  wire [       `CVH_TRK_W-1:0] vic_alloc_trk,
-    input  wire [        `CVH_LA_W-1:0] vic_alloc_la,
+    output wire                                 vic_free_valid,
+    output wire [               `CVH_VIC_W-1:0] vic_free_idx,
+    input  wire                                 vic_alloc_valid,
+    input  wire [               `CVH_TRK_W-1:0] vic_alloc_trk,
+    input  wire [                `CVH_LA_W-1:0] vic_alloc_la,
+    // Recall entries
+    input  wire                                 recall_take,
+    output wire                                 rc_entry_ok,
+    input  wire                                 res_recall_valid,
+    input  wire [                `CVH_LA_W-1:0] res_recall_la,
+    // The bound checker reads the recalled state.
+    // verilator lint_off UNUSEDSIGNAL
+    input  wire [             `CVH_STATE_W-1:0] res_recall_state,
+    // verilator lint_on UNUSEDSIGNAL
+    input  wire [               `CVH_CORES-1:0] res_recall_presence,
+    output wire [                  VICTIMS-1:0] vic_recalling,
+    input  wire [                `CVH_LA_W-1:0] rc_alloc_la,
+    output wire                                 rc_alloc_hit,
+    output wire [               `CVH_VIC_W-1:0] rc_alloc_vic,
+    input  wire [                `CVH_LA_W-4:0] rc_query_line,
+    output wire                                 rc_query_hit,
+    output wire [               `CVH_VIC_W-1:0] rc_query_vic,
+    // Recall snoops and responses
+    output wire [                  VICTIMS-1:0] vic_snp_req,
+    output wire [       VICTIMS*`CVH_CORES-1:0] vic_snp_targets,
+    input  wire                                 vic_snp_sent_valid,
+    input  wire [               `CVH_VIC_W-1:0] vic_snp_sent_vic,
+    input  wire [           `CVH_RSP_SLOTS-1:0] vic_rsp_valid,
+    input  wire [`CVH_RSP_SLOTS*`CVH_VIC_W-1:0] vic_rsp_vic,
     // Inbound data channel
-    input  wire                         s_dat_valid,
-    output wire                         s_dat_ready,
-    input  wire [   `CVH_SDAT_OP_W-1:0] s_dat_opcode,
-    input  wire [      `CVH_HTID_W-1:0] s_dat_htid,
-    input  wire [      `CVH_CORE_W-1:0] s_dat_src,
-    input  wire                         s_dat_dirty,
-    input  wire                         s_dat_beat,
-    input  wire [      `CVH_DATA_W-1:0] s_dat_data,
-    input  wire                         s_dat_poison,
-    output wire                         s_dat_crd,
+    input  wire                                 s_dat_valid,
+    output wire                                 s_dat_ready,
+    input  wire [           `CVH_SDAT_OP_W-1:0] s_dat_opcode,
+    input  wire [              `CVH_HTID_W-1:0] s_dat_htid,
+    input  wire [              `CVH_CORE_W-1:0] s_dat_src,
+    input  wire                                 s_dat_dirty,
+    input  wire                                 s_dat_beat,
+    input  wire [              `CVH_DATA_W-1:0] s_dat_data,
+    input  wire                                 s_dat_poison,
+    output wire                                 s_dat_crd,
     // Victim data write
-    output wire                         vd_wr_valid,
-    output wire [         `CVH_VIC_W:0] vd_wr_row,
-    output wire [      `CVH_DATA_W-1:0] vd_wr_data,
-    output wire                         vd_wr_poison,
-    output wire                         wdata_done_valid,
-    output wire [       `CVH_TRK_W-1:0] wdata_done_trk,
+    output wire                                 vd_wr_valid,
+    output wire [                 `CVH_VIC_W:0] vd_wr_row,
+    output wire [              `CVH_DATA_W-1:0] vd_wr_data,
+    output wire                                 vd_wr_poison,
+    output wire                                 wdata_done_valid,
+    output wire [               `CVH_TRK_W-1:0] wdata_done_trk,
     // Memory writes
-    output wire [          VICTIMS-1:0] vic_wr_req,
-    output wire [VICTIMS*`CVH_LA_W-1:0] vic_la,
-    input  wire                         wr_issue_valid,
-    input  wire [       `CVH_VIC_W-1:0] wr_issue_vic,
-    input  wire                         wr_done_valid,
-    input  wire [       `CVH_VIC_W-1:0] wr_done_vic,
-    input  wire [                  1:0] wr_done_resp,
-    output wire                         err_wr_valid,
+    output wire [                  VICTIMS-1:0] vic_wr_req,
+    output wire [        VICTIMS*`CVH_LA_W-1:0] vic_la,
+    input  wire                                 wr_issue_valid,
+    input  wire [               `CVH_VIC_W-1:0] wr_issue_vic,
+    input  wire                                 wr_done_valid,
+    input  wire [               `CVH_VIC_W-1:0] wr_done_vic,
+    input  wire [                          1:0] wr_done_resp,
+    output wire                                 err_wr_valid,
     // Snoop data for trackers
-    output wire                         drsp_valid,
-    output wire [       `CVH_TRK_W-1:0] drsp_trk,
-    output wire                         drsp_dirty,
-    output wire                         proto_err_valid,
+    output wire                                 drsp_valid,
+    output wire [               `CVH_TRK_W-1:0] drsp_trk,
+    output wire                                 drsp_dirty,
+    output wire                                 proto_err_valid,
     // Read hold query
-    input  wire [        `CVH_LA_W-1:0] hold_la,
-    output wire                         hold_hit
+    input  wire [                `CVH_LA_W-1:0] hold_la,
+    output wire                                 hold_hit
 );
 
   localparam CRD_W = $clog2(`CVH_CRD_DAT + 1) + 1;
   localparam [VICTIMS-1:0] ONE = {{(VICTIMS - 1) {1'b0}}, 1'b1};
+  localparam FREE_W = $clog2(VICTIMS + 1);
+  localparam [FREE_W-1:0] KEPT = 4;
+  localparam [FREE_W-1:0] ALL_FREE = VICTIMS;
 
   // --------------------------------------------------------------------------
   // Entry state
   // --------------------------------------------------------------------------
-  reg [          VICTIMS-1:0] occ_reg;
-  reg [          VICTIMS-1:0] data_done_reg;
-  reg [          VICTIMS-1:0] issued_reg;
-  reg [          VICTIMS-1:0] tail_reg;
-  reg [          VICTIMS-1:0] pred_valid_reg;
-  reg [       `CVH_VIC_W-1:0] pred_idx_reg   [0:VICTIMS-1];
-  reg [       `CVH_TRK_W-1:0] owner_reg      [0:VICTIMS-1];
-  reg [VICTIMS*`CVH_LA_W-1:0] la_reg;
+  reg  [          VICTIMS-1:0] occ_reg;
+  reg  [          VICTIMS-1:0] kind_recall_reg;
+  reg  [          VICTIMS-1:0] data_done_reg;
+  reg  [          VICTIMS-1:0] issued_reg;
+  reg  [          VICTIMS-1:0] tail_reg;
+  reg  [          VICTIMS-1:0] pred_valid_reg;
+  reg  [       `CVH_VIC_W-1:0] pred_idx_reg    [0:VICTIMS-1];
+  reg  [       `CVH_TRK_W-1:0] owner_reg       [0:VICTIMS-1];
+  reg  [VICTIMS*`CVH_LA_W-1:0] la_reg;
+
+  // Recall state
+  wire [          VICTIMS-1:0] recalling;
+  wire [          VICTIMS-1:0] rc_finish;
+  wire [          VICTIMS-1:0] rc_dirty;
+  wire                         rc_proto_err;
 
   // --------------------------------------------------------------------------
   // Line compares
   // --------------------------------------------------------------------------
-  reg [          VICTIMS-1:0] alloc_match;
-  reg [          VICTIMS-1:0] hold_match;
+  reg  [          VICTIMS-1:0] alloc_match;
+  reg  [          VICTIMS-1:0] recall_match;
+  reg  [          VICTIMS-1:0] hold_match;
 
   always @* begin : b_line_match
     integer                 v;
     reg     [`CVH_LA_W-1:0] line;
     for (v = 0; v < VICTIMS; v = v + 1) begin
-      line           = la_reg[v*`CVH_LA_W+:`CVH_LA_W];
-      alloc_match[v] = vic_alloc_valid && occ_reg[v] && (line == vic_alloc_la);
-      hold_match[v]  = occ_reg[v] && (line == hold_la);
+      line            = la_reg[v*`CVH_LA_W+:`CVH_LA_W];
+      alloc_match[v]  = vic_alloc_valid && occ_reg[v] && (line == vic_alloc_la);
+      recall_match[v] = res_recall_valid && occ_reg[v] && (line == res_recall_la);
+      hold_match[v]   = occ_reg[v] && (line == hold_la);
     end
   end
 
   assign hold_hit = |hold_match;
 
   // --------------------------------------------------------------------------
-  // Free entry choice
+  // Free entry offers
   // --------------------------------------------------------------------------
+
+  // Two entries are offered, one for WriteDataGo and one for a recall. A recall
+  // entry is taken in P4 and filled one cycle later from the lookup result, so
+  // it stays pending for that cycle and is kept out of both offers.
   reg                   free_valid_reg;
   reg  [`CVH_VIC_W-1:0] free_idx_reg;
+  reg                   rc_offer_valid_reg;
+  reg  [`CVH_VIC_W-1:0] rc_offer_idx_reg;
+  reg                   rc_pend_valid_reg;
+  reg  [`CVH_VIC_W-1:0] rc_pend_idx_reg;
+  reg  [    FREE_W-1:0] free_count_reg;
   reg  [`CVH_VIC_W-1:0] free_first_idx;
+  reg  [`CVH_VIC_W-1:0] free_last_idx;
 
   wire [   VICTIMS-1:0] offer_mask = {VICTIMS{free_valid_reg}} & (ONE << free_idx_reg);
+  wire [   VICTIMS-1:0] rc_offer_mask = {VICTIMS{rc_offer_valid_reg}} & (ONE << rc_offer_idx_reg);
+  wire [   VICTIMS-1:0] rc_pend_mask = {VICTIMS{rc_pend_valid_reg}} & (ONE << rc_pend_idx_reg);
   wire [   VICTIMS-1:0] alloc_mask = {VICTIMS{vic_alloc_valid}} & offer_mask;
-  wire [   VICTIMS-1:0] free_vec = ~occ_reg & ~offer_mask;
+  wire [   VICTIMS-1:0] rc_alloc_mask = {VICTIMS{res_recall_valid}} & rc_pend_mask;
+  wire [   VICTIMS-1:0] free_vec = ~occ_reg & ~offer_mask & ~rc_offer_mask & ~rc_pend_mask;
   wire [   VICTIMS-1:0] free_first = free_vec & (~free_vec + ONE);
 
-  always @* begin : b_free_first
+  // Highest free entry, by the same carry trick on the reversed vector
+  reg  [   VICTIMS-1:0] free_rev;
+  reg  [   VICTIMS-1:0] free_last_rev;
+
+  always @* begin : b_free_pick
     integer v;
+    for (v = 0; v < VICTIMS; v = v + 1) begin
+      free_rev[v] = free_vec[VICTIMS-1-v];
+    end
+    free_last_rev  = free_rev & (~free_rev + ONE);
     free_first_idx = {`CVH_VIC_W{1'b0}};
+    free_last_idx  = {`CVH_VIC_W{1'b0}};
     for (v = 0; v < VICTIMS; v = v + 1) begin
       if (free_first[v]) free_first_idx = free_first_idx | v[`CVH_VIC_W-1:0];
+      if (free_last_rev[VICTIMS-1-v]) free_last_idx = free_last_idx | v[`CVH_VIC_W-1:0];
     end
   end
 
-  // The next index is chosen with the offered entry already excluded, so the allocation
-  // pulse only enables the update and stays off the priority chain.
+  wire wdg_load = !free_valid_reg || vic_alloc_valid;
+  wire rc_load = !rc_offer_valid_reg || recall_take;
+  wire one_free = (free_first_idx == free_last_idx);
+
+  // The next index is chosen with the offered entries already excluded, so the
+  // allocation pulse only enables the update and stays off the priority chain.
+  // When both offers reload and one entry is free, the recall gets it.
   always @(posedge clk) begin
     if (!rst_n) begin
-      free_valid_reg <= 1'b0;
-      free_idx_reg   <= {`CVH_VIC_W{1'b0}};
-    end else if (!free_valid_reg || vic_alloc_valid) begin
-      free_valid_reg <= |free_vec;
-      free_idx_reg   <= free_first_idx;
+      free_valid_reg     <= 1'b0;
+      free_idx_reg       <= {`CVH_VIC_W{1'b0}};
+      rc_offer_valid_reg <= 1'b0;
+      rc_offer_idx_reg   <= {`CVH_VIC_W{1'b0}};
+      rc_pend_valid_reg  <= 1'b0;
+      rc_pend_idx_reg    <= {`CVH_VIC_W{1'b0}};
+    end else begin
+      if (wdg_load) begin
+        free_valid_reg <= |free_vec && !(rc_load && one_free);
+        free_idx_reg   <= free_first_idx;
+      end
+      if (rc_load) begin
+        rc_offer_valid_reg <= |free_vec;
+        rc_offer_idx_reg   <= free_last_idx;
+      end
+      rc_pend_valid_reg <= recall_take;
+      rc_pend_idx_reg   <= rc_offer_idx_reg;
     end
   end
 
-  assign vic_free_valid = free_valid_reg;
+  // WriteDataGo takes an entry only while more than four are free, so that
+  // posted writes cannot stop replacement.
+  assign vic_free_valid = free_valid_reg && (free_count_reg > KEPT);
   assign vic_free_idx   = free_idx_reg;
+  assign rc_entry_ok    = rc_offer_valid_reg;
 
   // --------------------------------------------------------------------------
   // Predecessor of a new entry
   // --------------------------------------------------------------------------
   reg  [`CVH_VIC_W-1:0] pred_first_idx;
+  reg  [`CVH_VIC_W-1:0] rc_pred_idx;
 
   wire                  release_valid = wr_done_valid && issued_reg[wr_done_vic];
   wire [   VICTIMS-1:0] release_mask = release_valid ? (ONE << wr_done_vic) : {VICTIMS{1'b0}};
   wire [   VICTIMS-1:0] pred_vec = alloc_match & tail_reg & ~release_mask;
+  wire [   VICTIMS-1:0] rc_pred_vec = recall_match & tail_reg & ~release_mask;
 
   always @* begin : b_pred_first
     integer v;
     pred_first_idx = {`CVH_VIC_W{1'b0}};
+    rc_pred_idx    = {`CVH_VIC_W{1'b0}};
     for (v = 0; v < VICTIMS; v = v + 1) begin
       if (pred_vec[v]) pred_first_idx = pred_first_idx | v[`CVH_VIC_W-1:0];
+      if (rc_pred_vec[v]) rc_pred_idx = rc_pred_idx | v[`CVH_VIC_W-1:0];
     end
   end
 
@@ -173,23 +256,28 @@ module cvh_victim #(
   end
 
   // Classify
-  wire [ `CVH_VIC_W-1:0] in_entry = in_htid_reg[`CVH_VIC_W-1:0];
-  wire                   in_to_victim = (in_htid_reg[`CVH_HTID_W-1] == `CVH_HTID_VIC);
-  wire                   in_is_write = (in_opcode_reg == `CVH_SDAT_WRITE_DATA);
-  wire                   in_is_snoop = (in_opcode_reg == `CVH_SDAT_SNP_DATA);
-  wire                   in_entry_open = occ_reg[in_entry] && !data_done_reg[in_entry];
-  wire                   in_trk_known = ({1'b0, in_htid_reg[`CVH_TRK_W-1:0]} < TRACKERS);
-  wire                   in_write_ok = in_is_write && in_to_victim && in_entry_open;
-  wire                   in_snoop_ok = in_is_snoop && !in_to_victim && in_trk_known;
+  wire [`CVH_VIC_W-1:0] in_entry = in_htid_reg[`CVH_VIC_W-1:0];
+  wire in_to_victim = (in_htid_reg[`CVH_HTID_W-1] == `CVH_HTID_VIC);
+  wire in_is_write = (in_opcode_reg == `CVH_SDAT_WRITE_DATA);
+  wire in_is_snoop = (in_opcode_reg == `CVH_SDAT_SNP_DATA);
+  wire in_entry_open = occ_reg[in_entry] && !data_done_reg[in_entry] && !kind_recall_reg[in_entry];
+  wire in_trk_known = ({1'b0, in_htid_reg[`CVH_TRK_W-1:0]} < TRACKERS);
+  wire in_write_ok = in_is_write && in_to_victim && in_entry_open;
+  wire in_snoop_ok = in_is_snoop && !in_to_victim && in_trk_known;
+  wire in_recall_ok = in_is_snoop && in_to_victim && recalling[in_entry];
 
-  reg                    vd_wr_valid_reg;
-  reg  [   `CVH_VIC_W:0] vd_wr_row_reg;
-  reg  [`CVH_DATA_W-1:0] vd_wr_data_reg;
-  reg                    vd_wr_poison_reg;
-  reg                    drsp_valid_reg;
-  reg  [ `CVH_TRK_W-1:0] drsp_trk_reg;
-  reg                    drsp_dirty_reg;
-  reg                    proto_err_valid_reg;
+  // Recall data is kept only when dirty
+  wire in_store = in_write_ok || (in_recall_ok && in_dirty_reg);
+
+  reg vd_wr_valid_reg;
+  reg vd_wr_write_reg;
+  reg [`CVH_VIC_W:0] vd_wr_row_reg;
+  reg [`CVH_DATA_W-1:0] vd_wr_data_reg;
+  reg vd_wr_poison_reg;
+  reg drsp_valid_reg;
+  reg [`CVH_TRK_W-1:0] drsp_trk_reg;
+  reg drsp_dirty_reg;
+  reg proto_err_valid_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -197,13 +285,15 @@ module cvh_victim #(
       drsp_valid_reg      <= 1'b0;
       proto_err_valid_reg <= 1'b0;
     end else begin
-      vd_wr_valid_reg     <= in_valid_reg && in_write_ok;
-      drsp_valid_reg      <= in_valid_reg && in_snoop_ok && in_beat_reg;
-      proto_err_valid_reg <= in_valid_reg && !in_write_ok && !in_snoop_ok && in_beat_reg;
+      vd_wr_valid_reg <= in_valid_reg && in_store;
+      drsp_valid_reg <= in_valid_reg && in_snoop_ok && in_beat_reg;
+      proto_err_valid_reg <= (in_valid_reg && !in_write_ok && !in_snoop_ok && !in_recall_ok
+                              && in_beat_reg) || rc_proto_err;
     end
   end
 
   always @(posedge clk) begin
+    vd_wr_write_reg  <= in_write_ok;
     vd_wr_row_reg    <= {in_entry, in_beat_reg};
     vd_wr_data_reg   <= in_data_reg;
     vd_wr_poison_reg <= in_poison_reg;
@@ -221,9 +311,9 @@ module cvh_victim #(
   assign drsp_dirty      = drsp_dirty_reg;
   assign proto_err_valid = proto_err_valid_reg;
 
-  // Write complete
+  // WriteData complete
   wire [`CVH_VIC_W-1:0] vd_wr_entry = vd_wr_row_reg[`CVH_VIC_W:1];
-  wire                  wdata_last = vd_wr_valid_reg && vd_wr_row_reg[0];
+  wire                  wdata_last = vd_wr_valid_reg && vd_wr_write_reg && vd_wr_row_reg[0];
   wire [   VICTIMS-1:0] data_done_mask = wdata_last ? (ONE << vd_wr_entry) : {VICTIMS{1'b0}};
 
   reg                   wdata_done_valid_reg;
@@ -245,14 +335,56 @@ module cvh_victim #(
   assign wdata_done_trk   = wdata_done_trk_reg;
 
   // --------------------------------------------------------------------------
+  // Recall
+  // --------------------------------------------------------------------------
+  cvh_victim_recall #(
+      .VICTIMS(VICTIMS)
+  ) u_recall (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .alloc_valid    (res_recall_valid),
+      .alloc_vic      (rc_pend_idx_reg),
+      .alloc_presence (res_recall_presence),
+      .la             (la_reg),
+      .snp_sent_valid (vic_snp_sent_valid),
+      .snp_sent_vic   (vic_snp_sent_vic),
+      .rsp_valid      (vic_rsp_valid),
+      .rsp_vic        (vic_rsp_vic),
+      .drsp_valid     (in_valid_reg && in_recall_ok && in_beat_reg),
+      .drsp_vic       (in_entry),
+      .drsp_dirty     (in_dirty_reg),
+      .recalling      (recalling),
+      .finish         (rc_finish),
+      .dirty          (rc_dirty),
+      .snp_req        (vic_snp_req),
+      .snp_targets    (vic_snp_targets),
+      .alloc_la       (rc_alloc_la),
+      .alloc_hit      (rc_alloc_hit),
+      .alloc_hit_vic  (rc_alloc_vic),
+      .query_line     (rc_query_line),
+      .query_hit      (rc_query_hit),
+      .query_vic      (rc_query_vic),
+      .proto_err_valid(rc_proto_err)
+  );
+
+  assign vic_recalling = recalling;
+
+  // A recall with dirty data goes on to its memory write. One without frees,
+  // but only after the older entries of its line, so that a line never loses
+  // the entry that carries its tail bit while an older write is queued.
+  wire [VICTIMS-1:0] rc_write_mask = rc_finish & rc_dirty;
+  wire [VICTIMS-1:0] rc_free_mask = occ_reg & kind_recall_reg & ~recalling & ~data_done_reg
+                                    & ~pred_valid_reg;
+
+  // --------------------------------------------------------------------------
   // Credits
   // --------------------------------------------------------------------------
-  reg              init_seen_reg;
-  reg              crd_reg;
-  reg  [CRD_W-1:0] crd_count_reg;
+  reg init_seen_reg;
+  reg crd_reg;
+  reg [CRD_W-1:0] crd_count_reg;
 
-  wire             init_rise = init_done && !init_seen_reg;
-  wire             msg_done = s_dat_take && s_dat_beat;
+  wire init_rise = init_done && !init_seen_reg;
+  wire msg_done = s_dat_take && s_dat_beat;
   wire [CRD_W-1:0] crd_new = init_rise ? `CVH_CRD_DAT : {{(CRD_W - 1) {1'b0}}, msg_done};
   wire [CRD_W-1:0] crd_avail = crd_count_reg + crd_new;
 
@@ -276,23 +408,49 @@ module cvh_victim #(
   // Entry update
   // --------------------------------------------------------------------------
   wire [VICTIMS-1:0] issue_mask = wr_issue_valid ? (ONE << wr_issue_vic) : {VICTIMS{1'b0}};
+  wire [VICTIMS-1:0] taken_mask = alloc_mask | rc_alloc_mask;
+  wire [VICTIMS-1:0] freed_mask = release_mask | rc_free_mask;
+  wire [VICTIMS-1:0] occ_next = (occ_reg | taken_mask) & ~freed_mask;
+
+  // Free entries next cycle, not counting the pending recall entry. The count
+  // is taken from registers only, and this cycle's allocations are subtracted
+  // at the end, so that m_rsp_ready reaches only the last adder.
+  reg  [ FREE_W-1:0] free_base;
+
+  always @* begin : b_free_count
+    integer v;
+    free_base = {FREE_W{1'b0}};
+    for (v = 0; v < VICTIMS; v = v + 1) begin
+      free_base = free_base + {{(FREE_W - 1) {1'b0}}, !occ_reg[v] || freed_mask[v]};
+    end
+  end
+
+  wire [FREE_W-1:0] free_taken = {{(FREE_W - 1) {1'b0}}, vic_alloc_valid}
+                                 + {{(FREE_W - 1) {1'b0}}, res_recall_valid}
+                                 + {{(FREE_W - 1) {1'b0}}, recall_take};
 
   always @(posedge clk) begin : b_entry_state
     integer v;
     if (!rst_n) begin
-      occ_reg        <= {VICTIMS{1'b0}};
-      data_done_reg  <= {VICTIMS{1'b0}};
-      issued_reg     <= {VICTIMS{1'b0}};
-      tail_reg       <= {VICTIMS{1'b0}};
-      pred_valid_reg <= {VICTIMS{1'b0}};
+      occ_reg         <= {VICTIMS{1'b0}};
+      kind_recall_reg <= {VICTIMS{1'b0}};
+      data_done_reg   <= {VICTIMS{1'b0}};
+      issued_reg      <= {VICTIMS{1'b0}};
+      tail_reg        <= {VICTIMS{1'b0}};
+      pred_valid_reg  <= {VICTIMS{1'b0}};
+      free_count_reg  <= ALL_FREE;
     end else begin
-      occ_reg       <= (occ_reg | alloc_mask) & ~release_mask;
-      data_done_reg <= (data_done_reg | data_done_mask) & ~alloc_mask;
-      issued_reg    <= (issued_reg | issue_mask) & ~alloc_mask & ~release_mask;
-      tail_reg      <= (tail_reg & ~pred_vec & ~release_mask) | alloc_mask;
+      occ_reg         <= occ_next;
+      kind_recall_reg <= (kind_recall_reg & ~alloc_mask) | rc_alloc_mask;
+      data_done_reg   <= (data_done_reg | data_done_mask | rc_write_mask) & ~taken_mask;
+      issued_reg      <= (issued_reg | issue_mask) & ~taken_mask & ~release_mask;
+      tail_reg        <= (tail_reg & ~pred_vec & ~rc_pred_vec & ~freed_mask) | taken_mask;
+      free_count_reg  <= free_base - free_taken;
       for (v = 0; v < VICTIMS; v = v + 1) begin
         if (alloc_mask[v]) begin
           pred_valid_reg[v] <= |pred_vec;
+        end else if (rc_alloc_mask[v]) begin
+          pred_valid_reg[v] <= |rc_pred_vec;
         end else if (release_valid && pred_idx_reg[v] == wr_done_vic) begin
           pred_valid_reg[v] <= 1'b0;
         end
@@ -307,6 +465,9 @@ module cvh_victim #(
         pred_idx_reg[v]                <= pred_first_idx;
         owner_reg[v]                   <= vic_alloc_trk;
         la_reg[v*`CVH_LA_W+:`CVH_LA_W] <= vic_alloc_la;
+      end else if (rc_alloc_mask[v]) begin
+        pred_idx_reg[v]                <= rc_pred_idx;
+        la_reg[v*`CVH_LA_W+:`CVH_LA_W] <= res_recall_la;
       end
     end
   end
