@@ -48,6 +48,7 @@ module tb_sf;
   wire                      res_valid;
   wire  [   `CVH_TRK_W-1:0] res_trk;
   wire                      res_wait_way;
+  wire                      res_wait_free;
   wire                      res_hold_way;
   wire  [        SET_W-1:0] res_set;
   wire  [              3:0] res_way;
@@ -78,6 +79,7 @@ module tb_sf;
   ) dut (
       .clk             (clk),
       .rst_n           (rst_n),
+      .slice_id        (3'd0),
       .init_done       (init_done),
       .new_valid       (new_valid),
       .new_ready       (new_ready),
@@ -93,9 +95,17 @@ module tb_sf;
       .rep_src         (rep_src),
       .bw_set          (bw_set),
       .bw_ways         (bw_ways),
+      .rc_query_line   (),
+      .rc_query_hit    (1'b0),
+      .rc_query_vic    ('0),
+      .rc_entry_ok     (1'b0),
+      .recall_take     (),
       .res_valid       (res_valid),
       .res_trk         (res_trk),
       .res_wait_way    (res_wait_way),
+      .res_wait_free   (res_wait_free),
+      .res_wait_recall (),
+      .res_wait_vic    (),
       .res_hold_way    (res_hold_way),
       .res_set         (res_set),
       .res_way         (res_way),
@@ -111,6 +121,10 @@ module tb_sf;
       .res_gstate      (res_gstate),
       .res_dirty       (res_dirty),
       .res_need_ack    (res_need_ack),
+      .res_recall_valid(),
+      .res_recall_la   (),
+      .res_recall_state(),
+      .res_recall_presence(),
       .fg_valid        (fg_valid),
       .fg_trk          (fg_trk),
       .fg_ready        (fg_ready),
@@ -688,7 +702,10 @@ module tb_sf;
     if (e.grant) row_count[p.fg_ready?ROW_GRANT_LOADED : ROW_GRANT_LATER]++;
     if (e.row == ROW_MU_IN_P && e.dirty) row_count[ROW_MU_DIRTY]++;
 
-    check(res_wait_way == e.wait_way, $sformatf("%s: res_wait_way %0d", id, res_wait_way));
+    // No victim entry is ever free here, so a miss that would recall waits
+    // for an entry; this bench does not exercise recall itself
+    check((res_wait_way || res_wait_free) == e.wait_way,
+          $sformatf("%s: res_wait_way %0d res_wait_free %0d", id, res_wait_way, res_wait_free));
     check(res_hold_way == e.hold, $sformatf("%s: res_hold_way %0d", id, res_hold_way));
     way = e.hit ? e.hit_way : int'(res_way);
     if (e.hold && e.hit)
