@@ -282,6 +282,35 @@ prefers a replay to a new candidate. After reset the initialization engine
 writes every row as invalid with valid check bits, one row per bank per
 cycle.
 
-In this release no way is ever recalled. An allocating miss that finds no
-invalid way outside the busy-way vector writes nothing and waits for a way,
-and an uncorrectable entry makes its pass write nothing and wait as well.
+An allocating miss that finds no invalid way outside the busy-way vector
+chooses a victim in P3 among the valid ways outside it, S before O and U,
+searching from a way picked by a 16-bit LFSR. The new line takes the way in
+the same pass. P4 takes the recall entry that ``cvh_victim`` offers
+(``recall_take``) and reports the victim on ``res_recall_valid``,
+``res_recall_la`` (the slice bits rebuilt from ``slice_id``),
+``res_recall_state`` and ``res_recall_presence``. A pass writes nothing and
+reports one wait when every way is held (``res_wait_way``), when no recall
+entry is free (``res_wait_free``), or when its line matches an entry that is
+still recalling (``res_wait_recall`` with ``res_wait_vic``). That match is
+looked up in P1 (``rc_query_line``) and registered into P2. An uncorrectable
+entry makes its pass write nothing and wait as well.
+
+Recall
+======
+
+``cvh_victim`` keeps two offers among its free entries: the lowest for
+WriteDataGo, which may take it only while more than four entries are free,
+and the highest for a recall. ``cvh_victim_recall`` holds the recall state
+of each entry: the SnpRecall request and targets, the count of responses
+still due and whether dirty data has arrived. ``cvh_snoop`` alternates
+SnpRecall from victim entries with tracker snoops. A response whose htid
+names a victim entry is counted there, and dirty SnpRespData is written into
+the entry's data rows. Once every response has arrived the entry writes its
+data to memory if any was dirty, joining the write order of its line, and
+otherwise frees.
+
+A request allocated while its line is recalling is compared against the
+recalling entries in the allocation cycle, next to the tracker's hazard
+compare, and waits for that entry (``wvic``) instead of being offered to P0.
+The waits for a recalling entry and for a free entry are levels, so a wait
+that starts after its event ends at once.

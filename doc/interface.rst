@@ -660,8 +660,7 @@ still queued in an entry has not reached memory.
 Four entries are kept for recall and set recovery. WriteDataGo, an atomic
 result and an I/O write take an entry only while more than four are free, so
 posted writes cannot stop replacement. A WriteBack whose lookup is done waits
-for an entry before WriteDataGo is sent. In this release, where nothing
-recalls, WriteDataGo may take any free entry.
+for an entry before WriteDataGo is sent.
 
 Retry and reservation
 =====================
@@ -834,9 +833,9 @@ Victim with a pending Grant   Cannot occur, because the granted tracker holds th
                               acknowledged.
 ============================  ====================================================
 
-Replacement is not built in this release. Until it is, an allocating miss that
-finds no invalid way that is free waits as a reservation holder does, with or
-without a reservation, and tests keep fewer than 12 lines in a set.
+In this release a miss that finds all 12 ways held by live trackers waits for
+a way as a reservation holder does, with or without a reservation. The retry
+of such a request without a reservation is not built.
 
 Far atomics
 ===========

@@ -106,7 +106,9 @@ done < <(grep '^SURVIVED' "$out/results.txt")
 
 killed=$(grep -c '^KILLED' "$out/results.txt")
 survived=$(grep -c '^SURVIVED' "$out/results.txt")
-nokill=$(grep -cE '^(NO KILL|STALE)' "$out/results.txt")
+nokill=$(grep -c '^NO KILL' "$out/results.txt")
+# A row whose line has gone from the RTL leaves the table's count
+gone=$(grep -c '^STALE' "$out/results.txt")
 notrun=$(grep -c '^NOT RUN' "$out/results.txt")
-echo "mutants: $killed killed, $survived survived ($unlisted not listed), $nokill no kill, $notrun not run (joined: $joined)"
+echo "mutants: $killed killed, $survived survived ($unlisted not listed), $nokill no kill, $gone line gone, $notrun not run (joined: $joined)"
 [ "$unlisted" -eq 0 ] && [ "$nokill" -eq 0 ]
