@@ -26,6 +26,7 @@ class Vcvh_top;
 constexpr int kCores         = 32;
 constexpr int kSlices        = 8;
 constexpr int kWords         = 8;
+constexpr int kWays          = 12;
 constexpr int kClasses       = 3;
 constexpr int kRspCredits    = 4;
 constexpr int kDatCredits    = 4;
@@ -520,6 +521,7 @@ class Reference {
   void on_mem_read(int slice, uint64_t line);
   void on_mem_read_error(int slice, uint64_t line);
   void on_mem_write(int slice, uint64_t line, const LineData& data, bool poison);
+  void on_mem_write_done(int slice, uint64_t line);
 
   // Cores
   void on_store_written(int core, uint64_t line, int word, uint64_t value);
@@ -539,6 +541,10 @@ class Reference {
   int directory_state(uint64_t line) const {
     auto found = lines_.find(line);
     return found == lines_.end() ? kDirI : found->second.directory.state;
+  }
+  bool line_recalling(uint64_t line) const {
+    auto found = lines_.find(line);
+    return found != lines_.end() && found->second.recalling;
   }
 
   struct Shadow {
@@ -591,10 +597,28 @@ class Reference {
     Directory directory;
     std::deque<TransactionPtr> queue;
     std::deque<std::pair<LineData, bool>> pending_writes;
-    bool under_grant = false;
+    bool     under_grant = false;
+    bool     recalling   = false;
+    uint64_t quiet_since = 0;
+    int      writes_open = 0;
+  };
+  struct Recall {
+    uint64_t line    = 0;
+    int      slice   = 0;
+    int      htid    = 0;
+    int      state   = kDirI;
+    uint32_t present = 0;
+    uint32_t sent    = 0;
+    uint32_t wait    = 0;
+    uint64_t started = 0;
   };
 
   void start(LineState& state, TransactionPtr transaction);
+  bool started(const Transaction& transaction) const;
+  void write_directory(uint64_t line, LineState& state, const Directory& next);
+  void on_recall(const Snoop& snoop);
+  void recall_response(int slice, int htid, int source, const char* what);
+  void finish_recall(std::map<std::pair<int, int>, Recall>::iterator found);
   void try_retire(uint64_t line);
   bool expects_ack(const Transaction& transaction) const;
   bool complete(const Transaction& transaction) const;
@@ -606,6 +630,8 @@ class Reference {
   std::unordered_map<uint64_t, LineState> lines_;
   std::map<std::pair<int, int>, TransactionPtr> by_txn_;
   std::map<std::pair<int, int>, TransactionPtr> by_htid_;
+  std::map<std::pair<int, int>, Recall> recalls_;
+  std::map<std::pair<int, int>, std::set<uint64_t>> filled_;
   int retries_[kCores][kSlices][kClasses] = {};
   int active_[kSlices] = {};
   uint64_t last_r_[kSlices] = {};

@@ -344,6 +344,8 @@ void Core::process_snoop(const Snoop& snoop) {
         respond(kSnpResp);
       break;
     case kSnpRecall:
+      if (!cached && writeback) env->cover("SnpRecall answered from the writeback buffer");
+      if (!held && found != writebacks_.end() && found->second.evict) env->cover("SnpRecall crosses an Evict");
       invalidate();
       if (held && dirty)
         respond_data(true);

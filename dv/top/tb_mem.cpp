@@ -194,6 +194,7 @@ void Memory::sample_inputs(Vcvh_top* top) {
         env->backing.poisoned.insert(write.line);
       else
         env->backing.poisoned.erase(write.line);
+      env->reference.on_mem_write_done(slice, write.line);
     }
     responses_.erase(responses_.begin() + b_active_);
     b_active_ = -1;

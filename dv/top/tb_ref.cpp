@@ -9,6 +9,8 @@ void Reference::reset() {
   lines_.clear();
   by_txn_.clear();
   by_htid_.clear();
+  recalls_.clear();
+  filled_.clear();
   for (auto& core : retries_)
     for (auto& slice : core)
       for (int& count : slice) count = 0;
@@ -27,6 +29,7 @@ Reference::Shadow& Reference::shadow_of(uint64_t line) {
 }
 
 bool Reference::idle() const {
+  if (!recalls_.empty()) return false;
   for (const auto& [line, state] : lines_)
     if (!state.queue.empty() || !state.pending_writes.empty()) return false;
   return true;
@@ -51,8 +54,17 @@ std::string Reference::describe_oldest(uint64_t& accepted) const {
   for (const auto& [key, transaction] : by_txn_) {
     if (transaction->accepted < accepted) {
       accepted = transaction->accepted;
-      text     = describe(*transaction) + (transaction->head ? "" : " (queued behind an earlier request)");
+      text     = describe(*transaction) + (transaction->head ? "" : " (queued behind an earlier request or a recall)");
     }
+  }
+  for (const auto& [key, recall] : recalls_) {
+    if (recall.started >= accepted) continue;
+    char buffer[160];
+    snprintf(buffer, sizeof buffer, "recall of line %011llx slice %d htid %d started at %llu (sent %08x of %08x, waiting %08x)",
+             (unsigned long long)recall.line, recall.slice, recall.htid, (unsigned long long)recall.started, recall.sent, recall.present,
+             recall.wait);
+    accepted = recall.started;
+    text     = buffer;
   }
   return text;
 }
@@ -69,6 +81,12 @@ void Reference::start(LineState& state, TransactionPtr transaction) {
   int              opcode   = t.request.opcode;
   t.head                    = true;
   t.next                    = dir;
+  t.reply                   = kReplyComp;
+  t.memory_states           = 0;
+  t.upgrade_dirty           = false;
+  t.invalidate_mask         = 0;
+  t.forward_op              = -1;
+  t.forward_mask            = 0;
 
   env->stats.lookups++;
   if (dir.state != kDirI) env->stats.sf_hits++;
@@ -191,7 +209,7 @@ void Reference::try_retire(uint64_t line) {
     state.queue.pop_front();
     if (t->acked && t->reply == kReplyForward && !t->forwarded && !t->data_sent)
       env->fail("reference: %s acknowledged with no data sent", describe(*t).c_str());
-    state.directory = t->next;
+    write_directory(t->request.line, state, t->next);
     state.under_grant = false;
     by_txn_.erase({t->request.source, t->request.txn});
     if (t->htid >= 0) {
@@ -199,8 +217,31 @@ void Reference::try_retire(uint64_t line) {
       if (owner != by_htid_.end() && owner->second == t) by_htid_.erase(owner);
     }
     active_[t->slice]--;
-    if (!state.queue.empty()) start(state, state.queue.front());
+    if (state.queue.empty()) state.quiet_since = env->cycle;
+    if (!state.queue.empty() && !state.recalling) start(state, state.queue.front());
   }
+}
+
+// A transaction that has produced no message can still be ordered after a
+// recall of its line, because its tracker has not been looked up yet.
+bool Reference::started(const Transaction& t) const {
+  return t.htid >= 0 || t.grant_sent || t.data_sent || t.comp_sent || t.go_sent || t.memory_reads || t.invalidate_sent ||
+         t.forward_sent;
+}
+
+void Reference::write_directory(uint64_t line, LineState& state, const Directory& next) {
+  state.directory = next;
+  auto key        = std::make_pair(line_slice(line), line_set(line));
+  if (next.state == kDirI) {
+    auto found = filled_.find(key);
+    if (found != filled_.end()) found->second.erase(line);
+    return;
+  }
+  std::set<uint64_t>& ways = filled_[key];
+  ways.insert(line);
+  if (static_cast<int>(ways.size()) > kWays)
+    env->fail("reference: slice %d set %d holds %zu lines after line %011llx was added", key.first, key.second, ways.size(),
+              (unsigned long long)line);
 }
 
 // ----------------------------------------------------------------------------
@@ -261,11 +302,17 @@ void Reference::on_accept(int slice, const Request& request) {
   active_[slice]++;
   LineState& state = lines_[request.line];
   if (state.under_grant) env->cover("request to a line under a permission-only grant");
+  if (state.recalling) env->cover("request to a line in recall");
   state.queue.push_back(t);
-  if (state.queue.size() == 1) start(state, t);
+  if (state.queue.size() == 1 && !state.recalling) start(state, t);
 }
 
 void Reference::on_in_response(int slice, const InResponse& response) {
+  if ((response.htid & 64) && response.opcode != kCompAck) {
+    if (response.opcode != kSnpResp) env->fail("reference: s_rsp opcode %d from core %d to victim htid %d", response.opcode, response.source, response.htid);
+    recall_response(slice, response.htid, response.source, "SnpResp");
+    return;
+  }
   TransactionPtr t = by_htid(slice, response.htid, response.opcode == kCompAck ? "CompAck" : "snoop response");
   if (!t) return;
   uint32_t source = 1u << response.source;
@@ -296,6 +343,20 @@ void Reference::on_in_response(int slice, const InResponse& response) {
 }
 
 void Reference::on_in_data(int slice, const InData& data) {
+  if ((data.htid & 64) && data.opcode == kSnpRespData) {
+    auto found = recalls_.find({slice, data.htid});
+    if (found != recalls_.end() && data.dirty && (found->second.wait >> data.source & 1)) {
+      uint64_t line     = found->second.line;
+      Shadow&  expected = shadow_of(line);
+      if (data.poison != expected.poison || (!expected.poison && data.data != expected.data))
+        env->fail("reference: recalled data of line %011llx from core %d differs from the last write", (unsigned long long)line, data.source);
+      lines_[line].pending_writes.push_back({data.data, data.poison});
+      lines_[line].writes_open++;
+      env->cover("SnpRespData dirty to SnpRecall");
+    }
+    recall_response(slice, data.htid, data.source, "SnpRespData");
+    return;
+  }
   TransactionPtr t = by_htid(slice, data.htid, data.opcode == kWriteData ? "WriteData" : "SnpRespData");
   if (!t) return;
   if (data.opcode != kWriteData || t->reply != kReplyWriteBack || !t->go_sent || t->write_data || data.source != t->request.source) {
@@ -305,6 +366,7 @@ void Reference::on_in_data(int slice, const InData& data) {
   }
   t->write_data = true;
   lines_[t->request.line].pending_writes.push_back({data.data, data.poison});
+  lines_[t->request.line].writes_open++;
 
   // The victim entry named by WriteDataGo is needed only for the WriteData;
   // the home may give it to another WriteBack once the entry has written its
@@ -317,6 +379,10 @@ void Reference::on_in_data(int slice, const InData& data) {
 // Home outputs
 // ----------------------------------------------------------------------------
 void Reference::on_snoop(const Snoop& snoop) {
+  if (snoop.opcode == kSnpRecall) {
+    on_recall(snoop);
+    return;
+  }
   LineState& state = lines_[snoop.line];
   if (state.queue.empty() || !state.queue.front()->head) {
     env->fail("reference: %s for line %011llx with no request being served", snoop_name(snoop.opcode), (unsigned long long)snoop.line);
@@ -349,6 +415,112 @@ void Reference::on_snoop(const Snoop& snoop) {
   } else {
     env->fail("reference: %s is not produced by any transaction of this build (%s)", snoop_name(snoop.opcode), describe(*t).c_str());
   }
+}
+
+// ----------------------------------------------------------------------------
+// Recall
+// ----------------------------------------------------------------------------
+void Reference::on_recall(const Snoop& snoop) {
+  env->cover("SnpRecall");
+  auto        key   = std::make_pair(snoop.slice, snoop.htid);
+  LineState&  state = lines_[snoop.line];
+  char        line_text[32];
+  snprintf(line_text, sizeof line_text, "%011llx", (unsigned long long)snoop.line);
+
+  if (!(snoop.htid & 64)) env->fail("reference: SnpRecall of line %s carries tracker htid %d", line_text, snoop.htid);
+  auto holder = by_htid_.find(key);
+  if (holder != by_htid_.end())
+    env->fail("reference: SnpRecall of line %s uses htid %d while %s still holds it", line_text, snoop.htid, describe(*holder->second).c_str());
+
+  // Further SnpRecall messages of one victim entry
+  auto found = recalls_.find(key);
+  if (found != recalls_.end()) {
+    Recall&  recall = found->second;
+    uint32_t open   = recall.present & ~recall.sent;
+    if (recall.line != snoop.line || (snoop.targets & ~open))
+      env->fail("reference: SnpRecall of line %s to %08x on htid %d, which recalls line %011llx with %08x still to snoop", line_text,
+                snoop.targets, snoop.htid, (unsigned long long)recall.line, open);
+    recall.sent |= snoop.targets;
+    recall.wait |= snoop.targets;
+    return;
+  }
+
+  if (state.recalling) {
+    env->fail("reference: SnpRecall of line %s while an earlier recall of it waits for responses", line_text);
+    return;
+  }
+  const Directory dir = state.directory;
+  if (dir.state == kDirI) {
+    env->fail("reference: SnpRecall of line %s, which is not in the snoop filter", line_text);
+    return;
+  }
+  if (!state.queue.empty() && state.queue.front()->head) {
+    Transaction& head = *state.queue.front();
+    if (started(head)) {
+      env->fail("reference: SnpRecall of line %s while a tracker serves it: %s", line_text, describe(head).c_str());
+      return;
+    }
+    head.head = false;
+    env->cover("request accepted ahead of a recall of its line");
+  }
+  if (snoop.targets & ~dir.present)
+    env->fail("reference: SnpRecall of line %s to %08x, presence vector %08x", line_text, snoop.targets, dir.present);
+
+  // S before O and U. Only lines idle for a long time are counted as free,
+  // because the victim is chosen some cycles before the snoop is seen.
+  if (dir.state != kDirS) {
+    env->cover("SnpRecall of an O or U line");
+    auto ways = filled_.find({line_slice(snoop.line), line_set(snoop.line)});
+    if (ways != filled_.end())
+      for (uint64_t other : ways->second) {
+        const LineState& candidate = lines_[other];
+        if (other == snoop.line || candidate.directory.state != kDirS || !candidate.queue.empty() || candidate.recalling) continue;
+        if (candidate.quiet_since + 200 > env->cycle) continue;
+        env->fail("reference: SnpRecall of line %s in state %d while line %011llx of the set has been S and idle since %llu", line_text,
+                  dir.state, (unsigned long long)other, (unsigned long long)candidate.quiet_since);
+        break;
+      }
+  } else {
+    env->cover("SnpRecall of an S line");
+  }
+
+  Recall recall;
+  recall.line    = snoop.line;
+  recall.slice   = snoop.slice;
+  recall.htid    = snoop.htid;
+  recall.state   = dir.state;
+  recall.present = dir.present;
+  recall.sent    = snoop.targets;
+  recall.wait    = snoop.targets;
+  recall.started = env->cycle;
+  recalls_[key]  = recall;
+  state.recalling = true;
+  write_directory(snoop.line, state, Directory{});
+}
+
+void Reference::recall_response(int slice, int htid, int source, const char* what) {
+  auto found = recalls_.find({slice, htid});
+  if (found == recalls_.end()) {
+    env->fail("reference: %s from core %d quoting victim htid %d at slice %d, which recalls nothing", what, source, htid, slice);
+    return;
+  }
+  Recall& recall = found->second;
+  if (!((recall.wait >> source) & 1)) {
+    env->fail("reference: %s from core %d to the recall of line %011llx, which does not wait for it", what, source,
+              (unsigned long long)recall.line);
+    return;
+  }
+  recall.wait &= ~(1u << source);
+  if (!recall.wait && recall.sent == recall.present) finish_recall(found);
+}
+
+void Reference::finish_recall(std::map<std::pair<int, int>, Recall>::iterator found) {
+  uint64_t   line  = found->second.line;
+  LineState& state = lines_[line];
+  recalls_.erase(found);
+  state.recalling   = false;
+  state.quiet_since = env->cycle;
+  if (!state.queue.empty()) start(state, state.queue.front());
 }
 
 void Reference::on_out_response(const OutResponse& response) {
@@ -389,7 +561,8 @@ void Reference::on_out_response(const OutResponse& response) {
       }
     by_txn_.erase(found);
     active_[t->slice]--;
-    if (head && !state.queue.empty()) start(state, state.queue.front());
+    if (state.queue.empty()) state.quiet_since = env->cycle;
+    if (head && !state.queue.empty() && !state.recalling) start(state, state.queue.front());
     return;
   }
 
@@ -501,7 +674,18 @@ void Reference::on_mem_read(int slice, uint64_t line) {
     env->fail("reference: memory read for %s, which needs no data", describe(*t).c_str());
     return;
   }
+  if (state.writes_open)
+    env->fail("reference: memory read of line %011llx for %s while %d write(s) of the line wait for BRESP", (unsigned long long)line,
+              describe(*t).c_str(), state.writes_open);
   if (++t->memory_reads > 1 + t->memory_errors) env->fail("reference: line %011llx read %d times for %s", (unsigned long long)line, t->memory_reads, describe(*t).c_str());
+}
+
+void Reference::on_mem_write_done(int slice, uint64_t line) {
+  LineState& state = lines_[line];
+  if (state.writes_open > 0)
+    state.writes_open--;
+  else
+    env->fail("reference: BRESP for line %011llx at slice %d with no write of it taken", (unsigned long long)line, slice);
 }
 
 void Reference::on_mem_read_error(int slice, uint64_t line) {
@@ -577,6 +761,9 @@ void Reference::sample_occupancy() {
 }
 
 void Reference::final_check() {
+  for (const auto& [key, recall] : recalls_)
+    env->fail("reference: recall of line %011llx at slice %d htid %d still waits for %08x at the end", (unsigned long long)recall.line,
+              key.first, recall.htid, recall.wait | (recall.present & ~recall.sent));
   for (const auto& [line, state] : lines_) {
     if (!state.queue.empty()) env->fail("reference: line %011llx still has %zu requests at the end", (unsigned long long)line, state.queue.size());
     if (!state.pending_writes.empty())

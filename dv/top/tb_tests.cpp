@@ -141,6 +141,16 @@ void start_random(bool shared) {
   }
 }
 
+// Few sets per slice with more lines than ways, so that misses recall
+void start_random_sets(int sets) {
+  start_random(true);
+  shared_lines.clear();
+  for (int slice = 0; slice < kSlices; slice++)
+    for (int index = 0; index < sets; index++)
+      for (int tag = 1; tag <= env->config.per_set; tag++)
+        shared_lines.push_back(make_line(slice, (index * 61 + 9) % TB_SF_SETS, static_cast<uint64_t>(900 + tag)));
+}
+
 // ----------------------------------------------------------------------------
 // Throughput mix
 // ----------------------------------------------------------------------------
@@ -409,6 +419,64 @@ void setup_set_misses() {
 }
 
 // ----------------------------------------------------------------------------
+// Recall
+// ----------------------------------------------------------------------------
+// Core 0 fills every way of the set with dirty lines, so the miss of core 1
+// to the last line must recall one of them.
+std::vector<uint64_t> full_set(int round) {
+  std::vector<uint64_t> lines;
+  int slice = round % kSlices;
+  int set   = (150 + round) % TB_SF_SETS;
+  for (int tag = 1; tag <= kWays + 1; tag++) lines.push_back(make_line(slice, set, static_cast<uint64_t>(700 + tag)));
+  return lines;
+}
+
+void setup_recall_writeback() {
+  Serial serial;
+  for (int round = 0; round < 16; round++) {
+    std::vector<uint64_t> lines = full_set(round);
+    uint64_t incoming = lines.back();
+    lines.pop_back();
+    serial.then(0, [&](Script& s) {
+      for (uint64_t line : lines) s.store(line, 1);
+    });
+    serial.race(1, [&](Script& s) { s.store(incoming, 1).fence(); }, 0, round, [&](Script& s) {
+      for (uint64_t line : lines) s.flush(line);
+    });
+    serial.then(2, [&](Script& s) {
+      for (uint64_t line : lines) s.load(line, 1);
+      s.load(incoming, 1);
+    });
+  }
+}
+
+void setup_recall_request() {
+  Serial serial;
+  for (int round = 0; round < 16; round++) {
+    std::vector<uint64_t> lines = full_set(round);
+    uint64_t incoming = lines.back();
+    lines.pop_back();
+    serial.then(0, [&](Script& s) {
+      for (uint64_t line : lines) s.store(line, 1);
+    });
+    serial.race(1, [&](Script& s) { s.store(incoming, 1).fence(); }, 4, round, [&](Script& s) {
+      for (uint64_t line : lines) s.prefetch(line);
+      for (uint64_t line : lines) s.load(line, 1);
+    });
+    serial.then(2, [&](Script& s) {
+      for (uint64_t line : lines) s.load(line, 1);
+      s.load(incoming, 1);
+    });
+  }
+}
+
+void configure_recall(Config& config) {
+  config.max_cycles  = 100000;
+  config.cache_lines = 32;
+  config.wb_entries  = 16;
+}
+
+// ----------------------------------------------------------------------------
 // Litmus tests
 // ----------------------------------------------------------------------------
 struct LitmusRound {
@@ -625,6 +693,18 @@ std::vector<TestCase> build_tests() {
   test->configure = [](Config& config) { config.max_cycles = 400000; };
   test            = directed("random_shared", [] { start_random(true); }, {"ReadUnique with one other holder", "MakeUnique R in P"});
   test->configure = [](Config& config) { config.max_cycles = 400000; };
+
+  test            = directed("random_recall", [] { start_random_sets(4); },
+                             {"SnpRecall", "SnpRecall of an S line", "SnpRecall of an O or U line", "SnpRespData dirty to SnpRecall"});
+  test->configure = [](Config& config) {
+    config.max_cycles = 400000;
+    config.per_set    = 24;
+  };
+  test            = directed("recall_writeback", setup_recall_writeback,
+                             {"SnpRecall", "SnpRecall answered from the writeback buffer", "WriteBack stale", "SnpRespData dirty to SnpRecall"});
+  test->configure = configure_recall;
+  test            = directed("recall_request", setup_recall_request, {"SnpRecall", "request to a line in recall", "SnpRespData dirty to SnpRecall"});
+  test->configure = configure_recall;
 
   test            = directed("exhaustion", setup_exhaustion, {"RetryAck", "PCrdGrant"});
   test->configure = [](Config& config) {
