@@ -33,10 +33,10 @@ No.   Failing case                                  Severity  Fix               
       its way, so both take one invalid way, or               busy. P4 is not forwarded to P3, which    assertion that no two live
       the second recalls the line the first has               would not meet the clock.                 trackers hold one set and way
       just granted.
-2     A tracker waiting to be looked up again       high      Every lookup is compared with the victim  not built yet (replacement).
-      loses its line to a recall started by                   entries still recalling. On a match the   Planned: a replay racing a recall
-      another miss. Its lookup then misses and it             pass writes nothing and the tracker       of its own line, and the message
-      is granted while the old owner still holds              waits for that entry.                     model with recall
+2     A tracker waiting to be looked up again       high      Every lookup is compared with the victim  recall_request and random_recall,
+      loses its line to a recall started by                   entries still recalling. On a match the   the message model with recall, and
+      another miss. Its lookup then misses and it             pass writes nothing and the tracker       the assertion that a recalling
+      is granted while the old owner still holds              waits for that entry.                     line has no looked-up tracker
       the line in M.
 3     A core sends Evict of a line and then         high      Requester obligation 3: no new request    the crossbar-side assertion, on in
       ReadUnique of it on another credit. The read            for a line while its WriteBack or Evict   every top-level test

@@ -27,7 +27,7 @@ Coherence for Efficient Fences", sections 3.2 and 4.
    |   reservations        |  ^                                  fast Grant   |
    |                       v  |                                         v     |
    |  cvh_snoop (m_snp, s_rsp)   cvh_egress (m_rsp)   cvh_dsend (m_dat)       |
-   |  cvh_victim (s_dat, 64 entries)   cvh_databuf (cvh_ram_1r1w, SECDED)     |
+   |  cvh_victim (s_dat, 64 entries, recall)   cvh_databuf (1R1W, SECDED)     |
    |  cvh_mem (AXI4 master, 48 reads, write ordering and read holds)          |
    +-------------------------------------|------------------------------------+
                                          v  m_axi (one per slice)
@@ -58,6 +58,10 @@ Coherence for Efficient Fences", sections 3.2 and 4.
   transaction table for ReadShared, ReadUnique, MakeUnique, WriteBack and
   Evict in every state, including the forwarder field, two-phase ReadUnique,
   CompUpgrade marked dirty on O and stale writebacks.
+- Replacement and recall: a victim chosen among the ways no tracker holds,
+  S before O and U, pseudo-randomly; recall entries that send SnpRecall,
+  collect the responses and write dirty data to memory; requests to a line
+  being recalled wait for the recall, at allocation and at lookup.
 - The permission-only Grant loaded from P4 straight into the `m_rsp` output
   register, CompData held until its Grant has been accepted.
 - Multicast snoops, two snoop responses or acknowledgements per `s_rsp`
@@ -116,9 +120,8 @@ Every line is a feature not built yet, a missed target or a test that fails.
 
 | Item | Kind | Reason or figure |
 |---|---|---|
-| Replacement and recall | not built | An allocating miss in a set with no invalid way that no tracker holds waits for a way. A set filled with idle lines therefore never frees a way, and the request waits forever. Every test keeps fewer than 12 lines in a set. |
-| Full-set retry of requests without a reservation | not built | Such a request waits for a way instead of being retried. |
-| Victim entries kept for recall | not built | WriteDataGo may take any free victim entry. |
+| Full-set retry of requests without a reservation | not built | A miss that finds all 12 ways held by live trackers waits for a way instead of being retried. |
+| Recall corner tests | partial | `random_recall`, `recall_writeback` and `recall_request` run in CI. Not yet tested: a hot set with a bound on each requester's wait, all 12 ways busy, a full victim buffer, and the four entries kept for recall, which no test comes near. |
 | Far atomics | not built | An Atomic request is answered with one Comp and has no effect. |
 | I/O-coherent bridge | not built | `s_axi` holds its ready outputs low and its valid outputs low. |
 | Memory error handling | not built | Read SLVERR and DECERR poison the beat with no retry. A write error frees the victim entry and pulses an error, so that line's data is lost. There is no failed-line table and no sticky poison flag. |
