@@ -90,7 +90,7 @@ Unit               Cells     Flops
 slice total        217,105   33,246
 =================  ========  =======
 
-A slice is about three times the plan's estimate, so layout must run unit by
+A slice is about three times the estimate of 70,000 cells made before design, so layout must run unit by
 unit or at sizes reduced further than 256 sets.
 
 Slice interfaces
