@@ -133,7 +133,7 @@ Every line is a feature not built yet, a missed target or a test that fails.
 | Throughput | missed target | 0.68 requests per cycle per slice on the slowest slice against 0.9 (`make test`, test `throughput`, a known-failing test). Trackers average 59 of 64, so the slice is bound by tracker occupancy. The test's generator uses 2 to 3 cycle hops and its own mix, not the 4-cycle hops of the specification's throughput conditions. |
 | Surviving mutants | unmet | m17, m19, m23, m24 and m27 survive (`make mutants`). Each mutates a reset or default value that is read only under a valid bit. None is proved equivalent by eqy or mcy, and the rule allows at most two waivers. They are listed in `dv/mutants/survivors.txt` and do not fail CI. |
 | Mutant coverage | partial | The 30 rows were drawn from the snoop-filter and tracker units only, the two units with testbenches of their own. The table was run once before it was committed; it has not been edited since it was drawn. |
-| CI time | missed aim | `.ci/run` took 14 minutes on 8 cores (44 CPU-minutes), so about 25 minutes on 2 cores, against an aim of 10. The mutant builds take half of it. |
+| CI time | missed aim | `.ci/run` took 13 minutes on 8 cores (44 CPU-minutes), so about 25 minutes on 2 cores, against an aim of 10. The mutant builds take half of it. |
 | Coverage, formal proofs, `make pnr` | not done | No line or branch coverage, no SymbiYosys proof and no layout have been run. |
 | Synthesis | partial | One slice is 217,000 cells, three times the estimate of about 70,000 made before design. Timing was taken before placement, without hold checks and before the last arbiter change. The eight-slice top level has not been synthesized. |
 | Protocol model sizes | partial | The message model runs 3 cores with 1 line and 2 cores with 2 lines in a 1-way set, and holds snoop responses only for stores to the snooped line. It leaves out atomics, I/O, set recovery, retry and credits. |
