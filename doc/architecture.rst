@@ -314,3 +314,40 @@ recalling entries in the allocation cycle, next to the tracker's hazard
 compare, and waits for that entry (``wvic``) instead of being offered to P0.
 The waits for a recalling entry and for a free entry are levels, so a wait
 that starts after its event ends at once.
+
+I/O bridge to slice
+===================
+
+``cvh_iobridge`` splits ``s_axi`` bursts into line operations and sends each
+to the slice that owns the line. Every slice has one request port and one
+completion port towards the bridge, with the signals in the following
+table. Both are valid/ready. The bridge gives every line operation a tag
+that is unique among its operations in flight, and it has room for the
+completion of every tag it has sent.
+
+======================  =====  =====  ===============================================
+Signal                  Dir    Width  Meaning
+======================  =====  =====  ===============================================
+``io_req_valid``        in     1      line operation offered
+``io_req_ready``        out    1      the slice's I/O input buffer takes it
+``io_req_write``        in     1      1 write, 0 read
+``io_req_la``           in     42     line address
+``io_req_tag``          in     6      bridge tag, echoed in the completion
+``io_req_strb``         in     64     write: byte strobes of the line
+``io_req_data``         in     512    write: line data, byte *i* in bits
+                                      ``[8i+7:8i]``
+``io_cpl_valid``        out    1      completion beat offered
+``io_cpl_ready``        in     1      the bridge takes it
+``io_cpl_tag``          out    6      tag of the line operation
+``io_cpl_write``        out    1      write completion, one beat, no data
+``io_cpl_beat``         out    1      read: beat index, 0 then 1
+``io_cpl_data``         out    256    read: half line of this beat
+``io_cpl_poison``       out    1      read: this beat is poisoned
+======================  =====  =====  ===============================================
+
+A read completes with two beats, beat 0 first, and a write with one beat. The
+beats of two completions of one slice are not interleaved. A slice returns
+a completion once its tracker has finished the line operation, as the
+specification's section on the I/O-coherent bridge states, so the bridge
+sees a write as complete when the slice has put its line into a victim
+entry.

@@ -121,6 +121,9 @@ Port                 Dir    Width  Description
 ``s_dat_opcode``     in     1      0: WriteData, 1: SnpRespData
 ``s_dat_htid``       in     7      home transaction ID being answered
 ``s_dat_src``        in     5      sending core
+``s_dat_addr``       in     48     line address, bits [5:0] zero: the line
+                                   written (WriteData) or answered
+                                   (SnpRespData)
 ``s_dat_dirty``      in     1      SnpRespData only: the sender's copy was dirty
 ``s_dat_beat``       in     1      beat index, 0 then 1
 ``s_dat_data``       in     256    bytes 0 to 31 of the line on beat 0,
@@ -590,7 +593,10 @@ Channel     Code   Message         Meaning
 ``s_dat``   1      SnpRespData     snoop answered with the line
 ==========  =====  ==============  ==============================================
 
-Each message is applied to the tracker or victim entry named by its htid.
+Each message is applied to the tracker or victim entry named by its htid. A
+WriteData or a SnpRespData for a victim entry whose ``s_dat_addr`` is not the
+entry's line is a protocol error and is dropped. SnpRespData to
+SnpInvalidateSet names the dirty line it carries in ``s_dat_addr``.
 
 Outbound message fields
 -----------------------

@@ -124,6 +124,7 @@ struct InData {
   int      opcode = 0;
   int      htid   = 0;
   int      source = 0;
+  uint64_t line   = 0;
   bool     dirty  = false;
   LineData data{};
   bool     poison = false;

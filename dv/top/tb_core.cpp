@@ -279,11 +279,13 @@ void Core::process_snoop(const Snoop& snoop) {
               (unsigned long long)snoop.line);
 
   auto respond = [&](int opcode) { env->crossbar.send_response(index, slice, {opcode, snoop.htid, index}); };
+  uint64_t data_line = snoop.line;
   auto respond_data = [&](bool was_dirty) {
     InData message;
     message.opcode = kSnpRespData;
     message.htid   = snoop.htid;
     message.source = index;
+    message.line   = data_line;
     message.dirty  = was_dirty;
     message.data   = data;
     message.poison = poison;
@@ -358,7 +360,8 @@ void Core::process_snoop(const Snoop& snoop) {
         if (line_slice(it->first) == snoop.slice && line_set(it->first) == set && !line_txn_.count(it->first)) {
           if (it->second.state == CacheState::M || it->second.state == CacheState::O) {
             data   = it->second.data;
-            poison = it->second.poison;
+            poison    = it->second.poison;
+            data_line = it->first;
             respond_data(true);
           }
           it = cache_.erase(it);
@@ -551,6 +554,7 @@ void Core::receive_response(const OutResponse& response) {
       message.opcode = kWriteData;
       message.htid   = response.htid;
       message.source = index;
+      message.line   = entry.line;
       message.data   = writeback->second.data;
       message.poison = writeback->second.poison;
       env->crossbar.send_data(index, entry.slice, message);

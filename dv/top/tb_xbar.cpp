@@ -205,6 +205,7 @@ void Crossbar::drive(Vcvh_top* top) {
       PORT_SET(s_dat_opcode, slice, 1, data.opcode);
       PORT_SET(s_dat_htid, slice, 7, data.htid);
       PORT_SET(s_dat_src, slice, 5, data.source);
+      PORT_SET(s_dat_addr, slice, 48, data.line << 6);
       PORT_SET(s_dat_dirty, slice, 1, data.dirty);
       PORT_SET(s_dat_beat, slice, 1, lane.dat_beat);
       PORT_SET(s_dat_poison, slice, 1, data.poison);

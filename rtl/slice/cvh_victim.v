@@ -47,6 +47,7 @@ module cvh_victim #(
     input  wire [           `CVH_SDAT_OP_W-1:0] s_dat_opcode,
     input  wire [              `CVH_HTID_W-1:0] s_dat_htid,
     input  wire [              `CVH_CORE_W-1:0] s_dat_src,
+    input  wire [                `CVH_PA_W-1:0] s_dat_addr,
     input  wire                                 s_dat_dirty,
     input  wire                                 s_dat_beat,
     input  wire [              `CVH_DATA_W-1:0] s_dat_data,
@@ -233,6 +234,7 @@ module cvh_victim #(
   reg                       in_beat_reg;
   reg  [   `CVH_DATA_W-1:0] in_data_reg;
   reg                       in_poison_reg;
+  reg  [     `CVH_LA_W-1:0] in_la_reg;
 
   wire                      s_dat_take = s_dat_valid && ready_reg;
 
@@ -252,6 +254,9 @@ module cvh_victim #(
       in_beat_reg   <= s_dat_beat;
       in_data_reg   <= s_dat_data;
       in_poison_reg <= s_dat_poison;
+      if (!s_dat_beat) begin
+        in_la_reg <= s_dat_addr[`CVH_PA_W-1:`CVH_LINE_OFS_W];
+      end
     end
   end
 
@@ -260,11 +265,13 @@ module cvh_victim #(
   wire in_to_victim = (in_htid_reg[`CVH_HTID_W-1] == `CVH_HTID_VIC);
   wire in_is_write = (in_opcode_reg == `CVH_SDAT_WRITE_DATA);
   wire in_is_snoop = (in_opcode_reg == `CVH_SDAT_SNP_DATA);
+  // Data for a victim entry must name the entry's line
+  wire in_line_ok = (la_reg[in_entry*`CVH_LA_W+:`CVH_LA_W] == in_la_reg);
   wire in_entry_open = occ_reg[in_entry] && !data_done_reg[in_entry] && !kind_recall_reg[in_entry];
   wire in_trk_known = ({1'b0, in_htid_reg[`CVH_TRK_W-1:0]} < TRACKERS);
-  wire in_write_ok = in_is_write && in_to_victim && in_entry_open;
+  wire in_write_ok = in_is_write && in_to_victim && in_entry_open && in_line_ok;
   wire in_snoop_ok = in_is_snoop && !in_to_victim && in_trk_known;
-  wire in_recall_ok = in_is_snoop && in_to_victim && recalling[in_entry];
+  wire in_recall_ok = in_is_snoop && in_to_victim && recalling[in_entry] && in_line_ok;
 
   // Recall data is kept only when dirty
   wire in_store = in_write_ok || (in_recall_ok && in_dirty_reg);
@@ -492,5 +499,6 @@ module cvh_victim #(
   assign err_wr_valid = err_wr_valid_reg;
 
   wire unused_src = ^s_dat_src;
+  wire unused_ofs = ^s_dat_addr[`CVH_LINE_OFS_W-1:0];
 
 endmodule
