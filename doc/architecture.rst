@@ -351,3 +351,61 @@ a completion once its tracker has finished the line operation, as the
 specification's section on the I/O-coherent bridge states, so the bridge
 sees a write as complete when the slice has put its line into a victim
 entry.
+
+Error reports
+=============
+
+Every unit that finds an error reports it to the slice's error unit
+(``cvh_err``) in a slot of the bus ``err_reports``. A slot carries one
+report per cycle, and a source that can find errors of two classes in one
+cycle has a slot for each. The fields of a report are given in the following
+table, lowest bit first.
+
+==============  =====  ======================================================
+Field           Width  Meaning
+==============  =====  ======================================================
+``valid``       1      report present
+``class``       4      error class (specification, section Errors and poison)
+``count``       4      errors of the class in this report, 1 to 15
+``unit``        4      unit code of the record
+``syndrome``    8      syndrome of the first error
+``htid``        7      tracker or victim entry
+``htid_valid``  1      ``htid`` is meaningful
+``way``         4      snoop-filter way, or word of a data row
+``beat``        1      beat of a data row
+``la``          42     line address
+==============  =====  ======================================================
+
+The slots, in order of priority for the first record of a class, are given in
+the following table.
+
+=====  ===========================  ==================================
+Slot   Source                       Classes
+=====  ===========================  ==================================
+0      snoop-filter pass            SF_CORR
+1      snoop-filter pass            SF_UNCORR
+2      scrubber                     SF_CORR
+3      scrubber                     SF_UNCORR
+4      line buffer read             DB_CORR
+5      line buffer read             DB_UNCORR
+6      victim data read             DB_CORR
+7      victim data read             DB_UNCORR
+8      memory read                  MEM_RECOVERED, MEM_RD_FAIL
+9      memory write                 MEM_RECOVERED, MEM_WR_FAIL, FLT_FULL
+10     tracker timeout              TIMEOUT
+11     ingress                      PROTO
+12     snoop response intake        PROTO
+13     tracker response intake      PROTO
+14     data intake                  PROTO
+=====  ===========================  ==================================
+
+The error unit registers the bus, takes for each class the report of the
+lowest slot as the first record and adds the counts of every report of the
+class to its counter. OVERFLOW is set when the record was already valid or
+when the class counted more than one error in the cycle.
+
+Injection controls reach every slice from the register block. ``inj_arm``
+of a slice is high while INJ_CTRL ARM is set, the slice is selected and it
+has not yet made its single injection. Each target instantiates
+``cvh_inject``, which counts the target's writes, picks the position and
+returns the flip to apply to the codeword being written.

@@ -13,6 +13,7 @@ rtl/common/cvh_secded_enc.v
 rtl/common/cvh_secded_dec.v
 rtl/common/cvh_ram_1rw.v
 rtl/common/cvh_ram_1r1w.v
+rtl/common/cvh_inject.v
 
 // ----------------------------------------------------------------------------
 // Slice units

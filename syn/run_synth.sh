@@ -6,7 +6,8 @@
 set -euo pipefail
 
 if [ $# -lt 1 ]; then
-  echo "usage: $0 <build-dir> [sf-sets ...]" >&2
+  echo "usage: $0 <build-dir> [config ...]" >&2
+  echo "  config: SF_SETS, or SF_SETS:NAME=VALUE,... for other slice parameters" >&2
   exit 2
 fi
 
@@ -16,7 +17,7 @@ shift
 if [ $# -gt 0 ]; then
   sizes=("$@")
 else
-  sizes=(256 8192)
+  sizes=(256 8192 256:TRACKERS=32,VICTIMS=32,MEM_READS=24 256:TRACKERS=16,VICTIMS=16,MEM_READS=12)
 fi
 
 export TMPDIR=${TMPDIR:-/tmp}
@@ -68,11 +69,19 @@ export CVH_RAM_LIBS="${ram_libs[*]}"
 # Runs
 # ----------------------------------------------------------------------------
 status=0
-for sets in "${sizes[@]}"; do
-  out=$build/sets_$sets
+for config in "${sizes[@]}"; do
+  sets=${config%%:*}
+  params=""
+  name=sets_$sets
+  if [ "$config" != "$sets" ]; then
+    params=${config#*:}
+    name=${name}_$(echo "$params" | tr ',=' '_-')
+  fi
+  out=$build/$name
   mkdir -p "$out"
   export CVH_OUT=$out
   export CVH_SF_SETS=$sets
+  export CVH_PARAMS="${params//,/ }"
 
   start=$(date +%s)
   if ! yosys -q -l "$out/yosys.log" -c "$root/syn/synth.tcl" > /dev/null 2>&1; then
@@ -95,11 +104,23 @@ for sets in "${sizes[@]}"; do
   macro_area=$(awk '/Chip area/ { printf "%.0f", $NF; exit }' "$out/stat_macro.txt")
   wns=$(awk '/^worst slack/ { print $NF; exit }' "$out/sta.log")
   failing=$(awk '/^failing endpoints/ { print $NF; exit }' "$out/sta.log")
-  printf '%-14s %-9s %-9s\n' "SF_SETS=$sets" "cells" "um2" > "$out/summary.txt"
+  printf '%s\n' "$config" > "$out/summary.txt"
+  printf '%-14s %-9s %-9s\n' "" "cells" "um2" >> "$out/summary.txt"
   printf '%-14s %-9s %-9s\n' "standard" "$std_cells" "$std_area" >> "$out/summary.txt"
   printf '%-14s %-9s %-9s\n' "macros" "$macros" "$macro_area" >> "$out/summary.txt"
   printf '%-14s %s ps, %s failing endpoints\n' "worst slack" "$wns" "$failing" >> "$out/summary.txt"
   printf '%-14s synthesis %s s, timing %s s\n' "run time" $((middle - start)) $((end - middle)) >> "$out/summary.txt"
+
+  # Cells and flops per unit, from the report taken before the slice is flattened
+  awk '
+    /^=== / { name = $2; sub(/\$cvh_slice\.u_.*/, "", name); next }
+    /Number of cells/ || / cells$/ { if (cells[name] == "") { cells[name] = $1 + 0; order[++n] = name } ; next }
+    /DFF[A-Za-z0-9_]*_ASAP7/ { flops[name] += $2 + 0 }
+    END {
+      printf "%-22s %9s %8s\n", "unit", "cells", "flops"
+      for (i = 1; i <= n; i++) printf "%-22s %9d %8d\n", order[i], cells[order[i]], flops[order[i]]
+    }' "$out/stat_units.txt" > "$out/units.txt"
+  cat "$out/units.txt" >> "$out/summary.txt"
   cat "$out/summary.txt"
   if [ -z "$wns" ] || [ -z "$std_cells" ]; then
     echo "FAIL no result at SF_SETS=$sets"

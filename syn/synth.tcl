@@ -33,8 +33,19 @@ foreach lib [concat $std_libs $ram_libs] {
 }
 
 cd $root
-read_slang -j 2 -D CVH_ASAP7 -f rtl/cvh_top.f --top $top -G SF_SETS=$sets
+set params [list -G SF_SETS=$sets]
+if {[info exists ::env(CVH_PARAMS)]} {
+  foreach item $::env(CVH_PARAMS) {
+    lappend params -G $item
+  }
+}
+read_slang -j 2 --keep-hierarchy -D CVH_ASAP7 -f rtl/cvh_top.f --top $top {*}$params
 hierarchy -check -top $top
+
+# Each unit instantiated by the slice stays a module of its own, so that the
+# report gives cells per unit; everything below a unit is flattened into it.
+setattr -mod -set keep_hierarchy 1 {*$cvh_slice.u_*}
+setattr -mod -unset keep_hierarchy {*$cvh_slice.u_*.*}
 
 # ----------------------------------------------------------------------------
 # Generic synthesis
@@ -79,6 +90,10 @@ autoname
 # Reports and netlist
 # ----------------------------------------------------------------------------
 check -assert -mapped
+tee -o $out/stat_units.txt stat {*}$lib_args
+setattr -mod -unset keep_hierarchy *
+flatten
+opt_clean -purge
 tee -o $out/stat.txt stat {*}$lib_args
 tee -o $out/stat_std.txt stat {*}$lib_args t:*_ASAP7_75t_R
 tee -o $out/stat_macro.txt stat {*}$lib_args t:fake*

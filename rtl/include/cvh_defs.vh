@@ -174,6 +174,43 @@
 `define CVH_LINE_STRB_W     64
 
 // ----------------------------------------------------------------------------
+// Error reports to the error unit, one slot per source. A report is built as
+// {la, beat, way, htid_valid, htid, syndrome, unit, count, class, valid}.
+// ----------------------------------------------------------------------------
+`define CVH_ERR_REP_W           76
+`define CVH_ERR_REP_VALID       0
+`define CVH_ERR_REP_CLASS       4:1
+`define CVH_ERR_REP_COUNT       8:5
+`define CVH_ERR_REP_UNIT        12:9
+`define CVH_ERR_REP_SYNDROME    20:13
+`define CVH_ERR_REP_HTID        27:21
+`define CVH_ERR_REP_HTID_VALID  28
+`define CVH_ERR_REP_WAY         32:29
+`define CVH_ERR_REP_BEAT        33
+`define CVH_ERR_REP_LA          75:34
+`define CVH_ERR_REP_COUNT_W     4
+`define CVH_ERR_REP_CLASS_LSB   1
+`define CVH_ERR_REP_COUNT_LSB   5
+`define CVH_ERR_REP_LA_LSB      34
+
+`define CVH_ERR_SLOTS           15
+`define CVH_ERR_SLOT_SF_CORR    0
+`define CVH_ERR_SLOT_SF_UNCORR  1
+`define CVH_ERR_SLOT_SCR_CORR   2
+`define CVH_ERR_SLOT_SCR_UNCORR 3
+`define CVH_ERR_SLOT_LB_CORR    4
+`define CVH_ERR_SLOT_LB_UNCORR  5
+`define CVH_ERR_SLOT_VD_CORR    6
+`define CVH_ERR_SLOT_VD_UNCORR  7
+`define CVH_ERR_SLOT_MEM_READ   8
+`define CVH_ERR_SLOT_MEM_WRITE  9
+`define CVH_ERR_SLOT_TIMEOUT    10
+`define CVH_ERR_SLOT_INGRESS    11
+`define CVH_ERR_SLOT_RSP_SNOOP  12
+`define CVH_ERR_SLOT_RSP_TRK    13
+`define CVH_ERR_SLOT_DAT        14
+
+// ----------------------------------------------------------------------------
 // Tracker minimums per class
 // ----------------------------------------------------------------------------
 `define CVH_TRK_MIN_WREVICT 4

@@ -5,28 +5,18 @@
 `include "cvh_defs.vh"
 `include "cvh_regs.vh"
 
-module cvh_err #(
-    parameter SF_SETS = 8192
-) (
+module cvh_err (
     input wire clk,
     input wire rst_n,
     input wire init_done,
 
-    // Error pulses of the slice
-    input wire                       err_sf_corr_valid,
-    input wire                       err_sf_uncorr_valid,
-    input wire [$clog2(SF_SETS)-1:0] err_sf_set,
-    input wire                       err_lb_corr_valid,
-    input wire                       err_lb_uncorr_valid,
-    input wire                       err_vd_corr_valid,
-    input wire                       err_vd_uncorr_valid,
-    input wire                       err_ingress_proto_valid,
-    input wire                       err_tracker_proto_valid,
-    input wire                       err_snoop_proto_valid,
-    input wire                       err_victim_proto_valid,
-    input wire                       err_victim_write_valid,
-    input wire                       err_timeout_valid,
-    input wire [     `CVH_TRK_W-1:0] err_timeout_trk,
+    // Error reports of the slice, one slot per source
+    input wire [`CVH_ERR_SLOTS*`CVH_ERR_REP_W-1:0] err_reports,
+
+    // Slice status
+    input wire       status_recovering,
+    input wire       status_poison_all,
+    input wire [3:0] status_flt_used,
 
     // Register window
     input  wire                        win_valid,
@@ -40,7 +30,6 @@ module cvh_err #(
     output wire [`CVH_ERR_CLASSES-1:0] err_event
 );
 
-  localparam SET_W = $clog2(SF_SETS);
   localparam LA_W = `CVH_LA_W;
   localparam DATA_W = `CVH_APB_DATA_W;
   localparam OFS_W = `CVH_SLICE_OFS_W;
@@ -54,136 +43,44 @@ module cvh_err #(
   // Error sources
   // ==========================================================================
 
-  localparam SOURCES = 12;
-  localparam COUNT_W = $clog2(SOURCES + 1);
+  localparam SOURCES = `CVH_ERR_SLOTS;
+  localparam REP_W = `CVH_ERR_REP_W;
+  localparam REP_COUNT_W = `CVH_ERR_REP_COUNT_W;
+  localparam SUM_W = REP_COUNT_W + $clog2(SOURCES + 1);
 
-  localparam SRC_SF_CORR = 0;
-  localparam SRC_SF_UNCORR = 1;
-  localparam SRC_LB_CORR = 2;
-  localparam SRC_VD_CORR = 3;
-  localparam SRC_LB_UNCORR = 4;
-  localparam SRC_VD_UNCORR = 5;
-  localparam SRC_VICTIM_WRITE = 6;
-  localparam SRC_INGRESS_PROTO = 7;
-  localparam SRC_TRACKER_PROTO = 8;
-  localparam SRC_SNOOP_PROTO = 9;
-  localparam SRC_VICTIM_PROTO = 10;
-  localparam SRC_TIMEOUT = 11;
-
-  // Class of each source, lowest source in the low bits
-  localparam [SOURCES*CLASS_W-1:0] SRC_CLASS = {
-    `CVH_ERR_CLASS_TIMEOUT,
-    `CVH_ERR_CLASS_PROTO,
-    `CVH_ERR_CLASS_PROTO,
-    `CVH_ERR_CLASS_PROTO,
-    `CVH_ERR_CLASS_PROTO,
-    `CVH_ERR_CLASS_MEM_WR_FAIL,
-    `CVH_ERR_CLASS_DB_UNCORR,
-    `CVH_ERR_CLASS_DB_UNCORR,
-    `CVH_ERR_CLASS_DB_CORR,
-    `CVH_ERR_CLASS_DB_CORR,
-    `CVH_ERR_CLASS_SF_UNCORR,
-    `CVH_ERR_CLASS_SF_CORR
-  };
-
-  function automatic [SOURCES-1:0] class_sources;
-    input [CLASS_W-1:0] code;
-    integer s;
-    begin
-      class_sources = {SOURCES{1'b0}};
-      for (s = 0; s < SOURCES; s = s + 1) begin
-        class_sources[s] = (SRC_CLASS[s*CLASS_W+:CLASS_W] == code);
-      end
-    end
-  endfunction
-
-  function automatic [COUNT_W-1:0] count_ones;
-    input [SOURCES-1:0] bits;
-    integer s;
-    begin
-      count_ones = {COUNT_W{1'b0}};
-      for (s = 0; s < SOURCES; s = s + 1) begin
-        count_ones = count_ones + {{(COUNT_W - 1) {1'b0}}, bits[s]};
-      end
-    end
-  endfunction
-
-  // REC_INFO image of a record, VALID and OVERFLOW clear
+  // REC_INFO image of a report, VALID and OVERFLOW clear
+  // verilator lint_off UNUSEDSIGNAL
   function automatic [DATA_W-1:0] info_word;
-    input [`CVH_REC_INFO_UNIT_W-1:0] unit;
-    input [`CVH_REC_INFO_SYNDROME_W-1:0] syndrome;
-    input [`CVH_REC_INFO_HTID_W-1:0] htid;
-    input htid_valid;
+    input [REP_W-1:0] report;
     begin
       info_word                           = {DATA_W{1'b0}};
-      info_word[`CVH_REC_INFO_UNIT]       = unit;
-      info_word[`CVH_REC_INFO_SYNDROME]   = syndrome;
-      info_word[`CVH_REC_INFO_HTID]       = htid;
-      info_word[`CVH_REC_INFO_HTID_VALID] = htid_valid;
+      info_word[`CVH_REC_INFO_UNIT]       = report[`CVH_ERR_REP_UNIT];
+      info_word[`CVH_REC_INFO_SYNDROME]   = report[`CVH_ERR_REP_SYNDROME];
+      info_word[`CVH_REC_INFO_HTID]       = report[`CVH_ERR_REP_HTID];
+      info_word[`CVH_REC_INFO_WAY]        = report[`CVH_ERR_REP_WAY];
+      info_word[`CVH_REC_INFO_BEAT]       = report[`CVH_ERR_REP_BEAT];
+      info_word[`CVH_REC_INFO_HTID_VALID] = report[`CVH_ERR_REP_HTID_VALID];
     end
   endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
-  // Input registers
+  // Input registers. Only the valid bits are control state.
   reg [SOURCES-1:0] src_valid_reg;
-  reg [SET_W-1:0] sf_set_reg;
-  reg [`CVH_TRK_W-1:0] timeout_trk_reg;
+  reg [SOURCES*REP_W-1:0] src_report_reg;
 
+  integer i;
   always @(posedge clk) begin
     if (!rst_n) begin
       src_valid_reg <= {SOURCES{1'b0}};
     end else begin
-      src_valid_reg[SRC_SF_CORR]       <= err_sf_corr_valid;
-      src_valid_reg[SRC_SF_UNCORR]     <= err_sf_uncorr_valid;
-      src_valid_reg[SRC_LB_CORR]       <= err_lb_corr_valid;
-      src_valid_reg[SRC_VD_CORR]       <= err_vd_corr_valid;
-      src_valid_reg[SRC_LB_UNCORR]     <= err_lb_uncorr_valid;
-      src_valid_reg[SRC_VD_UNCORR]     <= err_vd_uncorr_valid;
-      src_valid_reg[SRC_VICTIM_WRITE]  <= err_victim_write_valid;
-      src_valid_reg[SRC_INGRESS_PROTO] <= err_ingress_proto_valid;
-      src_valid_reg[SRC_TRACKER_PROTO] <= err_tracker_proto_valid;
-      src_valid_reg[SRC_SNOOP_PROTO]   <= err_snoop_proto_valid;
-      src_valid_reg[SRC_VICTIM_PROTO]  <= err_victim_proto_valid;
-      src_valid_reg[SRC_TIMEOUT]       <= err_timeout_valid;
+      for (i = 0; i < SOURCES; i = i + 1) begin
+        src_valid_reg[i] <= err_reports[i*REP_W+`CVH_ERR_REP_VALID];
+      end
     end
   end
 
   always @(posedge clk) begin
-    sf_set_reg      <= err_sf_set;
-    timeout_trk_reg <= err_timeout_trk;
-  end
-
-  // Records of the sources. Only the snoop-filter set and the timed-out
-  // tracker reach this unit, so every other field is zero.
-  wire [LA_W-1:0] sf_la = {
-    {(LA_W - SET_W - `CVH_SLICE_W) {1'b0}}, sf_set_reg, {`CVH_SLICE_W{1'b0}}
-  };
-  wire [`CVH_HTID_W-1:0] timeout_htid = {`CVH_HTID_TRK, timeout_trk_reg};
-
-  reg [SOURCES*DATA_W-1:0] src_info;
-  reg [SOURCES*LA_W-1:0] src_la;
-
-  always @* begin
-    src_la = {(SOURCES * LA_W) {1'b0}};
-    src_la[SRC_SF_CORR*LA_W+:LA_W] = sf_la;
-    src_la[SRC_SF_UNCORR*LA_W+:LA_W] = sf_la;
-
-    src_info[SRC_SF_CORR*DATA_W+:DATA_W] = info_word(`CVH_ERR_UNIT_SF_PASS, 8'd0, 7'd0, 1'b0);
-    src_info[SRC_SF_UNCORR*DATA_W+:DATA_W] = info_word(`CVH_ERR_UNIT_SF_PASS, 8'd0, 7'd0, 1'b0);
-    src_info[SRC_LB_CORR*DATA_W+:DATA_W] = info_word(`CVH_ERR_UNIT_LINE_BUFFER, 8'd0, 7'd0, 1'b0);
-    src_info[SRC_VD_CORR*DATA_W+:DATA_W] = info_word(`CVH_ERR_UNIT_VICTIM_DATA, 8'd0, 7'd0, 1'b0);
-    src_info[SRC_LB_UNCORR*DATA_W+:DATA_W] = info_word(`CVH_ERR_UNIT_LINE_BUFFER, 8'd0, 7'd0, 1'b0);
-    src_info[SRC_VD_UNCORR*DATA_W+:DATA_W] = info_word(`CVH_ERR_UNIT_VICTIM_DATA, 8'd0, 7'd0, 1'b0);
-    src_info[SRC_VICTIM_WRITE*DATA_W+:DATA_W] =
-        info_word(`CVH_ERR_UNIT_MEM_WRITE, 8'd0, 7'd0, 1'b0);
-    src_info[SRC_INGRESS_PROTO*DATA_W+:DATA_W] = info_word(`CVH_ERR_UNIT_INGRESS, 8'd0, 7'd0, 1'b0);
-    src_info[SRC_TRACKER_PROTO*DATA_W+:DATA_W] =
-        info_word(`CVH_ERR_UNIT_RSP_INTAKE, 8'd0, 7'd0, 1'b0);
-    src_info[SRC_SNOOP_PROTO*DATA_W+:DATA_W] =
-        info_word(`CVH_ERR_UNIT_RSP_INTAKE, 8'd0, 7'd0, 1'b0);
-    src_info[SRC_VICTIM_PROTO*DATA_W+:DATA_W] =
-        info_word(`CVH_ERR_UNIT_DAT_INTAKE, 8'd0, 7'd0, 1'b0);
-    src_info[SRC_TIMEOUT*DATA_W+:DATA_W] =
-        info_word(`CVH_ERR_UNIT_TRACKER, 8'd0, timeout_htid, 1'b1);
+    src_report_reg <= err_reports;
   end
 
   // ==========================================================================
@@ -206,23 +103,26 @@ module cvh_err #(
     for (c = 0; c < CLASSES; c = c + 1) begin : g_class
       localparam [CLASS_W-1:0] CODE = c;
       localparam [INDEX_W-1:0] INDEX = c;
-      localparam [SOURCES-1:0] MASK = class_sources(CODE);
 
-      wire    [SOURCES-1:0] hits = src_valid_reg & MASK;
-      wire    [COUNT_W-1:0] hit_count = count_ones(hits);
+      reg     [SOURCES-1:0] hits;
+      reg     [  SUM_W-1:0] hit_count;
       wire                  this_class = win_write_now && (record_class == INDEX);
 
-      // First source of the class, lowest index first
+      // First report of the class, lowest slot first, and the sum of counts
       reg     [ DATA_W-1:0] first_info;
       reg     [   LA_W-1:0] first_la;
       integer               s;
       always @* begin
         first_info = {DATA_W{1'b0}};
         first_la   = {LA_W{1'b0}};
+        hit_count  = {SUM_W{1'b0}};
         for (s = SOURCES - 1; s >= 0; s = s - 1) begin
+          hits[s] = src_valid_reg[s] && (src_report_reg[s*REP_W+`CVH_ERR_REP_CLASS_LSB+:CLASS_W] == CODE);
           if (hits[s]) begin
-            first_info = src_info[s*DATA_W+:DATA_W];
-            first_la   = src_la[s*LA_W+:LA_W];
+            first_info = info_word(src_report_reg[s*REP_W+:REP_W]);
+            first_la   = src_report_reg[s*REP_W+`CVH_ERR_REP_LA_LSB+:LA_W];
+            hit_count  = hit_count +
+                         {{(SUM_W - REP_COUNT_W) {1'b0}}, src_report_reg[s*REP_W+`CVH_ERR_REP_COUNT_LSB+:REP_COUNT_W]};
           end
         end
       end
@@ -264,7 +164,7 @@ module cvh_err #(
       reg [DATA_W-1:0] count_reg;
       wire count_clear = this_class && (record_offset == `CVH_REG_COUNT) && (|win_wstrb);
       wire [  DATA_W:0] count_sum = {1'b0, count_clear ? {DATA_W{1'b0}} : count_reg} +
-                                    {{(DATA_W + 1 - COUNT_W) {1'b0}}, hit_count};
+                                    {{(DATA_W + 1 - SUM_W) {1'b0}}, hit_count};
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -290,7 +190,10 @@ module cvh_err #(
   reg [DATA_W-1:0] slice_status;
   always @* begin
     slice_status                              = `CVH_SLICE_STATUS_RESET;
-    slice_status[`CVH_SLICE_STATUS_INIT_DONE] = init_done;
+    slice_status[`CVH_SLICE_STATUS_INIT_DONE]  = init_done;
+    slice_status[`CVH_SLICE_STATUS_RECOVERING] = status_recovering;
+    slice_status[`CVH_SLICE_STATUS_POISON_ALL] = status_poison_all;
+    slice_status[`CVH_SLICE_STATUS_FLT_USED]   = status_flt_used;
   end
 
   reg     [DATA_W-1:0] read_word;

@@ -3,10 +3,14 @@
 // One home node slice
 // ============================================================================
 `include "cvh_defs.vh"
+`include "cvh_regs.vh"
 
 module cvh_slice #(
     parameter SF_SETS   = 8192,
-    parameter MEM_READS = 48
+    parameter MEM_READS = 48,
+    // Reduced only for layout and synthesis studies
+    parameter TRACKERS  = 64,
+    parameter VICTIMS   = 64
 ) (
     input wire                    clk,
     input wire                    rst_n,
@@ -114,25 +118,30 @@ module cvh_slice #(
     input  wire [              1:0] m_axi_rresp,
     input  wire                     m_axi_rlast,
 
-    // Error and timeout pulses
-    output wire                       err_sf_corr_valid,
-    output wire                       err_sf_uncorr_valid,
-    output wire [$clog2(SF_SETS)-1:0] err_sf_set,
-    output wire                       err_lb_corr_valid,
-    output wire                       err_lb_uncorr_valid,
-    output wire                       err_vd_corr_valid,
-    output wire                       err_vd_uncorr_valid,
-    output wire                       err_ingress_proto_valid,
-    output wire                       err_tracker_proto_valid,
-    output wire                       err_snoop_proto_valid,
-    output wire                       err_victim_proto_valid,
-    output wire                       err_victim_write_valid,
-    output wire                       err_timeout_valid,
-    output wire [     `CVH_TRK_W-1:0] err_timeout_trk
+    // Controls from the register block. inj_arm is set only while this
+    // slice is selected for injection.
+    input  wire                               ctrl_scrub_en,
+    input  wire [ `CVH_SCRUB_RATE_RATE_W-1:0] ctrl_scrub_rate,
+    input  wire [ `CVH_MEM_RETRY_COUNT_W-1:0] ctrl_mem_retry,
+    input  wire                               ctrl_timeout_en,
+    input  wire [   `CVH_TIMEOUT_LIMIT_W-1:0] ctrl_timeout_limit,
+    input  wire                               inj_arm,
+    input  wire [`CVH_INJ_CTRL_TARGET_W-1:0]  inj_target,
+    input  wire                               inj_double,
+    input  wire                               inj_repeat,
+    input  wire                               inj_random,
+    input  wire [ `CVH_INJ_INTERVAL_N_W-1:0]  inj_interval,
+    input  wire [    `CVH_INJ_POS_BIT_W-1:0]  inj_bit,
+    input  wire [   `CVH_INJ_POS_WORD_W-1:0]  inj_word,
+    output wire                               inj_done,
+
+    // Error reports and status
+    output wire [`CVH_ERR_SLOTS*`CVH_ERR_REP_W-1:0] err_reports,
+    output wire                                     status_recovering,
+    output wire                                     status_poison_all,
+    output wire [                              3:0] status_flt_used
 );
 
-  localparam TRACKERS = 64;
-  localparam VICTIMS = 64;
   localparam SET_W = $clog2(SF_SETS);
   localparam LB_ROW_W = $clog2(2 * TRACKERS);
   localparam VD_ROW_W = $clog2(2 * VICTIMS);
@@ -143,6 +152,27 @@ module cvh_slice #(
 
   // Initialization
   wire                                 init_done;
+
+  // Error pulses of the units
+  wire                                 err_sf_corr_valid;
+  wire                                 err_sf_uncorr_valid;
+  wire [                    SET_W-1:0] err_sf_set;
+  wire                                 err_lb_corr_valid;
+  wire                                 err_lb_uncorr_valid;
+  wire                                 err_vd_corr_valid;
+  wire                                 err_vd_uncorr_valid;
+  wire                                 err_ingress_proto_valid;
+  wire                                 err_tracker_proto_valid;
+  wire                                 err_snoop_proto_valid;
+  wire                                 err_victim_proto_valid;
+  wire                                 err_victim_write_valid;
+  wire                                 err_timeout_valid;
+  wire [               `CVH_TRK_W-1:0] err_timeout_trk;
+
+  // Injection done per target
+  wire                                 sf_inj_done;
+  wire                                 lb_inj_done;
+  wire                                 vd_inj_done;
 
   // Allocation and release
   wire                                 alloc_valid;
@@ -809,12 +839,105 @@ module cvh_slice #(
   );
 
   // ==========================================================================
-  // Error pulses
+  // Error reports
   // ==========================================================================
 
   assign err_lb_corr_valid   = lb_rd_data_valid && lb_rd_corr;
   assign err_lb_uncorr_valid = lb_rd_data_valid && lb_rd_uncorr;
   assign err_vd_corr_valid   = vd_rd_data_valid && vd_rd_corr;
   assign err_vd_uncorr_valid = vd_rd_data_valid && vd_rd_uncorr;
+
+  // One error, no detail but the unit and an optional htid
+  function automatic [`CVH_ERR_REP_W-1:0] unit_report;
+    input valid;
+    input [`CVH_ERR_CLASS_W-1:0] class_code;
+    input [`CVH_ERR_UNIT_W-1:0] unit;
+    input htid_valid;
+    input [`CVH_HTID_W-1:0] htid;
+    begin
+      unit_report = {
+        {`CVH_LA_W{1'b0}},
+        1'b0,
+        4'd0,
+        htid_valid,
+        htid,
+        8'd0,
+        unit,
+        4'd1,
+        class_code,
+        valid
+      };
+    end
+  endfunction
+
+  // The pass reports only its set
+  wire [`CVH_LA_W-1:0] sf_err_la = {{(`CVH_LA_W - SET_W - `CVH_SLICE_W) {1'b0}}, err_sf_set, {`CVH_SLICE_W{1'b0}}};
+  reg  [`CVH_ERR_SLOTS*`CVH_ERR_REP_W-1:0] reports;
+
+  always @* begin
+    reports = {(`CVH_ERR_SLOTS * `CVH_ERR_REP_W) {1'b0}};
+    reports[`CVH_ERR_SLOT_SF_CORR*`CVH_ERR_REP_W+:`CVH_ERR_REP_W] =
+        unit_report(err_sf_corr_valid, `CVH_ERR_CLASS_SF_CORR, `CVH_ERR_UNIT_SF_PASS, 1'b0, 7'd0);
+    reports[`CVH_ERR_SLOT_SF_CORR*`CVH_ERR_REP_W+`CVH_ERR_REP_LA_LSB+:`CVH_LA_W] = sf_err_la;
+    reports[`CVH_ERR_SLOT_SF_UNCORR*`CVH_ERR_REP_W+:`CVH_ERR_REP_W] =
+        unit_report(err_sf_uncorr_valid, `CVH_ERR_CLASS_SF_UNCORR, `CVH_ERR_UNIT_SF_PASS, 1'b0, 7'd0);
+    reports[`CVH_ERR_SLOT_SF_UNCORR*`CVH_ERR_REP_W+`CVH_ERR_REP_LA_LSB+:`CVH_LA_W] = sf_err_la;
+    reports[`CVH_ERR_SLOT_LB_CORR*`CVH_ERR_REP_W+:`CVH_ERR_REP_W] =
+        unit_report(err_lb_corr_valid, `CVH_ERR_CLASS_DB_CORR, `CVH_ERR_UNIT_LINE_BUFFER, 1'b0, 7'd0);
+    reports[`CVH_ERR_SLOT_LB_UNCORR*`CVH_ERR_REP_W+:`CVH_ERR_REP_W] =
+        unit_report(err_lb_uncorr_valid, `CVH_ERR_CLASS_DB_UNCORR, `CVH_ERR_UNIT_LINE_BUFFER, 1'b0, 7'd0);
+    reports[`CVH_ERR_SLOT_VD_CORR*`CVH_ERR_REP_W+:`CVH_ERR_REP_W] =
+        unit_report(err_vd_corr_valid, `CVH_ERR_CLASS_DB_CORR, `CVH_ERR_UNIT_VICTIM_DATA, 1'b0, 7'd0);
+    reports[`CVH_ERR_SLOT_VD_UNCORR*`CVH_ERR_REP_W+:`CVH_ERR_REP_W] =
+        unit_report(err_vd_uncorr_valid, `CVH_ERR_CLASS_DB_UNCORR, `CVH_ERR_UNIT_VICTIM_DATA, 1'b0, 7'd0);
+    reports[`CVH_ERR_SLOT_MEM_WRITE*`CVH_ERR_REP_W+:`CVH_ERR_REP_W] =
+        unit_report(err_victim_write_valid, `CVH_ERR_CLASS_MEM_WR_FAIL, `CVH_ERR_UNIT_MEM_WRITE, 1'b0, 7'd0);
+    reports[`CVH_ERR_SLOT_TIMEOUT*`CVH_ERR_REP_W+:`CVH_ERR_REP_W] =
+        unit_report(err_timeout_valid, `CVH_ERR_CLASS_TIMEOUT, `CVH_ERR_UNIT_TRACKER, 1'b1,
+                    {`CVH_HTID_TRK, err_timeout_trk});
+    reports[`CVH_ERR_SLOT_INGRESS*`CVH_ERR_REP_W+:`CVH_ERR_REP_W] =
+        unit_report(err_ingress_proto_valid, `CVH_ERR_CLASS_PROTO, `CVH_ERR_UNIT_INGRESS, 1'b0, 7'd0);
+    reports[`CVH_ERR_SLOT_RSP_SNOOP*`CVH_ERR_REP_W+:`CVH_ERR_REP_W] =
+        unit_report(err_snoop_proto_valid, `CVH_ERR_CLASS_PROTO, `CVH_ERR_UNIT_RSP_INTAKE, 1'b0, 7'd0);
+    reports[`CVH_ERR_SLOT_RSP_TRK*`CVH_ERR_REP_W+:`CVH_ERR_REP_W] =
+        unit_report(err_tracker_proto_valid, `CVH_ERR_CLASS_PROTO, `CVH_ERR_UNIT_RSP_INTAKE, 1'b0, 7'd0);
+    reports[`CVH_ERR_SLOT_DAT*`CVH_ERR_REP_W+:`CVH_ERR_REP_W] =
+        unit_report(err_victim_proto_valid, `CVH_ERR_CLASS_PROTO, `CVH_ERR_UNIT_DAT_INTAKE, 1'b0, 7'd0);
+  end
+
+  assign err_reports = reports;
+
+  // ==========================================================================
+  // Controls and status not used yet
+  // ==========================================================================
+
+  // The scrubber, memory retries, the failed-line table, set recovery,
+  // programmable timeouts and injection are not built yet.
+  assign sf_inj_done       = 1'b0;
+  assign lb_inj_done       = 1'b0;
+  assign vd_inj_done       = 1'b0;
+  assign inj_done          = sf_inj_done || lb_inj_done || vd_inj_done;
+  assign status_recovering = 1'b0;
+  assign status_poison_all = 1'b0;
+  assign status_flt_used   = 4'd0;
+
+  // verilator lint_off UNUSEDSIGNAL
+  wire unused_controls = &{
+    1'b0,
+    ctrl_scrub_en,
+    ctrl_scrub_rate,
+    ctrl_mem_retry,
+    ctrl_timeout_en,
+    ctrl_timeout_limit,
+    inj_arm,
+    inj_target,
+    inj_double,
+    inj_repeat,
+    inj_random,
+    inj_interval,
+    inj_bit,
+    inj_word
+  };
+  // verilator lint_on UNUSEDSIGNAL
 
 endmodule

@@ -149,7 +149,6 @@ module cvh_top #(
   localparam RSP_OP_W = `CVH_RSP_SLOTS * `CVH_RSP_OP_W;
   localparam RSP_HTID_W = `CVH_RSP_SLOTS * `CVH_HTID_W;
   localparam RSP_SRC_W = `CVH_RSP_SLOTS * `CVH_CORE_W;
-  localparam SET_W = $clog2(SF_SETS);
   localparam DATA_W = `CVH_APB_DATA_W;
   localparam CLASSES = `CVH_ERR_CLASSES;
 
@@ -161,6 +160,39 @@ module cvh_top #(
   wire [ `CVH_SLICES*DATA_W-1:0] win_rdata;
   wire [`CVH_SLICES*CLASSES-1:0] err_event;
 
+  // Register controls
+  wire                              scrub_en;
+  wire                              timeout_en;
+  wire [`CVH_SCRUB_RATE_RATE_W-1:0] scrub_rate;
+  wire [`CVH_MEM_RETRY_COUNT_W-1:0] mem_retry;
+  wire [  `CVH_TIMEOUT_LIMIT_W-1:0] timeout_limit;
+  wire                              inj_arm;
+  wire [`CVH_INJ_CTRL_TARGET_W-1:0] inj_target;
+  wire                              inj_double;
+  wire                              inj_repeat;
+  wire                              inj_random;
+  wire [`CVH_INJ_CTRL_SLICES_W-1:0] inj_slices;
+  wire [ `CVH_INJ_INTERVAL_N_W-1:0] inj_interval;
+  wire [    `CVH_INJ_POS_BIT_W-1:0] inj_bit;
+  wire [   `CVH_INJ_POS_WORD_W-1:0] inj_word;
+
+  // Injection done. ARM is cleared once every selected slice has made its
+  // single injection; a slice that is done is disarmed until then.
+  wire [`CVH_SLICES-1:0] slice_inj_done;
+  reg  [`CVH_SLICES-1:0] inj_done_seen_reg;
+  wire [`CVH_SLICES-1:0] inj_done_now = inj_done_seen_reg | slice_inj_done;
+  wire                   inj_done = inj_arm && !inj_repeat && ((inj_done_now & inj_slices) == inj_slices);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      inj_done_seen_reg <= {`CVH_SLICES{1'b0}};
+    end else if (!inj_arm || inj_repeat || inj_done) begin
+      inj_done_seen_reg <= {`CVH_SLICES{1'b0}};
+    end else begin
+      inj_done_seen_reg <= inj_done_now;
+    end
+  end
+
   // ==========================================================================
   // Slices
   // ==========================================================================
@@ -168,20 +200,10 @@ module cvh_top #(
   genvar k;
   generate
     for (k = 0; k < `CVH_SLICES; k = k + 1) begin : g_slice
-      wire                  err_sf_corr_valid;
-      wire                  err_sf_uncorr_valid;
-      wire [     SET_W-1:0] err_sf_set;
-      wire                  err_lb_corr_valid;
-      wire                  err_lb_uncorr_valid;
-      wire                  err_vd_corr_valid;
-      wire                  err_vd_uncorr_valid;
-      wire                  err_ingress_proto_valid;
-      wire                  err_tracker_proto_valid;
-      wire                  err_snoop_proto_valid;
-      wire                  err_victim_proto_valid;
-      wire                  err_victim_write_valid;
-      wire                  err_timeout_valid;
-      wire [`CVH_TRK_W-1:0] err_timeout_trk;
+      wire [`CVH_ERR_SLOTS*`CVH_ERR_REP_W-1:0] err_reports;
+      wire                                     status_recovering;
+      wire                                     status_poison_all;
+      wire [                              3:0] status_flt_used;
 
       cvh_slice #(
           .SF_SETS  (SF_SETS),
@@ -277,42 +299,34 @@ module cvh_top #(
           .m_axi_rresp     (m_axi_rresp[k*2+:2]),
           .m_axi_rlast     (m_axi_rlast[k]),
 
-          .err_sf_corr_valid      (err_sf_corr_valid),
-          .err_sf_uncorr_valid    (err_sf_uncorr_valid),
-          .err_sf_set             (err_sf_set),
-          .err_lb_corr_valid      (err_lb_corr_valid),
-          .err_lb_uncorr_valid    (err_lb_uncorr_valid),
-          .err_vd_corr_valid      (err_vd_corr_valid),
-          .err_vd_uncorr_valid    (err_vd_uncorr_valid),
-          .err_ingress_proto_valid(err_ingress_proto_valid),
-          .err_tracker_proto_valid(err_tracker_proto_valid),
-          .err_snoop_proto_valid  (err_snoop_proto_valid),
-          .err_victim_proto_valid (err_victim_proto_valid),
-          .err_victim_write_valid (err_victim_write_valid),
-          .err_timeout_valid      (err_timeout_valid),
-          .err_timeout_trk        (err_timeout_trk)
+          .ctrl_scrub_en     (scrub_en),
+          .ctrl_scrub_rate   (scrub_rate),
+          .ctrl_mem_retry    (mem_retry),
+          .ctrl_timeout_en   (timeout_en),
+          .ctrl_timeout_limit(timeout_limit),
+          .inj_arm           (inj_arm && inj_slices[k] && !inj_done_seen_reg[k]),
+          .inj_target        (inj_target),
+          .inj_double        (inj_double),
+          .inj_repeat        (inj_repeat),
+          .inj_random        (inj_random),
+          .inj_interval      (inj_interval),
+          .inj_bit           (inj_bit),
+          .inj_word          (inj_word),
+          .inj_done          (slice_inj_done[k]),
+          .err_reports       (err_reports),
+          .status_recovering (status_recovering),
+          .status_poison_all (status_poison_all),
+          .status_flt_used   (status_flt_used)
       );
 
-      cvh_err #(
-          .SF_SETS(SF_SETS)
-      ) u_err (
+      cvh_err u_err (
           .clk                    (clk),
           .rst_n                  (rst_n),
           .init_done              (s_req_ready[k]),
-          .err_sf_corr_valid      (err_sf_corr_valid),
-          .err_sf_uncorr_valid    (err_sf_uncorr_valid),
-          .err_sf_set             (err_sf_set),
-          .err_lb_corr_valid      (err_lb_corr_valid),
-          .err_lb_uncorr_valid    (err_lb_uncorr_valid),
-          .err_vd_corr_valid      (err_vd_corr_valid),
-          .err_vd_uncorr_valid    (err_vd_uncorr_valid),
-          .err_ingress_proto_valid(err_ingress_proto_valid),
-          .err_tracker_proto_valid(err_tracker_proto_valid),
-          .err_snoop_proto_valid  (err_snoop_proto_valid),
-          .err_victim_proto_valid (err_victim_proto_valid),
-          .err_victim_write_valid (err_victim_write_valid),
-          .err_timeout_valid      (err_timeout_valid),
-          .err_timeout_trk        (err_timeout_trk),
+          .err_reports            (err_reports),
+          .status_recovering      (status_recovering),
+          .status_poison_all      (status_poison_all),
+          .status_flt_used        (status_flt_used),
           .win_valid              (win_valid[k]),
           .win_write              (win_write),
           .win_offset             (win_offset),
@@ -328,20 +342,6 @@ module cvh_top #(
   // Register block
   // ==========================================================================
 
-  wire                              scrub_en;
-  wire                              timeout_en;
-  wire [`CVH_SCRUB_RATE_RATE_W-1:0] scrub_rate;
-  wire [`CVH_MEM_RETRY_COUNT_W-1:0] mem_retry;
-  wire [  `CVH_TIMEOUT_LIMIT_W-1:0] timeout_limit;
-  wire                              inj_arm;
-  wire [`CVH_INJ_CTRL_TARGET_W-1:0] inj_target;
-  wire                              inj_double;
-  wire                              inj_repeat;
-  wire                              inj_random;
-  wire [`CVH_INJ_CTRL_SLICES_W-1:0] inj_slices;
-  wire [ `CVH_INJ_INTERVAL_N_W-1:0] inj_interval;
-  wire [    `CVH_INJ_POS_BIT_W-1:0] inj_bit;
-  wire [   `CVH_INJ_POS_WORD_W-1:0] inj_word;
 
   // A slice has initialized once its s_req_ready is high.
   cvh_regs u_regs (
@@ -379,33 +379,11 @@ module cvh_top #(
       .inj_interval   (inj_interval),
       .inj_bit        (inj_bit),
       .inj_word       (inj_word),
-      .inj_done       (1'b0),
+      .inj_done       (inj_done),
       .irq_error      (irq_error),
       .irq_timeout    (irq_timeout)
   );
 
-  // verilator lint_off UNUSEDSIGNAL
-  // The scrubber, memory retries, programmable tracker timeouts and error
-  // injection are not built yet, so these controls have no consumer and
-  // injection never reports that it is done.
-  wire unused_controls = &{
-    1'b0,
-    scrub_en,
-    timeout_en,
-    scrub_rate,
-    mem_retry,
-    timeout_limit,
-    inj_arm,
-    inj_target,
-    inj_double,
-    inj_repeat,
-    inj_random,
-    inj_slices,
-    inj_interval,
-    inj_bit,
-    inj_word
-  };
-  // verilator lint_on UNUSEDSIGNAL
 
   // ==========================================================================
   // I/O port

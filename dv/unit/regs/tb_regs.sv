@@ -3,6 +3,7 @@
 // Unit testbench of the register block and error records
 // ============================================================================
 `include "cvh_defs.vh"
+`include "cvh_regs.vh"
 
 module tb_regs #(
     parameter SF_SETS = 256
@@ -200,29 +201,57 @@ module tb_regs #(
       .irq_timeout    (irq_timeout)
   );
 
+  // Each pulse becomes a report in its slot, with the detail the slice gives
+  function automatic logic [`CVH_ERR_REP_W-1:0] pulse_report(
+      input logic valid, input logic [3:0] class_code, input logic [3:0] unit,
+      input logic htid_valid, input logic [6:0] htid, input logic [`CVH_LA_W-1:0] la);
+    return {la, 1'b0, 4'd0, htid_valid, htid, 8'd0, unit, 4'd1, class_code, valid};
+  endfunction
+
   genvar k;
   generate
     for (k = 0; k < SLICES; k = k + 1) begin : g_err
-      cvh_err #(
-          .SF_SETS(SF_SETS)
-      ) u_err (
+      logic [`CVH_ERR_SLOTS*`CVH_ERR_REP_W-1:0] reports;
+      logic [`CVH_LA_W-1:0] sf_la;
+
+      always_comb begin
+        sf_la = {{(`CVH_LA_W - SET_W - 3) {1'b0}}, sf_set[k], 3'b000};
+        reports = '0;
+        reports[`CVH_ERR_SLOT_SF_CORR*`CVH_ERR_REP_W+:`CVH_ERR_REP_W] =
+            pulse_report(pulse[k][S_SF_CORR], `CVH_ERR_CLASS_SF_CORR, `CVH_ERR_UNIT_SF_PASS, 0, 0, sf_la);
+        reports[`CVH_ERR_SLOT_SF_UNCORR*`CVH_ERR_REP_W+:`CVH_ERR_REP_W] =
+            pulse_report(pulse[k][S_SF_UNCORR], `CVH_ERR_CLASS_SF_UNCORR, `CVH_ERR_UNIT_SF_PASS, 0, 0, sf_la);
+        reports[`CVH_ERR_SLOT_LB_CORR*`CVH_ERR_REP_W+:`CVH_ERR_REP_W] =
+            pulse_report(pulse[k][S_LB_CORR], `CVH_ERR_CLASS_DB_CORR, `CVH_ERR_UNIT_LINE_BUFFER, 0, 0, 0);
+        reports[`CVH_ERR_SLOT_LB_UNCORR*`CVH_ERR_REP_W+:`CVH_ERR_REP_W] =
+            pulse_report(pulse[k][S_LB_UNCORR], `CVH_ERR_CLASS_DB_UNCORR, `CVH_ERR_UNIT_LINE_BUFFER, 0, 0, 0);
+        reports[`CVH_ERR_SLOT_VD_CORR*`CVH_ERR_REP_W+:`CVH_ERR_REP_W] =
+            pulse_report(pulse[k][S_VD_CORR], `CVH_ERR_CLASS_DB_CORR, `CVH_ERR_UNIT_VICTIM_DATA, 0, 0, 0);
+        reports[`CVH_ERR_SLOT_VD_UNCORR*`CVH_ERR_REP_W+:`CVH_ERR_REP_W] =
+            pulse_report(pulse[k][S_VD_UNCORR], `CVH_ERR_CLASS_DB_UNCORR, `CVH_ERR_UNIT_VICTIM_DATA, 0, 0, 0);
+        reports[`CVH_ERR_SLOT_MEM_WRITE*`CVH_ERR_REP_W+:`CVH_ERR_REP_W] =
+            pulse_report(pulse[k][S_VICTIM_WRITE], `CVH_ERR_CLASS_MEM_WR_FAIL, `CVH_ERR_UNIT_MEM_WRITE, 0, 0, 0);
+        reports[`CVH_ERR_SLOT_TIMEOUT*`CVH_ERR_REP_W+:`CVH_ERR_REP_W] =
+            pulse_report(pulse[k][S_TIMEOUT], `CVH_ERR_CLASS_TIMEOUT, `CVH_ERR_UNIT_TRACKER, 1,
+                         {1'b0, timeout_trk[k]}, 0);
+        reports[`CVH_ERR_SLOT_INGRESS*`CVH_ERR_REP_W+:`CVH_ERR_REP_W] =
+            pulse_report(pulse[k][S_INGRESS_PROTO], `CVH_ERR_CLASS_PROTO, `CVH_ERR_UNIT_INGRESS, 0, 0, 0);
+        reports[`CVH_ERR_SLOT_RSP_SNOOP*`CVH_ERR_REP_W+:`CVH_ERR_REP_W] =
+            pulse_report(pulse[k][S_SNOOP_PROTO], `CVH_ERR_CLASS_PROTO, `CVH_ERR_UNIT_RSP_INTAKE, 0, 0, 0);
+        reports[`CVH_ERR_SLOT_RSP_TRK*`CVH_ERR_REP_W+:`CVH_ERR_REP_W] =
+            pulse_report(pulse[k][S_TRACKER_PROTO], `CVH_ERR_CLASS_PROTO, `CVH_ERR_UNIT_RSP_INTAKE, 0, 0, 0);
+        reports[`CVH_ERR_SLOT_DAT*`CVH_ERR_REP_W+:`CVH_ERR_REP_W] =
+            pulse_report(pulse[k][S_VICTIM_PROTO], `CVH_ERR_CLASS_PROTO, `CVH_ERR_UNIT_DAT_INTAKE, 0, 0, 0);
+      end
+
+      cvh_err u_err (
           .clk                    (clk),
           .rst_n                  (rst_n),
           .init_done              (init_done[k]),
-          .err_sf_corr_valid      (pulse[k][S_SF_CORR]),
-          .err_sf_uncorr_valid    (pulse[k][S_SF_UNCORR]),
-          .err_sf_set             (sf_set[k]),
-          .err_lb_corr_valid      (pulse[k][S_LB_CORR]),
-          .err_lb_uncorr_valid    (pulse[k][S_LB_UNCORR]),
-          .err_vd_corr_valid      (pulse[k][S_VD_CORR]),
-          .err_vd_uncorr_valid    (pulse[k][S_VD_UNCORR]),
-          .err_ingress_proto_valid(pulse[k][S_INGRESS_PROTO]),
-          .err_tracker_proto_valid(pulse[k][S_TRACKER_PROTO]),
-          .err_snoop_proto_valid  (pulse[k][S_SNOOP_PROTO]),
-          .err_victim_proto_valid (pulse[k][S_VICTIM_PROTO]),
-          .err_victim_write_valid (pulse[k][S_VICTIM_WRITE]),
-          .err_timeout_valid      (pulse[k][S_TIMEOUT]),
-          .err_timeout_trk        (timeout_trk[k]),
+          .err_reports            (reports),
+          .status_recovering      (1'b0),
+          .status_poison_all      (1'b0),
+          .status_flt_used        (4'd0),
           .win_valid              (win_valid[k]),
           .win_write              (win_write),
           .win_offset             (win_offset),
