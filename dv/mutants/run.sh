@@ -11,7 +11,7 @@ jobs=${JOBS:-2}
 table=$root/dv/mutants/table.tsv
 
 # Units whose own unit tests all pass; rows of other units are not run
-joined=${JOINED:-sf tracker}
+joined=${JOINED:-sf tracker regs top}
 
 if [ ! -f "$table" ]; then
   echo "error: $table is missing" >&2
@@ -29,7 +29,9 @@ run_one() {
   case "$(basename "$file")" in
     cvh_sf*) bench=sf ;;
     cvh_tracker*) bench=tracker ;;
-    *) bench=unknown ;;
+    cvh_regs* | cvh_err*) bench=regs ;;
+    cvh_iobridge*) bench=iobridge ;;
+    *) bench=top ;;
   esac
   if [[ " $joined " != *" $bench "* ]]; then
     echo "NOT RUN  m$index $file:$line ($bench not joined)"
@@ -40,6 +42,8 @@ run_one() {
   mkdir -p "$dir/dv"
   cp -r "$root/rtl" "$dir/rtl"
   cp -r "$root/dv/unit" "$dir/dv/unit"
+  cp -r "$root/dv/top" "$dir/dv/top"
+  cp -r "$root/dv/tests" "$dir/dv/tests"
 
   # The row's text is looked for at its line, else at the nearest line that
   # holds exactly the same text, because the file may have moved since the draw
@@ -64,19 +68,49 @@ EOF
     return
   fi
 
-  if ! make -C "$dir/dv/unit" BUILD="$dir/build" JOBS=1 COPT=-O0 "$bench" > "$dir/build.log" 2>&1; then
-    echo "NO KILL  m$index $file:$line (build error)"
-    return
-  fi
+  case $bench in
+    top)
+      # One top-level test of the list, on the 256-set build
+      if ! make -C "$dir/dv/top" BUILD="$dir/build" SIZES=sf256 JOBS=1 COPT=-O0 > "$dir/build.log" 2>&1; then
+        echo "NO KILL  m$index $file:$line (build error)"
+        return
+      fi
+      python3 "$dir/dv/top/run_tests.py" --build "$dir/build" --jobs 1 --timeout 600 --only "$test" > "$dir/run.log" 2>&1
+      if grep -q "TIMEOUT after" "$dir/build/logs/$test.log" 2> /dev/null; then
+        echo "NO KILL  m$index $file:$line (wall-clock time-out)"
+      elif grep -qE "^PASS +$test " "$dir/run.log"; then
+        echo "SURVIVED m$index $file:$line $test"
+      elif grep -qE "^FAIL +$test " "$dir/run.log"; then
+        echo "KILLED   m$index $file:$line $test"
+      else
+        echo "NO KILL  m$index $file:$line (no result for $test)"
+      fi
+      return
+      ;;
+    regs)
+      if ! make -C "$dir/dv/unit/regs" BUILD="$dir/build" JOBS=1 COPT=-O0 "$dir/build/sf256/sim" > "$dir/build.log" 2>&1; then
+        echo "NO KILL  m$index $file:$line (build error)"
+        return
+      fi
+      sim=$dir/build/sf256/sim
+      ;;
+    *)
+      if ! make -C "$dir/dv/unit" BUILD="$dir/build" JOBS=1 COPT=-O0 "$bench" > "$dir/build.log" 2>&1; then
+        echo "NO KILL  m$index $file:$line (build error)"
+        return
+      fi
+      sim=$dir/build/$bench/sim
+      ;;
+  esac
 
-  timeout 600 "$dir/build/$bench/sim" +test="$test" +seed=1 \
+  timeout 600 "$sim" +test="$test" +seed=1 \
     +verilator+rand+reset+2 +verilator+seed+1 > "$dir/run.log" 2>&1
   result=$?
   if [ $result -eq 124 ]; then
     echo "NO KILL  m$index $file:$line (wall-clock time-out)"
-  elif grep -q "^PASS $test seed=1" "$dir/run.log" && [ $result -eq 0 ]; then
+  elif grep -qE "^PASS( sf256)? $test seed=1" "$dir/run.log" && [ $result -eq 0 ]; then
     echo "SURVIVED m$index $file:$line $test"
-  elif grep -qE "^FAIL $test|Assertion failed|%Error" "$dir/run.log"; then
+  elif grep -qE "^FAIL( sf256)? $test|Assertion failed|%Error" "$dir/run.log"; then
     echo "KILLED   m$index $file:$line $test"
   else
     echo "NO KILL  m$index $file:$line (no result, exit $result)"

@@ -6,6 +6,7 @@ ROOT      := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
 BUILD     ?= $(ROOT)/build/top
 SIZES     ?= sf256 full
 JOBS      ?= 2
+COPT      ?= -O1
 VERILATOR ?= verilator
 
 # ----------------------------------------------------------------------------
@@ -26,7 +27,7 @@ SETS_full  := 8192
 
 VFLAGS := --cc --exe --build -j $(JOBS) --top-module cvh_top -Irtl/include \
           --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style --unroll-count 4 \
-          -CFLAGS "-O1 -std=c++17 -I$(TB_DIR)" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0"
+          -CFLAGS "$(COPT) -std=c++17 -I$(TB_DIR)" -MAKEFLAGS "OPT_FAST=$(COPT) OPT_SLOW=-O0"
 
 # ----------------------------------------------------------------------------
 # Targets

@@ -8,6 +8,7 @@ BUILD     ?= $(ROOT)/build/regs
 VERILATOR ?= verilator
 JOBS      ?= 2
 SEED      ?= 1
+COPT      ?= -O1
 
 RTL       := $(ROOT)/rtl/top/cvh_regs.v $(ROOT)/rtl/slice/cvh_err.v
 CHK       := $(ROOT)/rtl/chk/cvh_regs_chk.sv
@@ -15,7 +16,7 @@ INCLUDES  := $(ROOT)/rtl/include/cvh_defs.vh $(ROOT)/rtl/include/cvh_regs.vh
 
 VFLAGS    := --binary --timing --assert --x-assign unique --x-initial unique \
              -Wno-lint -Wno-style -I$(ROOT)/rtl/include \
-             --build-jobs $(JOBS) -CFLAGS -O1 -o sim
+             --build-jobs $(JOBS) -CFLAGS $(COPT) -o sim
 
 .PHONY: all test clean
 
