@@ -111,21 +111,38 @@ for config in "${sizes[@]}"; do
   printf '%-14s %s ps, %s failing endpoints\n' "worst slack" "$wns" "$failing" >> "$out/summary.txt"
   printf '%-14s synthesis %s s, timing %s s\n' "run time" $((middle - start)) $((end - middle)) >> "$out/summary.txt"
 
-  # Cells and flops per unit, from the report taken before the slice is flattened
-  awk '
-    /^=== / { name = $2; sub(/\$cvh_slice\.u_.*/, "", name); next }
-    /Number of cells/ || / cells$/ { if (cells[name] == "") { cells[name] = $1 + 0; order[++n] = name } ; next }
-    /DFF[A-Za-z0-9_]*_ASAP7/ { flops[name] += $2 + 0 }
-    END {
-      printf "%-22s %9s %8s\n", "unit", "cells", "flops"
-      for (i = 1; i <= n; i++) printf "%-22s %9d %8d\n", order[i], cells[order[i]], flops[order[i]]
-    }' "$out/stat_units.txt" > "$out/units.txt"
-  cat "$out/units.txt" >> "$out/summary.txt"
   cat "$out/summary.txt"
   if [ -z "$wns" ] || [ -z "$std_cells" ]; then
     echo "FAIL no result at SF_SETS=$sets"
     status=1
   fi
 done
+
+# ----------------------------------------------------------------------------
+# Cells and flops by unit, first configuration
+# ----------------------------------------------------------------------------
+config=${sizes[0]}
+sets=${config%%:*}
+params=""
+if [ "$config" != "$sets" ]; then
+  params=${config#*:}
+fi
+out=$build/by_unit
+mkdir -p "$out"
+export CVH_OUT=$out CVH_SF_SETS=$sets CVH_PARAMS="${params//,/ }" CVH_BY_UNIT=1
+if ! yosys -q -l "$out/yosys.log" -c "$root/syn/synth.tcl" > /dev/null 2>&1 || [ ! -s "$out/stat_units.txt" ]; then
+  echo "FAIL synthesis by unit, see $out/yosys.log"
+  exit 1
+fi
+awk '
+  /^=== / { name = $2; sub(/\$cvh_slice\.u_.*/, "", name); next }
+  / cells$/ && !(name in cells) { cells[name] = $1 + 0; order[++n] = name; next }
+  /DFF[A-Za-z0-9_]*_ASAP7/ { flops[name] += $1 }
+  END {
+    printf "%-22s %9s %8s\n", "unit", "cells", "flops"
+    for (i = 1; i <= n; i++) printf "%-22s %9d %8d\n", order[i], cells[order[i]], flops[order[i]]
+  }' "$out/stat_units.txt" > "$out/units.txt"
+echo "by unit, $config (no optimization across units, so the sum exceeds the slice above)"
+cat "$out/units.txt"
 
 exit $status

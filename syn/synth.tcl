@@ -42,10 +42,14 @@ if {[info exists ::env(CVH_PARAMS)]} {
 read_slang -j 2 --keep-hierarchy -D CVH_ASAP7 -f rtl/cvh_top.f --top $top {*}$params
 hierarchy -check -top $top
 
-# Each unit instantiated by the slice stays a module of its own, so that the
-# report gives cells per unit; everything below a unit is flattened into it.
-setattr -mod -set keep_hierarchy 1 {*$cvh_slice.u_*}
-setattr -mod -unset keep_hierarchy {*$cvh_slice.u_*.*}
+# For the report by unit, each unit instantiated by the slice stays a module
+# of its own and everything below a unit is flattened into it. That run is
+# not timed, because no optimization crosses the unit boundaries.
+set by_unit [expr {[info exists ::env(CVH_BY_UNIT)] && $::env(CVH_BY_UNIT)}]
+if {$by_unit} {
+  setattr -mod -set keep_hierarchy 1 {*$cvh_slice.u_*}
+  setattr -mod -unset keep_hierarchy {*$cvh_slice.u_*.*}
+}
 
 # ----------------------------------------------------------------------------
 # Generic synthesis
@@ -90,10 +94,10 @@ autoname
 # Reports and netlist
 # ----------------------------------------------------------------------------
 check -assert -mapped
-tee -o $out/stat_units.txt stat {*}$lib_args
-setattr -mod -unset keep_hierarchy *
-flatten
-opt_clean -purge
+if {$by_unit} {
+  tee -o $out/stat_units.txt stat {*}$lib_args
+  exit
+}
 tee -o $out/stat.txt stat {*}$lib_args
 tee -o $out/stat_std.txt stat {*}$lib_args t:*_ASAP7_75t_R
 tee -o $out/stat_macro.txt stat {*}$lib_args t:fake*
