@@ -138,6 +138,7 @@ struct Snoop {
   int      fwd_core = 0;
   int      fwd_txn  = 0;
   int      slice    = 0;
+  uint64_t due      = 0;
 };
 
 struct OutResponse {
@@ -194,6 +195,13 @@ struct Config {
   bool        long_run     = false;
   bool        strict_reset = false;
   int         tb_fault     = 0;
+
+  // Throughput conditions
+  int         snoop_delay   = -1;
+  int         write_latency = 20;
+  int         slice_limit   = 0;
+  bool        store_unique  = false;
+  bool        resv_first    = false;
 };
 
 // ----------------------------------------------------------------------------
@@ -229,6 +237,18 @@ struct Stats {
   uint64_t window_retried[kSlices]  = {};
   uint64_t init_cycles[kSlices]     = {};
   uint64_t completions         = 0;
+
+  // Throughput window
+  uint64_t window_opcodes[kSlices][8] = {};
+  uint64_t window_hits[kSlices][8]    = {};
+  uint64_t window_starved[kSlices]    = {};
+  uint64_t window_class_idle[kSlices] = {};
+  uint64_t window_conflicts           = 0;
+  Figure   window_credits[kSlices][kClasses];
+  Figure   window_reads[kSlices];
+  Figure   window_trackers[kSlices];
+  Figure   window_responses[kSlices];
+  Figure   window_data[kSlices];
 };
 
 // ----------------------------------------------------------------------------
@@ -391,6 +411,11 @@ class Core {
   const WriteBackEntry* find_writeback(uint64_t line) const;
   bool has_store(uint64_t line) const { return stores_.count(line) != 0; }
 
+  // Requests sent without a program, for the throughput generator
+  bool send(int opcode, uint64_t line);
+  int  outstanding_to(int slice) const { return per_slice_[slice]; }
+  void collect_lines(int slice, std::vector<std::pair<uint64_t, CacheState>>& lines) const;
+
   int                     index = 0;
   std::vector<Operation>  program;
   std::vector<LoadResult> loads;
@@ -411,6 +436,8 @@ class Core {
   bool evict(uint64_t line, bool force_message);
   void complete(int txn);
   void send_comp_ack(uint64_t line, int htid);
+  void store_unique(uint64_t line);
+  void run_delayed_snoops();
   CacheLine* line_entry(uint64_t line);
 
   std::unordered_map<uint64_t, CacheLine>      cache_;
@@ -428,6 +455,7 @@ class Core {
   bool                                         blocked_ = false;
   uint64_t                                     wait_until_ = 0;
   uint64_t                                     clock_ = 0;
+  int                                          per_slice_[kSlices] = {};
 };
 
 // ----------------------------------------------------------------------------
@@ -450,6 +478,8 @@ class Crossbar {
   bool all_initialized() const;
   int  queued_requests(int slice) const { return static_cast<int>(lanes_[slice].requests.size()); }
   int  request_credits(int slice) const { return lanes_[slice].req_credits[0]; }
+  int  queued_responses(int slice) const { return static_cast<int>(lanes_[slice].responses.size()); }
+  int  queued_data(int slice) const { return static_cast<int>(lanes_[slice].datas.size()); }
   uint64_t first_use[kSlices]    = {};
   uint64_t first_credit[kSlices] = {};
 
@@ -662,6 +692,7 @@ struct Environment {
   std::map<std::string, uint64_t> coverage;
   std::set<int> signals;
   void cover(const char* name) { coverage[name]++; }
+  bool        traffic_on  = false;
   int         soft_errors = 0;
   std::string first_error;
   std::set<std::string> flagged;

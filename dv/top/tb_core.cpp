@@ -25,6 +25,7 @@ void Core::reset(int core) {
   pc_         = 0;
   blocked_    = false;
   wait_until_ = 0;
+  for (int& count : per_slice_) count = 0;
 }
 
 bool Core::quiet() const { return outstanding_.empty() && snoops_.empty() && stores_.empty() && writebacks_.empty(); }
@@ -233,9 +234,31 @@ bool Core::snoop_must_hold(uint64_t line) const {
 // ----------------------------------------------------------------------------
 // Snoops
 // ----------------------------------------------------------------------------
-void Core::receive_snoop(const Snoop& snoop) { snoops_.push_back(snoop); }
+void Core::receive_snoop(const Snoop& snoop) {
+  snoops_.push_back(snoop);
+  if (env->config.snoop_delay >= 0) snoops_.back().due = env->cycle + static_cast<uint64_t>(env->random.range(0, env->config.snoop_delay));
+}
+
+// Each snoop is answered at its own time, never behind a snoop of another line
+void Core::run_delayed_snoops() {
+  std::set<uint64_t> waiting;
+  for (auto it = snoops_.begin(); it != snoops_.end();) {
+    if (it->due > clock_ || waiting.count(it->line) || snoop_must_hold(it->line)) {
+      waiting.insert(it->line);
+      ++it;
+      continue;
+    }
+    Snoop current = *it;
+    it            = snoops_.erase(it);
+    process_snoop(current);
+  }
+}
 
 void Core::run_snoops() {
+  if (env->config.snoop_delay >= 0) {
+    run_delayed_snoops();
+    return;
+  }
   while (!snoops_.empty()) {
     const Snoop& snoop = snoops_.front();
 
@@ -405,6 +428,7 @@ bool Core::issue(int opcode, uint64_t line, int load_tag, int load_word) {
   entry.load_word = load_word;
   outstanding_[txn] = entry;
   line_txn_[line]   = txn;
+  per_slice_[entry.slice]++;
   env->crossbar.send_request(index, {opcode, line, index, txn, false});
   return true;
 }
@@ -412,6 +436,7 @@ bool Core::issue(int opcode, uint64_t line, int load_tag, int load_word) {
 void Core::complete(int txn) {
   auto found = outstanding_.find(txn);
   if (found == outstanding_.end()) return;
+  per_slice_[found->second.slice]--;
   line_txn_.erase(found->second.line);
   outstanding_.erase(found);
   env->progress = clock_;
@@ -538,6 +563,7 @@ void Core::receive_response(const OutResponse& response) {
       env->reference.on_grant_at_core(index, entry.line);
       send_comp_ack(entry.line, response.htid);
       complete(response.txn);
+      if (env->config.store_unique) store_unique(entry.line);
       break;
     }
     case kWriteDataGo: {
@@ -620,5 +646,53 @@ void Core::receive_data(const OutData& data) {
     install(entry.line, state, data.data, poison);
   }
   send_comp_ack(entry.line, data.htid);
+  uint64_t line = entry.line;
   complete(data.txn);
+  if (env->config.store_unique && !share) store_unique(line);
+}
+
+// ----------------------------------------------------------------------------
+// Requests sent without a program
+// ----------------------------------------------------------------------------
+// The requester obligations are kept here as in the program path: MakeUnique
+// with a valid shared copy, WriteBack for a dirty copy, Evict for a clean one.
+bool Core::send(int opcode, uint64_t line) {
+  if (line_busy(line) || stores_.count(line)) return false;
+  CacheLine* cached = line_entry(line);
+  switch (opcode) {
+    case kReadShared:
+    case kReadUnique:
+      if (cached) return false;
+      issue(opcode, line);
+      return true;
+    case kMakeUnique:
+      if (!cached || !cached->data_valid || !(cached->state == CacheState::S || cached->state == CacheState::O)) return false;
+      issue(opcode, line);
+      return true;
+    case kWriteBack:
+      if (!cached || !cached->data_valid || !(cached->state == CacheState::M || cached->state == CacheState::O)) return false;
+      return evict(line, true);
+    case kEvict:
+      if (!cached || !cached->data_valid || !(cached->state == CacheState::S || cached->state == CacheState::E)) return false;
+      return evict(line, true);
+  }
+  return false;
+}
+
+void Core::collect_lines(int slice, std::vector<std::pair<uint64_t, CacheState>>& lines) const {
+  lines.clear();
+  for (const auto& [line, entry] : cache_)
+    if (entry.state != CacheState::I && entry.data_valid && line_slice(line) == slice) lines.push_back({line, entry.state});
+}
+
+// A unique completion is followed at once by a store to word 0
+void Core::store_unique(uint64_t line) {
+  CacheLine* cached = line_entry(line);
+  if (!cached || !cached->data_valid) return;
+  static uint64_t count = 0;
+  uint64_t value = (static_cast<uint64_t>(index + 1) << 48) | ++count;
+  cached->data[0] = value;
+  cached->state   = CacheState::M;
+  cached->used    = clock_;
+  env->reference.on_store_written(index, line, 0, value);
 }

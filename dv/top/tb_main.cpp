@@ -201,6 +201,7 @@ static void hold_reset(int cycles) {
 }
 
 static bool finished() {
+  if (env->traffic_on) return false;
   for (const Core& core : env->cores)
     if (!core.program_done() || !core.quiet()) return false;
   if (!env->crossbar.idle() || !env->reference.idle()) return false;
@@ -265,14 +266,17 @@ static void print_throughput() {
     return;
   }
   double lowest = 1e9;
+  double total  = 0;
   for (int slice = 0; slice < kSlices; slice++) {
     double rate   = stats.window_accepted[slice] / cycles;
     double served = (stats.window_accepted[slice] - stats.window_retried[slice]) / cycles;
     printf("FIGURE slice %d  accepted per cycle %.3f  (without retried %.3f) over %.0f cycles\n", slice, rate, served, cycles);
     if (served < lowest) lowest = served;
+    total += served;
   }
   bool met = lowest >= 0.9;
-  printf("FIGURE %-22s min over slices %.3f  target >= 0.90  %s (make test)\n", "requests per cycle", lowest, met ? "met" : "MISS");
+  printf("FIGURE %-22s slowest slice %.3f  mean of eight %.3f  target >= 0.90  %s (make test, test throughput)\n", "requests per cycle",
+         lowest, total / kSlices, met ? "met" : "MISS");
   if (!met) env->fail("throughput target missed");
 }
 
@@ -324,6 +328,9 @@ static void parse(int argc, char** argv, Config& config) {
     else if (key == "--reset-at") config.reset_at = atoi(value);
     else if (key == "--window") config.window = atoi(value);
     else if (key == "--tb-fault") config.tb_fault = atoi(value);
+    else if (key == "--snoop-delay") config.snoop_delay = atoi(value);
+    else if (key == "--write-latency") config.write_latency = atoi(value);
+    else if (key == "--slice-limit") config.slice_limit = atoi(value);
     else {
       fprintf(stderr, "unknown option %s\n", key.c_str());
       exit(2);
@@ -401,7 +408,7 @@ int main(int argc, char** argv) {
   }
   for (const auto& [name, count] : env->coverage) printf("COVER %-52s %llu\n", name.c_str(), (unsigned long long)count);
   print_figures(test->latency_verdict);
-  if (test->throughput && env->errors == 0) print_throughput();
+  if (test->throughput && env->stats.window_end) print_throughput();
   printf("CYCLES %llu  completions %llu\n", (unsigned long long)env->cycle, (unsigned long long)env->stats.completions);
   // A seeded testbench fault must be caught by the reference model
   if (env->config.tb_fault) {

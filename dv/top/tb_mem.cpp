@@ -124,7 +124,7 @@ void Memory::sample_outputs(Vcvh_top* top) {
     Write write  = writes_.front();
     write.data   = early_w_.front().first;
     write.poison = early_w_.front().second;
-    write.due    = env->cycle + 20 + env->random.range(0, config.mem_jitter);
+    write.due    = env->cycle + static_cast<uint64_t>(config.write_latency) + env->random.range(0, config.mem_jitter);
     writes_.pop_front();
     early_w_.pop_front();
     env->reference.on_mem_write(slice, write.line, write.data, write.poison);

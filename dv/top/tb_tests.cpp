@@ -152,40 +152,6 @@ void start_random_sets(int sets) {
 }
 
 // ----------------------------------------------------------------------------
-// Throughput mix
-// ----------------------------------------------------------------------------
-std::vector<uint64_t> pool;
-bool generating = false;
-
-void throughput_refill(Core& core) {
-  if (!generating || core.outstanding_count() >= env->config.outstanding) return;
-  bool want_hit = env->random.chance(0.7);
-  for (int attempt = 0; attempt < 16; attempt++) {
-    uint64_t line = pool[env->random.range(0, static_cast<int>(pool.size()) - 1)];
-    if (env->reference.line_active(line)) continue;
-    bool busy = false;
-    for (const Core& other : env->cores)
-      if (other.line_busy(line) || other.has_store(line)) busy = true;
-    if (busy) continue;
-    int state = env->reference.directory_state(line);
-    if (want_hit != (state != kDirI)) continue;
-    Script script = on(core.index);
-    const Core::CacheLine* mine = core.find_line(line);
-    if (state == kDirI || !mine) {
-      if (env->random.chance(0.6))
-        script.prefetch(line);
-      else
-        script.store(line, env->random.range(0, kWords - 1));
-    } else if ((mine->state == CacheState::S || mine->state == CacheState::O) && env->random.chance(0.4)) {
-      script.store(line, env->random.range(0, kWords - 1));
-    } else {
-      script.flush(line, 1);
-    }
-    return;
-  }
-}
-
-// ----------------------------------------------------------------------------
 // Directed transaction-table rows
 // ----------------------------------------------------------------------------
 void setup_smoke() {
@@ -582,28 +548,6 @@ void setup_exhaustion() {
   }
 }
 
-void setup_throughput() {
-  pool.clear();
-  for (int slice = 0; slice < kSlices; slice++)
-    for (int set = 0; set < 256; set++)
-      for (int tag = 1; tag <= 4; tag++) pool.push_back(make_line(slice, (set * 31) % TB_SF_SETS, static_cast<uint64_t>(500 + tag)));
-  generating = true;
-  for (Core& core : env->cores) core.refill = throughput_refill;
-}
-
-void throughput_cycle() {
-  Stats& stats = env->stats;
-  if (!stats.window_open && generating && env->cycle >= env->reset_end + 3000) {
-    stats.window_open  = true;
-    stats.window_start = env->cycle;
-  }
-  if (stats.window_open && env->cycle >= stats.window_start + static_cast<uint64_t>(env->config.window)) {
-    stats.window_open = false;
-    stats.window_end  = env->cycle;
-    generating        = false;
-  }
-}
-
 uint64_t reset_probe_line = 0;
 
 void reset_restart() {
@@ -720,16 +664,7 @@ std::vector<TestCase> build_tests() {
     if (!config.reset_at) config.reset_at = 2500;
   };
 
-  test             = directed("throughput", setup_throughput, {});
-  test->throughput = true;
-  test->each_cycle = throughput_cycle;
-  test->configure  = [](Config& config) {
-    config.max_cycles  = 200000;
-    config.cache_lines = 4096;
-    config.outstanding = 24;
-    config.sb_entries  = 32;
-    config.write_delay = 2;
-  };
+  add_perf_tests(tests);
   return tests;
 }
 

@@ -129,12 +129,35 @@ void Crossbar::drive(Vcvh_top* top) {
         const Timed& timed = lane.requests[i];
         if (timed.time <= env->cycle && lane.req_credits[request_class(timed.request.opcode)] > 0) candidates.push_back(i);
       }
+      // A sender with a reservation uses it ahead of its other requests
+      if (config.resv_first)
+        for (size_t i = 0; i < lane.requests.size(); i++) {
+          const Timed& timed = lane.requests[i];
+          if (!timed.request.resv || timed.time > env->cycle || !lane.req_credits[request_class(timed.request.opcode)]) continue;
+          candidates.assign(1, i);
+          break;
+        }
       if (!candidates.empty()) {
         size_t pick      = candidates[env->random.range(0, static_cast<int>(candidates.size()) - 1)];
         lane.req_current = lane.requests[pick];
         lane.requests.erase(lane.requests.begin() + static_cast<long>(pick));
         lane.req_credits[request_class(lane.req_current.request.opcode)]--;
         lane.req_driven = true;
+      }
+    }
+    if (env->stats.window_open) {
+      bool credit = false;
+      for (int cls = 0; cls < kClasses; cls++) {
+        env->stats.window_credits[slice][cls].add(lane.req_credits[cls] + (lane.req_driven && request_class(lane.req_current.request.opcode) == cls));
+        credit = credit || lane.req_credits[cls] > 0;
+      }
+      // A held credit with nothing queued breaks the offered load. With other
+      // classes queued, the class is idle because of the mix.
+      if (credit && !lane.req_driven) {
+        if (lane.requests.empty())
+          env->stats.window_starved[slice]++;
+        else
+          env->stats.window_class_idle[slice]++;
       }
     }
     PORT_SET(s_req_valid, slice, 1, lane.req_driven);
@@ -348,6 +371,11 @@ void Crossbar::sample_inputs(Vcvh_top* top) {
       if (PORT_GET(s_req_ready, slice, 1)) {
         const Request& request = lane.req_current.request;
         if (!first_use[slice]) first_use[slice] = env->cycle;
+        if (env->stats.window_open && env->reference.line_active(request.line)) env->stats.window_conflicts++;
+        if (env->stats.window_open && request.opcode < 8) {
+          env->stats.window_opcodes[slice][request.opcode]++;
+          if (env->reference.directory_state(request.line) != kDirI) env->stats.window_hits[slice][request.opcode]++;
+        }
         if (env->config.verbose)
           env->note("s_req slice %d %s line %011llx core %d txn %d%s", slice, request_name(request.opcode),
                     (unsigned long long)request.line, request.source, request.txn, request.resv ? " resv" : "");
