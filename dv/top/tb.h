@@ -115,9 +115,10 @@ struct Request {
 };
 
 struct InResponse {
-  int opcode = 0;
-  int htid   = 0;
-  int source = 0;
+  int  opcode = 0;
+  int  htid   = 0;
+  int  source = 0;
+  bool stray  = false;
 };
 
 struct InData {
@@ -128,6 +129,7 @@ struct InData {
   bool     dirty  = false;
   LineData data{};
   bool     poison = false;
+  bool     stray  = false;
 };
 
 struct Snoop {
@@ -249,6 +251,7 @@ struct Stats {
   Figure   window_trackers[kSlices];
   Figure   window_responses[kSlices];
   Figure   window_data[kSlices];
+  Figure   request_wait;
 };
 
 // ----------------------------------------------------------------------------
@@ -478,6 +481,14 @@ class Crossbar {
   bool all_initialized() const;
   int  queued_requests(int slice) const { return static_cast<int>(lanes_[slice].requests.size()); }
   int  request_credits(int slice) const { return lanes_[slice].req_credits[0]; }
+  int  response_credits(int slice) const { return lanes_[slice].rsp_credits; }
+  int  data_credits(int slice) const { return lanes_[slice].dat_credits; }
+  uint64_t first_rsp_use[kSlices]    = {};
+  uint64_t first_rsp_credit[kSlices] = {};
+  uint64_t first_dat_use[kSlices]    = {};
+  uint64_t first_dat_credit[kSlices] = {};
+  uint64_t first_credit_class[kSlices][kClasses] = {};
+  uint64_t first_use_class[kSlices][kClasses]    = {};
   int  queued_responses(int slice) const { return static_cast<int>(lanes_[slice].responses.size()); }
   int  queued_data(int slice) const { return static_cast<int>(lanes_[slice].datas.size()); }
   uint64_t first_use[kSlices]    = {};
@@ -693,6 +704,8 @@ struct Environment {
   std::set<int> signals;
   void cover(const char* name) { coverage[name]++; }
   bool        traffic_on  = false;
+  std::function<void()> drive_hook;
+  std::function<void()> sample_hook;
   int         soft_errors = 0;
   std::string first_error;
   std::set<std::string> flagged;

@@ -437,6 +437,7 @@ void Core::complete(int txn) {
   auto found = outstanding_.find(txn);
   if (found == outstanding_.end()) return;
   per_slice_[found->second.slice]--;
+  env->stats.request_wait.add(static_cast<double>(clock_ - found->second.issued));
   line_txn_.erase(found->second.line);
   outstanding_.erase(found);
   env->progress = clock_;

@@ -174,6 +174,7 @@ static void clock_once() {
   }
   env->crossbar.drive(top);
   for (Memory& memory : env->memory) memory.drive(top);
+  if (env->drive_hook) env->drive_hook();
   top->eval();
 
   check_quiet_ports(top);
@@ -184,6 +185,7 @@ static void clock_once() {
     for (Memory& memory : env->memory) memory.sample_inputs(top);
     env->reference.sample_occupancy();
   }
+  if (env->sample_hook) env->sample_hook();
   top->clk = 1;
   top->eval();
   env->cycle++;

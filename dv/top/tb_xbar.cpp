@@ -20,6 +20,10 @@ void Crossbar::reset() {
   releases_.clear();
   for (uint64_t& use : first_use) use = 0;
   for (uint64_t& credit : first_credit) credit = 0;
+  for (int slice = 0; slice < kSlices; slice++) {
+    first_rsp_use[slice] = first_rsp_credit[slice] = first_dat_use[slice] = first_dat_credit[slice] = 0;
+    for (int cls = 0; cls < kClasses; cls++) first_credit_class[slice][cls] = first_use_class[slice][cls] = 0;
+  }
 }
 
 bool Crossbar::all_initialized() const {
@@ -261,6 +265,10 @@ void Crossbar::sample_outputs(Vcvh_top* top) {
       env->stats.init_cycles[slice]   = env->cycle - env->reset_end;
     }
     if ((req_crd & 1) && !first_credit[slice]) first_credit[slice] = env->cycle;
+    for (int cls = 0; cls < kClasses; cls++)
+      if (((req_crd >> cls) & 1) && !first_credit_class[slice][cls]) first_credit_class[slice][cls] = env->cycle;
+    if (rsp_crd && !first_rsp_credit[slice]) first_rsp_credit[slice] = env->cycle;
+    if (dat_crd && !first_dat_credit[slice]) first_dat_credit[slice] = env->cycle;
     for (int cls = 0; cls < kClasses; cls++) {
       if (!((req_crd >> cls) & 1)) continue;
       if (++lane.req_credits[cls] > kReqCredits[cls])
@@ -371,6 +379,8 @@ void Crossbar::sample_inputs(Vcvh_top* top) {
       if (PORT_GET(s_req_ready, slice, 1)) {
         const Request& request = lane.req_current.request;
         if (!first_use[slice]) first_use[slice] = env->cycle;
+        int cls = request_class(request.opcode);
+        if (!first_use_class[slice][cls]) first_use_class[slice][cls] = env->cycle;
         if (env->stats.window_open && env->reference.line_active(request.line)) env->stats.window_conflicts++;
         if (env->stats.window_open && request.opcode < 8) {
           env->stats.window_opcodes[slice][request.opcode]++;
@@ -391,8 +401,10 @@ void Crossbar::sample_inputs(Vcvh_top* top) {
 
     if (lane.rsp_driven) {
       if (PORT_GET(s_rsp_ready, slice, 1)) {
+        if (!first_rsp_use[slice]) first_rsp_use[slice] = env->cycle;
         for (int i = 0; i < lane.rsp_driven; i++) {
           const InResponse& response = lane.rsp_current[i].response;
+          if (response.stray) continue;
           if (env->config.verbose)
             env->note("s_rsp slice %d op %d htid %d core %d", slice, response.opcode, response.htid, response.source);
           env->reference.on_in_response(slice, response);
@@ -405,7 +417,10 @@ void Crossbar::sample_inputs(Vcvh_top* top) {
 
     if (lane.dat_driven) {
       if (PORT_GET(s_dat_ready, slice, 1)) {
-        if (lane.dat_beat == 1) {
+        if (!first_dat_use[slice]) first_dat_use[slice] = env->cycle;
+        if (lane.dat_beat == 1 && lane.dat_current.data.stray) {
+          lane.dat_active = false;
+        } else if (lane.dat_beat == 1) {
           const InData& data = lane.dat_current.data;
           if (env->config.verbose)
             env->note("s_dat slice %d op %d htid %d core %d", slice, data.opcode, data.htid, data.source);
