@@ -664,6 +664,15 @@ std::vector<TestCase> build_tests() {
     if (!config.reset_at) config.reset_at = 2500;
   };
 
+  test              = directed("reset_recall", [] { start_random_sets(4); }, {"SnpRecall"});
+  test->after_reset = reset_restart;
+  test->check       = check_reset;
+  test->configure   = [](Config& config) {
+    config.max_cycles = 400000;
+    config.per_set    = 24;
+    if (!config.reset_at) config.reset_at = 3000;
+  };
+
   add_perf_tests(tests);
   return tests;
 }

@@ -674,6 +674,299 @@ void sample_retry_saturated() {
   if (out.request && out.request_resv) env->cover("reservation used while the memory port has every read in flight");
 }
 
+// ----------------------------------------------------------------------------
+// APB driver
+// ----------------------------------------------------------------------------
+struct ApbAccess {
+  bool        write      = false;
+  uint32_t    address    = 0;
+  uint32_t    data       = 0;
+  uint64_t    not_before = 0;
+  std::string name;
+  std::function<void(uint32_t, bool, uint64_t, uint64_t)> check;
+};
+
+enum ApbPhase { kApbIdle, kApbSetup, kApbAccess };
+std::deque<ApbAccess> apb_queue;
+ApbPhase              apb_phase = kApbIdle;
+uint64_t              apb_setup = 0;
+
+void apb_drive() {
+  Vcvh_top* top = env->top;
+  if (env->in_reset) {
+    apb_phase = kApbIdle;
+  } else if (apb_phase == kApbSetup) {
+    apb_phase = kApbAccess;
+  } else if (apb_phase == kApbIdle && !apb_queue.empty() && env->cycle >= apb_queue.front().not_before) {
+    apb_phase = kApbSetup;
+    apb_setup = env->cycle;
+  }
+  bool active        = apb_phase != kApbIdle;
+  top->s_apb_psel    = active;
+  top->s_apb_penable = apb_phase == kApbAccess;
+  top->s_apb_pwrite  = active && apb_queue.front().write;
+  top->s_apb_paddr   = active ? apb_queue.front().address : 0;
+  top->s_apb_pwdata  = active ? apb_queue.front().data : 0;
+  top->s_apb_pstrb   = active ? 0xf : 0;
+  top->s_apb_pprot   = 0;
+}
+
+void apb_sample() {
+  Vcvh_top* top = env->top;
+  if (env->in_reset) {
+    if (top->s_apb_pready) env->flag("s_apb_pready high in reset");
+    return;
+  }
+  if (apb_phase != kApbAccess || !top->s_apb_pready) return;
+  ApbAccess access = apb_queue.front();
+  apb_queue.pop_front();
+  apb_phase = kApbIdle;
+  if (env->config.verbose)
+    env->note("s_apb %s %04x data %08x slverr %d", access.write ? "write" : "read", access.address,
+              static_cast<unsigned>(top->s_apb_prdata), static_cast<int>(top->s_apb_pslverr));
+  if (access.check) access.check(top->s_apb_prdata, top->s_apb_pslverr, apb_setup, env->cycle);
+}
+
+void apb(bool write, uint32_t address, uint32_t data, uint64_t not_before, const char* name,
+         std::function<void(uint32_t, bool, uint64_t, uint64_t)> check) {
+  ApbAccess access;
+  access.write      = write;
+  access.address    = address;
+  access.data       = data;
+  access.not_before = not_before;
+  access.name       = name;
+  access.check      = check;
+  apb_queue.push_back(access);
+}
+
+// A global register answers in its first access cycle
+std::function<void(uint32_t, bool, uint64_t, uint64_t)> expect_global(const char* name, uint32_t mask, uint32_t value) {
+  return [name, mask, value](uint32_t data, bool error, uint64_t setup, uint64_t done) {
+    if (done != setup + 1) env->fail("APB %s took %llu wait states, a global register has none", name, (unsigned long long)(done - setup - 1));
+    if (error) env->fail("APB %s answered PSLVERR", name);
+    if ((data & mask) != value) env->fail("APB %s read %08x, expected %08x under mask %08x", name, data, value, mask);
+  };
+}
+
+std::function<void(uint32_t, bool, uint64_t, uint64_t)> expect_error(const char* name) {
+  return [name](uint32_t, bool error, uint64_t, uint64_t) {
+    if (!error) env->fail("APB %s completed without PSLVERR", name);
+  };
+}
+
+uint32_t slice_register(int slice, uint32_t offset) { return 0x1000u + static_cast<uint32_t>(slice) * 0x100u + offset; }
+
+// ----------------------------------------------------------------------------
+// First access after reset
+// ----------------------------------------------------------------------------
+// Every inbound port is used in the first cycle it may be. A stray response
+// and a stray data message, each naming a free entry, go to every slice ahead
+// of initialization, so they are protocol errors taken in the cycle after the
+// first credit of their lane. Register reads start in the first cycle with
+// rst_n high.
+constexpr int      kProbeSlice   = 3;
+constexpr uint32_t kClassProto   = 8;
+constexpr uint64_t kReadyLead    = 4;
+constexpr uint64_t kSliceWaits   = 4;
+uint64_t window_done    = 0;
+uint64_t phase_end      = 0;
+bool     window_checked = true;
+std::vector<uint64_t> first_access_lines;
+int      phases_checked = 0;
+
+void check_first_uses() {
+  Crossbar& crossbar = env->crossbar;
+  for (int slice = 0; slice < kSlices; slice++) {
+    auto expect_next = [&](const char* port, uint64_t credit, uint64_t use) {
+      if (!credit) env->fail("slice %d: no %s credit after reset", slice, port);
+      else if (use != credit + 1)
+        env->fail("slice %d: first %s transfer taken at cycle %llu, the first credit came at %llu", slice, port, (unsigned long long)use,
+                  (unsigned long long)credit);
+    };
+    expect_next("s_req read-class", crossbar.first_credit_class[slice][kClassRead], crossbar.first_use_class[slice][kClassRead]);
+    expect_next("s_rsp", crossbar.first_rsp_credit[slice], crossbar.first_rsp_use[slice]);
+    expect_next("s_dat", crossbar.first_dat_credit[slice], crossbar.first_dat_use[slice]);
+  }
+}
+
+void start_first_access() {
+  uint64_t start = env->reset_end;
+  uint64_t init  = TB_SF_SETS / 4;
+  phase_end      = start + init + 1200;
+  for (int slice = 0; slice < kSlices; slice++) {
+    InResponse response;
+    response.opcode = kSnpResp;
+    response.htid   = 63;
+    response.source = 31;
+    response.stray  = true;
+    env->crossbar.send_response(31, slice, response);
+    InData data;
+    data.opcode = kWriteData;
+    data.htid   = 127;
+    data.source = 31;
+    data.line   = make_line(slice, 5, 8600);
+    data.stray  = true;
+    env->crossbar.send_data(31, slice, data);
+    uint64_t line = make_line(slice, 6 + static_cast<int>(env->cycle % 50), 8700 + static_cast<uint64_t>(phases_checked));
+    program(slice).load(line, 1);
+  }
+
+  apb(false, 0x0000, 0, start, "CTRL", expect_global("CTRL", 0x3, 0x3));
+  apb(true, 0x0004, 0x1234, start, "SCRUB_RATE write", expect_global("SCRUB_RATE write", 0, 0));
+  apb(false, 0x0004, 0, start, "SCRUB_RATE", expect_global("SCRUB_RATE", 0xffff, 0x1234));
+  apb(false, 0x0008, 0, start, "MEM_RETRY", expect_global("MEM_RETRY", 0xf, 0x1));
+  apb(false, 0x000c, 0, start, "TIMEOUT", expect_global("TIMEOUT", 0xffff, 0x0100));
+  apb(false, 0x0014, 0, start, "INJ_INTERVAL", expect_global("INJ_INTERVAL", 0xffff, 0x03e8));
+  apb(false, 0x0024, 0, start, "IRQ_ENABLE", expect_global("IRQ_ENABLE", 0x3ff, 0x3ea));
+  apb(false, 0x0028, 0, start, "IRQ_RAW", expect_global("IRQ_RAW", 0x3ff, 0));
+  // Initialization takes SF_SETS / 4 cycles, longer than the accesses above
+  apb(false, 0x002c, 0, start, "INIT_STATUS", expect_global("INIT_STATUS", 0x1ff, 0));
+  apb(false, 0x0030, 0, start, "unmapped address", expect_error("unmapped address"));
+
+  // A slice window is held until its slice has initialized
+  window_done    = 0;
+  window_checked = false;
+  apb(false, slice_register(kProbeSlice, 0xa0), 0, start, "SLICE_STATUS", [](uint32_t data, bool error, uint64_t, uint64_t done) {
+    if (error) env->fail("APB SLICE_STATUS of slice %d answered PSLVERR", kProbeSlice);
+    if (!(data & 1)) env->fail("APB SLICE_STATUS of slice %d completed with INIT_DONE clear", kProbeSlice);
+    window_done = done;
+  });
+
+  // Each slice counts two protocol errors, one from each stray message
+  for (int slice = 0; slice < kSlices; slice++) {
+    apb(false, slice_register(slice, kClassProto * 0x10 + 0xc), 0, start + init + 800, "COUNT", [slice](uint32_t data, bool error, uint64_t, uint64_t) {
+      if (error || data != 2) env->fail("slice %d: PROTO COUNT reads %u%s after two stray messages", slice, data, error ? " with PSLVERR" : "");
+    });
+    apb(false, slice_register(slice, kClassProto * 0x10), 0, start + init + 800, "REC_INFO", [slice](uint32_t data, bool error, uint64_t, uint64_t) {
+      int unit = static_cast<int>((data >> 2) & 0xf);
+      if (error || !(data & 1) || (unit != 8 && unit != 9))
+        env->fail("slice %d: PROTO REC_INFO reads %08x, expected VALID and unit 8 or 9", slice, data);
+    });
+  }
+  env->traffic_on = true;
+}
+
+// Checks that need the first credit pulses, which come after the accesses
+void sample_first_access() {
+  apb_sample();
+  if (env->in_reset) return;
+  if (!window_checked && window_done && env->crossbar.first_credit[kProbeSlice]) {
+    window_checked = true;
+    uint64_t credit = env->crossbar.first_credit[kProbeSlice];
+    if (window_done + kReadyLead < credit || window_done > credit + kSliceWaits + 1)
+      env->fail("APB window of slice %d completed at cycle %llu, initialization ended with the credit pulse at %llu", kProbeSlice,
+                (unsigned long long)window_done, (unsigned long long)credit);
+  }
+  if (env->traffic_on && apb_queue.empty() && window_checked && env->cycle >= phase_end) {
+    check_first_uses();
+    phases_checked++;
+    printf("RESET first accesses checked after the reset ending at cycle %llu\n", (unsigned long long)env->reset_end);
+    env->traffic_on = false;
+  }
+}
+
+void setup_first_access() {
+  hot_lines.clear();
+  for (int i = 0; i < 48; i++) hot_lines.push_back(make_line(i % kSlices, 120 + i, 8800));
+  for (Core& core : env->cores) {
+    hot_ops[core.index] = 0;
+    core.refill         = hot_refill;
+  }
+  apb_queue.clear();
+  phases_checked   = 0;
+  env->drive_hook  = apb_drive;
+  env->sample_hook = sample_first_access;
+  start_first_access();
+}
+
+void restart_first_access() {
+  apb_queue.clear();
+  for (Core& core : env->cores) hot_ops[core.index] = env->config.ops / 2;
+  start_first_access();
+}
+
+void check_first_access() {
+  int expected = env->config.reset_at ? 2 : 1;
+  if (phases_checked != expected) env->fail("first accesses checked after %d of %d resets", phases_checked, expected);
+  for (int slice = 0; slice < kSlices; slice++)
+    if (env->crossbar.response_credits(slice) != kRspCredits || env->crossbar.data_credits(slice) != kDatCredits)
+      env->fail("slice %d: %d s_rsp and %d s_dat credits held at rest, a dropped message must return its credit", slice,
+                env->crossbar.response_credits(slice), env->crossbar.data_credits(slice));
+}
+
+// ----------------------------------------------------------------------------
+// First I/O access after reset
+// ----------------------------------------------------------------------------
+// An AXI read is held valid from the first cycle with rst_n high. It must be
+// taken in the first cycle arready is high, after every slice has
+// initialized, and return the line from memory.
+constexpr int kIoId = 0x5a;
+uint64_t io_line     = 0;
+uint64_t io_accepted = 0;
+int      io_beats    = 0;
+bool     io_done     = false;
+
+void io_drive() {
+  Vcvh_top* top     = env->top;
+  bool      pending = !env->in_reset && !io_accepted;
+  top->s_axi_arvalid = pending;
+  top->s_axi_arid    = kIoId;
+  top->s_axi_araddr  = io_line << 6;
+  top->s_axi_arlen   = 1;
+  top->s_axi_arsize  = 5;
+  top->s_axi_arburst = 1;
+  top->s_axi_arlock  = 0;
+  top->s_axi_arcache = 0;
+  top->s_axi_arprot  = 0;
+  top->s_axi_rready  = 1;
+}
+
+void io_sample() {
+  Vcvh_top* top = env->top;
+  if (env->in_reset) return;
+  if (top->s_axi_arready || top->s_axi_awready) {
+    uint64_t last_init = 0;
+    for (int slice = 0; slice < kSlices; slice++) {
+      uint64_t credit = env->crossbar.first_credit[slice];
+      if (!credit) {
+        env->flag("s_axi ready high before slice %d initialized", slice);
+        last_init = ~0ull;
+        break;
+      }
+      if (credit > last_init) last_init = credit;
+    }
+    if (last_init != ~0ull && env->cycle + kReadyLead < last_init) env->flag("s_axi ready high before every slice initialized");
+  }
+  if (top->s_axi_arvalid && top->s_axi_arready && !io_accepted) io_accepted = env->cycle;
+  if (top->s_axi_rvalid && top->s_axi_rready) {
+    LineData expected = env->backing.read(io_line);
+    if (top->s_axi_rid != kIoId || top->s_axi_rresp != 0 || static_cast<bool>(top->s_axi_rlast) != (io_beats == 1))
+      env->fail("s_axi R beat %d: id %02x resp %d last %d", io_beats, static_cast<int>(top->s_axi_rid), static_cast<int>(top->s_axi_rresp),
+                static_cast<int>(top->s_axi_rlast));
+    for (int word = 0; word < 4 && io_beats < 2; word++)
+      if (get_field(top->s_axi_rdata, word * 64, 64) != expected[io_beats * 4 + word])
+        env->fail("s_axi R beat %d word %d differs from memory", io_beats, word);
+    if (++io_beats == 2) io_done = true;
+  }
+  uint64_t limit = env->reset_end + TB_SF_SETS / 4 + 600;
+  if (!io_done && env->cycle > limit) {
+    env->fail("s_axi %s within %llu cycles of reset", io_accepted ? "returned no read data" : "accepted no read",
+              (unsigned long long)(limit - env->reset_end));
+    env->traffic_on = false;
+  }
+  if (io_done) env->traffic_on = false;
+}
+
+void setup_first_io() {
+  io_line          = make_line(4, 33, 8900);
+  io_accepted      = 0;
+  io_beats         = 0;
+  io_done          = false;
+  env->drive_hook  = io_drive;
+  env->sample_hook = io_sample;
+  env->traffic_on  = true;
+}
+
 }  // namespace
 
 // ----------------------------------------------------------------------------
@@ -729,5 +1022,16 @@ void add_perf_tests(std::vector<TestCase>& tests) {
     config.outstanding = 16;
     config.mem_latency = 400;
   };
-}
 
+  added            = corner("reset_first_access", setup_first_access, sample_first_access, {});
+  added->setup       = setup_first_access;
+  added->after_reset = restart_first_access;
+  added->check       = check_first_access;
+  added->configure   = [](Config& config) {
+    config.max_cycles = 400000;
+    config.ops        = 120;
+  };
+  added            = corner("reset_first_io", setup_first_io, io_sample, {});
+  added->setup     = setup_first_io;
+  added->configure = [](Config& config) { config.max_cycles = 40000; };
+}
