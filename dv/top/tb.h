@@ -459,6 +459,7 @@ class Core {
   uint64_t                                     wait_until_ = 0;
   uint64_t                                     clock_ = 0;
   int                                          per_slice_[kSlices] = {};
+  uint64_t                                     released_[256] = {};
 };
 
 // ----------------------------------------------------------------------------

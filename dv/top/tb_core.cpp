@@ -26,6 +26,7 @@ void Core::reset(int core) {
   blocked_    = false;
   wait_until_ = 0;
   for (int& count : per_slice_) count = 0;
+  for (uint64_t& cycle : released_) cycle = 0;
 }
 
 bool Core::quiet() const { return outstanding_.empty() && snoops_.empty() && stores_.empty() && writebacks_.empty(); }
@@ -403,11 +404,15 @@ void Core::process_snoop(const Snoop& snoop) {
 // ----------------------------------------------------------------------------
 // Requests
 // ----------------------------------------------------------------------------
+// A transaction ID rests for a while after its completion, because the home
+// holds its tracker until the CompAck arrives and the reference model names
+// transactions by core and ID.
 int Core::allocate_txn() {
+  constexpr uint64_t kRest = 256;
   for (int attempt = 0; attempt < 256; attempt++) {
     int txn   = next_txn_;
     next_txn_ = (next_txn_ + 1) & 255;
-    if (!outstanding_.count(txn)) return txn;
+    if (!outstanding_.count(txn) && (!released_[txn] || released_[txn] + kRest <= clock_)) return txn;
   }
   env->fail("core %d: no free transaction ID", index);
   return 0;
@@ -437,6 +442,7 @@ void Core::complete(int txn) {
   auto found = outstanding_.find(txn);
   if (found == outstanding_.end()) return;
   per_slice_[found->second.slice]--;
+  released_[txn] = clock_;
   env->stats.request_wait.add(static_cast<double>(clock_ - found->second.issued));
   line_txn_.erase(found->second.line);
   outstanding_.erase(found);

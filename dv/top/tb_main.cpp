@@ -333,6 +333,7 @@ static void parse(int argc, char** argv, Config& config) {
     else if (key == "--snoop-delay") config.snoop_delay = atoi(value);
     else if (key == "--write-latency") config.write_latency = atoi(value);
     else if (key == "--slice-limit") config.slice_limit = atoi(value);
+    else if (key == "--resv-first") config.resv_first = atoi(value) != 0;
     else {
       fprintf(stderr, "unknown option %s\n", key.c_str());
       exit(2);

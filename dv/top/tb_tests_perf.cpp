@@ -14,11 +14,11 @@ namespace {
 // ----------------------------------------------------------------------------
 // Throughput traffic
 // ----------------------------------------------------------------------------
-constexpr int kSetCap      = 8;
+constexpr int kSetLimit      = 8;
 constexpr int kWarmUp      = 3000;
 constexpr int kCategories  = 7;
 
-enum Category { kRsMiss, kRsHit, kRuMiss, kRuHit, kMu, kWb, kEv };
+enum Category { kSharedMiss, kSharedHit, kUniqueMiss, kUniqueHit, kUpgrade, kWriteBackHit, kEvictHit };
 
 const char* category_name[kCategories] = {"ReadShared miss", "ReadShared hit", "ReadUnique miss", "ReadUnique hit",
                                           "MakeUnique", "WriteBack", "Evict"};
@@ -79,7 +79,7 @@ uint64_t fresh(int slice) {
   for (int tries = 0; tries < TB_SF_SETS; tries++) {
     int set       = pool.next_set;
     pool.next_set = (pool.next_set + 1) % TB_SF_SETS;
-    if (pool.set_lines[set] >= kSetCap) continue;
+    if (pool.set_lines[set] >= kSetLimit) continue;
     return make_line(slice, set, static_cast<uint64_t>(3000 + pool.set_tags[set]++));
   }
   return 0;
@@ -109,9 +109,9 @@ uint64_t own_line(const Core& core, int slice, Category category) {
   for (size_t i = 0; i < count; i++) {
     auto [line, state] = lines[(first + i) % count];
     bool fits = false;
-    if (category == kMu) fits = state == CacheState::S || state == CacheState::O;
-    if (category == kWb) fits = state == CacheState::M || state == CacheState::O;
-    if (category == kEv) fits = state == CacheState::S || state == CacheState::E;
+    if (category == kUpgrade) fits = state == CacheState::S || state == CacheState::O;
+    if (category == kWriteBackHit) fits = state == CacheState::M || state == CacheState::O;
+    if (category == kEvictHit) fits = state == CacheState::S || state == CacheState::E;
     if (!fits) continue;
     bool busy = false;
     holders(line, busy);
@@ -122,10 +122,10 @@ uint64_t own_line(const Core& core, int slice, Category category) {
 
 uint64_t find_line(const Core& core, int slice, Category category) {
   switch (category) {
-    case kRsMiss:
-    case kRuMiss: return fresh(slice);
-    case kRsHit:
-    case kRuHit: return held_elsewhere(core, slice);
+    case kSharedMiss:
+    case kUniqueMiss: return fresh(slice);
+    case kSharedHit:
+    case kUniqueHit: return held_elsewhere(core, slice);
     default: return own_line(core, slice, category);
   }
 }
@@ -136,7 +136,7 @@ Category draw() {
     if (pick < category_weight[category]) return static_cast<Category>(category);
     pick -= category_weight[category];
   }
-  return kEv;
+  return kEvictHit;
 }
 
 // The mix is drawn for the cluster, not per core, because only the core that
@@ -163,7 +163,7 @@ void throughput_refill(Core& core) {
   int      first = env->random.range(0, open - 1);
   int      slice = 0;
   uint64_t line  = 0;
-  Category category = kRsMiss;
+  Category category = kSharedMiss;
   auto try_category = [&](Category wanted) {
     for (int i = 0; i < open && !line; i++) {
       slice = slices[(first + i) % open];
@@ -177,14 +177,14 @@ void throughput_refill(Core& core) {
   if (!window) {
     Category next = draw();
     if (!try_category(next)) {
-      category = env->random.chance(0.7) ? kRsMiss : kRuMiss;
+      category = env->random.chance(0.7) ? kSharedMiss : kUniqueMiss;
       slice    = slices[first];
       line     = fresh(slice);
       if (!line) return;
     }
     if (!core.send(category_opcode[category], line))
       env->fail("throughput: core %d could not send %s for line %011llx", core.index, category_name[category], (unsigned long long)line);
-    else if (category == kRsMiss || category == kRuMiss)
+    else if (category == kSharedMiss || category == kUniqueMiss)
       add_live(slice, line);
     return;
   }
@@ -197,7 +197,7 @@ void throughput_refill(Core& core) {
   }
   while (!found && draws.size() < kDrawsWaiting) {
     Category next = draw();
-    if (window) drawn[next]++;
+    drawn[next]++;
     if (try_category(next)) {
       found = true;
       break;
@@ -212,7 +212,7 @@ void throughput_refill(Core& core) {
     env->fail("throughput: core %d could not send %s for line %011llx", core.index, category_name[category], (unsigned long long)line);
     return;
   }
-  if (category == kRsMiss || category == kRuMiss) add_live(slice, line);
+  if (category == kSharedMiss || category == kUniqueMiss) add_live(slice, line);
 }
 
 void setup_throughput() {
@@ -228,7 +228,7 @@ void setup_throughput() {
   generating      = true;
   env->traffic_on = true;
   traffic_start   = 0;
-  limit_stops   = 0;
+  limit_stops     = 0;
   for (Core& core : env->cores) core.refill = throughput_refill;
 }
 
@@ -268,7 +268,9 @@ void check_throughput() {
     }
   const double target[5] = {40, 15, 10, 20, 15};
   bool         valid     = total > 0;
-  printf("THROUGHPUT mix over %llu accepted requests in the window:\n", (unsigned long long)total);
+  uint64_t draws_made = 0;
+  for (uint64_t count : drawn) draws_made += count;
+  printf("THROUGHPUT mix over %llu accepted requests in the window (%llu drawn):\n", (unsigned long long)total, (unsigned long long)draws_made);
   for (int opcode = 0; opcode < 5; opcode++) {
     double achieved = share(by_opcode[opcode], total);
     printf("THROUGHPUT   %-11s %5.1f %%  (specified %4.1f %%)  snoop-filter hits %5.1f %%\n", request_name(opcode), achieved, target[opcode],
