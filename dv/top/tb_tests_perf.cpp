@@ -775,6 +775,7 @@ uint64_t phase_end      = 0;
 bool     window_checked = true;
 std::vector<uint64_t> first_access_lines;
 int      phases_checked = 0;
+int      phases_cut     = 0;
 
 void check_first_uses() {
   Crossbar& crossbar = env->crossbar;
@@ -876,12 +877,15 @@ void setup_first_access() {
   }
   apb_queue.clear();
   phases_checked   = 0;
+  phases_cut       = 0;
   env->drive_hook  = apb_drive;
   env->sample_hook = sample_first_access;
   start_first_access();
 }
 
+// A reset that falls inside the first phase cuts it short, which is allowed
 void restart_first_access() {
+  if (env->traffic_on) phases_cut++;
   apb_queue.clear();
   for (Core& core : env->cores) hot_ops[core.index] = env->config.ops / 2;
   start_first_access();
@@ -889,7 +893,8 @@ void restart_first_access() {
 
 void check_first_access() {
   int expected = env->config.reset_at ? 2 : 1;
-  if (phases_checked != expected) env->fail("first accesses checked after %d of %d resets", phases_checked, expected);
+  if (!phases_checked || phases_checked + phases_cut != expected)
+    env->fail("first accesses checked after %d of %d resets, %d cut short by a reset", phases_checked, expected, phases_cut);
   for (int slice = 0; slice < kSlices; slice++)
     if (env->crossbar.response_credits(slice) != kRspCredits || env->crossbar.data_credits(slice) != kDatCredits)
       env->fail("slice %d: %d s_rsp and %d s_dat credits held at rest, a dropped message must return its credit", slice,
