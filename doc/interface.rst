@@ -442,7 +442,9 @@ The testbench checks each of them.
    to the line until the CompData arrives.
 7. A core sends again each request that received RetryAck. For each
    PCrdGrant it sends one request of the named class with ``s_req_resv``
-   set.
+   set, ahead of its other requests of that class that have not been sent.
+   A reserved tracker stays idle until that request arrives, so a core that
+   keeps sending new requests first holds trackers that no one can use.
 8. A core keeps the poison mark of each beat it received poisoned, also
    after storing into the beat, and sends it with the beat in WriteData,
    SnpRespData and forwarded CompData.

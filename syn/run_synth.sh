@@ -119,6 +119,27 @@ for config in "${sizes[@]}"; do
 done
 
 # ----------------------------------------------------------------------------
+# Top level without the slices, at the release sizes
+# ----------------------------------------------------------------------------
+out=$build/top_glue
+mkdir -p "$out"
+export CVH_OUT=$out CVH_SF_SETS=8192 CVH_PARAMS="" CVH_TOP_GLUE=1
+if yosys -q -l "$out/yosys.log" -c "$root/syn/synth.tcl" > /dev/null 2>&1 \
+  && sta -no_init -no_splash -exit "$root/syn/sta.tcl" > "$out/sta.log" 2>&1; then
+  glue_cells=$(awk '/ cells$/ { print $1; exit }' "$out/stat_std.txt")
+  glue_wns=$(awk '/^worst slack/ { print $NF; exit }' "$out/sta.log")
+  echo "top level without slices: $glue_cells cells, worst slack $glue_wns ps (paths into the slices untimed)"
+  if [ -z "$glue_cells" ] || [ -z "$glue_wns" ]; then
+    echo "FAIL no result for the top level"
+    status=1
+  fi
+else
+  echo "FAIL synthesis or timing of the top level, see $out"
+  status=1
+fi
+unset CVH_TOP_GLUE
+
+# ----------------------------------------------------------------------------
 # Cells and flops by unit, first configuration
 # ----------------------------------------------------------------------------
 config=${sizes[0]}

@@ -5,6 +5,9 @@
 
 set out $::env(CVH_OUT)
 set top cvh_slice
+if {[info exists ::env(CVH_TOP_GLUE)] && $::env(CVH_TOP_GLUE)} {
+  set top cvh_top
+}
 
 # ----------------------------------------------------------------------------
 # Design

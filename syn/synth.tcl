@@ -10,6 +10,10 @@ set out      $::env(CVH_OUT)
 set sets     $::env(CVH_SF_SETS)
 set period   $::env(CVH_PERIOD)
 set top      cvh_slice
+set glue     [expr {[info exists ::env(CVH_TOP_GLUE)] && $::env(CVH_TOP_GLUE)}]
+if {$glue} {
+  set top cvh_top
+}
 set std_libs $::env(CVH_STD_LIBS)
 set seq_lib  $::env(CVH_SEQ_LIB)
 set ram_libs $::env(CVH_RAM_LIBS)
@@ -41,6 +45,12 @@ if {[info exists ::env(CVH_PARAMS)]} {
 }
 read_slang -j 2 --keep-hierarchy -D CVH_ASAP7 -f rtl/cvh_top.f --top $top {*}$params
 hierarchy -check -top $top
+
+# The top level without its slices: each slice is the same module as the one
+# synthesized alone, so the eight-slice figure is eight slices plus this glue.
+if {$glue} {
+  blackbox {cvh_slice$*}
+}
 
 # For the report by unit, each unit instantiated by the slice stays a module
 # of its own and everything below a unit is flattened into it. That run is
@@ -101,4 +111,4 @@ if {$by_unit} {
 tee -o $out/stat.txt stat {*}$lib_args
 tee -o $out/stat_std.txt stat {*}$lib_args t:*_ASAP7_75t_R
 tee -o $out/stat_macro.txt stat {*}$lib_args t:fake*
-write_verilog -noattr -noexpr -nohex -nodec $out/$top.v
+write_verilog -noattr -noexpr -nohex -nodec -blackboxes $out/$top.v
