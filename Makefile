@@ -58,13 +58,18 @@ top-build: check-files
 test:
 	@mkdir -p $(BUILD_ABS)/logs
 	@passed=0; failed=0; \
-	for suite in unit regs top; do \
+	for suite in unit regs iobridge top; do \
 	  log=$(BUILD_ABS)/logs/$$suite.log; \
 	  rc=0; \
 	  if [ $$suite = unit ]; then \
 	    { $(MAKE) --no-print-directory unit-build > $(BUILD_ABS)/logs/unit-build.log 2>&1 \
 	        || echo "unit build incomplete, see $(BUILD_ABS)/logs/unit-build.log"; \
 	      dv/unit/run.sh $(BUILD_ABS)/unit dv/unit/tests.txt; } 2>&1 | tee $$log || rc=$$?; \
+	  elif [ $$suite = iobridge ]; then \
+	    { $(MAKE) --no-print-directory -C dv/unit/iobridge BUILD=$(BUILD_ABS)/iobridge JOBS=$(JOBS) \
+	        > $(BUILD_ABS)/logs/iobridge-build.log 2>&1 \
+	        || echo "iobridge build incomplete, see $(BUILD_ABS)/logs/iobridge-build.log"; \
+	      dv/unit/run.sh $(BUILD_ABS)/iobridge dv/unit/iobridge/tests.txt; } 2>&1 | tee $$log || rc=$$?; \
 	  elif [ $$suite = regs ]; then \
 	    $(MAKE) --no-print-directory -C dv/unit/regs BUILD=$(BUILD_ABS)/regs JOBS=$(JOBS) test \
 	      2>&1 | tee $$log || rc=$$?; \

@@ -16,3 +16,6 @@ rtl/chk/cvh_snoop_chk.sv
 rtl/chk/cvh_egress_chk.sv
 rtl/chk/cvh_slice_chk.sv
 rtl/chk/cvh_regs_chk.sv
+rtl/chk/cvh_iobridge_rd_chk.sv
+rtl/chk/cvh_iobridge_wr_chk.sv
+rtl/chk/cvh_iobridge_chk.sv

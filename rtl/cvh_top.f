@@ -41,6 +41,10 @@ rtl/slice/cvh_slice.v
 // ----------------------------------------------------------------------------
 // Top level
 // ----------------------------------------------------------------------------
+rtl/top/cvh_iobridge_beat.v
+rtl/top/cvh_iobridge_rd.v
+rtl/top/cvh_iobridge_wr.v
+rtl/top/cvh_iobridge.v
 rtl/top/cvh_top.v
 
 // ----------------------------------------------------------------------------

@@ -411,49 +411,108 @@ module cvh_top #(
   // I/O port
   // ==========================================================================
 
-  // The I/O bridge is not built yet. The port stays idle: no transfer is
-  // accepted and no response is offered.
-  assign s_axi_awready = 1'b0;
-  assign s_axi_wready  = 1'b0;
-  assign s_axi_bvalid  = 1'b0;
-  assign s_axi_bid     = {`CVH_IO_ID_W{1'b0}};
-  assign s_axi_bresp   = 2'b00;
-  assign s_axi_arready = 1'b0;
-  assign s_axi_rvalid  = 1'b0;
-  assign s_axi_rid     = {`CVH_IO_ID_W{1'b0}};
-  assign s_axi_rdata   = {`CVH_DATA_W{1'b0}};
-  assign s_axi_rresp   = 2'b00;
-  assign s_axi_rlast   = 1'b0;
+  // --------------------------------------------------------------------------
+  // Bridge to slice I/O ports
+  // --------------------------------------------------------------------------
+  localparam IO_LA_W = `CVH_SLICES * `CVH_LA_W;
+  localparam IO_TAG_W = `CVH_SLICES * `CVH_IO_TAG_W;
+  localparam IO_STRB_W = `CVH_SLICES * `CVH_LINE_STRB_W;
+  localparam IO_LINE_W = `CVH_SLICES * `CVH_LINE_W;
+  localparam IO_DATA_W = `CVH_SLICES * `CVH_DATA_W;
+
+  wire [`CVH_SLICES-1:0] io_req_valid;
+  wire [`CVH_SLICES-1:0] io_req_ready;
+  wire [`CVH_SLICES-1:0] io_req_write;
+  wire [    IO_LA_W-1:0] io_req_la;
+  wire [   IO_TAG_W-1:0] io_req_tag;
+  wire [  IO_STRB_W-1:0] io_req_strb;
+  wire [  IO_LINE_W-1:0] io_req_data;
+  wire [`CVH_SLICES-1:0] io_cpl_valid;
+  wire [`CVH_SLICES-1:0] io_cpl_ready;
+  wire [   IO_TAG_W-1:0] io_cpl_tag;
+  wire [`CVH_SLICES-1:0] io_cpl_write;
+  wire [`CVH_SLICES-1:0] io_cpl_beat;
+  wire [  IO_DATA_W-1:0] io_cpl_data;
+  wire [`CVH_SLICES-1:0] io_cpl_poison;
+
+  // Slice side of the I/O ports, idle until the slices drive them
+  assign io_req_ready  = {`CVH_SLICES{1'b0}};
+  assign io_cpl_valid  = {`CVH_SLICES{1'b0}};
+  assign io_cpl_tag    = {IO_TAG_W{1'b0}};
+  assign io_cpl_write  = {`CVH_SLICES{1'b0}};
+  assign io_cpl_beat   = {`CVH_SLICES{1'b0}};
+  assign io_cpl_data   = {IO_DATA_W{1'b0}};
+  assign io_cpl_poison = {`CVH_SLICES{1'b0}};
 
   // verilator lint_off UNUSEDSIGNAL
-  // Inputs of the idle port are ignored until the bridge exists.
-  wire unused_io = &{
+  wire unused_io_req = &{
     1'b0,
-    s_axi_awvalid,
-    s_axi_awid,
-    s_axi_awaddr,
-    s_axi_awlen,
-    s_axi_awsize,
-    s_axi_awburst,
-    s_axi_awlock,
-    s_axi_awcache,
-    s_axi_awprot,
-    s_axi_wvalid,
-    s_axi_wdata,
-    s_axi_wstrb,
-    s_axi_wlast,
-    s_axi_bready,
-    s_axi_arvalid,
-    s_axi_arid,
-    s_axi_araddr,
-    s_axi_arlen,
-    s_axi_arsize,
-    s_axi_arburst,
-    s_axi_arlock,
-    s_axi_arcache,
-    s_axi_arprot,
-    s_axi_rready
+    io_req_valid,
+    io_req_write,
+    io_req_la,
+    io_req_tag,
+    io_req_strb,
+    io_req_data,
+    io_cpl_ready
   };
   // verilator lint_on UNUSEDSIGNAL
+
+  // --------------------------------------------------------------------------
+  // Bridge
+  // --------------------------------------------------------------------------
+  cvh_iobridge u_iobridge (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .init_done_all(&s_req_ready),
+      .s_axi_awvalid(s_axi_awvalid),
+      .s_axi_awready(s_axi_awready),
+      .s_axi_awid   (s_axi_awid),
+      .s_axi_awaddr (s_axi_awaddr),
+      .s_axi_awlen  (s_axi_awlen),
+      .s_axi_awsize (s_axi_awsize),
+      .s_axi_awburst(s_axi_awburst),
+      .s_axi_awlock (s_axi_awlock),
+      .s_axi_awcache(s_axi_awcache),
+      .s_axi_awprot (s_axi_awprot),
+      .s_axi_wvalid (s_axi_wvalid),
+      .s_axi_wready (s_axi_wready),
+      .s_axi_wdata  (s_axi_wdata),
+      .s_axi_wstrb  (s_axi_wstrb),
+      .s_axi_wlast  (s_axi_wlast),
+      .s_axi_bvalid (s_axi_bvalid),
+      .s_axi_bready (s_axi_bready),
+      .s_axi_bid    (s_axi_bid),
+      .s_axi_bresp  (s_axi_bresp),
+      .s_axi_arvalid(s_axi_arvalid),
+      .s_axi_arready(s_axi_arready),
+      .s_axi_arid   (s_axi_arid),
+      .s_axi_araddr (s_axi_araddr),
+      .s_axi_arlen  (s_axi_arlen),
+      .s_axi_arsize (s_axi_arsize),
+      .s_axi_arburst(s_axi_arburst),
+      .s_axi_arlock (s_axi_arlock),
+      .s_axi_arcache(s_axi_arcache),
+      .s_axi_arprot (s_axi_arprot),
+      .s_axi_rvalid (s_axi_rvalid),
+      .s_axi_rready (s_axi_rready),
+      .s_axi_rid    (s_axi_rid),
+      .s_axi_rdata  (s_axi_rdata),
+      .s_axi_rresp  (s_axi_rresp),
+      .s_axi_rlast  (s_axi_rlast),
+      .io_req_valid (io_req_valid),
+      .io_req_ready (io_req_ready),
+      .io_req_write (io_req_write),
+      .io_req_la    (io_req_la),
+      .io_req_tag   (io_req_tag),
+      .io_req_strb  (io_req_strb),
+      .io_req_data  (io_req_data),
+      .io_cpl_valid (io_cpl_valid),
+      .io_cpl_ready (io_cpl_ready),
+      .io_cpl_tag   (io_cpl_tag),
+      .io_cpl_write (io_cpl_write),
+      .io_cpl_beat  (io_cpl_beat),
+      .io_cpl_data  (io_cpl_data),
+      .io_cpl_poison(io_cpl_poison)
+  );
 
 endmodule

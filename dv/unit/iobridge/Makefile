@@ -1,0 +1,35 @@
+# ============================================================================
+# Makefile
+# I/O bridge unit testbench
+# ============================================================================
+
+ROOT      := $(abspath ../../..)
+BUILD     ?= $(ROOT)/build/iobridge
+VERILATOR ?= verilator
+JOBS      ?= 2
+COPT      ?= -O2
+
+RTL       := $(wildcard $(ROOT)/rtl/top/cvh_iobridge*.v) $(ROOT)/rtl/common/cvh_fifo.v \
+             $(ROOT)/rtl/common/cvh_rr_arb.v $(ROOT)/rtl/common/cvh_ram_1r1w.v
+CHK       := $(wildcard $(ROOT)/rtl/chk/cvh_iobridge*_chk.sv) $(ROOT)/rtl/chk/cvh_fifo_chk.sv
+INCLUDES  := $(ROOT)/rtl/include/cvh_defs.vh
+
+VFLAGS    := --binary --timing --assert --x-assign unique --x-initial unique \
+             -Wno-lint -Wno-style -Wwarn-PINMISSING -Werror-PINMISSING -I$(ROOT)/rtl/include \
+             --build-jobs $(JOBS) -CFLAGS $(COPT) -o sim
+
+.PHONY: all test clean
+
+all: $(BUILD)/iobridge/sim
+
+$(BUILD)/iobridge/sim: tb_iobridge.sv $(RTL) $(CHK) $(INCLUDES)
+	@rm -f $@
+	@mkdir -p $(dir $@)
+	@test -f $(ROOT)/rtl/top/cvh_iobridge.v || { echo "missing rtl/top/cvh_iobridge.v"; exit 1; }
+	$(VERILATOR) $(VFLAGS) --Mdir $(dir $@) --top-module tb_iobridge tb_iobridge.sv $(RTL) $(CHK)
+
+test: all
+	$(ROOT)/dv/unit/run.sh $(BUILD) tests.txt
+
+clean:
+	rm -rf $(BUILD)
