@@ -315,6 +315,151 @@ compare, and waits for that entry (``wvic``) instead of being offered to P0.
 The waits for a recalling entry and for a free entry are levels, so a wait
 that starts after its event ends at once.
 
+I/O bridge
+==========
+
+``cvh_iobridge`` serves ``s_axi``. It cuts every burst into line operations,
+gives each a tag from one pool of 64 shared by reads and writes, and keeps it
+in a tag table until its slice has completed it. A line operation waits in the
+table until the issue arbiter sends it to the request slot of its slice, so
+operations to idle slices pass operations to busy ones. The bridge is built
+from the modules in the following table.
+
+=======================  ===================================================
+Module                   Job
+=======================  ===================================================
+``cvh_iobridge``         tag table, issue arbiter, request slots, completion
+                         intake
+``cvh_iobridge_wr``      AW intake, burst table, same-ID chains, W line
+                         assembly, line RAM, BRESP
+``cvh_iobridge_rd``      AR queues, read splitter, reorder buffer, return
+                         walker, R output
+``cvh_iobridge_beat``    next beat or line address of a burst, byte lanes
+=======================  ===================================================
+
+The storage of the bridge is given in the following table.
+
+======================  ==================  ==========================================
+Storage                 Size                Contents
+======================  ==================  ==========================================
+Tag table               64 entries, flops   busy, pending, held, write, line address,
+                                            slice, burst
+Line RAM                64 x 576 bits       write strobes and line data by tag
+                        (``cvh_ram_1r1w``)
+Reorder buffer          2 x 64 x 257 bits   one RAM per half line: data and poison by
+                        (``cvh_ram_1r1w``)  tag
+Request slots           8 x 626 bits        one ``io_req`` register per slice
+Burst table             16 entries          write bursts from AW to BRESP
+Split queue             4 entries           AR bursts waiting for the splitter
+Return queue            32 entries          AR bursts waiting for their R beats
+Read order queue        64 x 6 bits         read tags in issue order
+======================  ==================  ==========================================
+
+Bursts
+------
+
+Beat addresses follow the AXI burst equations and are stepped within the
+4 KB page of the start address. Bits 47:12 are taken from AxADDR, because an
+AXI burst never crosses a page. A line operation is a run of consecutive
+beats in one line. A WRAP burst whose wrap region spans more than one line
+and that starts inside a line comes back to that line at its end, so the
+line is sent twice, each time with the bytes of its own beats.
+
+A burst that the port cannot serve is an error burst. It accesses nothing
+and is answered with SLVERR on every R beat or in BRESP. Error bursts are
+FIXED bursts, the reserved burst type, AxSIZE above 5 and WRAP bursts whose
+length is not 2, 4, 8 or 16.
+
+The read splitter takes one line operation per cycle from the head of the
+split queue. It steps a whole line at a time and counts the beats that the
+line covers, so a narrow burst costs one cycle per line. The write side
+merges one W beat per cycle into a 64-byte line buffer under its strobes.
+Strobes outside the byte lanes of the beat are ignored. When the last beat of
+a line is taken and any strobe of the line is set, the line and its strobes
+are written into the line RAM at the tag of the new operation. ``wready`` is
+held low on the last beat of a line while no tag is free, and until the AW of
+the burst has been accepted.
+
+Issue and completions
+---------------------
+
+Reads take the lowest free tag and writes the highest, and a read takes one
+only while two are free, so both can allocate in one cycle. A 64-input
+round-robin arbiter picks one pending, unheld operation per cycle whose
+slice slot is empty or is handing its operation over in that cycle. The pick
+reads the line RAM, and the slot loads in the next cycle. A slot is not
+offered while its load is in flight, so one slice takes an operation at most
+every second cycle while eight slices together take one per cycle.
+
+Completions enter on two lanes, each a round-robin arbiter over the eight
+slices with a registered output. One lane takes write completions and read
+beats 0, the other read beats 1, so two beats can enter per cycle. A write
+completion frees its tag and decrements the count of its burst.
+
+Write ordering and responses
+----------------------------
+
+A write burst takes a burst table entry when its AW is accepted. Its AWID is
+compared in that cycle with the youngest live burst of the same ID, and on a
+match the new burst waits on that one. The waiting burst's W beats are
+assembled and its line operations stored as usual, but they are held in the
+tag table. A burst is released when the BRESP of the burst it waits on is
+accepted, and its held operations one cycle later. A burst is complete when
+all its beats have been taken, all its operations have completed and it
+waits on no burst. The complete bursts share one BRESP register in
+round-robin order. Because a burst is released only after the BRESP before
+it, responses of one AWID leave in order, and writes of different AWIDs
+proceed in parallel up to the 16 entries of the table.
+
+Reads and the reorder buffer
+----------------------------
+
+An AR is accepted while the split queue and the return queue both have room.
+The splitter pushes the tag of every read operation into the read order
+queue. Completion beats are written into the reorder buffer row of their tag
+and half, and a flag is set per tag and half. The return walker serves the
+bursts of the return queue in the order their AR was accepted, whatever
+their ARID, one beat per cycle. It steps the beat address as the splitter
+did, so its line changes match the order queue. A beat waits until its half
+has arrived. The last beat of a line operation also waits for the other
+half, because the slice always returns both and the tag is retired with that
+beat. The RAM read takes one cycle, and the beat then enters a two-beat
+output queue that drives R. Every beat carries the whole 32-byte half line,
+and RRESP is SLVERR when the half was poisoned.
+
+Reset and initialization
+------------------------
+
+``awready`` and ``arready`` stay low until ``init_done_all``, which
+``cvh_top`` drives as the AND of the slices' ``s_req_ready``. All control
+state is reset synchronously. The RAM contents are not reset, and a row is
+read only under its tag's flags.
+
+Throughput and verification
+---------------------------
+
+The unit testbench ``tb_iobridge`` drives ``s_axi`` with random INCR, WRAP,
+FIXED and reserved bursts of every size, narrow and unaligned, with sparse
+and stray strobes, against eight slice models that complete in random order
+after random delays and poison half lines at random. It checks every line
+operation against a model of the burst split written from the AXI equations,
+the slice of every line, tag reuse, same-AWID order at the slice models,
+BRESP and R data per ID, and back-pressure on every channel, with resets in
+mid-traffic and an access in the first cycle after reset. The figures it
+measures are given in the following table.
+
+=======================================  ===========  ==========================
+Figure                                   Measured     Test (``make test``)
+=======================================  ===========  ==========================
+Read line operations issued per cycle,   1.0          ``io_rate``
+one-beat bursts over all slices
+Line operations in flight, at most       64           ``io_tags``
+=======================================  ===========  ==========================
+
+R carries one beat per cycle, so full-line reads return at most one line every
+two cycles, and W limits full-line writes in the same way. The bridge has not
+been synthesized and has not been run against the slices.
+
 I/O bridge to slice
 ===================
 

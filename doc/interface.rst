@@ -893,6 +893,11 @@ or in BRESP). AxCACHE and AxPROT are ignored. An exclusive access (AxLOCK set)
 is served as a normal access and answered OKAY, never EXOKAY. A line whose
 write strobes are all clear is not sent to its slice.
 
+A burst that AXI4 does not allow on this port (the reserved burst type,
+AxSIZE above 5, or a WRAP length other than 2, 4, 8 or 16) is answered like a
+FIXED burst. Write strobes outside the byte lanes of a beat are ignored, and W
+beats are accepted only after the AW of their burst.
+
 Reads
 -----
 
@@ -940,8 +945,10 @@ order`_. Writes with different AWIDs, and reads and writes, are not ordered
 with each other. Line operations of one ARID may be served in any order, and
 their data is returned in order.
 
-The I/O bridge is not built in this release. Until it is, ``s_axi`` accepts no
-transfer.
+In this release the line operations of a write are sent only after the BRESP
+of the earlier write with its AWID has been accepted, and read bursts are
+returned in the order their AR was accepted, whatever their ARID. Every R beat
+carries the whole 32-byte half line that holds its address, on all byte lanes.
 
 Races of atomics and I/O accesses
 =================================
