@@ -162,6 +162,31 @@ module cvh_top #(
   wire [`CVH_SLICES*CLASSES-1:0] err_event;
 
   // ==========================================================================
+  // I/O line operations between the bridge and the slices
+  // ==========================================================================
+
+  localparam IO_LA_W = `CVH_SLICES * `CVH_LA_W;
+  localparam IO_TAG_W = `CVH_SLICES * `CVH_IO_TAG_W;
+  localparam IO_STRB_W = `CVH_SLICES * `CVH_LINE_STRB_W;
+  localparam IO_LINE_W = `CVH_SLICES * `CVH_LINE_W;
+  localparam IO_DATA_W = `CVH_SLICES * `CVH_DATA_W;
+
+  wire [`CVH_SLICES-1:0] io_req_valid;
+  wire [`CVH_SLICES-1:0] io_req_ready;
+  wire [`CVH_SLICES-1:0] io_req_write;
+  wire [    IO_LA_W-1:0] io_req_la;
+  wire [   IO_TAG_W-1:0] io_req_tag;
+  wire [  IO_STRB_W-1:0] io_req_strb;
+  wire [  IO_LINE_W-1:0] io_req_data;
+  wire [`CVH_SLICES-1:0] io_cpl_valid;
+  wire [`CVH_SLICES-1:0] io_cpl_ready;
+  wire [   IO_TAG_W-1:0] io_cpl_tag;
+  wire [`CVH_SLICES-1:0] io_cpl_write;
+  wire [`CVH_SLICES-1:0] io_cpl_beat;
+  wire [  IO_DATA_W-1:0] io_cpl_data;
+  wire [`CVH_SLICES-1:0] io_cpl_poison;
+
+  // ==========================================================================
   // Slices
   // ==========================================================================
 
@@ -410,30 +435,6 @@ module cvh_top #(
   // ==========================================================================
   // I/O port
   // ==========================================================================
-
-  // --------------------------------------------------------------------------
-  // Bridge to slice I/O ports
-  // --------------------------------------------------------------------------
-  localparam IO_LA_W = `CVH_SLICES * `CVH_LA_W;
-  localparam IO_TAG_W = `CVH_SLICES * `CVH_IO_TAG_W;
-  localparam IO_STRB_W = `CVH_SLICES * `CVH_LINE_STRB_W;
-  localparam IO_LINE_W = `CVH_SLICES * `CVH_LINE_W;
-  localparam IO_DATA_W = `CVH_SLICES * `CVH_DATA_W;
-
-  wire [`CVH_SLICES-1:0] io_req_valid;
-  wire [`CVH_SLICES-1:0] io_req_ready;
-  wire [`CVH_SLICES-1:0] io_req_write;
-  wire [    IO_LA_W-1:0] io_req_la;
-  wire [   IO_TAG_W-1:0] io_req_tag;
-  wire [  IO_STRB_W-1:0] io_req_strb;
-  wire [  IO_LINE_W-1:0] io_req_data;
-  wire [`CVH_SLICES-1:0] io_cpl_valid;
-  wire [`CVH_SLICES-1:0] io_cpl_ready;
-  wire [   IO_TAG_W-1:0] io_cpl_tag;
-  wire [`CVH_SLICES-1:0] io_cpl_write;
-  wire [`CVH_SLICES-1:0] io_cpl_beat;
-  wire [  IO_DATA_W-1:0] io_cpl_data;
-  wire [`CVH_SLICES-1:0] io_cpl_poison;
 
   // Slice side of the I/O ports, idle until the slices drive them
   assign io_req_ready  = {`CVH_SLICES{1'b0}};
