@@ -36,6 +36,11 @@ rtl/slice/cvh_tracker_timer.v
 rtl/slice/cvh_tracker.v
 rtl/slice/cvh_snoop.v
 rtl/slice/cvh_egress.v
+rtl/slice/cvh_atomic.v
+rtl/slice/cvh_io_in.v
+rtl/slice/cvh_hop_payload.v
+rtl/slice/cvh_hop_snpbuf.v
+rtl/slice/cvh_homeop.v
 rtl/slice/cvh_slice.v
 
 // ----------------------------------------------------------------------------

@@ -22,9 +22,9 @@ VFLAGS    := --binary --timing --assert --x-assign unique --x-initial unique \
              -y $(ROOT)/rtl/common -y $(ROOT)/rtl/slice +libext+.v \
              --build-jobs $(JOBS) -CFLAGS $(COPT) -o sim
 
-.PHONY: all sf sf_full tracker clean
+.PHONY: all sf sf_full tracker homeop clean
 
-all: sf sf_full tracker
+all: sf sf_full tracker homeop
 
 sf: $(BUILD)/sf/sim
 sf_full: $(BUILD)/sf_full/sim
@@ -50,6 +50,17 @@ $(BUILD)/tracker/sim: tb_tracker.sv $(TRK_RTL) $(TRK_CHK) $(COMMON)
 	@test -f $(ROOT)/rtl/slice/cvh_tracker.v || { echo "missing rtl/slice/cvh_tracker.v"; exit 1; }
 	$(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/tracker --top-module tb_tracker \
 	  tb_tracker.sv $(TRK_CHK)
+
+# Far atomics and I/O line operations on a whole slice
+SLICE_RTL := $(wildcard $(ROOT)/rtl/slice/cvh_*.v)
+
+homeop: $(BUILD)/homeop/sim
+
+$(BUILD)/homeop/sim: tb_homeop.sv $(SLICE_RTL) $(COMMON)
+	@rm -f $@
+	@mkdir -p $(dir $@)
+	@test -f $(ROOT)/rtl/slice/cvh_homeop.v || { echo "missing rtl/slice/cvh_homeop.v"; exit 1; }
+	$(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/homeop --top-module tb_homeop tb_homeop.sv
 
 clean:
 	rm -rf $(BUILD)

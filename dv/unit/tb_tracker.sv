@@ -188,6 +188,9 @@ module tb_tracker;
       .wdata_done_trk  (wdata_done_trk),
       .fg_sent_valid   (fg_sent_valid),
       .fg_sent_trk     (fg_sent_trk),
+      .trk_home        ('0),
+      .trk_home_hold   ('0),
+      .trk_rsp_done    (),
       .timeout_valid   (timeout_valid),
       .timeout_trk     (timeout_trk),
       .proto_err_valid (proto_err_valid)

@@ -43,6 +43,8 @@
 `define CVH_REQ_ATOMIC      4'h5
 `define CVH_REQ_IO_READ     4'h8
 `define CVH_REQ_IO_WRITE    4'h9
+// Tracker opcode of an I/O write with all 64 strobes set, never on s_req
+`define CVH_REQ_IO_WRITE_FULL 4'hA
 
 // ----------------------------------------------------------------------------
 // Request classes

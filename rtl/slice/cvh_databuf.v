@@ -35,7 +35,17 @@ module cvh_databuf #(
     output wire [       `CVH_DATA_W-1:0] vd_rd_data,
     output wire                          vd_rd_poison,
     output wire                          vd_rd_corr,
-    output wire                          vd_rd_uncorr
+    output wire                          vd_rd_uncorr,
+    // Line buffer read for the copy into a victim entry; the caller keeps the
+    // CompData sender off the port, and the data returns on lb_rd_*
+    input  wire                          cp_rd_valid,
+    input  wire [$clog2(2*TRACKERS)-1:0] cp_rd_row,
+    output wire                          cp_rd_data_valid,
+    // Victim data write of a copied line, used only while vd_wr_valid is low
+    input  wire                          cp_wr_valid,
+    input  wire [ $clog2(2*VICTIMS)-1:0] cp_wr_row,
+    input  wire [       `CVH_DATA_W-1:0] cp_wr_data,
+    input  wire                          cp_wr_poison
 );
 
   `include "cvh_secded_w.vh"
@@ -93,8 +103,8 @@ module cvh_databuf #(
       .wen  (lb_wr_valid),
       .waddr(lb_wr_row),
       .wdata(lb_wr_code),
-      .ren  (lb_rd_valid),
-      .raddr(lb_rd_row),
+      .ren  (lb_rd_valid || cp_rd_valid),
+      .raddr(cp_rd_valid ? cp_rd_row : lb_rd_row),
       .rdata(lb_rd_code)
   );
 
@@ -116,9 +126,25 @@ module cvh_databuf #(
     end
   end
 
+  // Copy reads
+  reg cp_ram_valid_reg;
+  reg cp_out_valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cp_ram_valid_reg <= 1'b0;
+      cp_out_valid_reg <= 1'b0;
+    end else begin
+      cp_ram_valid_reg <= cp_rd_valid;
+      cp_out_valid_reg <= cp_ram_valid_reg;
+    end
+  end
+
+  assign cp_rd_data_valid = cp_out_valid_reg;
+
   // An uncorrectable word poisons the whole beat and outranks a corrected one.
   always @(posedge clk) begin
-    if (lb_ram_valid_reg) begin
+    if (lb_ram_valid_reg || cp_ram_valid_reg) begin
       lb_out_data_reg   <= lb_fix_data;
       lb_out_poison_reg <= (|lb_fix_poison) || (|lb_word_uncorr);
       lb_out_corr_reg   <= (|lb_word_corr) && !(|lb_word_uncorr);
@@ -142,8 +168,14 @@ module cvh_databuf #(
   wire [`CVH_DB_WORDS-1:0] vd_word_corr;
   wire [`CVH_DB_WORDS-1:0] vd_word_uncorr;
 
-  assign vd_wr_code[`CVH_DATA_W-1:0]    = vd_wr_data;
-  assign vd_wr_code[`CVH_DB_POISON_BIT] = vd_wr_poison;
+  // Copy writes take the port in cycles the intake leaves free
+  wire                         vd_in_valid = vd_wr_valid || cp_wr_valid;
+  wire [$clog2(2*VICTIMS)-1:0] vd_in_row = vd_wr_valid ? vd_wr_row : cp_wr_row;
+  wire [      `CVH_DATA_W-1:0] vd_in_data = vd_wr_valid ? vd_wr_data : cp_wr_data;
+  wire                         vd_in_poison = vd_wr_valid ? vd_wr_poison : cp_wr_poison;
+
+  assign vd_wr_code[`CVH_DATA_W-1:0]    = vd_in_data;
+  assign vd_wr_code[`CVH_DB_POISON_BIT] = vd_in_poison;
 
   // Encode and decode per word
   generate
@@ -154,7 +186,7 @@ module cvh_databuf #(
           .DATA_W (`CVH_DB_WORD_W + 1),
           .CHECK_W(CHECK_W)
       ) u_enc (
-          .data ({vd_wr_poison, vd_wr_data[w*`CVH_DB_WORD_W+:`CVH_DB_WORD_W]}),
+          .data ({vd_in_poison, vd_in_data[w*`CVH_DB_WORD_W+:`CVH_DB_WORD_W]}),
           .check(vd_wr_code[CHECK_LSB+w*CHECK_W+:CHECK_W])
       );
 
@@ -177,8 +209,8 @@ module cvh_databuf #(
       .DEPTH(2 * VICTIMS)
   ) u_vd_ram (
       .clk  (clk),
-      .wen  (vd_wr_valid),
-      .waddr(vd_wr_row),
+      .wen  (vd_in_valid),
+      .waddr(vd_in_row),
       .wdata(vd_wr_code),
       .ren  (vd_rd_valid),
       .raddr(vd_rd_row),

@@ -33,7 +33,14 @@ module cvh_dsend #(
     output wire                              m_dat_poison,
     // Service report
     output wire                              data_sent_valid,
-    output wire [            `CVH_TRK_W-1:0] data_sent_trk
+    output wire [            `CVH_TRK_W-1:0] data_sent_trk,
+    // AtomicData, and a hold on new picks while the line buffer is lent out
+    input  wire                              pick_hold,
+    input  wire                              at_valid,
+    output wire                              at_ready,
+    input  wire [            `CVH_TRK_W-1:0] at_trk,
+    input  wire [           `CVH_DATA_W-1:0] at_data,
+    input  wire                              at_poison
 );
 
   localparam SKID_DEPTH = 4;
@@ -66,7 +73,7 @@ module cvh_dsend #(
   wire [SKID_CNT_W-1:0] pipe_beats = ram_beat + dec_beat + out_beat;
   wire [  SKID_CNT_W:0] committed = {1'b0, skid_count} + {1'b0, pipe_beats};
   wire                  room = (committed <= SKID_DEPTH - 1);
-  wire                  pick = grant_valid && room && !second_reg;
+  wire                  pick = grant_valid && room && !second_reg && !pick_hold;
 
   cvh_rr_arb #(
       .N(TRACKERS)
@@ -150,11 +157,40 @@ module cvh_dsend #(
       .count    (skid_count)
   );
 
+  // --------------------------------------------------------------------------
+  // AtomicData
+  // --------------------------------------------------------------------------
+
+  // The one-beat result enters the output register only when no CompData beat
+  // is queued or on its way from the line buffer, so the skid accounting holds.
+  reg               out_atomic_reg;
+  wire [BEAT_W-1:0] at_beat = {
+    at_trk,
+    1'b0,
+    trk_src[at_trk*`CVH_CORE_W+:`CVH_CORE_W],
+    trk_txn[at_trk*`CVH_TXN_W+:`CVH_TXN_W],
+    `CVH_GSTATE_I,
+    at_poison,
+    at_data
+  };
+  wire              at_take = at_valid && at_ready;
+
+  assign at_ready = out_free && skid_empty && !lb_rd_data_valid && !ram_valid_reg
+                    && !dec_valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      out_atomic_reg <= 1'b0;
+    end else if (out_free) begin
+      out_atomic_reg <= at_take;
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       out_valid_reg <= 1'b0;
     end else if (out_free) begin
-      out_valid_reg <= skid_pop || lb_rd_data_valid;
+      out_valid_reg <= skid_pop || lb_rd_data_valid || at_take;
     end
   end
 
@@ -163,6 +199,8 @@ module cvh_dsend #(
       out_reg <= skid_head;
     end else if (out_free && lb_rd_data_valid) begin
       out_reg <= arrive;
+    end else if (at_take) begin
+      out_reg <= at_beat;
     end
   end
 
@@ -172,7 +210,7 @@ module cvh_dsend #(
   wire [`CVH_TRK_W-1:0] out_trk = out_reg[BEAT_W-1-:`CVH_TRK_W];
 
   assign m_dat_valid = out_valid_reg;
-  assign m_dat_opcode = `CVH_MDAT_COMP_DATA;
+  assign m_dat_opcode = out_atomic_reg ? `CVH_MDAT_ATOMIC : `CVH_MDAT_COMP_DATA;
   assign m_dat_htid = {`CVH_HTID_TRK, out_trk};
   assign m_dat_beat = out_reg[BEAT_W-1-`CVH_TRK_W];
   assign {m_dat_tgt, m_dat_txn, m_dat_state, m_dat_poison, m_dat_data} =

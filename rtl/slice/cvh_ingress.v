@@ -47,7 +47,17 @@ module cvh_ingress #(
     output wire [    `CVH_TXN_W-1:0] ing_msg_txn,
     output wire [  `CVH_CLASS_W-1:0] ing_msg_class,
 
-    output wire err_proto_valid
+    output wire err_proto_valid,
+
+    // Atomic class head leaves its buffer
+    output wire atomic_take,
+
+    // I/O class head from the bridge input buffer
+    input  wire                     io_head_valid,
+    input  wire [`CVH_REQ_OP_W-1:0] io_head_opcode,
+    input  wire [    `CVH_LA_W-1:0] io_head_la,
+    input  wire [`CVH_IO_TAG_W-1:0] io_head_tag,
+    output wire                     io_head_take
 );
 
   localparam CLASSES = `CVH_REQ_CLASSES;
@@ -79,10 +89,8 @@ module cvh_ingress #(
   localparam [CNT_W-1:0] MIN_ATOMIC = `CVH_TRK_MIN_ATOMIC;
   localparam [CNT_W-1:0] MIN_IO = `CVH_TRK_MIN_IO;
 
-  // The operands of atomics are not stored because this build answers every
-  // atomic with Comp. The line offset and the release index are not needed.
-  wire unused_ok = &{1'b0, s_req_atop, s_req_atsize, s_req_operand, s_req_compare,
-                     s_req_addr[`CVH_LINE_OFS_W-1:0], rel_trk};
+  // Atomic operands travel beside the class buffer, outside this unit
+  wire unused_ok = &{1'b0, s_req_operand, s_req_compare, s_req_addr[5:3], rel_trk};
 
   // ==========================================================================
   // Functions
@@ -147,7 +155,12 @@ module cvh_ingress #(
   wire [   LA_W-1:0] req_la = s_req_addr[`CVH_PA_W-1:`CVH_LINE_OFS_W];
   wire               req_known = known_op(s_req_opcode);
   wire               req_misrouted = slice_of(req_la) != slice_id;
-  wire               req_bad = req_misrouted || !req_known || (s_req_opcode == `CVH_REQ_ATOMIC);
+  // Atomic with an unknown operation or an offset that is not a multiple of its size
+  wire               req_atomic = (s_req_opcode == `CVH_REQ_ATOMIC);
+  wire [        2:0] req_ofs_low = s_req_addr[2:0] & {s_req_atsize, 2'b11};
+  wire               req_atomic_bad = req_atomic
+                                      && ((s_req_atop == 3'd7) || (req_ofs_low != 3'd0));
+  wire               req_bad = req_misrouted || !req_known || req_atomic_bad;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -157,7 +170,7 @@ module cvh_ingress #(
     end else begin
       ready_reg     <= init_done;
       acc_valid_reg <= req_take;
-      err_proto_reg <= req_take && (req_misrouted || !req_known);
+      err_proto_reg <= req_take && req_bad;
     end
   end
 
@@ -224,6 +237,11 @@ module cvh_ingress #(
   // Tracker accounting
   // ==========================================================================
 
+  // The I/O class is never retried. Its head waits for a tracker, and its own
+  // minimum keeps two free for it while it holds fewer.
+  reg  [CNT_W-1:0] io_held_reg;
+  wire [CNT_W-1:0] io_unmet = (io_held_reg < MIN_IO) ? MIN_IO - io_held_reg : {CNT_W{1'b0}};
+
   // Trackers held per class count both allocated and reserved entries. The
   // spare count is the free trackers that nobody holds a reservation for.
   reg [  CNT_W-1:0] held_reg     [0:CLASSES-1];
@@ -244,10 +262,8 @@ module cvh_ingress #(
       unmet[`CVH_CLASS_ATOMIC] = MIN_ATOMIC - held_reg[`CVH_CLASS_ATOMIC];
     end
 
-    // The I/O class has no allocation path here, so its whole minimum stays
-    // set aside.
     for (c = 0; c < CLASSES; c = c + 1) begin
-      others_unmet = {1'b0, MIN_IO};
+      others_unmet = {1'b0, io_unmet};
       for (d = 0; d < CLASSES; d = d + 1) begin
         if (d != c) begin
           others_unmet = others_unmet + {1'b0, unmet[d]};
@@ -407,33 +423,56 @@ module cvh_ingress #(
     end
   end
 
+  // I/O head
+  reg  [  CNT_W:0] io_others_unmet;
+
+  always @* begin : p_io_room
+    integer c;
+    io_others_unmet = {(CNT_W + 1) {1'b0}};
+    for (c = 0; c < CLASSES; c = c + 1) begin
+      io_others_unmet = io_others_unmet + {1'b0, unmet[c]};
+    end
+  end
+
+  wire               io_can_take = io_head_valid && pick_valid && !grant_now
+                                   && ({1'b0, spare_reg} > io_others_unmet);
+  wire [ENTRY_W-1:0] io_entry = {
+    1'b0, 1'b0, io_head_opcode, io_head_la, {CORE_W{1'b0}},
+    {{(TXN_W - `CVH_IO_TAG_W) {1'b0}}, io_head_tag}
+  };
+
   wire               take_now;
-  wire [CLASSES-1:0] take_sel;
+  wire [  CLASSES:0] take_sel;
   wire [        1:0] take_idx;
 
+  // The I/O head joins the round-robin as a fourth class
   cvh_rr_arb #(
-      .N(CLASSES)
+      .N(CLASSES + 1)
   ) u_class_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .req        (can_take),
+      .req        ({io_can_take, can_take}),
       .advance    (take_now),
       .grant_valid(take_now),
       .grant      (take_sel),
       .grant_idx  (take_idx)
   );
 
-  wire [ENTRY_W-1:0] take_entry = head_entry[take_idx*ENTRY_W+:ENTRY_W];
-  wire               take_alloc = take_now && alloc_ok[take_idx];
+  wire                   take_io = take_sel[CLASSES];
+  wire [(CLASSES+1)*ENTRY_W-1:0] all_entry = {io_entry, head_entry};
+  wire [    CLASSES:0]   all_alloc_ok = {io_can_take, alloc_ok};
+  wire [    CLASSES:0]   all_use_resv = {1'b0, use_resv};
+  wire [ENTRY_W-1:0] take_entry = all_entry[take_idx*ENTRY_W+:ENTRY_W];
+  wire               take_alloc = take_now && all_alloc_ok[take_idx];
   wire               take_bad = take_entry[E_BAD];
   wire               take_retry = take_now && !take_alloc && !take_bad;
   wire               take_comp = take_now && !take_alloc && take_bad;
-  wire               take_normal = take_alloc && !use_resv[take_idx];
+  wire               take_normal = take_alloc && !all_use_resv[take_idx];
 
-  assign head_take   = take_sel & {CLASSES{take_now}};
+  assign head_take   = take_sel[CLASSES-1:0] & {CLASSES{take_now}};
   assign alloc_now   = take_alloc;
-  assign retry_event = take_sel & {CLASSES{take_retry}};
-  assign use_event   = take_sel & {CLASSES{take_alloc}} & use_resv;
+  assign retry_event = take_sel[CLASSES-1:0] & {CLASSES{take_retry}};
+  assign use_event   = take_sel[CLASSES-1:0] & {CLASSES{take_alloc}} & use_resv;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -479,6 +518,22 @@ module cvh_ingress #(
       end
     end
   end
+
+  // ==========================================================================
+  // I/O class
+  // ==========================================================================
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      io_held_reg <= {CNT_W{1'b0}};
+    end else begin
+      io_held_reg <= io_held_reg + {{(CNT_W - 1) {1'b0}}, take_alloc && take_io}
+                                 - {{(CNT_W - 1) {1'b0}}, rel_valid && (rel_class == `CVH_CLASS_IO)};
+    end
+  end
+
+  assign io_head_take = take_now && take_io;
+  assign atomic_take  = head_take[`CVH_CLASS_ATOMIC];
 
   // ==========================================================================
   // Credit return

@@ -82,6 +82,12 @@ module cvh_sf_xform #(
   wire              is_write_back = (opcode == `CVH_REQ_WRITE_BACK);
   wire              is_evict = (opcode == `CVH_REQ_EVICT);
 
+  // Operations executed at the home
+  wire              is_atomic = (opcode == `CVH_REQ_ATOMIC);
+  wire              is_io_read = (opcode == `CVH_REQ_IO_READ);
+  wire              is_io_write = (opcode == `CVH_REQ_IO_WRITE);
+  wire              is_io_full = (opcode == `CVH_REQ_IO_WRITE_FULL);
+
   wire              allocating = is_read_shared || is_read_unique || is_make_unique;
   wire              upgrade = is_make_unique && hit && r_in_p;
   wire              exclusive = (is_read_unique || is_make_unique) && !upgrade;
@@ -222,6 +228,41 @@ module cvh_sf_xform #(
           new_state = `CVH_SF_S;
           new_fwd   = {CORE_W{1'b0}};
         end
+      end
+
+      // Far atomic and I/O writes: every holder is snooped and the entry goes
+      // to I. The line comes from the first SnpRespData, else from memory. A
+      // full write needs no old line.
+    end else if (is_atomic || is_io_write || is_io_full) begin
+      reply    = REPLY_DATA;
+      need_ack = 1'b0;
+      if (hit) begin
+        write_entry = 1'b1;
+        new_state   = `CVH_SF_I;
+        snp_valid   = |hit_presence;
+        snp_op      = is_io_full ? `CVH_SNP_INVALIDATE : `CVH_SNP_UNIQUE;
+        snp_targets = hit_presence;
+        rd_nofwd    = !is_io_full;
+      end else begin
+        rd_now = !is_io_full;
+      end
+
+      // I/O read: a copy from the U holder or from F, else memory
+    end else if (is_io_read) begin
+      reply    = REPLY_DATA;
+      need_ack = 1'b0;
+      if (hit && (hit_state == `CVH_SF_U)) begin
+        snp_valid   = 1'b1;
+        snp_op      = `CVH_SNP_COPY;
+        snp_targets = hit_presence;
+        rd_nofwd    = 1'b1;
+      end else if (hit && (hit_state == `CVH_SF_O)) begin
+        snp_valid   = 1'b1;
+        snp_op      = `CVH_SNP_COPY;
+        snp_targets = fwd_bit;
+        rd_nofwd    = 1'b1;
+      end else begin
+        rd_now = 1'b1;
       end
     end
   end

@@ -114,6 +114,22 @@ module cvh_slice #(
     input  wire [              1:0] m_axi_rresp,
     input  wire                     m_axi_rlast,
 
+    // I/O bridge line operations
+    input  wire                        io_req_valid,
+    output wire                        io_req_ready,
+    input  wire                        io_req_write,
+    input  wire [       `CVH_LA_W-1:0] io_req_la,
+    input  wire [   `CVH_IO_TAG_W-1:0] io_req_tag,
+    input  wire [`CVH_LINE_STRB_W-1:0] io_req_strb,
+    input  wire [     `CVH_LINE_W-1:0] io_req_data,
+    output wire                        io_cpl_valid,
+    input  wire                        io_cpl_ready,
+    output wire [   `CVH_IO_TAG_W-1:0] io_cpl_tag,
+    output wire                        io_cpl_write,
+    output wire                        io_cpl_beat,
+    output wire [     `CVH_DATA_W-1:0] io_cpl_data,
+    output wire                        io_cpl_poison,
+
     // Error and timeout pulses
     output wire                       err_sf_corr_valid,
     output wire                       err_sf_uncorr_valid,
@@ -255,7 +271,7 @@ module cvh_slice #(
   wire                                 drsp_valid;
   wire [               `CVH_TRK_W-1:0] drsp_trk;
   // verilator lint_off UNUSEDSIGNAL
-  // Snoop data is dropped in this build, so its dirty flag has no reader.
+  // Tracker snoop data is taken whole, so its dirty flag has no reader.
   wire                                 drsp_dirty;
   // verilator lint_on UNUSEDSIGNAL
   wire                                 rd_issue_valid;
@@ -309,6 +325,55 @@ module cvh_slice #(
   wire                                 vd_rd_corr;
   wire                                 vd_rd_uncorr;
 
+  // Home-executed operations
+  wire                                          atomic_take;
+  wire                                          io_head_valid;
+  wire [                     `CVH_REQ_OP_W-1:0] io_head_opcode;
+  wire [                         `CVH_LA_W-1:0] io_head_la;
+  wire [                     `CVH_IO_TAG_W-1:0] io_head_tag;
+  wire                                          io_head_take;
+  wire [      `CVH_LINE_STRB_W+`CVH_LINE_W-1:0] io_taken_payload;
+  wire [                          TRACKERS-1:0] hop_home;
+  wire [                          TRACKERS-1:0] hop_hold;
+  wire [                          TRACKERS-1:0] trk_rsp_done;
+  wire [                          TRACKERS-1:0] hop_snp_want;
+  wire [                          TRACKERS-1:0] hop_snp_got;
+  wire                                          hop_snp_rd_valid;
+  wire [                            LB_ROW_W-1:0] hop_snp_rd_row;
+  // verilator lint_off UNUSEDSIGNAL
+  // The sequencer reads both sources at fixed latency.
+  wire                                          hop_snp_rd_data_valid;
+  wire                                          cp_rd_data_valid;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [                       `CVH_DATA_W-1:0] hop_snp_rd_data;
+  wire                                          hop_snp_rd_poison;
+  wire                                          hop_snp_rd_corr;
+  wire                                          hop_snp_rd_uncorr;
+  wire                                          hop_pay_rd_valid;
+  wire [                        `CVH_TRK_W-1:0] hop_pay_rd_trk;
+  wire [      `CVH_LINE_STRB_W+`CVH_LINE_W-1:0] hop_pay_rd_data;
+  wire                                          hop_lb_hold;
+  wire                                          cp_rd_valid;
+  wire [                          LB_ROW_W-1:0] cp_rd_row;
+  wire                                          hop_vic_claim;
+  wire                                          hop_vic_alloc_valid;
+  wire [                        `CVH_TRK_W-1:0] hop_vic_alloc_trk;
+  wire [                         `CVH_LA_W-1:0] hop_vic_alloc_la;
+  wire                                          cp_done_valid;
+  wire [                        `CVH_VIC_W-1:0] cp_done_vic;
+  wire                                          cp_wr_valid;
+  wire [                          VD_ROW_W-1:0] cp_wr_row;
+  wire [                       `CVH_DATA_W-1:0] cp_wr_data;
+  wire                                          cp_wr_poison;
+  wire                                          at_valid;
+  wire                                          at_ready;
+  wire [                        `CVH_TRK_W-1:0] at_trk;
+  wire [                       `CVH_DATA_W-1:0] at_data;
+  wire                                          at_poison;
+  wire                                          egr_vic_alloc_valid;
+  wire [                        `CVH_TRK_W-1:0] egr_vic_alloc_trk;
+  wire [                         `CVH_LA_W-1:0] egr_vic_alloc_la;
+
   // ==========================================================================
   // Ingress
   // ==========================================================================
@@ -349,7 +414,13 @@ module cvh_slice #(
       .ing_msg_tgt    (ing_msg_tgt),
       .ing_msg_txn    (ing_msg_txn),
       .ing_msg_class  (ing_msg_class),
-      .err_proto_valid(err_ingress_proto_valid)
+      .err_proto_valid(err_ingress_proto_valid),
+      .atomic_take    (atomic_take),
+      .io_head_valid  (io_head_valid),
+      .io_head_opcode (io_head_opcode),
+      .io_head_la     (io_head_la),
+      .io_head_tag    (io_head_tag),
+      .io_head_take   (io_head_take)
   );
 
   // ==========================================================================
@@ -445,6 +516,9 @@ module cvh_slice #(
       .fg_sent_trk     (fg_sent_trk),
       .wdata_done_valid(wdata_done_valid),
       .wdata_done_trk  (wdata_done_trk),
+      .trk_home        (hop_home),
+      .trk_home_hold   (hop_hold),
+      .trk_rsp_done    (trk_rsp_done),
       .timeout_valid   (err_timeout_valid),
       .timeout_trk     (err_timeout_trk),
       .proto_err_valid (err_tracker_proto_valid)
@@ -591,11 +665,11 @@ module cvh_slice #(
       .ing_msg_tgt    (ing_msg_tgt),
       .ing_msg_txn    (ing_msg_txn),
       .ing_msg_class  (ing_msg_class),
-      .vic_free_valid (vic_free_valid),
+      .vic_free_valid (vic_free_valid && !hop_vic_claim),
       .vic_free_idx   (vic_free_idx),
-      .vic_alloc_valid(vic_alloc_valid),
-      .vic_alloc_trk  (vic_alloc_trk),
-      .vic_alloc_la   (vic_alloc_la),
+      .vic_alloc_valid(egr_vic_alloc_valid),
+      .vic_alloc_trk  (egr_vic_alloc_trk),
+      .vic_alloc_la   (egr_vic_alloc_la),
       .m_rsp_valid    (m_rsp_valid),
       .m_rsp_ready    (m_rsp_ready),
       .m_rsp_opcode   (m_rsp_opcode),
@@ -635,7 +709,13 @@ module cvh_slice #(
       .m_dat_data      (m_dat_data),
       .m_dat_poison    (m_dat_poison),
       .data_sent_valid (data_sent_valid),
-      .data_sent_trk   (data_sent_trk)
+      .data_sent_trk   (data_sent_trk),
+      .pick_hold       (hop_lb_hold || at_valid),
+      .at_valid        (at_valid),
+      .at_ready        (at_ready),
+      .at_trk          (at_trk),
+      .at_data         (at_data),
+      .at_poison       (at_poison)
   );
 
   // ==========================================================================
@@ -771,7 +851,9 @@ module cvh_slice #(
       .hold_la            (hold_la),
       .hold_hit           (hold_hit),
       .err_wr_valid       (err_victim_write_valid),
-      .proto_err_valid    (err_victim_proto_valid)
+      .proto_err_valid    (err_victim_proto_valid),
+      .cp_done_valid      (cp_done_valid),
+      .cp_done_vic        (cp_done_vic)
   );
 
   // ==========================================================================
@@ -805,15 +887,159 @@ module cvh_slice #(
       .vd_rd_data      (vd_rd_data),
       .vd_rd_poison    (vd_rd_poison),
       .vd_rd_corr      (vd_rd_corr),
-      .vd_rd_uncorr    (vd_rd_uncorr)
+      .vd_rd_uncorr    (vd_rd_uncorr),
+      .cp_rd_valid     (cp_rd_valid),
+      .cp_rd_row       (cp_rd_row),
+      .cp_rd_data_valid(cp_rd_data_valid),
+      .cp_wr_valid     (cp_wr_valid),
+      .cp_wr_row       (cp_wr_row),
+      .cp_wr_data      (cp_wr_data),
+      .cp_wr_poison    (cp_wr_poison)
+  );
+
+  // ==========================================================================
+  // Far atomics and I/O line operations
+  // ==========================================================================
+
+  // The copier and WriteDataGo share the victim offer, and the copier holds
+  // the egress off it while a copy waits, so the two never take it together.
+  assign vic_alloc_valid = egr_vic_alloc_valid || hop_vic_alloc_valid;
+  assign vic_alloc_trk   = hop_vic_alloc_valid ? hop_vic_alloc_trk : egr_vic_alloc_trk;
+  assign vic_alloc_la    = hop_vic_alloc_valid ? hop_vic_alloc_la : egr_vic_alloc_la;
+
+  cvh_io_in u_io_in (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .init_done    (init_done),
+      .io_req_valid (io_req_valid),
+      .io_req_ready (io_req_ready),
+      .io_req_write (io_req_write),
+      .io_req_la    (io_req_la),
+      .io_req_tag   (io_req_tag),
+      .io_req_strb  (io_req_strb),
+      .io_req_data  (io_req_data),
+      .head_valid   (io_head_valid),
+      .head_opcode  (io_head_opcode),
+      .head_la      (io_head_la),
+      .head_tag     (io_head_tag),
+      .head_take    (io_head_take),
+      .taken_payload(io_taken_payload)
+  );
+
+  cvh_hop_payload #(
+      .TRACKERS(TRACKERS)
+  ) u_hop_payload (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req_atomic (s_req_valid && s_req_ready && (s_req_opcode == `CVH_REQ_ATOMIC)),
+      .req_offset (s_req_addr[`CVH_LINE_OFS_W-1:0]),
+      .req_atop   (s_req_atop),
+      .req_atsize (s_req_atsize),
+      .req_operand(s_req_operand),
+      .req_compare(s_req_compare),
+      .atomic_take(atomic_take),
+      .io_payload (io_taken_payload),
+      .alloc_valid(alloc_valid),
+      .alloc_trk  (alloc_trk),
+      .alloc_class(alloc_class),
+      .rd_valid   (hop_pay_rd_valid),
+      .rd_trk     (hop_pay_rd_trk),
+      .rd_data    (hop_pay_rd_data)
+  );
+
+  cvh_hop_snpbuf #(
+      .TRACKERS(TRACKERS)
+  ) u_hop_snpbuf (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .alloc_valid  (alloc_valid),
+      .alloc_trk    (alloc_trk),
+      .want         (hop_snp_want),
+      .s_dat_valid  (s_dat_valid),
+      .s_dat_ready  (s_dat_ready),
+      .s_dat_opcode (s_dat_opcode),
+      .s_dat_htid   (s_dat_htid),
+      .s_dat_beat   (s_dat_beat),
+      .s_dat_data   (s_dat_data),
+      .s_dat_poison (s_dat_poison),
+      .got          (hop_snp_got),
+      .rd_valid     (hop_snp_rd_valid),
+      .rd_row       (hop_snp_rd_row),
+      .rd_data_valid(hop_snp_rd_data_valid),
+      .rd_data      (hop_snp_rd_data),
+      .rd_poison    (hop_snp_rd_poison),
+      .rd_corr      (hop_snp_rd_corr),
+      .rd_uncorr    (hop_snp_rd_uncorr)
+  );
+
+  cvh_homeop #(
+      .TRACKERS(TRACKERS)
+  ) u_homeop (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .alloc_valid    (alloc_valid),
+      .alloc_trk      (alloc_trk),
+      .alloc_opcode   (alloc_opcode),
+      .res_valid      (res_valid),
+      .res_trk        (res_trk),
+      .res_wait       (res_wait_way || res_wait_free || res_wait_recall),
+      .rd_done_valid  (rd_done_valid),
+      .rd_done_trk    (rd_done_trk),
+      .rsp_done       (trk_rsp_done),
+      .trk_la         (trk_la),
+      .trk_txn        (trk_txn),
+      .home           (hop_home),
+      .hold           (hop_hold),
+      .snp_want       (hop_snp_want),
+      .snp_got        (hop_snp_got),
+      .snp_rd_valid   (hop_snp_rd_valid),
+      .snp_rd_row     (hop_snp_rd_row),
+      .snp_rd_data    (hop_snp_rd_data),
+      .snp_rd_poison  (hop_snp_rd_poison),
+      .pay_rd_valid   (hop_pay_rd_valid),
+      .pay_rd_trk     (hop_pay_rd_trk),
+      .pay_rd_data    (hop_pay_rd_data),
+      .lb_hold        (hop_lb_hold),
+      .lb_rd_valid    (cp_rd_valid),
+      .lb_rd_row      (cp_rd_row),
+      .lb_rd_data     (lb_rd_data),
+      .lb_rd_poison   (lb_rd_poison),
+      .vic_free_valid (vic_free_valid),
+      .vic_free_idx   (vic_free_idx),
+      .vic_claim      (hop_vic_claim),
+      .vic_alloc_valid(hop_vic_alloc_valid),
+      .vic_alloc_trk  (hop_vic_alloc_trk),
+      .vic_alloc_la   (hop_vic_alloc_la),
+      .vic_done_valid (cp_done_valid),
+      .vic_done_idx   (cp_done_vic),
+      .vd_busy        (vd_wr_valid),
+      .vd_wr_valid    (cp_wr_valid),
+      .vd_wr_row      (cp_wr_row),
+      .vd_wr_data     (cp_wr_data),
+      .vd_wr_poison   (cp_wr_poison),
+      .at_valid       (at_valid),
+      .at_ready       (at_ready),
+      .at_trk         (at_trk),
+      .at_data        (at_data),
+      .at_poison      (at_poison),
+      .io_cpl_valid   (io_cpl_valid),
+      .io_cpl_ready   (io_cpl_ready),
+      .io_cpl_tag     (io_cpl_tag),
+      .io_cpl_write   (io_cpl_write),
+      .io_cpl_beat    (io_cpl_beat),
+      .io_cpl_data    (io_cpl_data),
+      .io_cpl_poison  (io_cpl_poison)
   );
 
   // ==========================================================================
   // Error pulses
   // ==========================================================================
 
-  assign err_lb_corr_valid   = lb_rd_data_valid && lb_rd_corr;
-  assign err_lb_uncorr_valid = lb_rd_data_valid && lb_rd_uncorr;
+  assign err_lb_corr_valid   = (lb_rd_data_valid && lb_rd_corr) || (cp_rd_data_valid && lb_rd_corr)
+                               || (hop_snp_rd_data_valid && hop_snp_rd_corr);
+  assign err_lb_uncorr_valid = (lb_rd_data_valid && lb_rd_uncorr)
+                               || (cp_rd_data_valid && lb_rd_uncorr)
+                               || (hop_snp_rd_data_valid && hop_snp_rd_uncorr);
   assign err_vd_corr_valid   = vd_rd_data_valid && vd_rd_corr;
   assign err_vd_uncorr_valid = vd_rd_data_valid && vd_rd_uncorr;
 

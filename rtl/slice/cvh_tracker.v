@@ -109,6 +109,11 @@ module cvh_tracker #(
     input wire                                 wdata_done_valid,
     input wire [               `CVH_TRK_W-1:0] wdata_done_trk,
 
+    // Operations executed at the home
+    input  wire [TRACKERS-1:0] trk_home,
+    input  wire [TRACKERS-1:0] trk_home_hold,
+    output wire [TRACKERS-1:0] trk_rsp_done,
+
     // Errors
     output wire                  timeout_valid,
     output wire [`CVH_TRK_W-1:0] timeout_trk,
@@ -513,6 +518,9 @@ module cvh_tracker #(
       .fg_sent_trk     (fg_sent_trk),
       .wdata_done_valid(wdata_done_valid),
       .wdata_done_trk  (wdata_done_trk),
+      .home            (trk_home),
+      .home_hold       (trk_home_hold),
+      .rsp_done        (trk_rsp_done),
       .trk_gstate      (trk_gstate),
       .trk_dirty       (trk_dirty),
       .trk_snp_req     (trk_snp_req),

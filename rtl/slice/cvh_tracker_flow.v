@@ -55,6 +55,11 @@ module cvh_tracker_flow #(
     input wire                                 wdata_done_valid,
     input wire [               `CVH_TRK_W-1:0] wdata_done_trk,
 
+    // Operations executed at the home
+    input  wire [TRACKERS-1:0] home,
+    input  wire [TRACKERS-1:0] home_hold,
+    output wire [TRACKERS-1:0] rsp_done,
+
     // Flags and fields
     output wire [ TRACKERS*`CVH_GSTATE_W-1:0] trk_gstate,
     output wire [               TRACKERS-1:0] trk_dirty,
@@ -250,6 +255,11 @@ module cvh_tracker_flow #(
         fwd_seen_next[t] = 1'b1;
       end
 
+      // Home operations: snoop data stands in for memory
+      if (home[t] && drsp_valid && (drsp_trk == index) && (count != {CNT_W{1'b0}})) begin
+        fwd_seen_next[t] = 1'b1;
+      end
+
       // Memory read and line data
       if (res_hit) begin
         rd_req_next[t]  = res_rd_now;
@@ -265,7 +275,7 @@ module cvh_tracker_flow #(
       end else if (rd_done_valid && (rd_done_trk == index)) begin
         rd_busy_next[t] = 1'b0;
       end
-      if (rd_done_valid && (rd_done_trk == index)) begin
+      if (rd_done_valid && (rd_done_trk == index) && !home[t]) begin
         data_req_next[t] = 1'b1;
       end else if (data_sent_valid && (data_sent_trk == index)) begin
         data_req_next[t] = 1'b0;
@@ -419,6 +429,8 @@ module cvh_tracker_flow #(
   // An entry is done when nothing is left to send or to wait for
   assign done = resolved_reg & all_rsp & ~rd_wait_reg & ~rd_req_reg & ~rd_busy_reg
                 & ~data_req_reg & ~msg_req_reg & ~upg_wait_reg & ~comp_wait_reg & ~ack_wait_reg
-                & ~fast_wait_reg;
+                & ~fast_wait_reg & ~home_hold;
+
+  assign rsp_done = resolved_reg & all_rsp;
 
 endmodule

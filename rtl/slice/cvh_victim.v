@@ -76,7 +76,10 @@ module cvh_victim #(
     output wire                                 proto_err_valid,
     // Read hold query
     input  wire [                `CVH_LA_W-1:0] hold_la,
-    output wire                                 hold_hit
+    output wire                                 hold_hit,
+    // A line copied into an entry taken through vic_alloc
+    input  wire                                 cp_done_valid,
+    input  wire [               `CVH_VIC_W-1:0] cp_done_vic
 );
 
   localparam CRD_W = $clog2(`CVH_CRD_DAT + 1) + 1;
@@ -341,6 +344,9 @@ module cvh_victim #(
   assign wdata_done_valid = wdata_done_valid_reg;
   assign wdata_done_trk   = wdata_done_trk_reg;
 
+  // Copied line complete
+  wire [VICTIMS-1:0] cp_done_mask = cp_done_valid ? (ONE << cp_done_vic) : {VICTIMS{1'b0}};
+
   // --------------------------------------------------------------------------
   // Recall
   // --------------------------------------------------------------------------
@@ -449,7 +455,7 @@ module cvh_victim #(
     end else begin
       occ_reg         <= occ_next;
       kind_recall_reg <= (kind_recall_reg & ~alloc_mask) | rc_alloc_mask;
-      data_done_reg   <= (data_done_reg | data_done_mask | rc_write_mask) & ~taken_mask;
+      data_done_reg   <= (data_done_reg | data_done_mask | rc_write_mask | cp_done_mask) & ~taken_mask;
       issued_reg      <= (issued_reg | issue_mask) & ~taken_mask & ~release_mask;
       tail_reg        <= (tail_reg & ~pred_vec & ~rc_pred_vec & ~freed_mask) | taken_mask;
       free_count_reg  <= free_base - free_taken;

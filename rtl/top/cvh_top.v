@@ -277,6 +277,24 @@ module cvh_top #(
           .m_axi_rresp     (m_axi_rresp[k*2+:2]),
           .m_axi_rlast     (m_axi_rlast[k]),
 
+          // I/O bridge port, idle until the bridge is built
+          /* verilator lint_off PINCONNECTEMPTY */
+          .io_req_valid (1'b0),
+          .io_req_ready (),
+          .io_req_write (1'b0),
+          .io_req_la    ({`CVH_LA_W{1'b0}}),
+          .io_req_tag   ({`CVH_IO_TAG_W{1'b0}}),
+          .io_req_strb  ({`CVH_LINE_STRB_W{1'b0}}),
+          .io_req_data  ({`CVH_LINE_W{1'b0}}),
+          .io_cpl_valid (),
+          .io_cpl_ready (1'b1),
+          .io_cpl_tag   (),
+          .io_cpl_write (),
+          .io_cpl_beat  (),
+          .io_cpl_data  (),
+          .io_cpl_poison(),
+          /* verilator lint_on PINCONNECTEMPTY */
+
           .err_sf_corr_valid      (err_sf_corr_valid),
           .err_sf_uncorr_valid    (err_sf_uncorr_valid),
           .err_sf_set             (err_sf_set),

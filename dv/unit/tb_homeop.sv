@@ -1,0 +1,897 @@
+// ============================================================================
+// tb_homeop.sv
+// Slice testbench of far atomics and I/O line operations
+// ============================================================================
+`include "cvh_defs.vh"
+
+module tb_homeop;
+
+  localparam SF_SETS = 256;
+  localparam SET_W = $clog2(SF_SETS);
+  localparam LA_W = `CVH_LA_W;
+  localparam HOLDER = 3;
+  localparam ASKER = 5;
+
+  // ==========================================================================
+  // Design under test
+  // ==========================================================================
+  logic                                   clk = 1'b0;
+  logic                                   rst_n;
+
+  logic                                   s_req_valid;
+  wire                                    s_req_ready;
+  logic [                `CVH_REQ_OP_W-1:0] s_req_opcode;
+  logic [                    `CVH_PA_W-1:0] s_req_addr;
+  logic [                  `CVH_CORE_W-1:0] s_req_src;
+  logic [                   `CVH_TXN_W-1:0] s_req_txn;
+  logic                                   s_req_atsize;
+  logic [                  `CVH_ATOP_W-1:0] s_req_atop;
+  logic [                             63:0] s_req_operand;
+  logic [                             63:0] s_req_compare;
+  wire  [             `CVH_REQ_CLASSES-1:0] s_req_crd;
+
+  logic                                   s_rsp_valid;
+  wire                                    s_rsp_ready;
+  logic [               `CVH_RSP_SLOTS-1:0] s_rsp_slot_valid;
+  logic [`CVH_RSP_SLOTS*`CVH_RSP_OP_W-1:0] s_rsp_opcode;
+  logic [  `CVH_RSP_SLOTS*`CVH_HTID_W-1:0] s_rsp_htid;
+  logic [  `CVH_RSP_SLOTS*`CVH_CORE_W-1:0] s_rsp_src;
+  wire                                    s_rsp_crd;
+
+  logic                                   s_dat_valid;
+  wire                                    s_dat_ready;
+  logic [               `CVH_SDAT_OP_W-1:0] s_dat_opcode;
+  logic [                  `CVH_HTID_W-1:0] s_dat_htid;
+  logic [                  `CVH_CORE_W-1:0] s_dat_src;
+  logic [                    `CVH_PA_W-1:0] s_dat_addr;
+  logic                                   s_dat_dirty;
+  logic                                   s_dat_beat;
+  logic [                  `CVH_DATA_W-1:0] s_dat_data;
+  logic                                   s_dat_poison;
+  wire                                    s_dat_crd;
+
+  wire                                    m_snp_valid;
+  wire  [                `CVH_SNP_OP_W-1:0] m_snp_opcode;
+  wire  [                    `CVH_PA_W-1:0] m_snp_addr;
+  wire  [                   `CVH_CORES-1:0] m_snp_targets;
+  wire  [                  `CVH_HTID_W-1:0] m_snp_htid;
+  wire  [                  `CVH_CORE_W-1:0] m_snp_fwd_core;
+  wire  [                   `CVH_TXN_W-1:0] m_snp_fwd_txn;
+
+  wire                                    m_rsp_valid;
+  wire  [               `CVH_MRSP_OP_W-1:0] m_rsp_opcode;
+  wire  [                  `CVH_CORE_W-1:0] m_rsp_tgt;
+  wire  [                   `CVH_TXN_W-1:0] m_rsp_txn;
+  wire  [                  `CVH_HTID_W-1:0] m_rsp_htid;
+  wire                                    m_rsp_dirty;
+  wire  [                 `CVH_CLASS_W-1:0] m_rsp_class;
+
+  wire                                    m_dat_valid;
+  wire  [               `CVH_MDAT_OP_W-1:0] m_dat_opcode;
+  wire  [                  `CVH_CORE_W-1:0] m_dat_tgt;
+  wire  [                   `CVH_TXN_W-1:0] m_dat_txn;
+  wire  [                  `CVH_HTID_W-1:0] m_dat_htid;
+  wire  [                `CVH_GSTATE_W-1:0] m_dat_state;
+  wire                                    m_dat_beat;
+  wire  [                  `CVH_DATA_W-1:0] m_dat_data;
+  wire                                    m_dat_poison;
+
+  wire                                    m_axi_awvalid;
+  wire  [                `CVH_AXI_ID_W-1:0] m_axi_awid;
+  wire  [                    `CVH_PA_W-1:0] m_axi_awaddr;
+  wire  [                              7:0] m_axi_awlen;
+  wire  [                              2:0] m_axi_awsize;
+  wire  [                              1:0] m_axi_awburst;
+  wire                                    m_axi_wvalid;
+  wire  [                  `CVH_DATA_W-1:0] m_axi_wdata;
+  wire  [                  `CVH_STRB_W-1:0] m_axi_wstrb;
+  wire                                    m_axi_wlast;
+  wire                                    m_axi_wuser;
+  logic                                   m_axi_bvalid;
+  wire                                    m_axi_bready;
+  logic [                `CVH_AXI_ID_W-1:0] m_axi_bid;
+  wire                                    m_axi_arvalid;
+  wire  [                `CVH_AXI_ID_W-1:0] m_axi_arid;
+  wire  [                    `CVH_PA_W-1:0] m_axi_araddr;
+  wire  [                              7:0] m_axi_arlen;
+  wire  [                              2:0] m_axi_arsize;
+  wire  [                              1:0] m_axi_arburst;
+  logic                                   m_axi_rvalid;
+  wire                                    m_axi_rready;
+  logic [                `CVH_AXI_ID_W-1:0] m_axi_rid;
+  logic [                  `CVH_DATA_W-1:0] m_axi_rdata;
+  logic                                   m_axi_rlast;
+
+  logic                                   io_req_valid;
+  wire                                    io_req_ready;
+  logic                                   io_req_write;
+  logic [                        LA_W-1:0] io_req_la;
+  logic [                `CVH_IO_TAG_W-1:0] io_req_tag;
+  logic [             `CVH_LINE_STRB_W-1:0] io_req_strb;
+  logic [                  `CVH_LINE_W-1:0] io_req_data;
+  wire                                    io_cpl_valid;
+  logic                                   io_cpl_ready;
+  wire  [                `CVH_IO_TAG_W-1:0] io_cpl_tag;
+  wire                                    io_cpl_write;
+  wire                                    io_cpl_beat;
+  wire  [                  `CVH_DATA_W-1:0] io_cpl_data;
+  wire                                    io_cpl_poison;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  cvh_slice #(
+      .SF_SETS  (SF_SETS),
+      .MEM_READS(48)
+  ) dut (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .slice_id               (3'd0),
+      .s_req_valid            (s_req_valid),
+      .s_req_ready            (s_req_ready),
+      .s_req_opcode           (s_req_opcode),
+      .s_req_addr             (s_req_addr),
+      .s_req_src              (s_req_src),
+      .s_req_txn              (s_req_txn),
+      .s_req_resv             (1'b0),
+      .s_req_atop             (s_req_atop),
+      .s_req_atsize           (s_req_atsize),
+      .s_req_operand          (s_req_operand),
+      .s_req_compare          (s_req_compare),
+      .s_req_crd              (s_req_crd),
+      .s_rsp_valid            (s_rsp_valid),
+      .s_rsp_ready            (s_rsp_ready),
+      .s_rsp_slot_valid       (s_rsp_slot_valid),
+      .s_rsp_opcode           (s_rsp_opcode),
+      .s_rsp_htid             (s_rsp_htid),
+      .s_rsp_src              (s_rsp_src),
+      .s_rsp_crd              (s_rsp_crd),
+      .s_dat_valid            (s_dat_valid),
+      .s_dat_ready            (s_dat_ready),
+      .s_dat_opcode           (s_dat_opcode),
+      .s_dat_htid             (s_dat_htid),
+      .s_dat_src              (s_dat_src),
+      .s_dat_addr             (s_dat_addr),
+      .s_dat_dirty            (s_dat_dirty),
+      .s_dat_beat             (s_dat_beat),
+      .s_dat_data             (s_dat_data),
+      .s_dat_poison           (s_dat_poison),
+      .s_dat_crd              (s_dat_crd),
+      .m_snp_valid            (m_snp_valid),
+      .m_snp_ready            (1'b1),
+      .m_snp_opcode           (m_snp_opcode),
+      .m_snp_addr             (m_snp_addr),
+      .m_snp_targets          (m_snp_targets),
+      .m_snp_htid             (m_snp_htid),
+      .m_snp_fwd_core         (m_snp_fwd_core),
+      .m_snp_fwd_txn          (m_snp_fwd_txn),
+      .m_rsp_valid            (m_rsp_valid),
+      .m_rsp_ready            (1'b1),
+      .m_rsp_opcode           (m_rsp_opcode),
+      .m_rsp_tgt              (m_rsp_tgt),
+      .m_rsp_txn              (m_rsp_txn),
+      .m_rsp_htid             (m_rsp_htid),
+      .m_rsp_dirty            (m_rsp_dirty),
+      .m_rsp_class            (m_rsp_class),
+      .m_dat_valid            (m_dat_valid),
+      .m_dat_ready            (1'b1),
+      .m_dat_opcode           (m_dat_opcode),
+      .m_dat_tgt              (m_dat_tgt),
+      .m_dat_txn              (m_dat_txn),
+      .m_dat_htid             (m_dat_htid),
+      .m_dat_state            (m_dat_state),
+      .m_dat_beat             (m_dat_beat),
+      .m_dat_data             (m_dat_data),
+      .m_dat_poison           (m_dat_poison),
+      .m_axi_awvalid          (m_axi_awvalid),
+      .m_axi_awready          (1'b1),
+      .m_axi_awid             (m_axi_awid),
+      .m_axi_awaddr           (m_axi_awaddr),
+      .m_axi_awlen            (m_axi_awlen),
+      .m_axi_awsize           (m_axi_awsize),
+      .m_axi_awburst          (m_axi_awburst),
+      .m_axi_wvalid           (m_axi_wvalid),
+      .m_axi_wready           (1'b1),
+      .m_axi_wdata            (m_axi_wdata),
+      .m_axi_wstrb            (m_axi_wstrb),
+      .m_axi_wlast            (m_axi_wlast),
+      .m_axi_wuser            (m_axi_wuser),
+      .m_axi_bvalid           (m_axi_bvalid),
+      .m_axi_bready           (m_axi_bready),
+      .m_axi_bid              (m_axi_bid),
+      .m_axi_bresp            (2'b00),
+      .m_axi_arvalid          (m_axi_arvalid),
+      .m_axi_arready          (1'b1),
+      .m_axi_arid             (m_axi_arid),
+      .m_axi_araddr           (m_axi_araddr),
+      .m_axi_arlen            (m_axi_arlen),
+      .m_axi_arsize           (m_axi_arsize),
+      .m_axi_arburst          (m_axi_arburst),
+      .m_axi_rvalid           (m_axi_rvalid),
+      .m_axi_rready           (m_axi_rready),
+      .m_axi_rid              (m_axi_rid),
+      .m_axi_rdata            (m_axi_rdata),
+      .m_axi_rresp            (2'b00),
+      .m_axi_rlast            (m_axi_rlast),
+      .io_req_valid           (io_req_valid),
+      .io_req_ready           (io_req_ready),
+      .io_req_write           (io_req_write),
+      .io_req_la              (io_req_la),
+      .io_req_tag             (io_req_tag),
+      .io_req_strb            (io_req_strb),
+      .io_req_data            (io_req_data),
+      .io_cpl_valid           (io_cpl_valid),
+      .io_cpl_ready           (io_cpl_ready),
+      .io_cpl_tag             (io_cpl_tag),
+      .io_cpl_write           (io_cpl_write),
+      .io_cpl_beat            (io_cpl_beat),
+      .io_cpl_data            (io_cpl_data),
+      .io_cpl_poison          (io_cpl_poison),
+      .err_sf_corr_valid      (),
+      .err_sf_uncorr_valid    (),
+      .err_sf_set             (),
+      .err_lb_corr_valid      (),
+      .err_lb_uncorr_valid    (),
+      .err_vd_corr_valid      (),
+      .err_vd_uncorr_valid    (),
+      .err_ingress_proto_valid(),
+      .err_tracker_proto_valid(),
+      .err_snoop_proto_valid  (),
+      .err_victim_proto_valid (),
+      .err_victim_write_valid (),
+      .err_timeout_valid      (),
+      .err_timeout_trk        ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  always #5 clk = !clk;
+
+  // ==========================================================================
+  // Bookkeeping
+  // ==========================================================================
+  integer errors = 0;
+  integer checks = 0;
+  longint unsigned cycle = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  task automatic fail(input string text);
+    $display("ERROR cycle %0d: %s", cycle, text);
+    errors = errors + 1;
+  endtask
+
+  task automatic check(input bit ok, input string text);
+    checks = checks + 1;
+    if (!ok) fail(text);
+  endtask
+
+  // Lines of slice 0: LA[2:0] is the fold of the upper groups
+  function automatic logic [LA_W-1:0] line_of(input logic [LA_W-1:0] raw);
+    logic [LA_W-1:0] la;
+    logic [2:0] fold;
+    la = raw;
+    fold = 3'd0;
+    for (int i = 0; i < 13; i++) fold = fold ^ la[3*i+3+:3];
+    la[2:0] = fold;
+    return la;
+  endfunction
+
+  // ==========================================================================
+  // Memory model, with poison per beat
+  // ==========================================================================
+  logic [`CVH_LINE_W-1:0] mem[logic [LA_W-1:0]];
+  logic [1:0] mem_poison[logic [LA_W-1:0]];
+
+  function automatic logic [`CVH_LINE_W-1:0] mem_line(input logic [LA_W-1:0] la);
+    if (mem.exists(la)) return mem[la];
+    return {8{la[31:0] ^ 32'h5a5a_0000, ~la[31:0]}};
+  endfunction
+
+  function automatic logic [1:0] mem_pois(input logic [LA_W-1:0] la);
+    if (mem_poison.exists(la)) return mem_poison[la];
+    return 2'b00;
+  endfunction
+
+  // Reads: one at a time, fixed latency
+  typedef struct {
+    logic [`CVH_AXI_ID_W-1:0] id;
+    logic [LA_W-1:0] la;
+    longint unsigned due;
+  } read_t;
+  read_t rd_queue[$];
+  integer r_beat = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      m_axi_rvalid <= 1'b0;
+      rd_queue.delete();
+      r_beat = 0;
+    end else begin
+      if (m_axi_arvalid) begin
+        check(m_axi_araddr[5:0] == 6'd0 && m_axi_arlen == 8'd1, "AR fields");
+        rd_queue.push_back('{m_axi_arid, m_axi_araddr[`CVH_PA_W-1:6], cycle + 20});
+      end
+      if (m_axi_rvalid && m_axi_rready) begin
+        if (r_beat == 1) begin
+          void'(rd_queue.pop_front());
+          r_beat = 0;
+        end else begin
+          r_beat = 1;
+        end
+      end
+      m_axi_rvalid <= 1'b0;
+      if (rd_queue.size() > 0 && rd_queue[0].due <= cycle) begin
+        m_axi_rvalid <= 1'b1;
+        m_axi_rid    <= rd_queue[0].id;
+        m_axi_rlast  <= (r_beat == 1);
+        m_axi_rdata  <= mem_line(rd_queue[0].la)[r_beat*256+:256];
+      end
+    end
+  end
+
+  // Writes: AW and W always accepted, B after a delay
+  logic [LA_W-1:0] aw_queue[$];
+  logic [`CVH_AXI_ID_W-1:0] awid_queue[$];
+  logic [`CVH_LINE_W-1:0] w_line;
+  logic [1:0] w_pois;
+  integer w_beat = 0;
+  typedef struct {
+    logic [`CVH_AXI_ID_W-1:0] id;
+    longint unsigned due;
+  } bresp_t;
+  bresp_t b_queue[$];
+  integer writes_done = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      m_axi_bvalid <= 1'b0;
+      w_beat = 0;
+    end else begin
+      if (m_axi_awvalid) begin
+        aw_queue.push_back(m_axi_awaddr[`CVH_PA_W-1:6]);
+        awid_queue.push_back(m_axi_awid);
+      end
+      if (m_axi_wvalid) begin
+        w_line[w_beat*256+:256] = m_axi_wdata;
+        w_pois[w_beat] = m_axi_wuser;
+        if (m_axi_wlast) begin
+          if (aw_queue.size() == 0) begin
+            fail("W without AW");
+          end else begin
+            mem[aw_queue[0]] = w_line;
+            mem_poison[aw_queue[0]] = w_pois;
+            b_queue.push_back('{awid_queue[0], cycle + 15});
+            void'(aw_queue.pop_front());
+            void'(awid_queue.pop_front());
+          end
+          w_beat = 0;
+        end else begin
+          w_beat = 1;
+        end
+      end
+      if (m_axi_bvalid && m_axi_bready) begin
+        void'(b_queue.pop_front());
+        writes_done = writes_done + 1;
+      end
+      m_axi_bvalid <= 1'b0;
+      if (b_queue.size() > 0 && b_queue[0].due <= cycle && !(m_axi_bvalid && !m_axi_bready)) begin
+        m_axi_bvalid <= 1'b1;
+        m_axi_bid    <= b_queue[0].id;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Credits
+  // ==========================================================================
+  integer req_crd[3];
+  integer rsp_crd;
+  integer dat_crd;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      req_crd = '{0, 0, 0};
+      rsp_crd = 0;
+      dat_crd = 0;
+    end else begin
+      for (int c = 0; c < 3; c++) if (s_req_crd[c]) req_crd[c] = req_crd[c] + 1;
+      if (s_rsp_crd) rsp_crd = rsp_crd + 1;
+      if (s_dat_crd) dat_crd = dat_crd + 1;
+    end
+  end
+
+  // ==========================================================================
+  // Core model: one holder, and the cores whose copies were snooped
+  // ==========================================================================
+  logic [`CVH_LINE_W-1:0] held_line[logic [LA_W-1:0]];
+  logic [1:0] held_poison[logic [LA_W-1:0]];
+
+  typedef struct {
+    logic [`CVH_SNP_OP_W-1:0] op;
+    logic [LA_W-1:0] la;
+    logic [`CVH_CORES-1:0] targets;
+    logic [`CVH_HTID_W-1:0] htid;
+  } snoop_t;
+  snoop_t snp_log[$];
+
+  bit verbose = 1'b0;
+
+  always @(posedge clk) begin
+    if (verbose && rst_n) begin
+      if (m_snp_valid) $display("%0d m_snp op %0d la %h tgt %h htid %h", cycle, m_snp_opcode, m_snp_addr[47:6], m_snp_targets, m_snp_htid);
+      if (s_rsp_valid) $display("%0d s_rsp op %0d htid %h", cycle, s_rsp_opcode[1:0], s_rsp_htid[6:0]);
+      if (s_dat_valid) $display("%0d s_dat op %0d htid %h beat %0d", cycle, s_dat_opcode, s_dat_htid, s_dat_beat);
+      if (m_rsp_valid) $display("%0d m_rsp op %0d tgt %0d htid %h", cycle, m_rsp_opcode, m_rsp_tgt, m_rsp_htid);
+      if (m_dat_valid) $display("%0d m_dat op %0d tgt %0d beat %0d", cycle, m_dat_opcode, m_dat_tgt, m_dat_beat);
+      if (s_req_valid) $display("%0d s_req op %0d la %h src %0d", cycle, s_req_opcode, s_req_addr[47:6], s_req_src);
+      if (m_axi_arvalid) $display("%0d AR %h", cycle, m_axi_araddr[47:6]);
+      if (m_axi_awvalid) $display("%0d AW %h", cycle, m_axi_awaddr[47:6]);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && m_snp_valid) begin
+      snp_log.push_back('{m_snp_opcode, m_snp_addr[`CVH_PA_W-1:6], m_snp_targets, m_snp_htid});
+    end
+  end
+
+  // Received responses
+  typedef struct {
+    logic [`CVH_MRSP_OP_W-1:0] op;
+    logic [`CVH_CORE_W-1:0] tgt;
+    logic [`CVH_TXN_W-1:0] txn;
+    logic [`CVH_HTID_W-1:0] htid;
+  } rsp_t;
+  rsp_t rsp_log[$];
+
+  typedef struct {
+    logic op;
+    logic [`CVH_CORE_W-1:0] tgt;
+    logic [`CVH_TXN_W-1:0] txn;
+    logic [`CVH_HTID_W-1:0] htid;
+    logic beat;
+    logic [`CVH_DATA_W-1:0] data;
+    logic poison;
+  } dat_t;
+  dat_t dat_log[$];
+
+  typedef struct {
+    logic [`CVH_IO_TAG_W-1:0] tag;
+    logic write;
+    logic beat;
+    logic [`CVH_DATA_W-1:0] data;
+    logic poison;
+  } cpl_t;
+  cpl_t cpl_log[$];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (m_rsp_valid) rsp_log.push_back('{m_rsp_opcode, m_rsp_tgt, m_rsp_txn, m_rsp_htid});
+      if (m_dat_valid) begin
+        dat_log.push_back('{m_dat_opcode, m_dat_tgt, m_dat_txn, m_dat_htid, m_dat_beat,
+                            m_dat_data, m_dat_poison});
+      end
+      if (io_cpl_valid && io_cpl_ready) begin
+        cpl_log.push_back('{io_cpl_tag, io_cpl_write, io_cpl_beat, io_cpl_data, io_cpl_poison});
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Drivers
+  // ==========================================================================
+  task automatic send_req(input logic [3:0] opcode, input logic [LA_W-1:0] la,
+                          input logic [5:0] offset, input logic [4:0] src, input logic [7:0] txn,
+                          input logic [2:0] atop, input logic size, input logic [63:0] operand,
+                          input logic [63:0] compare);
+    integer c;
+    c = (opcode == `CVH_REQ_ATOMIC) ? 2 : (opcode == `CVH_REQ_WRITE_BACK
+                                           || opcode == `CVH_REQ_EVICT) ? 1 : 0;
+    while (req_crd[c] == 0) @(posedge clk);
+    req_crd[c] = req_crd[c] - 1;
+    s_req_valid   <= 1'b1;
+    s_req_opcode  <= opcode;
+    s_req_addr    <= {la, offset};
+    s_req_src     <= src;
+    s_req_txn     <= txn;
+    s_req_atop    <= atop;
+    s_req_atsize  <= size;
+    s_req_operand <= operand;
+    s_req_compare <= compare;
+    @(posedge clk);
+    s_req_valid <= 1'b0;
+  endtask
+
+  task automatic send_rsp(input logic [1:0] opcode, input logic [6:0] htid, input logic [4:0] src);
+    while (rsp_crd == 0) @(posedge clk);
+    rsp_crd = rsp_crd - 1;
+    s_rsp_valid      <= 1'b1;
+    s_rsp_slot_valid <= 2'b01;
+    s_rsp_opcode     <= {2'b00, opcode};
+    s_rsp_htid       <= {7'd0, htid};
+    s_rsp_src        <= {5'd0, src};
+    @(posedge clk);
+    s_rsp_valid <= 1'b0;
+  endtask
+
+  task automatic send_snp_data(input logic [6:0] htid, input logic [4:0] src,
+                               input logic [LA_W-1:0] la, input logic dirty,
+                               input logic [`CVH_LINE_W-1:0] line, input logic [1:0] poison);
+    while (dat_crd == 0) @(posedge clk);
+    dat_crd = dat_crd - 1;
+    for (int b = 0; b < 2; b++) begin
+      s_dat_valid  <= 1'b1;
+      s_dat_opcode <= `CVH_SDAT_SNP_DATA;
+      s_dat_htid   <= htid;
+      s_dat_src    <= src;
+      s_dat_addr   <= {la, 6'd0};
+      s_dat_dirty  <= dirty;
+      s_dat_beat   <= b[0];
+      s_dat_data   <= line[b*256+:256];
+      s_dat_poison <= poison[b];
+      @(posedge clk);
+    end
+    s_dat_valid <= 1'b0;
+  endtask
+
+  // Snoop responder: the holder answers from its copy, others with SnpResp
+  snoop_t snp_todo[$];
+
+  always @(posedge clk) begin
+    if (rst_n && m_snp_valid) begin
+      snp_todo.push_back('{m_snp_opcode, m_snp_addr[`CVH_PA_W-1:6], m_snp_targets, m_snp_htid});
+    end
+  end
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (snp_todo.size() > 0) begin
+        snoop_t next;
+        next = snp_todo.pop_front();
+        answer(next.op, next.la, next.targets, next.htid);
+      end
+    end
+  end
+
+  semaphore dat_lane = new(1);
+  semaphore rsp_lane = new(1);
+
+  task automatic answer(input logic [2:0] op, input logic [LA_W-1:0] la,
+                        input logic [31:0] targets, input logic [6:0] htid);
+    repeat (3) @(posedge clk);
+    for (int core = 0; core < 32; core++) begin
+      if (targets[core]) begin
+        if (core == HOLDER && held_line.exists(la) && op != `CVH_SNP_INVALIDATE) begin
+          logic [`CVH_LINE_W-1:0] line;
+          logic [1:0] pois;
+          line = held_line[la];
+          pois = held_poison[la];
+          if (op != `CVH_SNP_COPY) begin
+            held_line.delete(la);
+            held_poison.delete(la);
+          end
+          dat_lane.get(1);
+          send_snp_data(htid, 5'(core), la, 1'b1, line, pois);
+          dat_lane.put(1);
+        end else begin
+          if (core == HOLDER && held_line.exists(la)) begin
+            held_line.delete(la);
+            held_poison.delete(la);
+          end
+          rsp_lane.get(1);
+          send_rsp(`CVH_RSP_SNP_RESP, htid, 5'(core));
+          rsp_lane.put(1);
+        end
+      end
+    end
+  endtask
+
+  // ==========================================================================
+  // Reference operations
+  // ==========================================================================
+  function automatic logic [63:0] atomic_new(input logic [2:0] atop, input logic size,
+                                             input logic [63:0] old, input logic [63:0] operand,
+                                             input logic [63:0] compare);
+    longint signed so, sp;
+    logic [63:0] o, p, c, r;
+    if (size) begin
+      o = old; p = operand; c = compare;
+      so = signed'(o); sp = signed'(p);
+    end else begin
+      o = {32'd0, old[31:0]}; p = {32'd0, operand[31:0]}; c = {32'd0, compare[31:0]};
+      so = longint'(signed'(old[31:0])); sp = longint'(signed'(operand[31:0]));
+    end
+    case (atop)
+      `CVH_ATOP_SWAP: r = p;
+      `CVH_ATOP_ADD:  r = o + p;
+      `CVH_ATOP_SMIN: r = (so < sp) ? o : p;
+      `CVH_ATOP_SMAX: r = (so > sp) ? o : p;
+      `CVH_ATOP_UMIN: r = (o < p) ? o : p;
+      `CVH_ATOP_UMAX: r = (o > p) ? o : p;
+      default:        r = (o == c) ? p : o;
+    endcase
+    return size ? r : {32'd0, r[31:0]};
+  endfunction
+
+  // Current value of a line: the holder's copy if any, else memory after
+  // every queued write has drained
+  function automatic logic [`CVH_LINE_W-1:0] line_now(input logic [LA_W-1:0] la);
+    if (held_line.exists(la)) return held_line[la];
+    return ref_line.exists(la) ? ref_line[la] : mem_line(la);
+  endfunction
+
+  logic [`CVH_LINE_W-1:0] ref_line[logic [LA_W-1:0]];
+  logic [1:0] ref_poison[logic [LA_W-1:0]];
+
+  function automatic logic [1:0] poison_now(input logic [LA_W-1:0] la);
+    if (held_poison.exists(la)) return held_poison[la];
+    return ref_poison.exists(la) ? ref_poison[la] : 2'b00;
+  endfunction
+
+  // One atomic, checked against the reference
+  integer txn_next = 0;
+
+  task automatic do_atomic(input logic [LA_W-1:0] la, input logic [2:0] atop, input logic size,
+                           input logic [5:0] offset, input logic [63:0] operand,
+                           input logic [63:0] compare);
+    logic [`CVH_LINE_W-1:0] line;
+    logic [1:0] pois;
+    logic [63:0] old, word, result;
+    logic operand_poisoned;
+    logic [7:0] txn;
+    integer wait_cycles;
+    line = line_now(la);
+    pois = poison_now(la);
+    word = line[offset[5:3]*64+:64];
+    old = size ? word : {32'd0, offset[2] ? word[63:32] : word[31:0]};
+    operand_poisoned = pois[offset[5]];
+    result = atomic_new(atop, size, old, operand, compare);
+    if (!operand_poisoned) begin
+      if (size) line[offset[5:3]*64+:64] = result;
+      else line[offset*8+:32] = result[31:0];
+    end
+    txn = 8'(txn_next);
+    txn_next = txn_next + 1;
+    send_req(`CVH_REQ_ATOMIC, la, offset, ASKER, txn, atop, size, operand, compare);
+    wait_cycles = 0;
+    while (!dat_log.size() && wait_cycles < 3000) begin
+      @(posedge clk);
+      wait_cycles++;
+    end
+    if (dat_log.size() == 0) begin
+      fail($sformatf("no AtomicData for line %h", la));
+    end else begin
+      dat_t d;
+      d = dat_log.pop_front();
+      check(d.op == `CVH_MDAT_ATOMIC && d.beat == 1'b0 && d.tgt == ASKER && d.txn == txn,
+            $sformatf("AtomicData header op %0d beat %0d tgt %0d txn %0d", d.op, d.beat, d.tgt,
+                      d.txn));
+      check(d.poison == operand_poisoned, $sformatf("AtomicData poison %0d", d.poison));
+      if (!operand_poisoned) begin
+        check(d.data == {192'd0, old}, $sformatf(
+              "line %h atop %0d size %0d ofs %0d: old value %h, expected %h", la, atop, size,
+              offset, d.data[63:0], old));
+      end
+    end
+    held_line.delete(la);
+    held_poison.delete(la);
+    ref_line[la] = line;
+    ref_poison[la] = pois;
+  endtask
+
+  // One I/O operation, checked against the reference
+  task automatic do_io(input logic write, input logic [LA_W-1:0] la, input logic [63:0] strb,
+                       input logic [`CVH_LINE_W-1:0] data, input logic [5:0] tag);
+    logic [`CVH_LINE_W-1:0] line;
+    logic [1:0] pois;
+    integer wait_cycles;
+    line = line_now(la);
+    pois = poison_now(la);
+    io_req_valid <= 1'b1;
+    io_req_write <= write;
+    io_req_la    <= la;
+    io_req_tag   <= tag;
+    io_req_strb  <= strb;
+    io_req_data  <= data;
+    @(posedge clk);
+    while (!io_req_ready) @(posedge clk);
+    io_req_valid <= 1'b0;
+    wait_cycles = 0;
+    while (cpl_log.size() < (write ? 1 : 2) && wait_cycles < 3000) begin
+      @(posedge clk);
+      wait_cycles++;
+    end
+    if (cpl_log.size() < (write ? 1 : 2)) begin
+      fail($sformatf("no completion for tag %0d", tag));
+      return;
+    end
+    if (write) begin
+      cpl_t c;
+      c = cpl_log.pop_front();
+      check(c.write && c.tag == tag, $sformatf("write completion tag %0d write %0d", c.tag, c.write));
+      for (int i = 0; i < 64; i++) if (strb[i]) line[i*8+:8] = data[i*8+:8];
+      for (int b = 0; b < 2; b++) if (&strb[b*32+:32]) pois[b] = 1'b0;
+      held_line.delete(la);
+      held_poison.delete(la);
+      ref_line[la] = line;
+      ref_poison[la] = pois;
+    end else begin
+      for (int b = 0; b < 2; b++) begin
+        cpl_t c;
+        c = cpl_log.pop_front();
+        check(!c.write && c.tag == tag && c.beat == b[0],
+              $sformatf("read completion tag %0d beat %0d", c.tag, c.beat));
+        check(c.poison == pois[b], $sformatf("read completion beat %0d poison %0d", b, c.poison));
+        check(c.data == line[b*256+:256], $sformatf("read data line %h beat %0d", la, b));
+      end
+    end
+  endtask
+
+  // Exclusive read by the holder, which then stores into its copy
+  task automatic take_unique(input logic [LA_W-1:0] la, input logic [1:0] poison);
+    logic [`CVH_LINE_W-1:0] line;
+    integer wait_cycles;
+    logic [6:0] htid;
+    send_req(`CVH_REQ_READ_UNIQUE, la, 6'd0, HOLDER, 8'hf0, 3'd0, 1'b0, 64'd0, 64'd0);
+    wait_cycles = 0;
+    while (dat_log.size() < 2 && wait_cycles < 3000) begin
+      @(posedge clk);
+      wait_cycles++;
+    end
+    if (dat_log.size() < 2) begin
+      fail("no CompData for ReadUnique");
+      return;
+    end
+    line = line_now(la);
+    for (int b = 0; b < 2; b++) begin
+      dat_t d;
+      d = dat_log.pop_front();
+      htid = d.htid;
+      check(d.op == `CVH_MDAT_COMP_DATA && d.data == line[b*256+:256], "ReadUnique CompData");
+    end
+    rsp_log.delete();
+    send_rsp(`CVH_RSP_COMP_ACK, htid, HOLDER);
+    line[63:0] = line[63:0] ^ 64'h1234_5678_9abc_def0;
+    held_line[la] = line;
+    held_poison[la] = poison;
+    repeat (10) @(posedge clk);
+  endtask
+
+  // ==========================================================================
+  // Tests
+  // ==========================================================================
+  string test_name;
+  integer seed;
+  integer length;
+
+  function automatic logic [LA_W-1:0] pick_line(input integer range);
+    return line_of({10'd0, 24'($urandom_range(0, range - 1)), 8'd0} + 42'h40_0000);
+  endfunction
+
+  function automatic logic [5:0] pick_offset(input logic size);
+    logic [5:0] offset;
+    offset = 6'($urandom);
+    return size ? {offset[5:3], 3'd0} : {offset[5:2], 2'd0};
+  endfunction
+
+  task automatic run_atomics(input integer count, input integer range);
+    for (int i = 0; i < count; i++) begin
+      logic size;
+      logic [LA_W-1:0] la;
+      logic [63:0] operand, compare;
+      logic [2:0] atop;
+      logic [5:0] offset;
+      la = pick_line(range);
+      size = 1'($urandom);
+      atop = 3'($urandom_range(0, 6));
+      offset = pick_offset(size);
+      operand = {$urandom, $urandom};
+      compare = {$urandom, $urandom};
+      // A CAS that should succeed now and then
+      if (atop == `CVH_ATOP_CAS && $urandom_range(0, 1)) begin
+        logic [63:0] word;
+        word = line_now(la)[offset[5:3]*64+:64];
+        compare = size ? word : {32'd0, offset[2] ? word[63:32] : word[31:0]};
+      end
+      do_atomic(la, atop, size, offset, operand, compare);
+    end
+  endtask
+
+  task automatic run_io(input integer count, input integer range);
+    for (int i = 0; i < count; i++) begin
+      logic write;
+      logic [63:0] strb;
+      logic [`CVH_LINE_W-1:0] data;
+      logic [LA_W-1:0] la;
+      la = pick_line(range);
+      write = 1'($urandom);
+      case ($urandom_range(0, 3))
+        0: strb = '1;
+        1: strb = {32'hffff_ffff, 32'($urandom)};
+        2: strb = {32'($urandom), 32'hffff_ffff};
+        default: strb = {$urandom, $urandom};
+      endcase
+      for (int w = 0; w < 16; w++) data[w*32+:32] = $urandom;
+      do_io(write, la, strb, data, 6'(i));
+    end
+  endtask
+
+  // Lines held by a core, snooped by atomics and I/O operations
+  task automatic run_snooped(input integer count);
+    for (int i = 0; i < count; i++) begin
+      logic [LA_W-1:0] la;
+      logic [1:0] poison;
+      integer kind;
+      la = pick_line(4096);
+      poison = ($urandom_range(0, 3) == 0) ? 2'($urandom_range(1, 3)) : 2'b00;
+      take_unique(la, poison);
+      kind = $urandom_range(0, 3);
+      case (kind)
+        0: begin
+          logic size;
+          size = 1'($urandom);
+          do_atomic(la, 3'($urandom_range(0, 6)), size, pick_offset(size), {$urandom, $urandom},
+                    {$urandom, $urandom});
+        end
+        1: do_io(1'b0, la, '0, '0, 6'(i));
+        2: do_io(1'b1, la, '1, {16{$urandom}}, 6'(i));
+        default: do_io(1'b1, la, {$urandom, $urandom}, {16{$urandom}}, 6'(i));
+      endcase
+      // An I/O read leaves the holder's copy in place; drop it for the next line
+      if (held_line.exists(la)) begin
+        do_atomic(la, `CVH_ATOP_ADD, 1'b1, 6'd0, 64'd1, 64'd0);
+      end
+      check(snp_log.size() > 0, "no snoop sent for a held line");
+      snp_log.delete();
+    end
+  endtask
+
+  // Every copied line reaches memory with its poison marks
+  task automatic drain_and_compare();
+    repeat (400) @(posedge clk);
+    foreach (ref_line[la]) begin
+      check(mem.exists(la) && mem[la] == ref_line[la], $sformatf("memory line %h", la));
+      check(mem_pois(la) == ref_poison[la], $sformatf("memory poison of line %h", la));
+    end
+  endtask
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "hop_atomic";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("length=%d", length)) length = 200;
+    verbose = $test$plusargs("verbose");
+    void'($urandom(seed));
+    rst_n        = 1'b0;
+    s_req_valid  = 1'b0;
+    s_rsp_valid  = 1'b0;
+    s_dat_valid  = 1'b0;
+    io_req_valid = 1'b0;
+    io_cpl_ready = 1'b1;
+    s_rsp_slot_valid = '0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    while (req_crd[2] == 0 || !io_req_ready) @(posedge clk);
+    repeat (10) @(posedge clk);
+
+    case (test_name)
+      "hop_atomic": run_atomics(length, 8);
+      "hop_io": run_io(length, 8);
+      "hop_snoop": run_snooped(length / 4);
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+    drain_and_compare();
+
+    $display("%0d checks, %0d errors", checks, errors);
+    if (errors == 0 && checks > 0) $display("PASS %s seed=%0d", test_name, seed);
+    else $display("FAIL %s seed=%0d", test_name, seed);
+    $finish;
+  end
+
+  initial begin
+    integer limit;
+    if (!$value$plusargs("max_cycles=%d", limit)) limit = 400000;
+    repeat (limit) @(posedge clk);
+    $display("FAIL %s seed=%0d (time-out)", test_name, seed);
+    $finish;
+  end
+
+endmodule
