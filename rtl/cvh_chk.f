@@ -15,4 +15,5 @@ rtl/chk/cvh_tracker_chk.sv
 rtl/chk/cvh_snoop_chk.sv
 rtl/chk/cvh_egress_chk.sv
 rtl/chk/cvh_slice_chk.sv
+rtl/chk/cvh_homeop_chk.sv
 rtl/chk/cvh_regs_chk.sv

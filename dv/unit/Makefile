@@ -53,14 +53,16 @@ $(BUILD)/tracker/sim: tb_tracker.sv $(TRK_RTL) $(TRK_CHK) $(COMMON)
 
 # Far atomics and I/O line operations on a whole slice
 SLICE_RTL := $(wildcard $(ROOT)/rtl/slice/cvh_*.v)
+SLICE_CHK := $(filter-out %/cvh_regs_chk.sv,$(wildcard $(ROOT)/rtl/chk/cvh_*_chk.sv))
 
 homeop: $(BUILD)/homeop/sim
 
-$(BUILD)/homeop/sim: tb_homeop.sv $(SLICE_RTL) $(COMMON)
+$(BUILD)/homeop/sim: tb_homeop.sv $(SLICE_RTL) $(SLICE_CHK) $(COMMON)
 	@rm -f $@
 	@mkdir -p $(dir $@)
 	@test -f $(ROOT)/rtl/slice/cvh_homeop.v || { echo "missing rtl/slice/cvh_homeop.v"; exit 1; }
-	$(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/homeop --top-module tb_homeop tb_homeop.sv
+	$(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/homeop --top-module tb_homeop tb_homeop.sv \
+	  $(SLICE_CHK)
 
 clean:
 	rm -rf $(BUILD)

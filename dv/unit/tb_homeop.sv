@@ -421,9 +421,14 @@ module tb_homeop;
       if (s_dat_valid) $display("%0d s_dat op %0d htid %h beat %0d", cycle, s_dat_opcode, s_dat_htid, s_dat_beat);
       if (m_rsp_valid) $display("%0d m_rsp op %0d tgt %0d htid %h", cycle, m_rsp_opcode, m_rsp_tgt, m_rsp_htid);
       if (m_dat_valid) $display("%0d m_dat op %0d tgt %0d beat %0d", cycle, m_dat_opcode, m_dat_tgt, m_dat_beat);
-      if (s_req_valid) $display("%0d s_req op %0d la %h src %0d", cycle, s_req_opcode, s_req_addr[47:6], s_req_src);
+      if (s_req_valid) $display("%0d s_req op %0d la %h src %0d txn %0d", cycle, s_req_opcode, s_req_addr[47:6], s_req_src, s_req_txn);
       if (m_axi_arvalid) $display("%0d AR %h", cycle, m_axi_araddr[47:6]);
       if (m_axi_awvalid) $display("%0d AW %h", cycle, m_axi_awaddr[47:6]);
+      if (dut.alloc_valid) $display("%0d alloc trk %0d class %0d op %0d la %h", cycle, dut.alloc_trk, dut.alloc_class, dut.alloc_opcode, dut.alloc_la);
+      if (dut.rel_valid) $display("%0d release trk %0d", cycle, dut.rel_trk);
+      if (dut.res_valid) $display("%0d result trk %0d", cycle, dut.res_trk);
+      if (m_dat_valid) $display("%0d AtomicData txn %0d", cycle, m_dat_txn);
+      if (dut.u_ingress.take_now) $display("%0d take class %0d alloc %0d retry %0d comp %0d", cycle, dut.u_ingress.take_idx, dut.u_ingress.take_alloc, dut.u_ingress.take_retry, dut.u_ingress.take_comp);
     end
   end
 
@@ -485,51 +490,55 @@ module tb_homeop;
     integer c;
     c = (opcode == `CVH_REQ_ATOMIC) ? 2 : (opcode == `CVH_REQ_WRITE_BACK
                                            || opcode == `CVH_REQ_EVICT) ? 1 : 0;
-    while (req_crd[c] == 0) @(posedge clk);
+    // Stimulus changes on the falling edge, away from the sampling edge
+    @(negedge clk);
+    while (req_crd[c] == 0) @(negedge clk);
     req_crd[c] = req_crd[c] - 1;
-    s_req_valid   <= 1'b1;
-    s_req_opcode  <= opcode;
-    s_req_addr    <= {la, offset};
-    s_req_src     <= src;
-    s_req_txn     <= txn;
-    s_req_atop    <= atop;
-    s_req_atsize  <= size;
-    s_req_operand <= operand;
-    s_req_compare <= compare;
-    @(posedge clk);
-    s_req_valid <= 1'b0;
+    s_req_valid   = 1'b1;
+    s_req_opcode  = opcode;
+    s_req_addr    = {la, offset};
+    s_req_src     = src;
+    s_req_txn     = txn;
+    s_req_atop    = atop;
+    s_req_atsize  = size;
+    s_req_operand = operand;
+    s_req_compare = compare;
+    @(negedge clk);
+    s_req_valid = 1'b0;
   endtask
 
   task automatic send_rsp(input logic [1:0] opcode, input logic [6:0] htid, input logic [4:0] src);
-    while (rsp_crd == 0) @(posedge clk);
+    @(negedge clk);
+    while (rsp_crd == 0) @(negedge clk);
     rsp_crd = rsp_crd - 1;
-    s_rsp_valid      <= 1'b1;
-    s_rsp_slot_valid <= 2'b01;
-    s_rsp_opcode     <= {2'b00, opcode};
-    s_rsp_htid       <= {7'd0, htid};
-    s_rsp_src        <= {5'd0, src};
-    @(posedge clk);
-    s_rsp_valid <= 1'b0;
+    s_rsp_valid      = 1'b1;
+    s_rsp_slot_valid = 2'b01;
+    s_rsp_opcode     = {2'b00, opcode};
+    s_rsp_htid       = {7'd0, htid};
+    s_rsp_src        = {5'd0, src};
+    @(negedge clk);
+    s_rsp_valid = 1'b0;
   endtask
 
   task automatic send_snp_data(input logic [6:0] htid, input logic [4:0] src,
                                input logic [LA_W-1:0] la, input logic dirty,
                                input logic [`CVH_LINE_W-1:0] line, input logic [1:0] poison);
-    while (dat_crd == 0) @(posedge clk);
+    @(negedge clk);
+    while (dat_crd == 0) @(negedge clk);
     dat_crd = dat_crd - 1;
     for (int b = 0; b < 2; b++) begin
-      s_dat_valid  <= 1'b1;
-      s_dat_opcode <= `CVH_SDAT_SNP_DATA;
-      s_dat_htid   <= htid;
-      s_dat_src    <= src;
-      s_dat_addr   <= {la, 6'd0};
-      s_dat_dirty  <= dirty;
-      s_dat_beat   <= b[0];
-      s_dat_data   <= line[b*256+:256];
-      s_dat_poison <= poison[b];
-      @(posedge clk);
+      s_dat_valid  = 1'b1;
+      s_dat_opcode = `CVH_SDAT_SNP_DATA;
+      s_dat_htid   = htid;
+      s_dat_src    = src;
+      s_dat_addr   = {la, 6'd0};
+      s_dat_dirty  = dirty;
+      s_dat_beat   = b[0];
+      s_dat_data   = line[b*256+:256];
+      s_dat_poison = poison[b];
+      @(negedge clk);
     end
-    s_dat_valid <= 1'b0;
+    s_dat_valid = 1'b0;
   endtask
 
   // Snoop responder: the holder answers from its copy, others with SnpResp
@@ -686,15 +695,16 @@ module tb_homeop;
     integer wait_cycles;
     line = line_now(la);
     pois = poison_now(la);
-    io_req_valid <= 1'b1;
-    io_req_write <= write;
-    io_req_la    <= la;
-    io_req_tag   <= tag;
-    io_req_strb  <= strb;
-    io_req_data  <= data;
-    @(posedge clk);
-    while (!io_req_ready) @(posedge clk);
-    io_req_valid <= 1'b0;
+    @(negedge clk);
+    io_req_valid = 1'b1;
+    io_req_write = write;
+    io_req_la    = la;
+    io_req_tag   = tag;
+    io_req_strb  = strb;
+    io_req_data  = data;
+    while (!io_req_ready) @(negedge clk);
+    @(negedge clk);
+    io_req_valid = 1'b0;
     wait_cycles = 0;
     while (cpl_log.size() < (write ? 1 : 2) && wait_cycles < 3000) begin
       @(posedge clk);
@@ -845,6 +855,137 @@ module tb_homeop;
     end
   endtask
 
+  // I/O operations and atomics in flight together, on separate line sets,
+  // with several operations queued on each line. Expected values are taken in
+  // acceptance order and matched to completions by tag or transaction.
+  logic [`CVH_LINE_W-1:0] io_expect_data[int];
+  logic [1:0] io_expect_poison[int];
+  bit io_expect_write[int];
+  logic [63:0] at_expect[int];
+  integer mix_done = 0;
+
+  task automatic mix_io(input integer count);
+    for (int i = 0; i < count; i++) begin
+      logic [LA_W-1:0] la;
+      logic [63:0] strb;
+      logic [`CVH_LINE_W-1:0] data, line;
+      logic [1:0] pois;
+      logic write;
+      integer tag;
+      tag = i % 16;
+      while (io_expect_write.exists(tag)) @(posedge clk);
+      la = line_of(42'h80_0000 + 42'($urandom_range(0, 3) * 8));
+      write = 1'($urandom);
+      strb = ($urandom_range(0, 1) == 0) ? '1 : {$urandom, $urandom};
+      for (int w = 0; w < 16; w++) data[w*32+:32] = $urandom;
+      line = line_now(la);
+      pois = poison_now(la);
+      if (write) begin
+        for (int b = 0; b < 64; b++) if (strb[b]) line[b*8+:8] = data[b*8+:8];
+        for (int b = 0; b < 2; b++) if (&strb[b*32+:32]) pois[b] = 1'b0;
+        ref_line[la] = line;
+        ref_poison[la] = pois;
+      end
+      io_expect_write[tag] = write;
+      io_expect_data[tag] = line;
+      io_expect_poison[tag] = pois;
+      @(negedge clk);
+      io_req_valid = 1'b1;
+      io_req_write = write;
+      io_req_la    = la;
+      io_req_tag   = 6'(tag);
+      io_req_strb  = strb;
+      io_req_data  = data;
+      while (!io_req_ready) @(negedge clk);
+      @(negedge clk);
+      io_req_valid = 1'b0;
+    end
+  endtask
+
+  task automatic mix_atomics(input integer count);
+    for (int i = 0; i < count; i++) begin
+      logic [LA_W-1:0] la;
+      logic [`CVH_LINE_W-1:0] line;
+      logic [63:0] operand, word, old, result;
+      logic [5:0] offset;
+      logic [2:0] atop;
+      logic size;
+      integer txn;
+      // Few enough in flight that a tracker is always free, so none is retried
+      txn = i % 64;
+      while (at_expect.exists(txn) || at_expect.num() >= 8) @(posedge clk);
+      la = line_of(42'hc0_0000 + 42'($urandom_range(0, 3) * 8));
+      size = 1'($urandom);
+      atop = 3'($urandom_range(0, 5));
+      offset = pick_offset(size);
+      operand = {$urandom, $urandom};
+      line = line_now(la);
+      word = line[offset[5:3]*64+:64];
+      old = size ? word : {32'd0, offset[2] ? word[63:32] : word[31:0]};
+      result = atomic_new(atop, size, old, operand, 64'd0);
+      if (size) line[offset[5:3]*64+:64] = result;
+      else line[offset*8+:32] = result[31:0];
+      ref_line[la] = line;
+      ref_poison[la] = poison_now(la);
+      at_expect[txn] = old;
+      if (verbose) $display("%0d atomic txn %0d la %h atop %0d size %0d ofs %0d old %h new %h", cycle, txn, la, atop, size, offset, old, result);
+      send_req(`CVH_REQ_ATOMIC, la, offset, ASKER, 8'(txn), atop, size, operand, 64'd0);
+    end
+  endtask
+
+  // Completion monitors for the mixed test
+  always @(posedge clk) begin
+    if (rst_n && test_name == "hop_mix") begin
+      while (dat_log.size() > 0) begin
+        dat_t d;
+        d = dat_log.pop_front();
+        if (!at_expect.exists(int'(d.txn))) begin
+          fail($sformatf("AtomicData for txn %0d not outstanding", d.txn));
+        end else begin
+          check(d.op == `CVH_MDAT_ATOMIC && d.data == {192'd0, at_expect[int'(d.txn)]},
+                $sformatf("AtomicData txn %0d: %h, expected %h", d.txn, d.data[63:0],
+                          at_expect[int'(d.txn)]));
+          at_expect.delete(int'(d.txn));
+          mix_done = mix_done + 1;
+        end
+      end
+      while (cpl_log.size() > 0) begin
+        cpl_t c;
+        c = cpl_log.pop_front();
+        if (!io_expect_write.exists(int'(c.tag))) begin
+          fail($sformatf("completion for tag %0d not outstanding", c.tag));
+        end else begin
+          check(c.write == io_expect_write[int'(c.tag)], $sformatf("completion kind of tag %0d",
+                                                                c.tag));
+          if (!c.write) begin
+            check(c.data == io_expect_data[int'(c.tag)][c.beat*256+:256]
+                  && c.poison == io_expect_poison[int'(c.tag)][c.beat],
+                  $sformatf("read data of tag %0d beat %0d", c.tag, c.beat));
+          end
+          if (c.write || c.beat) begin
+            io_expect_write.delete(int'(c.tag));
+            mix_done = mix_done + 1;
+          end
+        end
+      end
+    end
+  end
+
+  task automatic run_mix(input integer count);
+    rsp_log.delete();
+    fork
+      mix_io(count);
+      mix_atomics(count);
+    join
+    repeat (3000) begin
+      if (mix_done == 2 * count) break;
+      @(posedge clk);
+    end
+    check(mix_done == 2 * count, $sformatf("%0d of %0d operations completed", mix_done,
+                                           2 * count));
+    check(rsp_log.size() == 0, $sformatf("%0d unexpected messages on m_rsp", rsp_log.size()));
+  endtask
+
   // Every copied line reaches memory with its poison marks
   task automatic drain_and_compare();
     repeat (400) @(posedge clk);
@@ -876,6 +1017,7 @@ module tb_homeop;
       "hop_atomic": run_atomics(length, 8);
       "hop_io": run_io(length, 8);
       "hop_snoop": run_snooped(length / 4);
+      "hop_mix": run_mix(length);
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     drain_and_compare();

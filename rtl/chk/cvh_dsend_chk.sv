@@ -17,7 +17,8 @@ module cvh_dsend_chk (
     input logic [`CVH_STATE_W-1:0] m_dat_state,
     input logic                    m_dat_beat,
     input logic [ `CVH_DATA_W-1:0] m_dat_data,
-    input logic                    m_dat_poison
+    input logic                    m_dat_poison,
+    input logic                    m_dat_opcode
 );
 
   default clocking cb @(posedge clk);
@@ -40,10 +41,16 @@ module cvh_dsend_chk (
     if (!rst_n) begin
       open <= 1'b0;
     end else if (m_dat_valid && m_dat_ready) begin
-      open      <= !m_dat_beat;
+      open      <= !m_dat_beat && (m_dat_opcode == `CVH_MDAT_COMP_DATA);
       open_htid <= m_dat_htid;
     end
   end
+
+  // AtomicData is one beat, zero-extended old value
+  a_atomic_beat :
+  assert property (m_dat_valid && (m_dat_opcode == `CVH_MDAT_ATOMIC) |->
+                   !m_dat_beat && (m_dat_state == `CVH_GSTATE_I) && (m_dat_data[255:64] == '0))
+  else $error("%m: malformed AtomicData to htid %h", m_dat_htid);
 
   a_beat_order :
   assert property (m_dat_valid |-> (m_dat_beat == open) && (!open || m_dat_htid == open_htid))
@@ -64,5 +71,6 @@ bind cvh_dsend cvh_dsend_chk u_dsend_chk (
     .m_dat_state     (m_dat_state),
     .m_dat_beat      (m_dat_beat),
     .m_dat_data      (m_dat_data),
-    .m_dat_poison    (m_dat_poison)
+    .m_dat_poison    (m_dat_poison),
+    .m_dat_opcode    (m_dat_opcode)
 );

@@ -26,6 +26,7 @@ module cvh_ingress_chk #(
     input logic [        `CVH_TRK_W:0] spare_reg,
     input logic [        `CVH_TRK_W:0] held_wrevict,
     input logic [        `CVH_TRK_W:0] held_atomic,
+    input logic [        `CVH_TRK_W:0] io_unmet,
     input logic                        grant_now,
     input logic [`CVH_REQ_CLASSES-1:0] use_event
 );
@@ -93,7 +94,7 @@ module cvh_ingress_chk #(
 
   logic [CNT_W:0] unmet_sum;
   always_comb begin
-    unmet_sum = (CNT_W + 1)'(`CVH_TRK_MIN_IO);
+    unmet_sum = (CNT_W + 1)'(io_unmet);
     if (held_wrevict < CNT_W'(`CVH_TRK_MIN_WREVICT)) begin
       unmet_sum = unmet_sum + (CNT_W + 1)'(CNT_W'(`CVH_TRK_MIN_WREVICT) - held_wrevict);
     end
@@ -162,6 +163,7 @@ bind cvh_ingress cvh_ingress_chk #(
     .spare_reg    (spare_reg),
     .held_wrevict (held_reg[`CVH_CLASS_WREVICT]),
     .held_atomic  (held_reg[`CVH_CLASS_ATOMIC]),
+    .io_unmet     (io_unmet),
     .grant_now    (grant_now),
     .use_event    (use_event)
 );

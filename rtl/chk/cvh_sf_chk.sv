@@ -146,7 +146,8 @@ SF_SETS
   function automatic logic known_opcode(input logic [`CVH_REQ_OP_W-1:0] opcode);
     return opcode == `CVH_REQ_READ_SHARED || opcode == `CVH_REQ_READ_UNIQUE ||
         opcode == `CVH_REQ_MAKE_UNIQUE || opcode == `CVH_REQ_WRITE_BACK ||
-        opcode == `CVH_REQ_EVICT;
+        opcode == `CVH_REQ_EVICT || opcode == `CVH_REQ_ATOMIC || opcode == `CVH_REQ_IO_READ ||
+        opcode == `CVH_REQ_IO_WRITE || opcode == `CVH_REQ_IO_WRITE_FULL;
   endfunction
 
   a_new_opcode :

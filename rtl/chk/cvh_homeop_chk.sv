@@ -1,0 +1,127 @@
+// ============================================================================
+// cvh_homeop_chk.sv
+// Far atomic and I/O line operation checks
+// ============================================================================
+`include "cvh_defs.vh"
+
+module cvh_homeop_chk #(
+    parameter TRACKERS = 64
+) (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     lb_rd_valid,
+    input logic                     cp_rd_valid,
+    input logic                     vd_wr_valid,
+    input logic                     cp_wr_valid,
+    input logic                     vic_free_valid,
+    input logic                     egr_vic_alloc_valid,
+    input logic                     hop_vic_alloc_valid,
+    input logic [     TRACKERS-1:0] hop_home,
+    input logic [     TRACKERS-1:0] hop_hold,
+    input logic                     at_valid,
+    input logic                     at_ready,
+    input logic [   `CVH_TRK_W-1:0] at_trk,
+    input logic [  `CVH_DATA_W-1:0] at_data,
+    input logic                     at_poison,
+    input logic                     io_req_valid,
+    input logic                     io_req_ready,
+    input logic                     io_cpl_valid,
+    input logic                     io_cpl_ready,
+    input logic [`CVH_IO_TAG_W-1:0] io_cpl_tag,
+    input logic                     io_cpl_write,
+    input logic                     io_cpl_beat,
+    input logic [  `CVH_DATA_W-1:0] io_cpl_data,
+    input logic                     io_cpl_poison
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // ==========================================================================
+  // Shared ports
+  // ==========================================================================
+
+  a_lb_port :
+  assert property (!(lb_rd_valid && cp_rd_valid))
+  else $error("%m: copy read and CompData read on the line buffer together");
+
+  a_vd_port :
+  assert property (!(vd_wr_valid && cp_wr_valid))
+  else $error("%m: copy write and intake write on the victim data together");
+
+  a_vic_offer :
+  assert property (hop_vic_alloc_valid |-> vic_free_valid && !egr_vic_alloc_valid)
+  else $error("%m: victim entry taken for a copy without the offer");
+
+  a_hold_home :
+  assert property ((hop_hold & ~hop_home) == '0)
+  else $error("%m: release held for an entry that is not a home operation");
+
+  // ==========================================================================
+  // Handshakes
+  // ==========================================================================
+
+  a_at_stable :
+  assert property (at_valid && !at_ready |=> at_valid && $stable({at_trk, at_data, at_poison}))
+  else $error("%m: AtomicData dropped or changed before it was taken");
+
+  a_cpl_stable :
+  assert property (io_cpl_valid && !io_cpl_ready |=> io_cpl_valid && $stable(
+      {io_cpl_tag, io_cpl_write, io_cpl_beat, io_cpl_data, io_cpl_poison}
+  ))
+  else $error("%m: I/O completion dropped or changed before ready");
+
+  a_req_ready :
+  assert property (io_req_valid && !io_req_ready |=> io_req_valid)
+  else $error("%m: bridge withdrew a line operation before ready");
+
+  // Read completions are two beats of one tag, never interleaved
+  logic                     open;
+  logic [`CVH_IO_TAG_W-1:0] open_tag;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open <= 1'b0;
+    end else if (io_cpl_valid && io_cpl_ready) begin
+      open     <= !io_cpl_write && !io_cpl_beat;
+      open_tag <= io_cpl_tag;
+    end
+  end
+
+  a_cpl_order :
+  assert property (io_cpl_valid |-> (io_cpl_write ? !open && !io_cpl_beat : io_cpl_beat == open)
+                   && (!open || io_cpl_tag == open_tag))
+  else $error("%m: completion beat %0d of tag %0d out of order", io_cpl_beat, io_cpl_tag);
+
+endmodule
+
+bind cvh_slice cvh_homeop_chk #(
+    .TRACKERS(TRACKERS)
+) u_homeop_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .lb_rd_valid        (lb_rd_valid),
+    .cp_rd_valid        (cp_rd_valid),
+    .vd_wr_valid        (vd_wr_valid),
+    .cp_wr_valid        (cp_wr_valid),
+    .vic_free_valid     (vic_free_valid),
+    .egr_vic_alloc_valid(egr_vic_alloc_valid),
+    .hop_vic_alloc_valid(hop_vic_alloc_valid),
+    .hop_home           (hop_home),
+    .hop_hold           (hop_hold),
+    .at_valid           (at_valid),
+    .at_ready           (at_ready),
+    .at_trk             (at_trk),
+    .at_data            (at_data),
+    .at_poison          (at_poison),
+    .io_req_valid       (io_req_valid),
+    .io_req_ready       (io_req_ready),
+    .io_cpl_valid       (io_cpl_valid),
+    .io_cpl_ready       (io_cpl_ready),
+    .io_cpl_tag         (io_cpl_tag),
+    .io_cpl_write       (io_cpl_write),
+    .io_cpl_beat        (io_cpl_beat),
+    .io_cpl_data        (io_cpl_data),
+    .io_cpl_poison      (io_cpl_poison)
+);
