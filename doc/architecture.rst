@@ -351,3 +351,180 @@ a completion once its tracker has finished the line operation, as the
 specification's section on the I/O-coherent bridge states, so the bridge
 sees a write as complete when the slice has put its line into a victim
 entry.
+
+Far atomics and I/O line operations
+===================================
+
+A far atomic and an I/O line operation are tracker transactions that the slice
+executes itself. Each is looked up like any request, takes its old line from
+the first SnpRespData or from memory, is applied on a copy of the line, and
+writes the result to memory through a victim entry. None allocates a way. The
+units in the following table are added to the slice for them.
+
+===================  ==========================================================
+Module               Job
+===================  ==========================================================
+``cvh_io_in``        I/O class input buffer of two entries from ``io_req``
+``cvh_hop_payload``  atomic operand queue and payload RAM, one row per tracker
+``cvh_hop_snpbuf``   first SnpRespData of each operation, one line per tracker
+``cvh_homeop``       per-tracker flags, sequencer, merge, AtomicData and
+                     ``io_cpl`` completions
+``cvh_atomic``       atomic ALU, two stages
+===================  ==========================================================
+
+Requests and payloads
+---------------------
+
+The ingress accepts an Atomic whose atop is 0 to 6 and whose offset is a
+multiple of its size, and answers the others with Comp and a protocol error.
+The operand, compare value, atop, size and offset of an accepted Atomic wait in
+a two-entry queue beside the atomic class buffer. The queue pops whenever the
+class head leaves its buffer, so it stays in step with the buffer, and the
+operands of an allocated head are written into the payload RAM in the
+allocation cycle.
+
+The head of ``cvh_io_in`` joins the round-robin of the ingress class pick as a
+fourth class. It takes a tracker whenever the spare trackers exceed the unmet
+minimums of the other classes, is never retried and needs no credit, because
+``io_req_ready`` is low while both entries are full. Its own minimum of two
+counts the I/O trackers held. The tracker opcode is 8 for a read, 9 for a
+partial write and 10 for a write with all 64 strobes set, and the bridge tag is
+kept in the tracker's transaction ID. The strobes and data of a write go into
+the payload RAM in the allocation cycle. The payload RAM is one
+``cvh_ram_1r1w`` of 64 rows by 576 bits (line data and strobes, or the 138
+operand bits of an atomic).
+
+Lookup
+------
+
+The transition of ``cvh_sf_xform`` for these requests is given in the
+following table. Every row has no CompAck and a reply that the tracker holds
+back (``res_reply`` 0 with the home flag set).
+
+================  ==========  ==============================  ==========  ============
+Request           Entry       Snoop                           Memory      Written
+================  ==========  ==============================  ==========  ============
+Atomic            absent      none                            now         nothing
+Atomic            S, O, U     SnpUnique to P                  if no data  I
+I/O read          U           SnpCopy to the holder           if no data  nothing
+I/O read          O           SnpCopy to F                    if no data  nothing
+I/O read          S, absent   none                            now         nothing
+I/O write, part   absent      none                            now         nothing
+I/O write, part   S, O, U     SnpUnique to P                  if no data  I
+I/O write, full   absent      none                            never       nothing
+I/O write, full   S, O, U     SnpInvalidate to P              never       I
+================  ==========  ==============================  ==========  ============
+
+"If no data" is the existing deferred read (``res_rd_nofwd``). The tracker
+flow counts a SnpRespData for a home operation as it counts SnpRespFwded, so
+memory is read only when every response has arrived and none carried data.
+The memory read passes the read hold of the victim entries like every read.
+An I/O read that finds the entry in U or O holds its way while it is live,
+because the entry is left unchanged.
+
+Tracker flags
+-------------
+
+The tracker and ``cvh_homeop`` exchange the per-tracker vectors in the
+following table.
+
+=================  =====  ====  ==================================================
+Signal             Width  Dir   Meaning
+=================  =====  ====  ==================================================
+``trk_home``       64     in    entry is an atomic or I/O operation; its memory
+                                read raises no CompData request
+``trk_home_hold``  64     in    entry may not release, the operation is not done
+``trk_rsp_done``   64     out   entry has been looked up and every snoop
+                                response has arrived
+=================  =====  ====  ==================================================
+
+Snoop data
+----------
+
+``cvh_hop_snpbuf`` watches ``s_dat`` beside ``cvh_victim``. A SnpRespData for
+a tracker that wants a line and has none yet is written into the tracker's two
+rows, beat 1 only if beat 0 of the same message was kept, and the line is then
+marked present. Later copies are not kept. The rows are coded like the line
+buffer (four SECDED words over data and poison), and their corrected and
+uncorrectable reads are reported as line-buffer errors. Memory data stays in
+the line buffer, so the two sources never share a write port.
+
+Sequencer
+---------
+
+``cvh_homeop`` serves one operation at a time. A round-robin arbiter over the
+64 trackers picks a copy (an atomic or a write whose line is present, or a
+full write once looked up, and only while a victim entry is offered), an I/O
+read whose line is present, or a write completion. A copy takes the victim
+entry in the pick cycle. The steps are as follows.
+
+1. Read the two rows of the line from the snoop buffer or from the line
+   buffer, and the payload row. A line-buffer read holds the CompData sender
+   off its pick for the cycle before and the two cycles of the read.
+2. An atomic applies ``cvh_atomic`` to the aligned 64-bit word that holds the
+   operand. A write merges its data under the strobes. A beat whose 32 strobes
+   are all set loses its poison, and a full write ignores the old line.
+3. Write both beats into the victim entry's data rows in cycles that the
+   WriteData intake leaves free, then mark the entry's data complete
+   (``cp_done_valid``), which starts its memory write in the line's write
+   order.
+4. An atomic hands AtomicData to ``cvh_dsend``. A write waits for
+   ``trk_rsp_done`` and then sends its one-beat completion. A read sends its
+   two beats with their poison marks instead of steps 2 and 3.
+
+The tracker releases once the operation is done and its own flags allow it,
+so an atomic frees after AtomicData, the copy and all snoop responses, and a
+write completes only when its line is in the victim entry and all responses
+have arrived.
+
+The ALU registers the aligned old value, operand and compare value in its
+first stage, with signed operands turned into unsigned order by flipping the
+sign bit. The second stage holds the 64-bit adder, the magnitude compare and
+the CAS equality side by side, the result select and the insertion of a 32-bit
+result into its half of the word. If the beat holding the operand is
+poisoned, the word is left unchanged and AtomicData is poisoned.
+
+Shared ports
+------------
+
+The operations reach units owned by others through the ports in the following
+table.
+
+================================  ===============  ==================================
+Port                              Unit             Rule
+================================  ===============  ==================================
+``cp_rd_valid``, ``cp_rd_row``    ``cvh_databuf``  line buffer read, returned on
+                                                   ``lb_rd_data`` with
+                                                   ``cp_rd_data_valid``; never
+                                                   together with ``lb_rd_valid``
+``cp_wr_*``                       ``cvh_databuf``  victim data write, only while
+                                                   ``vd_wr_valid`` is low
+``vic_alloc_*``                   ``cvh_victim``   shared with WriteDataGo; while a
+                                                   copy waits the egress sees no
+                                                   offer
+``cp_done_valid``, ``_vic``       ``cvh_victim``   data of a copied entry complete
+``pick_hold``                     ``cvh_dsend``    no new CompData pick this cycle
+``at_valid``, ``at_ready``,       ``cvh_dsend``    AtomicData beat, taken when no
+``at_trk``, ``at_data``,                           CompData beat is queued or on its
+``at_poison``                                      way from the line buffer
+================================  ===============  ==================================
+
+The bound checker ``cvh_homeop_chk`` asserts the exclusive use of the shared
+ports, the victim offer, and the ``io_cpl`` and AtomicData handshakes and beat
+order.
+
+Verification and limits
+-----------------------
+
+The unit testbench ``tb_homeop`` drives one slice with a memory model, a
+holding core and the bridge port. Its tests ``hop_atomic``, ``hop_io``,
+``hop_snoop`` and ``hop_mix`` check every AtomicData value and poison mark,
+every I/O completion and the memory image against a reference, with several
+operations per line in flight in ``hop_mix``. The top-level testbench does
+not yet issue atomics or drive ``io_req``.
+
+The sequencer serves one operation at a time per slice, so a burst of atomics
+or line operations is limited by its step count rather than by the trackers.
+A copy yields the victim data port to the WriteData intake without a bound,
+and a line-buffer error found in a copy read in the same cycle as one in a
+snoop-buffer read is counted once.

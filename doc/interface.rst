@@ -872,9 +872,6 @@ AtomicData is poisoned, and the line is written back with its poison marks, so
 it stays poisoned. A poisoned beat that does not hold the operand is written
 back poisoned and does not poison the result.
 
-Far atomics are not built in this release. Until they are, an Atomic is
-answered with one Comp and changes nothing.
-
 I/O-coherent bridge
 ===================
 
