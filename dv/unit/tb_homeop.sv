@@ -101,6 +101,7 @@ module tb_homeop;
   logic [                `CVH_AXI_ID_W-1:0] m_axi_rid;
   logic [                  `CVH_DATA_W-1:0] m_axi_rdata;
   logic                                   m_axi_rlast;
+  logic [                              1:0] m_axi_rresp;
 
   logic                                   io_req_valid;
   wire                                    io_req_ready;
@@ -209,7 +210,7 @@ module tb_homeop;
       .m_axi_rready           (m_axi_rready),
       .m_axi_rid              (m_axi_rid),
       .m_axi_rdata            (m_axi_rdata),
-      .m_axi_rresp            (2'b00),
+      .m_axi_rresp            (m_axi_rresp),
       .m_axi_rlast            (m_axi_rlast),
       .io_req_valid           (io_req_valid),
       .io_req_ready           (io_req_ready),
@@ -285,9 +286,12 @@ module tb_homeop;
     return {8{la[31:0] ^ 32'h5a5a_0000, ~la[31:0]}};
   endfunction
 
+  // About one line in four starts with a poisoned beat
   function automatic logic [1:0] mem_pois(input logic [LA_W-1:0] la);
+    logic [2:0] hash;
     if (mem_poison.exists(la)) return mem_poison[la];
-    return 2'b00;
+    hash = la[5:3] ^ la[8:6] ^ la[11:9] ^ la[14:12];
+    return (hash == 3'd1) ? 2'b01 : (hash == 3'd6) ? 2'b10 : 2'b00;
   endfunction
 
   // Reads: one at a time, fixed latency
@@ -323,6 +327,8 @@ module tb_homeop;
         m_axi_rid    <= rd_queue[0].id;
         m_axi_rlast  <= (r_beat == 1);
         m_axi_rdata  <= mem_line(rd_queue[0].la)[r_beat*256+:256];
+        m_axi_rresp  <= mem_pois(rd_queue[0].la)[r_beat] ? `CVH_AXI_RESP_SLVERR
+                                                         : `CVH_AXI_RESP_OKAY;
       end
     end
   end
@@ -633,7 +639,7 @@ module tb_homeop;
 
   function automatic logic [1:0] poison_now(input logic [LA_W-1:0] la);
     if (held_poison.exists(la)) return held_poison[la];
-    return ref_poison.exists(la) ? ref_poison[la] : 2'b00;
+    return ref_poison.exists(la) ? ref_poison[la] : mem_pois(la);
   endfunction
 
   // One atomic, checked against the reference
@@ -835,6 +841,7 @@ module tb_homeop;
       poison = ($urandom_range(0, 3) == 0) ? 2'($urandom_range(1, 3)) : 2'b00;
       take_unique(la, poison);
       kind = $urandom_range(0, 3);
+      snp_log.delete();
       case (kind)
         0: begin
           logic size;
@@ -844,14 +851,24 @@ module tb_homeop;
         end
         1: do_io(1'b0, la, '0, '0, 6'(i));
         2: do_io(1'b1, la, '1, {16{$urandom}}, 6'(i));
-        default: do_io(1'b1, la, {$urandom, $urandom}, {16{$urandom}}, 6'(i));
+        default: do_io(1'b1, la, $urandom_range(0, 1) ? {32'hffff_ffff, $urandom}
+                                                       : {$urandom, 32'hffff_ffff},
+                       {16{$urandom}}, 6'(i));
       endcase
+      // The snoop that each operation sends to a U holder
+      if (snp_log.size() == 0) begin
+        fail("no snoop sent for a held line");
+      end else begin
+        logic [2:0] expected;
+        expected = (kind == 1) ? `CVH_SNP_COPY : (kind == 2) ? `CVH_SNP_INVALIDATE : `CVH_SNP_UNIQUE;
+        check(snp_log[0].op == expected && snp_log[0].targets == (32'd1 << HOLDER)
+              && snp_log[0].la == la, $sformatf("snoop op %0d targets %h for kind %0d",
+                                                snp_log[0].op, snp_log[0].targets, kind));
+      end
       // An I/O read leaves the holder's copy in place; drop it for the next line
       if (held_line.exists(la)) begin
         do_atomic(la, `CVH_ATOP_ADD, 1'b1, 6'd0, 64'd1, 64'd0);
       end
-      check(snp_log.size() > 0, "no snoop sent for a held line");
-      snp_log.delete();
     end
   endtask
 
@@ -862,6 +879,7 @@ module tb_homeop;
   logic [1:0] io_expect_poison[int];
   bit io_expect_write[int];
   logic [63:0] at_expect[int];
+  bit at_expect_poison[int];
   integer mix_done = 0;
 
   task automatic mix_io(input integer count);
@@ -923,8 +941,11 @@ module tb_homeop;
       word = line[offset[5:3]*64+:64];
       old = size ? word : {32'd0, offset[2] ? word[63:32] : word[31:0]};
       result = atomic_new(atop, size, old, operand, 64'd0);
-      if (size) line[offset[5:3]*64+:64] = result;
-      else line[offset*8+:32] = result[31:0];
+      at_expect_poison[txn] = poison_now(la)[offset[5]];
+      if (!at_expect_poison[txn]) begin
+        if (size) line[offset[5:3]*64+:64] = result;
+        else line[offset*8+:32] = result[31:0];
+      end
       ref_line[la] = line;
       ref_poison[la] = poison_now(la);
       at_expect[txn] = old;
@@ -942,7 +963,8 @@ module tb_homeop;
         if (!at_expect.exists(int'(d.txn))) begin
           fail($sformatf("AtomicData for txn %0d not outstanding", d.txn));
         end else begin
-          check(d.op == `CVH_MDAT_ATOMIC && d.data == {192'd0, at_expect[int'(d.txn)]},
+          check(d.op == `CVH_MDAT_ATOMIC && d.poison == at_expect_poison[int'(d.txn)]
+                && (d.poison || d.data == {192'd0, at_expect[int'(d.txn)]}),
                 $sformatf("AtomicData txn %0d: %h, expected %h", d.txn, d.data[63:0],
                           at_expect[int'(d.txn)]));
           at_expect.delete(int'(d.txn));
