@@ -122,7 +122,7 @@ Every line is a feature not built yet, a missed target or a test that fails.
 |---|---|---|
 | Full-set retry of requests without a reservation | not built | A miss that finds all 12 ways held by live trackers waits for a way instead of being retried. |
 | Recall corner tests | partial | `random_recall`, `recall_writeback` and `recall_request` run in CI. Not yet tested: a hot set with a bound on each requester's wait, all 12 ways busy, a full victim buffer, and the four entries kept for recall, which no test comes near. |
-| Far atomics | not built | An Atomic request is answered with one Comp and has no effect. |
+| Far atomics and I/O line operations | partial | Built in the slice and run only in the slice testbench `tb_homeop` (unit tests `hop_*`). The top-level testbench issues no atomics, and `io_req` is tied off until the bridge exists. A slice serves one such operation at a time. |
 | I/O-coherent bridge | not built | `s_axi` holds its ready outputs low and its valid outputs low. |
 | Memory error handling | not built | Read SLVERR and DECERR poison the beat with no retry. A write error frees the victim entry and pulses an error, so that line's data is lost. There is no failed-line table and no sticky poison flag. |
 | Set recovery and the scrubber | not built | An uncorrectable snoop-filter entry makes every lookup of its set write nothing and replay. Single-bit errors are corrected only when a pass touches the set. |
