@@ -15,6 +15,7 @@ rtl/chk/cvh_tracker_chk.sv
 rtl/chk/cvh_snoop_chk.sv
 rtl/chk/cvh_egress_chk.sv
 rtl/chk/cvh_slice_chk.sv
+rtl/chk/cvh_homeop_chk.sv
 rtl/chk/cvh_regs_chk.sv
 rtl/chk/cvh_iobridge_rd_chk.sv
 rtl/chk/cvh_iobridge_wr_chk.sv

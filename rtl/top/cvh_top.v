@@ -324,6 +324,21 @@ module cvh_top #(
           .m_axi_rresp     (m_axi_rresp[k*2+:2]),
           .m_axi_rlast     (m_axi_rlast[k]),
 
+          .io_req_valid (io_req_valid[k]),
+          .io_req_ready (io_req_ready[k]),
+          .io_req_write (io_req_write[k]),
+          .io_req_la    (io_req_la[k*`CVH_LA_W+:`CVH_LA_W]),
+          .io_req_tag   (io_req_tag[k*`CVH_IO_TAG_W+:`CVH_IO_TAG_W]),
+          .io_req_strb  (io_req_strb[k*`CVH_LINE_STRB_W+:`CVH_LINE_STRB_W]),
+          .io_req_data  (io_req_data[k*`CVH_LINE_W+:`CVH_LINE_W]),
+          .io_cpl_valid (io_cpl_valid[k]),
+          .io_cpl_ready (io_cpl_ready[k]),
+          .io_cpl_tag   (io_cpl_tag[k*`CVH_IO_TAG_W+:`CVH_IO_TAG_W]),
+          .io_cpl_write (io_cpl_write[k]),
+          .io_cpl_beat  (io_cpl_beat[k]),
+          .io_cpl_data  (io_cpl_data[k*`CVH_DATA_W+:`CVH_DATA_W]),
+          .io_cpl_poison(io_cpl_poison[k]),
+
           .ctrl_scrub_en     (scrub_en),
           .ctrl_scrub_rate   (scrub_rate),
           .ctrl_mem_retry    (mem_retry),
@@ -409,36 +424,10 @@ module cvh_top #(
       .irq_timeout    (irq_timeout)
   );
 
-
   // ==========================================================================
-  // I/O port
+  // I/O bridge
   // ==========================================================================
 
-  // Slice side of the I/O ports, idle until the slices drive them
-  assign io_req_ready  = {`CVH_SLICES{1'b0}};
-  assign io_cpl_valid  = {`CVH_SLICES{1'b0}};
-  assign io_cpl_tag    = {IO_TAG_W{1'b0}};
-  assign io_cpl_write  = {`CVH_SLICES{1'b0}};
-  assign io_cpl_beat   = {`CVH_SLICES{1'b0}};
-  assign io_cpl_data   = {IO_DATA_W{1'b0}};
-  assign io_cpl_poison = {`CVH_SLICES{1'b0}};
-
-  // verilator lint_off UNUSEDSIGNAL
-  wire unused_io_req = &{
-    1'b0,
-    io_req_valid,
-    io_req_write,
-    io_req_la,
-    io_req_tag,
-    io_req_strb,
-    io_req_data,
-    io_cpl_ready
-  };
-  // verilator lint_on UNUSEDSIGNAL
-
-  // --------------------------------------------------------------------------
-  // Bridge
-  // --------------------------------------------------------------------------
   cvh_iobridge u_iobridge (
       .clk          (clk),
       .rst_n        (rst_n),
