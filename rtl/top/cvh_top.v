@@ -428,10 +428,22 @@ module cvh_top #(
   // I/O bridge
   // ==========================================================================
 
+  // The bridge opens two cycles after the last slice initializes, once every
+  // slice has begun to return its initial credits.
+  reg [1:0] io_open_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      io_open_reg <= 2'b00;
+    end else begin
+      io_open_reg <= {io_open_reg[0], &s_req_ready};
+    end
+  end
+
   cvh_iobridge u_iobridge (
       .clk          (clk),
       .rst_n        (rst_n),
-      .init_done_all(&s_req_ready),
+      .init_done_all(io_open_reg[1]),
       .s_axi_awvalid(s_axi_awvalid),
       .s_axi_awready(s_axi_awready),
       .s_axi_awid   (s_axi_awid),
