@@ -24,7 +24,9 @@ rtl/slice/cvh_victim_recall.v
 rtl/slice/cvh_victim.v
 rtl/slice/cvh_dsend.v
 rtl/slice/cvh_sf_init.v
-rtl/slice/cvh_sf_enc.v
+rtl/slice/cvh_sf_wqueue.v
+rtl/slice/cvh_sf_err_tally.v
+rtl/slice/cvh_sf_scrub.v
 rtl/slice/cvh_sf_dec.v
 rtl/slice/cvh_sf_bank.v
 rtl/slice/cvh_sf_lookup.v

@@ -3,6 +3,7 @@
 // Unit testbench of the snoop-filter pipeline
 // ============================================================================
 `include "cvh_defs.vh"
+`include "cvh_regs.vh"
 
 module tb_sf;
 
@@ -17,6 +18,7 @@ module tb_sf;
   localparam CODE_W = ENTRY_W + CHECK_W;
   localparam ROW_W = WAYS * CODE_W;
   localparam RESULT_DELAY = 5;
+  localparam REP_W = `CVH_ERR_REP_W;
 
   function automatic integer check_width(input integer data_w);
     integer r;
@@ -67,9 +69,18 @@ module tb_sf;
   wire                      fg_valid;
   wire  [   `CVH_TRK_W-1:0] fg_trk;
   logic                     fg_ready;
-  wire                      err_corr_valid;
-  wire                      err_uncorr_valid;
-  wire  [        SET_W-1:0] err_set;
+  logic                     scrub_en;
+  logic [             15:0] scrub_rate;
+  logic                     inj_arm;
+  logic                     inj_double;
+  logic                     inj_repeat;
+  logic [             15:0] inj_interval;
+  logic [              6:0] inj_bit;
+  logic [              3:0] inj_word;
+  wire                      inj_done;
+  wire  [      4*REP_W-1:0] err_reports;
+  wire                      recover_valid;
+  wire  [        SET_W-1:0] recover_set;
 
   always #5 clk = ~clk;
 
@@ -128,9 +139,19 @@ module tb_sf;
       .fg_valid        (fg_valid),
       .fg_trk          (fg_trk),
       .fg_ready        (fg_ready),
-      .err_corr_valid  (err_corr_valid),
-      .err_uncorr_valid(err_uncorr_valid),
-      .err_set         (err_set)
+      .scrub_en        (scrub_en),
+      .scrub_rate      (scrub_rate),
+      .inj_arm         (inj_arm),
+      .inj_double      (inj_double),
+      .inj_repeat      (inj_repeat),
+      .inj_random      (1'b0),
+      .inj_interval    (inj_interval),
+      .inj_bit         (inj_bit),
+      .inj_word        (inj_word),
+      .inj_done        (inj_done),
+      .err_reports     (err_reports),
+      .recover_valid   (recover_valid),
+      .recover_set     (recover_set)
   );
 
   // ==========================================================================
@@ -171,6 +192,7 @@ module tb_sf;
   logic [31:0] model_pres[SF_SETS][WAYS];
   logic [4:0] model_fwd[SF_SETS][WAYS];
   bit dead_set[SF_SETS];
+  logic [CODE_W-1:0] flip_mask[SF_SETS][WAYS];
 
   function automatic void model_clear();
     for (int s = 0; s < SF_SETS; s++) begin
@@ -180,7 +202,165 @@ module tb_sf;
         model_tag[s][w]   = '0;
         model_pres[s][w]  = '0;
         model_fwd[s][w]   = '0;
+        flip_mask[s][w]   = '0;
       end
+    end
+  endfunction
+
+  // ==========================================================================
+  // Stored codeword errors
+  // ==========================================================================
+  // Bits of each stored codeword that differ from the coded model entry. The
+  // entry code is the extended Hamming code of the architecture document:
+  // data bit k at the k-th position from 3 on that is not a power of two,
+  // Hamming check bit c at position 2^c, the parity bit at position 0, and a
+  // syndrome of {parity error, XOR of the flipped positions}.
+  int code_pos[CODE_W];
+
+  typedef struct {
+    int corr_count;
+    int corr_way;
+    logic [7:0] corr_syn;
+    int uncorr_count;
+    int uncorr_way;
+    logic [7:0] uncorr_syn;
+  } errsum_t;
+
+  function automatic void code_positions();
+    int pos;
+    pos = 2;
+    for (int k = 0; k < ENTRY_W; k++) begin
+      do pos++; while ((pos & (pos - 1)) == 0);
+      code_pos[k] = pos;
+    end
+    for (int c = 0; c < CHECK_W - 1; c++) code_pos[ENTRY_W+c] = 1 << c;
+    code_pos[CODE_W-1] = 0;
+  endfunction
+
+  function automatic logic [7:0] syndrome_of(input logic [CODE_W-1:0] mask);
+    logic [6:0] ham;
+    ham = '0;
+    for (int b = 0; b < CODE_W; b++) if (mask[b]) ham ^= 7'(code_pos[b]);
+    return {^mask, ham};
+  endfunction
+
+  function automatic errsum_t err_summary(input int set);
+    errsum_t es;
+    es = '{default: 0};
+    es.corr_way = -1;
+    es.uncorr_way = -1;
+    for (int w = 0; w < WAYS; w++) begin
+      int n;
+      n = $countones(flip_mask[set][w]);
+      if (n == 1) begin
+        if (es.corr_count == 0) begin
+          es.corr_way = w;
+          es.corr_syn = syndrome_of(flip_mask[set][w]);
+        end
+        es.corr_count++;
+      end else if (n == 2) begin
+        if (es.uncorr_count == 0) begin
+          es.uncorr_way = w;
+          es.uncorr_syn = syndrome_of(flip_mask[set][w]);
+        end
+        es.uncorr_count++;
+      end else if (n > 2) begin
+        fail($sformatf("set %0d way %0d holds %0d flipped bits", set, w, n));
+      end
+    end
+    return es;
+  endfunction
+
+  // A row is written back corrected unless it holds an uncorrectable entry
+  function automatic void row_read(input int set, input errsum_t es, input bit writes);
+    if (es.uncorr_count == 0 && (writes || es.corr_count > 0))
+      for (int w = 0; w < WAYS; w++) flip_mask[set][w] = '0;
+  endfunction
+
+  // Stored tag of a way; an entry in state I is all zero
+  function automatic logic [TAG_W-1:0] stored_tag(input int set, input int way);
+    return (model_state[set][way] == `CVH_SF_I) ? '0 : model_tag[set][way];
+  endfunction
+
+  function automatic logic [REP_W-1:0] report_slot(input int n);
+    return err_reports[n*REP_W+:REP_W];
+  endfunction
+
+  // Slot n: 0 pass SF_CORR, 1 pass SF_UNCORR, 2 scrubber SF_CORR, 3 scrubber SF_UNCORR
+  int corr_counted = 0;
+  int uncorr_counted = 0;
+  int scrub_reports = 0;
+
+  function automatic void check_report(input int n, input errsum_t es, input int set, input int trk,
+                                       input string id);
+    logic [REP_W-1:0] r;
+    logic [41:0] la;
+    bit uncorr;
+    bit scrub;
+    int count;
+    int way;
+    logic [7:0] syn;
+    uncorr = (n % 2) == 1;
+    scrub = n >= 2;
+    count = uncorr ? es.uncorr_count : es.corr_count;
+    way = uncorr ? es.uncorr_way : es.corr_way;
+    syn = uncorr ? es.uncorr_syn : es.corr_syn;
+    r = report_slot(n);
+    check(r[`CVH_ERR_REP_VALID] == (count > 0), $sformatf(
+          "%s: report slot %0d valid %0d, expected %0d entries", id, n, r[`CVH_ERR_REP_VALID], count));
+    if (count == 0 || !r[`CVH_ERR_REP_VALID]) return;
+    if (uncorr) uncorr_counted += int'(r[`CVH_ERR_REP_COUNT]);
+    else corr_counted += int'(r[`CVH_ERR_REP_COUNT]);
+    la = r[`CVH_ERR_REP_LA];
+    check(r[`CVH_ERR_REP_CLASS] == (uncorr ? `CVH_ERR_CLASS_SF_UNCORR : `CVH_ERR_CLASS_SF_CORR),
+          $sformatf("%s: slot %0d class %0d", id, n, r[`CVH_ERR_REP_CLASS]));
+    check(int'(r[`CVH_ERR_REP_COUNT]) == count, $sformatf(
+          "%s: slot %0d count %0d, expected %0d", id, n, r[`CVH_ERR_REP_COUNT], count));
+    check(r[`CVH_ERR_REP_UNIT] == (scrub ? `CVH_ERR_UNIT_SCRUBBER : `CVH_ERR_UNIT_SF_PASS),
+          $sformatf("%s: slot %0d unit %0d", id, n, r[`CVH_ERR_REP_UNIT]));
+    check(r[`CVH_ERR_REP_SYNDROME] == syn, $sformatf(
+          "%s: slot %0d syndrome %02h, expected %02h", id, n, r[`CVH_ERR_REP_SYNDROME], syn));
+    check(int'(r[`CVH_ERR_REP_WAY]) == way, $sformatf(
+          "%s: slot %0d way %0d, expected %0d", id, n, r[`CVH_ERR_REP_WAY], way));
+    check(r[`CVH_ERR_REP_BEAT] == 1'b0, $sformatf("%s: slot %0d beat set", id, n));
+    check(r[`CVH_ERR_REP_HTID_VALID] == !scrub, $sformatf(
+          "%s: slot %0d htid_valid %0d", id, n, r[`CVH_ERR_REP_HTID_VALID]));
+    if (!scrub)
+      check(r[`CVH_ERR_REP_HTID] == {`CVH_HTID_TRK, 6'(trk)}, $sformatf(
+            "%s: slot %0d htid %0d, expected tracker %0d", id, n, r[`CVH_ERR_REP_HTID], trk));
+    check(int'(la[3+:SET_W]) == set, $sformatf(
+          "%s: slot %0d address %011h, set %0d", id, n, la, set));
+    if (!uncorr)
+      check(la == make_la(set, int'(stored_tag(set, way))), $sformatf(
+            "%s: slot %0d address %011h, expected %011h", id, n, la,
+            make_la(set, int'(stored_tag(set, way)))));
+  endfunction
+
+  // ==========================================================================
+  // Injection model
+  // ==========================================================================
+  int inj_writes = 0;
+  bit inj_spent = 1'b0;
+  int inj_made = 0;
+  bit inj_done_due;
+
+  // Flip of the written row when this write is the one the controls select
+  function automatic void inject_write(input int set);
+    bit fire;
+    int n;
+    if (!inj_arm || inj_spent) return;
+    inj_writes++;
+    n = (inj_interval == 0) ? 1 : int'(inj_interval);
+    fire = !inj_repeat || (inj_writes % n == 0);
+    if (!fire) return;
+    inj_made++;
+    if (!inj_repeat) begin
+      inj_spent = 1'b1;
+      inj_done_due = 1'b1;
+    end
+    if (inj_word < WAYS) begin
+      if (inj_bit < CODE_W) flip_mask[set][inj_word][inj_bit] ^= 1'b1;
+      if (inj_double && inj_bit + 1 < CODE_W) flip_mask[set][inj_word][inj_bit+1] ^= 1'b1;
     end
   endfunction
 
@@ -474,6 +654,7 @@ module tb_sf;
     bit fg_seen;
     bit fg_ready;
     expect_t e;
+    errsum_t es;
   } pass_t;
 
   pass_t passes[$];
@@ -521,11 +702,9 @@ module tb_sf;
   int replay_rate = 60;
   logic [WAYS-1:0] bw_next;
 
-  // Expected error pulses per set
-  int corr_expect[SF_SETS];
-  int uncorr_expect[SF_SETS];
-  int corr_seen = 0;
-  int uncorr_seen = 0;
+  // Scrub reads seen through their reports
+  int scrub_seen[SF_SETS];
+  longint scrub_cycle[SF_SETS];
 
   function automatic void trackers_clear();
     for (int t = 0; t < TRACKERS; t++) begin
@@ -540,8 +719,7 @@ module tb_sf;
     rep_offer = 1'b0;
     for (int s = 0; s < SF_SETS; s++) begin
       last_pass_to_set[s] = -1000;
-      corr_expect[s] = 0;
-      uncorr_expect[s] = 0;
+      scrub_seen[s] = 0;
     end
   endfunction
 
@@ -606,9 +784,26 @@ module tb_sf;
       if (passes[i].start + 4 == cycle) p4 = i;
     end
 
+    inj_done_due = 1'b0;
     if (p4 >= 0) begin
+      int set;
+      bit writes;
+      set = set_of(passes[p4].la);
       passes[p4].e = predict(passes[p4].op, passes[p4].la, passes[p4].src, passes[p4].busy);
+      passes[p4].es = err_summary(set);
       passes[p4].predicted = 1'b1;
+
+      // An uncorrectable entry makes the pass wait and write nothing
+      if (passes[p4].es.uncorr_count > 0) begin
+        dead_set[set] = 1'b1;
+        passes[p4].e.grant = 1'b0;
+      end
+      writes = passes[p4].es.uncorr_count == 0 && !dead_set[set] && !passes[p4].e.wait_way &&
+          passes[p4].e.row != ROW_WB_STALE && passes[p4].e.row != ROW_EV_NOT_P;
+      writes = writes || (passes[p4].es.uncorr_count == 0 && passes[p4].es.corr_count > 0);
+      row_read(set, passes[p4].es, writes);
+      if (writes) inject_write(set);
+
       if (passes[p4].e.grant) begin
         check(fg_valid && int'(fg_trk) == passes[p4].trk, $sformatf(
               "no Grant offered for tracker %0d (%s)", passes[p4].trk, row_name[passes[p4].e.row]));
@@ -622,17 +817,38 @@ module tb_sf;
       check(!fg_valid, $sformatf("Grant offered for tracker %0d with no pass in P4", fg_trk));
     end
 
-    // Error pulses
-    if (err_corr_valid) begin
-      corr_seen++;
-      if (corr_expect[err_set] > 0) corr_expect[err_set]--;
-      else fail($sformatf("corrected error reported for set %0d", err_set));
+    check(inj_done == inj_done_due, $sformatf("inj_done %0d, expected %0d", inj_done, inj_done_due));
+
+    // Pass reports come with the result, scrub reports on their own
+    if (!res_valid) begin
+      check(!report_slot(0)[`CVH_ERR_REP_VALID] && !report_slot(1)[`CVH_ERR_REP_VALID],
+            "pass error reported without a result");
     end
-    if (err_uncorr_valid) begin
-      uncorr_seen++;
-      if (uncorr_expect[err_set] > 0) uncorr_expect[err_set]--;
-      else fail($sformatf("uncorrectable error reported for set %0d", err_set));
+    if (report_slot(2)[`CVH_ERR_REP_VALID] || report_slot(3)[`CVH_ERR_REP_VALID]) begin
+      logic [41:0] la;
+      int set;
+      errsum_t es;
+      la = report_slot(2)[`CVH_ERR_REP_VALID] ? report_slot(2)[`CVH_ERR_REP_LA] :
+          report_slot(3)[`CVH_ERR_REP_LA];
+      set = int'(la[3+:SET_W]);
+      es = err_summary(set);
+      scrub_reports++;
+      scrub_seen[set]++;
+      scrub_cycle[set] = cycle;
+      if (es.corr_count == 0 && es.uncorr_count == 0)
+        fail($sformatf("scrubber reported set %0d, which holds no flipped bit", set));
+      check_report(2, es, set, 0, $sformatf("scrub of set %0d", set));
+      check_report(3, es, set, 0, $sformatf("scrub of set %0d", set));
+      if (es.uncorr_count > 0) dead_set[set] = 1'b1;
+      row_read(set, es, 1'b0);
     end
+    check(recover_valid == (report_slot(1)[`CVH_ERR_REP_VALID] ||
+                            report_slot(3)[`CVH_ERR_REP_VALID]), $sformatf(
+          "recover_valid %0d with uncorrectable reports %0d %0d", recover_valid,
+          report_slot(1)[`CVH_ERR_REP_VALID], report_slot(3)[`CVH_ERR_REP_VALID]));
+    if (recover_valid)
+      check(recover_set == report_slot(report_slot(1)[`CVH_ERR_REP_VALID] ? 1 : 3)[`CVH_ERR_REP_LA]
+            [3+:SET_W], $sformatf("recover_set %0d", recover_set));
 
     // Candidates taken this cycle
     new_fire = new_valid && new_ready;
@@ -692,6 +908,13 @@ module tb_sf;
     end
     e = p.e;
     passes_done++;
+    check_report(0, p.es, set, p.trk, id);
+    check_report(1, p.es, set, p.trk, id);
+    if (p.es.uncorr_count > 0) begin
+      check(res_wait_way && !res_hold_way && !res_snp_valid && !res_fwd_valid && res_grant == 2'd0,
+            $sformatf("%s: uncorrectable entry, wait %0d hold %0d snoop %0d fwd %0d grant %0d", id,
+                      res_wait_way, res_hold_way, res_snp_valid, res_fwd_valid, res_grant));
+    end
     if (dead_set[set]) begin
       trk_phase[p.trk] = TRK_DONE;
       trk_wake[p.trk]  = cycle + 1;
@@ -1124,11 +1347,31 @@ module tb_sf;
     end
   endtask
 
+  // Flip one bit of a row index in all four banks, between passes
+  task automatic upset(input int row, input int bit_index);
+    upset_row   = row;
+    upset_bit   = bit_index;
+    upset_valid = 1'b1;
+    tick();
+    upset_valid = 1'b0;
+    for (int b = 0; b < 4; b++)
+      flip_mask[row*4+b][bit_index/CODE_W][bit_index%CODE_W] ^= 1'b1;
+  endtask
+
+  function automatic bit masks_clear(input bit skip_dead);
+    for (int s = 0; s < SF_SETS; s++)
+      for (int w = 0; w < WAYS; w++)
+        if (flip_mask[s][w] != '0 && !(skip_dead && dead_set[s])) return 1'b0;
+    return 1'b1;
+  endfunction
+
   task automatic test_ecc();
     int row;
     int sets[4];
+    int ways[$];
     int bit_index;
     int src_next;
+    int expected;
     reset_and_init(1'b0);
     release_max = 2;
     row = 5 % (SF_SETS / 4);
@@ -1139,63 +1382,226 @@ module tb_sf;
       for (int k = 0; k < 3; k++) lookup_any(`CVH_REQ_READ_SHARED, make_la(sets[b], 10 + k), 5'd1);
     wait_idle(200);
     src_next = 2;
+    expected = 0;
 
-    // Single-bit upsets: each pass must correct and write back the row, so a
-    // second upset in the same entry is again a single-bit error
-    for (int round = 0; round < 8; round++) begin
+    // Single-bit upsets in one to four entries of the row, data and check
+    // bits alike. Each pass counts every corrected entry and writes the row
+    // back, so the pass after it finds nothing.
+    for (int round = 0; round < 12; round++) begin
       ticks(40);
-      if (round % 2 == 0) begin
-        bit_index = int'($urandom % ROW_W);
-        if (bit_index % CODE_W == CODE_W - 1) bit_index = bit_index - 1;
-      end else begin
-        bit_index = bit_index + 1;
+      ways.delete();
+      for (int k = 0; k <= round % 4; k++) begin
+        int w;
+        do w = int'($urandom % WAYS); while (w inside {ways});
+        ways.push_back(w);
+        bit_index = w * CODE_W + int'($urandom % CODE_W);
+        if (round == 3) bit_index = w * CODE_W + CODE_W - 1;
+        upset(row, bit_index);
       end
-      upset_row   = row;
-      upset_bit   = bit_index;
-      upset_valid = 1'b1;
-      tick();
-      upset_valid = 1'b0;
-      for (int b = 0; b < 4; b++) corr_expect[sets[b]]++;
+      expected += 4 * ways.size();
       for (int b = 0; b < 4; b++)
       lookup_any(`CVH_REQ_READ_SHARED, make_la(sets[b], 10 + (round % 3)), 5'(src_next));
       src_next = (src_next + 1) % 32;
       wait_idle(200);
       ticks(8);
-      for (int b = 0; b < 4; b++)
-      check(corr_expect[sets[b]] == 0, $sformatf(
-            "round %0d: no corrected error reported for set %0d, row bit %0d",
-            round,
-            sets[b],
-            bit_index
-            ));
+      check(masks_clear(1'b0), $sformatf("round %0d: flipped bits left after the passes", round));
+      for (int b = 0; b < 4; b++) lookup_any(`CVH_REQ_EVICT, make_la(sets[b], 20), 5'd31);
+      wait_idle(200);
     end
+    check(corr_counted == expected, $sformatf(
+          "%0d corrected entries counted, %0d upset", corr_counted, expected));
 
-    // Two upsets in one entry
+    // A corrected entry and an uncorrectable one in the same pass
     ticks(40);
-    bit_index = int'($urandom % ROW_W);
-    if (bit_index % CODE_W == CODE_W - 1) bit_index = bit_index - 1;
-    upset_row   = row;
-    upset_bit   = bit_index;
-    upset_valid = 1'b1;
-    tick();
-    upset_bit = bit_index + 1;
-    tick();
-    upset_valid = 1'b0;
-    for (int b = 0; b < 4; b++) begin
-      uncorr_expect[sets[b]]++;
-      dead_set[sets[b]] = 1'b1;
-    end
+    upset(row, 7 * CODE_W + 4);
+    bit_index = 2 * CODE_W + int'($urandom % (CODE_W - 1));
+    upset(row, bit_index);
+    upset(row, bit_index + 1);
     for (int b = 0; b < 4; b++) lookup_any(`CVH_REQ_EVICT, make_la(sets[b], 10), 5'd30);
     wait_idle(200);
     ticks(8);
-    for (int b = 0; b < 4; b++)
-      check(uncorr_expect[sets[b]] == 0, $sformatf(
-            "no uncorrectable error reported for set %0d, row bits %0d and %0d",
-            sets[b],
-            bit_index,
-            bit_index + 1
-            ));
-    $display("INFO %0d corrected and %0d uncorrectable reports", corr_seen, uncorr_seen);
+    check(uncorr_counted == 4, $sformatf("%0d uncorrectable entries counted, 4 upset",
+                                         uncorr_counted));
+    check(corr_counted == expected + 4, $sformatf(
+          "%0d corrected entries counted, %0d upset", corr_counted, expected + 4));
+
+    // The row is left as found, so the next pass sees the same errors
+    for (int b = 0; b < 4; b++) lookup_any(`CVH_REQ_READ_UNIQUE, make_la(sets[b], 11), 5'd29);
+    wait_idle(200);
+    ticks(8);
+    check(uncorr_counted == 8, $sformatf("%0d uncorrectable entries counted after the second pass",
+                                         uncorr_counted));
+    $display("INFO %0d corrected and %0d uncorrectable entries reported", corr_counted,
+             uncorr_counted);
+  endtask
+
+  // Scrub every set once on an idle pipeline and check the spacing of the reads
+  task automatic scrub_full_pass(input int rate, input bit every_set);
+    int earlier[SF_SETS];
+    int first;
+    for (int s = 0; s < SF_SETS; s++) earlier[s] = scrub_seen[s];
+    scrub_rate = 16'(rate);
+    scrub_en   = 1'b1;
+    ticks(SF_SETS * rate + 40);
+    scrub_en = 1'b0;
+    ticks(12);
+    if (every_set) begin
+      first = -1;
+      for (int s = 0; s < SF_SETS; s++) begin
+        check(scrub_seen[s] == earlier[s] + 1, $sformatf(
+              "set %0d scrubbed %0d times in one pass", s, scrub_seen[s] - earlier[s]));
+        if (first < 0 || scrub_cycle[s] < scrub_cycle[first]) first = s;
+      end
+      // Reads are RATE cycles apart, in ascending order of set
+      for (int k = 1; k < SF_SETS; k++) begin
+        int a;
+        int b;
+        a = (first + k - 1) % SF_SETS;
+        b = (first + k) % SF_SETS;
+        check(scrub_cycle[b] - scrub_cycle[a] == rate, $sformatf(
+              "scrub of set %0d %0d cycles after set %0d, rate %0d", b,
+              scrub_cycle[b] - scrub_cycle[a], a, rate));
+      end
+    end
+    check(masks_clear(1'b1), "flipped bits left after a full scrub pass");
+  endtask
+
+  // One single-bit upset in every row
+  task automatic upset_all_rows();
+    for (int r = 0; r < SF_SETS / 4; r++) upset(r, int'($urandom % ROW_W));
+  endtask
+
+  task automatic test_scrub(input int length);
+    int seen;
+    reset_and_init(1'b0);
+    release_max = 4;
+    for (int k = 0; k < 60; k++)
+    lookup_any(k % 2 ? `CVH_REQ_READ_SHARED : `CVH_REQ_READ_UNIQUE,
+               make_la(int'($urandom % SF_SETS), k + 1), 5'(k % 32));
+    wait_idle(400);
+    ticks(20);
+
+    // A full pass corrects every set and writes it back, the next finds nothing
+    upset_all_rows();
+    scrub_full_pass(3, 1'b1);
+    check(scrub_reports == SF_SETS, $sformatf("%0d scrub reports, %0d sets", scrub_reports,
+                                              SF_SETS));
+    check(corr_counted == SF_SETS, $sformatf("%0d corrected entries counted", corr_counted));
+    scrub_full_pass(1, 1'b0);
+    check(scrub_reports == SF_SETS, "scrubber reported errors after the rows were written back");
+
+    // Rate 0 and a cleared enable both stop the scrubber
+    upset_all_rows();
+    seen = scrub_reports;
+    scrub_rate = 16'd0;
+    scrub_en   = 1'b1;
+    ticks(4 * SF_SETS);
+    check(scrub_reports == seen, "scrubber ran at rate 0");
+    scrub_rate = 16'd1;
+    scrub_en   = 1'b0;
+    ticks(4 * SF_SETS);
+    check(scrub_reports == seen, "scrubber ran while disabled");
+    scrub_full_pass(2, 1'b1);
+
+    // Lookups and scrub reads together: the scrubber takes idle slots only
+    upset_all_rows();
+    scrub_rate = 16'd1;
+    scrub_en   = 1'b1;
+    set_stimulus(10, 1'b0, 6);
+    tag_count = 14;
+    new_rate = 50;
+    run_random(length);
+    scrub_en = 1'b0;
+    ticks(20);
+    scrub_full_pass(1, 1'b0);
+    check(masks_clear(1'b0), "flipped bits left after traffic and a scrub pass");
+
+    // An uncorrectable entry is reported by the scrubber, raises the recovery
+    // request and stays, so the next scrub read reports it again
+    upset(3, 5 * CODE_W + 10);
+    upset(3, 5 * CODE_W + 11);
+    seen = uncorr_counted;
+    scrub_full_pass(1, 1'b0);
+    check(uncorr_counted == seen + 4, $sformatf(
+          "%0d uncorrectable entries reported by the scrubber, 4 expected", uncorr_counted - seen));
+    scrub_full_pass(1, 1'b0);
+    check(uncorr_counted == seen + 8, "uncorrectable entries not reported again by the next pass");
+    $display("INFO %0d scrub reports, %0d corrected and %0d uncorrectable entries", scrub_reports,
+             corr_counted, uncorr_counted);
+  endtask
+
+  task automatic arm_injection(input int word, input int bit_index, input bit double_bit,
+                               input bit repeat_mode, input int interval);
+    inj_word     = 4'(word);
+    inj_bit      = 7'(bit_index);
+    inj_double   = double_bit;
+    inj_repeat   = repeat_mode;
+    inj_interval = 16'(interval);
+    inj_writes   = 0;
+    inj_spent    = 1'b0;
+    inj_arm      = 1'b1;
+  endtask
+
+  task automatic test_inject(input int length);
+    int made;
+    reset_and_init(1'b0);
+    release_max = 2;
+
+    // One flip on the next write, counted as one corrected entry when read
+    arm_injection(4, 17, 1'b0, 1'b0, 1000);
+    lookup_any(`CVH_REQ_READ_SHARED, make_la(12, 3), 5'd6);
+    wait_idle(200);
+    check(inj_made == 1, $sformatf("%0d injections after the first write", inj_made));
+    lookup_any(`CVH_REQ_READ_SHARED, make_la(13, 3), 5'd6);
+    wait_idle(200);
+    inj_arm = 1'b0;
+    ticks(4);
+    lookup_any(`CVH_REQ_READ_SHARED, make_la(12, 3), 5'd7);
+    wait_idle(200);
+    check(corr_counted == 1, $sformatf("%0d corrected entries after one injection", corr_counted));
+    check(masks_clear(1'b0), "injected flip not corrected by the next pass");
+
+    // A check bit of the way the pass writes
+    arm_injection(0, CODE_W - 3, 1'b0, 1'b0, 1000);
+    lookup_any(`CVH_REQ_READ_UNIQUE, make_la(40, 9), 5'd8);
+    wait_idle(200);
+    inj_arm = 1'b0;
+    lookup_any(`CVH_REQ_READ_SHARED, make_la(40, 9), 5'd9);
+    wait_idle(200);
+    check(corr_counted == 2, $sformatf("%0d corrected entries after two injections", corr_counted));
+
+    // A bit past the codeword flips nothing
+    arm_injection(2, CODE_W, 1'b0, 1'b0, 1000);
+    lookup_any(`CVH_REQ_READ_SHARED, make_la(41, 9), 5'd8);
+    wait_idle(200);
+    inj_arm = 1'b0;
+    lookup_any(`CVH_REQ_READ_SHARED, make_la(41, 9), 5'd9);
+    wait_idle(200);
+    check(inj_made == 3 && corr_counted == 2, "injection past the codeword changed the entry");
+
+    // Two adjacent bits make the entry uncorrectable
+    arm_injection(6, 30, 1'b1, 1'b0, 1000);
+    lookup_any(`CVH_REQ_READ_SHARED, make_la(50, 2), 5'd3);
+    wait_idle(200);
+    inj_arm = 1'b0;
+    lookup_any(`CVH_REQ_EVICT, make_la(50, 2), 5'd3);
+    wait_idle(200);
+    check(uncorr_counted == 1, $sformatf("%0d uncorrectable entries after a double injection",
+                                         uncorr_counted));
+
+    // Every N-th write under traffic, then one full scrub pass counts them all
+    made = inj_made;
+    arm_injection(int'($urandom % WAYS), int'($urandom % CODE_W), 1'b0, 1'b1, 7);
+    set_stimulus(12, 1'b0, 6);
+    tag_count = 16;
+    new_rate = 60;
+    run_random(length);
+    inj_arm = 1'b0;
+    ticks(20);
+    scrub_full_pass(1, 1'b0);
+    check(inj_made - made >= 20, $sformatf("only %0d repeated injections", inj_made - made));
+    $display("INFO %0d injections, %0d corrected and %0d uncorrectable entries reported", inj_made,
+             corr_counted, uncorr_counted);
   endtask
 
   task automatic set_stimulus(input int sets, input bit one_bank, input int cores);
@@ -1276,6 +1682,15 @@ module tb_sf;
     rep_opcode = '0;
     rep_la = '0;
     rep_src = '0;
+    scrub_en = 1'b0;
+    scrub_rate = 16'd0;
+    inj_arm = 1'b0;
+    inj_double = 1'b0;
+    inj_repeat = 1'b0;
+    inj_interval = 16'd1;
+    inj_bit = '0;
+    inj_word = '0;
+    code_positions();
     for (int r = 0; r < ROWS; r++) row_count[r] = 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "sf_random";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1291,6 +1706,8 @@ module tb_sf;
       "sf_random": test_random(length);
       "sf_wqueue": test_wqueue(length);
       "sf_reset": test_reset(length);
+      "sf_scrub": test_scrub(length);
+      "sf_inject": test_inject(length);
       default: fail({"unknown test ", test_name});
     endcase
 

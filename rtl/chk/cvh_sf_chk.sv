@@ -3,12 +3,13 @@
 // Assertions for the snoop-filter pipeline
 // ============================================================================
 `include "cvh_defs.vh"
+`include "cvh_regs.vh"
 
 module cvh_sf_chk #(
     parameter SF_SETS      = 8192,
     parameter TRACKERS     = 64,
     parameter CODE_W       = 73,
-    parameter QUEUE_DEPTH  = 2,
+    parameter QUEUE_SLOTS  = 3,
     parameter WRITE_BUDGET = 4
 ) (
     input logic clk,
@@ -24,6 +25,8 @@ module cvh_sf_chk #(
     input logic rep_ready,
     input logic [$clog2(TRACKERS)-1:0] rep_trk,
     input logic [`CVH_REQ_OP_W-1:0] rep_opcode,
+    input logic scrub_valid,
+    input logic scrub_go,
     input logic p1_valid_reg,
     input logic [$clog2(SF_SETS)-1:0] p1_set_reg,
     input logic p2_valid_reg,
@@ -35,12 +38,12 @@ module cvh_sf_chk #(
     input logic p3_victim_ok,
     input logic [3:0] p3_way,
     input logic [11:0] p3_busy_reg,
-    input logic [12*(`CVH_CORE_W+`CVH_CORES+`CVH_STATE_W+`CVH_LA_W-3-$clog2(
-SF_SETS
-))-1:0] p3_row_reg,
+    input logic [12*CODE_W-1:0] p3_row_reg,
     input logic recall_take,
     input logic p4_alloc_ok_reg,
     input logic p4_valid_reg,
+    input logic p4_scrub_reg,
+    input logic p4_corr_reg,
     input logic [$clog2(SF_SETS)-1:0] p4_set_reg,
     input logic [`CVH_REQ_OP_W-1:0] p4_op_reg,
     input logic [`CVH_CORE_W-1:0] p4_src_reg,
@@ -49,10 +52,13 @@ SF_SETS
     input logic p4_uncorr_reg,
     input logic p4_wait_way,
     input logic wq_push_any,
-    input logic [3:0] wq_push,
     input logic [3:0] wq_drain,
-    input logic [4*$clog2(QUEUE_DEPTH+1)-1:0] queue_count,
+    input logic [4*$clog2(QUEUE_SLOTS+1)-1:0] queue_count,
     input logic [12*CODE_W-1:0] wq_data,
+    input logic wq_match_hit,
+    input logic [$clog2(QUEUE_SLOTS)-1:0] wq_match_slot,
+    input logic [QUEUE_SLOTS-1:0] wq_slot_valid,
+    input logic [QUEUE_SLOTS-1:0] wq_fill,
     input logic fg_valid,
     input logic fg_ready,
     input logic [$clog2(TRACKERS)-1:0] fg_trk,
@@ -60,7 +66,8 @@ SF_SETS
     input logic [$clog2(TRACKERS)-1:0] res_trk,
     input logic res_wait_way,
     input logic res_hold_way,
-    input logic [1:0] res_grant
+    input logic [1:0] res_grant,
+    input logic [4*`CVH_ERR_REP_W-1:0] err_reports
 );
 
   localparam SET_W = $clog2(SF_SETS);
@@ -69,7 +76,7 @@ SF_SETS
   localparam CORES = `CVH_CORES;
   localparam STATE_W = `CVH_STATE_W;
   localparam TAG_W = `CVH_LA_W - 3 - SET_W;
-  localparam CNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam CNT_W = $clog2(QUEUE_SLOTS + 1);
 
   // ==========================================================================
   // Row contents
@@ -258,10 +265,8 @@ SF_SETS
   // Victim choice
   // ==========================================================================
 
-  localparam ENTRY_W = `CVH_CORE_W + CORES + STATE_W + TAG_W;
-
   function automatic logic [STATE_W-1:0] p3_state(input int way);
-    return p3_row_reg[way*ENTRY_W+TAG_W+:STATE_W];
+    return p3_row_reg[way*CODE_W+TAG_W+:STATE_W];
   endfunction
 
   logic p3_choosing;
@@ -299,6 +304,24 @@ SF_SETS
   // Write queues
   // ==========================================================================
 
+  // Three slots hold every queued row, because a bank drains whenever it is
+  // not read and P0 keeps four rows of a bank queued or in flight at most.
+  wire [1:0] drains = 2'(wq_drain[0]) + 2'(wq_drain[1]) + 2'(wq_drain[2]) + 2'(wq_drain[3]);
+  wire [2:0] queued = 3'($countones(wq_slot_valid));
+
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   wq_push_any |-> queued - 3'(drains) < 3'(QUEUE_SLOTS));
+
+  a_push_filled :
+  assert property (@(posedge clk) disable iff (!rst_n) wq_push_any |-> $onehot(wq_fill));
+
+  // The slot matched in P1 is read in P2, so it must not be refilled between
+  a_bypass_slot_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   p1_valid_reg && wq_match_hit |-> wq_slot_valid[wq_match_slot] &&
+                   !wq_fill[wq_match_slot] && !wq_drain[p1_set_reg[1:0]]);
+
   genvar g;
   generate
     for (g = 0; g < 4; g++) begin : g_queue
@@ -307,20 +330,54 @@ SF_SETS
           3'(p2_valid_reg && p2_set_reg[1:0] == g) + 3'(p3_valid_reg && p3_set_reg[1:0] == g) +
           3'(p4_valid_reg && p4_set_reg[1:0] == g);
 
-      a_no_overflow :
-      assert property (@(posedge clk) disable iff (!rst_n)
-                       wq_push[g] |-> (count < QUEUE_DEPTH) || wq_drain[g]);
-
       a_count_bound :
-      assert property (@(posedge clk) disable iff (!rst_n) count <= QUEUE_DEPTH);
+      assert property (@(posedge clk) disable iff (!rst_n) count <= 2);
 
       a_slots_reserved :
       assert property (@(posedge clk) disable iff (!rst_n) 4'(count) + 4'(in_flight) <= WRITE_BUDGET);
 
       a_no_drain_during_init :
       assert property (@(posedge clk) disable iff (!rst_n) init_active |-> !wq_drain[g]);
+
+      a_drain_not_read :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       wq_drain[g] |-> !(p1_valid_reg && p1_set_reg[1:0] == g));
     end
   endgenerate
+
+  // ==========================================================================
+  // Scrubber and error reports
+  // ==========================================================================
+
+  a_scrub_idle_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   scrub_go |-> scrub_valid && !new_valid && !rep_valid);
+
+  a_scrub_no_result :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   p4_valid_reg && p4_scrub_reg |-> !fg_valid && !recall_take ##1 !res_valid);
+
+  a_scrub_write_corrected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   wq_push_any && p4_scrub_reg |-> p4_corr_reg);
+
+  // Slots in order: pass SF_CORR, pass SF_UNCORR, scrubber SF_CORR, scrubber SF_UNCORR
+  for (g = 0; g < 4; g++) begin : g_report
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire [`CVH_ERR_REP_W-1:0] rep = err_reports[g*`CVH_ERR_REP_W+:`CVH_ERR_REP_W];
+    /* verilator lint_on UNUSEDSIGNAL */
+    wire [`CVH_ERR_CLASS_W-1:0] rep_class = (g % 2 == 0) ? `CVH_ERR_CLASS_SF_CORR :
+                                                          `CVH_ERR_CLASS_SF_UNCORR;
+    wire [`CVH_ERR_UNIT_W-1:0] rep_unit = (g < 2) ? `CVH_ERR_UNIT_SF_PASS : `CVH_ERR_UNIT_SCRUBBER;
+
+    a_report_fields :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     rep[`CVH_ERR_REP_VALID] |-> rep[`CVH_ERR_REP_CLASS] == rep_class &&
+                     rep[`CVH_ERR_REP_UNIT] == rep_unit &&
+                     rep[`CVH_ERR_REP_HTID_VALID] == (g < 2) &&
+                     rep[`CVH_ERR_REP_COUNT] != 0 && rep[`CVH_ERR_REP_COUNT] <= 12 &&
+                     rep[`CVH_ERR_REP_WAY] < 12);
+  end
 
   // ==========================================================================
   // Initialization
@@ -353,6 +410,10 @@ bind cvh_sf cvh_sf_chk #(
     .SF_SETS     (SF_SETS),
     .TRACKERS    (TRACKERS),
     .CODE_W      (CODE_W),
-    .QUEUE_DEPTH (QUEUE_DEPTH),
+    .QUEUE_SLOTS (QUEUE_SLOTS),
     .WRITE_BUDGET(WRITE_BUDGET)
-) u_cvh_sf_chk (.*);
+) u_cvh_sf_chk (
+    .*,
+    .wq_slot_valid(u_wqueue.valid_reg),
+    .wq_fill      (u_wqueue.fill)
+);

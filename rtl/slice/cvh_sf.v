@@ -3,6 +3,7 @@
 // Snoop-filter lookup pipeline
 // ============================================================================
 `include "cvh_defs.vh"
+`include "cvh_regs.vh"
 
 module cvh_sf #(
     parameter SF_SETS  = 8192,
@@ -72,10 +73,27 @@ module cvh_sf #(
     output wire [$clog2(TRACKERS)-1:0] fg_trk,
     input  wire                        fg_ready,
 
-    // Error reports
-    output reg                       err_corr_valid,
-    output reg                       err_uncorr_valid,
-    output reg [$clog2(SF_SETS)-1:0] err_set
+    // Scrubber controls
+    input wire                              scrub_en,
+    input wire [`CVH_SCRUB_RATE_RATE_W-1:0] scrub_rate,
+
+    // Injection into written rows
+    input  wire                             inj_arm,
+    input  wire                             inj_double,
+    input  wire                             inj_repeat,
+    input  wire                             inj_random,
+    input  wire [`CVH_INJ_INTERVAL_N_W-1:0] inj_interval,
+    input  wire [   `CVH_INJ_POS_BIT_W-1:0] inj_bit,
+    input  wire [  `CVH_INJ_POS_WORD_W-1:0] inj_word,
+    output wire                             inj_done,
+
+    // Error reports: pass SF_CORR, pass SF_UNCORR, scrubber SF_CORR,
+    // scrubber SF_UNCORR
+    output wire [4*`CVH_ERR_REP_W-1:0] err_reports,
+
+    // Set with an uncorrectable entry
+    output reg                       recover_valid,
+    output reg [$clog2(SF_SETS)-1:0] recover_set
 );
 
   // ==========================================================================
@@ -106,14 +124,19 @@ module cvh_sf #(
   localparam CODE_W = ENTRY_W + CHECK_W;
   localparam DATA_ROW_W = WAYS * ENTRY_W;
   localparam CODE_ROW_W = WAYS * CODE_W;
+  localparam SYN_ROW_W = WAYS * CHECK_W;
+  localparam ERR_CNT_W = $clog2(WAYS + 1);
+  localparam ERR_W = `CVH_ERR_REP_W;
 
   // P0 keeps at most four rows of a bank queued or in P1 to P4, which lets a
   // bank take a pass on most cycles. A bank drains in every cycle it is not
-  // read, so no more than two of those rows are ever waiting at once.
+  // read, so no more than two rows of one bank and three rows in all are ever
+  // waiting at once. The banks share three queue slots.
   localparam WRITE_BUDGET = 4;
-  localparam QUEUE_DEPTH = 2;
-  localparam CNT_W = $clog2(QUEUE_DEPTH + 1);
-  localparam BUDGET_W = $clog2(QUEUE_DEPTH + 4 + 1);
+  localparam QUEUE_SLOTS = 3;
+  localparam SLOT_W = $clog2(QUEUE_SLOTS);
+  localparam CNT_W = $clog2(QUEUE_SLOTS + 1);
+  localparam BUDGET_W = $clog2(QUEUE_SLOTS + 4 + 1);
 
   localparam [1:0] GRANT_NONE = 2'd0;
   localparam [1:0] GRANT_SENT = 2'd1;
@@ -136,24 +159,34 @@ module cvh_sf #(
       .done  (init_done)
   );
 
-  // All-invalid row with valid check bits
-  wire [CODE_ROW_W-1:0] init_data;
+  // ==========================================================================
+  // Scrubber
+  // ==========================================================================
 
-  cvh_sf_enc #(
-      .ENTRIES(WAYS),
-      .DATA_W (ENTRY_W),
-      .CHECK_W(CHECK_W)
-  ) u_init_enc (
-      .data({DATA_ROW_W{1'b0}}),
-      .code(init_data)
+  wire             scrub_valid;
+  wire [SET_W-1:0] scrub_set;
+  wire             scrub_go;
+
+  cvh_sf_scrub #(
+      .SF_SETS(SF_SETS)
+  ) u_scrub (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .init_done(init_done),
+      .enable   (scrub_en),
+      .rate     (scrub_rate),
+      .valid    (scrub_valid),
+      .set      (scrub_set),
+      .take     (scrub_go)
   );
 
   // ==========================================================================
   // Stage registers
   // ==========================================================================
 
-  // Pass in P1
+  // Pass in P1. A scrub pass reads and corrects its set but reports no result.
   reg                   p1_valid_reg;
+  reg                   p1_scrub_reg;
   reg  [     TRK_W-1:0] p1_trk_reg;
   reg  [      OP_W-1:0] p1_op_reg;
   reg  [    CORE_W-1:0] p1_src_reg;
@@ -162,30 +195,34 @@ module cvh_sf #(
 
   // Pass in P2
   reg                   p2_valid_reg;
+  reg                   p2_scrub_reg;
   reg  [     TRK_W-1:0] p2_trk_reg;
   reg  [      OP_W-1:0] p2_op_reg;
   reg  [    CORE_W-1:0] p2_src_reg;
   reg  [     SET_W-1:0] p2_set_reg;
   reg  [     TAG_W-1:0] p2_tag_reg;
   reg                   p2_byp_reg;
-  reg  [CODE_ROW_W-1:0] p2_byp_row_reg;
+  reg  [    SLOT_W-1:0] p2_byp_slot_reg;
 
   // Pass in P3
   reg                   p3_valid_reg;
+  reg                   p3_scrub_reg;
   reg  [     TRK_W-1:0] p3_trk_reg;
   reg  [      OP_W-1:0] p3_op_reg;
   reg  [    CORE_W-1:0] p3_src_reg;
   reg  [     SET_W-1:0] p3_set_reg;
   reg  [     TAG_W-1:0] p3_tag_reg;
-  reg                   p3_corr_reg;
-  reg                   p3_uncorr_reg;
+  reg  [      WAYS-1:0] p3_corr_reg;
+  reg  [      WAYS-1:0] p3_uncorr_reg;
+  reg  [ SYN_ROW_W-1:0] p3_syn_reg;
   reg  [      WAYS-1:0] p3_busy_reg;
   reg                   p3_rc_hit_reg;
   reg  [     VIC_W-1:0] p3_rc_vic_reg;
-  reg  [DATA_ROW_W-1:0] p3_row_reg;
+  reg  [CODE_ROW_W-1:0] p3_row_reg;
 
   // Pass in P4
   reg                   p4_valid_reg;
+  reg                   p4_scrub_reg;
   reg  [     TRK_W-1:0] p4_trk_reg;
   reg  [      OP_W-1:0] p4_op_reg;
   reg  [    CORE_W-1:0] p4_src_reg;
@@ -193,6 +230,12 @@ module cvh_sf #(
   reg  [     TAG_W-1:0] p4_tag_reg;
   reg                   p4_corr_reg;
   reg                   p4_uncorr_reg;
+  reg  [ ERR_CNT_W-1:0] p4_corr_count_reg;
+  reg  [     WAY_W-1:0] p4_corr_way_reg;
+  reg  [   CHECK_W-1:0] p4_corr_syn_reg;
+  reg  [ ERR_CNT_W-1:0] p4_uncorr_count_reg;
+  reg  [     WAY_W-1:0] p4_uncorr_way_reg;
+  reg  [   CHECK_W-1:0] p4_uncorr_syn_reg;
   reg                   p4_hit_reg;
   reg  [     WAY_W-1:0] p4_way_reg;
   reg                   p4_alloc_ok_reg;
@@ -255,29 +298,32 @@ module cvh_sf #(
   assign rep_ready = rep_go;
   assign new_ready = new_go && !rep_go;
 
+  // The scrubber takes only a cycle in which no lookup is offered
+  wire [BANK_W-1:0] scrub_bank = scrub_set[BANK_W-1:0];
+  assign scrub_go = init_done && scrub_valid && !rep_valid && !new_valid &&
+      !pass_on_set(scrub_set) && bank_room[scrub_bank];
+
   always @(posedge clk) begin
     if (!rst_n) begin
       p1_valid_reg <= 1'b0;
-      p1_trk_reg   <= {TRK_W{1'b0}};
-      p1_op_reg    <= {OP_W{1'b0}};
-      p1_src_reg   <= {CORE_W{1'b0}};
-      p1_set_reg   <= {SET_W{1'b0}};
-      p1_tag_reg   <= {TAG_W{1'b0}};
     end else begin
-      p1_valid_reg <= rep_go || new_go;
-      if (rep_go) begin
-        p1_trk_reg <= rep_trk;
-        p1_op_reg  <= rep_opcode;
-        p1_src_reg <= rep_src;
-        p1_set_reg <= rep_set;
-        p1_tag_reg <= rep_la_used[TAG_LSB+:TAG_W];
-      end else begin
-        p1_trk_reg <= new_trk;
-        p1_op_reg  <= new_opcode;
-        p1_src_reg <= new_src;
-        p1_set_reg <= new_set;
-        p1_tag_reg <= new_la_used[TAG_LSB+:TAG_W];
-      end
+      p1_valid_reg <= rep_go || new_go || scrub_go;
+    end
+  end
+
+  always @(posedge clk) begin
+    p1_scrub_reg <= !rep_go && !new_go;
+    p1_set_reg   <= rep_go ? rep_set : new_go ? new_set : scrub_set;
+    if (rep_go) begin
+      p1_trk_reg <= rep_trk;
+      p1_op_reg  <= rep_opcode;
+      p1_src_reg <= rep_src;
+      p1_tag_reg <= rep_la_used[TAG_LSB+:TAG_W];
+    end else begin
+      p1_trk_reg <= new_trk;
+      p1_op_reg  <= new_opcode;
+      p1_src_reg <= new_src;
+      p1_tag_reg <= new_la_used[TAG_LSB+:TAG_W];
     end
   end
 
@@ -291,42 +337,61 @@ module cvh_sf #(
 
   wire [      CODE_ROW_W-1:0] wq_data;
   wire                        wq_push_any;
-  wire [           BANKS-1:0] wq_push;
-  // Drains are observed by the bound checker only
-  /* verilator lint_off UNUSEDSIGNAL */
+  wire [           BANKS-1:0] bank_read;
   wire [           BANKS-1:0] wq_drain;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [           BANKS-1:0] bank_byp_hit;
-  wire [BANKS*CODE_ROW_W-1:0] bank_byp_data;
+  wire [     BANKS*ROW_W-1:0] wq_drain_row;
+  wire [BANKS*CODE_ROW_W-1:0] wq_drain_data;
+  wire                        wq_match_hit;
+  wire [          SLOT_W-1:0] wq_match_slot;
+  wire [      CODE_ROW_W-1:0] wq_read_data;
   wire [BANKS*CODE_ROW_W-1:0] bank_rd_data;
+
+  cvh_sf_wqueue #(
+      .BANKS(BANKS),
+      .ROWS (ROWS),
+      .WIDTH(CODE_ROW_W),
+      .SLOTS(QUEUE_SLOTS)
+  ) u_wqueue (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .init_active(init_active),
+      .bank_read  (bank_read),
+      .push       (wq_push_any),
+      .push_bank  (p4_bank),
+      .push_row   (p4_set_reg[SET_W-1:BANK_W]),
+      .push_data  (wq_data),
+      .match_bank (p1_bank),
+      .match_row  (p1_set_reg[SET_W-1:BANK_W]),
+      .match_hit  (wq_match_hit),
+      .match_slot (wq_match_slot),
+      .read_slot  (p2_byp_slot_reg),
+      .read_data  (wq_read_data),
+      .drain      (wq_drain),
+      .drain_row  (wq_drain_row),
+      .drain_data (wq_drain_data),
+      .count      (queue_count)
+  );
 
   genvar k;
   generate
     for (k = 0; k < BANKS; k = k + 1) begin : g_bank
       localparam [BANK_W-1:0] BANK = k;
 
-      assign wq_push[k] = wq_push_any && p4_bank == BANK;
+      assign bank_read[k] = p1_valid_reg && p1_bank == BANK;
 
       cvh_sf_bank #(
           .ROWS (ROWS),
-          .WIDTH(CODE_ROW_W),
-          .DEPTH(QUEUE_DEPTH)
+          .WIDTH(CODE_ROW_W)
       ) u_bank (
           .clk        (clk),
-          .rst_n      (rst_n),
           .init_active(init_active),
           .init_row   (init_row),
-          .init_data  (init_data),
-          .rd_en      (p1_valid_reg && p1_bank == BANK),
+          .rd_en      (bank_read[k]),
           .rd_row     (p1_set_reg[SET_W-1:BANK_W]),
           .rd_data    (bank_rd_data[k*CODE_ROW_W+:CODE_ROW_W]),
-          .byp_hit    (bank_byp_hit[k]),
-          .byp_data   (bank_byp_data[k*CODE_ROW_W+:CODE_ROW_W]),
-          .push       (wq_push[k]),
-          .push_row   (p4_set_reg[SET_W-1:BANK_W]),
-          .push_data  (wq_data),
-          .drain      (wq_drain[k]),
-          .count      (queue_count[k*CNT_W+:CNT_W])
+          .wr_en      (wq_drain[k]),
+          .wr_row     (wq_drain_row[k*ROW_W+:ROW_W]),
+          .wr_data    (wq_drain_data[k*CODE_ROW_W+:CODE_ROW_W])
       );
     end
   endgenerate
@@ -338,51 +403,26 @@ module cvh_sf #(
   assign bw_set        = p1_set_reg;
   assign rc_query_line = {p1_tag_reg, p1_set_reg};
 
-  reg                  p1_byp;
-  reg [CODE_ROW_W-1:0] p1_byp_row;
-  always @* begin
-    case (p1_bank)
-      2'd0: begin
-        p1_byp     = bank_byp_hit[0];
-        p1_byp_row = bank_byp_data[0*CODE_ROW_W+:CODE_ROW_W];
-      end
-      2'd1: begin
-        p1_byp     = bank_byp_hit[1];
-        p1_byp_row = bank_byp_data[1*CODE_ROW_W+:CODE_ROW_W];
-      end
-      2'd2: begin
-        p1_byp     = bank_byp_hit[2];
-        p1_byp_row = bank_byp_data[2*CODE_ROW_W+:CODE_ROW_W];
-      end
-      default: begin
-        p1_byp     = bank_byp_hit[3];
-        p1_byp_row = bank_byp_data[3*CODE_ROW_W+:CODE_ROW_W];
-      end
-    endcase
-  end
-
+  // Only the matching slot is carried to P2. That slot cannot drain in this
+  // cycle, because its bank is being read, and it cannot be refilled before P2
+  // has used it.
   always @(posedge clk) begin
     if (!rst_n) begin
       p2_valid_reg <= 1'b0;
-      p2_trk_reg   <= {TRK_W{1'b0}};
-      p2_op_reg    <= {OP_W{1'b0}};
-      p2_src_reg   <= {CORE_W{1'b0}};
-      p2_set_reg   <= {SET_W{1'b0}};
-      p2_tag_reg   <= {TAG_W{1'b0}};
-      p2_byp_reg   <= 1'b0;
     end else begin
       p2_valid_reg <= p1_valid_reg;
-      p2_trk_reg   <= p1_trk_reg;
-      p2_op_reg    <= p1_op_reg;
-      p2_src_reg   <= p1_src_reg;
-      p2_set_reg   <= p1_set_reg;
-      p2_tag_reg   <= p1_tag_reg;
-      p2_byp_reg   <= p1_byp;
     end
   end
 
   always @(posedge clk) begin
-    p2_byp_row_reg <= p1_byp_row;
+    p2_scrub_reg    <= p1_scrub_reg;
+    p2_trk_reg      <= p1_trk_reg;
+    p2_op_reg       <= p1_op_reg;
+    p2_src_reg      <= p1_src_reg;
+    p2_set_reg      <= p1_set_reg;
+    p2_tag_reg      <= p1_tag_reg;
+    p2_byp_reg      <= wq_match_hit;
+    p2_byp_slot_reg <= wq_match_slot;
   end
 
   // ==========================================================================
@@ -399,10 +439,11 @@ module cvh_sf #(
     endcase
   end
 
-  wire [CODE_ROW_W-1:0] p2_code_row = p2_byp_reg ? p2_byp_row_reg : p2_ram_row;
-  wire [DATA_ROW_W-1:0] p2_data_row;
+  wire [CODE_ROW_W-1:0] p2_code_row = p2_byp_reg ? wq_read_data : p2_ram_row;
+  wire [CODE_ROW_W-1:0] p2_fixed_row;
   wire [      WAYS-1:0] p2_corr;
   wire [      WAYS-1:0] p2_uncorr;
+  wire [ SYN_ROW_W-1:0] p2_syn;
 
   cvh_sf_dec #(
       .ENTRIES(WAYS),
@@ -410,41 +451,34 @@ module cvh_sf #(
       .CHECK_W(CHECK_W)
   ) u_dec (
       .code      (p2_code_row),
-      .data      (p2_data_row),
+      .code_out  (p2_fixed_row),
       .err_corr  (p2_corr),
-      .err_uncorr(p2_uncorr)
+      .err_uncorr(p2_uncorr),
+      .syndrome  (p2_syn)
   );
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      p3_valid_reg  <= 1'b0;
-      p3_trk_reg    <= {TRK_W{1'b0}};
-      p3_op_reg     <= {OP_W{1'b0}};
-      p3_src_reg    <= {CORE_W{1'b0}};
-      p3_set_reg    <= {SET_W{1'b0}};
-      p3_tag_reg    <= {TAG_W{1'b0}};
-      p3_corr_reg   <= 1'b0;
-      p3_uncorr_reg <= 1'b0;
-      p3_busy_reg   <= {WAYS{1'b0}};
-      p3_rc_hit_reg <= 1'b0;
-      p3_rc_vic_reg <= {VIC_W{1'b0}};
+      p3_valid_reg <= 1'b0;
     end else begin
-      p3_valid_reg  <= p2_valid_reg;
-      p3_trk_reg    <= p2_trk_reg;
-      p3_op_reg     <= p2_op_reg;
-      p3_src_reg    <= p2_src_reg;
-      p3_set_reg    <= p2_set_reg;
-      p3_tag_reg    <= p2_tag_reg;
-      p3_corr_reg   <= p2_valid_reg && |p2_corr;
-      p3_uncorr_reg <= p2_valid_reg && |p2_uncorr;
-      p3_busy_reg   <= bw_ways;
-      p3_rc_hit_reg <= rc_query_hit;
-      p3_rc_vic_reg <= rc_query_vic;
+      p3_valid_reg <= p2_valid_reg;
     end
   end
 
   always @(posedge clk) begin
-    p3_row_reg <= p2_data_row;
+    p3_scrub_reg  <= p2_scrub_reg;
+    p3_trk_reg    <= p2_trk_reg;
+    p3_op_reg     <= p2_op_reg;
+    p3_src_reg    <= p2_src_reg;
+    p3_set_reg    <= p2_set_reg;
+    p3_tag_reg    <= p2_tag_reg;
+    p3_corr_reg   <= p2_corr;
+    p3_uncorr_reg <= p2_uncorr;
+    p3_syn_reg    <= p2_syn;
+    p3_busy_reg   <= bw_ways;
+    p3_rc_hit_reg <= rc_query_hit;
+    p3_rc_vic_reg <= rc_query_vic;
+    p3_row_reg    <= p2_fixed_row;
   end
 
   // ==========================================================================
@@ -481,10 +515,20 @@ module cvh_sf #(
   wire [ CORE_W-1:0] p3_lowest_idx;
   wire               p3_fwd_other;
 
+  // Entries without their check bits
+  wire [DATA_ROW_W-1:0] p3_data_row;
+
+  genvar d;
+  generate
+    for (d = 0; d < WAYS; d = d + 1) begin : g_data
+      assign p3_data_row[d*ENTRY_W+:ENTRY_W] = p3_row_reg[d*CODE_W+:ENTRY_W];
+    end
+  endgenerate
+
   cvh_sf_lookup #(
       .TAG_W(TAG_W)
   ) u_lookup (
-      .row         (p3_row_reg),
+      .row         (p3_data_row),
       .tag         (p3_tag_reg),
       .src         (p3_src_reg),
       .busy        (p3_busy_reg),
@@ -503,70 +547,74 @@ module cvh_sf #(
       .fwd_other   (p3_fwd_other)
   );
 
-  // Corrected row, coded again for the write
-  wire [CODE_ROW_W-1:0] p3_code_row;
+  // Corrected and uncorrectable entries of the row
+  wire [ERR_CNT_W-1:0] p3_corr_count;
+  wire [    WAY_W-1:0] p3_corr_way;
+  wire [  CHECK_W-1:0] p3_corr_syn;
+  wire [ERR_CNT_W-1:0] p3_uncorr_count;
+  wire [    WAY_W-1:0] p3_uncorr_way;
+  wire [  CHECK_W-1:0] p3_uncorr_syn;
 
-  cvh_sf_enc #(
+  cvh_sf_err_tally #(
       .ENTRIES(WAYS),
-      .DATA_W (ENTRY_W),
-      .CHECK_W(CHECK_W)
-  ) u_row_enc (
-      .data(p3_row_reg),
-      .code(p3_code_row)
+      .SYN_W  (CHECK_W)
+  ) u_corr_tally (
+      .flags         (p3_corr_reg),
+      .syndromes     (p3_syn_reg),
+      .count         (p3_corr_count),
+      .first         (p3_corr_way),
+      .first_syndrome(p3_corr_syn)
+  );
+
+  cvh_sf_err_tally #(
+      .ENTRIES(WAYS),
+      .SYN_W  (CHECK_W)
+  ) u_uncorr_tally (
+      .flags         (p3_uncorr_reg),
+      .syndromes     (p3_syn_reg),
+      .count         (p3_uncorr_count),
+      .first         (p3_uncorr_way),
+      .first_syndrome(p3_uncorr_syn)
   );
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      p4_valid_reg        <= 1'b0;
-      p4_trk_reg          <= {TRK_W{1'b0}};
-      p4_op_reg           <= {OP_W{1'b0}};
-      p4_src_reg          <= {CORE_W{1'b0}};
-      p4_set_reg          <= {SET_W{1'b0}};
-      p4_tag_reg          <= {TAG_W{1'b0}};
-      p4_corr_reg         <= 1'b0;
-      p4_uncorr_reg       <= 1'b0;
-      p4_hit_reg          <= 1'b0;
-      p4_way_reg          <= {WAY_W{1'b0}};
-      p4_alloc_ok_reg     <= 1'b0;
-      p4_victim_ok_reg    <= 1'b0;
-      p4_rc_hit_reg       <= 1'b0;
-      p4_rc_vic_reg       <= {VIC_W{1'b0}};
-      p4_hit_state_reg    <= `CVH_SF_I;
-      p4_hit_presence_reg <= {CORES{1'b0}};
-      p4_hit_fwd_reg      <= {CORE_W{1'b0}};
-      p4_r_in_p_reg       <= 1'b0;
-      p4_pr_empty_reg     <= 1'b0;
-      p4_lowest_bit_reg   <= {CORES{1'b0}};
-      p4_lowest_idx_reg   <= {CORE_W{1'b0}};
-      p4_fwd_other_reg    <= 1'b0;
+      p4_valid_reg <= 1'b0;
     end else begin
-      p4_valid_reg        <= p3_valid_reg;
-      p4_trk_reg          <= p3_trk_reg;
-      p4_op_reg           <= p3_op_reg;
-      p4_src_reg          <= p3_src_reg;
-      p4_set_reg          <= p3_set_reg;
-      p4_tag_reg          <= p3_tag_reg;
-      p4_corr_reg         <= p3_corr_reg;
-      p4_uncorr_reg       <= p3_uncorr_reg;
-      p4_hit_reg          <= p3_hit;
-      p4_way_reg          <= p3_way;
-      p4_alloc_ok_reg     <= p3_alloc_ok;
-      p4_victim_ok_reg    <= p3_victim_ok;
-      p4_rc_hit_reg       <= p3_rc_hit_reg;
-      p4_rc_vic_reg       <= p3_rc_vic_reg;
-      p4_hit_state_reg    <= p3_hit_state;
-      p4_hit_presence_reg <= p3_hit_presence;
-      p4_hit_fwd_reg      <= p3_hit_fwd;
-      p4_r_in_p_reg       <= p3_r_in_p;
-      p4_pr_empty_reg     <= p3_pr_empty;
-      p4_lowest_bit_reg   <= p3_lowest_bit;
-      p4_lowest_idx_reg   <= p3_lowest_idx;
-      p4_fwd_other_reg    <= p3_fwd_other;
+      p4_valid_reg <= p3_valid_reg;
     end
   end
 
   always @(posedge clk) begin
-    p4_row_reg <= p3_code_row;
+    p4_scrub_reg        <= p3_scrub_reg;
+    p4_trk_reg          <= p3_trk_reg;
+    p4_op_reg           <= p3_op_reg;
+    p4_src_reg          <= p3_src_reg;
+    p4_set_reg          <= p3_set_reg;
+    p4_tag_reg          <= p3_tag_reg;
+    p4_corr_reg         <= |p3_corr_reg;
+    p4_uncorr_reg       <= |p3_uncorr_reg;
+    p4_corr_count_reg   <= p3_corr_count;
+    p4_corr_way_reg     <= p3_corr_way;
+    p4_corr_syn_reg     <= p3_corr_syn;
+    p4_uncorr_count_reg <= p3_uncorr_count;
+    p4_uncorr_way_reg   <= p3_uncorr_way;
+    p4_uncorr_syn_reg   <= p3_uncorr_syn;
+    p4_hit_reg          <= p3_hit;
+    p4_way_reg          <= p3_way;
+    p4_alloc_ok_reg     <= p3_alloc_ok;
+    p4_victim_ok_reg    <= p3_victim_ok;
+    p4_rc_hit_reg       <= p3_rc_hit_reg;
+    p4_rc_vic_reg       <= p3_rc_vic_reg;
+    p4_hit_state_reg    <= p3_hit_state;
+    p4_hit_presence_reg <= p3_hit_presence;
+    p4_hit_fwd_reg      <= p3_hit_fwd;
+    p4_r_in_p_reg       <= p3_r_in_p;
+    p4_pr_empty_reg     <= p3_pr_empty;
+    p4_lowest_bit_reg   <= p3_lowest_bit;
+    p4_lowest_idx_reg   <= p3_lowest_idx;
+    p4_fwd_other_reg    <= p3_fwd_other;
+    p4_row_reg          <= p3_row_reg;
   end
 
   // ==========================================================================
@@ -634,8 +682,12 @@ module cvh_sf #(
       .need_ack    (p4_need_ack)
   );
 
+  // A scrub pass only writes back a corrected row
+  wire p4_lookup = p4_valid_reg && !p4_scrub_reg;
+  wire p4_write_new = !p4_scrub_reg && p4_write_entry;
+
   // Fast Grant
-  assign fg_valid = p4_valid_reg && p4_grant;
+  assign fg_valid = p4_lookup && p4_grant;
   assign fg_trk   = p4_trk_reg;
 
   // Victim entry in the chosen way
@@ -650,18 +702,20 @@ module cvh_sf #(
     end
   end
 
-  // Victim line, with LA[2:0] rebuilt from the slice number and the fold
-  wire    [LA_W-4:0] p4_victim_line = {p4_victim[0+:TAG_W], p4_set_reg};
-  reg     [     2:0] p4_victim_fold;
-  integer            g;
-  always @* begin
-    p4_victim_fold = 3'd0;
-    for (g = 0; g < (LA_W - 3) / 3; g = g + 1) begin
-      p4_victim_fold = p4_victim_fold ^ p4_victim_line[3*g+:3];
+  // LA[2:0] of a line, rebuilt from the slice number and the fold of the rest
+  function [2:0] line_low(input [LA_W-4:0] line);
+    integer g;
+    begin
+      line_low = slice_id;
+      for (g = 0; g < (LA_W - 3) / 3; g = g + 1) begin
+        line_low = line_low ^ line[3*g+:3];
+      end
     end
-  end
+  endfunction
 
-  assign recall_take = p4_valid_reg && p4_recall;
+  wire [LA_W-4:0] p4_victim_line = {p4_victim[0+:TAG_W], p4_set_reg};
+
+  assign recall_take = p4_lookup && p4_recall;
 
   // New entry into its way
   wire [CHECK_W-1:0] p4_new_check;
@@ -674,80 +728,185 @@ module cvh_sf #(
       .check(p4_new_check)
   );
 
+  // Injection flips bits of the stored codeword after it has been coded
+  wire              inj_flip;
+  wire [  WAYS-1:0] inj_flip_way;
+  wire [CODE_W-1:0] inj_flip_bits;
+
+  cvh_inject #(
+      .WORDS (WAYS),
+      .CODE_W(CODE_W)
+  ) u_inject (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .inj_arm     (inj_arm),
+      .inj_double  (inj_double),
+      .inj_repeat  (inj_repeat),
+      .inj_random  (inj_random),
+      .inj_interval(inj_interval),
+      .inj_bit     (inj_bit),
+      .inj_word    (inj_word),
+      .write_valid (wq_push_any),
+      .flip_valid  (inj_flip),
+      .flip_word   (inj_flip_way),
+      .flip_bits   (inj_flip_bits),
+      .inj_done    (inj_done)
+  );
+
   genvar w;
   generate
     for (w = 0; w < WAYS; w = w + 1) begin : g_splice
       localparam [WAY_W-1:0] WAY = w;
-      assign wq_data[w*CODE_W+:CODE_W] = (p4_write_entry && p4_way_reg == WAY) ?
+      wire [CODE_W-1:0] entry = (p4_write_new && p4_way_reg == WAY) ?
           {p4_new_check, p4_new_entry} : p4_row_reg[w*CODE_W+:CODE_W];
+      assign wq_data[w*CODE_W+:CODE_W] = entry ^
+          ({CODE_W{inj_flip && inj_flip_way[w]}} & inj_flip_bits);
     end
   endgenerate
 
   // A row with an uncorrectable entry is left as found, so the error is seen
   // again. A corrected row is written back even when no entry changes.
-  assign wq_push_any = p4_valid_reg && !p4_uncorr_reg && (p4_write_entry || p4_corr_reg);
+  assign wq_push_any = p4_valid_reg && !p4_uncorr_reg && (p4_write_new || p4_corr_reg);
+
+  // ==========================================================================
+  // Result
+  // ==========================================================================
 
   always @(posedge clk) begin
     if (!rst_n) begin
       res_valid        <= 1'b0;
-      res_trk          <= {TRK_W{1'b0}};
-      res_wait_way     <= 1'b0;
-      res_wait_free    <= 1'b0;
-      res_wait_recall  <= 1'b0;
-      res_wait_vic     <= {VIC_W{1'b0}};
-      res_hold_way     <= 1'b0;
-      res_set          <= {SET_W{1'b0}};
-      res_way          <= {WAY_W{1'b0}};
-      res_snp_valid    <= 1'b0;
-      res_snp_op       <= {`CVH_SNP_OP_W{1'b0}};
-      res_snp_targets  <= {CORES{1'b0}};
-      res_fwd_valid    <= 1'b0;
-      res_fwd_core     <= {CORE_W{1'b0}};
-      res_grant        <= GRANT_NONE;
-      res_rd_now       <= 1'b0;
-      res_rd_nofwd     <= 1'b0;
-      res_reply        <= 2'd0;
-      res_gstate       <= `CVH_GSTATE_I;
-      res_dirty        <= 1'b0;
-      res_need_ack     <= 1'b0;
       res_recall_valid <= 1'b0;
-      err_corr_valid   <= 1'b0;
-      err_uncorr_valid <= 1'b0;
-      err_set          <= {SET_W{1'b0}};
     end else begin
-      res_valid        <= p4_valid_reg;
-      res_trk          <= p4_trk_reg;
-      res_wait_way     <= p4_wait_way;
-      res_wait_free    <= p4_wait_free;
-      res_wait_recall  <= p4_wait_recall;
-      res_wait_vic     <= p4_rc_vic_reg;
-      res_hold_way     <= p4_hold_way;
-      res_set          <= p4_set_reg;
-      res_way          <= p4_way_reg;
-      res_snp_valid    <= p4_snp_valid;
-      res_snp_op       <= p4_snp_op;
-      res_snp_targets  <= p4_snp_targets;
-      res_fwd_valid    <= p4_fwd_valid;
-      res_fwd_core     <= p4_fwd_core;
-      res_grant        <= !fg_valid ? GRANT_NONE : fg_ready ? GRANT_SENT : GRANT_LATER;
-      res_rd_now       <= p4_rd_now;
-      res_rd_nofwd     <= p4_rd_nofwd;
-      res_reply        <= p4_reply;
-      res_gstate       <= p4_gstate;
-      res_dirty        <= p4_dirty;
-      res_need_ack     <= p4_need_ack;
+      res_valid        <= p4_lookup;
       res_recall_valid <= recall_take;
-      err_corr_valid   <= p4_valid_reg && p4_corr_reg;
-      err_uncorr_valid <= p4_valid_reg && p4_uncorr_reg;
-      err_set          <= p4_set_reg;
     end
+  end
+
+  always @(posedge clk) begin
+    res_trk         <= p4_trk_reg;
+    res_wait_way    <= p4_wait_way;
+    res_wait_free   <= p4_wait_free;
+    res_wait_recall <= p4_wait_recall;
+    res_wait_vic    <= p4_rc_vic_reg;
+    res_hold_way    <= p4_hold_way;
+    res_set         <= p4_set_reg;
+    res_way         <= p4_way_reg;
+    res_snp_valid   <= p4_snp_valid;
+    res_snp_op      <= p4_snp_op;
+    res_snp_targets <= p4_snp_targets;
+    res_fwd_valid   <= p4_fwd_valid;
+    res_fwd_core    <= p4_fwd_core;
+    res_grant       <= !fg_valid ? GRANT_NONE : fg_ready ? GRANT_SENT : GRANT_LATER;
+    res_rd_now      <= p4_rd_now;
+    res_rd_nofwd    <= p4_rd_nofwd;
+    res_reply       <= p4_reply;
+    res_gstate      <= p4_gstate;
+    res_dirty       <= p4_dirty;
+    res_need_ack    <= p4_need_ack;
   end
 
   // Recalled entry, read only with res_recall_valid
   always @(posedge clk) begin
-    res_recall_la       <= {p4_victim_line, slice_id ^ p4_victim_fold};
+    res_recall_la       <= {p4_victim_line, line_low(p4_victim_line)};
     res_recall_state    <= p4_victim[TAG_W+:STATE_W];
     res_recall_presence <= p4_victim[TAG_W+STATE_W+:CORES];
   end
+
+  // ==========================================================================
+  // Error reports
+  // ==========================================================================
+
+  // Tags of the first corrected and the first uncorrectable entry. The tag of
+  // an uncorrectable entry is reported as read.
+  reg [TAG_W-1:0] p4_corr_tag;
+  reg [TAG_W-1:0] p4_uncorr_tag;
+  integer e;
+  always @* begin
+    p4_corr_tag   = {TAG_W{1'b0}};
+    p4_uncorr_tag = {TAG_W{1'b0}};
+    for (e = 0; e < WAYS; e = e + 1) begin
+      if (p4_corr_way_reg == e[WAY_W-1:0]) begin
+        p4_corr_tag = p4_row_reg[e*CODE_W+:TAG_W];
+      end
+      if (p4_uncorr_way_reg == e[WAY_W-1:0]) begin
+        p4_uncorr_tag = p4_row_reg[e*CODE_W+:TAG_W];
+      end
+    end
+  end
+
+  reg                 err_corr_reg;
+  reg                 err_uncorr_reg;
+  reg                 err_scrub_reg;
+  reg [    TRK_W-1:0] err_trk_reg;
+  reg [    SET_W-1:0] err_set_reg;
+  reg [ERR_CNT_W-1:0] err_corr_count_reg;
+  reg [    WAY_W-1:0] err_corr_way_reg;
+  reg [  CHECK_W-1:0] err_corr_syn_reg;
+  reg [    TAG_W-1:0] err_corr_tag_reg;
+  reg [ERR_CNT_W-1:0] err_uncorr_count_reg;
+  reg [    WAY_W-1:0] err_uncorr_way_reg;
+  reg [  CHECK_W-1:0] err_uncorr_syn_reg;
+  reg [    TAG_W-1:0] err_uncorr_tag_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      err_corr_reg   <= 1'b0;
+      err_uncorr_reg <= 1'b0;
+      recover_valid  <= 1'b0;
+    end else begin
+      err_corr_reg   <= p4_valid_reg && p4_corr_reg;
+      err_uncorr_reg <= p4_valid_reg && p4_uncorr_reg;
+      recover_valid  <= p4_valid_reg && p4_uncorr_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    err_scrub_reg        <= p4_scrub_reg;
+    err_trk_reg          <= p4_trk_reg;
+    err_set_reg          <= p4_set_reg;
+    err_corr_count_reg   <= p4_corr_count_reg;
+    err_corr_way_reg     <= p4_corr_way_reg;
+    err_corr_syn_reg     <= p4_corr_syn_reg;
+    err_corr_tag_reg     <= p4_corr_tag;
+    err_uncorr_count_reg <= p4_uncorr_count_reg;
+    err_uncorr_way_reg   <= p4_uncorr_way_reg;
+    err_uncorr_syn_reg   <= p4_uncorr_syn_reg;
+    err_uncorr_tag_reg   <= p4_uncorr_tag;
+    recover_set          <= p4_set_reg;
+  end
+
+  // One report per class. A pass names its tracker, whose htid has the top
+  // bit clear, and a scrub read names none.
+  function [ERR_W-1:0] report(input [`CVH_ERR_CLASS_W-1:0] class_code, input [ERR_CNT_W-1:0] count,
+                              input [CHECK_W-1:0] syndrome, input [WAY_W-1:0] way,
+                              input [TAG_W-1:0] tag);
+    reg [LA_W-4:0] line;
+    begin
+      line                              = {tag, err_set_reg};
+      report                            = {ERR_W{1'b0}};
+      report[`CVH_ERR_REP_VALID]        = 1'b1;
+      report[`CVH_ERR_REP_CLASS]        = class_code;
+      report[`CVH_ERR_REP_COUNT]        = count;
+      report[`CVH_ERR_REP_UNIT]         = err_scrub_reg ? `CVH_ERR_UNIT_SCRUBBER : `CVH_ERR_UNIT_SF_PASS;
+      report[`CVH_ERR_REP_SYNDROME]     = syndrome;
+      report[`CVH_ERR_REP_HTID]         = {{(`CVH_HTID_W - TRK_W) {1'b0}}, err_trk_reg};
+      report[`CVH_ERR_REP_HTID_VALID]   = !err_scrub_reg;
+      report[`CVH_ERR_REP_WAY]          = way;
+      report[`CVH_ERR_REP_LA]           = {line, line_low(line)};
+    end
+  endfunction
+
+  wire [ERR_W-1:0] err_corr_report = report(`CVH_ERR_CLASS_SF_CORR, err_corr_count_reg,
+                                            err_corr_syn_reg, err_corr_way_reg, err_corr_tag_reg);
+  wire [ERR_W-1:0] err_uncorr_report = report(`CVH_ERR_CLASS_SF_UNCORR, err_uncorr_count_reg,
+                                              err_uncorr_syn_reg, err_uncorr_way_reg,
+                                              err_uncorr_tag_reg);
+
+  assign err_reports = {
+    {ERR_W{err_uncorr_reg && err_scrub_reg}} & err_uncorr_report,
+    {ERR_W{err_corr_reg && err_scrub_reg}} & err_corr_report,
+    {ERR_W{err_uncorr_reg && !err_scrub_reg}} & err_uncorr_report,
+    {ERR_W{err_corr_reg && !err_scrub_reg}} & err_corr_report
+  };
 
 endmodule

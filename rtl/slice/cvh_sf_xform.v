@@ -120,7 +120,7 @@ module cvh_sf_xform #(
     snp_op       = `CVH_SNP_SHARED_FWD;
     snp_targets  = {CORES{1'b0}};
     fwd_valid    = 1'b0;
-    fwd_core     = {CORE_W{1'b0}};
+    fwd_core     = exclusive_idx;
     rd_now       = 1'b0;
     rd_nofwd     = 1'b0;
     reply        = REPLY_COMP;
@@ -198,7 +198,6 @@ module cvh_sf_xform #(
         snp_op      = `CVH_SNP_INVALIDATE;
         snp_targets = inv_targets;
         fwd_valid   = 1'b1;
-        fwd_core    = exclusive_idx;
       end
 
       // WriteBack, stale unless U or O with R in P

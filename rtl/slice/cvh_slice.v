@@ -154,9 +154,7 @@ module cvh_slice #(
   wire                                 init_done;
 
   // Error pulses of the units
-  wire                                 err_sf_corr_valid;
-  wire                                 err_sf_uncorr_valid;
-  wire [                    SET_W-1:0] err_sf_set;
+  wire [      4*`CVH_ERR_REP_W-1:0] err_sf_reports;
   wire                                 err_lb_corr_valid;
   wire                                 err_lb_uncorr_valid;
   wire                                 err_vd_corr_valid;
@@ -171,6 +169,11 @@ module cvh_slice #(
 
   // Injection done per target
   wire                                 sf_inj_done;
+  wire                                 sf_inj_arm = inj_arm && (inj_target == 2'd0);
+
+  // Set with an uncorrectable snoop-filter entry
+  wire                                 sf_recover_valid;
+  wire [                    SET_W-1:0] sf_recover_set;
   wire                                 lb_inj_done;
   wire                                 vd_inj_done;
 
@@ -539,10 +542,25 @@ module cvh_slice #(
       .fg_valid           (fg_valid),
       .fg_trk             (fg_trk),
       .fg_ready           (fg_ready),
-      .err_corr_valid     (err_sf_corr_valid),
-      .err_uncorr_valid   (err_sf_uncorr_valid),
-      .err_set            (err_sf_set)
+      .scrub_en           (ctrl_scrub_en),
+      .scrub_rate         (ctrl_scrub_rate),
+      .inj_arm            (sf_inj_arm),
+      .inj_double         (inj_double),
+      .inj_repeat         (inj_repeat),
+      .inj_random         (inj_random),
+      .inj_interval       (inj_interval),
+      .inj_bit            (inj_bit),
+      .inj_word           (inj_word),
+      .inj_done           (sf_inj_done),
+      .err_reports        (err_sf_reports),
+      .recover_valid      (sf_recover_valid),
+      .recover_set        (sf_recover_set)
   );
+
+  // Set recovery is not built yet
+  // verilator lint_off UNUSEDSIGNAL
+  wire unused_recover = &{1'b0, sf_recover_valid, sf_recover_set};
+  // verilator lint_on UNUSEDSIGNAL
 
   // ==========================================================================
   // Snoops and responses
@@ -870,18 +888,11 @@ module cvh_slice #(
     end
   endfunction
 
-  // The pass reports only its set
-  wire [`CVH_LA_W-1:0] sf_err_la = {{(`CVH_LA_W - SET_W - `CVH_SLICE_W) {1'b0}}, err_sf_set, {`CVH_SLICE_W{1'b0}}};
   reg  [`CVH_ERR_SLOTS*`CVH_ERR_REP_W-1:0] reports;
 
   always @* begin
     reports = {(`CVH_ERR_SLOTS * `CVH_ERR_REP_W) {1'b0}};
-    reports[`CVH_ERR_SLOT_SF_CORR*`CVH_ERR_REP_W+:`CVH_ERR_REP_W] =
-        unit_report(err_sf_corr_valid, `CVH_ERR_CLASS_SF_CORR, `CVH_ERR_UNIT_SF_PASS, 1'b0, 7'd0);
-    reports[`CVH_ERR_SLOT_SF_CORR*`CVH_ERR_REP_W+`CVH_ERR_REP_LA_LSB+:`CVH_LA_W] = sf_err_la;
-    reports[`CVH_ERR_SLOT_SF_UNCORR*`CVH_ERR_REP_W+:`CVH_ERR_REP_W] =
-        unit_report(err_sf_uncorr_valid, `CVH_ERR_CLASS_SF_UNCORR, `CVH_ERR_UNIT_SF_PASS, 1'b0, 7'd0);
-    reports[`CVH_ERR_SLOT_SF_UNCORR*`CVH_ERR_REP_W+`CVH_ERR_REP_LA_LSB+:`CVH_LA_W] = sf_err_la;
+    reports[`CVH_ERR_SLOT_SF_CORR*`CVH_ERR_REP_W+:4*`CVH_ERR_REP_W] = err_sf_reports;
     reports[`CVH_ERR_SLOT_LB_CORR*`CVH_ERR_REP_W+:`CVH_ERR_REP_W] =
         unit_report(err_lb_corr_valid, `CVH_ERR_CLASS_DB_CORR, `CVH_ERR_UNIT_LINE_BUFFER, 1'b0, 7'd0);
     reports[`CVH_ERR_SLOT_LB_UNCORR*`CVH_ERR_REP_W+:`CVH_ERR_REP_W] =
@@ -913,7 +924,6 @@ module cvh_slice #(
 
   // The scrubber, memory retries, the failed-line table, set recovery,
   // programmable timeouts and injection are not built yet.
-  assign sf_inj_done       = 1'b0;
   assign lb_inj_done       = 1'b0;
   assign vd_inj_done       = 1'b0;
   assign inj_done          = sf_inj_done || lb_inj_done || vd_inj_done;
@@ -924,8 +934,6 @@ module cvh_slice #(
   // verilator lint_off UNUSEDSIGNAL
   wire unused_controls = &{
     1'b0,
-    ctrl_scrub_en,
-    ctrl_scrub_rate,
     ctrl_mem_retry,
     ctrl_timeout_en,
     ctrl_timeout_limit,
