@@ -270,17 +270,14 @@ Snoop filter
 ============
 
 Each of the four banks is one ``cvh_ram_1rw`` of ``SF_SETS``/4 rows by 12
-SECDED-coded entries. An entry is tag, state, presence and forwarder. Every
-request makes one read-modify-write pass. P0 holds a candidate whose set
-matches a pass in P1 to P4 and may issue the other candidate meanwhile.
-Writes wait in a per-bank queue of two slots and drain in cycles when the
-bank is not read. A read whose set matches a queued write takes the newest
-queued row, matched in P1 against the queue as it stands in that cycle. P0
-issues a pass to a bank only while its queued writes and its passes in P1 to
-P4 are fewer than four, which keeps the two slots from overflowing. P0
-prefers a replay to a new candidate. After reset the initialization engine
-writes every row as invalid with valid check bits, one row per bank per
-cycle.
+SECDED-coded entries. Set *s* is row *s*/4 of bank *s* mod 4. Every lookup
+makes one read-modify-write pass through P0 to P4, and the scrubber makes
+passes of its own. P0 holds a candidate whose set matches a pass in P1 to P4
+and may issue the other candidate meanwhile. P0 prefers a replay to a new
+candidate, and the scrubber takes a cycle only when neither is offered. After
+reset the initialization engine writes the zero row into every row, one row
+per bank per cycle. The zero row holds 12 invalid entries with valid check
+bits, so it needs no encoder.
 
 An allocating miss that finds no invalid way outside the busy-way vector
 chooses a victim in P3 among the valid ways outside it, S before O and U,
@@ -294,6 +291,178 @@ entry is free (``res_wait_free``), or when its line matches an entry that is
 still recalling (``res_wait_recall`` with ``res_wait_vic``). That match is
 looked up in P1 (``rc_query_line``) and registered into P2. An uncorrectable
 entry makes its pass write nothing and wait as well.
+
+Write queue
+-----------
+
+A pass that writes an entry or has corrected one pushes the whole coded row
+from P4 into a write queue of three slots shared by the banks. A bank writes
+its oldest queued row in every cycle in which it is not read, so up to three
+banks drain in one cycle. The slots do not move, and an age matrix of three
+bits per slot orders them. P0 issues a pass to a bank only while that bank's
+queued rows and its passes in P1 to P4 are fewer than four. Because a bank
+that is not read always drains, this budget keeps at most two rows of one
+bank and three rows in all waiting, which is why three slots are enough. The
+bound checker asserts both bounds.
+
+A read whose set matches a queued row takes the newest such row, matched in
+P1 against the queue as it stands in that cycle. Only the slot number is
+registered into P2, where the slot is read in place of the RAM output. The
+slot cannot drain in the P1 cycle, because its bank is being read, and it
+cannot be refilled before P2 has read it. The same-set interlock keeps a
+newer row of that set from being pushed in between.
+
+Entry code
+----------
+
+An entry holds the fields in the following table, lowest bit first, followed
+by the check bits. At 8,192 sets an entry is 65 bits with 8 check bits, and
+at 256 sets it is 70 bits with 8 check bits.
+
+==============  ==================  ==========================================
+Field           Width               Meaning
+==============  ==================  ==========================================
+tag             39 - log2(SF_SETS)  ``LA[41:3+log2(SF_SETS)]``
+state           2                   I, S, O or U
+presence        32                  cores that may hold the line
+forwarder       5                   F, meaningful in state O
+check           8                   extended Hamming code over the fields
+==============  ==================  ==========================================
+
+Data bit *k* takes the *k*-th codeword position from 3 upward that is not a
+power of two, Hamming check bit *c* covers position 2\ :sup:`c`, and the top
+check bit makes the parity of the whole codeword even. The syndrome is the
+parity error in bit 7 and the Hamming syndrome in bits 6 to 0. A single
+flipped bit at position *p* therefore gives ``0x80 | p``, with *p* = 0 for
+the parity bit, and two flipped bits give bit 7 clear and a nonzero
+Hamming syndrome. An entry in state I is all zero.
+
+P2 decodes the 12 entries and corrects the check bits in place, from the
+syndrome, as well as the data bits. The corrected codewords are registered
+into P3, whose tag compare uses their data bits, and carried to P4, which
+writes them back without encoding them again. Only the entry that the
+transition writes is encoded in P4.
+
+Errors of a pass
+----------------
+
+P2 registers the correctable and uncorrectable flags and the syndrome of
+each entry. P3 counts the flagged entries of each kind and picks the first,
+the one in the lowest way. P4 writes the corrected row back unless the row
+holds an uncorrectable entry, in which case nothing is written and a lookup
+pass waits as for a full set (``res_wait_way``). The reports are registered
+with the result and fill the slots given in the following table.
+
+=====  ===================  ==========  =======================================
+Slot   Source               Class       Count
+=====  ===================  ==========  =======================================
+0      lookup pass          SF_CORR     corrected entries of the row, 1 to 12
+1      lookup pass          SF_UNCORR   uncorrectable entries of the row
+2      scrubber             SF_CORR     corrected entries of the row
+3      scrubber             SF_UNCORR   uncorrectable entries of the row
+=====  ===================  ==========  =======================================
+
+Each report carries unit 0 for a lookup pass and 1 for the scrubber, the
+syndrome and way of the first entry of its class, and the line address of
+that entry, with ``LA[2:0]`` rebuilt from ``slice_id``. The tag of an
+uncorrectable entry is reported as read, so only the set bits of that
+address are certain. A lookup pass names its tracker in ``htid`` with
+``htid_valid`` set. A scrub pass names none.
+
+A pass or scrub read that finds an uncorrectable entry also pulses
+``recover_valid`` with the set on ``recover_set``, in the cycle of its
+report, for the set recovery sequencer. Until that sequencer is built the
+row is left as found, so every later pass over the set reports it again.
+
+Scrubber
+--------
+
+``cvh_sf_scrub`` counts cycles while ``ctrl_scrub_en`` is set and
+``ctrl_scrub_rate`` is not zero, and makes one read due every
+``ctrl_scrub_rate`` cycles. A read that is still waiting when the next falls
+due absorbs it. The reads visit the sets in ascending order and wrap after
+the last, so one full pass takes ``SF_SETS`` reads. A scrub read enters P0
+only in a cycle in which no lookup candidate is offered, and it obeys the
+same-set interlock and the bank budget like any pass. In P4 it sends no
+result, no Grant and no recall, writes the row back only when it corrected
+an entry, and reports in slots 2 and 3. The register reset values
+(enabled, 1,024 cycles) start the scrubber after initialization.
+
+Injection
+---------
+
+``cvh_inject`` sits on the P4 write path with 12 words of one codeword each.
+A slice arms it while ``INJ_CTRL`` selects the slice and TARGET is 0. It
+counts the rows pushed into the write queue, by lookup passes and by scrub
+write-backs, and flips the selected bits of the selected way in the row
+being pushed, after that row has been coded. Initialization writes are not
+counted. The flipped row is read back through the same bypass and decoder
+as any other, so the next pass over the set reports it.
+
+Interface of the snoop filter
+-----------------------------
+
+The ports of ``cvh_sf`` added for errors, the scrubber and injection are
+given in the following table. The former error pulses (``err_corr_valid``,
+``err_uncorr_valid`` and ``err_set``) have been removed.
+
+======================  =====  =====  ============================================
+Signal                  Dir    Width  Meaning
+======================  =====  =====  ============================================
+``scrub_en``            in     1      ``CTRL.SCRUB_EN``
+``scrub_rate``          in     16     ``SCRUB_RATE.RATE``
+``inj_arm``             in     1      injection armed for this target
+``inj_double``          in     1      ``INJ_CTRL.DOUBLE``
+``inj_repeat``          in     1      ``INJ_CTRL.REPEAT``
+``inj_random``          in     1      ``INJ_CTRL.RANDOM``
+``inj_interval``        in     16     ``INJ_INTERVAL.N``
+``inj_bit``             in     7      ``INJ_POS.BIT``
+``inj_word``            in     4      ``INJ_POS.WORD``, the way
+``inj_done``            out    1      the single injection has been made
+``err_reports``         out    304    slots 0 to 3 of the slice report bus
+``recover_valid``       out    1      a set holds an uncorrectable entry
+``recover_set``         out    13     that set (width from ``SF_SETS``)
+======================  =====  =====  ============================================
+
+Area of the snoop filter
+------------------------
+
+The synthesis of one slice at 256 sets before this release gave ``cvh_sf``
+55,470 cells and 10,660 flops. Two slots per bank held eight whole rows, P1
+registered a whole bypassed row for P2, and P3 held the decoded row only to
+encode all 12 entries again for P4. The changes and what each saves at 256
+sets, where a coded row is 936 bits, are given in the following table.
+
+=============================================  ================================
+Change                                         Saving
+=============================================  ================================
+three shared queue slots instead of two per    five rows of flops and the slot
+bank                                           shift multiplexers
+slot number instead of the bypassed row        one row of flops
+registered into P2
+check bits corrected in the decoder            12 entry encoders, for 96 more
+                                               flops in P3
+zero row written by initialization             12 entry encoders on constants
+no reset on registers read only under a        reset gating of P1 to P4 and of
+valid bit                                      the result fields
+=============================================  ================================
+
+Only the valid bits of P1 to P4, of the result, of the reports and of the
+recovery pulse are reset, together with the control state (queue slots,
+initialization, LFSR, scrubber and injection counters). The forwarder of the
+transition defaults to the one an exclusive request would use, because it is
+read only with ``res_fwd_valid``.
+
+Some structures were kept. Every write is a whole row, because the RAM
+macros have no write mask. The queue keeps one drain per bank and cycle,
+with a data select per bank, because a single shared write port lets rows
+of a bank that is not read wait behind another bank's row, and three slots
+would then no longer be enough. P4 keeps its own copy of the row, because
+a queue slot cannot be taken before P4 knows whether the pass writes. The
+syndromes of all 12 entries are registered into P3, so that picking the
+first one stays out of the decode stage, and P4 keeps the hit entry's
+fields in registers of their own, so that no way select sits in front of
+the transition on the Grant path.
 
 Recall
 ======
