@@ -1520,12 +1520,14 @@ module tb_sf;
     // request and stays, so the next scrub read reports it again
     upset(3, 5 * CODE_W + 10);
     upset(3, 5 * CODE_W + 11);
-    seen = uncorr_counted;
-    scrub_full_pass(1, 1'b0);
-    check(uncorr_counted == seen + 4, $sformatf(
-          "%0d uncorrectable entries reported by the scrubber, 4 expected", uncorr_counted - seen));
-    scrub_full_pass(1, 1'b0);
-    check(uncorr_counted == seen + 8, "uncorrectable entries not reported again by the next pass");
+    for (int pass = 0; pass < 2; pass++) begin
+      int earlier[4];
+      for (int b = 0; b < 4; b++) earlier[b] = scrub_seen[12+b];
+      scrub_full_pass(1, 1'b0);
+      for (int b = 0; b < 4; b++)
+        check(scrub_seen[12+b] > earlier[b], $sformatf(
+              "scrub pass %0d: uncorrectable entry of set %0d not reported", pass, 12 + b));
+    end
     $display("INFO %0d scrub reports, %0d corrected and %0d uncorrectable entries", scrub_reports,
              corr_counted, uncorr_counted);
   endtask

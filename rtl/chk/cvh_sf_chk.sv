@@ -54,7 +54,7 @@ module cvh_sf_chk #(
     input logic wq_push_any,
     input logic [3:0] wq_drain,
     input logic [4*$clog2(QUEUE_SLOTS+1)-1:0] queue_count,
-    input logic [12*CODE_W-1:0] wq_data,
+    input logic [12*CODE_W-1:0] p4_write_row,
     input logic wq_match_hit,
     input logic [$clog2(QUEUE_SLOTS)-1:0] wq_match_slot,
     input logic [QUEUE_SLOTS-1:0] wq_slot_valid,
@@ -212,17 +212,17 @@ module cvh_sf_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !set_twice);
 
   // ==========================================================================
-  // Rows written
+  // Rows written, checked before an injected flip
   // ==========================================================================
 
   a_row_tag_once :
-  assert property (@(posedge clk) disable iff (!rst_n) wq_push_any |-> !row_tag_twice(wq_data));
+  assert property (@(posedge clk) disable iff (!rst_n) wq_push_any |-> !row_tag_twice(p4_write_row));
 
   a_row_u_once :
-  assert property (@(posedge clk) disable iff (!rst_n) wq_push_any |-> !row_u_twice(wq_data));
+  assert property (@(posedge clk) disable iff (!rst_n) wq_push_any |-> !row_u_twice(p4_write_row));
 
   a_row_u_single :
-  assert property (@(posedge clk) disable iff (!rst_n) wq_push_any |-> !row_u_not_single(wq_data));
+  assert property (@(posedge clk) disable iff (!rst_n) wq_push_any |-> !row_u_not_single(p4_write_row));
 
   a_uncorr_no_write :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -753,13 +753,16 @@ module cvh_sf #(
       .inj_done    (inj_done)
   );
 
+  // Row to write, before the injected flip
+  wire [CODE_ROW_W-1:0] p4_write_row;
+
   genvar w;
   generate
     for (w = 0; w < WAYS; w = w + 1) begin : g_splice
       localparam [WAY_W-1:0] WAY = w;
-      wire [CODE_W-1:0] entry = (p4_write_new && p4_way_reg == WAY) ?
+      assign p4_write_row[w*CODE_W+:CODE_W] = (p4_write_new && p4_way_reg == WAY) ?
           {p4_new_check, p4_new_entry} : p4_row_reg[w*CODE_W+:CODE_W];
-      assign wq_data[w*CODE_W+:CODE_W] = entry ^
+      assign wq_data[w*CODE_W+:CODE_W] = p4_write_row[w*CODE_W+:CODE_W] ^
           ({CODE_W{inj_flip && inj_flip_way[w]}} & inj_flip_bits);
     end
   endgenerate
