@@ -447,6 +447,19 @@ no reset on registers read only under a        reset gating of P1 to P4 and of
 valid bit                                      the result fields
 =============================================  ================================
 
+The same synthesis (``make synth``, SF_SETS=256) gives the figures in the
+following table after these changes. Flops are counted from the cell report
+of the unit (``stat_units.txt``). The slice has a worst setup slack of
++400 ps with no failing endpoint, on a path from ``inj_interval`` through
+``cvh_inject`` to ``inj_done``.
+
+==============  ========  =======
+``cvh_sf``      Cells     Flops
+==============  ========  =======
+before          55,470    10,660
+after           41,443    5,544
+==============  ========  =======
+
 Only the valid bits of P1 to P4, of the result, of the reports and of the
 recovery pulse are reset, together with the control state (queue slots,
 initialization, LFSR, scrubber and injection counters). The forwarder of the
