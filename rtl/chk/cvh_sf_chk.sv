@@ -216,13 +216,17 @@ module cvh_sf_chk #(
   // ==========================================================================
 
   a_row_tag_once :
-  assert property (@(posedge clk) disable iff (!rst_n) wq_push_any |-> !row_tag_twice(p4_write_row));
+  assert property (@(posedge clk) disable iff (!rst_n) wq_push_any |-> !row_tag_twice(
+      p4_write_row
+  ));
 
   a_row_u_once :
   assert property (@(posedge clk) disable iff (!rst_n) wq_push_any |-> !row_u_twice(p4_write_row));
 
   a_row_u_single :
-  assert property (@(posedge clk) disable iff (!rst_n) wq_push_any |-> !row_u_not_single(p4_write_row));
+  assert property (@(posedge clk) disable iff (!rst_n) wq_push_any |-> !row_u_not_single(
+      p4_write_row
+  ));
 
   a_uncorr_no_write :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -358,8 +362,7 @@ module cvh_sf_chk #(
                    p4_valid_reg && p4_scrub_reg |-> !fg_valid && !recall_take ##1 !res_valid);
 
   a_scrub_write_corrected :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   wq_push_any && p4_scrub_reg |-> p4_corr_reg);
+  assert property (@(posedge clk) disable iff (!rst_n) wq_push_any && p4_scrub_reg |-> p4_corr_reg);
 
   // Slots in order: pass SF_CORR, pass SF_UNCORR, scrubber SF_CORR, scrubber SF_UNCORR
   for (g = 0; g < 4; g++) begin : g_report

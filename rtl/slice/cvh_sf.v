@@ -300,8 +300,8 @@ module cvh_sf #(
 
   // The scrubber takes only a cycle in which no lookup is offered
   wire [BANK_W-1:0] scrub_bank = scrub_set[BANK_W-1:0];
-  assign scrub_go = init_done && scrub_valid && !rep_valid && !new_valid &&
-      !pass_on_set(scrub_set) && bank_room[scrub_bank];
+  wire              scrub_free = !pass_on_set(scrub_set) && bank_room[scrub_bank];
+  assign scrub_go = init_done && scrub_valid && !rep_valid && !new_valid && scrub_free;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -485,6 +485,16 @@ module cvh_sf #(
   // P3: tag compare and way choice
   // ==========================================================================
 
+  // Entries without their check bits
+  wire [DATA_ROW_W-1:0] p3_data_row;
+
+  genvar d;
+  generate
+    for (d = 0; d < WAYS; d = d + 1) begin : g_data
+      assign p3_data_row[d*ENTRY_W+:ENTRY_W] = p3_row_reg[d*CODE_W+:ENTRY_W];
+    end
+  endgenerate
+
   // Victim start position, from a Galois LFSR (x^16 + x^14 + x^13 + x^11 + 1).
   // Values 12 to 15 fold onto ways 0 to 3.
   reg  [    15:0] lfsr_reg;
@@ -514,16 +524,6 @@ module cvh_sf #(
   wire [  CORES-1:0] p3_lowest_bit;
   wire [ CORE_W-1:0] p3_lowest_idx;
   wire               p3_fwd_other;
-
-  // Entries without their check bits
-  wire [DATA_ROW_W-1:0] p3_data_row;
-
-  genvar d;
-  generate
-    for (d = 0; d < WAYS; d = d + 1) begin : g_data
-      assign p3_data_row[d*ENTRY_W+:ENTRY_W] = p3_row_reg[d*CODE_W+:ENTRY_W];
-    end
-  endgenerate
 
   cvh_sf_lookup #(
       .TAG_W(TAG_W)
@@ -885,25 +885,34 @@ module cvh_sf #(
                               input [TAG_W-1:0] tag);
     reg [LA_W-4:0] line;
     begin
-      line                              = {tag, err_set_reg};
-      report                            = {ERR_W{1'b0}};
-      report[`CVH_ERR_REP_VALID]        = 1'b1;
-      report[`CVH_ERR_REP_CLASS]        = class_code;
-      report[`CVH_ERR_REP_COUNT]        = count;
-      report[`CVH_ERR_REP_UNIT]         = err_scrub_reg ? `CVH_ERR_UNIT_SCRUBBER : `CVH_ERR_UNIT_SF_PASS;
-      report[`CVH_ERR_REP_SYNDROME]     = syndrome;
-      report[`CVH_ERR_REP_HTID]         = {{(`CVH_HTID_W - TRK_W) {1'b0}}, err_trk_reg};
-      report[`CVH_ERR_REP_HTID_VALID]   = !err_scrub_reg;
-      report[`CVH_ERR_REP_WAY]          = way;
-      report[`CVH_ERR_REP_LA]           = {line, line_low(line)};
+      line = {tag, err_set_reg};
+      report = {ERR_W{1'b0}};
+      report[`CVH_ERR_REP_VALID] = 1'b1;
+      report[`CVH_ERR_REP_CLASS] = class_code;
+      report[`CVH_ERR_REP_COUNT] = count;
+      report[`CVH_ERR_REP_UNIT] = err_scrub_reg ? `CVH_ERR_UNIT_SCRUBBER : `CVH_ERR_UNIT_SF_PASS;
+      report[`CVH_ERR_REP_SYNDROME] = syndrome;
+      report[`CVH_ERR_REP_HTID] = {{(`CVH_HTID_W - TRK_W) {1'b0}}, err_trk_reg};
+      report[`CVH_ERR_REP_HTID_VALID] = !err_scrub_reg;
+      report[`CVH_ERR_REP_WAY] = way;
+      report[`CVH_ERR_REP_LA] = {line, line_low(line)};
     end
   endfunction
 
-  wire [ERR_W-1:0] err_corr_report = report(`CVH_ERR_CLASS_SF_CORR, err_corr_count_reg,
-                                            err_corr_syn_reg, err_corr_way_reg, err_corr_tag_reg);
-  wire [ERR_W-1:0] err_uncorr_report = report(`CVH_ERR_CLASS_SF_UNCORR, err_uncorr_count_reg,
-                                              err_uncorr_syn_reg, err_uncorr_way_reg,
-                                              err_uncorr_tag_reg);
+  wire [ERR_W-1:0] err_corr_report = report(
+      `CVH_ERR_CLASS_SF_CORR,
+      err_corr_count_reg,
+      err_corr_syn_reg,
+      err_corr_way_reg,
+      err_corr_tag_reg
+  );
+  wire [ERR_W-1:0] err_uncorr_report = report(
+      `CVH_ERR_CLASS_SF_UNCORR,
+      err_uncorr_count_reg,
+      err_uncorr_syn_reg,
+      err_uncorr_way_reg,
+      err_uncorr_tag_reg
+  );
 
   assign err_reports = {
     {ERR_W{err_uncorr_reg && err_scrub_reg}} & err_uncorr_report,

@@ -7,8 +7,8 @@ module cvh_sf_err_tally #(
     parameter ENTRIES = 12,
     parameter SYN_W   = 8
 ) (
-    input  wire [        ENTRIES-1:0] flags,
-    input  wire [ENTRIES*SYN_W-1:0]   syndromes,
+    input  wire [          ENTRIES-1:0] flags,
+    input  wire [    ENTRIES*SYN_W-1:0] syndromes,
     output reg  [$clog2(ENTRIES+1)-1:0] count,
     output reg  [  $clog2(ENTRIES)-1:0] first,
     output reg  [            SYN_W-1:0] first_syndrome

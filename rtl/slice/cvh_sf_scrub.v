@@ -24,16 +24,16 @@ module cvh_sf_scrub #(
   localparam SET_W = $clog2(SF_SETS);
   localparam RATE_W = `CVH_SCRUB_RATE_RATE_W;
 
-  reg  [ RATE_W-1:0] timer_reg;
-  reg                pending_reg;
-  reg  [  SET_W-1:0] set_reg;
+  reg  [RATE_W-1:0] timer_reg;
+  reg               pending_reg;
+  reg  [ SET_W-1:0] set_reg;
 
-  wire               running = init_done && enable && (rate != {RATE_W{1'b0}});
+  wire              running = init_done && enable && (rate != {RATE_W{1'b0}});
 
   // One read is due every RATE cycles. A read still waiting for a free P0
   // slot absorbs the next one, so reads are never queued up.
-  wire [RATE_W:0] timer_next = {1'b0, timer_reg} + {{RATE_W{1'b0}}, 1'b1};
-  wire            due = timer_next >= {1'b0, rate};
+  wire [  RATE_W:0] timer_next = {1'b0, timer_reg} + {{RATE_W{1'b0}}, 1'b1};
+  wire              due = timer_next >= {1'b0, rate};
 
   always @(posedge clk) begin
     if (!rst_n) begin

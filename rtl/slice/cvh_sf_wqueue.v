@@ -35,7 +35,7 @@ module cvh_sf_wqueue #(
     // Writes to the banks, data zero while a bank does not drain
     output reg  [             BANKS-1:0] drain,
     output wire [BANKS*$clog2(ROWS)-1:0] drain_row,
-    output wire [         BANKS*WIDTH-1:0] drain_data,
+    output wire [       BANKS*WIDTH-1:0] drain_data,
 
     // Queued rows per bank
     output reg [BANKS*$clog2(SLOTS+1)-1:0] count
@@ -52,22 +52,22 @@ module cvh_sf_wqueue #(
 
   // Slots do not move. older_reg[i][j] is set when slot i was pushed before
   // slot j, and it is read only while both are valid.
-  reg  [ SLOTS-1:0] valid_reg;
-  reg  [ SLOTS-1:0] older_reg  [0:SLOTS-1];
-  reg  [BANK_W-1:0] bank_reg   [0:SLOTS-1];
-  reg  [ROWS_W-1:0] row_reg    [0:SLOTS-1];
-  reg  [ WIDTH-1:0] data_reg   [0:SLOTS-1];
+  reg     [ SLOTS-1:0] valid_reg;
+  reg     [ SLOTS-1:0] older_reg [0:SLOTS-1];
+  reg     [BANK_W-1:0] bank_reg  [0:SLOTS-1];
+  reg     [ROWS_W-1:0] row_reg   [0:SLOTS-1];
+  reg     [ WIDTH-1:0] data_reg  [0:SLOTS-1];
 
   // ==========================================================================
   // Drain
   // ==========================================================================
 
   // A bank writes its oldest slot in a cycle in which it is not read
-  reg     [SLOTS-1:0] head      [0:BANKS-1];
-  reg     [SLOTS-1:0] drained;
-  integer             hb;
-  integer             hi;
-  integer             hj;
+  reg     [ SLOTS-1:0] head      [0:BANKS-1];
+  reg     [ SLOTS-1:0] drained;
+  integer              hb;
+  integer              hi;
+  integer              hj;
   always @* begin
     drained = {SLOTS{1'b0}};
     for (hb = 0; hb < BANKS; hb = hb + 1) begin
@@ -90,9 +90,9 @@ module cvh_sf_wqueue #(
   genvar k;
   generate
     for (k = 0; k < BANKS; k = k + 1) begin : g_drain
-      reg [ROWS_W-1:0] row;
-      reg [ WIDTH-1:0] data;
-      integer          s;
+      reg     [ROWS_W-1:0] row;
+      reg     [ WIDTH-1:0] data;
+      integer              s;
       always @* begin
         row  = {ROWS_W{1'b0}};
         data = {WIDTH{1'b0}};
@@ -101,8 +101,8 @@ module cvh_sf_wqueue #(
           data = data | ({WIDTH{drain[k] && head[k][s]}} & data_reg[s]);
         end
       end
-      assign drain_row[k*ROWS_W+:ROWS_W]  = row;
-      assign drain_data[k*WIDTH+:WIDTH] = data;
+      assign drain_row[k*ROWS_W+:ROWS_W] = row;
+      assign drain_data[k*WIDTH+:WIDTH]  = data;
     end
   endgenerate
 
@@ -111,10 +111,10 @@ module cvh_sf_wqueue #(
   // ==========================================================================
 
   // Lowest slot that is free after this cycle's drains
-  wire [SLOTS-1:0] open = ~valid_reg | drained;
-  reg  [SLOTS-1:0] fill;
-  reg              taken;
-  integer          fi;
+  wire    [SLOTS-1:0] open = ~valid_reg | drained;
+  reg     [SLOTS-1:0] fill;
+  reg                 taken;
+  integer             fi;
   always @* begin
     fill  = {SLOTS{1'b0}};
     taken = 1'b0;
