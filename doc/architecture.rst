@@ -442,7 +442,8 @@ slot number instead of the bypassed row        one row of flops
 registered into P2
 check bits corrected in the decoder            12 entry encoders, for 96 more
                                                flops in P3
-zero row written by initialization             12 entry encoders on constants
+zero row written by initialization             an encoder of constants, which
+                                               synthesis had folded already
 no reset on registers read only under a        reset gating of P1 to P4 and of
 valid bit                                      the result fields
 =============================================  ================================
@@ -476,6 +477,33 @@ syndromes of all 12 entries are registered into P3, so that picking the
 first one stays out of the decode stage, and P4 keeps the hit entry's
 fields in registers of their own, so that no way select sits in front of
 the transition on the Grant path.
+
+Unit tests
+----------
+
+The snoop-filter testbench runs the tests in the following table in
+``make test``, next to the transaction-table tests. Its reference keeps the
+flipped bits of every stored codeword and predicts each report from them
+with the code of section `Entry code`_.
+
+=============  ===============================================================
+Test           Checks
+=============  ===============================================================
+``sf_ecc``     one to four corrected entries per pass, data and check bits,
+               counted per entry, each report's way, syndrome and address,
+               the write-back, and a corrected and an uncorrectable entry in
+               one pass
+``sf_scrub``   one read every RATE cycles in ascending set order, the
+               write-back of corrected rows, rate 0 and a cleared enable,
+               scrub reads among lookups, uncorrectable entries reported
+               again by the next pass
+``sf_inject``  a single flip on the next write with ``inj_done``, a check bit,
+               a bit past the codeword, two adjacent bits, and a flip on
+               every seventh write under traffic followed by a full scrub
+               pass
+=============  ===============================================================
+
+Random positions (``INJ_CTRL.RANDOM``) are not tested at this level.
 
 Recall
 ======
