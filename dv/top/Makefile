@@ -20,6 +20,7 @@ RTL_FILES  := $(wildcard $(ROOT)/rtl/*.f $(ROOT)/rtl/*/*.v $(ROOT)/rtl/*/*.sv $(
 # The design list is used once it exists; before that the top file alone elaborates
 DESIGN     := $(if $(wildcard $(ROOT)/rtl/cvh_top.f),-f rtl/cvh_top.f,rtl/top/cvh_top.v)
 CHECKERS   := $(if $(wildcard $(ROOT)/rtl/cvh_chk.f),-f rtl/cvh_chk.f,)
+PROBES     := $(TB_DIR)/cvh_trk_probe.sv
 
 SETS_sf256 := 256
 SETS_full  := 8192
@@ -35,11 +36,11 @@ VFLAGS := --cc --exe --build -j $(JOBS) --top-module cvh_top -Irtl/include \
 
 all: $(foreach size,$(SIZES),$(BUILD)/$(size)/Vcvh_top)
 
-$(BUILD)/%/Vcvh_top: $(TB_SOURCES) $(TB_HEADERS) $(RTL_FILES)
+$(BUILD)/%/Vcvh_top: $(TB_SOURCES) $(TB_HEADERS) $(RTL_FILES) $(PROBES)
 	@mkdir -p $(BUILD)/$*
 	cd $(ROOT) && $(VERILATOR) $(VFLAGS) -GSF_SETS=$(SETS_$*) \
 	  -CFLAGS "-DTB_SF_SETS=$(SETS_$*)" --Mdir $(BUILD)/$* -o Vcvh_top \
-	  $(DESIGN) $(CHECKERS) $(TB_SOURCES) > $(BUILD)/$*/build.log 2>&1 \
+	  $(DESIGN) $(CHECKERS) $(PROBES) $(TB_SOURCES) > $(BUILD)/$*/build.log 2>&1 \
 	  || (tail -40 $(BUILD)/$*/build.log; exit 1)
 
 test: all
