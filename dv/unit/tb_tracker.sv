@@ -96,6 +96,7 @@ module tb_tracker;
   wire                                  timeout_valid;
   wire  [               `CVH_TRK_W-1:0] timeout_trk;
   wire                                  proto_err_valid;
+  wire  [                 TRACKERS-1:0] trk_acking;
 
   always #5 clk = ~clk;
 
@@ -168,6 +169,7 @@ module tb_tracker;
       .trk_data_req    (trk_data_req),
       .trk_msg_req     (trk_msg_req),
       .trk_msg_op      (trk_msg_op),
+      .trk_acking      (trk_acking),
       .snp_sent_valid  (snp_sent_valid),
       .snp_sent_trk    (snp_sent_trk),
       .rsp_valid       (rsp_valid),
@@ -276,6 +278,22 @@ module tb_tracker;
   } entry_t;
 
   entry_t ent[TRACKERS];
+
+  // Released entries that still wait for CompAck keep their line and way.
+  // In a line chain such an entry stands as ACK_TOKEN plus its tracker.
+  localparam ACKS = 16;
+  localparam ACK_TOKEN = 1000;
+  typedef struct {
+    bit on;
+    logic [41:0] la;
+    bit hold;
+    int set;
+    int way;
+    longint freed;
+  } ackrec_t;
+  ackrec_t ackrec[TRACKERS];
+  int ack_releases = 0;
+  int acking_blocked = 0;
   bit released_now;
   logic [41:0] released_la;
   longint free_since[TRACKERS];
@@ -415,6 +433,7 @@ module tb_tracker;
   function automatic void reset_model();
     for (int t = 0; t < TRACKERS; t++) begin
       ent[t] = '{default: 0};
+      ackrec[t] = '{default: 0};
       free_since[t] = -100;
     end
     line_chain.delete();
@@ -477,7 +496,23 @@ module tb_tracker;
     return -1;
   endfunction
 
+  function automatic int ackrec_count();
+    int n;
+    n = 0;
+    for (int t = 0; t < TRACKERS; t++) if (ackrec[t].on) n++;
+    return n;
+  endfunction
+
   function automatic bit releasable(input int t);
+    return complete(t) && (!ent[t].need_ack || ent[t].ack_seen);
+  endfunction
+
+  // Everything done but the CompAck: the entry may move to the CompAck table
+  function automatic bit ack_only(input int t);
+    return complete(t) && ent[t].need_ack && !ent[t].ack_seen && !ackrec[t].on;
+  endfunction
+
+  function automatic bit complete(input int t);
     bit completion;
     if (!ent[t].live || !ent[t].has_result || ent[t].waiting) return 1'b0;
     case (ent[t].reply)
@@ -492,7 +527,7 @@ module tb_tracker;
         t
     ) && want_rd(
         t
-    ) == 1'b0 && (!ent[t].need_ack || ent[t].ack_seen);
+    ) == 1'b0;
   endfunction
 
   function automatic bit may_lookup(input int t);
@@ -507,8 +542,10 @@ module tb_tracker;
   function automatic logic [WAYS-1:0] holds_of(input int set, input int skip);
     logic [WAYS-1:0] v;
     v = '0;
-    for (int t = 0; t < TRACKERS; t++)
-    if (t != skip && ent[t].live && ent[t].hold && ent[t].set == set) v[ent[t].way] = 1'b1;
+    for (int t = 0; t < TRACKERS; t++) begin
+      if (t != skip && ent[t].live && ent[t].hold && ent[t].set == set) v[ent[t].way] = 1'b1;
+      if (ackrec[t].on && ackrec[t].hold && ackrec[t].set == set) v[ackrec[t].way] = 1'b1;
+    end
     return v;
   endfunction
 
@@ -557,15 +594,19 @@ module tb_tracker;
       released_now = 1'b1;
       released_la = ent[int'(rel_trk)].la;
       t = int'(rel_trk);
-      check(releasable(t), $sformatf("tracker %0d released early (%s)", t, describe(t)));
+      check(releasable(t) || (ack_only(t) && ackrec_count() < ACKS), $sformatf(
+            "tracker %0d released early (%s)", t, describe(t)));
       check(rel_class == ent[t].cls, $sformatf(
             "tracker %0d released with class %0d, allocated %0d", t, rel_class, ent[t].cls));
       check(!trk_free[t], $sformatf("tracker %0d free while releasing", t));
-      if (ent[t].live) do_release(t);
+      if (ent[t].live) begin
+        if (releasable(t)) do_release(t);
+        else release_to_ack(t);
+      end
       released = 1'b1;
     end
     for (int k = 0; k < TRACKERS; k++) begin
-      if (releasable(k)) begin
+      if (releasable(k) || (ack_only(k) && ackrec_count() < ACKS)) begin
         if (ent[k].releasable_since < 0) ent[k].releasable_since = cycle;
         else if (cycle - ent[k].releasable_since > 100)
           fail($sformatf("tracker %0d releasable for 100 cycles but not released", k));
@@ -623,6 +664,16 @@ module tb_tracker;
   function automatic void check_flags();
     for (int t = 0; t < TRACKERS; t++) begin
       int m;
+      // Nothing naming the tracker while its previous transaction waits for CompAck
+      if (ackrec[t].on) begin
+        check(trk_acking[t], $sformatf("tracker %0d waits for CompAck but trk_acking is low", t));
+        check(!trk_snp_req[t] && !trk_data_req[t] && !trk_msg_req[t], $sformatf(
+              "tracker %0d asks to send while its previous transaction waits for CompAck", t));
+        if (want_snp(t) || want_data(t) || want_msg(t) >= 0) acking_blocked++;
+      end else if (trk_acking[t]) begin
+        check(rel_valid && int'(rel_trk) == t, $sformatf(
+              "tracker %0d shows trk_acking with no CompAck due", t));
+      end
       if (ent[t].live) begin
         check(field_la(t
               ) == ent[t].la && trk_src[t*5+:5] == ent[t].src && trk_txn[t*8+:8] == ent[t].txn,
@@ -745,6 +796,8 @@ module tb_tracker;
             ent[t].fwded = 1'b1;
             forwarded++;
           end
+        end else if (ackrec[t].on) begin
+          free_ackrec(t);
         end else begin
           ent[t].ack_seen = 1'b1;
           if (ent[t].outstanding > 0) ack_before_response++;
@@ -798,6 +851,46 @@ module tb_tracker;
             "testbench sent fg_sent for tracker %0d", fg_sent_trk));
       ent[fg_sent_trk].fg_sent = 1'b1;
       fast_grants++;
+    end
+  endfunction
+
+  // The CompAck table keeps the line at the head of its chain and the way
+  function automatic void release_to_ack(input int t);
+    logic [41:0] la;
+    la = ent[t].la;
+    check(line_chain[la][0] == t, $sformatf(
+          "tracker %0d released ahead of an older entry of its line", t));
+    line_chain[la][0] = ACK_TOKEN + t;
+    ackrec[t].on = 1'b1;
+    ackrec[t].la = la;
+    ackrec[t].hold = ent[t].hold;
+    ackrec[t].set = ent[t].set;
+    ackrec[t].way = ent[t].way;
+    ack_releases++;
+    ent[t].live   = 1'b0;
+    ent[t].hold   = 1'b0;
+    free_since[t] = cycle;
+  endfunction
+
+  function automatic void free_ackrec(input int t);
+    logic [41:0] la;
+    la = ackrec[t].la;
+    check(line_chain[la][0] == ACK_TOKEN + t, $sformatf(
+          "CompAck table entry of tracker %0d is not at the head of its line", t));
+    line_chain[la].delete(0);
+    if (line_chain[la].size() > 0) ent[line_chain[la][0]].eligible_since = cycle + 2;
+    if (ackrec[t].hold) wake_set(ackrec[t].set);
+    ackrec[t].on = 1'b0;
+    ackrec[t].freed = cycle;
+  endfunction
+
+  function automatic void wake_set(input int set);
+    for (int k = 0; k < TRACKERS; k++) begin
+      if (ent[k].live && ent[k].waiting && !ent[k].woken && ent[k].wait_set == set) begin
+        ent[k].woken = 1'b1;
+        ent[k].woken_at = cycle;
+        ent[k].eligible_since = cycle + 1;
+      end
     end
   endfunction
 
@@ -902,6 +995,8 @@ module tb_tracker;
     ent[t].chained = line_chain[la].size() > 0;
     // A release of the same line in this cycle may or may not count as a hazard
     ent[t].fresh   = !ent[t].chained && !(released_now && released_la == la);
+    for (int k = 0; k < TRACKERS; k++)
+      if (!ackrec[k].on && ackrec[k].freed == cycle && ackrec[k].la == la) ent[t].fresh = 1'b0;
     line_chain[la].push_back(t);
   endfunction
 
@@ -935,6 +1030,15 @@ module tb_tracker;
       for (int j = 0; j < 2; j++) if (slot_next[j] && slot_next_trk[j] == k) soon = 1'b1;
       if (!soon) return 1'b1;
     end
+    for (int k = 0; k < TRACKERS; k++) begin
+      bit soon;
+      if (!ackrec[k].on || !ackrec[k].hold || ackrec[k].set != set) continue;
+      soon = 1'b0;
+      foreach (inbox[i])
+      if (inbox[i].trk == k && inbox[i].kind == M_ACK && inbox[i].due <= cycle + 8) soon = 1'b1;
+      for (int j = 0; j < 2; j++) if (slot_next[j] && slot_next_trk[j] == k) soon = 1'b1;
+      if (!soon) return 1'b1;
+    end
     return 1'b0;
   endfunction
 
@@ -957,6 +1061,8 @@ module tb_tracker;
       `CVH_REQ_WRITE_BACK: combo = (pick < 70) ? C_WB : C_COMP;
       default: combo = C_COMP;
     endcase
+    // The egress refuses a fast Grant for a tracker still waiting for CompAck
+    if (combo == C_RU_GRANT_LOADED && ackrec[t].on) combo = C_RU_GRANT_LATER;
     if (ent[t].op <= `CVH_REQ_MAKE_UNIQUE && ($urandom % 100) < 12 && set_has_stuck_holder(
             p.set, t
         ))
@@ -1242,14 +1348,15 @@ module tb_tracker;
     // A stray message on a free slot now and then
     if (!slot_next[1] && ($urandom % 1000) < stray_rate) begin
       t = int'($urandom % TRACKERS);
-      if (!ent[t].live && cycle - free_since[t] > 3 && !(alloc_next && alloc_next_trk == t)) begin
+      if (!ent[t].live && !ackrec[t].on && cycle - free_since[t] > 3
+          && !(alloc_next && alloc_next_trk == t)) begin
         slot_next[1] = 1'b1;
         slot_next_trk[1] = t;
         slot_next_kind[1] = ($urandom % 2) ? M_STRAY_RSP : M_STRAY_ACK;
         proto_expect.push_back(cycle + 6);
         strays_sent++;
       end else if (ent[t].live && ent[t].has_result && !ent[t].waiting &&
-                   !ent[t].snp1_want && !ent[t].snp2_want && !ent[t].need_ack) begin
+                   !ent[t].snp1_want && !ent[t].snp2_want && !ent[t].need_ack && !ackrec[t].on) begin
         slot_next[1] = 1'b1;
         slot_next_trk[1] = t;
         slot_next_kind[1] = ($urandom % 2) ? M_STRAY_RSP : M_STRAY_ACK;
@@ -1285,6 +1392,14 @@ module tb_tracker;
         end
         if (!ent[t].live && free_since[t] == cycle && ent[t].set == int'(bw_set) && ent[t].way >= 0)
           bw_may_next[ent[t].way] = 1'b1;
+        if (ackrec[t].hold && ackrec[t].set == int'(bw_set)) begin
+          if (ackrec[t].on) begin
+            bw_may_next[ackrec[t].way]  = 1'b1;
+            bw_must_next[ackrec[t].way] = 1'b1;
+          end else if (ackrec[t].freed == cycle) begin
+            bw_may_next[ackrec[t].way] = 1'b1;
+          end
+        end
       end
     end else begin
       bw_check_next = 1'b0;
@@ -1417,12 +1532,13 @@ module tb_tracker;
     // Drain: every entry must release
     drain = 1'b1;
     n = 0;
-    while (live_count() > 0 && n < 4000) begin
+    while ((live_count() > 0 || ackrec_count() > 0) && n < 4000) begin
       tick();
       n++;
     end
     for (int t = 0; t < TRACKERS; t++)
       if (ent[t].live) fail($sformatf("tracker %0d never released (%s)", t, describe(t)));
+    check(ackrec_count() == 0, "CompAck table entries left after drain");
     ticks(10);
     check(&trk_free, $sformatf("trk_free %016h after drain", trk_free));
     check(proto_expect.size() == 0, "stray messages left without proto_err_valid");
@@ -1443,7 +1559,11 @@ module tb_tracker;
              fast_same_cycle);
     $display("INFO chained lookups %0d, replays %0d, timeouts %0d, strays %0d", chained_lookups,
              replays, timeouts_seen, strays_sent);
+    $display("INFO releases into the CompAck table %0d, cycles with a send held for CompAck %0d",
+             ack_releases, acking_blocked);
     if (require_all) begin
+      check(ack_releases > 0, "no release into the CompAck table");
+      check(acking_blocked > 0, "no send held while the previous CompAck was due");
       check(missing == "", {"results never exercised:", missing});
       check(two_slots_one_entry > 0, "no cycle with two responses to one entry");
       check(three_updates_one_entry > 0, "no cycle with three updates to one entry");

@@ -53,7 +53,11 @@ module cvh_tracker_chk #(
     input logic [                   TRACKERS*4-1:0] way_reg,
     input logic [                     TRACKERS-1:0] resolved_reg,
     input logic [                     TRACKERS-1:0] rd_busy_reg,
-    input logic [TRACKERS*$clog2(`CVH_CORES+1)-1:0] rsp_cnt_reg
+    input logic [TRACKERS*$clog2(`CVH_CORES+1)-1:0] rsp_cnt_reg,
+    input logic [                     TRACKERS-1:0] trk_acking,
+    input logic                                     ack_wr_valid,
+    input logic                                     ack_room,
+    input logic [                   `CVH_TRK_W-1:0] ack_wr_trk
 );
 
   localparam LA_W = `CVH_LA_W;
@@ -201,6 +205,23 @@ module cvh_tracker_chk #(
                    data_sent_valid |-> trk_data_req[data_sent_trk])
   else $error("data sent for an entry with no data waiting");
 
+  // ==========================================================================
+  // CompAck table
+  // ==========================================================================
+
+  a_ack_no_send :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (trk_acking & (trk_snp_req | trk_data_req | trk_msg_req)) == '0)
+  else $error("a tracker sends while its previous transaction waits for CompAck");
+
+  a_ack_room :
+  assert property (@(posedge clk) disable iff (!rst_n) ack_wr_valid |-> ack_room)
+  else $error("CompAck table written while full");
+
+  a_ack_one_per_tracker :
+  assert property (@(posedge clk) disable iff (!rst_n) ack_wr_valid |-> !trk_acking[ack_wr_trk])
+  else $error("second CompAck table entry for tracker %0d", ack_wr_trk);
+
   a_msg_sent_req :
   assert property (@(posedge clk) disable iff (!rst_n) msg_sent_valid |-> trk_msg_req[msg_sent_trk])
   else $error("message sent for an entry with no message waiting");
@@ -256,5 +277,9 @@ bind cvh_tracker cvh_tracker_chk #(
     .way_reg        (way_reg),
     .resolved_reg   (u_flow.resolved_reg),
     .rd_busy_reg    (u_flow.rd_busy_reg),
-    .rsp_cnt_reg    (u_flow.rsp_cnt_reg)
+    .rsp_cnt_reg    (u_flow.rsp_cnt_reg),
+    .trk_acking     (trk_acking),
+    .ack_wr_valid   (ack_wr_valid),
+    .ack_room       (ack_room),
+    .ack_wr_trk     (rel_idx)
 );

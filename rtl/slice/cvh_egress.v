@@ -16,6 +16,7 @@ module cvh_egress #(
     output wire                  fg_ready,
     output wire                  fg_sent_valid,
     output wire [`CVH_TRK_W-1:0] fg_sent_trk,
+    input  wire [  TRACKERS-1:0] trk_acking,
 
     // Tracker flags and fields
     input  wire [               TRACKERS-1:0] trk_msg_req,
@@ -106,10 +107,13 @@ module cvh_egress #(
 
   wire                out_open = !out_valid_reg || m_rsp_ready;
   wire                trk_ready = pick_valid_reg && (!pick_wdata_go_reg || vic_free_valid);
-  wire                take_fast = fg_valid && out_open;
+  // A tracker whose previous transaction still waits for CompAck takes its
+  // Grant through the message path instead, after that CompAck.
+  wire                fast_ok = fg_valid && !trk_acking[fg_trk];
+  wire                take_fast = fast_ok && out_open;
   wire                both = trk_ready && ing_msg_valid;
-  wire                take_trk = out_open && !fg_valid && trk_ready && (!both || ing_last_reg);
-  wire                take_ing = out_open && !fg_valid && ing_msg_valid && (!both || !ing_last_reg);
+  wire                take_trk = out_open && !fast_ok && trk_ready && (!both || ing_last_reg);
+  wire                take_ing = out_open && !fast_ok && ing_msg_valid && (!both || !ing_last_reg);
 
   wire                pick_open = !pick_valid_reg || take_trk;
   wire                pick_load = arb_valid && pick_open;
@@ -222,7 +226,7 @@ module cvh_egress #(
     end
   end
 
-  assign fg_ready        = out_open;
+  assign fg_ready        = out_open && !trk_acking[fg_trk];
   assign ing_msg_ready   = take_ing;
 
   assign m_rsp_valid     = out_valid_reg;

@@ -252,6 +252,7 @@ module cvh_slice #(
   wire [           `CVH_RSP_SLOTS-1:0] rsp_fwded;
   wire [           `CVH_RSP_SLOTS-1:0] ack_valid;
   wire [`CVH_RSP_SLOTS*`CVH_TRK_W-1:0] rsp_trk;
+  wire [                     TRACKERS-1:0] trk_acking;
   wire                                 drsp_valid;
   wire [               `CVH_TRK_W-1:0] drsp_trk;
   // verilator lint_off UNUSEDSIGNAL
@@ -425,6 +426,7 @@ module cvh_slice #(
       .trk_data_req    (trk_data_req),
       .trk_msg_req     (trk_msg_req),
       .trk_msg_op      (trk_msg_op),
+      .trk_acking      (trk_acking),
       .snp_sent_valid  (snp_sent_valid),
       .snp_sent_trk    (snp_sent_trk),
       .rsp_valid       (rsp_valid),
@@ -577,6 +579,7 @@ module cvh_slice #(
       .fg_ready       (fg_ready),
       .fg_sent_valid  (fg_sent_valid),
       .fg_sent_trk    (fg_sent_trk),
+      .trk_acking     (trk_acking),
       .trk_msg_req    (trk_msg_req),
       .trk_msg_op     (trk_msg_op),
       .trk_src        (trk_src),

@@ -8,7 +8,8 @@ module cvh_tracker #(
     parameter TRACKERS       = 64,
     parameter VICTIMS        = 64,
     parameter SF_SETS        = 8192,
-    parameter TIMEOUT_CYCLES = 65536
+    parameter TIMEOUT_CYCLES = 65536,
+    parameter ACKS           = 16
 ) (
     input wire clk,
     input wire rst_n,
@@ -86,6 +87,7 @@ module cvh_tracker #(
     output wire [               TRACKERS-1:0] trk_data_req,
     output wire [               TRACKERS-1:0] trk_msg_req,
     output wire [TRACKERS*`CVH_MRSP_OP_W-1:0] trk_msg_op,
+    output wire [               TRACKERS-1:0] trk_acking,
 
     // Service pulses
     input wire                                 snp_sent_valid,
@@ -126,6 +128,8 @@ module cvh_tracker #(
   localparam WAY_W = 4;
   localparam WAYS = 12;
   localparam PICK_W = (TRACKERS > 1) ? $clog2(TRACKERS) : 1;
+  localparam ACK_W = $clog2(ACKS);
+  localparam SLOTS = `CVH_RSP_SLOTS;
 
   // ==========================================================================
   // Entry registers
@@ -139,6 +143,7 @@ module cvh_tracker #(
   reg  [        TRACKERS-1:0] wfree_reg;
   reg  [        TRACKERS-1:0] wvic_reg;
   reg  [        TRACKERS-1:0] hold_reg;
+  reg  [        TRACKERS-1:0] wack_reg;
 
   reg  [TRACKERS*CLASS_W-1:0] class_reg;
   reg  [   TRACKERS*OP_W-1:0] opcode_reg;
@@ -149,12 +154,15 @@ module cvh_tracker #(
   reg  [  TRACKERS*VIC_W-1:0] wvic_idx_reg;
   reg  [  TRACKERS*SET_W-1:0] set_reg;
   reg  [  TRACKERS*WAY_W-1:0] way_reg;
+  reg  [  TRACKERS*ACK_W-1:0] wack_idx_reg;
 
   reg                         rel_valid_reg;
   reg  [           TRK_W-1:0] rel_trk_reg;
   reg  [         CLASS_W-1:0] rel_class_reg;
   reg                         rel_hold_reg;
   reg  [           SET_W-1:0] rel_set_reg;
+  reg                         rel_ack_reg;
+  reg  [           ACK_W-1:0] rel_ack_idx_reg;
 
   // The entry being released stays valid for its release cycle and is left
   // out of the hazard compare, so a request to its line allocated in that
@@ -193,6 +201,13 @@ module cvh_tracker #(
 
   wire              cam_hit = |cam_match;
 
+  // Released entries still waiting for CompAck keep their line
+  wire              ack_line_hit;
+  wire [ ACK_W-1:0] ack_line_idx;
+  wire [  ACKS-1:0] ack_entry_valid;
+  wire              ack_line_wait = !cam_hit && ack_line_hit;
+  wire              alloc_lookup = !cam_hit && !ack_line_hit && !rc_alloc_hit;
+
   // ==========================================================================
   // New candidate
   // ==========================================================================
@@ -207,7 +222,7 @@ module cvh_tracker #(
     if (!rst_n) begin
       new_valid_reg <= 1'b0;
     end else begin
-      new_valid_reg <= alloc_valid && !cam_hit && !rc_alloc_hit;
+      new_valid_reg <= alloc_valid && alloc_lookup;
     end
   end
 
@@ -291,15 +306,19 @@ module cvh_tracker #(
   reg  [TRACKERS-1:0] wfree_next;
   reg  [TRACKERS-1:0] wvic_next;
   reg  [TRACKERS-1:0] hold_next;
+  reg  [TRACKERS-1:0] wack_next;
 
-  wire                rel_frees_way = rel_valid_reg && rel_hold_reg;
+  wire                rel_frees_way = rel_valid_reg && rel_hold_reg && !rel_ack_reg;
+  wire [   SLOTS-1:0] ack_free_hold;
+  wire [SLOTS*SET_W-1:0] ack_free_set;
+  wire                ack_set_held;
 
   // Live holders of the result's set
   reg                 res_set_held;
 
   always @* begin : p_res_set_held
     integer t;
-    res_set_held = 1'b0;
+    res_set_held = ack_set_held;
     for (t = 0; t < TRACKERS; t = t + 1) begin
       if (live[t] && hold_reg[t] && (set_reg[t*SET_W+:SET_W] == res_set)) begin
         res_set_held = 1'b1;
@@ -317,6 +336,7 @@ module cvh_tracker #(
     wfree_next = wfree_reg;
     wvic_next  = wvic_reg;
     hold_next  = hold_reg;
+    wack_next  = wack_reg;
 
     // Release
     if (rel_valid_reg) begin
@@ -325,14 +345,26 @@ module cvh_tracker #(
       hold_next[rel_trk_reg]  = 1'b0;
     end
 
-    // Wake the successor and the waiters on a freed way
+    // Wake the successor and the waiters on a freed way. A predecessor that
+    // moved to the CompAck table passes its line on to the table entry.
     for (t = 0; t < TRACKERS; t = t + 1) begin
       if (chain_reg[t] && rel_valid_reg && (pred_reg[t*TRK_W+:TRK_W] == rel_trk_reg)) begin
         chain_next[t] = 1'b0;
-        pend_next[t]  = 1'b1;
+        pend_next[t]  = !rel_ack_reg;
+        wack_next[t]  = rel_ack_reg;
       end
-      if (wway_reg[t] && rel_frees_way && (set_reg[t*SET_W+:SET_W] == rel_set_reg)) begin
+      if (wway_reg[t] && (rel_frees_way && (set_reg[t*SET_W+:SET_W] == rel_set_reg)
+                          || ack_free_hold[0] && (set_reg[t*SET_W+:SET_W] == ack_free_set[0+:SET_W])
+                          || ack_free_hold[1] && (set_reg[t*SET_W+:SET_W] == ack_free_set[SET_W+:SET_W]))) begin
         wway_next[t] = 1'b0;
+        pend_next[t] = 1'b1;
+      end
+    end
+
+    // CompAck table waits are levels on the entry valid bits
+    for (t = 0; t < TRACKERS; t = t + 1) begin
+      if (wack_reg[t] && !ack_entry_valid[wack_idx_reg[t*ACK_W+:ACK_W]]) begin
+        wack_next[t] = 1'b0;
         pend_next[t] = 1'b1;
       end
     end
@@ -385,8 +417,9 @@ module cvh_tracker #(
       pend_next[alloc_trk]  = 1'b0;
       wway_next[alloc_trk]  = 1'b0;
       wfree_next[alloc_trk] = 1'b0;
-      wvic_next[alloc_trk]  = !cam_hit && rc_alloc_hit;
+      wvic_next[alloc_trk]  = !cam_hit && !ack_line_hit && rc_alloc_hit;
       hold_next[alloc_trk]  = 1'b0;
+      wack_next[alloc_trk]  = ack_line_wait;
       tail_next             = tail_next & ~cam_match;
     end
   end
@@ -401,6 +434,7 @@ module cvh_tracker #(
       wfree_reg <= {TRACKERS{1'b0}};
       wvic_reg  <= {TRACKERS{1'b0}};
       hold_reg  <= {TRACKERS{1'b0}};
+      wack_reg  <= {TRACKERS{1'b0}};
     end else begin
       valid_reg <= valid_next;
       chain_reg <= chain_next;
@@ -410,6 +444,7 @@ module cvh_tracker #(
       wfree_reg <= wfree_next;
       wvic_reg  <= wvic_next;
       hold_reg  <= hold_next;
+      wack_reg  <= wack_next;
     end
   end
 
@@ -426,6 +461,10 @@ module cvh_tracker #(
         txn_reg[e*TXN_W+:TXN_W]       <= alloc_txn;
         pred_reg[e*TRK_W+:TRK_W]      <= cam_idx;
         wvic_idx_reg[e*VIC_W+:VIC_W]  <= rc_alloc_vic;
+        wack_idx_reg[e*ACK_W+:ACK_W]  <= ack_line_idx;
+      end
+      if (rel_valid_reg && rel_ack_reg && chain_reg[e] && (pred_reg[e*TRK_W+:TRK_W] == rel_trk_reg)) begin
+        wack_idx_reg[e*ACK_W+:ACK_W] <= rel_ack_idx_reg;
       end
       if (res_valid && (res_trk == e[TRK_W-1:0])) begin
         set_reg[e*SET_W+:SET_W]      <= res_set;
@@ -440,6 +479,7 @@ module cvh_tracker #(
   // ==========================================================================
 
   reg [WAYS-1:0] bw_hit;
+  wire [WAYS-1:0] ack_bw_ways;
   reg [WAYS-1:0] bw_ways_reg;
 
   always @* begin : p_busy_ways
@@ -450,6 +490,7 @@ module cvh_tracker #(
         bw_hit = bw_hit | ({{(WAYS - 1) {1'b0}}, 1'b1} << way_reg[t*WAY_W+:WAY_W]);
       end
     end
+    bw_hit = bw_hit | ack_bw_ways;
   end
 
   always @(posedge clk) begin
@@ -467,6 +508,12 @@ module cvh_tracker #(
   // ==========================================================================
 
   wire [TRACKERS-1:0] done;
+  wire [TRACKERS-1:0] ack_only;
+  wire [TRACKERS-1:0] flow_snp_req;
+  wire [TRACKERS-1:0] flow_data_req;
+  wire [TRACKERS-1:0] flow_msg_req;
+  wire [   SLOTS-1:0] ack_taken;
+  wire [   SLOTS-1:0] ack_to_flow = ack_valid & ~ack_taken;
   wire                res_wait = res_wait_way || res_wait_free || res_wait_recall;
 
   cvh_tracker_flow #(
@@ -497,7 +544,7 @@ module cvh_tracker #(
       .snp_sent_trk    (snp_sent_trk),
       .rsp_valid       (rsp_valid),
       .rsp_fwded       (rsp_fwded),
-      .ack_valid       (ack_valid),
+      .ack_valid       (ack_to_flow),
       .rsp_trk         (rsp_trk),
       .drsp_valid      (drsp_valid),
       .drsp_trk        (drsp_trk),
@@ -515,16 +562,23 @@ module cvh_tracker #(
       .wdata_done_trk  (wdata_done_trk),
       .trk_gstate      (trk_gstate),
       .trk_dirty       (trk_dirty),
-      .trk_snp_req     (trk_snp_req),
+      .trk_snp_req     (flow_snp_req),
       .trk_snp_op      (trk_snp_op),
       .trk_snp_targets (trk_snp_targets),
       .trk_rd_req      (trk_rd_req),
-      .trk_data_req    (trk_data_req),
-      .trk_msg_req     (trk_msg_req),
+      .trk_data_req    (flow_data_req),
+      .trk_msg_req     (flow_msg_req),
       .trk_msg_op      (trk_msg_op),
       .done            (done),
+      .ack_only        (ack_only),
       .proto_err_valid (proto_err_valid)
   );
+
+  // Nothing that names a tracker goes out while its previous transaction
+  // waits for CompAck in the table
+  assign trk_snp_req  = flow_snp_req & ~trk_acking;
+  assign trk_data_req = flow_data_req & ~trk_acking;
+  assign trk_msg_req  = flow_msg_req & ~trk_acking;
 
   // ==========================================================================
   // Release
@@ -532,6 +586,24 @@ module cvh_tracker #(
 
   wire              rel_any;
   wire [PICK_W-1:0] rel_idx;
+  wire              ack_room;
+  wire [ ACK_W-1:0] ack_wr_idx;
+
+  // An entry left waiting only for its CompAck releases into the CompAck
+  // table while the table has room, unless the CompAck arrives in that cycle.
+  reg               rel_ack_now;
+
+  always @* begin : p_rel_ack
+    integer j;
+    rel_ack_now = ack_only[rel_idx];
+    for (j = 0; j < SLOTS; j = j + 1) begin
+      if (ack_to_flow[j] && (rsp_trk[j*TRK_W+:TRK_W] == rel_idx)) begin
+        rel_ack_now = 1'b0;
+      end
+    end
+  end
+
+  wire ack_wr_valid = rel_any && rel_ack_now;
 
   /* verilator lint_off PINCONNECTEMPTY */
   cvh_rr_arb #(
@@ -539,7 +611,7 @@ module cvh_tracker #(
   ) u_rel_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .req        (live & done),
+      .req        (live & (done | (ack_only & {TRACKERS{ack_room}}))),
       .advance    (rel_any),
       .grant_valid(rel_any),
       .grant      (),
@@ -550,8 +622,10 @@ module cvh_tracker #(
   always @(posedge clk) begin
     if (!rst_n) begin
       rel_valid_reg <= 1'b0;
+      rel_ack_reg   <= 1'b0;
     end else begin
       rel_valid_reg <= rel_any;
+      rel_ack_reg   <= ack_wr_valid;
     end
   end
 
@@ -560,9 +634,45 @@ module cvh_tracker #(
       rel_trk_reg   <= rel_idx;
       rel_class_reg <= class_reg[rel_idx*CLASS_W+:CLASS_W];
       rel_hold_reg  <= hold_reg[rel_idx];
-      rel_set_reg   <= set_reg[rel_idx*SET_W+:SET_W];
+      rel_set_reg     <= set_reg[rel_idx*SET_W+:SET_W];
+      rel_ack_idx_reg <= ack_wr_idx;
     end
   end
+
+  // ==========================================================================
+  // CompAck table
+  // ==========================================================================
+
+  cvh_tracker_ack #(
+      .TRACKERS(TRACKERS),
+      .ACKS    (ACKS),
+      .SF_SETS (SF_SETS)
+  ) u_ack (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .wr_valid    (ack_wr_valid),
+      .wr_trk      (rel_idx),
+      .wr_la       (la_reg[rel_idx*LA_W+:LA_W]),
+      .wr_hold     (hold_reg[rel_idx]),
+      .wr_set      (set_reg[rel_idx*SET_W+:SET_W]),
+      .wr_way      (way_reg[rel_idx*WAY_W+:WAY_W]),
+      .room        (ack_room),
+      .wr_idx      (ack_wr_idx),
+      .ack_valid   (ack_valid),
+      .ack_trk     (rsp_trk),
+      .ack_taken   (ack_taken),
+      .trk_acking  (trk_acking),
+      .alloc_la    (alloc_la),
+      .line_hit    (ack_line_hit),
+      .line_idx    (ack_line_idx),
+      .bw_set      (bw_set),
+      .bw_ways     (ack_bw_ways),
+      .res_set     (res_set),
+      .res_set_held(ack_set_held),
+      .free_hold   (ack_free_hold),
+      .free_set    (ack_free_set),
+      .entry_valid (ack_entry_valid)
+  );
 
   assign rel_valid = rel_valid_reg;
   assign rel_trk   = rel_trk_reg;

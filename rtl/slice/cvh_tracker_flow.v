@@ -66,6 +66,7 @@ module cvh_tracker_flow #(
     output wire [               TRACKERS-1:0] trk_msg_req,
     output wire [TRACKERS*`CVH_MRSP_OP_W-1:0] trk_msg_op,
     output wire [               TRACKERS-1:0] done,
+    output wire [               TRACKERS-1:0] ack_only,
     output wire                               proto_err_valid
 );
 
@@ -417,8 +418,11 @@ module cvh_tracker_flow #(
   assign proto_err_valid = proto_err_reg;
 
   // An entry is done when nothing is left to send or to wait for
-  assign done = resolved_reg & all_rsp & ~rd_wait_reg & ~rd_req_reg & ~rd_busy_reg
-                & ~data_req_reg & ~msg_req_reg & ~upg_wait_reg & ~comp_wait_reg & ~ack_wait_reg
-                & ~fast_wait_reg;
+  wire [TRACKERS-1:0] sent = resolved_reg & all_rsp & ~rd_wait_reg & ~rd_req_reg & ~rd_busy_reg
+                             & ~data_req_reg & ~msg_req_reg & ~upg_wait_reg & ~comp_wait_reg
+                             & ~fast_wait_reg;
+
+  assign done     = sent & ~ack_wait_reg;
+  assign ack_only = sent & ack_wait_reg;
 
 endmodule
