@@ -41,7 +41,12 @@ module cvh_trk_probe #(
     input logic [             `CVH_TRK_W-1:0]   fg_sent_trk,
     input logic                                 rel_valid,
     input logic [             `CVH_TRK_W-1:0]   rel_trk,
-    input logic [               TRACKERS-1:0]   trk_valid
+    input logic [               TRACKERS-1:0]   trk_valid,
+    input logic                                 m_snp_valid,
+    input logic                                 m_snp_ready,
+    input logic                                 s_rsp_valid,
+    input logic                                 s_rsp_ready,
+    input logic [         `CVH_RSP_SLOTS-1:0]   s_rsp_slot_valid
 );
 
   // ==========================================================================
@@ -107,6 +112,9 @@ module cvh_trk_probe #(
   longint idle_count;
   longint live_sum;
   longint samples;
+  longint snoops;
+  longint rsp_transfers;
+  longint rsp_messages;
 
   function automatic longint later(input longint a, input longint b);
     return (a > b) ? a : b;
@@ -124,6 +132,11 @@ module cvh_trk_probe #(
       cycle   <= cycle + 1;
       samples <= samples + 1;
       live_sum <= live_sum + longint'($countones(trk_valid));
+      if (m_snp_valid && m_snp_ready) snoops <= snoops + 1;
+      if (s_rsp_valid && s_rsp_ready) begin
+        rsp_transfers <= rsp_transfers + 1;
+        rsp_messages  <= rsp_messages + longint'($countones(s_rsp_slot_valid));
+      end
 
       if (s_req_valid && s_req_ready) accepted[{s_req_src, s_req_txn}] = cycle;
 
@@ -235,6 +248,9 @@ module cvh_trk_probe #(
       if (idle_count != 0 && samples != 0)
         $display("PROBE slice %0d release to next allocation %.1f cycles, trackers valid %.1f", slice_id,
                  real'(idle_sum) / idle_count, real'(live_sum) / samples);
+      if (samples != 0)
+        $display("PROBE slice %0d m_snp busy %.2f, s_rsp transfers %.2f per cycle carrying %.2f messages", slice_id,
+                 real'(snoops) / samples, real'(rsp_transfers) / samples, real'(rsp_messages) / samples);
     end
   end
 
@@ -277,5 +293,10 @@ bind cvh_slice cvh_trk_probe #(
     .fg_sent_trk    (fg_sent_trk),
     .rel_valid      (rel_valid),
     .rel_trk        (rel_trk),
-    .trk_valid      (u_tracker.valid_reg)
+    .trk_valid      (u_tracker.valid_reg),
+    .m_snp_valid    (m_snp_valid),
+    .m_snp_ready    (m_snp_ready),
+    .s_rsp_valid    (s_rsp_valid),
+    .s_rsp_ready    (s_rsp_ready),
+    .s_rsp_slot_valid(s_rsp_slot_valid)
 );

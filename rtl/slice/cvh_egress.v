@@ -101,8 +101,8 @@ module cvh_egress #(
   // Output arbitration
   // ==========================================================================
 
-  // The fast Grant always wins. Tracker and ingress messages alternate when
-  // both wait.
+  // A fast Grant offer takes the cycle, even one that is refused. Tracker and
+  // ingress messages alternate when both wait.
   reg                 ing_last_reg;
 
   wire                out_open = !out_valid_reg || m_rsp_ready;
@@ -112,8 +112,8 @@ module cvh_egress #(
   wire                fast_ok = fg_valid && !trk_acking[fg_trk];
   wire                take_fast = fast_ok && out_open;
   wire                both = trk_ready && ing_msg_valid;
-  wire                take_trk = out_open && !fast_ok && trk_ready && (!both || ing_last_reg);
-  wire                take_ing = out_open && !fast_ok && ing_msg_valid && (!both || !ing_last_reg);
+  wire                take_trk = out_open && !fg_valid && trk_ready && (!both || ing_last_reg);
+  wire                take_ing = out_open && !fg_valid && ing_msg_valid && (!both || !ing_last_reg);
 
   wire                pick_open = !pick_valid_reg || take_trk;
   wire                pick_load = arb_valid && pick_open;
@@ -132,11 +132,14 @@ module cvh_egress #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      pick_valid_reg    <= 1'b0;
-      pick_trk_reg      <= {TRK_W{1'b0}};
-      pick_wdata_go_reg <= 1'b0;
+      pick_valid_reg <= 1'b0;
     end else if (pick_open) begin
-      pick_valid_reg    <= arb_valid;
+      pick_valid_reg <= arb_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pick_open) begin
       pick_trk_reg      <= arb_idx;
       pick_wdata_go_reg <= |(arb_grant & trk_wdata_go);
     end
@@ -171,58 +174,53 @@ module cvh_egress #(
   reg  [`CVH_CLASS_W-1:0] out_class_reg;
   reg  [   `CVH_LA_W-1:0] out_la_reg;
 
+  // One index selects the tracker fields for either source
+  wire [       TRK_W-1:0] load_trk = fg_valid ? fg_trk : pick_trk_reg;
+  wire [ `CVH_CORE_W-1:0] load_tgt = trk_src[load_trk*`CVH_CORE_W+:`CVH_CORE_W];
+  wire [  `CVH_TXN_W-1:0] load_txn = trk_txn[load_trk*`CVH_TXN_W+:`CVH_TXN_W];
+
   always @(posedge clk) begin
     if (!rst_n) begin
       out_valid_reg    <= 1'b0;
       out_from_trk_reg <= 1'b0;
       out_fast_reg     <= 1'b0;
       out_wdata_go_reg <= 1'b0;
-      out_trk_reg      <= {TRK_W{1'b0}};
-      out_opcode_reg   <= {OP_W{1'b0}};
-      out_tgt_reg      <= {`CVH_CORE_W{1'b0}};
-      out_txn_reg      <= {`CVH_TXN_W{1'b0}};
-      out_htid_reg     <= {`CVH_HTID_W{1'b0}};
-      out_dirty_reg    <= 1'b0;
-      out_class_reg    <= {`CVH_CLASS_W{1'b0}};
-      out_la_reg       <= {`CVH_LA_W{1'b0}};
-    end else if (take_fast) begin
+    end else if (take_fast || take_trk || take_ing) begin
       out_valid_reg    <= 1'b1;
-      out_from_trk_reg <= 1'b0;
-      out_fast_reg     <= 1'b1;
-      out_wdata_go_reg <= 1'b0;
-      out_trk_reg      <= fg_trk;
-      out_opcode_reg   <= `CVH_MRSP_GRANT;
-      out_tgt_reg      <= trk_src[fg_trk*`CVH_CORE_W+:`CVH_CORE_W];
-      out_txn_reg      <= trk_txn[fg_trk*`CVH_TXN_W+:`CVH_TXN_W];
-      out_htid_reg     <= {`CVH_HTID_TRK, fg_trk};
-      out_dirty_reg    <= 1'b0;
-      out_class_reg    <= {`CVH_CLASS_W{1'b0}};
-    end else if (take_trk) begin
-      out_valid_reg    <= 1'b1;
-      out_from_trk_reg <= 1'b1;
-      out_fast_reg     <= 1'b0;
-      out_wdata_go_reg <= pick_wdata_go_reg;
-      out_trk_reg      <= pick_trk_reg;
-      out_opcode_reg   <= pick_op;
-      out_tgt_reg      <= trk_src[pick_trk_reg*`CVH_CORE_W+:`CVH_CORE_W];
-      out_txn_reg      <= trk_txn[pick_trk_reg*`CVH_TXN_W+:`CVH_TXN_W];
-      out_htid_reg     <= {pick_kind, pick_entry};
-      out_dirty_reg    <= pick_dirty;
-      out_class_reg    <= {`CVH_CLASS_W{1'b0}};
-      out_la_reg       <= trk_la[pick_trk_reg*`CVH_LA_W+:`CVH_LA_W];
-    end else if (take_ing) begin
-      out_valid_reg    <= 1'b1;
-      out_from_trk_reg <= 1'b0;
-      out_fast_reg     <= 1'b0;
-      out_wdata_go_reg <= 1'b0;
-      out_opcode_reg   <= ing_msg_op;
-      out_tgt_reg      <= ing_msg_tgt;
-      out_txn_reg      <= ing_msg_txn;
-      out_htid_reg     <= {`CVH_HTID_W{1'b0}};
-      out_dirty_reg    <= 1'b0;
-      out_class_reg    <= ing_class;
+      out_from_trk_reg <= take_trk;
+      out_fast_reg     <= take_fast;
+      out_wdata_go_reg <= take_trk && pick_wdata_go_reg;
     end else if (m_rsp_ready) begin
       out_valid_reg <= 1'b0;
+    end
+  end
+
+  // Message fields, read only with out_valid_reg
+  always @(posedge clk) begin
+    if (take_fast) begin
+      out_trk_reg    <= fg_trk;
+      out_opcode_reg <= `CVH_MRSP_GRANT;
+      out_tgt_reg    <= load_tgt;
+      out_txn_reg    <= load_txn;
+      out_htid_reg   <= {`CVH_HTID_TRK, fg_trk};
+      out_dirty_reg  <= 1'b0;
+      out_class_reg  <= {`CVH_CLASS_W{1'b0}};
+    end else if (take_trk) begin
+      out_trk_reg    <= pick_trk_reg;
+      out_opcode_reg <= pick_op;
+      out_tgt_reg    <= load_tgt;
+      out_txn_reg    <= load_txn;
+      out_htid_reg   <= {pick_kind, pick_entry};
+      out_dirty_reg  <= pick_dirty;
+      out_class_reg  <= {`CVH_CLASS_W{1'b0}};
+      out_la_reg     <= trk_la[pick_trk_reg*`CVH_LA_W+:`CVH_LA_W];
+    end else if (take_ing) begin
+      out_opcode_reg <= ing_msg_op;
+      out_tgt_reg    <= ing_msg_tgt;
+      out_txn_reg    <= ing_msg_txn;
+      out_htid_reg   <= {`CVH_HTID_W{1'b0}};
+      out_dirty_reg  <= 1'b0;
+      out_class_reg  <= ing_class;
     end
   end
 

@@ -141,22 +141,27 @@ module cvh_snoop #(
   always @(posedge clk) begin
     if (!rst_n) begin
       pick_valid_reg  <= 1'b0;
-      pick_trk_reg    <= {TRK_W{1'b0}};
       vpick_valid_reg <= 1'b0;
-      vpick_vic_reg   <= {VIC_W{1'b0}};
       vic_last_reg    <= 1'b0;
     end else begin
       if (pick_open) begin
         pick_valid_reg <= arb_valid;
-        pick_trk_reg   <= arb_idx;
       end
       if (vpick_open) begin
         vpick_valid_reg <= varb_valid;
-        vpick_vic_reg   <= varb_idx;
       end
       if (both && (take_trk || take_vic)) begin
         vic_last_reg <= take_vic;
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pick_open) begin
+      pick_trk_reg <= arb_idx;
+    end
+    if (vpick_open) begin
+      vpick_vic_reg <= varb_idx;
     end
   end
 
@@ -172,26 +177,27 @@ module cvh_snoop #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      out_valid_reg    <= 1'b0;
-      out_vic_reg      <= 1'b0;
-      out_trk_reg      <= {TRK_W{1'b0}};
-      out_opcode_reg   <= {`CVH_SNP_OP_W{1'b0}};
-      out_la_reg       <= {`CVH_LA_W{1'b0}};
-      out_targets_reg  <= {`CVH_CORES{1'b0}};
-      out_fwd_core_reg <= {`CVH_CORE_W{1'b0}};
-      out_fwd_txn_reg  <= {`CVH_TXN_W{1'b0}};
+      out_valid_reg <= 1'b0;
+      out_vic_reg   <= 1'b0;
     end else if (take_vic) begin
-      out_valid_reg    <= 1'b1;
-      out_vic_reg      <= 1'b1;
+      out_valid_reg <= 1'b1;
+      out_vic_reg   <= 1'b1;
+    end else if (out_open) begin
+      out_valid_reg <= take_trk;
+      out_vic_reg   <= 1'b0;
+    end
+  end
+
+  // Snoop fields, read only with out_valid_reg
+  always @(posedge clk) begin
+    if (take_vic) begin
       out_trk_reg      <= vpick_vic_reg;
       out_opcode_reg   <= `CVH_SNP_RECALL;
       out_la_reg       <= vic_la[vpick_vic_reg*`CVH_LA_W+:`CVH_LA_W];
       out_targets_reg  <= vic_snp_targets[vpick_vic_reg*`CVH_CORES+:`CVH_CORES];
       out_fwd_core_reg <= {`CVH_CORE_W{1'b0}};
       out_fwd_txn_reg  <= {`CVH_TXN_W{1'b0}};
-    end else if (out_open) begin
-      out_valid_reg    <= take_trk;
-      out_vic_reg      <= 1'b0;
+    end else if (take_trk) begin
       out_trk_reg      <= pick_trk_reg;
       out_opcode_reg   <= trk_snp_op[pick_trk_reg*`CVH_SNP_OP_W+:`CVH_SNP_OP_W];
       out_la_reg       <= trk_la[pick_trk_reg*`CVH_LA_W+:`CVH_LA_W];
@@ -315,17 +321,20 @@ module cvh_snoop #(
       rsp_valid_reg <= {SLOTS{1'b0}};
       rsp_fwded_reg <= {SLOTS{1'b0}};
       ack_valid_reg <= {SLOTS{1'b0}};
-      rsp_trk_reg <= {(SLOTS * TRK_W) {1'b0}};
       vic_rsp_valid_reg <= {SLOTS{1'b0}};
       proto_err_reg <= 1'b0;
     end else begin
       rsp_valid_reg <= rsp_valid_next;
       rsp_fwded_reg <= rsp_fwded_next;
       ack_valid_reg <= ack_valid_next;
-      rsp_trk_reg <= rsp_trk_next;
       vic_rsp_valid_reg <= vic_rsp_valid_next;
       proto_err_reg <= proto_err_next;
     end
+  end
+
+  // Read only with the slot valid bits
+  always @(posedge clk) begin
+    rsp_trk_reg <= rsp_trk_next;
   end
 
   assign rsp_valid       = rsp_valid_reg;

@@ -428,24 +428,26 @@ module cvh_tracker #(
     if (!rst_n) begin
       valid_reg <= {TRACKERS{1'b0}};
       chain_reg <= {TRACKERS{1'b0}};
-      tail_reg  <= {TRACKERS{1'b0}};
       pend_reg  <= {TRACKERS{1'b0}};
       wway_reg  <= {TRACKERS{1'b0}};
       wfree_reg <= {TRACKERS{1'b0}};
       wvic_reg  <= {TRACKERS{1'b0}};
-      hold_reg  <= {TRACKERS{1'b0}};
       wack_reg  <= {TRACKERS{1'b0}};
     end else begin
       valid_reg <= valid_next;
       chain_reg <= chain_next;
-      tail_reg  <= tail_next;
       pend_reg  <= pend_next;
       wway_reg  <= wway_next;
       wfree_reg <= wfree_next;
       wvic_reg  <= wvic_next;
-      hold_reg  <= hold_next;
       wack_reg  <= wack_next;
     end
+  end
+
+  // The tail and hold bits are read only with the entry's valid bit
+  always @(posedge clk) begin
+    tail_reg <= tail_next;
+    hold_reg <= hold_next;
   end
 
   // Entry fields
