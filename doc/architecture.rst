@@ -217,6 +217,8 @@ Signal                  Width     Meaning
 ``trk_msg_req``         64        an ``m_rsp`` message is waiting
 ``trk_msg_op``          64 x 3    its opcode (Grant, CompUpgrade, Comp,
                                   WriteDataGo)
+``trk_acking``          64        the previous transaction of the tracker
+                                  waits for CompAck in the CompAck table
 ======================  ========  =========================================
 
 Units report service with the pulses in the following table.
@@ -265,6 +267,179 @@ words, four 8-bit check fields and one poison bit. Each check field is a
 SECDED code over its word and the poison bit, so an upset of the poison bit
 is corrected like any other. Reads return data two cycles after the
 request, decoded, with poison and error flags.
+
+Ingress
+=======
+
+Each request class has an input buffer (``cvh_fifo``) whose depth equals the
+initial credits of the class, so a credited request always finds a slot and
+``s_req_ready`` stays high. An accepted request is registered, checked for
+its class and slice, and passed straight to allocation when its class buffer
+is empty. Allocation takes one class head per cycle, picks a free tracker
+round-robin and registers the allocation. A credit is returned two cycles
+after its request leaves the buffer. The read class may take a tracker only
+while the free trackers outnumber the unmet minimums of the other classes,
+which sets aside up to seven trackers (write-evict 4, atomic 1, I/O 2) when
+those classes hold none.
+
+Under the throughput mix the read class waits at the head of its buffer for
+a tracker, so its credits stay in the slice. The credit loop itself is
+about four cycles, well inside the eight read credits, and the credits were
+not changed.
+
+Tracker
+=======
+
+A tracker entry lives from allocation to release. Allocation writes the
+request fields and runs the hazard compare against the youngest live entry
+of the line (the tail bit) and against the CompAck table. An entry with no
+hazard is offered to P0 in the next cycle. An entry with a hazard waits for
+its predecessor, for a CompAck table entry, for a recalling victim entry or
+for a way, and each wait ends in a replay through the round-robin ``rep``
+candidate. The flow flags in ``cvh_tracker_flow`` track snoops, responses,
+the memory read, CompData, ``m_rsp`` messages and CompAck, and one entry
+per cycle is released.
+
+CompAck table
+-------------
+
+An entry whose only remaining wait is CompAck (completion sent, every snoop
+response in, no read or message pending) is released into the CompAck table
+(``cvh_tracker_ack``, 16 entries) when the table has room and the CompAck
+does not arrive in that cycle. The table entry keeps the tracker number, the
+line and the held way. The tracker is freed at once and may be allocated
+again. The following rules keep the port behaviour of a tracker that waits
+for its own CompAck.
+
+* A request to the line of a table entry waits for that entry to free, so a
+  later request to the line is still looked up only after the CompAck.
+* A successor chained behind an entry that moves to the table is passed on
+  to the table entry.
+* The table entry keeps its way in the busy-way query and in the set-held
+  check of a wait for a way. Waiters on the set wake when it frees.
+* ``trk_acking`` marks the trackers with a table entry. For these trackers
+  the tracker holds back ``trk_snp_req``, ``trk_data_req`` and
+  ``trk_msg_req``, and the egress refuses a fast Grant, which then goes out
+  through the message path. A new transaction of the tracker may be looked
+  up and read memory, but names its htid on no port before the previous
+  CompAck has arrived. A CompAck that names a tracker with a table entry
+  therefore belongs to that entry.
+
+A lost CompAck no longer times out its own transaction once it is in the
+table. It is reported as a timeout of the next transaction of that tracker
+that has to send, or of the next request to its line.
+
+Tracker life by phase
+---------------------
+
+The probe ``dv/top/cvh_trk_probe.sv`` is bound into the top-level testbench
+only. With the plusarg ``+trk_probe`` it prints, per slice, the mean cycles
+of each phase per opcode and snoop-filter state at lookup. The phases end at
+the lookup result, the last snoop sent, the last snoop response, the last
+completion or CompData beat sent, CompAck, and release. The queue column is
+the time from ``s_req`` to allocation and is not part of the life.
+
+The figures below were taken by ``make test`` (test ``throughput_hop4``,
+the throughput scenario at 4-cycle hops with no held snoop responses), as
+the sum of all eight slices over the whole run. Before the CompAck table the
+mean life per phase was as given in the following table.
+
+==========  ==  ======  =====  ======  =====  ====  =====  ====  ===  =====
+Opcode      SF  Count   Queue  Lookup  Snoop  Resp  Send   Ack   Rel  Life 
+==========  ==  ======  =====  ======  =====  ====  =====  ====  ===  =====
+ReadShared  I   5,352   10.0   6.2     0.0    0.0   188.0  13.6  2.5  210.2
+ReadShared  S   439     10.4   6.1     3.2    47.0  0.0    3.7   2.2  62.1
+ReadShared  O   12,937  10.2   6.1     3.1    42.2  0.0    3.7   2.1  57.3
+ReadShared  U   14,467  10.1   6.1     3.1    36.1  0.0    3.7   2.2  51.3
+ReadUnique  I   3,656   10.3   6.2     0.0    0.0   187.5  12.9  2.5  209.0
+ReadUnique  O   8,628   10.2   6.1     50.7   42.7  0.0    3.9   2.2  105.7
+ReadUnique  U   9,556   10.1   6.1     3.1    35.9  0.0    3.7   2.1  51.0
+MakeUnique  O   806     10.1   6.1     3.1    43.4  4.0    42.5  2.5  101.8
+WriteBack   O   333     2.0    6.1     0.0    0.0   19.1   0.0   2.9  28.1
+WriteBack   U   647     2.0    6.1     0.0    0.0   19.1   0.0   2.9  28.1
+Evict       O   809     2.0    6.1     0.0    0.0   3.0    0.0   2.9  12.1
+all             58,121  9.9    6.1     9.8    31.8  29.5   5.6   2.2  85.1
+==========  ==  ======  =====  ======  =====  ====  =====  ====  ===  =====
+
+With the CompAck table the mean life per phase is as given in the following
+table.
+
+==========  ==  ======  =====  ======  =====  ====  =====  ====  ===  =====
+Opcode      SF  Count   Queue  Lookup  Snoop  Resp  Send   Ack   Rel  Life 
+==========  ==  ======  =====  ======  =====  ====  =====  ====  ===  =====
+ReadShared  I   5,392   9.8    6.2     0.0    0.0   188.2  0.0   2.8  197.2
+ReadShared  S   390     10.4   6.1     4.6    50.0  0.0    0.5   2.8  64.0
+ReadShared  O   13,245  10.1   6.1     4.2    44.8  0.0    0.5   2.8  58.5
+ReadShared  U   14,661  9.9    6.1     4.1    38.4  0.0    0.5   2.8  51.9
+ReadUnique  I   3,605   9.9    6.2     0.0    0.0   187.4  0.0   2.8  196.5
+ReadUnique  O   8,812   10.1   6.1     54.9   45.6  0.0    0.6   2.8  110.1
+ReadUnique  U   10,007  10.0   6.1     4.2    38.8  0.0    0.5   2.8  52.5
+MakeUnique  O   853     10.3   6.1     4.0    48.0  4.1    0.0   3.3  65.4
+WriteBack   O   354     2.0    6.1     0.0    0.0   20.2   0.0   3.1  29.4
+WriteBack   U   658     2.0    6.0     0.0    0.0   19.6   0.0   3.1  28.8
+Evict       O   957     2.0    6.1     0.0    0.0   3.6    0.0   3.2  12.9
+all             59,407  9.7    6.1     11.1   34.0  28.9   0.4   2.8  83.4
+==========  ==  ======  =====  ======  =====  ====  =====  ====  ===  =====
+
+The CompAck wait leaves the life of a tracker (5.6 cycles on average, 13 on
+a miss and 43 on a MakeUnique), and the mean life falls from 85.1 to 83.4
+cycles. The slowest slice accepts 0.680 requests per cycle against 0.671
+before, and the target of 0.9 is missed. This scenario's mix is 84 % hits
+to lines held by other cores, so most requests need a snoop and two ``s_rsp``
+messages. Its ``s_rsp`` lane carries about one transfer a cycle
+with 1.3 messages, and the snoop and response phases of a hit (about 45
+cycles against 12 for the hops) are waits in the crossbar for that lane.
+With every transfer packed with two messages (``--pack 1.0``) and memory
+without jitter, the slowest slice reaches 0.863 (0.846 before), and
+``m_snp`` then becomes the busy lane. About 54 of 64 trackers are valid on
+average in both runs, close to the 57 that the class minimums leave to the
+read class while the write-evict class holds none.
+
+Area
+----
+
+The following changes were made against the synthesis figures of section
+`Timing`_.
+
+* ``tail_reg`` and ``hold_reg`` lose their reset. Both are read only with the
+  entry's valid bit.
+* The egress reads ``trk_src`` and ``trk_txn`` through one index, the fast
+  Grant's when one is offered and the picked tracker's otherwise, instead of
+  one 64-to-1 multiplexer per source.
+* The message and snoop output registers, the pick indices and the response
+  tracker numbers in the egress and the snoop sender lose their reset. Each
+  is read only with its valid bit.
+
+The CompAck table adds 16 entries of line, tracker, set and way with their
+compares, and five bits per tracker for the table wait.
+
+The following structures were kept.
+
+* Line address, set, way and predecessor stay in flops, because every entry
+  compares them in every cycle (hazard compare, busy-way query, wake-ups).
+* The snoop targets (64 x 32 bits) are read by the snoop sender alone, by
+  index, and are the first candidate for a ``cvh_ram_1r1w`` register file.
+  They stay in flops because the second-phase targets are written by every
+  entry whose first-phase responses complete, several in one cycle. Moving
+  them needs the SnpUniqueFwd target rebuilt from the forwarder field in the
+  snoop sender.
+* The 64-to-1 multiplexers of ``trk_la``, ``trk_src`` and ``trk_txn`` in the
+  snoop sender, the egress, the CompData sender and the memory port serve
+  different trackers in the same cycle and cannot be shared.
+
+Egress
+======
+
+The ``m_rsp`` output register takes, in order of priority, the fast Grant
+offered by P4, then tracker messages and ingress messages in turn. The
+tracker messages (Grant, CompUpgrade, Comp, WriteDataGo) are picked
+round-robin into a pick register one cycle ahead, and a picked tracker stays
+out of the arbiter until its ``msg_sent``. A WriteDataGo waits in the pick
+register until a victim entry is offered. The ingress messages (RetryAck,
+Comp for a bad request, PCrdGrant) come from a four-entry queue in the
+ingress. A fast Grant offer takes the output cycle even when it is refused
+for a tracker marked in ``trk_acking``. At most one message leaves per
+cycle.
 
 Snoop filter
 ============

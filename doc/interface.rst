@@ -382,10 +382,11 @@ CompData, AtomicData, or Grant followed by CompData. WriteDataGo is not a
 completion. The requester sends CompAck, quoting the ``htid`` of the
 completion, after CompData (including CompData that follows a Grant and
 CompData forwarded by another core) and after CompUpgrade. Comp and
-AtomicData need no CompAck. The home frees the tracker once the completion
-has gone out, every snoop response has arrived and the CompAck, if one is
+AtomicData need no CompAck. A transaction ends once its completion has
+gone out, every snoop response has arrived and the CompAck, if one is
 needed, has arrived. A later request to the same line is looked up only
-after that.
+after that, and no message of another transaction names its ``htid``
+before then.
 
 Snoops
 ------
@@ -458,8 +459,9 @@ Ordering and races
 ------------------
 
 Two requests to one line are served in the order the slice accepted them.
-The later one is looked up only after the earlier one has freed its
-tracker. Requests to different lines are unordered. The outcome of each race
+The later one is looked up only after the earlier one has ended
+(section `Completions and acknowledgements`_). Requests to different lines
+are unordered. The outcome of each race
 follows from the transaction table, as follows.
 
 * WriteBack crossing a snoop. The core answers from its writeback buffer. If
