@@ -328,6 +328,8 @@ module cvh_tracker #(
 
   always @* begin : p_entry_next
     integer t;
+    integer j;
+    reg     way_freed;
     valid_next = valid_reg;
     chain_next = chain_reg;
     tail_next  = tail_reg;
@@ -353,9 +355,13 @@ module cvh_tracker #(
         pend_next[t]  = !rel_ack_reg;
         wack_next[t]  = rel_ack_reg;
       end
-      if (wway_reg[t] && (rel_frees_way && (set_reg[t*SET_W+:SET_W] == rel_set_reg)
-                          || ack_free_hold[0] && (set_reg[t*SET_W+:SET_W] == ack_free_set[0+:SET_W])
-                          || ack_free_hold[1] && (set_reg[t*SET_W+:SET_W] == ack_free_set[SET_W+:SET_W]))) begin
+      way_freed = rel_frees_way && (set_reg[t*SET_W+:SET_W] == rel_set_reg);
+      for (j = 0; j < SLOTS; j = j + 1) begin
+        if (ack_free_hold[j] && (set_reg[t*SET_W+:SET_W] == ack_free_set[j*SET_W+:SET_W])) begin
+          way_freed = 1'b1;
+        end
+      end
+      if (wway_reg[t] && way_freed) begin
         wway_next[t] = 1'b0;
         pend_next[t] = 1'b1;
       end
