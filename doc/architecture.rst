@@ -411,7 +411,14 @@ The following changes were made against the synthesis figures of section
   is read only with its valid bit.
 
 The CompAck table adds 16 entries of line, tracker, set and way with their
-compares, and five bits per tracker for the table wait.
+compares, the ``trk_acking`` vector and five bits per tracker for the table
+wait, about 1,400 flops in all.
+
+``make synth`` of the design with these changes gives 283,169 standard cells
+and 38,147 flops per slice at 256 sets, with a worst setup slack of
++581 ps. That run flattens the slice, so it gives no figure per unit, and
+the unit figures of section `Timing`_ come from an earlier design. The
+change of each unit has therefore not been measured on its own.
 
 The following structures were kept.
 
