@@ -46,6 +46,11 @@ constexpr int kMakeUnique    = 2;
 constexpr int kWriteBack     = 3;
 constexpr int kEvict         = 4;
 
+// Far atomics and protocol-error stimulus
+constexpr int kAtomic        = 5;
+constexpr int kClassAtomic   = 2;
+constexpr int kAtomicData    = 1;
+
 // Request classes
 constexpr int kClassRead     = 0;
 constexpr int kClassWrEvict  = 1;
@@ -112,12 +117,23 @@ struct Request {
   int      source = 0;
   int      txn    = 0;
   bool     resv   = false;
+
+  // Atomic fields, and a slice that overrides the address hash
+  int      atop    = 0;
+  int      atsize  = 0;
+  int      offset  = 0;
+  uint64_t operand = 0;
+  uint64_t compare = 0;
+  int      route   = -1;
 };
 
 struct InResponse {
   int opcode = 0;
   int htid   = 0;
   int source = 0;
+
+  // Sent on purpose to a tracker that does not expect it
+  bool stray = false;
 };
 
 struct InData {
@@ -159,6 +175,9 @@ struct OutData {
   bool     poison[2] = {false, false};
   int      slice     = 0;
   int      from_core = -1;
+
+  // AtomicData: one beat, old value in word 0
+  bool     atomic    = false;
 };
 
 // ----------------------------------------------------------------------------
@@ -261,6 +280,14 @@ struct Backing {
   std::unordered_set<uint64_t>           write_errors;
   std::unordered_map<uint64_t, int>      transient_errors;
   LineData read(uint64_t line) const;
+
+  // Error stimulus and address counts
+  std::unordered_set<uint64_t>           decode_errors;
+  std::unordered_map<uint64_t, int>      transient_write_errors;
+  std::unordered_map<uint64_t, int>      poison_beats;
+  std::unordered_map<uint64_t, int>      reads_of;
+  std::unordered_map<uint64_t, int>      writes_of;
+  int  beats_poisoned(uint64_t line) const;
 };
 
 class Memory {
@@ -283,6 +310,7 @@ class Memory {
     LineData data;
     bool     error;
     uint64_t order;
+    int      resp[2];
   };
   struct Write {
     int      id;
@@ -291,6 +319,8 @@ class Memory {
     LineData data;
     bool     poison;
     uint64_t due;
+    int      poison_beats;
+    int      resp;
   };
 
   std::vector<Read>  reads_;
@@ -299,6 +329,8 @@ class Memory {
   int                w_beat_      = 0;
   LineData           w_data_{};
   bool               w_poison_    = false;
+  int                w_poison_beats_ = 0;
+  std::deque<int>    early_w_beats_;
   std::vector<Write> responses_;
   int                r_active_    = -1;
   int                b_active_    = -1;
@@ -319,7 +351,7 @@ enum class CacheState { I, S, E, O, M };
 const char* cache_state_name(CacheState state);
 
 struct Operation {
-  enum Kind { Load, LoadAhead, Store, Fence, Wait, WaitUntil, Flush, Signal, Await, Stop };
+  enum Kind { Load, LoadAhead, Store, Fence, Wait, WaitUntil, Flush, Signal, Await, Stop, Atomic, Raw };
   Kind     kind   = Stop;
   uint64_t line   = 0;
   int      word   = 0;
@@ -327,6 +359,13 @@ struct Operation {
   int      count  = 0;
   int      tag    = -1;
   int      opcode = 0;
+
+  // Atomic operation (value is the operand) and raw requests
+  int      atop    = 0;
+  int      atsize  = 0;
+  int      offset  = 0;
+  uint64_t compare = 0;
+  int      route   = -1;
 };
 
 struct LoadResult {
@@ -373,6 +412,12 @@ class Core {
     bool     had_copy    = false;
     int      load_tag    = -1;
     int      load_word   = -1;
+
+    // Atomic or raw request, answered by AtomicData or Comp without CompAck
+    bool     atomic      = false;
+    bool     raw         = false;
+    Request  sent;
+    int      atomic_tag  = -1;
   };
 
   void reset(int index);
@@ -397,6 +442,10 @@ class Core {
   std::function<void(Core&)> refill;
   uint64_t                done_cycle = 0;
 
+  // Results of atomics (value, tag) and of raw requests
+  std::vector<LoadResult> atomics;
+  int                     raw_comps = 0;
+
  private:
   bool execute(const Operation& operation);
   void run_store_buffer();
@@ -405,6 +454,7 @@ class Core {
   bool permission_pending() const;
   void process_snoop(const Snoop& snoop);
   bool issue(int opcode, uint64_t line, int load_tag = -1, int load_word = -1);
+  void issue_special(const Operation& operation);
   int  allocate_txn();
   void install(uint64_t line, CacheState state, const LineData& data, bool poison);
   void make_room(uint64_t keep);
@@ -551,12 +601,40 @@ class Reference {
   struct Shadow {
     LineData data{};
     bool     poison = false;
+    int      beats  = 3;
   };
   std::unordered_map<uint64_t, Shadow> shadow;
   Shadow& shadow_of(uint64_t line);
 
+  // Memory errors, far atomics, I/O accesses and set recovery
+  struct IoBytes {
+    std::array<uint8_t, 64> bytes{};
+    uint64_t                mask = 0;
+  };
+  int      mem_retry = 1;
+  bool     check_retries = false;
+  std::set<uint64_t> failed_lines[kSlices];
+  bool     poison_all[kSlices] = {};
+  uint64_t poison_all_at[kSlices] = {};
+  int      expected_read_failures = 0;
+  int      expected_read_recoveries = 0;
+  int      expected_write_failures = 0;
+  int      expected_write_recoveries = 0;
+  int      expected_table_full = 0;
+  int      strays = 0;
+  std::vector<std::pair<uint64_t, uint64_t>> lifetimes;
+  std::vector<uint64_t> recovery_cycles;
+  void on_mem_read_done(int slice, uint64_t line, int slverr_beats, int decerr_beats);
+  void on_mem_write_response(int slice, uint64_t line, int resp);
+  void on_atomic_data(int slice, const OutData& beat);
+  void io_write_begin(int tag, uint64_t line, const IoBytes& write);
+  void io_write_end(int tag);
+  bool io_read_check(uint64_t line, int beat, const uint8_t* bytes, uint32_t mask, bool slverr, std::string& why);
+  static LineData merge(const LineData& data, const IoBytes& write);
+  static uint64_t atomic_result(int atop, int atsize, uint64_t old_value, uint64_t operand, uint64_t compare);
+
  private:
-  enum Reply { kReplyMemory, kReplyGrant, kReplyForward, kReplyUpgrade, kReplyWriteBack, kReplyComp };
+  enum Reply { kReplyMemory, kReplyGrant, kReplyForward, kReplyUpgrade, kReplyWriteBack, kReplyComp, kReplyAtomic };
   struct Directory {
     int      state   = kDirI;
     uint32_t present = 0;
@@ -592,6 +670,19 @@ class Reference {
     uint64_t grant_cycle  = 0;
     Directory next;
     bool     idle_slice   = false;
+
+    // Memory read outcome, atomic progress and protocol-error requests
+    int      read_slverr  = 0;
+    int      read_decerr  = 0;
+    int      read_attempts = 0;
+    bool     protocol     = false;
+    uint32_t unique_mask  = 0;
+    uint32_t unique_wait  = 0;
+    bool     unique_sent  = false;
+    bool     snoop_data   = false;
+    LineData snooped{};
+    bool     snooped_poison = false;
+    bool     atomic_sent  = false;
   };
   using TransactionPtr = std::shared_ptr<Transaction>;
   struct LineState {
@@ -602,7 +693,34 @@ class Reference {
     bool     recalling   = false;
     uint64_t quiet_since = 0;
     int      writes_open = 0;
+
+    // Writes being retried, I/O writes not yet seen, I/O traffic on the line
+    std::deque<std::pair<LineData, bool>> retrying;
+    std::deque<int>                       retry_attempts;
+    std::deque<std::pair<int, IoBytes>>   io_pending;
+    bool     io = false;
+    bool     parked = false;
+    bool     retry_due = false;
   };
+  struct IoSnoop {
+    uint64_t line    = 0;
+    int      opcode  = 0;
+    uint32_t wait    = 0;
+  };
+  struct Recovery {
+    int      set     = 0;
+    uint32_t wait    = 0;
+    uint64_t started = 0;
+  };
+  std::map<std::pair<int, int>, IoSnoop>  io_snoops_;
+  std::map<std::pair<int, int>, Recovery> recoveries_;
+  void commit_io(uint64_t line, LineState& state);
+  bool matches_io(uint64_t line, const LineData& data);
+  void on_invalidate_set(const Snoop& snoop);
+  void recovery_response(int slice, int htid, int source, const InData* data);
+  void io_snoop(const Snoop& snoop, LineState& state);
+  bool io_response(int slice, int htid, int source, const InData* data);
+  bool expected_poison(const Transaction& t, int beat) const;
   struct Recall {
     uint64_t line    = 0;
     int      slice   = 0;
@@ -668,6 +786,10 @@ struct Environment {
   void fail(const char* format, ...) __attribute__((format(printf, 2, 3)));
   void flag(const char* format, ...) __attribute__((format(printf, 2, 3)));
   void note(const char* format, ...) __attribute__((format(printf, 2, 3)));
+
+  // I/O and register port models, driven before and sampled after each evaluation
+  std::vector<std::function<void(Vcvh_top*)>> io_drive;
+  std::vector<std::function<void(Vcvh_top*)>> io_sample;
 };
 
 extern Environment* env;

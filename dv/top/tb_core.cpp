@@ -170,8 +170,42 @@ bool Core::execute(const Operation& operation) {
       return env->signals.count(operation.count) != 0;
     case Operation::Stop:
       return false;
+
+    // Atomic and raw requests wait for the line to be free of this core's traffic
+    case Operation::Atomic:
+    case Operation::Raw:
+      if (line_busy(operation.line) || stores_.count(operation.line) || outstanding_count() >= config.outstanding) return false;
+      issue_special(operation);
+      return true;
   }
   return false;
+}
+
+void Core::issue_special(const Operation& operation) {
+  int     txn = allocate_txn();
+  Request request;
+  request.opcode  = operation.kind == Operation::Atomic ? kAtomic : operation.opcode;
+  request.line    = operation.line;
+  request.source  = index;
+  request.txn     = txn;
+  request.atop    = operation.atop;
+  request.atsize  = operation.atsize;
+  request.offset  = operation.offset;
+  request.operand = operation.value;
+  request.compare = operation.compare;
+  request.route   = operation.route;
+  Outstanding entry;
+  entry.opcode     = request.opcode;
+  entry.line       = operation.line;
+  entry.slice      = operation.route >= 0 ? operation.route : line_slice(operation.line);
+  entry.issued     = clock_;
+  entry.atomic     = operation.kind == Operation::Atomic;
+  entry.raw        = operation.kind == Operation::Raw;
+  entry.sent       = request;
+  entry.atomic_tag = operation.tag;
+  outstanding_[txn] = entry;
+  line_txn_[operation.line] = txn;
+  env->crossbar.send_request(index, request);
 }
 
 // ----------------------------------------------------------------------------
@@ -356,8 +390,19 @@ void Core::process_snoop(const Snoop& snoop) {
       break;
     case kSnpInvSet: {
       int set = line_set(snoop.line);
+
+      // A WriteBack still waiting for WriteDataGo answers from its buffer
+      for (auto& [line, entry] : writebacks_) {
+        if (line_slice(line) != snoop.slice || line_set(line) != set || !entry.valid || entry.go || entry.evict) continue;
+        data      = entry.data;
+        poison    = entry.poison;
+        data_line = line;
+        respond_data(true);
+        entry.valid = false;
+        env->cover("SnpInvalidateSet answered from the writeback buffer");
+      }
       for (auto it = cache_.begin(); it != cache_.end();) {
-        if (line_slice(it->first) == snoop.slice && line_set(it->first) == set && !line_txn_.count(it->first)) {
+        if (line_slice(it->first) == snoop.slice && line_set(it->first) == set && it->second.data_valid) {
           if (it->second.state == CacheState::M || it->second.state == CacheState::O) {
             data   = it->second.data;
             poison    = it->second.poison;
@@ -494,6 +539,12 @@ void Core::receive_response(const OutResponse& response) {
     retried_[response.slice][response.req_class].pop_front();
     Outstanding& entry = outstanding_[txn];
     entry.retried      = false;
+    if (entry.atomic || entry.raw) {
+      Request again = entry.sent;
+      again.resv    = true;
+      env->crossbar.send_request(index, again);
+      return;
+    }
     env->crossbar.send_request(index, {entry.opcode, entry.line, index, txn, true});
     return;
   }
@@ -506,6 +557,13 @@ void Core::receive_response(const OutResponse& response) {
   Outstanding& entry = found->second;
   const char*  name  = out_response_name(response.opcode);
   if (entry.retried && response.opcode != kRetryAck) env->fail("core %d: %s for retried txn %d", index, name, response.txn);
+
+  // Protocol-error requests complete with one Comp
+  if (entry.raw && response.opcode == kComp) {
+    raw_comps++;
+    complete(response.txn);
+    return;
+  }
 
   switch (response.opcode) {
     case kGrant: {
@@ -593,6 +651,17 @@ void Core::receive_data(const OutData& data) {
     return;
   }
   Outstanding& entry = found->second;
+
+  // AtomicData needs no CompAck
+  if (data.atomic || entry.atomic) {
+    if (!data.atomic || !entry.atomic) {
+      env->fail("core %d: %s for %s txn %d", index, data.atomic ? "AtomicData" : "CompData", request_name(entry.opcode), data.txn);
+      return;
+    }
+    atomics.push_back({entry.atomic_tag, entry.line, entry.sent.offset, data.data[0], clock_});
+    complete(data.txn);
+    return;
+  }
   bool         share = entry.opcode == kReadShared;
   if (entry.opcode == kWriteBack || entry.opcode == kEvict || entry.retried) {
     env->fail("core %d: CompData for %s txn %d", index, request_name(entry.opcode), data.txn);

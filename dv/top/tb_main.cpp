@@ -33,7 +33,10 @@ const char* out_response_name(int opcode) {
   return opcode >= 0 && opcode < 6 ? names[opcode] : "Response?";
 }
 
-int request_class(int opcode) { return opcode == kWriteBack || opcode == kEvict ? kClassWrEvict : kClassRead; }
+int request_class(int opcode) {
+  if (opcode == kAtomic) return kClassAtomic;
+  return opcode == kWriteBack || opcode == kEvict ? kClassWrEvict : kClassRead;
+}
 
 static int set_bits() {
   int bits = 0;
@@ -174,6 +177,7 @@ static void clock_once() {
   }
   env->crossbar.drive(top);
   for (Memory& memory : env->memory) memory.drive(top);
+  for (auto& hook : env->io_drive) hook(top);
   top->eval();
 
   check_quiet_ports(top);
@@ -182,6 +186,7 @@ static void clock_once() {
     for (Memory& memory : env->memory) memory.sample_outputs(top);
     env->crossbar.sample_inputs(top);
     for (Memory& memory : env->memory) memory.sample_inputs(top);
+    for (auto& hook : env->io_sample) hook(top);
     env->reference.sample_occupancy();
   }
   top->clk = 1;

@@ -11,11 +11,20 @@ LineData Backing::read(uint64_t line) const {
   return found == content.end() ? initial_line(line) : found->second;
 }
 
+// Beats of a stored line that read back with SLVERR
+int Backing::beats_poisoned(uint64_t line) const {
+  if (!poisoned.count(line)) return 0;
+  auto found = poison_beats.find(line);
+  return found == poison_beats.end() ? 3 : found->second;
+}
+
 void Memory::reset() {
   reads_.clear();
   writes_.clear();
   early_w_.clear();
+  early_w_beats_.clear();
   responses_.clear();
+  w_poison_beats_ = 0;
   w_beat_     = 0;
   w_poison_   = false;
   r_active_   = -1;
@@ -56,7 +65,7 @@ void Memory::drive(Vcvh_top* top) {
     const Read& read = reads_[r_active_];
     PORT_SET(m_axi_rvalid, slice, 1, 1);
     PORT_SET(m_axi_rid, slice, 7, read.id);
-    PORT_SET(m_axi_rresp, slice, 2, read.error ? 2 : 0);
+    PORT_SET(m_axi_rresp, slice, 2, read.resp[read.beat]);
     PORT_SET(m_axi_rlast, slice, 1, read.beat == 1);
     for (int word = 0; word < 4; word++)
       set_field(top->m_axi_rdata, slice * 256 + word * 64, 64, read.data[read.beat * 4 + word]);
@@ -75,7 +84,7 @@ void Memory::drive(Vcvh_top* top) {
     const Write& write = responses_[b_active_];
     PORT_SET(m_axi_bvalid, slice, 1, 1);
     PORT_SET(m_axi_bid, slice, 7, write.id);
-    PORT_SET(m_axi_bresp, slice, 2, env->backing.write_errors.count(write.line) ? 2 : 0);
+    PORT_SET(m_axi_bresp, slice, 2, write.resp);
   } else {
     PORT_SET(m_axi_bvalid, slice, 1, 0);
   }
@@ -100,7 +109,7 @@ void Memory::sample_outputs(Vcvh_top* top) {
     if (!(id & 64)) env->fail("slice %d: AWID %d without bit 6", slice, id);
     uint64_t line = aw_addr >> 6;
     if (line_slice(line) != slice) env->fail("slice %d: AW to line %011llx of slice %d", slice, (unsigned long long)line, line_slice(line));
-    writes_.push_back({id, line, 0, {}, false, 0});
+    writes_.push_back({id, line, 0, {}, false, 0, 0, 0});
   }
   aw_waiting_   = aw_valid && !aw_ready_;
   aw_held_addr_ = aw_addr;
@@ -111,11 +120,16 @@ void Memory::sample_outputs(Vcvh_top* top) {
     bool last = PORT_GET(m_axi_wlast, slice, 1);
     if (last != (w_beat_ == 1)) env->fail("slice %d: WLAST on beat %d", slice, w_beat_);
     for (int word = 0; word < 4; word++) w_data_[w_beat_ * 4 + word] = get_field(top->m_axi_wdata, slice * 256 + word * 64, 64);
-    if (PORT_GET(m_axi_wuser, slice, 1)) w_poison_ = true;
+    if (PORT_GET(m_axi_wuser, slice, 1)) {
+      w_poison_ = true;
+      w_poison_beats_ |= 1 << w_beat_;
+    }
     if (w_beat_ == 1 || last) {
       early_w_.push_back({w_data_, w_poison_});
-      w_beat_   = 0;
-      w_poison_ = false;
+      early_w_beats_.push_back(w_poison_beats_);
+      w_beat_         = 0;
+      w_poison_       = false;
+      w_poison_beats_ = 0;
     } else {
       w_beat_ = 1;
     }
@@ -125,8 +139,19 @@ void Memory::sample_outputs(Vcvh_top* top) {
     write.data   = early_w_.front().first;
     write.poison = early_w_.front().second;
     write.due    = env->cycle + 20 + env->random.range(0, config.mem_jitter);
+    write.poison_beats = early_w_beats_.front();
     writes_.pop_front();
     early_w_.pop_front();
+    early_w_beats_.pop_front();
+
+    // Persistent and transient write errors answer SLVERR and leave memory unchanged
+    write.resp = env->backing.write_errors.count(write.line) ? 2 : 0;
+    auto transient = env->backing.transient_write_errors.find(write.line);
+    if (!write.resp && transient != env->backing.transient_write_errors.end() && transient->second > 0) {
+      write.resp = 2;
+      transient->second--;
+    }
+    env->backing.writes_of[write.line]++;
     env->reference.on_mem_write(slice, write.line, write.data, write.poison);
     responses_.push_back(write);
   }
@@ -152,12 +177,17 @@ void Memory::sample_outputs(Vcvh_top* top) {
     read.due   = env->cycle + config.mem_latency + env->random.range(0, config.mem_jitter);
     read.beat  = 0;
     read.data  = env->backing.read(line);
-    read.error = env->backing.poisoned.count(line) != 0;
+    int slverr = env->backing.beats_poisoned(line);
     auto transient = env->backing.transient_errors.find(line);
     if (transient != env->backing.transient_errors.end() && transient->second > 0) {
-      read.error = true;
+      slverr = 3;
       transient->second--;
     }
+    bool decerr  = env->backing.decode_errors.count(line) != 0;
+    read.resp[0] = decerr ? 3 : ((slverr & 1) ? 2 : 0);
+    read.resp[1] = decerr ? 3 : ((slverr & 2) ? 2 : 0);
+    read.error   = decerr || slverr;
+    env->backing.reads_of[line]++;
     static int reads_seen = 0;
     if (config.tb_fault && ++reads_seen == config.tb_fault) read.data[3] ^= 1ull << 17;
     read.order = order_++;
@@ -179,7 +209,10 @@ void Memory::sample_inputs(Vcvh_top* top) {
     if (read.beat == 1) {
       env->last_r_cycle[slice]        = env->cycle;
       env->last_r_line[read.line]     = env->cycle;
+      int slverr = (read.resp[0] == 2 ? 1 : 0) | (read.resp[1] == 2 ? 2 : 0);
+      int decerr = (read.resp[0] == 3 ? 1 : 0) | (read.resp[1] == 3 ? 2 : 0);
       if (read.error) env->reference.on_mem_read_error(slice, read.line);
+      env->reference.on_mem_read_done(slice, read.line, slverr, decerr);
       reads_.erase(reads_.begin() + r_active_);
     } else {
       read.beat = 1;
@@ -188,14 +221,17 @@ void Memory::sample_inputs(Vcvh_top* top) {
   }
   if (b_active_ >= 0 && PORT_GET(m_axi_bready, slice, 1)) {
     const Write& write = responses_[b_active_];
-    if (!env->backing.write_errors.count(write.line)) {
+    if (!write.resp) {
       env->backing.content[write.line] = write.data;
-      if (write.poison)
+      env->backing.poison_beats.erase(write.line);
+      if (write.poison) {
         env->backing.poisoned.insert(write.line);
-      else
+        if (write.poison_beats != 3) env->backing.poison_beats[write.line] = write.poison_beats;
+      } else {
         env->backing.poisoned.erase(write.line);
-      env->reference.on_mem_write_done(slice, write.line);
+      }
     }
+    env->reference.on_mem_write_response(slice, write.line, write.resp);
     responses_.erase(responses_.begin() + b_active_);
     b_active_ = -1;
   }

@@ -15,6 +15,22 @@ void Reference::reset() {
     for (auto& slice : core)
       for (int& count : slice) count = 0;
   for (int& count : active_) count = 0;
+  io_snoops_.clear();
+  recoveries_.clear();
+  lifetimes.clear();
+  recovery_cycles.clear();
+  mem_retry = 1;
+  for (int slice = 0; slice < kSlices; slice++) {
+    failed_lines[slice].clear();
+    poison_all[slice]    = false;
+    poison_all_at[slice] = 0;
+  }
+  expected_read_failures    = 0;
+  expected_read_recoveries  = 0;
+  expected_write_failures   = 0;
+  expected_write_recoveries = 0;
+  expected_table_full       = 0;
+  strays                    = 0;
 }
 
 void Reference::resync_shadow() { reset(); }
@@ -25,13 +41,14 @@ Reference::Shadow& Reference::shadow_of(uint64_t line) {
   Shadow& entry = shadow[line];
   entry.data    = env->backing.read(line);
   entry.poison  = env->backing.poisoned.count(line) != 0;
+  entry.beats   = entry.poison ? env->backing.beats_poisoned(line) : 3;
   return entry;
 }
 
 bool Reference::idle() const {
-  if (!recalls_.empty()) return false;
+  if (!recalls_.empty() || !io_snoops_.empty() || !recoveries_.empty()) return false;
   for (const auto& [line, state] : lines_)
-    if (!state.queue.empty() || !state.pending_writes.empty()) return false;
+    if (!state.queue.empty() || !state.pending_writes.empty() || !state.retrying.empty()) return false;
   return true;
 }
 
@@ -179,6 +196,12 @@ void Reference::start(LineState& state, TransactionPtr transaction) {
           t.next.state = kDirS;
       }
       break;
+    case kAtomic:
+      env->cover(dir.state == kDirI ? "Atomic on an unheld line" : "Atomic on a held line");
+      t.reply       = kReplyAtomic;
+      t.unique_mask = dir.state == kDirI ? 0 : dir.present;
+      t.next        = Directory{};
+      break;
     default:
       env->fail("reference: request opcode %d not supported in this build", opcode);
   }
@@ -198,6 +221,7 @@ bool Reference::complete(const Transaction& t) const {
     case kReplyUpgrade:   return t.comp_sent && t.acked;
     case kReplyWriteBack: return t.go_sent && t.write_data && t.comp_sent;
     case kReplyComp:      return t.comp_sent;
+    case kReplyAtomic:    return t.atomic_sent && (t.unique_mask == 0 || t.unique_sent) && !t.unique_wait;
   }
   return false;
 }
@@ -211,6 +235,12 @@ void Reference::try_retire(uint64_t line) {
       env->fail("reference: %s acknowledged with no data sent", describe(*t).c_str());
     write_directory(t->request.line, state, t->next);
     state.under_grant = false;
+    lifetimes.push_back({t->accepted, env->cycle});
+    if (t->reply == kReplyAtomic)
+      for (int core = 0; core < kCores; core++)
+        if (env->cores[core].holds(t->request.line))
+          env->fail("reference: core %d still holds line %011llx after the atomic of core %d", core, (unsigned long long)t->request.line,
+                    t->request.source);
     by_txn_.erase({t->request.source, t->request.txn});
     if (t->htid >= 0) {
       auto owner = by_htid_.find({t->slice, t->htid});
@@ -218,7 +248,7 @@ void Reference::try_retire(uint64_t line) {
     }
     active_[t->slice]--;
     if (state.queue.empty()) state.quiet_since = env->cycle;
-    if (!state.queue.empty() && !state.recalling) start(state, state.queue.front());
+    if (!state.queue.empty() && !state.recalling && !state.parked) start(state, state.queue.front());
   }
 }
 
@@ -288,6 +318,21 @@ void Reference::bind_htid(TransactionPtr t, int htid, const char* what) {
 // Home inputs
 // ----------------------------------------------------------------------------
 void Reference::on_accept(int slice, const Request& request) {
+  bool misrouted  = request.route >= 0 && request.route != line_slice(request.line);
+  int  size       = request.atsize ? 8 : 4;
+  bool bad_atomic = request.opcode == kAtomic && (request.atop == 7 || request.offset % size != 0);
+  if (misrouted || request.opcode > kAtomic || bad_atomic) {
+    auto t        = std::make_shared<Transaction>();
+    t->request    = request;
+    t->slice      = slice;
+    t->accepted   = env->cycle;
+    t->head       = true;
+    t->protocol   = true;
+    t->reply      = kReplyComp;
+    by_txn_[{request.source, request.txn}] = t;
+    env->cover(misrouted ? "request to another slice" : (bad_atomic ? "malformed atomic" : "unknown request opcode"));
+    return;
+  }
   if (line_slice(request.line) != slice) env->fail("reference: request for line %011llx reached slice %d", (unsigned long long)request.line, slice);
   if (by_txn_.count({request.source, request.txn})) {
     env->fail("reference: core %d txn %d accepted twice", request.source, request.txn);
@@ -304,10 +349,19 @@ void Reference::on_accept(int slice, const Request& request) {
   if (state.under_grant) env->cover("request to a line under a permission-only grant");
   if (state.recalling) env->cover("request to a line in recall");
   state.queue.push_back(t);
-  if (state.queue.size() == 1 && !state.recalling) start(state, t);
+  if (state.queue.size() == 1 && !state.recalling && !state.parked) start(state, t);
 }
 
 void Reference::on_in_response(int slice, const InResponse& response) {
+  if (response.stray) {
+    strays++;
+    return;
+  }
+  if (io_response(slice, response.htid, response.source, nullptr)) return;
+  if ((response.htid & 64) && recoveries_.count({slice, response.htid})) {
+    recovery_response(slice, response.htid, response.source, nullptr);
+    return;
+  }
   if ((response.htid & 64) && response.opcode != kCompAck) {
     if (response.opcode != kSnpResp) env->fail("reference: s_rsp opcode %d from core %d to victim htid %d", response.opcode, response.source, response.htid);
     recall_response(slice, response.htid, response.source, "SnpResp");
@@ -325,7 +379,10 @@ void Reference::on_in_response(int slice, const InResponse& response) {
     }
     t->acked = true;
   } else if (response.opcode == kSnpResp || response.opcode == kSnpRespFwded) {
-    if (t->invalidate_wait & source) {
+    if (t->unique_wait & source) {
+      if (response.opcode != kSnpResp) env->fail("reference: SnpRespFwded to SnpUnique from core %d", response.source);
+      t->unique_wait &= ~source;
+    } else if (t->invalidate_wait & source) {
       if (response.opcode != kSnpResp) env->fail("reference: SnpRespFwded to SnpInvalidate from core %d", response.source);
       t->invalidate_wait &= ~source;
     } else if (t->forward_wait & source) {
@@ -343,6 +400,11 @@ void Reference::on_in_response(int slice, const InResponse& response) {
 }
 
 void Reference::on_in_data(int slice, const InData& data) {
+  if (data.opcode == kSnpRespData && io_response(slice, data.htid, data.source, &data)) return;
+  if ((data.htid & 64) && data.opcode == kSnpRespData && recoveries_.count({slice, data.htid})) {
+    recovery_response(slice, data.htid, data.source, &data);
+    return;
+  }
   if ((data.htid & 64) && data.opcode == kSnpRespData) {
     auto found = recalls_.find({slice, data.htid});
     if (found != recalls_.end() && data.dirty && (found->second.wait >> data.source & 1)) {
@@ -359,6 +421,22 @@ void Reference::on_in_data(int slice, const InData& data) {
   }
   TransactionPtr t = by_htid(slice, data.htid, data.opcode == kWriteData ? "WriteData" : "SnpRespData");
   if (!t) return;
+  if (data.opcode == kSnpRespData && t->reply == kReplyAtomic && (t->unique_wait >> data.source & 1)) {
+    t->unique_wait &= ~(1u << data.source);
+    if (data.line != t->request.line) env->fail("reference: SnpRespData names line %011llx for %s", (unsigned long long)data.line, describe(*t).c_str());
+    Shadow& expected = shadow_of(t->request.line);
+    if (!data.poison && data.data != expected.data)
+      env->fail("reference: SnpRespData from core %d to SnpUnique differs from the last write of line %011llx", data.source,
+                (unsigned long long)t->request.line);
+    if (!t->snoop_data) {
+      t->snoop_data     = true;
+      t->snooped        = data.data;
+      t->snooped_poison = data.poison;
+    }
+    env->cover("SnpRespData to SnpUnique of an atomic");
+    try_retire(t->request.line);
+    return;
+  }
   if (data.opcode != kWriteData || t->reply != kReplyWriteBack || !t->go_sent || t->write_data || data.source != t->request.source) {
     env->fail("reference: unexpected %s from core %d for %s", data.opcode == kWriteData ? "WriteData" : "SnpRespData", data.source,
               describe(*t).c_str());
@@ -383,7 +461,17 @@ void Reference::on_snoop(const Snoop& snoop) {
     on_recall(snoop);
     return;
   }
+  if (snoop.opcode == kSnpInvSet) {
+    on_invalidate_set(snoop);
+    return;
+  }
   LineState& state = lines_[snoop.line];
+  bool atomic_head = !state.queue.empty() && state.queue.front()->head && state.queue.front()->reply == kReplyAtomic;
+  if (state.io && !atomic_head && (snoop.opcode == kSnpCopy || snoop.opcode == kSnpUnique || snoop.opcode == kSnpInvalidate) &&
+      (state.queue.empty() || !state.queue.front()->head || !started(*state.queue.front()))) {
+    io_snoop(snoop, state);
+    return;
+  }
   if (state.queue.empty() || !state.queue.front()->head) {
     env->fail("reference: %s for line %011llx with no request being served", snoop_name(snoop.opcode), (unsigned long long)snoop.line);
     return;
@@ -412,6 +500,13 @@ void Reference::on_snoop(const Snoop& snoop) {
       env->fail("reference: %s names core %d txn %d for %s", snoop_name(snoop.opcode), snoop.fwd_core, snoop.fwd_txn, describe(*t).c_str());
     t->forward_sent = snoop.targets;
     t->forward_wait = snoop.targets;
+  } else if (snoop.opcode == kSnpUnique && t->reply == kReplyAtomic) {
+    if (t->unique_sent || snoop.targets != t->unique_mask) {
+      env->fail("reference: SnpUnique to %08x, expected %08x for %s", snoop.targets, t->unique_mask, describe(*t).c_str());
+      return;
+    }
+    t->unique_sent = true;
+    t->unique_wait = snoop.targets;
   } else {
     env->fail("reference: %s is not produced by any transaction of this build (%s)", snoop_name(snoop.opcode), describe(*t).c_str());
   }
@@ -520,7 +615,7 @@ void Reference::finish_recall(std::map<std::pair<int, int>, Recall>::iterator fo
   recalls_.erase(found);
   state.recalling   = false;
   state.quiet_since = env->cycle;
-  if (!state.queue.empty()) start(state, state.queue.front());
+  if (!state.queue.empty() && !state.parked) start(state, state.queue.front());
 }
 
 void Reference::on_out_response(const OutResponse& response) {
@@ -562,13 +657,22 @@ void Reference::on_out_response(const OutResponse& response) {
     by_txn_.erase(found);
     active_[t->slice]--;
     if (state.queue.empty()) state.quiet_since = env->cycle;
-    if (head && !state.queue.empty() && !state.recalling) start(state, state.queue.front());
+    if (head && !state.queue.empty() && !state.recalling && !state.parked) start(state, state.queue.front());
     return;
   }
 
   TransactionPtr t = by_txn(response.target, response.txn, name);
   if (!t) return;
   if (t->slice != response.slice) env->fail("reference: %s from slice %d for %s", name, response.slice, describe(*t).c_str());
+  if (t->protocol) {
+    if (response.opcode != kComp) env->fail("reference: %s for %s, which is a protocol error answered by Comp", name, describe(*t).c_str());
+    by_txn_.erase({t->request.source, t->request.txn});
+    return;
+  }
+  if (t->reply == kReplyAtomic) {
+    env->fail("reference: %s for %s, expected AtomicData", name, describe(*t).c_str());
+    return;
+  }
   if (response.opcode != kComp) bind_htid(t, response.htid, name);
   LineState& state = lines_[t->request.line];
   bool snoops_done = t->invalidate_sent == t->invalidate_mask && !t->invalidate_wait && t->forward_sent == t->forward_mask && !t->forward_wait;
@@ -642,29 +746,54 @@ void Reference::on_out_data_beat(int slice, const OutData& beat, int beat_index,
     uint32_t self        = 1u << t->request.source;
     if (dir.state != kDirI) t->next = {dir.state == kDirO ? kDirO : kDirS, dir.present | self, dir.owner};
   }
+  // Poison follows the last memory read attempt and the failed-line state
   Shadow& expected = shadow_of(t->request.line);
-  bool    poisoned = beat.poison[0] || beat.poison[1];
-  if (poisoned != expected.poison)
-    env->fail("reference: CompData poison %d, expected %d for %s", poisoned, expected.poison, describe(*t).c_str());
-  else if (!expected.poison && beat.data != expected.data) {
-    for (int word = 0; word < kWords; word++)
+  if (t->read_slverr && !t->read_decerr && check_retries && t->read_attempts <= mem_retry)
+    env->fail("reference: CompData after %d read attempt(s) with SLVERR, %d retries allowed, for %s", t->read_attempts, mem_retry,
+              describe(*t).c_str());
+  if (beat.data != expected.data && matches_io(t->request.line, beat.data)) env->cover("CompData after an I/O write");
+  for (int half = 0; half < 2; half++) {
+    bool want = expected_poison(*t, half);
+    if (beat.poison[half] != want) {
+      env->fail("reference: CompData beat %d poison %d, expected %d for %s", half, beat.poison[half], want, describe(*t).c_str());
+      continue;
+    }
+    if (want) {
+      expected.poison = true;
+      continue;
+    }
+    for (int word = half * 4; word < half * 4 + 4; word++)
       if (beat.data[word] != expected.data[word]) {
         env->fail("reference: CompData word %d is %016llx, expected %016llx for %s", word, (unsigned long long)beat.data[word],
                   (unsigned long long)expected.data[word], describe(*t).c_str());
         break;
       }
   }
+  if (t->reply == kReplyGrant && (beat.poison[0] || beat.poison[1])) env->cover("poisoned CompData after Grant");
   t->data_sent = true;
   try_retire(t->request.line);
 }
 
 void Reference::on_mem_read(int slice, uint64_t line) {
   LineState& state = lines_[line];
+  if (state.io && (state.queue.empty() || !state.queue.front()->head || !started(*state.queue.front()))) {
+    if (state.writes_open)
+      env->fail("reference: memory read of line %011llx for an I/O access while a write of the line waits for BRESP", (unsigned long long)line);
+    return;
+  }
   if (state.queue.empty() || !state.queue.front()->head) {
     env->fail("reference: memory read of line %011llx at slice %d with no request being served", (unsigned long long)line, slice);
     return;
   }
   TransactionPtr t = state.queue.front();
+  if (t->reply == kReplyAtomic) {
+    if (t->unique_mask && (!t->unique_sent || t->unique_wait || t->snoop_data))
+      env->fail("reference: memory read for %s %s", describe(*t).c_str(), t->snoop_data ? "after a snoop returned the line" : "before every snoop response arrived");
+    if (state.writes_open)
+      env->fail("reference: memory read of line %011llx for %s while a write of the line waits for BRESP", (unsigned long long)line, describe(*t).c_str());
+    if (++t->memory_reads > 1 + t->memory_errors) env->fail("reference: line %011llx read %d times for %s", (unsigned long long)line, t->memory_reads, describe(*t).c_str());
+    return;
+  }
   bool snoops_done = t->invalidate_sent == t->invalidate_mask && !t->invalidate_wait && t->forward_sent == t->forward_mask && !t->forward_wait;
   if (t->reply == kReplyForward && (!snoops_done || t->forwarded)) {
     env->fail("reference: memory read for %s %s", describe(*t).c_str(), t->forwarded ? "after the data was forwarded" : "before every snoop response arrived");
@@ -674,7 +803,10 @@ void Reference::on_mem_read(int slice, uint64_t line) {
     env->fail("reference: memory read for %s, which needs no data", describe(*t).c_str());
     return;
   }
-  if (state.writes_open)
+  if (state.retry_due)
+    env->fail("reference: memory read of line %011llx for %s while a write of the line that got an error BRESP waits for its retry",
+              (unsigned long long)line, describe(*t).c_str());
+  else if (state.writes_open)
     env->fail("reference: memory read of line %011llx for %s while %d write(s) of the line wait for BRESP", (unsigned long long)line,
               describe(*t).c_str(), state.writes_open);
   if (++t->memory_reads > 1 + t->memory_errors) env->fail("reference: line %011llx read %d times for %s", (unsigned long long)line, t->memory_reads, describe(*t).c_str());
@@ -688,6 +820,58 @@ void Reference::on_mem_write_done(int slice, uint64_t line) {
     env->fail("reference: BRESP for line %011llx at slice %d with no write of it taken", (unsigned long long)line, slice);
 }
 
+// One write of a line is in flight at a time, so each BRESP answers the front attempt
+void Reference::on_mem_write_response(int slice, uint64_t line, int resp) {
+  LineState& state = lines_[line];
+  if (state.retrying.empty()) {
+    env->fail("reference: BRESP for line %011llx at slice %d with no write of it in flight", (unsigned long long)line, slice);
+    return;
+  }
+  int attempts = state.retry_attempts.front();
+  if (resp == 0) {
+    state.retrying.pop_front();
+    state.retry_attempts.pop_front();
+    if (attempts > 1) expected_write_recoveries++;
+    if (failed_lines[slice].erase(line)) env->cover("failed line written again");
+    on_mem_write_done(slice, line);
+    return;
+  }
+  if (attempts <= mem_retry) {
+    state.retry_due = true;
+    return;
+  }
+  state.retrying.pop_front();
+  state.retry_attempts.pop_front();
+  shadow_of(line).poison = true;
+  if (static_cast<int>(failed_lines[slice].size()) < 8 || failed_lines[slice].count(line)) {
+    failed_lines[slice].insert(line);
+    expected_write_failures++;
+  } else {
+    if (!poison_all[slice]) poison_all_at[slice] = env->cycle;
+    poison_all[slice] = true;
+    expected_table_full++;
+  }
+  on_mem_write_done(slice, line);
+}
+
+void Reference::on_mem_read_done(int slice, uint64_t line, int slverr_beats, int decerr_beats) {
+  bool error = slverr_beats || decerr_beats;
+  int  attempts = 1;
+  LineState& state = lines_[line];
+  if (!state.queue.empty() && state.queue.front()->head && started(*state.queue.front())) {
+    Transaction& t = *state.queue.front();
+    t.read_attempts++;
+    t.read_slverr = slverr_beats;
+    t.read_decerr = decerr_beats;
+    attempts      = t.read_attempts;
+  }
+  bool final = !error || decerr_beats || attempts > mem_retry;
+  if (!final) return;
+  if (error) expected_read_failures++;
+  else if (attempts > 1) expected_read_recoveries++;
+  (void)slice;
+}
+
 void Reference::on_mem_read_error(int slice, uint64_t line) {
   (void)slice;
   LineState& state = lines_[line];
@@ -696,11 +880,28 @@ void Reference::on_mem_read_error(int slice, uint64_t line) {
 
 void Reference::on_mem_write(int slice, uint64_t line, const LineData& data, bool poison) {
   LineState& state = lines_[line];
+  if (!state.retrying.empty()) {
+    if (state.retrying.front().first != data || state.retrying.front().second != poison)
+      env->fail("reference: write of line %011llx at slice %d while an earlier write of it is unanswered, or a retry with other data",
+                (unsigned long long)line, slice);
+    state.retry_attempts.front()++;
+    state.retry_due = false;
+    env->cover("memory write retried");
+    return;
+  }
   for (auto it = state.pending_writes.begin(); it != state.pending_writes.end(); ++it) {
     if (it->first == data && it->second == poison) {
       state.pending_writes.erase(it);
+      state.retrying.push_back({data, poison});
+      state.retry_attempts.push_back(1);
       return;
     }
+  }
+  if (state.io && (poison || matches_io(line, data))) {
+    state.writes_open++;
+    state.retrying.push_back({data, poison});
+    state.retry_attempts.push_back(1);
+    return;
   }
   env->fail("reference: memory write of line %011llx at slice %d matches no WriteData taken (%zu pending)", (unsigned long long)line,
             slice, state.pending_writes.size());
@@ -725,9 +926,9 @@ void Reference::on_grant_at_core(int core, uint64_t line) {
 void Reference::on_data_at_core(int core, uint64_t line, const OutData& data) {
   Shadow& expected = shadow_of(line);
   bool    poisoned = data.poison[0] || data.poison[1];
-  if (poisoned != expected.poison)
-    env->fail("reference: core %d receives line %011llx with poison %d, expected %d", core, (unsigned long long)line, poisoned, expected.poison);
-  else if (!expected.poison && data.data != expected.data)
+  if (poisoned && !expected.poison)
+    env->fail("reference: core %d receives line %011llx poisoned, and no poison reached the line", core, (unsigned long long)line);
+  else if (!poisoned && data.data != expected.data && !matches_io(line, data.data))
     env->fail("reference: core %d receives stale data for line %011llx (from %s)", core, (unsigned long long)line,
               data.from_core >= 0 ? "a forwarding core" : "the home");
   for (int other = 0; other < kCores; other++) {
@@ -743,6 +944,11 @@ void Reference::on_load(int core, uint64_t line, int word, uint64_t value, bool 
   if (from_store) return;
   Shadow& expected = shadow_of(line);
   if (expected.poison) return;
+  if (value != expected.data[word] && !expected.poison) {
+    LineData probe = expected.data;
+    probe[word]    = value;
+    if (matches_io(line, probe)) return;
+  }
   if (value != expected.data[word])
     env->fail("reference: core %d loads %016llx from line %011llx word %d, last written value is %016llx", core,
               (unsigned long long)value, (unsigned long long)line, word, (unsigned long long)expected.data[word]);
@@ -761,6 +967,10 @@ void Reference::sample_occupancy() {
 }
 
 void Reference::final_check() {
+  for (const auto& [key, snoop] : io_snoops_)
+    env->fail("reference: I/O snoop of line %011llx htid %d still waits for %08x at the end", (unsigned long long)snoop.line, key.second, snoop.wait);
+  for (const auto& [key, recovery] : recoveries_)
+    env->fail("reference: recovery of slice %d set %d still waits for %08x at the end", key.first, recovery.set, recovery.wait);
   for (const auto& [key, recall] : recalls_)
     env->fail("reference: recall of line %011llx at slice %d htid %d still waits for %08x at the end", (unsigned long long)recall.line,
               key.first, recall.htid, recall.wait | (recall.present & ~recall.sent));
@@ -768,6 +978,10 @@ void Reference::final_check() {
     if (!state.queue.empty()) env->fail("reference: line %011llx still has %zu requests at the end", (unsigned long long)line, state.queue.size());
     if (!state.pending_writes.empty())
       env->fail("reference: line %011llx has %zu WriteData never written to memory", (unsigned long long)line, state.pending_writes.size());
+    if (!state.retrying.empty())
+      env->fail("reference: write of line %011llx got an error BRESP and was not retried", (unsigned long long)line);
+    if (!state.io_pending.empty())
+      env->fail("reference: line %011llx has %zu I/O writes never completed", (unsigned long long)line, state.io_pending.size());
   }
   for (const auto& [line, expected] : shadow) {
     int dirty_holder = -1;
@@ -779,12 +993,310 @@ void Reference::final_check() {
         if (dirty_holder >= 0) env->fail("reference: line %011llx dirty in cores %d and %d", (unsigned long long)line, dirty_holder, core);
         dirty_holder = core;
       }
-      if (entry->poison != expected.poison || (!expected.poison && entry->data != expected.data))
+      if ((entry->poison && !expected.poison) || (!entry->poison && entry->data != expected.data))
         env->fail("reference: core %d ends with a stale copy of line %011llx (%s)", core, (unsigned long long)line, cache_state_name(entry->state));
     }
     if (dirty_holder >= 0) continue;
+    int  slice    = line_slice(line);
+    if (failed_lines[slice].count(line) || poison_all[slice]) continue;
     bool poisoned = env->backing.poisoned.count(line) != 0;
-    if (poisoned != expected.poison || (!expected.poison && env->backing.read(line) != expected.data))
+    if ((poisoned && !expected.poison) || (!poisoned && env->backing.read(line) != expected.data))
       env->fail("reference: memory ends with a stale line %011llx and no dirty copy holds the last write", (unsigned long long)line);
+  }
+}
+
+// ----------------------------------------------------------------------------
+// Poison expected on a beat read from memory
+// ----------------------------------------------------------------------------
+bool Reference::expected_poison(const Transaction& t, int beat) const {
+  if ((t.read_slverr | t.read_decerr) >> beat & 1) return true;
+  return failed_lines[t.slice].count(t.request.line) || poison_all[t.slice];
+}
+
+// ----------------------------------------------------------------------------
+// Far atomics
+// ----------------------------------------------------------------------------
+uint64_t Reference::atomic_result(int atop, int atsize, uint64_t old_value, uint64_t operand, uint64_t compare) {
+  uint64_t mask = atsize ? ~0ull : 0xffffffffull;
+  int      bits = atsize ? 64 : 32;
+  old_value &= mask;
+  operand &= mask;
+  compare &= mask;
+  auto as_signed = [&](uint64_t value) {
+    return bits == 64 ? static_cast<int64_t>(value) : static_cast<int64_t>(static_cast<int32_t>(static_cast<uint32_t>(value)));
+  };
+  switch (atop) {
+    case 0: return operand;
+    case 1: return (old_value + operand) & mask;
+    case 2: return as_signed(old_value) < as_signed(operand) ? old_value : operand;
+    case 3: return as_signed(old_value) > as_signed(operand) ? old_value : operand;
+    case 4: return old_value < operand ? old_value : operand;
+    case 5: return old_value > operand ? old_value : operand;
+    case 6: return old_value == compare ? operand : old_value;
+  }
+  return old_value;
+}
+
+void Reference::on_atomic_data(int slice, const OutData& beat) {
+  TransactionPtr t = by_txn(beat.target, beat.txn, "AtomicData");
+  if (!t) return;
+  if (t->protocol || t->reply != kReplyAtomic || t->atomic_sent) {
+    env->fail("reference: unexpected AtomicData for %s", describe(*t).c_str());
+    return;
+  }
+  if (t->slice != slice) env->fail("reference: AtomicData from slice %d for %s", slice, describe(*t).c_str());
+  bind_htid(t, beat.htid, "AtomicData");
+  if (!t->snoop_data && (t->unique_wait || (t->unique_mask && !t->unique_sent) || t->memory_reads == 0))
+    env->fail("reference: AtomicData before the old line was known for %s", describe(*t).c_str());
+  if (beat.state != 0) env->fail("reference: AtomicData with state %d for %s", beat.state, describe(*t).c_str());
+
+  // Old line from the first snooped copy, else from memory
+  const Request& request  = t->request;
+  Shadow&        expected = shadow_of(request.line);
+  int            half     = request.offset / 32;
+  int            word     = request.offset / 8;
+  int            shift    = (request.offset % 8) * 8;
+  bool           poison[2];
+  for (int b = 0; b < 2; b++) poison[b] = t->snoop_data ? t->snooped_poison : expected_poison(*t, b);
+  uint64_t mask      = request.atsize ? ~0ull : 0xffffffffull;
+  uint64_t old_value = (expected.data[word] >> shift) & mask;
+
+  if (beat.poison[0] != poison[half])
+    env->fail("reference: AtomicData poison %d, expected %d for %s", beat.poison[0], poison[half], describe(*t).c_str());
+  if (!poison[half] && beat.data[0] != old_value)
+    env->fail("reference: AtomicData old value %016llx, expected %016llx for %s", (unsigned long long)beat.data[0],
+              (unsigned long long)old_value, describe(*t).c_str());
+  for (int other = 1; other < 4; other++)
+    if (beat.data[other]) env->fail("reference: AtomicData word %d not zero for %s", other, describe(*t).c_str());
+
+  // New line written to memory with the poison marks of the old one
+  LineData next = expected.data;
+  if (!poison[half]) {
+    uint64_t result = atomic_result(request.atop, request.atsize, old_value, request.operand, request.compare);
+    next[word]      = (next[word] & ~(mask << shift)) | ((result & mask) << shift);
+  } else {
+    env->cover("atomic on a poisoned operand");
+  }
+  bool any_poison = poison[0] || poison[1];
+  LineState& state = lines_[request.line];
+  state.pending_writes.push_back({next, any_poison});
+  state.writes_open++;
+  expected.data = next;
+  if (any_poison) expected.poison = true;
+  t->atomic_sent = true;
+  env->cover("AtomicData");
+  try_retire(request.line);
+}
+
+// ----------------------------------------------------------------------------
+// I/O writes, visible somewhere between AW and BRESP
+// ----------------------------------------------------------------------------
+LineData Reference::merge(const LineData& data, const IoBytes& write) {
+  LineData result = data;
+  for (int byte = 0; byte < 64; byte++) {
+    if (!(write.mask >> byte & 1)) continue;
+    int shift          = (byte % 8) * 8;
+    result[byte / 8]   = (result[byte / 8] & ~(0xffull << shift)) | (static_cast<uint64_t>(write.bytes[byte]) << shift);
+  }
+  return result;
+}
+
+void Reference::io_write_begin(int tag, uint64_t line, const IoBytes& write) {
+  LineState& state = lines_[line];
+  shadow_of(line);
+  state.io = true;
+  state.io_pending.push_back({tag, write});
+}
+
+void Reference::commit_io(uint64_t line, LineState& state) {
+  Shadow&        expected = shadow_of(line);
+  const IoBytes& write    = state.io_pending.front().second;
+  expected.data           = merge(expected.data, write);
+  for (int half = 0; half < 2; half++)
+    if (((write.mask >> (32 * half)) & 0xffffffffull) == 0xffffffffull) expected.beats &= ~(1 << half);
+  if (expected.beats == 0) {
+    expected.poison = false;
+    expected.beats  = 3;
+  }
+  state.io_pending.pop_front();
+}
+
+void Reference::io_write_end(int tag) {
+  for (auto& [line, state] : lines_) {
+    bool mine = false;
+    for (const auto& pending : state.io_pending) mine = mine || pending.first == tag;
+    while (mine && !state.io_pending.empty()) {
+      bool last = state.io_pending.front().first == tag;
+      commit_io(line, state);
+      if (last) {
+        mine = false;
+        for (const auto& pending : state.io_pending) mine = mine || pending.first == tag;
+      }
+    }
+  }
+}
+
+// Data that shows a pending I/O write commits it and every older one of the line
+bool Reference::matches_io(uint64_t line, const LineData& data) {
+  auto found = lines_.find(line);
+  if (found == lines_.end() || found->second.io_pending.empty()) return false;
+  LineState& state = found->second;
+  LineData   probe = shadow_of(line).data;
+  size_t     count = 0;
+  for (const auto& pending : state.io_pending) {
+    probe = merge(probe, pending.second);
+    count++;
+    if (probe == data) {
+      for (size_t i = 0; i < count; i++) commit_io(line, state);
+      env->cover("I/O write observed before its BRESP");
+      return true;
+    }
+  }
+  return false;
+}
+
+bool Reference::io_read_check(uint64_t line, int beat, const uint8_t* bytes, uint32_t mask, bool slverr, std::string& why) {
+  Shadow& expected = shadow_of(line);
+  bool    poisoned = expected.poison && (expected.beats >> beat & 1);
+  char    text[200];
+  if (slverr != poisoned) {
+    snprintf(text, sizeof text, "RRESP %s on half %d of line %011llx, expected %s", slverr ? "SLVERR" : "OKAY", beat,
+             (unsigned long long)line, poisoned ? "SLVERR" : "OKAY");
+    why = text;
+    return false;
+  }
+  if (poisoned) return true;
+  for (int pass = 0; pass < 2; pass++) {
+    const LineData& data = shadow_of(line).data;
+    bool            same = true;
+    for (int byte = 0; byte < 32; byte++) {
+      if (!(mask >> byte & 1)) continue;
+      int index = beat * 32 + byte;
+      if (static_cast<uint8_t>(data[index / 8] >> ((index % 8) * 8)) != bytes[byte]) same = false;
+    }
+    if (same) return true;
+    if (pass) break;
+
+    // Try the pending writes of the line in order
+    auto found = lines_.find(line);
+    if (found == lines_.end()) break;
+    LineData probe = data;
+    size_t   count = 0;
+    bool     hit   = false;
+    for (const auto& pending : found->second.io_pending) {
+      probe = merge(probe, pending.second);
+      count++;
+      bool match = true;
+      for (int byte = 0; byte < 32 && match; byte++) {
+        if (!(mask >> byte & 1)) continue;
+        int index = beat * 32 + byte;
+        if (static_cast<uint8_t>(probe[index / 8] >> ((index % 8) * 8)) != bytes[byte]) match = false;
+      }
+      if (match) {
+        for (size_t i = 0; i < count; i++) commit_io(line, found->second);
+        hit = true;
+        break;
+      }
+    }
+    if (!hit) break;
+  }
+  snprintf(text, sizeof text, "read data of half %d of line %011llx differs from the last write", beat, (unsigned long long)line);
+  why = text;
+  return false;
+}
+
+// ----------------------------------------------------------------------------
+// Snoops of I/O line operations
+// ----------------------------------------------------------------------------
+void Reference::io_snoop(const Snoop& snoop, LineState& state) {
+  const Directory& dir = state.directory;
+  uint32_t         want = dir.present;
+  if (snoop.opcode == kSnpCopy) want = dir.state == kDirU ? dir.present : (dir.state == kDirO ? 1u << dir.owner : 0);
+  if (snoop.targets != want || (snoop.htid & 64))
+    env->fail("reference: I/O %s of line %011llx to %08x htid %d, state %d presence %08x", snoop_name(snoop.opcode),
+              (unsigned long long)snoop.line, snoop.targets, snoop.htid, dir.state, dir.present);
+  if (!state.queue.empty() && state.queue.front()->head) {
+    state.queue.front()->head = false;
+    env->cover("request queued behind an I/O access");
+  }
+  state.parked = true;
+  if (snoop.opcode != kSnpCopy) write_directory(snoop.line, state, Directory{});
+  io_snoops_[{snoop.slice, snoop.htid}] = {snoop.line, snoop.opcode, snoop.targets};
+  env->cover(snoop.opcode == kSnpCopy ? "SnpCopy of an I/O read" : "I/O write snoop");
+}
+
+bool Reference::io_response(int slice, int htid, int source, const InData* data) {
+  auto found = io_snoops_.find({slice, htid});
+  if (found == io_snoops_.end()) return false;
+  IoSnoop& snoop = found->second;
+  if (!(snoop.wait >> source & 1)) {
+    env->fail("reference: response from core %d to the I/O snoop of line %011llx, which does not wait for it", source, (unsigned long long)snoop.line);
+    return true;
+  }
+  if (data) {
+    if (snoop.opcode == kSnpInvalidate) env->fail("reference: SnpRespData to SnpInvalidate from core %d", source);
+    if (!data->poison && data->data != shadow_of(snoop.line).data && !matches_io(snoop.line, data->data))
+      env->fail("reference: SnpRespData from core %d for line %011llx differs from the last write", source, (unsigned long long)snoop.line);
+  }
+  snoop.wait &= ~(1u << source);
+  if (snoop.wait) return true;
+  uint64_t   line  = snoop.line;
+  LineState& state = lines_[line];
+  io_snoops_.erase(found);
+  state.parked = false;
+  if (!state.queue.empty() && !state.recalling) start(state, state.queue.front());
+  return true;
+}
+
+// ----------------------------------------------------------------------------
+// Set recovery
+// ----------------------------------------------------------------------------
+void Reference::on_invalidate_set(const Snoop& snoop) {
+  env->cover("SnpInvalidateSet");
+  int set = line_set(snoop.line);
+  if (snoop.targets != 0xffffffffu) env->fail("reference: SnpInvalidateSet to %08x, expected every core", snoop.targets);
+  if (!(snoop.htid & 64)) env->fail("reference: SnpInvalidateSet carries tracker htid %d", snoop.htid);
+  if (line_slice(snoop.line) != snoop.slice) env->fail("reference: SnpInvalidateSet address %011llx does not hash to slice %d", (unsigned long long)snoop.line, snoop.slice);
+  if ((snoop.line >> 3) / TB_SF_SETS) env->fail("reference: SnpInvalidateSet address %011llx has tag bits set", (unsigned long long)snoop.line);
+  for (auto& [line, state] : lines_) {
+    if (line_slice(line) != snoop.slice || line_set(line) != set) continue;
+    if (!state.queue.empty() && state.queue.front()->head) {
+      Transaction& head = *state.queue.front();
+      if (started(head)) env->fail("reference: SnpInvalidateSet while a looked-up tracker serves line %011llx: %s", (unsigned long long)line, describe(head).c_str());
+      head.head = false;
+    }
+    if (state.recalling) env->fail("reference: SnpInvalidateSet while line %011llx of the set is recalling", (unsigned long long)line);
+    state.parked = true;
+    write_directory(line, state, Directory{});
+  }
+  recoveries_[{snoop.slice, snoop.htid}] = {set, snoop.targets, env->cycle};
+}
+
+void Reference::recovery_response(int slice, int htid, int source, const InData* data) {
+  Recovery& recovery = recoveries_[{slice, htid}];
+  if (!(recovery.wait >> source & 1)) {
+    env->fail("reference: response from core %d to SnpInvalidateSet after its SnpResp", source);
+    return;
+  }
+  if (data) {
+    if (line_slice(data->line) != slice || line_set(data->line) != recovery.set)
+      env->fail("reference: SnpRespData to SnpInvalidateSet names line %011llx outside slice %d set %d", (unsigned long long)data->line, slice, recovery.set);
+    Shadow& expected = shadow_of(data->line);
+    if (!data->poison && data->data != expected.data)
+      env->fail("reference: SnpRespData to SnpInvalidateSet for line %011llx differs from the last write", (unsigned long long)data->line);
+    lines_[data->line].pending_writes.push_back({data->data, data->poison});
+    lines_[data->line].writes_open++;
+    env->cover("dirty line returned by set recovery");
+    return;
+  }
+  recovery.wait &= ~(1u << source);
+  if (recovery.wait) return;
+  recovery_cycles.push_back(env->cycle - recovery.started);
+  int set = recovery.set;
+  recoveries_.erase({slice, htid});
+  for (auto& [line, state] : lines_) {
+    if (line_slice(line) != slice || line_set(line) != set) continue;
+    state.parked = false;
+    if (!state.queue.empty() && !state.recalling) start(state, state.queue.front());
   }
 }

@@ -3,6 +3,7 @@
 // Directed, litmus, random and performance scenarios
 // ============================================================================
 #include "tb_tests.h"
+#include "tb_io.h"
 
 #include <cstdio>
 
@@ -730,6 +731,9 @@ std::vector<TestCase> build_tests() {
     config.sb_entries  = 32;
     config.write_delay = 2;
   };
+
+  add_error_tests(tests);
+  add_io_tests(tests);
   return tests;
 }
 

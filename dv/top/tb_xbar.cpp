@@ -53,7 +53,7 @@ void Crossbar::send_request(int core, const Request& request) {
   timed.time    = env->cycle + hop();
   timed.request = request;
   timed.core    = core;
-  lanes_[line_slice(request.line)].requests.push_back(timed);
+  lanes_[request.route >= 0 ? request.route : line_slice(request.line)].requests.push_back(timed);
 }
 
 void Crossbar::note_release_done(int core, uint64_t line) { releases_.erase(std::make_pair(core, line)); }
@@ -145,10 +145,11 @@ void Crossbar::drive(Vcvh_top* top) {
       PORT_SET(s_req_src, slice, 5, request.source);
       PORT_SET(s_req_txn, slice, 8, request.txn);
       PORT_SET(s_req_resv, slice, 1, request.resv);
-      PORT_SET(s_req_atop, slice, 3, 0);
-      PORT_SET(s_req_atsize, slice, 1, 0);
-      PORT_SET(s_req_operand, slice, 64, 0);
-      PORT_SET(s_req_compare, slice, 64, 0);
+      PORT_SET(s_req_atop, slice, 3, request.atop);
+      PORT_SET(s_req_atsize, slice, 1, request.atsize);
+      PORT_SET(s_req_operand, slice, 64, request.operand);
+      PORT_SET(s_req_compare, slice, 64, request.compare);
+      if (request.opcode == kAtomic) PORT_SET(s_req_addr, slice, 48, (request.line << 6) | static_cast<uint64_t>(request.offset));
     }
 
     // Responses, up to two per transfer
@@ -305,7 +306,21 @@ void Crossbar::sample_outputs(Vcvh_top* top) {
       beat.slice     = slice;
       int  index     = static_cast<int>(PORT_GET(m_dat_beat, slice, 1));
       bool poison    = PORT_GET(m_dat_poison, slice, 1);
-      if (opcode != kCompData) env->fail("slice %d: AtomicData with no atomic outstanding", slice);
+      // AtomicData is one beat and goes straight to its core
+      if (opcode == kAtomicData) {
+        beat.atomic    = true;
+        beat.poison[0] = poison;
+        beat.poison[1] = poison;
+        for (int word = 0; word < 4; word++) beat.data[word] = get_field(top->m_dat_data, slice * 256 + word * 64, 64);
+        if (index != 0) env->fail("slice %d: AtomicData on beat %d to core %d txn %d", slice, index, beat.target, beat.txn);
+        env->reference.on_atomic_data(slice, beat);
+        Event event{};
+        event.kind = kEventData;
+        event.core = beat.target;
+        event.data = beat;
+        schedule(event, kEventData);
+        continue;
+      }
       auto  key      = std::make_pair(beat.target, beat.txn);
       int&  expected = lane.next_beat[key];
       if (index != expected) env->fail("slice %d: CompData beat %d to core %d txn %d, expected beat %d", slice, index, beat.target, beat.txn, expected);

@@ -1,0 +1,854 @@
+// ============================================================================
+// tb_tests_err.cpp
+// Error, poison, recovery and register scenarios
+// ============================================================================
+#include <cstdio>
+
+#include "Vcvh_top.h"
+#include "tb_io.h"
+#include "tb_tests.h"
+
+Steps steps;
+
+// ----------------------------------------------------------------------------
+// Step sequencer run from the per-cycle hook
+// ----------------------------------------------------------------------------
+constexpr int kStepsDone = 900000;
+
+Steps& Steps::then(Step step) {
+  list_.push_back(std::move(step));
+  return *this;
+}
+
+Steps& Steps::call(std::function<void()> action) {
+  return then([action] {
+    action();
+    return true;
+  });
+}
+
+Steps& Steps::wait(uint64_t cycles) {
+  auto end = std::make_shared<uint64_t>(0);
+  return then([end, cycles] {
+    if (!*end) *end = env->cycle + cycles;
+    env->progress = env->cycle;
+    return env->cycle >= *end;
+  });
+}
+
+Steps& Steps::until(std::function<bool()> condition, uint64_t limit, std::string what) {
+  auto start = std::make_shared<uint64_t>(0);
+  return then([=] {
+    if (!*start) *start = env->cycle;
+    if (condition()) return true;
+    env->progress = env->cycle;
+    if (env->cycle > *start + limit) {
+      env->fail("%s did not happen within %llu cycles", what.c_str(), (unsigned long long)limit);
+      return true;
+    }
+    return false;
+  });
+}
+
+Steps& Steps::write(uint32_t addr, uint32_t data, int strb) {
+  auto state = std::make_shared<int>(0);
+  return then([=] {
+    if (*state == 0) {
+      *state = 1;
+      apb.write(addr, data, strb, [state](uint32_t, bool, int) { *state = 2; });
+    }
+    return *state == 2;
+  });
+}
+
+Steps& Steps::read(uint32_t addr, std::function<void(uint32_t, bool, int)> check) {
+  auto state = std::make_shared<int>(0);
+  return then([=] {
+    if (*state == 0) {
+      *state = 1;
+      apb.read(addr, [state, check](uint32_t data, bool error, int waits) {
+        check(data, error, waits);
+        *state = 2;
+      });
+    }
+    return *state == 2;
+  });
+}
+
+Steps& Steps::expect(uint32_t addr, uint32_t mask, uint32_t value, std::string what) {
+  return read(addr, [=](uint32_t data, bool error, int) {
+    if (error) env->fail("%s: PSLVERR on a read of %04x", what.c_str(), addr);
+    else if ((data & mask) != value)
+      env->fail("%s: register %04x reads %08x under mask %08x, expected %08x", what.c_str(), addr, data & mask, mask, value);
+  });
+}
+
+void Steps::run() {
+  while (at_ < list_.size() && env->errors == 0) {
+    if (!list_[at_]()) return;
+    at_++;
+    env->progress = env->cycle;
+  }
+  if (at_ >= list_.size()) env->signals.insert(kStepsDone);
+}
+
+// ----------------------------------------------------------------------------
+// Programs and lines
+// ----------------------------------------------------------------------------
+Operation make_op(Operation::Kind kind, uint64_t line, int word, uint64_t value, int count, int tag) {
+  Operation operation;
+  operation.kind  = kind;
+  operation.line  = line;
+  operation.word  = word;
+  operation.value = value;
+  operation.count = count;
+  operation.tag   = tag;
+  return operation;
+}
+
+void push_op(int core, const Operation& operation) { env->cores[core].program.push_back(operation); }
+
+void hold_until_steps_done(int core) { push_op(core, make_op(Operation::Await, 0, 0, 0, kStepsDone)); }
+
+uint64_t error_line(int slice, int index) {
+  return make_line(slice, (index * 29 + 3) % TB_SF_SETS, static_cast<uint64_t>(2000 + index / TB_SF_SETS));
+}
+
+int program_signal() {
+  static int next = 800000;
+  return next++;
+}
+
+namespace {
+
+uint64_t stamp = 1;
+uint64_t value_of(int core) { return (static_cast<uint64_t>(core + 0x40) << 48) | stamp++; }
+
+// Runs a list of operations on one core after a signal, then raises its own
+int run_after(int core, int after, const std::vector<Operation>& operations) {
+  if (after) push_op(core, make_op(Operation::Await, 0, 0, 0, after));
+  for (const Operation& operation : operations) push_op(core, operation);
+  int done = program_signal();
+  push_op(core, make_op(Operation::Signal, 0, 0, 0, done));
+  return done;
+}
+
+Operation load(uint64_t line, int word = 0, int tag = -1) { return make_op(Operation::Load, line, word, 0, 0, tag); }
+Operation store(uint64_t line, int word, uint64_t value) { return make_op(Operation::Store, line, word, value); }
+Operation flush(uint64_t line, int mode = 1) { return make_op(Operation::Flush, line, 0, static_cast<uint64_t>(mode)); }
+Operation fence() { return make_op(Operation::Fence); }
+
+// A step that waits for a program signal
+Steps::Step signalled(int id) {
+  return [id] { return env->signals.count(id) != 0; };
+}
+
+// Sum of one error counter over all slices, delivered to a callback
+void count_all(int error, std::function<void(uint32_t)> done) {
+  auto sum = std::make_shared<uint32_t>(0);
+  for (int slice = 0; slice < kSlices; slice++)
+    steps.read(err_count(slice, error), [=](uint32_t data, bool, int) {
+      *sum += data;
+      if (slice == kSlices - 1) done(*sum);
+    });
+}
+
+void expect_count(int error, std::function<int()> expected, const char* name) {
+  count_all(error, [=](uint32_t total) {
+    int want = expected();
+    printf("COUNT %-14s %u, expected %d\n", name, total, want);
+    if (static_cast<int>(total) != want) env->fail("%s count %u, expected %d", name, total, want);
+  });
+}
+
+void common_configure(Config& config) {
+  config.max_cycles = 200000;
+  config.watchdog   = 30000;
+}
+
+TestCase scenario(const char* name, std::function<void()> setup, std::vector<const char*> covers = {}) {
+  TestCase test{};
+  test.name       = name;
+  test.configure  = common_configure;
+  test.setup      = [setup] {
+    steps.clear();
+    setup();
+    hold_until_steps_done(31);
+  };
+  test.each_cycle = [] { steps.run(); };
+  test.covers     = covers;
+  return test;
+}
+
+// ----------------------------------------------------------------------------
+// Register map
+// ----------------------------------------------------------------------------
+struct Field {
+  uint32_t addr;
+  uint32_t reset;
+  uint32_t writable;
+  const char* name;
+};
+
+const Field kGlobals[] = {
+    {kRegCtrl, 0x3, 0x3, "CTRL"},
+    {kRegScrubRate, 0x400, 0xffff, "SCRUB_RATE"},
+    {kRegMemRetry, 0x1, 0xf, "MEM_RETRY"},
+    {kRegTimeout, 0x100, 0xffff, "TIMEOUT"},
+    {kRegInjCtrl, 0x0, 0xff3e, "INJ_CTRL"},
+    {kRegInjInterval, 0x3e8, 0xffff, "INJ_INTERVAL"},
+    {kRegInjPos, 0x0, 0xf7f, "INJ_POS"},
+    {kRegIrqEnable, 0x3ea, 0x3ff, "IRQ_ENABLE"},
+};
+
+void setup_registers() {
+  // Before initialization ends the global registers answer and DONE is clear
+  steps.read(kRegInitStatus, [](uint32_t data, bool error, int waits) {
+    if (error || waits) env->fail("INIT_STATUS read right after reset: error %d, %d wait states", error, waits);
+    if (env->cycle < env->reset_end + TB_SF_SETS / 8 && (data & 0x100)) env->fail("INIT_STATUS.DONE set %llu cycles after reset", (unsigned long long)(env->cycle - env->reset_end));
+  });
+  steps.until([] { return env->crossbar.all_initialized(); }, 20000, "initialization");
+  steps.wait(8);
+  steps.expect(kRegInitStatus, 0xffffffff, 0x1ff, "INIT_STATUS after initialization");
+
+  // Reset values with no wait states
+  for (const Field& field : kGlobals)
+    steps.read(field.addr, [field](uint32_t data, bool error, int waits) {
+      if (error || waits) env->fail("%s: error %d, %d wait states", field.name, error, waits);
+      if (data != field.reset) env->fail("%s resets to %08x, expected %08x", field.name, data, field.reset);
+    });
+  steps.expect(kRegIrqStatus, 0xffffffff, 0, "IRQ_STATUS at reset");
+  steps.expect(kRegIrqRaw, 0xffffffff, 0, "IRQ_RAW at reset");
+
+  // Writable bits, reserved bits and byte strobes
+  for (const Field& field : kGlobals) {
+    steps.write(field.addr, 0xffffffff & ~1u);
+    steps.expect(field.addr, 0xffffffff, field.writable & ~1u, std::string(field.name) + " after writing ones");
+    steps.write(field.addr, 0x0);
+    steps.expect(field.addr, 0xffffffff, 0, std::string(field.name) + " after writing zero");
+    steps.write(field.addr, 0xa5a5a5a5 & ~1u, 0x1);
+    steps.expect(field.addr, 0xffffffff, 0xa4 & field.writable, std::string(field.name) + " after a byte-0 write");
+    steps.write(field.addr, field.reset);
+    steps.expect(field.addr, 0xffffffff, field.reset, std::string(field.name) + " restored");
+  }
+  steps.write(kRegMemRetry, 0x5);
+  steps.expect(kRegMemRetry, 0xffffffff, 0x5, "MEM_RETRY");
+  steps.write(kRegMemRetry, 0x1);
+
+  // Read-only registers ignore writes
+  steps.write(kRegInitStatus, 0);
+  steps.expect(kRegInitStatus, 0xffffffff, 0x1ff, "INIT_STATUS after a write");
+  steps.write(kRegIrqRaw, 0x3ff);
+  steps.expect(kRegIrqRaw, 0xffffffff, 0, "IRQ_RAW after a write");
+  steps.write(kRegIrqStatus, 0x3ff);
+  steps.expect(kRegIrqStatus, 0xffffffff, 0, "IRQ_STATUS after a write");
+
+  // Unmapped and misaligned addresses
+  const uint32_t bad[] = {0x001C, 0x0030, 0x0100, 0x0ffc, 0x10a4, 0x1800, 0x1ffc, 0x8000, 0xfffc, 0x0001, 0x0006, 0x1002, 0x10a1};
+  for (uint32_t addr : bad) {
+    steps.read(addr, [addr](uint32_t, bool error, int) {
+      if (!error) env->fail("read of unmapped or misaligned %04x completed without PSLVERR", addr);
+    });
+    steps.then([addr] {
+      static std::map<uint32_t, int> state;
+      if (state[addr] == 0) {
+        state[addr] = 1;
+        apb.write(addr, 0, 15, [addr](uint32_t, bool error, int) {
+          if (!error) env->fail("write to unmapped or misaligned %04x completed without PSLVERR", addr);
+          state[addr] = 2;
+        });
+      }
+      return state[addr] == 2;
+    });
+  }
+  steps.expect(kRegCtrl, 0xffffffff, 0x3, "CTRL after a misaligned write");
+  steps.expect(kRegMemRetry, 0xffffffff, 0x1, "MEM_RETRY after a misaligned write");
+
+  // Slice windows: reset values, at most four wait states, clear-on-write
+  for (int slice = 0; slice < kSlices; slice++) {
+    for (int error = 0; error < 10; error++)
+      for (uint32_t offset = 0; offset < 16; offset += 4)
+        steps.read(slice_reg(slice, error * 0x10 + offset), [slice, error, offset](uint32_t data, bool failed, int waits) {
+          if (failed || waits > 4 || data)
+            env->fail("slice %d class %d offset %x: data %08x error %d, %d wait states", slice, error, offset, data, failed, waits);
+        });
+    steps.read(slice_reg(slice, kRegSliceStatus), [slice](uint32_t data, bool failed, int waits) {
+      if (failed || waits > 4 || data != 1) env->fail("slice %d SLICE_STATUS %08x error %d, %d wait states", slice, data, failed, waits);
+    });
+    steps.write(err_count(slice, kErrProto), 0xffffffff);
+    steps.write(rec_info(slice, kErrProto), 0xffffffff);
+    steps.write(rec_addr_lo(slice, kErrProto), 0xffffffff);
+    steps.write(slice_reg(slice, kRegSliceStatus), 0xffffffff);
+    steps.expect(err_count(slice, kErrProto), 0xffffffff, 0, "COUNT after a write");
+    steps.expect(rec_info(slice, kErrProto), 0xffffffff, 0, "REC_INFO after a write");
+    steps.expect(rec_addr_lo(slice, kErrProto), 0xffffffff, 0, "REC_ADDR_LO after a write");
+    steps.expect(slice_reg(slice, kRegSliceStatus), 0xffffffff, 1, "SLICE_STATUS after a write");
+  }
+  steps.call([] {
+    if (env->top->irq_error || env->top->irq_timeout) env->fail("an interrupt is high with no error recorded");
+  });
+
+  // Traffic keeps working with the register port busy
+  uint64_t line = error_line(4, 1);
+  run_after(0, 0, {store(line, 2, value_of(0)), fence()});
+  run_after(1, 0, {make_op(Operation::Wait, 0, 0, 0, 400), load(line, 2)});
+}
+
+// ----------------------------------------------------------------------------
+// Memory read errors
+// ----------------------------------------------------------------------------
+void check_record(int slice, int error, int unit, const char* name) {
+  steps.read(rec_info(slice, error), [=](uint32_t data, bool failed, int) {
+    int got_unit = static_cast<int>(data >> 2 & 15);
+    if (failed || !(data & 1) || got_unit != unit)
+      env->fail("%s record of slice %d: REC_INFO %08x (valid %d unit %d), expected valid and unit %d", name, slice, data, data & 1, got_unit, unit);
+  });
+}
+
+void check_syndrome(int slice, int error, uint32_t syndrome, uint64_t line, const char* name) {
+  steps.read(rec_info(slice, error), [=](uint32_t data, bool, int) {
+    uint32_t got = data >> 6 & 0xff;
+    if (got != syndrome) env->fail("%s record of slice %d: syndrome %02x, expected %02x", name, slice, got, syndrome);
+  });
+  steps.read(rec_addr_lo(slice, error), [=](uint32_t data, bool, int) {
+    if (data != static_cast<uint32_t>(line)) env->fail("%s record of slice %d: address low %08x, expected %08x", name, slice, data, static_cast<uint32_t>(line));
+  });
+  steps.read(rec_addr_hi(slice, error), [=](uint32_t data, bool, int) {
+    if (data != static_cast<uint32_t>(line >> 32)) env->fail("%s record of slice %d: address high %08x, expected %08x", name, slice, data, static_cast<uint32_t>(line >> 32));
+  });
+}
+
+void wait_init() { steps.until([] { return env->crossbar.all_initialized(); }, 20000, "initialization"); }
+
+void expect_irq(int error, bool high) {
+  steps.read(kRegIrqRaw, [=](uint32_t data, bool, int) {
+    if (((data >> error) & 1) != high) env->fail("IRQ_RAW bit %d is %d, expected %d", error, (data >> error) & 1, high);
+  });
+  steps.call([=] {
+    bool line = error == kErrTimeout ? env->top->irq_timeout : env->top->irq_error;
+    bool enabled = (0x3ea >> error) & 1;
+    if (line != (high && enabled)) env->fail("%s is %d, expected %d", error == kErrTimeout ? "irq_timeout" : "irq_error", line, high && enabled);
+  });
+}
+
+void setup_decerr(bool records) {
+  uint64_t line  = error_line(2, 10);
+  int      slice = line_slice(line);
+  env->backing.decode_errors.insert(line);
+  wait_init();
+  int first = program_signal();
+  steps.call([=] { env->signals.insert(first); });
+  int done = run_after(0, first, {load(line, 3)});
+  steps.then(signalled(done));
+  steps.wait(40);
+  steps.call([=] {
+    int reads = env->backing.reads_of[line];
+    if (reads != 1) env->fail("DECERR line read %d times, expected once", reads);
+  });
+  expect_count(kErrMemRdFail, [] { return env->reference.expected_read_failures; }, "MEM_RD_FAIL");
+  expect_count(kErrMemRecovered, [] { return 0; }, "MEM_RECOVERED");
+  check_record(slice, kErrMemRdFail, 4, "MEM_RD_FAIL");
+  if (records) check_syndrome(slice, kErrMemRdFail, 0x13, line, "MEM_RD_FAIL");
+  expect_irq(kErrMemRdFail, true);
+
+  // Clearing the record, the count and the status bit drops the interrupt
+  steps.write(rec_info(slice, kErrMemRdFail), 1);
+  steps.write(err_count(slice, kErrMemRdFail), 0);
+  steps.write(kRegIrqStatus, 1u << kErrMemRdFail);
+  steps.expect(rec_info(slice, kErrMemRdFail), 1, 0, "MEM_RD_FAIL record after W1C");
+  steps.expect(err_count(slice, kErrMemRdFail), 0xffffffff, 0, "MEM_RD_FAIL count after a write");
+  steps.expect(kRegIrqStatus, 0x3ff, 0, "IRQ_STATUS after W1C");
+  steps.call([] {
+    if (env->top->irq_error) env->fail("irq_error still high after IRQ_STATUS was cleared");
+  });
+  steps.call([=] { env->backing.decode_errors.erase(line); });
+  int again = run_after(1, done, {load(line, 3)});
+  steps.then(signalled(again));
+}
+
+// Poison that enters from memory and comes back from a core's WriteBack
+void setup_poison_paths() {
+  uint64_t stored    = error_line(1, 20);
+  uint64_t transient = error_line(5, 21);
+  env->backing.poisoned.insert(stored);
+  env->backing.transient_errors[transient] = 1;
+  wait_init();
+  steps.write(kRegMemRetry, 0);
+  int go = program_signal();
+  steps.call([=] { env->signals.insert(go); });
+  int first  = run_after(0, go, {load(stored, 1), store(stored, 1, value_of(0)), fence(), flush(stored)});
+  int second = run_after(2, first, {load(stored, 1)});
+  int third  = run_after(3, go, {load(transient, 2), store(transient, 4, value_of(3)), fence(), flush(transient)});
+  int fourth = run_after(4, third, {load(transient, 4)});
+  steps.then(signalled(second)).then(signalled(fourth));
+  steps.wait(40);
+  steps.call([=] {
+    if (!env->backing.poisoned.count(transient)) env->fail("poisoned line written back by a core reached memory unmarked");
+    if (!env->backing.poisoned.count(stored)) env->fail("poisoned line lost its mark in memory");
+    if (env->backing.reads_of[transient] != 2) env->fail("line read %d times, expected twice", env->backing.reads_of[transient]);
+  });
+}
+
+// SLVERR on every attempt while the Grant is already out
+void setup_slverr_grant() {
+  env->reference.check_retries = true;
+  uint64_t line = error_line(6, 30);
+  env->backing.poisoned.insert(line);
+  wait_init();
+  int go = program_signal();
+  steps.call([=] { env->signals.insert(go); });
+  int first  = run_after(0, go, {store(line, 5, value_of(0)), fence(), flush(line)});
+  int second = run_after(1, first, {load(line, 5)});
+  steps.then(signalled(second));
+  steps.wait(40);
+  steps.call([=] {
+    int reads = env->backing.reads_of[line];
+    if (reads != 4) env->fail("line read %d times by two requests, expected each read once and retried once", reads);
+  });
+  expect_count(kErrMemRdFail, [] { return env->reference.expected_read_failures; }, "MEM_RD_FAIL");
+  check_record(line_slice(line), kErrMemRdFail, 4, "MEM_RD_FAIL");
+  check_syndrome(line_slice(line), kErrMemRdFail, 0x22, line, "MEM_RD_FAIL");
+}
+
+// Errors cleared by a retry, on reads and on writes
+void setup_transient() {
+  env->reference.check_retries = true;
+  uint64_t once  = error_line(0, 40);
+  uint64_t twice = error_line(3, 41);
+  uint64_t write = error_line(7, 42);
+  env->backing.transient_errors[once]  = 1;
+  env->backing.transient_errors[twice] = 2;
+  wait_init();
+  steps.write(kRegMemRetry, 2);
+  int go = program_signal();
+  steps.call([=] { env->signals.insert(go); });
+  int a = run_after(0, go, {load(once, 1)});
+  int b = run_after(1, go, {store(twice, 2, value_of(1)), fence()});
+  int c = run_after(2, go, {store(write, 3, value_of(2)), fence()});
+  steps.then(signalled(a)).then(signalled(b)).then(signalled(c));
+  steps.call([=] { env->backing.transient_write_errors[write] = 1; });
+  int d = run_after(2, c, {flush(write)});
+  int e = run_after(5, d, {make_op(Operation::Wait, 0, 0, 0, 300), load(write, 3)});
+  steps.then(signalled(e));
+  steps.wait(40);
+  steps.call([=] {
+    if (env->backing.reads_of[once] != 2 || env->backing.reads_of[twice] != 3)
+      env->fail("reads with transient errors made %d and %d attempts, expected 2 and 3", env->backing.reads_of[once], env->backing.reads_of[twice]);
+    if (env->backing.writes_of[write] != 2) env->fail("write with a transient error made %d attempts, expected 2", env->backing.writes_of[write]);
+  });
+  expect_count(kErrMemRecovered, [] { return env->reference.expected_read_recoveries + env->reference.expected_write_recoveries; }, "MEM_RECOVERED");
+  expect_count(kErrMemRdFail, [] { return 0; }, "MEM_RD_FAIL");
+  expect_count(kErrMemWrFail, [] { return 0; }, "MEM_WR_FAIL");
+}
+
+// ----------------------------------------------------------------------------
+// Memory write errors and the failed-line table
+// ----------------------------------------------------------------------------
+void setup_write_fail() {
+  env->reference.check_retries = true;
+  uint64_t line  = error_line(3, 50);
+  int      slice = line_slice(line);
+  env->backing.write_errors.insert(line);
+  wait_init();
+  int go = program_signal();
+  steps.call([=] { env->signals.insert(go); });
+  int first  = run_after(0, go, {store(line, 0, value_of(0)), fence(), flush(line)});
+  int second = run_after(1, first, {make_op(Operation::Wait, 0, 0, 0, 300), load(line, 0)});
+  steps.then(signalled(second));
+  steps.call([=] {
+    if (env->backing.writes_of[line] != 2) env->fail("failing write made %d attempts, expected 2", env->backing.writes_of[line]);
+  });
+  steps.expect(slice_reg(slice, kRegSliceStatus), 0xf6, 0x10, "SLICE_STATUS with one failed line");
+  expect_count(kErrMemWrFail, [] { return env->reference.expected_write_failures; }, "MEM_WR_FAIL");
+  check_record(slice, kErrMemWrFail, 5, "MEM_WR_FAIL");
+  check_syndrome(slice, kErrMemWrFail, 0x22, line, "MEM_WR_FAIL");
+
+  // A write that succeeds takes the line out of the table
+  steps.call([=] { env->backing.write_errors.erase(line); });
+  int third  = run_after(1, second, {store(line, 1, value_of(1)), fence(), flush(line)});
+  int fourth = run_after(2, third, {make_op(Operation::Wait, 0, 0, 0, 300), load(line, 1)});
+  steps.then(signalled(fourth));
+  steps.expect(slice_reg(slice, kRegSliceStatus), 0xf6, 0x00, "SLICE_STATUS after the line was written");
+}
+
+void setup_table_full() {
+  int slice = 3;
+  std::vector<uint64_t> lines;
+  for (int i = 0; i < 9; i++) lines.push_back(error_line(slice, 60 + i));
+  for (uint64_t line : lines) env->backing.write_errors.insert(line);
+  uint64_t clean = error_line(slice, 80);
+  uint64_t other = error_line(6, 81);
+  wait_init();
+  int go = program_signal();
+  steps.call([=] { env->signals.insert(go); });
+  int last = go;
+  for (size_t i = 0; i < lines.size(); i++) last = run_after(static_cast<int>(i), last, {store(lines[i], 2, value_of(static_cast<int>(i))), fence(), flush(lines[i])});
+  steps.then(signalled(last));
+  steps.wait(400);
+  steps.expect(slice_reg(slice, kRegSliceStatus), 0xf6, 0x84, "SLICE_STATUS with the table full");
+  expect_count(kErrMemWrFail, [] { return 8; }, "MEM_WR_FAIL");
+  expect_count(kErrFltFull, [] { return 1; }, "FLT_FULL");
+  check_record(slice, kErrFltFull, 5, "FLT_FULL");
+
+  // Every later read of the slice is poisoned, other slices are not
+  int reads = run_after(10, last, {load(clean, 0), load(other, 0)});
+  steps.then(signalled(reads));
+  steps.call([=] {
+    if (!env->reference.poison_all[slice]) env->fail("reference: the slice poison flag was never expected");
+  });
+}
+
+// ----------------------------------------------------------------------------
+// Tracker timeout with a held snoop response
+// ----------------------------------------------------------------------------
+constexpr uint64_t kTick = 256;
+
+void setup_timeout() {
+  std::vector<uint64_t> lines;
+  for (int i = 0; i < 6; i++) lines.push_back(error_line(i % kSlices, 90 + i));
+  wait_init();
+  steps.write(kRegTimeout, 2);
+  int go = program_signal();
+  steps.call([=] { env->signals.insert(go); });
+  std::vector<Operation> writer, reader;
+  for (uint64_t line : lines) writer.push_back(store(line, 0, value_of(0)));
+  writer.push_back(fence());
+  int owned = run_after(0, go, writer);
+  (void)owned;
+  reader.push_back(make_op(Operation::Wait, 0, 0, 0, 200));
+  for (uint64_t line : lines) reader.push_back(load(line, 0));
+  int done = run_after(1, go, reader);
+  steps.then(signalled(done)).then(signalled(owned));
+  steps.wait(50);
+
+  // Lifetimes decide which trackers must and may have timed out
+  auto must = std::make_shared<int>(0);
+  auto may  = std::make_shared<int>(0);
+  steps.call([=] {
+    for (const auto& [accepted, retired] : env->reference.lifetimes) {
+      uint64_t life = retired - accepted;
+      if (life > 3 * kTick + 16) (*must)++;
+      if (life + 16 >= kTick) (*may)++;
+    }
+    printf("TIMEOUT trackers that must time out %d, may time out %d\n", *must, *may);
+    if (!*must) env->fail("no snoop response was held long enough to time a tracker out");
+  });
+  count_all(kErrTimeout, [=](uint32_t total) {
+    printf("COUNT %-14s %u, expected %d to %d\n", "TIMEOUT", total, *must, *may);
+    if (static_cast<int>(total) < *must || static_cast<int>(total) > *may) env->fail("TIMEOUT count %u, expected %d to %d", total, *must, *may);
+  });
+  steps.then([] { return true; });
+  for (int slice = 0; slice < kSlices; slice++)
+    steps.read(rec_info(slice, kErrTimeout), [slice](uint32_t data, bool, int) {
+      if (!(data & 1)) return;
+      int unit = data >> 2 & 15;
+      int htid = data >> 14 & 127;
+      if (unit != 6 || !(data >> 26 & 1) || (htid & 64)) env->fail("TIMEOUT record of slice %d: %08x, expected unit 6 and a tracker htid", slice, data);
+    });
+  expect_irq(kErrTimeout, true);
+  steps.write(kRegIrqStatus, 1u << kErrTimeout);
+  steps.call([] {
+    if (env->top->irq_timeout) env->fail("irq_timeout still high after IRQ_STATUS bit 9 was cleared");
+  });
+}
+
+void configure_timeout(Config& config) {
+  common_configure(config);
+  config.write_delay = 2500;
+  config.hold_prob   = 1.0;
+}
+
+// ----------------------------------------------------------------------------
+// Protocol errors
+// ----------------------------------------------------------------------------
+struct ProtocolCase {
+  const char* name;
+  int         code;
+  int         unit;
+};
+
+void setup_protocol(bool records) {
+  wait_init();
+  auto count = std::make_shared<int>(0);
+  int  last  = program_signal();
+  steps.call([=] { env->signals.insert(last); });
+
+  auto check_and_clear = [=](int slice, int code, int unit, const char* name) {
+    steps.wait(120);
+    steps.read(rec_info(slice, kErrProto), [=](uint32_t data, bool, int) {
+      int got_unit = data >> 2 & 15;
+      int syndrome = data >> 6 & 255;
+      if (!(data & 1) || got_unit != unit || (records && syndrome != code))
+        env->fail("%s: PROTO record of slice %d is %08x, expected valid, unit %d%s%d", name, slice, data, unit, records ? ", syndrome " : " ", records ? code : 0);
+    });
+    steps.write(rec_info(slice, kErrProto), 1);
+  };
+
+  // Requests answered with one Comp
+  struct Raw {
+    int opcode;
+    int route;
+    int code;
+    const char* name;
+  };
+  const Raw raws[] = {{kReadShared, 1, 0, "misrouted ReadShared"}, {kReadUnique, 2, 0, "misrouted ReadUnique"}, {7, -1, 1, "opcode 7"},
+                      {8, -1, 1, "opcode 8"}, {9, -1, 1, "opcode 9"}, {15, -1, 1, "opcode 15"}};
+  int index = 0;
+  for (const Raw& raw : raws) {
+    uint64_t  line = error_line(raw.route == 1 ? 6 : 0, 100 + index);
+    int       home = raw.route >= 0 ? (line_slice(line) + raw.route) % kSlices : line_slice(line);
+    Operation operation = make_op(Operation::Raw, line);
+    operation.opcode    = raw.opcode;
+    operation.route     = raw.route >= 0 ? home : -1;
+    int core            = index % 4;
+    auto before         = std::make_shared<int>(0);
+    int start           = program_signal();
+    steps.call([=] {
+      *before = env->cores[core].raw_comps;
+      env->signals.insert(start);
+    });
+    last = run_after(core, start, {operation});
+    steps.then(signalled(last));
+    steps.wait(60);
+    steps.call([=] {
+      (*count)++;
+      if (env->cores[core].raw_comps != *before + 1) env->fail("%s: %d Comp messages, expected one", raw.name, env->cores[core].raw_comps - *before);
+    });
+    check_and_clear(home, raw.code, 7, raw.name);
+    index++;
+  }
+
+  // Responses that are dropped
+  struct Stray {
+    int opcode;
+    int htid;
+    int code;
+    const char* name;
+  };
+  const Stray strays[] = {{3, 5, 3, "s_rsp opcode 3"}, {kSnpResp, 60, 4, "SnpResp to a free tracker"}, {kCompAck, 61, 4, "CompAck to a free tracker"},
+                          {kSnpResp, 64 + 40, 4, "SnpResp to a free victim entry"}};
+  for (const Stray& stray : strays) {
+    int slice = 5;
+    steps.call([=] {
+      InResponse response;
+      response.opcode = stray.opcode;
+      response.htid   = stray.htid;
+      response.source = 9;
+      response.stray  = true;
+      env->crossbar.send_response(9, slice, response);
+      (*count)++;
+    });
+    check_and_clear(slice, stray.code, 8, stray.name);
+  }
+
+  // Traffic still works after the dropped messages
+  uint64_t line = error_line(5, 120);
+  int after = run_after(9, last, {store(line, 1, value_of(9)), fence(), load(line, 1)});
+  steps.then(signalled(after));
+  expect_count(kErrProto, [=] { return *count; }, "PROTO");
+  steps.call([=] {
+    if (env->reference.strays != 4) env->fail("%d stray responses reached the home, expected 4", env->reference.strays);
+  });
+}
+
+// ----------------------------------------------------------------------------
+// Single-bit injection during random traffic, then a full scrub pass
+// ----------------------------------------------------------------------------
+std::vector<uint64_t> traffic_lines;
+int  traffic_left[kCores] = {};
+bool traffic_held = false;
+
+void traffic_refill(Core& core) {
+  if (traffic_left[core.index] <= 0 && !traffic_held) return;
+  traffic_left[core.index]--;
+  uint64_t  line   = traffic_lines[env->random.range(0, static_cast<int>(traffic_lines.size()) - 1)];
+  int       word   = env->random.range(0, kWords - 1);
+  int       choice = env->random.range(0, 99);
+  Operation operation;
+  if (choice < 40) operation = load(line, word);
+  else if (choice < 75) operation = store(line, word, value_of(core.index));
+  else if (choice < 80) operation = fence();
+  else if (choice < 95) operation = flush(line, env->random.range(0, 2));
+  else operation = make_op(Operation::Wait, 0, 0, 0, env->random.range(1, 40));
+  core.program.push_back(operation);
+}
+
+void start_traffic(int lines, int ops) {
+  traffic_lines.clear();
+  for (int i = 0; i < lines; i++) traffic_lines.push_back(error_line(i % kSlices, 300 + i));
+  for (int core = 0; core < 30; core++) {
+    traffic_left[core]     = ops;
+    env->cores[core].refill = traffic_refill;
+  }
+}
+
+bool traffic_done() {
+  for (int core = 0; core < 30; core++)
+    if (traffic_left[core] > 0 || traffic_held || !env->cores[core].program_done() || !env->cores[core].quiet()) return false;
+  return true;
+}
+
+void setup_injection() {
+  wait_init();
+  auto sf_injections = std::make_shared<int>(0);
+  auto db_injections = std::make_shared<int>(0);
+  steps.call([] {
+    traffic_held = true;
+    start_traffic(96, 100);
+  });
+  steps.write(kRegInjInterval, 1000);
+
+  // One armed injection at a time, so the number made is known exactly
+  for (int round = 0; round < 16; round++) {
+    int target = round % 2;
+    steps.wait(1000);
+    steps.write(kRegInjCtrl, 1u | static_cast<uint32_t>(target) << 1 | 1u << 5 | 0xffu << 8);
+    steps.until(
+        [] {
+          static uint64_t asked = 0;
+          static int      state = 0;
+          if (state == 2) {
+            state = 0;
+            return true;
+          }
+          if (state == 0 && env->cycle > asked + 16) {
+            state = 1;
+            asked = env->cycle;
+            apb.read(kRegInjCtrl, [](uint32_t data, bool, int) { state = (data & 1) ? 0 : 2; });
+          }
+          return false;
+        },
+        30000, "an armed injection");
+    steps.call([=] { (target ? *db_injections : *sf_injections) += kSlices; });
+  }
+  steps.call([] { traffic_held = false; });
+  steps.until(traffic_done, 400000, "the end of the random traffic");
+
+  // A full scrub pass reads every snoop-filter row
+  steps.write(kRegScrubRate, 1);
+  steps.wait(4 * TB_SF_SETS + 200);
+  steps.write(kRegScrubRate, 0x400);
+  count_all(kErrSfCorr, [=](uint32_t total) {
+    printf("COUNT %-14s %u, injected %d\n", "SF_CORR", total, *sf_injections);
+    if (static_cast<int>(total) != *sf_injections) env->fail("SF_CORR count %u, %d single-bit errors injected", total, *sf_injections);
+  });
+  count_all(kErrDbCorr, [=](uint32_t total) {
+    printf("COUNT %-14s %u, injected %d\n", "DB_CORR", total, *db_injections);
+    if (static_cast<int>(total) < *db_injections) env->fail("DB_CORR count %u, %d single-bit errors injected", total, *db_injections);
+  });
+  expect_count(kErrSfUncorr, [] { return 0; }, "SF_UNCORR");
+  expect_count(kErrDbUncorr, [] { return 0; }, "DB_UNCORR");
+}
+
+// ----------------------------------------------------------------------------
+// Uncorrectable snoop-filter entry in a set with live trackers
+// ----------------------------------------------------------------------------
+void setup_recovery() {
+  int slice = 2;
+  int set   = 77 % TB_SF_SETS;
+  std::vector<uint64_t> lines;
+  for (int tag = 0; tag < 6; tag++) lines.push_back(make_line(slice, set, static_cast<uint64_t>(2500 + tag)));
+  uint64_t held = lines[0], dirty = lines[1], shared = lines[2], granted = lines[4], probe = lines[5];
+  wait_init();
+  steps.write(kRegScrubRate, 0);
+  int go = program_signal();
+  steps.call([=] { env->signals.insert(go); });
+  int a = run_after(0, go, {load(held, 0)});
+  int b = run_after(1, a, {store(dirty, 1, value_of(1)), fence()});
+  int c = run_after(2, b, {load(shared, 2)});
+  int d = run_after(3, c, {load(shared, 2)});
+  steps.then(signalled(d));
+
+  // The WriteBack's pass takes the double-bit upset; the next lookup finds it
+  auto rose     = std::make_shared<uint64_t>(0);
+  auto fell     = std::make_shared<uint64_t>(0);
+  auto grant_at = std::make_shared<uint64_t>(0);
+  steps.write(kRegInjPos, 0);
+  steps.call([=] {
+    uint64_t start = env->cycle;
+    *grant_at      = start;
+    push_op(5, make_op(Operation::WaitUntil, 0, 0, start + 5));
+    push_op(5, store(granted, 3, value_of(5)));
+    push_op(5, fence());
+    push_op(1, make_op(Operation::WaitUntil, 0, 0, start + 60));
+    push_op(1, flush(dirty));
+    push_op(6, make_op(Operation::WaitUntil, 0, 0, start + 90));
+    push_op(6, load(probe, 0));
+  });
+  steps.until([=] { return env->cycle >= *grant_at + 45; }, 100, "the arming time");
+  steps.write(kRegInjCtrl, 1u | 0u << 1 | 1u << 3 | (1u << slice) << 8);
+  steps.then([=] {
+    static uint64_t asked = 0;
+    static bool     busy  = false;
+    if (!busy && env->cycle > asked + 2) {
+      busy  = true;
+      asked = env->cycle;
+      apb.read(slice_reg(slice, kRegSliceStatus), [=](uint32_t data, bool, int) {
+        busy = false;
+        bool recovering = data >> 1 & 1;
+        if (recovering && !*rose) *rose = env->cycle;
+        if (!recovering && *rose && !*fell) *fell = env->cycle;
+      });
+    }
+    if (env->cycle > *grant_at + 30000) {
+      env->fail("set recovery never started (SLICE_STATUS.RECOVERING never seen)");
+      return true;
+    }
+    env->progress = env->cycle;
+    return *fell != 0;
+  });
+  steps.call([=] {
+    uint64_t took = *fell - *rose;
+    printf("FIGURE %-22s %llu cycles from RECOVERING set to clear, target <= 2000 (make test)\n", "set recovery", (unsigned long long)took);
+    for (uint64_t cycles : env->reference.recovery_cycles) printf("RECOVERY SnpInvalidateSet to release %llu cycles\n", (unsigned long long)cycles);
+    if (took > 2000) env->fail("set recovery took %llu cycles, target 2000", (unsigned long long)took);
+  });
+  expect_count(kErrSfUncorr, [] { return 1; }, "SF_UNCORR");
+  steps.read(rec_addr_lo(slice, kErrSfUncorr), [=](uint32_t data, bool, int) {
+    if (((data >> 3) & (TB_SF_SETS - 1)) != static_cast<uint32_t>(set)) env->fail("SF_UNCORR record names set %u, expected %d", (data >> 3) & (TB_SF_SETS - 1), set);
+  });
+
+  // Every core reads every line of the set afterwards
+  for (int core = 7; core < 11; core++) {
+    std::vector<Operation> reads;
+    for (uint64_t line : lines) reads.push_back(load(line, (core + 1) % kWords));
+    int done = run_after(core, 0, reads);
+    steps.then(signalled(done));
+  }
+}
+
+void configure_recovery(Config& config) {
+  common_configure(config);
+  config.hop_min = 30;
+  config.hop_max = 30;
+}
+
+}  // namespace
+
+// ----------------------------------------------------------------------------
+// Registration
+// ----------------------------------------------------------------------------
+void add_error_tests(std::vector<TestCase>& tests) {
+  tests.push_back(scenario("err_regs", setup_registers));
+  tests.push_back(scenario("err_decerr", [] { setup_decerr(false); }, {"poisoned CompData delivered"}));
+  tests.push_back(scenario("err_decerr_records", [] { setup_decerr(true); }, {"poisoned CompData delivered"}));
+  tests.push_back(scenario("err_poison_paths", setup_poison_paths, {"poisoned CompData delivered"}));
+  tests.push_back(scenario("err_slverr_grant", setup_slverr_grant, {"poisoned CompData after Grant"}));
+  tests.push_back(scenario("err_transient", setup_transient, {"memory write retried"}));
+  tests.push_back(scenario("err_write_fail", setup_write_fail, {"memory write retried", "failed line written again"}));
+  tests.push_back(scenario("err_table_full", setup_table_full, {"poisoned CompData delivered"}));
+  TestCase timeout = scenario("err_timeout", setup_timeout);
+  timeout.configure = configure_timeout;
+  tests.push_back(timeout);
+  tests.push_back(scenario("err_protocol", [] { setup_protocol(false); }, {"request to another slice", "unknown request opcode"}));
+  tests.push_back(scenario("err_protocol_records", [] { setup_protocol(true); }, {"request to another slice", "unknown request opcode"}));
+  TestCase injection = scenario("err_inject", setup_injection);
+  injection.configure = [](Config& config) {
+    common_configure(config);
+    config.max_cycles = 600000;
+  };
+  tests.push_back(injection);
+  TestCase recovery = scenario("err_recovery", setup_recovery, {"SnpInvalidateSet"});
+  recovery.configure = configure_recovery;
+  tests.push_back(recovery);
+}
