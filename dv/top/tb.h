@@ -629,6 +629,7 @@ class Reference {
   void on_atomic_data(int slice, const OutData& beat);
   void io_write_begin(int tag, uint64_t line, const IoBytes& write);
   void io_write_end(int tag);
+  bool snoop_outstanding(uint64_t line) const;
   bool io_read_check(uint64_t line, int beat, const uint8_t* bytes, uint32_t mask, bool slverr, std::string& why);
   static LineData merge(const LineData& data, const IoBytes& write);
   static uint64_t atomic_result(int atop, int atsize, uint64_t old_value, uint64_t operand, uint64_t compare);

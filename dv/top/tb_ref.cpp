@@ -346,6 +346,7 @@ void Reference::on_accept(int slice, const Request& request) {
   by_txn_[{request.source, request.txn}] = t;
   active_[slice]++;
   LineState& state = lines_[request.line];
+  if (request.opcode == kAtomic && snoop_outstanding(request.line)) env->cover("atomic behind an outstanding snoop response");
   if (state.under_grant) env->cover("request to a line under a permission-only grant");
   if (state.recalling) env->cover("request to a line in recall");
   state.queue.push_back(t);
@@ -897,7 +898,7 @@ void Reference::on_mem_write(int slice, uint64_t line, const LineData& data, boo
       return;
     }
   }
-  if (state.io && (poison || matches_io(line, data))) {
+  if (state.io && (poison || data == shadow_of(line).data || matches_io(line, data))) {
     state.writes_open++;
     state.retrying.push_back({data, poison});
     state.retry_attempts.push_back(1);
@@ -1101,8 +1102,16 @@ LineData Reference::merge(const LineData& data, const IoBytes& write) {
   return result;
 }
 
+bool Reference::snoop_outstanding(uint64_t line) const {
+  auto found = lines_.find(line);
+  if (found == lines_.end() || found->second.queue.empty() || !found->second.queue.front()->head) return false;
+  const Transaction& head = *found->second.queue.front();
+  return head.forward_wait || head.invalidate_wait || head.unique_wait;
+}
+
 void Reference::io_write_begin(int tag, uint64_t line, const IoBytes& write) {
   LineState& state = lines_[line];
+  if (snoop_outstanding(line)) env->cover("I/O write behind an outstanding snoop response");
   shadow_of(line);
   state.io = true;
   state.io_pending.push_back({tag, write});

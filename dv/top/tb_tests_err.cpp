@@ -740,6 +740,34 @@ void setup_injection() {
   expect_count(kErrDbUncorr, [] { return 0; }, "DB_UNCORR");
 }
 
+// One injection per 1,000 writes of each target in turn; the count made is not
+// visible, so the run checks that errors were counted and nothing was lost
+void setup_injection_repeat() {
+  wait_init();
+  steps.call([] {
+    traffic_held = true;
+    start_traffic(96, 100);
+  });
+  steps.write(kRegInjInterval, 1000);
+  for (int target = 0; target < 2; target++) {
+    steps.write(kRegInjCtrl, 1u | static_cast<uint32_t>(target) << 1 | 1u << 4 | 1u << 5 | 0xffu << 8);
+    steps.wait(12000);
+    steps.write(kRegInjCtrl, 0);
+  }
+  steps.call([] { traffic_held = false; });
+  steps.until(traffic_done, 400000, "the end of the random traffic");
+  steps.write(kRegScrubRate, 1);
+  steps.wait(4 * TB_SF_SETS + 200);
+  steps.write(kRegScrubRate, 0x400);
+  for (int error : {kErrSfCorr, kErrDbCorr})
+    count_all(error, [error](uint32_t total) {
+      printf("COUNT %-14s %u\n", error == kErrSfCorr ? "SF_CORR" : "DB_CORR", total);
+      if (!total) env->fail("%s counted nothing while injection repeated", error == kErrSfCorr ? "SF_CORR" : "DB_CORR");
+    });
+  expect_count(kErrSfUncorr, [] { return 0; }, "SF_UNCORR");
+  expect_count(kErrDbUncorr, [] { return 0; }, "DB_UNCORR");
+}
+
 // ----------------------------------------------------------------------------
 // Uncorrectable snoop-filter entry in a set with live trackers
 // ----------------------------------------------------------------------------
@@ -843,6 +871,12 @@ void add_error_tests(std::vector<TestCase>& tests) {
   tests.push_back(scenario("err_protocol", [] { setup_protocol(false); }, {"request to another slice", "unknown request opcode"}));
   tests.push_back(scenario("err_protocol_records", [] { setup_protocol(true); }, {"request to another slice", "unknown request opcode"}));
   TestCase injection = scenario("err_inject", setup_injection);
+  injection.configure = [](Config& config) {
+    common_configure(config);
+    config.max_cycles = 600000;
+  };
+  tests.push_back(injection);
+  injection      = scenario("err_inject_repeat", setup_injection_repeat);
   injection.configure = [](Config& config) {
     common_configure(config);
     config.max_cycles = 600000;

@@ -2,6 +2,7 @@
 // tb_tests_io.cpp
 // Far atomic and I/O-coherent bridge scenarios
 // ============================================================================
+#include <algorithm>
 #include <cstdio>
 
 #include "Vcvh_top.h"
@@ -97,15 +98,10 @@ void setup_atomic_ops() {
         int      word      = offset / 8;
         uint64_t known     = initial_line(line)[word];
         uint64_t written   = value_of(holder);
-        std::vector<Operation> before;
-        switch (holding) {
-          case kShared: before = {}; break;
-          case kClean: before = {}; break;
-          default: break;
-        }
         if (holding == kShared) {
           chain[lane] = run_after(holder, chain[lane], {load(line, word)});
           chain[lane] = run_after(holder + 1, chain[lane], {load(line, word)});
+          chain[lane] = run_after(holder, chain[lane], {flush(line, 1)});
         } else if (holding == kClean) {
           chain[lane] = run_after(holder, chain[lane], {load(line, word)});
         } else if (holding == kDirty) {
@@ -203,11 +199,11 @@ void setup_atomic_late() {
     uint64_t line    = io_line(round % kSlices, 300 + round);
     uint64_t written = value_of(0);
 
-    // Core 0 keeps a store pending, so its answer to core 1's read is held
+    // Core 0 keeps its store pending after the data arrives, so its answer to core 1's read is held
     int owner  = run_after(0, last, {store(line, 0, written), fence()});
-    int reader = run_after(1, owner, {load(line, 0)});
-    int atom   = run_after(2, owner, {pause(40 + 10 * round), atomic(line, 1, 1, 0, 5, 0, round)});
-    int check  = run_after(3, reader, {make_op(Operation::Await, 0, 0, 0, atom), load(line, 0)});
+    int reader = run_after(1, last, {pause(190), load(line, 0)});
+    int atom   = run_after(2, last, {pause(215 + 10 * round), atomic(line, 1, 1, 0, 5, 0, round)});
+    int check  = run_after(3, reader, {make_op(Operation::Await, 0, 0, 0, atom), make_op(Operation::Await, 0, 0, 0, owner), load(line, 0)});
     last       = check;
   }
   steps.then(signalled(last));
@@ -273,7 +269,8 @@ void setup_atomic_protocol() {
 // ----------------------------------------------------------------------------
 // DMA helpers
 // ----------------------------------------------------------------------------
-uint64_t region_of(int index) { return io_line(index % kSlices, 1000 + index * 8) << 6; }
+// Each region has a tag of its own, so bursts of different regions never share a line
+uint64_t region_of(int index) { return make_line(index % kSlices, 0, static_cast<uint64_t>(4000 + index)) << 6; }
 
 // Write then read back the same bytes once the write has completed
 void write_then_read(int id, uint64_t addr, int len, int size, int burst, bool narrow, bool lock = false) {
@@ -288,11 +285,11 @@ void wait_dma(uint64_t limit) {
 
 // Keeps 4 KB pages whole, as AXI requires
 uint64_t fit_page(uint64_t addr, int len, int size, int burst) {
+  uint64_t unit  = 1ull << size;
   uint64_t bytes = static_cast<uint64_t>(len + 1) << size;
-  if (burst == kBurstWrap) return addr / bytes * bytes;
-  uint64_t aligned = burst == kBurstIncr ? addr : addr;
-  if ((aligned & 4095) + bytes > 4096) aligned = (aligned & ~4095ull) + 4096 - bytes;
-  return aligned / (1ull << size) * (1ull << size) + (addr & ((1ull << size) - 1) & (burst == kBurstIncr ? ~0ull : 0));
+  if (burst == kBurstWrap) return addr / unit * unit;
+  if ((addr & 4095) + bytes <= 4096) return addr;
+  return (addr & ~4095ull) + 4096 - bytes + (addr & (unit - 1));
 }
 
 void setup_dma_bursts() {
@@ -302,7 +299,8 @@ void setup_dma_bursts() {
     const int incr_lengths[] = {0, 1, 2, 3, 6, 7, 15, 32, 63, 255};
     const int wrap_lengths[] = {1, 3, 7, 15};
     for (int size = 0; size <= 5; size++) {
-      for (int len : incr_lengths) {
+      for (int length : incr_lengths) {
+        int      len  = std::min(length, (4096 >> size) - 1);
         uint64_t base = region_of(region++) + static_cast<uint64_t>(env->random.range(0, 63));
         write_then_read(region % 16, fit_page(base, len, size, kBurstIncr), len, size, kBurstIncr, region % 3 == 0);
       }
@@ -533,8 +531,8 @@ void setup_dma_late() {
   for (int round = 0; round < 6; round++) {
     uint64_t line  = io_line(round % kSlices, 800 + round);
     int owner  = run_after(0, last, {store(line, 0, value_of(0)), fence()});
-    int reader = run_after(1, owner, {load(line, 0)});
-    steps.then(signalled(owner));
+    int reader = run_after(1, last, {pause(190), load(line, 0)});
+    steps.then(signalled(last));
     steps.call([=] {
       DmaBurst burst;
       burst.write      = true;
@@ -542,7 +540,7 @@ void setup_dma_late() {
       burst.addr       = (line << 6) + 16;
       burst.len        = 0;
       burst.size       = 4;
-      burst.not_before = env->cycle + 30 + 10 * round;
+      burst.not_before = env->cycle + 205 + 10 * round;
       std::array<uint8_t, 32> bytes{};
       for (auto& byte : bytes) byte = static_cast<uint8_t>(env->random.next());
       burst.data.push_back(bytes);
@@ -552,7 +550,7 @@ void setup_dma_late() {
       dma.bursts[read].after = write;
     });
     wait_dma(40000);
-    int check = run_after(2, reader, {load(line, 2), load(line, 0)});
+    int check = run_after(2, reader, {make_op(Operation::Await, 0, 0, 0, owner), load(line, 2), load(line, 0)});
     last      = check;
   }
   steps.then(signalled(last));
@@ -592,7 +590,7 @@ void configure_dma(Config& config) {
 void add_io_tests(std::vector<TestCase>& tests) {
   tests.push_back(scenario("atomic_ops", setup_atomic_ops, {"AtomicData", "Atomic on an unheld line", "Atomic on a held line", "SnpRespData to SnpUnique of an atomic"}));
   tests.push_back(scenario("atomic_mix", setup_atomic_mix, {"AtomicData", "Atomic on a held line"}));
-  TestCase late = scenario("atomic_late_snoop", setup_atomic_late, {"AtomicData"});
+  TestCase late = scenario("atomic_late_snoop", setup_atomic_late, {"AtomicData", "atomic behind an outstanding snoop response"});
   late.configure = [](Config& config) {
     common_configure(config);
     config.write_delay = 400;
@@ -613,7 +611,7 @@ void add_io_tests(std::vector<TestCase>& tests) {
   tests.push_back(test);
   test = scenario("dma_poison", setup_dma_poison);
   tests.push_back(test);
-  test = scenario("dma_late_snoop", setup_dma_late, {"I/O write snoop"});
+  test = scenario("dma_late_snoop", setup_dma_late, {"I/O write snoop", "I/O write behind an outstanding snoop response"});
   test.configure = [](Config& config) {
     common_configure(config);
     config.write_delay = 400;
