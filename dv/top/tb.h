@@ -684,6 +684,8 @@ class Reference {
     LineData snooped{};
     bool     snooped_poison = false;
     bool     atomic_sent  = false;
+    LineData atomic_line{};
+    bool     atomic_poison = false;
   };
   using TransactionPtr = std::shared_ptr<Transaction>;
   struct LineState {

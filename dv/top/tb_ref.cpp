@@ -236,6 +236,11 @@ void Reference::try_retire(uint64_t line) {
     write_directory(t->request.line, state, t->next);
     state.under_grant = false;
     lifetimes.push_back({t->accepted, env->cycle});
+    if (t->reply == kReplyAtomic) {
+      Shadow& expected = shadow_of(t->request.line);
+      expected.data    = t->atomic_line;
+      if (t->atomic_poison) expected.poison = true;
+    }
     if (t->reply == kReplyAtomic)
       for (int core = 0; core < kCores; core++)
         if (env->cores[core].holds(t->request.line))
@@ -1079,12 +1084,14 @@ void Reference::on_atomic_data(int slice, const OutData& beat) {
     env->cover("atomic on a poisoned operand");
   }
   bool any_poison = poison[0] || poison[1];
+  // Holders may still read the old line until their SnpUnique lands, so the
+  // shadow takes the new line only when the tracker retires
   LineState& state = lines_[request.line];
   state.pending_writes.push_back({next, any_poison});
   state.writes_open++;
-  expected.data = next;
-  if (any_poison) expected.poison = true;
-  t->atomic_sent = true;
+  t->atomic_line   = next;
+  t->atomic_poison = any_poison;
+  t->atomic_sent   = true;
   env->cover("AtomicData");
   try_retire(request.line);
 }

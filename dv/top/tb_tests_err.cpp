@@ -503,11 +503,11 @@ void setup_table_full() {
 // ----------------------------------------------------------------------------
 constexpr uint64_t kTick = 256;
 
-void setup_timeout() {
+void setup_timeout(uint64_t limit) {
   std::vector<uint64_t> lines;
   for (int i = 0; i < 6; i++) lines.push_back(error_line(i % kSlices, 90 + i));
   wait_init();
-  steps.write(kRegTimeout, 2);
+  if (limit != 0x100) steps.write(kRegTimeout, static_cast<uint32_t>(limit));
   int go = program_signal();
   steps.call([=] { env->signals.insert(go); });
   std::vector<Operation> writer, reader;
@@ -527,8 +527,8 @@ void setup_timeout() {
   steps.call([=] {
     for (const auto& [accepted, retired] : env->reference.lifetimes) {
       uint64_t life = retired - accepted;
-      if (life > 3 * kTick + 16) (*must)++;
-      if (life + 16 >= kTick) (*may)++;
+      if (life > (limit + 1) * kTick + 16) (*must)++;
+      if (life + 16 >= (limit - 1) * kTick) (*may)++;
     }
     printf("TIMEOUT trackers that must time out %d, may time out %d\n", *must, *may);
     if (!*must) env->fail("no snoop response was held long enough to time a tracker out");
@@ -865,8 +865,17 @@ void add_error_tests(std::vector<TestCase>& tests) {
   tests.push_back(scenario("err_transient", setup_transient, {"memory write retried"}));
   tests.push_back(scenario("err_write_fail", setup_write_fail, {"memory write retried", "failed line written again"}));
   tests.push_back(scenario("err_table_full", setup_table_full, {"poisoned CompData delivered"}));
-  TestCase timeout = scenario("err_timeout", setup_timeout);
+  TestCase timeout = scenario("err_timeout", [] { setup_timeout(2); });
   timeout.configure = configure_timeout;
+  tests.push_back(timeout);
+  timeout           = scenario("err_timeout_default", [] { setup_timeout(0x100); });
+  timeout.configure = [](Config& config) {
+    common_configure(config);
+    config.write_delay = 160000;
+    config.hold_prob   = 1.0;
+    config.max_cycles  = 400000;
+    config.watchdog    = 400000;
+  };
   tests.push_back(timeout);
   tests.push_back(scenario("err_protocol", [] { setup_protocol(false); }, {"request to another slice", "unknown request opcode"}));
   tests.push_back(scenario("err_protocol_records", [] { setup_protocol(true); }, {"request to another slice", "unknown request opcode"}));

@@ -355,13 +355,7 @@ void setup_dma_producer() {
   steps.call([] {
     for (int core = 0; core < 8; core++) env->cores[core].refill = consumer_refill;
 
-    // One burst over the data lines, then the flag, both on AWID 6
-    DmaBurst data;
-    data.write = true;
-    data.id    = 6;
-    data.addr  = producer_data[0] << 6;
-    data.len   = 1;
-    data.size  = 5;
+    // Full-line writes of the data lines, then the flag, all on AWID 6
     producer_write = -1;
     for (int i = 0; i < kDataLines; i++) {
       int tag = dma.write(6, producer_data[i] << 6, 1, 5, kBurstIncr);
@@ -421,7 +415,7 @@ void setup_dma_states() {
   int go = program_signal();
   steps.call([=] { env->signals.insert(go); });
 
-  // Lines 0 and 5 unheld, 1 and 6 shared, 2 and 7 clean unique, 3 and 8 dirty unique, 4 and 9 owned
+  // Lines 0 and 5 unheld, 1 and 6 clean in two cores, 2 and 7 clean unique, 3 and 8 dirty unique, 4 and 9 owned dirty
   std::vector<int> ready;
   for (int pass = 0; pass < 2; pass++) {
     int base = pass * 5;
@@ -448,10 +442,6 @@ void setup_dma_states() {
     for (uint64_t line : lines) dma.read(2, line << 6, 1, 5, kBurstIncr);
   });
   wait_dma(60000);
-  std::vector<Operation> reads;
-  for (uint64_t line : lines) reads.push_back(load(line, 1));
-  int after = run_after(9, 0, {});
-  (void)after;
   steps.call([=] {
     std::vector<Operation> program;
     for (uint64_t line : lines) program.push_back(load(line, 1));
