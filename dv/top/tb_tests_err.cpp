@@ -426,8 +426,12 @@ void setup_transient() {
   int b = run_after(1, go, {store(twice, 2, value_of(1)), fence()});
   int c = run_after(2, go, {store(write, 3, value_of(2)), fence()});
   steps.then(signalled(a)).then(signalled(b)).then(signalled(c));
-  steps.call([=] { env->backing.transient_write_errors[write] = 1; });
-  int d = run_after(2, c, {flush(write)});
+  int armed = program_signal();
+  steps.call([=] {
+    env->backing.transient_write_errors[write] = 1;
+    env->signals.insert(armed);
+  });
+  int d = run_after(2, armed, {flush(write)});
   int e = run_after(5, d, {make_op(Operation::Wait, 0, 0, 0, 300), load(write, 3)});
   steps.then(signalled(e));
   steps.wait(40);
