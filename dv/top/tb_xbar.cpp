@@ -155,8 +155,18 @@ void Crossbar::drive(Vcvh_top* top) {
     // Responses, up to two per transfer
     if (lane.rsp_driven == 0 && lane.initialized && lane.rsp_credits > 0) {
       std::vector<size_t> ready;
-      for (size_t i = 0; i < lane.responses.size() && ready.size() < 2; i++)
-        if (lane.responses[i].time <= env->cycle) ready.push_back(i);
+      for (size_t i = 0; i < lane.responses.size() && ready.size() < 2; i++) {
+        if (lane.responses[i].time > env->cycle) continue;
+
+        // A SnpResp to SnpInvalidateSet follows the sender's SnpRespData to the home
+        const Timed& timed = lane.responses[i];
+        bool behind_data   = (timed.response.htid & 64) && timed.response.opcode == kSnpResp &&
+                           lane.dat_active && lane.dat_current.core == timed.core && lane.dat_current.data.htid == timed.response.htid;
+        for (const Timed& data : lane.datas)
+          if ((timed.response.htid & 64) && timed.response.opcode == kSnpResp && data.core == timed.core && data.data.htid == timed.response.htid)
+            behind_data = true;
+        if (!behind_data) ready.push_back(i);
+      }
       if (!ready.empty()) {
         int take = (ready.size() == 2 && env->random.chance(config.pack_rsp)) ? 2 : 1;
         for (int i = take - 1; i >= 0; i--) {
