@@ -13,6 +13,7 @@ rtl/common/cvh_secded_enc.v
 rtl/common/cvh_secded_dec.v
 rtl/common/cvh_ram_1rw.v
 rtl/common/cvh_ram_1r1w.v
+rtl/common/cvh_inject.v
 
 // ----------------------------------------------------------------------------
 // Slice units
@@ -41,6 +42,10 @@ rtl/slice/cvh_slice.v
 // ----------------------------------------------------------------------------
 // Top level
 // ----------------------------------------------------------------------------
+rtl/top/cvh_iobridge_beat.v
+rtl/top/cvh_iobridge_rd.v
+rtl/top/cvh_iobridge_wr.v
+rtl/top/cvh_iobridge.v
 rtl/top/cvh_top.v
 
 // ----------------------------------------------------------------------------

@@ -6,7 +6,8 @@
 set -euo pipefail
 
 if [ $# -lt 1 ]; then
-  echo "usage: $0 <build-dir> [sf-sets ...]" >&2
+  echo "usage: $0 <build-dir> [config ...]" >&2
+  echo "  config: SF_SETS, or SF_SETS:NAME=VALUE,... for other slice parameters" >&2
   exit 2
 fi
 
@@ -16,7 +17,7 @@ shift
 if [ $# -gt 0 ]; then
   sizes=("$@")
 else
-  sizes=(256 8192)
+  sizes=(256 8192 256:TRACKERS=32,VICTIMS=32,MEM_READS=24 256:TRACKERS=16,VICTIMS=16,MEM_READS=12)
 fi
 
 export TMPDIR=${TMPDIR:-/tmp}
@@ -68,11 +69,19 @@ export CVH_RAM_LIBS="${ram_libs[*]}"
 # Runs
 # ----------------------------------------------------------------------------
 status=0
-for sets in "${sizes[@]}"; do
-  out=$build/sets_$sets
+for config in "${sizes[@]}"; do
+  sets=${config%%:*}
+  params=""
+  name=sets_$sets
+  if [ "$config" != "$sets" ]; then
+    params=${config#*:}
+    name=${name}_$(echo "$params" | tr ',=' '_-')
+  fi
+  out=$build/$name
   mkdir -p "$out"
   export CVH_OUT=$out
   export CVH_SF_SETS=$sets
+  export CVH_PARAMS="${params//,/ }"
 
   start=$(date +%s)
   if ! yosys -q -l "$out/yosys.log" -c "$root/syn/synth.tcl" > /dev/null 2>&1; then
@@ -95,16 +104,66 @@ for sets in "${sizes[@]}"; do
   macro_area=$(awk '/Chip area/ { printf "%.0f", $NF; exit }' "$out/stat_macro.txt")
   wns=$(awk '/^worst slack/ { print $NF; exit }' "$out/sta.log")
   failing=$(awk '/^failing endpoints/ { print $NF; exit }' "$out/sta.log")
-  printf '%-14s %-9s %-9s\n' "SF_SETS=$sets" "cells" "um2" > "$out/summary.txt"
+  printf '%s\n' "$config" > "$out/summary.txt"
+  printf '%-14s %-9s %-9s\n' "" "cells" "um2" >> "$out/summary.txt"
   printf '%-14s %-9s %-9s\n' "standard" "$std_cells" "$std_area" >> "$out/summary.txt"
   printf '%-14s %-9s %-9s\n' "macros" "$macros" "$macro_area" >> "$out/summary.txt"
   printf '%-14s %s ps, %s failing endpoints\n' "worst slack" "$wns" "$failing" >> "$out/summary.txt"
   printf '%-14s synthesis %s s, timing %s s\n' "run time" $((middle - start)) $((end - middle)) >> "$out/summary.txt"
+
   cat "$out/summary.txt"
   if [ -z "$wns" ] || [ -z "$std_cells" ]; then
     echo "FAIL no result at SF_SETS=$sets"
     status=1
   fi
 done
+
+# ----------------------------------------------------------------------------
+# Top level without the slices, at the release sizes
+# ----------------------------------------------------------------------------
+out=$build/top_glue
+mkdir -p "$out"
+export CVH_OUT=$out CVH_SF_SETS=8192 CVH_PARAMS="" CVH_TOP_GLUE=1
+if yosys -q -l "$out/yosys.log" -c "$root/syn/synth.tcl" > /dev/null 2>&1 \
+  && sta -no_init -no_splash -exit "$root/syn/sta.tcl" > "$out/sta.log" 2>&1; then
+  glue_cells=$(awk '/ cells$/ { print $1; exit }' "$out/stat_std.txt")
+  glue_wns=$(awk '/^worst slack/ { print $NF; exit }' "$out/sta.log")
+  echo "top level without slices: $glue_cells cells, worst slack $glue_wns ps (paths into the slices untimed)"
+  if [ -z "$glue_cells" ] || [ -z "$glue_wns" ]; then
+    echo "FAIL no result for the top level"
+    status=1
+  fi
+else
+  echo "FAIL synthesis or timing of the top level, see $out"
+  status=1
+fi
+unset CVH_TOP_GLUE
+
+# ----------------------------------------------------------------------------
+# Cells and flops by unit, first configuration
+# ----------------------------------------------------------------------------
+config=${sizes[0]}
+sets=${config%%:*}
+params=""
+if [ "$config" != "$sets" ]; then
+  params=${config#*:}
+fi
+out=$build/by_unit
+mkdir -p "$out"
+export CVH_OUT=$out CVH_SF_SETS=$sets CVH_PARAMS="${params//,/ }" CVH_BY_UNIT=1
+if ! yosys -q -l "$out/yosys.log" -c "$root/syn/synth.tcl" > /dev/null 2>&1 || [ ! -s "$out/stat_units.txt" ]; then
+  echo "FAIL synthesis by unit, see $out/yosys.log"
+  exit 1
+fi
+awk '
+  /^=== / { name = $2; sub(/\$cvh_slice\.u_.*/, "", name); next }
+  / cells$/ && !(name in cells) { cells[name] = $1 + 0; order[++n] = name; next }
+  /DFF[A-Za-z0-9_]*_ASAP7/ { flops[name] += $1 }
+  END {
+    printf "%-22s %9s %8s\n", "unit", "cells", "flops"
+    for (i = 1; i <= n; i++) printf "%-22s %9d %8d\n", order[i], cells[order[i]], flops[order[i]]
+  }' "$out/stat_units.txt" > "$out/units.txt"
+echo "by unit, $config (no optimization across units, so the sum exceeds the slice above)"
+cat "$out/units.txt"
 
 exit $status

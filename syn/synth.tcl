@@ -10,6 +10,10 @@ set out      $::env(CVH_OUT)
 set sets     $::env(CVH_SF_SETS)
 set period   $::env(CVH_PERIOD)
 set top      cvh_slice
+set glue     [expr {[info exists ::env(CVH_TOP_GLUE)] && $::env(CVH_TOP_GLUE)}]
+if {$glue} {
+  set top cvh_top
+}
 set std_libs $::env(CVH_STD_LIBS)
 set seq_lib  $::env(CVH_SEQ_LIB)
 set ram_libs $::env(CVH_RAM_LIBS)
@@ -33,8 +37,29 @@ foreach lib [concat $std_libs $ram_libs] {
 }
 
 cd $root
-read_slang -j 2 -D CVH_ASAP7 -f rtl/cvh_top.f --top $top -G SF_SETS=$sets
+set params [list -G SF_SETS=$sets]
+if {[info exists ::env(CVH_PARAMS)]} {
+  foreach item $::env(CVH_PARAMS) {
+    lappend params -G $item
+  }
+}
+read_slang -j 2 --keep-hierarchy -D CVH_ASAP7 -f rtl/cvh_top.f --top $top {*}$params
 hierarchy -check -top $top
+
+# The top level without its slices: each slice is the same module as the one
+# synthesized alone, so the eight-slice figure is eight slices plus this glue.
+if {$glue} {
+  blackbox {cvh_slice$*}
+}
+
+# For the report by unit, each unit instantiated by the slice stays a module
+# of its own and everything below a unit is flattened into it. That run is
+# not timed, because no optimization crosses the unit boundaries.
+set by_unit [expr {[info exists ::env(CVH_BY_UNIT)] && $::env(CVH_BY_UNIT)}]
+if {$by_unit} {
+  setattr -mod -set keep_hierarchy 1 {*$cvh_slice.u_*}
+  setattr -mod -unset keep_hierarchy {*$cvh_slice.u_*.*}
+}
 
 # ----------------------------------------------------------------------------
 # Generic synthesis
@@ -79,7 +104,11 @@ autoname
 # Reports and netlist
 # ----------------------------------------------------------------------------
 check -assert -mapped
+if {$by_unit} {
+  tee -o $out/stat_units.txt stat {*}$lib_args
+  exit
+}
 tee -o $out/stat.txt stat {*}$lib_args
 tee -o $out/stat_std.txt stat {*}$lib_args t:*_ASAP7_75t_R
 tee -o $out/stat_macro.txt stat {*}$lib_args t:fake*
-write_verilog -noattr -noexpr -nohex -nodec $out/$top.v
+write_verilog -noattr -noexpr -nohex -nodec -blackboxes $out/$top.v

@@ -6,6 +6,7 @@ ROOT      := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
 BUILD     ?= $(ROOT)/build/top
 SIZES     ?= sf256 full
 JOBS      ?= 2
+COPT      ?= -O1
 VERILATOR ?= verilator
 
 # ----------------------------------------------------------------------------
@@ -14,6 +15,7 @@ VERILATOR ?= verilator
 TB_DIR     := $(ROOT)/dv/top
 TB_SOURCES := $(TB_DIR)/tb_main.cpp $(TB_DIR)/tb_core.cpp $(TB_DIR)/tb_xbar.cpp \
               $(TB_DIR)/tb_mem.cpp $(TB_DIR)/tb_ref.cpp $(TB_DIR)/tb_tests.cpp
+TB_SOURCES += $(TB_DIR)/tb_tests_perf.cpp
 TB_SOURCES += $(TB_DIR)/tb_apb.cpp $(TB_DIR)/tb_dma.cpp $(TB_DIR)/tb_tests_err.cpp $(TB_DIR)/tb_tests_io.cpp
 TB_HEADERS := $(wildcard $(TB_DIR)/*.h)
 RTL_FILES  := $(wildcard $(ROOT)/rtl/*.f $(ROOT)/rtl/*/*.v $(ROOT)/rtl/*/*.sv $(ROOT)/rtl/include/*.vh)
@@ -27,7 +29,7 @@ SETS_full  := 8192
 
 VFLAGS := --cc --exe --build -j $(JOBS) --top-module cvh_top -Irtl/include \
           --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style --unroll-count 4 \
-          -CFLAGS "-O1 -std=c++17 -I$(TB_DIR)" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0"
+          -CFLAGS "$(COPT) -std=c++17 -I$(TB_DIR)" -MAKEFLAGS "OPT_FAST=$(COPT) OPT_SLOW=-O0"
 
 # ----------------------------------------------------------------------------
 # Targets

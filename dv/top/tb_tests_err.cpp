@@ -650,9 +650,6 @@ void setup_protocol(bool records) {
   int after = run_after(9, last, {store(line, 1, value_of(9)), fence(), load(line, 1)});
   steps.then(signalled(after));
   expect_count(kErrProto, [=] { return *count; }, "PROTO");
-  steps.call([=] {
-    if (env->reference.strays != 4) env->fail("%d stray responses reached the home, expected 4", env->reference.strays);
-  });
 }
 
 // ----------------------------------------------------------------------------

@@ -20,6 +20,10 @@ void Crossbar::reset() {
   releases_.clear();
   for (uint64_t& use : first_use) use = 0;
   for (uint64_t& credit : first_credit) credit = 0;
+  for (int slice = 0; slice < kSlices; slice++) {
+    first_rsp_use[slice] = first_rsp_credit[slice] = first_dat_use[slice] = first_dat_credit[slice] = 0;
+    for (int cls = 0; cls < kClasses; cls++) first_credit_class[slice][cls] = first_use_class[slice][cls] = 0;
+  }
 }
 
 bool Crossbar::all_initialized() const {
@@ -129,12 +133,35 @@ void Crossbar::drive(Vcvh_top* top) {
         const Timed& timed = lane.requests[i];
         if (timed.time <= env->cycle && lane.req_credits[request_class(timed.request.opcode)] > 0) candidates.push_back(i);
       }
+      // A sender with a reservation uses it ahead of its other requests
+      if (config.resv_first)
+        for (size_t i = 0; i < lane.requests.size(); i++) {
+          const Timed& timed = lane.requests[i];
+          if (!timed.request.resv || timed.time > env->cycle || !lane.req_credits[request_class(timed.request.opcode)]) continue;
+          candidates.assign(1, i);
+          break;
+        }
       if (!candidates.empty()) {
         size_t pick      = candidates[env->random.range(0, static_cast<int>(candidates.size()) - 1)];
         lane.req_current = lane.requests[pick];
         lane.requests.erase(lane.requests.begin() + static_cast<long>(pick));
         lane.req_credits[request_class(lane.req_current.request.opcode)]--;
         lane.req_driven = true;
+      }
+    }
+    if (env->stats.window_open) {
+      bool credit = false;
+      for (int cls = 0; cls < kClasses; cls++) {
+        env->stats.window_credits[slice][cls].add(lane.req_credits[cls] + (lane.req_driven && request_class(lane.req_current.request.opcode) == cls));
+        credit = credit || lane.req_credits[cls] > 0;
+      }
+      // A held credit with nothing queued breaks the offered load. With other
+      // classes queued, the class is idle because of the mix.
+      if (credit && !lane.req_driven) {
+        if (lane.requests.empty())
+          env->stats.window_starved[slice]++;
+        else
+          env->stats.window_class_idle[slice]++;
       }
     }
     PORT_SET(s_req_valid, slice, 1, lane.req_driven);
@@ -249,6 +276,10 @@ void Crossbar::sample_outputs(Vcvh_top* top) {
       env->stats.init_cycles[slice]   = env->cycle - env->reset_end;
     }
     if ((req_crd & 1) && !first_credit[slice]) first_credit[slice] = env->cycle;
+    for (int cls = 0; cls < kClasses; cls++)
+      if (((req_crd >> cls) & 1) && !first_credit_class[slice][cls]) first_credit_class[slice][cls] = env->cycle;
+    if (rsp_crd && !first_rsp_credit[slice]) first_rsp_credit[slice] = env->cycle;
+    if (dat_crd && !first_dat_credit[slice]) first_dat_credit[slice] = env->cycle;
     for (int cls = 0; cls < kClasses; cls++) {
       if (!((req_crd >> cls) & 1)) continue;
       if (++lane.req_credits[cls] > kReqCredits[cls])
@@ -373,6 +404,13 @@ void Crossbar::sample_inputs(Vcvh_top* top) {
       if (PORT_GET(s_req_ready, slice, 1)) {
         const Request& request = lane.req_current.request;
         if (!first_use[slice]) first_use[slice] = env->cycle;
+        int cls = request_class(request.opcode);
+        if (!first_use_class[slice][cls]) first_use_class[slice][cls] = env->cycle;
+        if (env->stats.window_open && env->reference.line_active(request.line)) env->stats.window_conflicts++;
+        if (env->stats.window_open && request.opcode < 8) {
+          env->stats.window_opcodes[slice][request.opcode]++;
+          if (env->reference.directory_state(request.line) != kDirI) env->stats.window_hits[slice][request.opcode]++;
+        }
         if (env->config.verbose)
           env->note("s_req slice %d %s line %011llx core %d txn %d%s", slice, request_name(request.opcode),
                     (unsigned long long)request.line, request.source, request.txn, request.resv ? " resv" : "");
@@ -388,8 +426,10 @@ void Crossbar::sample_inputs(Vcvh_top* top) {
 
     if (lane.rsp_driven) {
       if (PORT_GET(s_rsp_ready, slice, 1)) {
+        if (!first_rsp_use[slice]) first_rsp_use[slice] = env->cycle;
         for (int i = 0; i < lane.rsp_driven; i++) {
           const InResponse& response = lane.rsp_current[i].response;
+          if (response.stray) continue;
           if (env->config.verbose)
             env->note("s_rsp slice %d op %d htid %d core %d", slice, response.opcode, response.htid, response.source);
           env->reference.on_in_response(slice, response);
@@ -402,7 +442,10 @@ void Crossbar::sample_inputs(Vcvh_top* top) {
 
     if (lane.dat_driven) {
       if (PORT_GET(s_dat_ready, slice, 1)) {
-        if (lane.dat_beat == 1) {
+        if (!first_dat_use[slice]) first_dat_use[slice] = env->cycle;
+        if (lane.dat_beat == 1 && lane.dat_current.data.stray) {
+          lane.dat_active = false;
+        } else if (lane.dat_beat == 1) {
           const InData& data = lane.dat_current.data;
           if (env->config.verbose)
             env->note("s_dat slice %d op %d htid %d core %d", slice, data.opcode, data.htid, data.source);

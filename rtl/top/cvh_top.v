@@ -149,7 +149,6 @@ module cvh_top #(
   localparam RSP_OP_W = `CVH_RSP_SLOTS * `CVH_RSP_OP_W;
   localparam RSP_HTID_W = `CVH_RSP_SLOTS * `CVH_HTID_W;
   localparam RSP_SRC_W = `CVH_RSP_SLOTS * `CVH_CORE_W;
-  localparam SET_W = $clog2(SF_SETS);
   localparam DATA_W = `CVH_APB_DATA_W;
   localparam CLASSES = `CVH_ERR_CLASSES;
 
@@ -161,6 +160,64 @@ module cvh_top #(
   wire [ `CVH_SLICES*DATA_W-1:0] win_rdata;
   wire [`CVH_SLICES*CLASSES-1:0] err_event;
 
+  // Register controls
+  wire                              scrub_en;
+  wire                              timeout_en;
+  wire [`CVH_SCRUB_RATE_RATE_W-1:0] scrub_rate;
+  wire [`CVH_MEM_RETRY_COUNT_W-1:0] mem_retry;
+  wire [  `CVH_TIMEOUT_LIMIT_W-1:0] timeout_limit;
+  wire                              inj_arm;
+  wire [`CVH_INJ_CTRL_TARGET_W-1:0] inj_target;
+  wire                              inj_double;
+  wire                              inj_repeat;
+  wire                              inj_random;
+  wire [`CVH_INJ_CTRL_SLICES_W-1:0] inj_slices;
+  wire [ `CVH_INJ_INTERVAL_N_W-1:0] inj_interval;
+  wire [    `CVH_INJ_POS_BIT_W-1:0] inj_bit;
+  wire [   `CVH_INJ_POS_WORD_W-1:0] inj_word;
+
+  // Injection done. ARM is cleared once every selected slice has made its
+  // single injection; a slice that is done is disarmed until then.
+  wire [`CVH_SLICES-1:0] slice_inj_done;
+  reg  [`CVH_SLICES-1:0] inj_done_seen_reg;
+  wire [`CVH_SLICES-1:0] inj_done_now = inj_done_seen_reg | slice_inj_done;
+  wire                   inj_done = inj_arm && !inj_repeat && ((inj_done_now & inj_slices) == inj_slices);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      inj_done_seen_reg <= {`CVH_SLICES{1'b0}};
+    end else if (!inj_arm || inj_repeat || inj_done) begin
+      inj_done_seen_reg <= {`CVH_SLICES{1'b0}};
+    end else begin
+      inj_done_seen_reg <= inj_done_now;
+    end
+  end
+
+  // ==========================================================================
+  // I/O line operations between the bridge and the slices
+  // ==========================================================================
+
+  localparam IO_LA_W = `CVH_SLICES * `CVH_LA_W;
+  localparam IO_TAG_W = `CVH_SLICES * `CVH_IO_TAG_W;
+  localparam IO_STRB_W = `CVH_SLICES * `CVH_LINE_STRB_W;
+  localparam IO_LINE_W = `CVH_SLICES * `CVH_LINE_W;
+  localparam IO_DATA_W = `CVH_SLICES * `CVH_DATA_W;
+
+  wire [`CVH_SLICES-1:0] io_req_valid;
+  wire [`CVH_SLICES-1:0] io_req_ready;
+  wire [`CVH_SLICES-1:0] io_req_write;
+  wire [    IO_LA_W-1:0] io_req_la;
+  wire [   IO_TAG_W-1:0] io_req_tag;
+  wire [  IO_STRB_W-1:0] io_req_strb;
+  wire [  IO_LINE_W-1:0] io_req_data;
+  wire [`CVH_SLICES-1:0] io_cpl_valid;
+  wire [`CVH_SLICES-1:0] io_cpl_ready;
+  wire [   IO_TAG_W-1:0] io_cpl_tag;
+  wire [`CVH_SLICES-1:0] io_cpl_write;
+  wire [`CVH_SLICES-1:0] io_cpl_beat;
+  wire [  IO_DATA_W-1:0] io_cpl_data;
+  wire [`CVH_SLICES-1:0] io_cpl_poison;
+
   // ==========================================================================
   // Slices
   // ==========================================================================
@@ -168,20 +225,10 @@ module cvh_top #(
   genvar k;
   generate
     for (k = 0; k < `CVH_SLICES; k = k + 1) begin : g_slice
-      wire                  err_sf_corr_valid;
-      wire                  err_sf_uncorr_valid;
-      wire [     SET_W-1:0] err_sf_set;
-      wire                  err_lb_corr_valid;
-      wire                  err_lb_uncorr_valid;
-      wire                  err_vd_corr_valid;
-      wire                  err_vd_uncorr_valid;
-      wire                  err_ingress_proto_valid;
-      wire                  err_tracker_proto_valid;
-      wire                  err_snoop_proto_valid;
-      wire                  err_victim_proto_valid;
-      wire                  err_victim_write_valid;
-      wire                  err_timeout_valid;
-      wire [`CVH_TRK_W-1:0] err_timeout_trk;
+      wire [`CVH_ERR_SLOTS*`CVH_ERR_REP_W-1:0] err_reports;
+      wire                                     status_recovering;
+      wire                                     status_poison_all;
+      wire [                              3:0] status_flt_used;
 
       cvh_slice #(
           .SF_SETS  (SF_SETS),
@@ -277,42 +324,34 @@ module cvh_top #(
           .m_axi_rresp     (m_axi_rresp[k*2+:2]),
           .m_axi_rlast     (m_axi_rlast[k]),
 
-          .err_sf_corr_valid      (err_sf_corr_valid),
-          .err_sf_uncorr_valid    (err_sf_uncorr_valid),
-          .err_sf_set             (err_sf_set),
-          .err_lb_corr_valid      (err_lb_corr_valid),
-          .err_lb_uncorr_valid    (err_lb_uncorr_valid),
-          .err_vd_corr_valid      (err_vd_corr_valid),
-          .err_vd_uncorr_valid    (err_vd_uncorr_valid),
-          .err_ingress_proto_valid(err_ingress_proto_valid),
-          .err_tracker_proto_valid(err_tracker_proto_valid),
-          .err_snoop_proto_valid  (err_snoop_proto_valid),
-          .err_victim_proto_valid (err_victim_proto_valid),
-          .err_victim_write_valid (err_victim_write_valid),
-          .err_timeout_valid      (err_timeout_valid),
-          .err_timeout_trk        (err_timeout_trk)
+          .ctrl_scrub_en     (scrub_en),
+          .ctrl_scrub_rate   (scrub_rate),
+          .ctrl_mem_retry    (mem_retry),
+          .ctrl_timeout_en   (timeout_en),
+          .ctrl_timeout_limit(timeout_limit),
+          .inj_arm           (inj_arm && inj_slices[k] && !inj_done_seen_reg[k]),
+          .inj_target        (inj_target),
+          .inj_double        (inj_double),
+          .inj_repeat        (inj_repeat),
+          .inj_random        (inj_random),
+          .inj_interval      (inj_interval),
+          .inj_bit           (inj_bit),
+          .inj_word          (inj_word),
+          .inj_done          (slice_inj_done[k]),
+          .err_reports       (err_reports),
+          .status_recovering (status_recovering),
+          .status_poison_all (status_poison_all),
+          .status_flt_used   (status_flt_used)
       );
 
-      cvh_err #(
-          .SF_SETS(SF_SETS)
-      ) u_err (
+      cvh_err u_err (
           .clk                    (clk),
           .rst_n                  (rst_n),
           .init_done              (s_req_ready[k]),
-          .err_sf_corr_valid      (err_sf_corr_valid),
-          .err_sf_uncorr_valid    (err_sf_uncorr_valid),
-          .err_sf_set             (err_sf_set),
-          .err_lb_corr_valid      (err_lb_corr_valid),
-          .err_lb_uncorr_valid    (err_lb_uncorr_valid),
-          .err_vd_corr_valid      (err_vd_corr_valid),
-          .err_vd_uncorr_valid    (err_vd_uncorr_valid),
-          .err_ingress_proto_valid(err_ingress_proto_valid),
-          .err_tracker_proto_valid(err_tracker_proto_valid),
-          .err_snoop_proto_valid  (err_snoop_proto_valid),
-          .err_victim_proto_valid (err_victim_proto_valid),
-          .err_victim_write_valid (err_victim_write_valid),
-          .err_timeout_valid      (err_timeout_valid),
-          .err_timeout_trk        (err_timeout_trk),
+          .err_reports            (err_reports),
+          .status_recovering      (status_recovering),
+          .status_poison_all      (status_poison_all),
+          .status_flt_used        (status_flt_used),
           .win_valid              (win_valid[k]),
           .win_write              (win_write),
           .win_offset             (win_offset),
@@ -328,20 +367,6 @@ module cvh_top #(
   // Register block
   // ==========================================================================
 
-  wire                              scrub_en;
-  wire                              timeout_en;
-  wire [`CVH_SCRUB_RATE_RATE_W-1:0] scrub_rate;
-  wire [`CVH_MEM_RETRY_COUNT_W-1:0] mem_retry;
-  wire [  `CVH_TIMEOUT_LIMIT_W-1:0] timeout_limit;
-  wire                              inj_arm;
-  wire [`CVH_INJ_CTRL_TARGET_W-1:0] inj_target;
-  wire                              inj_double;
-  wire                              inj_repeat;
-  wire                              inj_random;
-  wire [`CVH_INJ_CTRL_SLICES_W-1:0] inj_slices;
-  wire [ `CVH_INJ_INTERVAL_N_W-1:0] inj_interval;
-  wire [    `CVH_INJ_POS_BIT_W-1:0] inj_bit;
-  wire [   `CVH_INJ_POS_WORD_W-1:0] inj_word;
 
   // A slice has initialized once its s_req_ready is high.
   cvh_regs u_regs (
@@ -379,81 +404,94 @@ module cvh_top #(
       .inj_interval   (inj_interval),
       .inj_bit        (inj_bit),
       .inj_word       (inj_word),
-      .inj_done       (1'b0),
+      .inj_done       (inj_done),
       .irq_error      (irq_error),
       .irq_timeout    (irq_timeout)
   );
 
-  // verilator lint_off UNUSEDSIGNAL
-  // The scrubber, memory retries, programmable tracker timeouts and error
-  // injection are not built yet, so these controls have no consumer and
-  // injection never reports that it is done.
-  wire unused_controls = &{
-    1'b0,
-    scrub_en,
-    timeout_en,
-    scrub_rate,
-    mem_retry,
-    timeout_limit,
-    inj_arm,
-    inj_target,
-    inj_double,
-    inj_repeat,
-    inj_random,
-    inj_slices,
-    inj_interval,
-    inj_bit,
-    inj_word
-  };
-  // verilator lint_on UNUSEDSIGNAL
 
   // ==========================================================================
   // I/O port
   // ==========================================================================
 
-  // The I/O bridge is not built yet. The port stays idle: no transfer is
-  // accepted and no response is offered.
-  assign s_axi_awready = 1'b0;
-  assign s_axi_wready  = 1'b0;
-  assign s_axi_bvalid  = 1'b0;
-  assign s_axi_bid     = {`CVH_IO_ID_W{1'b0}};
-  assign s_axi_bresp   = 2'b00;
-  assign s_axi_arready = 1'b0;
-  assign s_axi_rvalid  = 1'b0;
-  assign s_axi_rid     = {`CVH_IO_ID_W{1'b0}};
-  assign s_axi_rdata   = {`CVH_DATA_W{1'b0}};
-  assign s_axi_rresp   = 2'b00;
-  assign s_axi_rlast   = 1'b0;
+  // Slice side of the I/O ports, idle until the slices drive them
+  assign io_req_ready  = {`CVH_SLICES{1'b0}};
+  assign io_cpl_valid  = {`CVH_SLICES{1'b0}};
+  assign io_cpl_tag    = {IO_TAG_W{1'b0}};
+  assign io_cpl_write  = {`CVH_SLICES{1'b0}};
+  assign io_cpl_beat   = {`CVH_SLICES{1'b0}};
+  assign io_cpl_data   = {IO_DATA_W{1'b0}};
+  assign io_cpl_poison = {`CVH_SLICES{1'b0}};
 
   // verilator lint_off UNUSEDSIGNAL
-  // Inputs of the idle port are ignored until the bridge exists.
-  wire unused_io = &{
+  wire unused_io_req = &{
     1'b0,
-    s_axi_awvalid,
-    s_axi_awid,
-    s_axi_awaddr,
-    s_axi_awlen,
-    s_axi_awsize,
-    s_axi_awburst,
-    s_axi_awlock,
-    s_axi_awcache,
-    s_axi_awprot,
-    s_axi_wvalid,
-    s_axi_wdata,
-    s_axi_wstrb,
-    s_axi_wlast,
-    s_axi_bready,
-    s_axi_arvalid,
-    s_axi_arid,
-    s_axi_araddr,
-    s_axi_arlen,
-    s_axi_arsize,
-    s_axi_arburst,
-    s_axi_arlock,
-    s_axi_arcache,
-    s_axi_arprot,
-    s_axi_rready
+    io_req_valid,
+    io_req_write,
+    io_req_la,
+    io_req_tag,
+    io_req_strb,
+    io_req_data,
+    io_cpl_ready
   };
   // verilator lint_on UNUSEDSIGNAL
+
+  // --------------------------------------------------------------------------
+  // Bridge
+  // --------------------------------------------------------------------------
+  cvh_iobridge u_iobridge (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .init_done_all(&s_req_ready),
+      .s_axi_awvalid(s_axi_awvalid),
+      .s_axi_awready(s_axi_awready),
+      .s_axi_awid   (s_axi_awid),
+      .s_axi_awaddr (s_axi_awaddr),
+      .s_axi_awlen  (s_axi_awlen),
+      .s_axi_awsize (s_axi_awsize),
+      .s_axi_awburst(s_axi_awburst),
+      .s_axi_awlock (s_axi_awlock),
+      .s_axi_awcache(s_axi_awcache),
+      .s_axi_awprot (s_axi_awprot),
+      .s_axi_wvalid (s_axi_wvalid),
+      .s_axi_wready (s_axi_wready),
+      .s_axi_wdata  (s_axi_wdata),
+      .s_axi_wstrb  (s_axi_wstrb),
+      .s_axi_wlast  (s_axi_wlast),
+      .s_axi_bvalid (s_axi_bvalid),
+      .s_axi_bready (s_axi_bready),
+      .s_axi_bid    (s_axi_bid),
+      .s_axi_bresp  (s_axi_bresp),
+      .s_axi_arvalid(s_axi_arvalid),
+      .s_axi_arready(s_axi_arready),
+      .s_axi_arid   (s_axi_arid),
+      .s_axi_araddr (s_axi_araddr),
+      .s_axi_arlen  (s_axi_arlen),
+      .s_axi_arsize (s_axi_arsize),
+      .s_axi_arburst(s_axi_arburst),
+      .s_axi_arlock (s_axi_arlock),
+      .s_axi_arcache(s_axi_arcache),
+      .s_axi_arprot (s_axi_arprot),
+      .s_axi_rvalid (s_axi_rvalid),
+      .s_axi_rready (s_axi_rready),
+      .s_axi_rid    (s_axi_rid),
+      .s_axi_rdata  (s_axi_rdata),
+      .s_axi_rresp  (s_axi_rresp),
+      .s_axi_rlast  (s_axi_rlast),
+      .io_req_valid (io_req_valid),
+      .io_req_ready (io_req_ready),
+      .io_req_write (io_req_write),
+      .io_req_la    (io_req_la),
+      .io_req_tag   (io_req_tag),
+      .io_req_strb  (io_req_strb),
+      .io_req_data  (io_req_data),
+      .io_cpl_valid (io_cpl_valid),
+      .io_cpl_ready (io_cpl_ready),
+      .io_cpl_tag   (io_cpl_tag),
+      .io_cpl_write (io_cpl_write),
+      .io_cpl_beat  (io_cpl_beat),
+      .io_cpl_data  (io_cpl_data),
+      .io_cpl_poison(io_cpl_poison)
+  );
 
 endmodule
