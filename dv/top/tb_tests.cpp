@@ -3,6 +3,7 @@
 // Directed, litmus, random and performance scenarios
 // ============================================================================
 #include "tb_tests.h"
+#include "tb_io.h"
 
 #include <cstdio>
 
@@ -674,6 +675,8 @@ std::vector<TestCase> build_tests() {
   };
 
   add_perf_tests(tests);
+  add_error_tests(tests);
+  add_io_tests(tests);
   return tests;
 }
 
