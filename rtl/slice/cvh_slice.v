@@ -402,6 +402,10 @@ module cvh_slice #(
   wire                                          at_valid;
   wire                                          at_ready;
   wire [                        `CVH_TRK_W-1:0] at_trk;
+
+  // AtomicData names its tracker, so it waits while the tracker's previous
+  // transaction still expects a CompAck
+  wire                                          at_send = at_valid && !trk_acking[at_trk];
   wire [                       `CVH_DATA_W-1:0] at_data;
   wire                                          at_poison;
   wire                                          egr_vic_alloc_valid;
@@ -761,8 +765,8 @@ module cvh_slice #(
       .m_dat_poison    (m_dat_poison),
       .data_sent_valid (data_sent_valid),
       .data_sent_trk   (data_sent_trk),
-      .pick_hold       (hop_lb_hold || at_valid),
-      .at_valid        (at_valid),
+      .pick_hold       (hop_lb_hold || at_send),
+      .at_valid        (at_send),
       .at_ready        (at_ready),
       .at_trk          (at_trk),
       .at_data         (at_data),
