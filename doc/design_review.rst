@@ -181,3 +181,47 @@ No.   Failing case                                  Severity  Fix               
       and a later pass writes into the full queue,            slots then suffice, and an assertion      filter checker
       losing a row.                                           checks that none overflows.
 ====  ============================================  ========  ========================================  ==================================
+
+Third review
+============
+
+The changes made after the slice main path landed (the CompAck table,
+the shared snoop-filter write queue and scrubber, memory retries and the
+failed-line table, set recovery and the full-set retry, far atomics and I/O
+line operations, and the I/O bridge) were reviewed in the same way by a
+reviewer who had no part in them and was given the requirements, the
+specification and the microarchitecture. The findings are given in the
+following table.
+
+====  ============================================  ========  ========================================  ==================================
+No.   Failing case                                  Severity  Fix                                       Covering test or run
+====  ============================================  ========  ========================================  ==================================
+26    A ReadUnique is forwarded, its tracker moves  high      The drain of set recovery also waits      RECOVERY_ACK_COVER
+      to the CompAck table, and an uncorrectable              until no CompAck table entry holds a
+      entry in the same set starts recovery. The              line of the set.
+      drain sees no looked-up tracker, and
+      SnpInvalidateSet overtakes the forwarded
+      CompData at the requester, which then holds
+      the line dirty with no filter entry.
+27    With the specified mix, misses alone hold     medium    None in this release. A read table        throughput
+      about 53 trackers at 0.9 requests per cycle,            indexed by ARID that keeps the line
+      and hits with CompAck take the rest, so 64              hazard and frees a miss's tracker after
+      trackers cannot carry the target.                       its lookup is the planned change. The
+                                                              miss is listed as a known issue.
+28    A tracker in the CompAck table is reused for  low       AtomicData waits while its tracker's      ATOMIC_ACK_COVER
+      an Atomic, whose AtomicData names the                   previous transaction expects a CompAck,
+      tracker before the earlier CompAck arrives.             like every other message that names a
+                                                              tracker.
+29    A third set found uncorrectable by the        low       RECOVERY_THIRD_FIX                        RECOVERY_THIRD_COVER
+      scrubber while two sets are marked is
+      dropped, and is found again only at the next
+      lookup of the set or the next scrub pass.
+30    The 2,000-cycle recovery target assumes a     low       The target is stated for the default      recover_random
+      bounded drain. With ``MEM_RETRY`` at 15, an             ``MEM_RETRY`` and one set at a time; the
+      early grant whose read keeps failing holds              specification gives the bound.
+      the drain for about 2,600 cycles.
+31    The snoop-filter rework reports an            low       The pass parks its tracker for            full_set_retry, recover_set
+      uncorrectable pass as a wait for a way, so a            recovery. An uncorrectable pass is
+      request without a reservation would be                  never a wait for a way.
+      retried again and again.
+====  ============================================  ========  ========================================  ==================================

@@ -1357,7 +1357,8 @@ Single-bit errors       no corruption           one single-bit injection per 1,0
                                                 all errors counted
 Set recovery            2,000 cycles            detection of an uncorrectable entry to
                                                 release of the set, no core reading stale
-                                                data
+                                                data, with ``MEM_RETRY`` at most 4 and no
+                                                other set in recovery
 ======================  ======================  ============================================
 
 Throughput test
