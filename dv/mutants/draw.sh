@@ -28,6 +28,16 @@ groups=(
   "dsend|rtl/slice/cvh_dsend.v|random_shared|1|1"
   "err-regs|rtl/slice/cvh_err.v rtl/top/cvh_regs.v|random|2|1"
   "common|rtl/common/cvh_fifo.v rtl/common/cvh_rr_arb.v rtl/common/cvh_secded_*.v|random_shared|1|1"
+  "tracker-ack|rtl/slice/cvh_tracker_ack.v|trk_random|1|1"
+  "sf-scrub|rtl/slice/cvh_sf_scrub.v|sf_scrub|1|1"
+  "sf-wqueue|rtl/slice/cvh_sf_wqueue.v|sf_wqueue|1|1"
+  "sf-tally|rtl/slice/cvh_sf_err_tally.v|sf_ecc|1|1"
+  "inject|rtl/common/cvh_inject.v|sf_inject|1|1"
+  "mem-flt|rtl/slice/cvh_mem_flt.v|mem_errors|1|1"
+  "homeop|rtl/slice/cvh_homeop.v rtl/slice/cvh_hop_*.v rtl/slice/cvh_io_in.v|hop_mix|2|1"
+  "atomic|rtl/slice/cvh_atomic.v|hop_atomic|1|1"
+  "recover|rtl/slice/cvh_recover.v|recover_random|2|1"
+  "bridge|rtl/top/cvh_iobridge*.v|io_random|2|2"
 )
 
 touch "$table"

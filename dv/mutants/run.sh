@@ -11,7 +11,7 @@ jobs=${JOBS:-2}
 table=$root/dv/mutants/table.tsv
 
 # Units whose own unit tests all pass; rows of other units are not run
-joined=${JOINED:-sf tracker regs top}
+joined=${JOINED:-sf sf_full tracker homeop mem regs iobridge top}
 
 if [ ! -f "$table" ]; then
   echo "error: $table is missing" >&2
@@ -26,13 +26,17 @@ run_one() {
   local index=$1 file=$2 line=$3 old=$4 new=$5 test=$6
   local dir=$out/m$index bench result
 
-  case "$(basename "$file")" in
-    cvh_sf*) bench=sf ;;
-    cvh_tracker*) bench=tracker ;;
-    cvh_regs* | cvh_err*) bench=regs ;;
-    cvh_iobridge*) bench=iobridge ;;
-    *) bench=top ;;
-  esac
+  # The bench is the one whose list holds the catching test
+  bench=$(awk -v t="$test" '$2 == t { print $1; exit }' \
+    "$root/dv/unit/tests.txt" "$root/dv/unit/iobridge/tests.txt")
+  if [ -z "$bench" ]; then
+    if grep -q "^ *$test\b" "$root/dv/unit/regs/tests.txt" 2> /dev/null \
+      || grep -qw "\"$test\"" "$root/dv/unit/regs/tb_regs.sv"; then
+      bench=regs
+    else
+      bench=top
+    fi
+  fi
   if [[ " $joined " != *" $bench "* ]]; then
     echo "NOT RUN  m$index $file:$line ($bench not joined)"
     return
@@ -93,6 +97,13 @@ EOF
         return
       fi
       sim=$dir/build/sf256/sim
+      ;;
+    iobridge)
+      if ! make -C "$dir/dv/unit/iobridge" BUILD="$dir/build" JOBS=1 COPT=-O0 > "$dir/build.log" 2>&1; then
+        echo "NO KILL  m$index $file:$line (build error)"
+        return
+      fi
+      sim=$dir/build/iobridge/sim
       ;;
     *)
       if ! make -C "$dir/dv/unit" BUILD="$dir/build" JOBS=1 COPT=-O0 "$bench" > "$dir/build.log" 2>&1; then
