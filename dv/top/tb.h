@@ -666,10 +666,13 @@ class Reference {
   void on_mem_read_done(int slice, uint64_t line, int slverr_beats, int decerr_beats);
   void on_mem_write_response(int slice, uint64_t line, int resp);
   void on_atomic_data(int slice, const OutData& beat);
+  void io_open(uint64_t line);
+  void io_close(uint64_t line);
   void io_write_begin(int tag, uint64_t line, const IoBytes& write);
   void io_write_end(int tag);
   bool snoop_outstanding(uint64_t line) const;
   bool io_read_check(uint64_t line, int beat, const uint8_t* bytes, uint32_t mask, bool slverr, std::string& why);
+  static bool beat_matches(const Shadow& version, int beat, const uint8_t* bytes, uint32_t mask, bool slverr);
   static LineData merge(const LineData& data, const IoBytes& write);
   static uint64_t atomic_result(int atop, int atsize, uint64_t old_value, uint64_t operand, uint64_t compare);
 
@@ -741,6 +744,7 @@ class Reference {
     std::deque<int>                       retry_attempts;
     std::deque<std::pair<int, IoBytes>>   io_pending;
     bool     io = false;
+    int      io_bursts = 0;
     bool     parked = false;
     bool     retry_due = false;
   };
@@ -756,7 +760,8 @@ class Reference {
   };
   std::map<std::pair<int, int>, IoSnoop>  io_snoops_;
   std::map<std::pair<int, int>, Recovery> recoveries_;
-  void commit_io(uint64_t line, LineState& state);
+  void commit_io(uint64_t line, LineState& state, size_t index = 0);
+  bool settle_io(uint64_t line, const std::function<bool(const LineData&)>& match);
   bool matches_io(uint64_t line, const LineData& data);
   void on_invalidate_set(const Snoop& snoop);
   void recovery_response(int slice, int htid, int source, const InData* data);

@@ -43,7 +43,7 @@ int Dma::write(int id, uint64_t addr, int len, int size, int burst, bool narrow,
   entry.size   = size;
   entry.burst  = burst;
   entry.lock   = lock;
-  entry.expect = burst == kBurstFixed ? 2 : 0;
+  entry.expect = served(entry) ? 0 : 2;
   for (int beat = 0; beat <= len; beat++) {
     uint64_t beat_addr;
     int      lower, upper;
@@ -67,7 +67,7 @@ int Dma::read(int id, uint64_t addr, int len, int size, int burst, bool lock) {
   entry.size   = size;
   entry.burst  = burst;
   entry.lock   = lock;
-  entry.expect = burst == kBurstFixed ? 2 : 0;
+  entry.expect = served(entry) ? 0 : 2;
   return add(entry);
 }
 
@@ -89,9 +89,16 @@ void Dma::beat_lanes(const DmaBurst& burst, int beat, uint64_t& addr, int& lower
   upper = static_cast<int>((addr / bytes * bytes) % 32 + bytes - 1);
 }
 
+// FIXED, reserved and oversized bursts and bad WRAP lengths access nothing
+bool Dma::served(const DmaBurst& burst) {
+  bool wrap_ok = burst.len == 1 || burst.len == 3 || burst.len == 7 || burst.len == 15;
+  if (burst.burst == kBurstFixed || burst.burst == 3 || burst.size > 5) return false;
+  return burst.burst != kBurstWrap || wrap_ok;
+}
+
 std::map<uint64_t, Reference::IoBytes> Dma::lines_of(const DmaBurst& burst) const {
   std::map<uint64_t, Reference::IoBytes> lines;
-  if (burst.burst == kBurstFixed) return lines;
+  if (!served(burst)) return lines;
   for (int beat = 0; beat <= burst.len; beat++) {
     uint64_t addr;
     int      lower, upper;
@@ -105,6 +112,57 @@ std::map<uint64_t, Reference::IoBytes> Dma::lines_of(const DmaBurst& burst) cons
     }
   }
   return lines;
+}
+
+// Line operations of a write as the bridge makes them, one per run of beats in a line
+std::vector<std::pair<uint64_t, Reference::IoBytes>> Dma::line_ops(const DmaBurst& burst) const {
+  std::vector<std::pair<uint64_t, Reference::IoBytes>> ops;
+  if (!served(burst)) return ops;
+  Reference::IoBytes write;
+  for (int beat = 0; beat <= burst.len; beat++) {
+    uint64_t addr, next = 0;
+    int      lower, upper;
+    beat_lanes(burst, beat, addr, lower, upper);
+    for (int lane = lower; lane <= upper; lane++) {
+      if (!(burst.strb[beat] >> lane & 1)) continue;
+      uint64_t byte_addr         = addr / 32 * 32 + static_cast<uint64_t>(lane);
+      write.bytes[byte_addr & 63] = burst.data[beat][lane];
+      write.mask |= 1ull << (byte_addr & 63);
+    }
+    if (beat < burst.len) beat_lanes(burst, beat + 1, next, lower, upper);
+    if (beat < burst.len && next >> 6 == addr >> 6) continue;
+    if (write.mask) ops.push_back({addr >> 6, write});
+    write = Reference::IoBytes{};
+  }
+  return ops;
+}
+
+// Lines a burst may have served: every line a read beat reaches, every line a write strobe reaches
+std::set<uint64_t> Dma::lines_touched(const DmaBurst& burst) const {
+  std::set<uint64_t> lines;
+  if (burst.write) {
+    for (const auto& entry : lines_of(burst)) lines.insert(entry.first);
+    return lines;
+  }
+  if (!served(burst)) return lines;
+  for (int beat = 0; beat <= burst.len; beat++) {
+    uint64_t addr;
+    int      lower, upper;
+    beat_lanes(burst, beat, addr, lower, upper);
+    lines.insert(addr >> 6);
+  }
+  return lines;
+}
+
+// A read may return any contents its lines held between AR and the R beat
+void Dma::record_versions() {
+  for (int tag : open_reads_) {
+    for (auto& [line, versions] : bursts[tag].seen) {
+      const Reference::Shadow& now = env->reference.shadow_of(line);
+      if (versions.empty() || versions.back().data != now.data || versions.back().poison != now.poison || versions.back().beats != now.beats)
+        versions.push_back(now);
+    }
+  }
 }
 
 bool Dma::ready_to_issue(const DmaBurst& burst) const {
@@ -176,11 +234,13 @@ void Dma::drive(Vcvh_top* top) {
 // ----------------------------------------------------------------------------
 void Dma::sample(Vcvh_top* top) {
   bool busy = !idle();
+  record_versions();
   if (aw_current_ >= 0 && top->s_axi_awready) {
     DmaBurst& burst = bursts[aw_current_];
     burst.issued    = true;
     burst.issued_at = env->cycle;
-    for (const auto& [line, write] : lines_of(burst)) env->reference.io_write_begin(burst.tag, line, write);
+    for (uint64_t line : lines_touched(burst)) env->reference.io_open(line);
+    for (const auto& [line, write] : line_ops(burst)) env->reference.io_write_begin(burst.tag, line, write);
     aw_queue_.pop_front();
     w_queue_.push_back(aw_current_);
     b_wait_[burst.id].push_back(aw_current_);
@@ -191,6 +251,11 @@ void Dma::sample(Vcvh_top* top) {
     DmaBurst& burst = bursts[ar_current_];
     burst.issued    = true;
     burst.issued_at = env->cycle;
+    for (uint64_t line : lines_touched(burst)) {
+      env->reference.io_open(line);
+      burst.seen[line].push_back(env->reference.shadow_of(line));
+    }
+    open_reads_.insert(burst.tag);
     ar_queue_.pop_front();
     r_wait_[burst.id].push_back(ar_current_);
     ar_current_     = -1;
@@ -220,6 +285,7 @@ void Dma::sample(Vcvh_top* top) {
       for (int pending : w_queue_)
         if (pending == burst.tag) env->fail("s_axi: BRESP for ID %d before its last write beat", id);
       env->reference.io_write_end(burst.tag);
+      for (uint64_t line : lines_touched(burst)) env->reference.io_close(line);
       burst.done    = true;
       burst.done_at = env->cycle;
       completed++;
@@ -248,8 +314,8 @@ void Dma::sample(Vcvh_top* top) {
       burst.read_resp.push_back(resp);
       if (last != (beat == burst.len))
         env->fail("s_axi: RLAST %d on beat %d of a %d-beat read of %012llx", last, beat, burst.len + 1, (unsigned long long)burst.addr);
-      if (burst.burst == kBurstFixed) {
-        if (resp != 2) env->fail("s_axi: RRESP %d on a FIXED read, expected SLVERR", resp);
+      if (!served(burst)) {
+        if (resp != 2) env->fail("s_axi: RRESP %d on a read that accesses nothing, expected SLVERR", resp);
       } else {
         uint64_t addr;
         int      lower, upper;
@@ -258,10 +324,20 @@ void Dma::sample(Vcvh_top* top) {
         for (int lane = lower; lane <= upper; lane++) mask |= 1u << lane;
         std::string why;
         if (resp == 1) env->fail("s_axi: EXOKAY on a read of %012llx", (unsigned long long)addr);
-        if (resp == 3 || !env->reference.io_read_check(addr >> 6, static_cast<int>((addr >> 5) & 1), bytes.data(), mask, resp == 2, why))
+        int  half = static_cast<int>((addr >> 5) & 1);
+        bool good = resp != 3 && env->reference.io_read_check(addr >> 6, half, bytes.data(), mask, resp == 2, why);
+        for (const Reference::Shadow& version : burst.seen[addr >> 6]) {
+          if (good || resp == 3 || !Reference::beat_matches(version, half, bytes.data(), mask, resp == 2)) continue;
+          good = true;
+          env->cover("I/O read of contents replaced before its data returned");
+        }
+        if (!good)
           env->fail("s_axi: read of %012llx beat %d (ID %d): %s", (unsigned long long)addr, beat, id, resp == 3 ? "DECERR" : why.c_str());
       }
       if (last || beat >= burst.len) {
+        for (uint64_t line : lines_touched(burst)) env->reference.io_close(line);
+        open_reads_.erase(burst.tag);
+        burst.seen.clear();
         queue.pop_front();
         r_current_    = -1;
         burst.done    = true;

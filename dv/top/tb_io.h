@@ -9,6 +9,7 @@
 #include <deque>
 #include <functional>
 #include <map>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -103,6 +104,7 @@ struct DmaBurst {
   int      beats  = 0;
   std::vector<std::array<uint8_t, 32>> read_data;
   std::vector<int>                     read_resp;
+  std::map<uint64_t, std::vector<Reference::Shadow>> seen;
 };
 
 class Dma {
@@ -113,7 +115,10 @@ class Dma {
   int  read(int id, uint64_t addr, int len, int size, int burst, bool lock = false);
   bool idle() const;
   static void beat_lanes(const DmaBurst& burst, int beat, uint64_t& addr, int& lower, int& upper);
+  static bool served(const DmaBurst& burst);
   std::map<uint64_t, Reference::IoBytes> lines_of(const DmaBurst& burst) const;
+  std::vector<std::pair<uint64_t, Reference::IoBytes>> line_ops(const DmaBurst& burst) const;
+  std::set<uint64_t> lines_touched(const DmaBurst& burst) const;
   std::vector<DmaBurst> bursts;
   double   ready      = 1.0;
   uint64_t stall_limit = 6000;
@@ -123,7 +128,9 @@ class Dma {
   void drive(Vcvh_top* top);
   void sample(Vcvh_top* top);
   bool ready_to_issue(const DmaBurst& burst) const;
+  void record_versions();
   std::deque<int> aw_queue_, ar_queue_, w_queue_;
+  std::set<int>   open_reads_;
   std::map<int, std::deque<int>> b_wait_, r_wait_;
   int  aw_current_ = -1, ar_current_ = -1, w_beat_ = 0, r_current_ = -1;
   bool b_ready_ = false, r_ready_ = false;

@@ -473,7 +473,7 @@ void Reference::on_snoop(const Snoop& snoop) {
   }
   LineState& state = lines_[snoop.line];
   bool atomic_head = !state.queue.empty() && state.queue.front()->head && state.queue.front()->reply == kReplyAtomic;
-  if (state.io && !atomic_head && (snoop.opcode == kSnpCopy || snoop.opcode == kSnpUnique || snoop.opcode == kSnpInvalidate) &&
+  if (state.io_bursts && !atomic_head && (snoop.opcode == kSnpCopy || snoop.opcode == kSnpUnique || snoop.opcode == kSnpInvalidate) &&
       (state.queue.empty() || !state.queue.front()->head || !started(*state.queue.front()))) {
     io_snoop(snoop, state);
     return;
@@ -782,7 +782,7 @@ void Reference::on_out_data_beat(int slice, const OutData& beat, int beat_index,
 
 void Reference::on_mem_read(int slice, uint64_t line) {
   LineState& state = lines_[line];
-  if (state.io && (state.queue.empty() || !state.queue.front()->head || !started(*state.queue.front()))) {
+  if (state.io_bursts && (state.queue.empty() || !state.queue.front()->head || !started(*state.queue.front()))) {
     if (state.writes_open)
       env->fail("reference: memory read of line %011llx for an I/O access while a write of the line waits for BRESP", (unsigned long long)line);
     return;
@@ -1116,6 +1116,14 @@ bool Reference::snoop_outstanding(uint64_t line) const {
   return head.forward_wait || head.invalidate_wait || head.unique_wait;
 }
 
+// A line may be served for an I/O burst from its address handshake to its last response
+void Reference::io_open(uint64_t line) { lines_[line].io_bursts++; }
+
+void Reference::io_close(uint64_t line) {
+  LineState& state = lines_[line];
+  if (state.io_bursts > 0) state.io_bursts--;
+}
+
 void Reference::io_write_begin(int tag, uint64_t line, const IoBytes& write) {
   LineState& state = lines_[line];
   if (snoop_outstanding(line)) env->cover("I/O write behind an outstanding snoop response");
@@ -1124,9 +1132,9 @@ void Reference::io_write_begin(int tag, uint64_t line, const IoBytes& write) {
   state.io_pending.push_back({tag, write});
 }
 
-void Reference::commit_io(uint64_t line, LineState& state) {
+void Reference::commit_io(uint64_t line, LineState& state, size_t index) {
   Shadow&        expected = shadow_of(line);
-  const IoBytes& write    = state.io_pending.front().second;
+  const IoBytes& write    = state.io_pending[index].second;
   expected.data           = merge(expected.data, write);
   for (int half = 0; half < 2; half++)
     if (((write.mask >> (32 * half)) & 0xffffffffull) == 0xffffffffull) expected.beats &= ~(1 << half);
@@ -1134,7 +1142,7 @@ void Reference::commit_io(uint64_t line, LineState& state) {
     expected.poison = false;
     expected.beats  = 3;
   }
-  state.io_pending.pop_front();
+  state.io_pending.erase(state.io_pending.begin() + static_cast<long>(index));
 }
 
 void Reference::io_write_end(int tag) {
@@ -1152,23 +1160,54 @@ void Reference::io_write_end(int tag) {
   }
 }
 
-// Data that shows a pending I/O write commits it and every older one of the line
+// Pending writes of a line show in burst order, but the line operations of one
+// burst on the same line (a WRAP burst that leaves a line and comes back) are
+// not ordered with each other. Contents that match commit what they show.
+bool Reference::settle_io(uint64_t line, const std::function<bool(const LineData&)>& match) {
+  auto found = lines_.find(line);
+  if (found == lines_.end()) return false;
+  LineState& state   = found->second;
+  auto&      pending = state.io_pending;
+  LineData   base    = shadow_of(line).data;
+  size_t     first   = 0;
+  while (first < pending.size()) {
+    size_t last = first;
+    while (last < pending.size() && pending[last].first == pending[first].first) last++;
+    size_t count = last - first;
+    for (uint32_t subset = 1; count < 8 && subset < (1u << count); subset++) {
+      LineData probe = base;
+      for (size_t i = 0; i < count; i++)
+        if (subset >> i & 1) probe = merge(probe, pending[first + i].second);
+      if (!match(probe)) continue;
+      for (size_t i = 0; i < first; i++) commit_io(line, state);
+      for (size_t i = count; i-- > 0;)
+        if (subset >> i & 1) commit_io(line, state, i);
+      if (subset + 1 != (1u << count)) env->cover("part of a burst seen on a line it reaches twice");
+      return true;
+    }
+    for (size_t i = first; i < last; i++) base = merge(base, pending[i].second);
+    first = last;
+  }
+  return false;
+}
+
 bool Reference::matches_io(uint64_t line, const LineData& data) {
   auto found = lines_.find(line);
   if (found == lines_.end() || found->second.io_pending.empty()) return false;
-  LineState& state = found->second;
-  LineData   probe = shadow_of(line).data;
-  size_t     count = 0;
-  for (const auto& pending : state.io_pending) {
-    probe = merge(probe, pending.second);
-    count++;
-    if (probe == data) {
-      for (size_t i = 0; i < count; i++) commit_io(line, state);
-      env->cover("I/O write observed before its BRESP");
-      return true;
-    }
+  if (!settle_io(line, [&](const LineData& probe) { return probe == data; })) return false;
+  env->cover("I/O write observed before its BRESP");
+  return true;
+}
+
+bool Reference::beat_matches(const Shadow& version, int beat, const uint8_t* bytes, uint32_t mask, bool slverr) {
+  bool poisoned = version.poison && (version.beats >> beat & 1);
+  if (slverr != poisoned) return false;
+  if (poisoned) return true;
+  for (int byte = 0; byte < 32; byte++) {
+    int index = beat * 32 + byte;
+    if ((mask >> byte & 1) && static_cast<uint8_t>(version.data[index / 8] >> ((index % 8) * 8)) != bytes[byte]) return false;
   }
-  return false;
+  return true;
 }
 
 bool Reference::io_read_check(uint64_t line, int beat, const uint8_t* bytes, uint32_t mask, bool slverr, std::string& why) {
@@ -1181,41 +1220,15 @@ bool Reference::io_read_check(uint64_t line, int beat, const uint8_t* bytes, uin
     why = text;
     return false;
   }
-  if (poisoned) return true;
-  for (int pass = 0; pass < 2; pass++) {
-    const LineData& data = shadow_of(line).data;
-    bool            same = true;
-    for (int byte = 0; byte < 32; byte++) {
-      if (!(mask >> byte & 1)) continue;
-      int index = beat * 32 + byte;
-      if (static_cast<uint8_t>(data[index / 8] >> ((index % 8) * 8)) != bytes[byte]) same = false;
-    }
-    if (same) return true;
-    if (pass) break;
+  if (poisoned || beat_matches(expected, beat, bytes, mask, false)) return true;
 
-    // Try the pending writes of the line in order
-    auto found = lines_.find(line);
-    if (found == lines_.end()) break;
-    LineData probe = data;
-    size_t   count = 0;
-    bool     hit   = false;
-    for (const auto& pending : found->second.io_pending) {
-      probe = merge(probe, pending.second);
-      count++;
-      bool match = true;
-      for (int byte = 0; byte < 32 && match; byte++) {
-        if (!(mask >> byte & 1)) continue;
-        int index = beat * 32 + byte;
-        if (static_cast<uint8_t>(probe[index / 8] >> ((index % 8) * 8)) != bytes[byte]) match = false;
-      }
-      if (match) {
-        for (size_t i = 0; i < count; i++) commit_io(line, found->second);
-        hit = true;
-        break;
-      }
-    }
-    if (!hit) break;
-  }
+  // Try the pending writes of the line
+  auto same = [&](const LineData& probe) {
+    Shadow version = expected;
+    version.data   = probe;
+    return beat_matches(version, beat, bytes, mask, false);
+  };
+  if (settle_io(line, same)) return true;
   snprintf(text, sizeof text, "read data of half %d of line %011llx differs from the last write", beat, (unsigned long long)line);
   why = text;
   return false;
