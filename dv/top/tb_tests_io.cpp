@@ -407,7 +407,7 @@ void setup_dma_producer() {
   });
 }
 
-// Full and partial writes to lines in every snoop-filter state
+// Reads, then full and partial writes, of lines in every snoop-filter state
 void setup_dma_states() {
   wait_init();
   std::vector<uint64_t> lines;
@@ -427,6 +427,21 @@ void setup_dma_states() {
   }
   for (int id : ready) steps.then(signalled(id));
   auto reads_before = std::make_shared<std::map<uint64_t, int>>();
+
+  // Reads go first because they leave every entry unchanged, and a line in U or O is read from its holder
+  steps.call([=] {
+    for (uint64_t line : lines) (*reads_before)[line] = env->backing.reads_of[line];
+    for (uint64_t line : lines) dma.read(2, line << 6, 1, 5, kBurstIncr);
+  });
+  wait_dma(60000);
+  steps.call([=] {
+    for (int i = 0; i < 10; i++) {
+      int  reads = env->backing.reads_of[lines[i]] - (*reads_before)[lines[i]];
+      bool held  = i % 5 != 0;
+      if (reads != (held ? 0 : 1)) env->fail("I/O read of line %d made %d memory reads, expected %d", i, reads, held ? 0 : 1);
+    }
+  });
+
   steps.call([=] {
     for (uint64_t line : lines) (*reads_before)[line] = env->backing.reads_of[line];
     for (int i = 0; i < 5; i++) dma.write(1 + i, lines[i] << 6, 1, 5, kBurstIncr);
