@@ -944,7 +944,10 @@ void io_sample() {
     }
     if (last_init != ~0ull && env->cycle + kReadyLead < last_init) env->flag("s_axi ready high before every slice initialized");
   }
-  if (top->s_axi_arvalid && top->s_axi_arready && !io_accepted) io_accepted = env->cycle;
+  if (top->s_axi_arvalid && top->s_axi_arready && !io_accepted) {
+    io_accepted = env->cycle;
+    env->reference.io_open(io_line);
+  }
   if (top->s_axi_rvalid && top->s_axi_rready) {
     LineData expected = env->backing.read(io_line);
     if (top->s_axi_rid != kIoId || top->s_axi_rresp != 0 || static_cast<bool>(top->s_axi_rlast) != (io_beats == 1))
@@ -953,7 +956,10 @@ void io_sample() {
     for (int word = 0; word < 4 && io_beats < 2; word++)
       if (get_field(top->s_axi_rdata, word * 64, 64) != expected[io_beats * 4 + word])
         env->fail("s_axi R beat %d word %d differs from memory", io_beats, word);
-    if (++io_beats == 2) io_done = true;
+    if (++io_beats == 2) {
+      io_done = true;
+      env->reference.io_close(io_line);
+    }
   }
   uint64_t limit = env->reset_end + TB_SF_SETS / 4 + 600;
   if (!io_done && env->cycle > limit) {
