@@ -13,6 +13,7 @@ rtl/chk/cvh_sf_chk.sv
 rtl/chk/cvh_ingress_chk.sv
 rtl/chk/cvh_tracker_chk.sv
 rtl/chk/cvh_snoop_chk.sv
+rtl/chk/cvh_recover_chk.sv
 rtl/chk/cvh_egress_chk.sv
 rtl/chk/cvh_slice_chk.sv
 rtl/chk/cvh_regs_chk.sv

@@ -35,6 +35,7 @@ rtl/slice/cvh_tracker_flow.v
 rtl/slice/cvh_tracker_timer.v
 rtl/slice/cvh_tracker.v
 rtl/slice/cvh_snoop.v
+rtl/slice/cvh_recover.v
 rtl/slice/cvh_egress.v
 rtl/slice/cvh_slice.v
 

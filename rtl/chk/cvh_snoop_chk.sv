@@ -75,11 +75,11 @@ module cvh_snoop_chk #(
   ) == slice_id)
   else $error("snoop address belongs to another slice");
 
-  // Only SnpRecall names a victim entry
+  // Only SnpRecall and SnpInvalidateSet name a victim entry
   a_snp_htid_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
                    m_snp_valid |-> (m_snp_htid[`CVH_HTID_W-1] == `CVH_HTID_VIC)
-                   == (m_snp_opcode == `CVH_SNP_RECALL))
+                   == (m_snp_opcode == `CVH_SNP_RECALL || m_snp_opcode == `CVH_SNP_INV_SET))
   else $error("snoop htid kind does not match its opcode");
 
   a_snp_opcode_known :

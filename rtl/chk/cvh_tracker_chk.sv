@@ -53,7 +53,8 @@ module cvh_tracker_chk #(
     input logic [                   TRACKERS*4-1:0] way_reg,
     input logic [                     TRACKERS-1:0] resolved_reg,
     input logic [                     TRACKERS-1:0] rd_busy_reg,
-    input logic [TRACKERS*$clog2(`CVH_CORES+1)-1:0] rsp_cnt_reg
+    input logic [TRACKERS*$clog2(`CVH_CORES+1)-1:0] rsp_cnt_reg,
+    input logic [                     TRACKERS-1:0] retry_reg
 );
 
   localparam LA_W = `CVH_LA_W;
@@ -141,7 +142,8 @@ module cvh_tracker_chk #(
   else $error("free vector disagrees with the valid bits");
 
   a_release_resolved :
-  assert property (@(posedge clk) disable iff (!rst_n) rel_valid |-> resolved_reg[rel_trk])
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rel_valid |-> resolved_reg[rel_trk] || retry_reg[rel_trk])
   else $error("entry released before its lookup result");
 
   a_timeout_once :
@@ -256,5 +258,6 @@ bind cvh_tracker cvh_tracker_chk #(
     .way_reg        (way_reg),
     .resolved_reg   (u_flow.resolved_reg),
     .rd_busy_reg    (u_flow.rd_busy_reg),
-    .rsp_cnt_reg    (u_flow.rsp_cnt_reg)
+    .rsp_cnt_reg    (u_flow.rsp_cnt_reg),
+    .retry_reg      (retry_reg)
 );

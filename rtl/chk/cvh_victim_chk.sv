@@ -40,7 +40,10 @@ module cvh_victim_chk #(
     input logic                         wr_done_valid,
     input logic [       `CVH_VIC_W-1:0] wr_done_vic,
     input logic [        `CVH_LA_W-1:0] hold_la,
-    input logic                         hold_hit
+    input logic                         hold_hit,
+    input logic [          VICTIMS-1:0] rsv_reg,
+    input logic [          VICTIMS-1:0] rcv_take_mask,
+    input logic [        `CVH_LA_W-1:0] in_la_reg
 );
 
   default clocking cb @(posedge clk);
@@ -83,6 +86,15 @@ module cvh_victim_chk #(
         line[rc_pend_idx_reg]      <= res_recall_la;
         born[rc_pend_idx_reg]      <= now;
         recall_allocs              <= recall_allocs + 1;
+      end
+      for (int v = 0; v < VICTIMS; v++) begin
+        if (rcv_take_mask[v]) begin
+          occupied[v]  <= 1'b1;
+          issued[v]    <= 1'b0;
+          by_recall[v] <= 1'b0;
+          line[v]      <= in_la_reg;
+          born[v]      <= now;
+        end
       end
       if (wr_issue_valid) issued[wr_issue_vic] <= 1'b1;
       if (wr_done_valid) begin
@@ -130,7 +142,8 @@ module cvh_victim_chk #(
   else $error("%m: offered entry moved before use");
 
   a_free_count :
-  assert property (int'(free_count_reg) == VICTIMS - $countones(occupied) - int'(rc_pend_valid_reg))
+  assert property (int'(free_count_reg) == VICTIMS - $countones(occupied) - int'(rc_pend_valid_reg)
+                   - $countones(rsv_reg & ~occupied))
   else $error("%m: free count %0d disagrees with the entries", free_count_reg);
 
   a_offer_kept :
@@ -290,5 +303,8 @@ bind cvh_victim cvh_victim_chk #(
     .wr_done_valid     (wr_done_valid),
     .wr_done_vic       (wr_done_vic),
     .hold_la           (hold_la),
-    .hold_hit          (hold_hit)
+    .hold_hit          (hold_hit),
+    .rsv_reg           (rsv_reg),
+    .rcv_take_mask     (rcv_take_mask),
+    .in_la_reg         (in_la_reg)
 );

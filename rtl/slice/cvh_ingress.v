@@ -47,7 +47,14 @@ module cvh_ingress #(
     output wire [    `CVH_TXN_W-1:0] ing_msg_txn,
     output wire [  `CVH_CLASS_W-1:0] ing_msg_class,
 
-    output wire err_proto_valid
+    output wire err_proto_valid,
+
+    // Full-set retry
+    output wire                   alloc_resv,
+    input  wire                   rel_retry,
+    input  wire [`CVH_CORE_W-1:0] rel_src,
+    input  wire [ `CVH_TXN_W-1:0] rel_txn,
+    output wire                   rty_room
 );
 
   localparam CLASSES = `CVH_REQ_CLASSES;
@@ -258,6 +265,45 @@ module cvh_ingress #(
   end
 
   // ==========================================================================
+  // Retried trackers
+  // ==========================================================================
+
+  // A tracker whose allocating miss found its set full without a reservation
+  // is released with rel_retry. Its RetryAck waits here for a cycle in which
+  // the message queue takes nothing else, and the tracker holds further
+  // retries back while this queue has no room.
+  localparam RTY_DEPTH = 4;
+  localparam RTY_W = CORE_W + TXN_W + CLASS_W;
+  localparam RTY_CNT_W = $clog2(RTY_DEPTH + 1);
+
+  wire                 rty_push = rel_valid && rel_retry;
+  wire                 rty_empty;
+  wire [    RTY_W-1:0] rty_head;
+  wire [RTY_CNT_W-1:0] rty_count;
+  wire                 rty_pop;
+  wire [  CLASSES-1:0] rty_event;
+
+  cvh_fifo #(
+      .WIDTH(RTY_W),
+      .DEPTH(RTY_DEPTH)
+  ) u_rty (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (rty_push),
+      .push_data({rel_src, rel_txn, rel_class}),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .full     (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .pop      (rty_pop),
+      .pop_data (rty_head),
+      .empty    (rty_empty),
+      .count    (rty_count)
+  );
+
+  assign rty_room  = ({1'b0, rty_count} + {{RTY_CNT_W{1'b0}}, rty_push}) < RTY_DEPTH;
+  assign rty_event = {CLASSES{rty_pop}} & ({{(CLASSES - 1) {1'b0}}, 1'b1} << rty_head[0+:CLASS_W]);
+
+  // ==========================================================================
   // Reservations and retried requesters
   // ==========================================================================
 
@@ -282,8 +328,8 @@ module cvh_ingress #(
       ) u_retry (
           .clk        (clk),
           .rst_n      (rst_n),
-          .retry_valid(retry_event[k]),
-          .retry_core (head_src[k*CORE_W+:CORE_W]),
+          .retry_valid(retry_event[k] || rty_event[k]),
+          .retry_core (rty_event[k] ? rty_head[TXN_W+:CORE_W] : head_src[k*CORE_W+:CORE_W]),
           .grant_valid(grant_event[k]),
           .use_valid  (use_event[k]),
           .use_core   (head_src[k*CORE_W+:CORE_W]),
@@ -370,7 +416,7 @@ module cvh_ingress #(
     if (!rst_n) begin
       waiting_total_reg <= {WAIT_W{1'b0}};
     end else begin
-      waiting_total_reg <= waiting_total_reg + {{(WAIT_W - 1) {1'b0}}, |retry_event}
+      waiting_total_reg <= waiting_total_reg + {{(WAIT_W - 1) {1'b0}}, |retry_event || rty_pop}
                                              - {{(WAIT_W - 1) {1'b0}}, grant_now};
     end
   end
@@ -430,6 +476,8 @@ module cvh_ingress #(
   wire               take_comp = take_now && !take_alloc && take_bad;
   wire               take_normal = take_alloc && !use_resv[take_idx];
 
+  assign rty_pop     = !rty_empty && !msg_full && !grant_now && !take_retry && !take_comp;
+
   assign head_take   = take_sel & {CLASSES{take_now}};
   assign alloc_now   = take_alloc;
   assign retry_event = take_sel & {CLASSES{take_retry}};
@@ -451,6 +499,15 @@ module cvh_ingress #(
     end
   end
 
+  reg alloc_resv_reg;
+
+  always @(posedge clk) begin
+    if (take_alloc) begin
+      alloc_resv_reg <= use_resv[take_idx];
+    end
+  end
+
+  assign alloc_resv   = alloc_resv_reg;
   assign alloc_valid  = alloc_valid_reg;
   assign alloc_trk    = alloc_trk_reg;
   assign alloc_class  = alloc_class_reg;
@@ -534,6 +591,8 @@ module cvh_ingress #(
       msg_push_data = {
         `CVH_MRSP_RETRY_ACK, take_entry[E_SRC+:CORE_W], take_entry[E_TXN+:TXN_W], take_idx
       };
+    end else if (rty_pop) begin
+      msg_push_data = {`CVH_MRSP_RETRY_ACK, rty_head};
     end else begin
       msg_push_data = {
         `CVH_MRSP_COMP, take_entry[E_SRC+:CORE_W], take_entry[E_TXN+:TXN_W], {CLASS_W{1'b0}}
@@ -548,7 +607,7 @@ module cvh_ingress #(
   ) u_msg (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (grant_now || take_retry || take_comp),
+      .push     (grant_now || take_retry || take_comp || rty_pop),
       .push_data(msg_push_data),
       .full     (msg_full),
       .pop      (ing_msg_valid && ing_msg_ready),

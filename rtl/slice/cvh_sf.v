@@ -75,7 +75,18 @@ module cvh_sf #(
     // Error reports
     output reg                       err_corr_valid,
     output reg                       err_uncorr_valid,
-    output reg [$clog2(SF_SETS)-1:0] err_set
+    output reg [$clog2(SF_SETS)-1:0] err_set,
+
+    // Set recovery
+    input  wire [                  1:0] rcv_park_valid,
+    input  wire [2*$clog2(SF_SETS)-1:0] rcv_park_set,
+    output reg                          res_wait_park,
+    input  wire                         rcv_row_req,
+    input  wire [  $clog2(SF_SETS)-1:0] rcv_row_set,
+    output wire                         rcv_row_done,
+
+    // Tracker of the busy-way query
+    output wire [$clog2(TRACKERS)-1:0] bw_trk
 );
 
   // ==========================================================================
@@ -249,8 +260,8 @@ module cvh_sf #(
 
   // Replays go first because they are older. A new candidate that is passed
   // over becomes a pending lookup and is replayed later.
-  wire rep_go = init_done && rep_valid && !pass_on_set(rep_set) && bank_room[rep_bank];
-  wire new_go = init_done && new_valid && !pass_on_set(new_set) && bank_room[new_bank];
+  wire rep_go = init_done && !rcv_row_req && rep_valid && !pass_on_set(rep_set) && bank_room[rep_bank];
+  wire new_go = init_done && !rcv_row_req && new_valid && !pass_on_set(new_set) && bank_room[new_bank];
 
   assign rep_ready = rep_go;
   assign new_ready = new_go && !rep_go;
@@ -280,6 +291,40 @@ module cvh_sf #(
       end
     end
   end
+
+  // ==========================================================================
+  // Set recovery
+  // ==========================================================================
+
+  // A pass on a marked set writes nothing and parks its tracker. The mark is
+  // compared in P3, which a pass of the set reaches only after the pass that
+  // found the error has left P4 and the mark has been set.
+  reg  p4_park_reg;
+  wire p3_marked = (rcv_park_valid[0] && p3_set_reg == rcv_park_set[0+:SET_W])
+                   || (rcv_park_valid[1] && p3_set_reg == rcv_park_set[SET_W+:SET_W]);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      p4_park_reg   <= 1'b0;
+      res_wait_park <= 1'b0;
+    end else begin
+      p4_park_reg   <= p3_valid_reg && p3_marked;
+      res_wait_park <= p4_valid_reg && (p4_uncorr_reg || p4_park_reg);
+    end
+  end
+
+  // The all-invalid row goes into the bank queue once P0 has held back new
+  // passes and the pipeline is empty, so it queues behind every older write
+  // of the set and later reads take it from the bypass.
+  wire [BANK_W-1:0] rcv_bank = rcv_row_set[BANK_W-1:0];
+  wire              pipe_empty = !p1_valid_reg && !p2_valid_reg && !p3_valid_reg && !p4_valid_reg;
+  wire [ CNT_W-1:0] rcv_count = queue_count[rcv_bank*CNT_W+:CNT_W];
+  wire              rcv_push_any = rcv_row_req && pipe_empty && !init_active
+                                   && (rcv_count < QUEUE_DEPTH[CNT_W-1:0]);
+  wire [BANKS-1:0]  rcv_push = {{(BANKS - 1) {1'b0}}, rcv_push_any} << rcv_bank;
+
+  assign rcv_row_done = rcv_push_any;
+  assign bw_trk       = p1_trk_reg;
 
   // ==========================================================================
   // Banks
@@ -322,9 +367,9 @@ module cvh_sf #(
           .rd_data    (bank_rd_data[k*CODE_ROW_W+:CODE_ROW_W]),
           .byp_hit    (bank_byp_hit[k]),
           .byp_data   (bank_byp_data[k*CODE_ROW_W+:CODE_ROW_W]),
-          .push       (wq_push[k]),
-          .push_row   (p4_set_reg[SET_W-1:BANK_W]),
-          .push_data  (wq_data),
+          .push       (wq_push[k] || rcv_push[k]),
+          .push_row   (rcv_push_any ? rcv_row_set[SET_W-1:BANK_W] : p4_set_reg[SET_W-1:BANK_W]),
+          .push_data  (rcv_push_any ? init_data : wq_data),
           .drain      (wq_drain[k]),
           .count      (queue_count[k*CNT_W+:CNT_W])
       );
@@ -604,7 +649,7 @@ module cvh_sf #(
       .victim_ok   (p4_victim_ok_reg),
       .entry_ok    (rc_entry_ok),
       .recall_hit  (p4_rc_hit_reg),
-      .uncorr      (p4_uncorr_reg),
+      .uncorr      (p4_uncorr_reg || p4_park_reg),
       .hit_state   (p4_hit_state_reg),
       .hit_presence(p4_hit_presence_reg),
       .hit_fwd     (p4_hit_fwd_reg),
@@ -685,7 +730,7 @@ module cvh_sf #(
 
   // A row with an uncorrectable entry is left as found, so the error is seen
   // again. A corrected row is written back even when no entry changes.
-  assign wq_push_any = p4_valid_reg && !p4_uncorr_reg && (p4_write_entry || p4_corr_reg);
+  assign wq_push_any = p4_valid_reg && !p4_uncorr_reg && !p4_park_reg && (p4_write_entry || p4_corr_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -128,7 +128,10 @@ module cvh_slice #(
     output wire                       err_victim_proto_valid,
     output wire                       err_victim_write_valid,
     output wire                       err_timeout_valid,
-    output wire [     `CVH_TRK_W-1:0] err_timeout_trk
+    output wire [     `CVH_TRK_W-1:0] err_timeout_trk,
+
+    // Set recovery status
+    output wire sf_recovering
 );
 
   localparam TRACKERS = 64;
@@ -309,6 +312,38 @@ module cvh_slice #(
   wire                                 vd_rd_corr;
   wire                                 vd_rd_uncorr;
 
+  // Set recovery
+  wire                                 res_wait_park;
+  wire [                          1:0] rcv_park_valid;
+  wire [                  2*SET_W-1:0] rcv_park_set;
+  wire                                 rcv_wake;
+  wire [                 TRACKERS-1:0] trk_looked;
+  wire                                 rcv_rsv_req;
+  wire                                 rcv_rsv_done;
+  wire [               `CVH_VIC_W-1:0] rcv_rsv_first;
+  wire                                 rcv_release;
+  wire                                 rcv_snp_req;
+  wire [                `CVH_LA_W-1:0] rcv_snp_la;
+  wire [                `CVH_LA_W-1:0] rcv_snp_mask;
+  wire                                 rcv_collect;
+  wire [                  VICTIMS-1:0] vic_snp_inv_set;
+  wire                                 rcv_row_req;
+  wire [                    SET_W-1:0] rcv_row_set;
+  wire                                 rcv_row_done;
+  // The recovery time is read by the bound checker and the testbench.
+  // verilator lint_off UNUSEDSIGNAL
+  wire                                 rcv_time_valid;
+  wire [                         15:0] rcv_time;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Full-set retry
+  wire                                 alloc_resv;
+  wire [               `CVH_TRK_W-1:0] bw_trk;
+  wire                                 rty_room;
+  wire                                 rel_retry;
+  wire [              `CVH_CORE_W-1:0] rel_src;
+  wire [               `CVH_TXN_W-1:0] rel_txn;
+
   // ==========================================================================
   // Ingress
   // ==========================================================================
@@ -349,7 +384,12 @@ module cvh_slice #(
       .ing_msg_tgt    (ing_msg_tgt),
       .ing_msg_txn    (ing_msg_txn),
       .ing_msg_class  (ing_msg_class),
-      .err_proto_valid(err_ingress_proto_valid)
+      .err_proto_valid(err_ingress_proto_valid),
+      .alloc_resv     (alloc_resv),
+      .rel_retry      (rel_retry),
+      .rel_src        (rel_src),
+      .rel_txn        (rel_txn),
+      .rty_room       (rty_room)
   );
 
   // ==========================================================================
@@ -447,7 +487,16 @@ module cvh_slice #(
       .wdata_done_trk  (wdata_done_trk),
       .timeout_valid   (err_timeout_valid),
       .timeout_trk     (err_timeout_trk),
-      .proto_err_valid (err_tracker_proto_valid)
+      .proto_err_valid (err_tracker_proto_valid),
+      .res_wait_park   (res_wait_park),
+      .rcv_wake        (rcv_wake),
+      .trk_looked      (trk_looked),
+      .alloc_resv      (alloc_resv),
+      .bw_trk          (bw_trk),
+      .rty_room        (rty_room),
+      .rel_retry       (rel_retry),
+      .rel_src         (rel_src),
+      .rel_txn         (rel_txn)
   );
 
   // ==========================================================================
@@ -511,7 +560,55 @@ module cvh_slice #(
       .fg_ready           (fg_ready),
       .err_corr_valid     (err_sf_corr_valid),
       .err_uncorr_valid   (err_sf_uncorr_valid),
-      .err_set            (err_sf_set)
+      .err_set            (err_sf_set),
+      .rcv_park_valid     (rcv_park_valid),
+      .rcv_park_set       (rcv_park_set),
+      .res_wait_park      (res_wait_park),
+      .rcv_row_req        (rcv_row_req),
+      .rcv_row_set        (rcv_row_set),
+      .rcv_row_done       (rcv_row_done),
+      .bw_trk             (bw_trk)
+  );
+
+  // ==========================================================================
+  // Set recovery
+  // ==========================================================================
+
+  cvh_recover #(
+      .SF_SETS (SF_SETS),
+      .TRACKERS(TRACKERS),
+      .VICTIMS (VICTIMS)
+  ) u_recover (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .slice_id          (slice_id),
+      .det_valid         (err_sf_uncorr_valid),
+      .det_set           (err_sf_set),
+      .park_valid        (rcv_park_valid),
+      .park_set          (rcv_park_set),
+      .park_wake         (rcv_wake),
+      .trk_looked        (trk_looked),
+      .trk_la            (trk_la),
+      .vic_recalling     (vic_recalling),
+      .vic_la            (vic_la),
+      .rsv_req           (rcv_rsv_req),
+      .rsv_done          (rcv_rsv_done),
+      .rsv_first         (rcv_rsv_first),
+      .rsv_release       (rcv_release),
+      .snp_req           (rcv_snp_req),
+      .snp_la            (rcv_snp_la),
+      .snp_mask          (rcv_snp_mask),
+      .collect           (rcv_collect),
+      .vic_snp_sent_valid(vic_snp_sent_valid),
+      .vic_snp_sent_vic  (vic_snp_sent_vic),
+      .vic_rsp_valid     (vic_rsp_valid),
+      .vic_rsp_vic       (vic_rsp_vic),
+      .row_req           (rcv_row_req),
+      .row_set           (rcv_row_set),
+      .row_done          (rcv_row_done),
+      .recovering        (sf_recovering),
+      .time_valid        (rcv_time_valid),
+      .time_cycles       (rcv_time)
   );
 
   // ==========================================================================
@@ -560,7 +657,8 @@ module cvh_slice #(
       .rsp_trk           (rsp_trk),
       .vic_rsp_valid     (vic_rsp_valid),
       .vic_rsp_vic       (vic_rsp_vic),
-      .proto_err_valid   (err_snoop_proto_valid)
+      .proto_err_valid   (err_snoop_proto_valid),
+      .vic_snp_inv_set   (vic_snp_inv_set)
   );
 
   // ==========================================================================
@@ -771,7 +869,16 @@ module cvh_slice #(
       .hold_la            (hold_la),
       .hold_hit           (hold_hit),
       .err_wr_valid       (err_victim_write_valid),
-      .proto_err_valid    (err_victim_proto_valid)
+      .proto_err_valid    (err_victim_proto_valid),
+      .rcv_rsv_req        (rcv_rsv_req),
+      .rcv_rsv_done       (rcv_rsv_done),
+      .rcv_rsv_first      (rcv_rsv_first),
+      .rcv_release        (rcv_release),
+      .rcv_snp_req        (rcv_snp_req),
+      .rcv_snp_la         (rcv_snp_la),
+      .rcv_snp_mask       (rcv_snp_mask),
+      .rcv_collect        (rcv_collect),
+      .vic_snp_inv_set    (vic_snp_inv_set)
   );
 
   // ==========================================================================

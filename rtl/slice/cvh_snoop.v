@@ -62,7 +62,10 @@ module cvh_snoop #(
     output wire [`CVH_RSP_SLOTS*`CVH_TRK_W-1:0] rsp_trk,
     output wire [           `CVH_RSP_SLOTS-1:0] vic_rsp_valid,
     output wire [`CVH_RSP_SLOTS*`CVH_VIC_W-1:0] vic_rsp_vic,
-    output wire                                 proto_err_valid
+    output wire                                 proto_err_valid,
+
+    // Victim entries whose snoop is SnpInvalidateSet rather than SnpRecall
+    input wire [VICTIMS-1:0] vic_snp_inv_set
 );
 
   localparam TRK_W = `CVH_TRK_W;
@@ -184,7 +187,7 @@ module cvh_snoop #(
       out_valid_reg    <= 1'b1;
       out_vic_reg      <= 1'b1;
       out_trk_reg      <= vpick_vic_reg;
-      out_opcode_reg   <= `CVH_SNP_RECALL;
+      out_opcode_reg   <= vic_snp_inv_set[vpick_vic_reg] ? `CVH_SNP_INV_SET : `CVH_SNP_RECALL;
       out_la_reg       <= vic_la[vpick_vic_reg*`CVH_LA_W+:`CVH_LA_W];
       out_targets_reg  <= vic_snp_targets[vpick_vic_reg*`CVH_CORES+:`CVH_CORES];
       out_fwd_core_reg <= {`CVH_CORE_W{1'b0}};

@@ -112,7 +112,20 @@ module cvh_tracker #(
     // Errors
     output wire                  timeout_valid,
     output wire [`CVH_TRK_W-1:0] timeout_trk,
-    output wire                  proto_err_valid
+    output wire                  proto_err_valid,
+
+    // Set recovery
+    input  wire                res_wait_park,
+    input  wire                rcv_wake,
+    output wire [TRACKERS-1:0] trk_looked,
+
+    // Full-set retry
+    input  wire                     alloc_resv,
+    input  wire [   `CVH_TRK_W-1:0] bw_trk,
+    input  wire                     rty_room,
+    output wire                     rel_retry,
+    output wire [  `CVH_CORE_W-1:0] rel_src,
+    output wire [   `CVH_TXN_W-1:0] rel_txn
 );
 
   localparam TRK_W = `CVH_TRK_W;
@@ -280,6 +293,62 @@ module cvh_tracker #(
   assign rep_src    = rep_src_reg;
 
   // ==========================================================================
+  // Parked, retried and looked-up entries
+  // ==========================================================================
+
+  // park_reg: lookup parked on a set in recovery. looked_reg: lookup done.
+  // resv_reg: request used a reservation. hwait_reg: such a request waits
+  // for a way of its set, which makes other allocating misses there retry.
+  reg  [TRACKERS-1:0] park_reg;
+  reg  [TRACKERS-1:0] retry_reg;
+  reg  [TRACKERS-1:0] looked_reg;
+  reg  [TRACKERS-1:0] resv_reg;
+  reg  [TRACKERS-1:0] hwait_reg;
+
+  wire [TRACKERS-1:0] res_mask = {{(TRACKERS - 1) {1'b0}}, res_valid} << res_trk;
+  wire [TRACKERS-1:0] alloc_mask = {{(TRACKERS - 1) {1'b0}}, alloc_valid} << alloc_trk;
+  wire                res_other_wait = res_wait_park || res_wait_recall || res_wait_free;
+  wire                res_full = res_wait_way && !res_other_wait;
+  wire                res_done = !res_wait_way && !res_other_wait;
+  wire                res_resv = resv_reg[res_trk];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      park_reg   <= {TRACKERS{1'b0}};
+      retry_reg  <= {TRACKERS{1'b0}};
+      looked_reg <= {TRACKERS{1'b0}};
+      resv_reg   <= {TRACKERS{1'b0}};
+      hwait_reg  <= {TRACKERS{1'b0}};
+    end else begin
+      park_reg <= ((park_reg & {TRACKERS{!rcv_wake}})
+                   | (res_mask & {TRACKERS{res_wait_park && !rcv_wake}})) & ~alloc_mask;
+      retry_reg <= (retry_reg | (res_mask & {TRACKERS{res_full && !res_resv}})) & ~rel_mask
+                   & ~alloc_mask;
+      looked_reg <= (looked_reg | (res_mask & {TRACKERS{res_done}})) & ~alloc_mask;
+      resv_reg <= (resv_reg & ~alloc_mask) | (alloc_mask & {TRACKERS{alloc_resv}});
+      hwait_reg <= ((hwait_reg & ~res_mask) | (res_mask & {TRACKERS{res_full && res_resv}}))
+                   & ~rel_mask & ~alloc_mask;
+    end
+  end
+
+  assign trk_looked = valid_reg & looked_reg;
+
+  // Reservation holder waiting on the queried set, for a pass without one
+  reg bw_holder;
+
+  always @* begin : p_bw_holder
+    integer t;
+    bw_holder = 1'b0;
+    for (t = 0; t < TRACKERS; t = t + 1) begin
+      if (valid_reg[t] && hwait_reg[t] && (set_reg[t*SET_W+:SET_W] == bw_set)) begin
+        bw_holder = 1'b1;
+      end
+    end
+  end
+
+  wire bw_force = bw_holder && !resv_reg[bw_trk];
+
+  // ==========================================================================
   // Entry control
   // ==========================================================================
 
@@ -350,6 +419,9 @@ module cvh_tracker #(
       end
     end
 
+    // Parked lookups go again once their set is released
+    pend_next = pend_next | (park_reg & {TRACKERS{rcv_wake}});
+
     // Lookup offers
     if (new_valid_reg && !new_ready) begin
       pend_next[new_trk_reg] = 1'b1;
@@ -362,12 +434,16 @@ module cvh_tracker #(
     // query in P1 and this result, so the wait starts only while some other
     // live entry still holds a way of the set; otherwise the request replays.
     if (res_valid) begin
-      if (res_wait_recall) begin
+      if (res_wait_park) begin
+        pend_next[res_trk] = rcv_wake;
+      end else if (res_wait_recall) begin
         wvic_next[res_trk] = 1'b1;
       end else if (res_wait_free) begin
         wfree_next[res_trk] = 1'b1;
       end else if (res_wait_way) begin
-        if (!res_set_held) begin
+        if (!resv_reg[res_trk]) begin
+          pend_next[res_trk] = 1'b0;
+        end else if (!res_set_held) begin
           pend_next[res_trk] = 1'b1;
         end else begin
           wway_next[res_trk] = 1'b1;
@@ -456,7 +532,7 @@ module cvh_tracker #(
     if (!rst_n) begin
       bw_ways_reg <= {WAYS{1'b0}};
     end else begin
-      bw_ways_reg <= bw_hit;
+      bw_ways_reg <= bw_hit | {WAYS{bw_force}};
     end
   end
 
@@ -539,7 +615,7 @@ module cvh_tracker #(
   ) u_rel_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .req        (live & done),
+      .req        (live & (done | (retry_reg & {TRACKERS{rty_room}}))),
       .advance    (rel_any),
       .grant_valid(rel_any),
       .grant      (),
@@ -567,6 +643,30 @@ module cvh_tracker #(
   assign rel_valid = rel_valid_reg;
   assign rel_trk   = rel_trk_reg;
   assign rel_class = rel_class_reg;
+
+  // Retried entry: its requester gets RetryAck from the ingress
+  reg              rel_retry_reg;
+  reg [CORE_W-1:0] rel_src_reg;
+  reg [ TXN_W-1:0] rel_txn_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rel_retry_reg <= 1'b0;
+    end else begin
+      rel_retry_reg <= rel_any && retry_reg[rel_idx];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rel_any) begin
+      rel_src_reg <= src_reg[rel_idx*CORE_W+:CORE_W];
+      rel_txn_reg <= txn_reg[rel_idx*TXN_W+:TXN_W];
+    end
+  end
+
+  assign rel_retry = rel_retry_reg;
+  assign rel_src   = rel_src_reg;
+  assign rel_txn   = rel_txn_reg;
 
   // ==========================================================================
   // Timeouts

@@ -76,7 +76,17 @@ module cvh_victim #(
     output wire                                 proto_err_valid,
     // Read hold query
     input  wire [                `CVH_LA_W-1:0] hold_la,
-    output wire                                 hold_hit
+    output wire                                 hold_hit,
+    // Set recovery
+    input  wire                                 rcv_rsv_req,
+    output wire                                 rcv_rsv_done,
+    output wire [               `CVH_VIC_W-1:0] rcv_rsv_first,
+    input  wire                                 rcv_release,
+    input  wire                                 rcv_snp_req,
+    input  wire [                `CVH_LA_W-1:0] rcv_snp_la,
+    input  wire [                `CVH_LA_W-1:0] rcv_snp_mask,
+    input  wire                                 rcv_collect,
+    output wire [                  VICTIMS-1:0] vic_snp_inv_set
 );
 
   localparam CRD_W = $clog2(`CVH_CRD_DAT + 1) + 1;
@@ -103,6 +113,28 @@ module cvh_victim #(
   wire [          VICTIMS-1:0] rc_finish;
   wire [          VICTIMS-1:0] rc_dirty;
   wire                         rc_proto_err;
+
+  // Set recovery: reserved entries, and SnpRespData steered into them
+  reg  [          VICTIMS-1:0] rsv_reg;
+  reg  [           FREE_W-1:0] rsv_count_reg;
+  reg  [       `CVH_VIC_W-1:0] rsv_first_reg;
+  reg  [          VICTIMS-1:0] rsv_pick;
+  reg  [       `CVH_VIC_W-1:0] rsv_pick_idx;
+  wire                         rsv_block;
+  wire                         rsv_take;
+  wire [          VICTIMS-1:0] rsv_take_mask;
+  wire [          VICTIMS-1:0] rsv_keep;
+  wire                         rcv_hit;
+  wire                         rcv_store;
+  wire                         rcv_proto;
+  wire [       `CVH_VIC_W-1:0] rcv_row_entry;
+  wire [          VICTIMS-1:0] rcv_take_mask;
+  wire [          VICTIMS-1:0] rcv_done_mask;
+  wire [          VICTIMS-1:0] rcv_pred_vec;
+  reg  [       `CVH_VIC_W-1:0] rcv_pred_idx;
+  wire [   `CVH_RSP_SLOTS-1:0] rcv_rsp_hit;
+  wire [          VICTIMS-1:0] rc_snp_req;
+  wire [VICTIMS*`CVH_CORES-1:0] rc_snp_targets;
 
   // --------------------------------------------------------------------------
   // Line compares
@@ -146,7 +178,8 @@ module cvh_victim #(
   wire [   VICTIMS-1:0] rc_pend_mask = {VICTIMS{rc_pend_valid_reg}} & (ONE << rc_pend_idx_reg);
   wire [   VICTIMS-1:0] alloc_mask = {VICTIMS{vic_alloc_valid}} & offer_mask;
   wire [   VICTIMS-1:0] rc_alloc_mask = {VICTIMS{res_recall_valid}} & rc_pend_mask;
-  wire [   VICTIMS-1:0] free_vec = ~occ_reg & ~offer_mask & ~rc_offer_mask & ~rc_pend_mask;
+  wire [   VICTIMS-1:0] free_vec = ~occ_reg & ~offer_mask & ~rc_offer_mask & ~rc_pend_mask
+                                  & ~rsv_reg;
   wire [   VICTIMS-1:0] free_first = free_vec & (~free_vec + ONE);
 
   // Highest free entry, by the same carry trick on the reversed vector
@@ -198,9 +231,9 @@ module cvh_victim #(
 
   // WriteDataGo takes an entry only while more than four are free, so that
   // posted writes cannot stop replacement.
-  assign vic_free_valid = free_valid_reg && (free_count_reg > KEPT);
+  assign vic_free_valid = free_valid_reg && (free_count_reg > KEPT) && !rsv_block;
   assign vic_free_idx   = free_idx_reg;
-  assign rc_entry_ok    = rc_offer_valid_reg;
+  assign rc_entry_ok    = rc_offer_valid_reg && !rsv_block;
 
   // --------------------------------------------------------------------------
   // Predecessor of a new entry
@@ -274,7 +307,7 @@ module cvh_victim #(
   wire in_recall_ok = in_is_snoop && in_to_victim && recalling[in_entry] && in_line_ok;
 
   // Recall data is kept only when dirty
-  wire in_store = in_write_ok || (in_recall_ok && in_dirty_reg);
+  wire in_store = in_write_ok || (in_recall_ok && in_dirty_reg) || rcv_store;
 
   reg vd_wr_valid_reg;
   reg vd_wr_write_reg;
@@ -295,13 +328,13 @@ module cvh_victim #(
       vd_wr_valid_reg <= in_valid_reg && in_store;
       drsp_valid_reg <= in_valid_reg && in_snoop_ok && in_beat_reg;
       proto_err_valid_reg <= (in_valid_reg && !in_write_ok && !in_snoop_ok && !in_recall_ok
-                              && in_beat_reg) || rc_proto_err;
+                              && !rcv_hit && in_beat_reg) || rc_proto_err || rcv_proto;
     end
   end
 
   always @(posedge clk) begin
     vd_wr_write_reg  <= in_write_ok;
-    vd_wr_row_reg    <= {in_entry, in_beat_reg};
+    vd_wr_row_reg    <= {rcv_store ? rcv_row_entry : in_entry, in_beat_reg};
     vd_wr_data_reg   <= in_data_reg;
     vd_wr_poison_reg <= in_poison_reg;
     drsp_trk_reg     <= in_htid_reg[`CVH_TRK_W-1:0];
@@ -342,6 +375,122 @@ module cvh_victim #(
   assign wdata_done_trk   = wdata_done_trk_reg;
 
   // --------------------------------------------------------------------------
+  // Set recovery
+  // --------------------------------------------------------------------------
+  localparam [FREE_W-1:0] RESERVE = 12;
+
+  // Reservation takes one entry a cycle, never one of the two offered or the
+  // pair about to be loaded into the offers, and stops other users meanwhile.
+  wire [VICTIMS-1:0] free_rest = free_vec & ~free_first;
+  wire [VICTIMS-1:0] free_second = free_rest & (~free_rest + ONE);
+  reg  [VICTIMS-1:0] free_last;
+
+  always @* begin : b_rsv_pick
+    integer v;
+    for (v = 0; v < VICTIMS; v = v + 1) begin
+      free_last[v] = free_last_rev[VICTIMS-1-v];
+    end
+    rsv_pick     = free_second & ~free_last;
+    rsv_pick_idx = {`CVH_VIC_W{1'b0}};
+    for (v = 0; v < VICTIMS; v = v + 1) begin
+      if (rsv_pick[v]) rsv_pick_idx = rsv_pick_idx | v[`CVH_VIC_W-1:0];
+    end
+  end
+
+  assign rsv_block     = rcv_rsv_req && (rsv_count_reg != RESERVE);
+  assign rsv_take      = rsv_block && |rsv_pick;
+  assign rsv_take_mask = {VICTIMS{rsv_take}} & rsv_pick;
+  assign rsv_keep      = rsv_reg & {VICTIMS{!rcv_release}};
+
+  // SnpRespData to SnpInvalidateSet quotes the first entry and names its line.
+  // Each dirty line takes the next reserved entry, the first entry last. The
+  // first entry stays reserved until release, so its htid is never reused
+  // while responses may still arrive.
+  wire [VICTIMS-1:0] first_mask = ONE << rsv_first_reg;
+  wire [VICTIMS-1:0] rcv_cand = rsv_reg & ~occ_reg & ~first_mask;
+  wire [VICTIMS-1:0] rcv_low = rcv_cand & (~rcv_cand + ONE);
+  wire [VICTIMS-1:0] rcv_pick = |rcv_cand ? rcv_low : (rsv_reg & ~occ_reg & first_mask);
+  reg  [`CVH_VIC_W-1:0] rcv_pick_idx;
+  reg                   rcv_cur_ok_reg;
+  reg  [`CVH_VIC_W-1:0] rcv_cur_reg;
+  reg                   vd_wr_rcv_reg;
+  reg  [   VICTIMS-1:0] rcv_match;
+
+  always @* begin : b_rcv_pick
+    integer v;
+    rcv_pick_idx = {`CVH_VIC_W{1'b0}};
+    rcv_pred_idx = {`CVH_VIC_W{1'b0}};
+    for (v = 0; v < VICTIMS; v = v + 1) begin
+      rcv_match[v] = occ_reg[v] && (la_reg[v*`CVH_LA_W+:`CVH_LA_W] == in_la_reg);
+      if (rcv_pick[v]) rcv_pick_idx = rcv_pick_idx | v[`CVH_VIC_W-1:0];
+      if (rcv_pred_vec[v]) rcv_pred_idx = rcv_pred_idx | v[`CVH_VIC_W-1:0];
+    end
+  end
+
+  wire in_set_ok = ((in_la_reg ^ rcv_snp_la) & rcv_snp_mask) == {`CVH_LA_W{1'b0}};
+  wire rcv_take = rcv_hit && !in_beat_reg && in_dirty_reg && in_set_ok && |rcv_pick;
+  wire rcv_beat1 = rcv_hit && in_beat_reg && rcv_cur_ok_reg;
+
+  assign rcv_hit       = in_valid_reg && in_is_snoop && in_to_victim && rcv_collect
+                         && (in_entry == rsv_first_reg);
+  assign rcv_store     = rcv_take || rcv_beat1;
+  assign rcv_proto     = rcv_hit && in_beat_reg && !rcv_cur_ok_reg && in_dirty_reg;
+  assign rcv_row_entry = rcv_take ? rcv_pick_idx : rcv_cur_reg;
+  assign rcv_take_mask = {VICTIMS{rcv_take}} & rcv_pick;
+  assign rcv_pred_vec  = {VICTIMS{rcv_take}} & rcv_match & tail_reg & ~release_mask;
+  assign rcv_done_mask = (vd_wr_valid_reg && vd_wr_rcv_reg) ? (ONE << vd_wr_entry)
+                                                            : {VICTIMS{1'b0}};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rsv_reg        <= {VICTIMS{1'b0}};
+      rsv_count_reg  <= {FREE_W{1'b0}};
+      rsv_first_reg  <= {`CVH_VIC_W{1'b0}};
+      rcv_cur_ok_reg <= 1'b0;
+      vd_wr_rcv_reg  <= 1'b0;
+    end else begin
+      if (rcv_release) begin
+        rsv_reg       <= {VICTIMS{1'b0}};
+        rsv_count_reg <= {FREE_W{1'b0}};
+      end else begin
+        rsv_reg       <= (rsv_reg | rsv_take_mask) & ~(rcv_take_mask & ~first_mask);
+        rsv_count_reg <= rsv_count_reg + {{(FREE_W - 1) {1'b0}}, rsv_take};
+      end
+      if (rsv_take && rsv_count_reg == {FREE_W{1'b0}}) begin
+        rsv_first_reg <= rsv_pick_idx;
+      end
+      if (in_valid_reg && !in_beat_reg) begin
+        rcv_cur_ok_reg <= rcv_take;
+      end
+      vd_wr_rcv_reg <= in_valid_reg && rcv_beat1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rcv_take) begin
+      rcv_cur_reg <= rcv_pick_idx;
+    end
+  end
+
+  // SnpInvalidateSet leaves through the recall snoop path from the first
+  // entry, to all cores, and its SnpResp are counted by the sequencer.
+  genvar r;
+  generate
+    for (r = 0; r < `CVH_RSP_SLOTS; r = r + 1) begin : g_rcv_rsp
+      assign rcv_rsp_hit[r] = rcv_collect && (vic_rsp_vic[r*`CVH_VIC_W+:`CVH_VIC_W] == rsv_first_reg);
+    end
+    for (r = 0; r < VICTIMS; r = r + 1) begin : g_rcv_snp
+      assign vic_snp_targets[r*`CVH_CORES+:`CVH_CORES] = rc_snp_targets[r*`CVH_CORES+:`CVH_CORES]
+                                                         | {`CVH_CORES{vic_snp_inv_set[r]}};
+    end
+  endgenerate
+
+  assign vic_snp_inv_set = {VICTIMS{rcv_snp_req}} & first_mask;
+  assign vic_snp_req     = rc_snp_req | vic_snp_inv_set;
+  assign rcv_rsv_done    = (rsv_count_reg == RESERVE);
+  assign rcv_rsv_first   = rsv_first_reg;
+
+  // --------------------------------------------------------------------------
   // Recall
   // --------------------------------------------------------------------------
   cvh_victim_recall #(
@@ -355,7 +504,7 @@ module cvh_victim #(
       .la             (la_reg),
       .snp_sent_valid (vic_snp_sent_valid),
       .snp_sent_vic   (vic_snp_sent_vic),
-      .rsp_valid      (vic_rsp_valid),
+      .rsp_valid      (vic_rsp_valid & ~rcv_rsp_hit),
       .rsp_vic        (vic_rsp_vic),
       .drsp_valid     (in_valid_reg && in_recall_ok && in_beat_reg),
       .drsp_vic       (in_entry),
@@ -363,8 +512,8 @@ module cvh_victim #(
       .recalling      (recalling),
       .finish         (rc_finish),
       .dirty          (rc_dirty),
-      .snp_req        (vic_snp_req),
-      .snp_targets    (vic_snp_targets),
+      .snp_req        (rc_snp_req),
+      .snp_targets    (rc_snp_targets),
       .alloc_la       (rc_alloc_la),
       .alloc_hit      (rc_alloc_hit),
       .alloc_hit_vic  (rc_alloc_vic),
@@ -415,7 +564,7 @@ module cvh_victim #(
   // Entry update
   // --------------------------------------------------------------------------
   wire [VICTIMS-1:0] issue_mask = wr_issue_valid ? (ONE << wr_issue_vic) : {VICTIMS{1'b0}};
-  wire [VICTIMS-1:0] taken_mask = alloc_mask | rc_alloc_mask;
+  wire [VICTIMS-1:0] taken_mask = alloc_mask | rc_alloc_mask | rcv_take_mask;
   wire [VICTIMS-1:0] freed_mask = release_mask | rc_free_mask;
   wire [VICTIMS-1:0] occ_next = (occ_reg | taken_mask) & ~freed_mask;
 
@@ -428,13 +577,14 @@ module cvh_victim #(
     integer v;
     free_base = {FREE_W{1'b0}};
     for (v = 0; v < VICTIMS; v = v + 1) begin
-      free_base = free_base + {{(FREE_W - 1) {1'b0}}, !occ_reg[v] || freed_mask[v]};
+      free_base = free_base + {{(FREE_W - 1) {1'b0}}, (!occ_reg[v] || freed_mask[v]) && !rsv_keep[v]};
     end
   end
 
   wire [FREE_W-1:0] free_taken = {{(FREE_W - 1) {1'b0}}, vic_alloc_valid}
                                  + {{(FREE_W - 1) {1'b0}}, res_recall_valid}
-                                 + {{(FREE_W - 1) {1'b0}}, recall_take};
+                                 + {{(FREE_W - 1) {1'b0}}, recall_take}
+                                 + {{(FREE_W - 1) {1'b0}}, rsv_take};
 
   always @(posedge clk) begin : b_entry_state
     integer v;
@@ -448,16 +598,20 @@ module cvh_victim #(
       free_count_reg  <= ALL_FREE;
     end else begin
       occ_reg         <= occ_next;
-      kind_recall_reg <= (kind_recall_reg & ~alloc_mask) | rc_alloc_mask;
-      data_done_reg   <= (data_done_reg | data_done_mask | rc_write_mask) & ~taken_mask;
+      kind_recall_reg <= (kind_recall_reg & ~alloc_mask & ~rcv_take_mask) | rc_alloc_mask;
+      data_done_reg   <= (data_done_reg | data_done_mask | rc_write_mask | rcv_done_mask)
+                         & ~taken_mask;
       issued_reg      <= (issued_reg | issue_mask) & ~taken_mask & ~release_mask;
-      tail_reg        <= (tail_reg & ~pred_vec & ~rc_pred_vec & ~freed_mask) | taken_mask;
+      tail_reg        <= (tail_reg & ~pred_vec & ~rc_pred_vec & ~rcv_pred_vec & ~freed_mask)
+                         | taken_mask;
       free_count_reg  <= free_base - free_taken;
       for (v = 0; v < VICTIMS; v = v + 1) begin
         if (alloc_mask[v]) begin
           pred_valid_reg[v] <= |pred_vec;
         end else if (rc_alloc_mask[v]) begin
           pred_valid_reg[v] <= |rc_pred_vec;
+        end else if (rcv_take_mask[v]) begin
+          pred_valid_reg[v] <= |rcv_pred_vec;
         end else if (release_valid && pred_idx_reg[v] == wr_done_vic) begin
           pred_valid_reg[v] <= 1'b0;
         end
@@ -475,6 +629,11 @@ module cvh_victim #(
       end else if (rc_alloc_mask[v]) begin
         pred_idx_reg[v]                <= rc_pred_idx;
         la_reg[v*`CVH_LA_W+:`CVH_LA_W] <= res_recall_la;
+      end else if (rcv_take_mask[v]) begin
+        pred_idx_reg[v]                <= rcv_pred_idx;
+        la_reg[v*`CVH_LA_W+:`CVH_LA_W] <= in_la_reg;
+      end else if (rsv_take_mask[v]) begin
+        la_reg[v*`CVH_LA_W+:`CVH_LA_W] <= rcv_snp_la;
       end
     end
   end

@@ -290,7 +290,11 @@ module cvh_top #(
           .err_victim_proto_valid (err_victim_proto_valid),
           .err_victim_write_valid (err_victim_write_valid),
           .err_timeout_valid      (err_timeout_valid),
-          .err_timeout_trk        (err_timeout_trk)
+          .err_timeout_trk        (err_timeout_trk),
+          // The recovering flag reaches SLICE_STATUS through the error unit.
+          /* verilator lint_off PINCONNECTEMPTY */
+          .sf_recovering          ()
+          /* verilator lint_on PINCONNECTEMPTY */
       );
 
       cvh_err #(
