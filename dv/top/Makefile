@@ -13,7 +13,9 @@ VERILATOR ?= verilator
 # ----------------------------------------------------------------------------
 TB_DIR     := $(ROOT)/dv/top
 TB_SOURCES := $(TB_DIR)/tb_main.cpp $(TB_DIR)/tb_core.cpp $(TB_DIR)/tb_xbar.cpp \
-              $(TB_DIR)/tb_mem.cpp $(TB_DIR)/tb_ref.cpp $(TB_DIR)/tb_tests.cpp
+              $(TB_DIR)/tb_mem.cpp $(TB_DIR)/tb_ref.cpp $(TB_DIR)/tb_tests.cpp \
+              $(TB_DIR)/tb_tests_recover.cpp
+TB_HOOKS   := $(TB_DIR)/tb_hooks.sv
 TB_HEADERS := $(wildcard $(TB_DIR)/*.h)
 RTL_FILES  := $(wildcard $(ROOT)/rtl/*.f $(ROOT)/rtl/*/*.v $(ROOT)/rtl/*/*.sv $(ROOT)/rtl/include/*.vh)
 
@@ -35,11 +37,11 @@ VFLAGS := --cc --exe --build -j $(JOBS) --top-module cvh_top -Irtl/include \
 
 all: $(foreach size,$(SIZES),$(BUILD)/$(size)/Vcvh_top)
 
-$(BUILD)/%/Vcvh_top: $(TB_SOURCES) $(TB_HEADERS) $(RTL_FILES)
+$(BUILD)/%/Vcvh_top: $(TB_SOURCES) $(TB_HEADERS) $(TB_HOOKS) $(RTL_FILES)
 	@mkdir -p $(BUILD)/$*
 	cd $(ROOT) && $(VERILATOR) $(VFLAGS) -GSF_SETS=$(SETS_$*) \
 	  -CFLAGS "-DTB_SF_SETS=$(SETS_$*)" --Mdir $(BUILD)/$* -o Vcvh_top \
-	  $(DESIGN) $(CHECKERS) $(TB_SOURCES) > $(BUILD)/$*/build.log 2>&1 \
+	  $(DESIGN) $(CHECKERS) $(TB_HOOKS) $(TB_SOURCES) > $(BUILD)/$*/build.log 2>&1 \
 	  || (tail -40 $(BUILD)/$*/build.log; exit 1)
 
 test: all

@@ -620,6 +620,17 @@ class Reference {
   void on_recall(const Snoop& snoop);
   void recall_response(int slice, int htid, int source, const char* what);
   void finish_recall(std::map<std::pair<int, int>, Recall>::iterator found);
+
+  // Set recovery
+  struct InvSet {
+    int                   set     = 0;
+    uint32_t              wait    = 0;
+    uint64_t              started = 0;
+    std::vector<uint64_t> lines;
+  };
+  void on_inv_set(const Snoop& snoop);
+  bool inv_set_response(int slice, int htid, int source, int opcode, const InData* data);
+  std::map<std::pair<int, int>, InvSet> inv_sets_;
   void try_retire(uint64_t line);
   bool expects_ack(const Transaction& transaction) const;
   bool complete(const Transaction& transaction) const;

@@ -10,6 +10,7 @@ void Reference::reset() {
   by_txn_.clear();
   by_htid_.clear();
   recalls_.clear();
+  inv_sets_.clear();
   filled_.clear();
   for (auto& core : retries_)
     for (auto& slice : core)
@@ -29,7 +30,7 @@ Reference::Shadow& Reference::shadow_of(uint64_t line) {
 }
 
 bool Reference::idle() const {
-  if (!recalls_.empty()) return false;
+  if (!recalls_.empty() || !inv_sets_.empty()) return false;
   for (const auto& [line, state] : lines_)
     if (!state.queue.empty() || !state.pending_writes.empty()) return false;
   return true;
@@ -308,6 +309,7 @@ void Reference::on_accept(int slice, const Request& request) {
 }
 
 void Reference::on_in_response(int slice, const InResponse& response) {
+  if ((response.htid & 64) && inv_set_response(slice, response.htid, response.source, response.opcode, nullptr)) return;
   if ((response.htid & 64) && response.opcode != kCompAck) {
     if (response.opcode != kSnpResp) env->fail("reference: s_rsp opcode %d from core %d to victim htid %d", response.opcode, response.source, response.htid);
     recall_response(slice, response.htid, response.source, "SnpResp");
@@ -343,6 +345,7 @@ void Reference::on_in_response(int slice, const InResponse& response) {
 }
 
 void Reference::on_in_data(int slice, const InData& data) {
+  if ((data.htid & 64) && data.opcode == kSnpRespData && inv_set_response(slice, data.htid, data.source, data.opcode, &data)) return;
   if ((data.htid & 64) && data.opcode == kSnpRespData) {
     auto found = recalls_.find({slice, data.htid});
     if (found != recalls_.end() && data.dirty && (found->second.wait >> data.source & 1)) {
@@ -379,6 +382,10 @@ void Reference::on_in_data(int slice, const InData& data) {
 // Home outputs
 // ----------------------------------------------------------------------------
 void Reference::on_snoop(const Snoop& snoop) {
+  if (snoop.opcode == kSnpInvSet) {
+    on_inv_set(snoop);
+    return;
+  }
   if (snoop.opcode == kSnpRecall) {
     on_recall(snoop);
     return;
@@ -761,6 +768,8 @@ void Reference::sample_occupancy() {
 }
 
 void Reference::final_check() {
+  for (const auto& [key, inv] : inv_sets_)
+    env->fail("reference: SnpInvalidateSet of slice %d set %d still waits for %08x at the end", key.first, inv.set, inv.wait);
   for (const auto& [key, recall] : recalls_)
     env->fail("reference: recall of line %011llx at slice %d htid %d still waits for %08x at the end", (unsigned long long)recall.line,
               key.first, recall.htid, recall.wait | (recall.present & ~recall.sent));
@@ -787,4 +796,81 @@ void Reference::final_check() {
     if (poisoned != expected.poison || (!expected.poison && env->backing.read(line) != expected.data))
       env->fail("reference: memory ends with a stale line %011llx and no dirty copy holds the last write", (unsigned long long)line);
   }
+}
+
+// ----------------------------------------------------------------------------
+// Set recovery
+// ----------------------------------------------------------------------------
+// SnpInvalidateSet empties the set. No transaction of the set may have been
+// served yet, and requests of the set accepted meanwhile are looked up only
+// after every core has answered, against an empty set.
+void Reference::on_inv_set(const Snoop& snoop) {
+  env->cover("SnpInvalidateSet");
+  int  set = line_set(snoop.line);
+  auto key = std::make_pair(snoop.slice, snoop.htid);
+  if (!(snoop.htid & 64)) env->fail("reference: SnpInvalidateSet carries tracker htid %d", snoop.htid);
+  int set_width = 0;
+  while ((1 << set_width) < TB_SF_SETS) set_width++;
+  if (line_slice(snoop.line) != snoop.slice || (snoop.line >> (3 + set_width)) != 0)
+    env->fail("reference: SnpInvalidateSet address %011llx from slice %d", (unsigned long long)snoop.line, snoop.slice);
+  if (snoop.targets != 0xffffffffu) env->fail("reference: SnpInvalidateSet to %08x, expected all cores", snoop.targets);
+  if (inv_sets_.count(key) || by_htid_.count(key) || recalls_.count(key)) {
+    env->fail("reference: SnpInvalidateSet on htid %d, which is in use", snoop.htid);
+    return;
+  }
+  InvSet inv;
+  inv.set     = set;
+  inv.wait    = snoop.targets;
+  inv.started = env->cycle;
+  for (auto& [line, state] : lines_) {
+    if (line_slice(line) != snoop.slice || line_set(line) != set) continue;
+    if (state.recalling) env->fail("reference: SnpInvalidateSet while line %011llx of the set is recalled", (unsigned long long)line);
+    if (!state.queue.empty() && state.queue.front()->head) {
+      if (started(*state.queue.front())) {
+        env->fail("reference: SnpInvalidateSet while a tracker serves %s", describe(*state.queue.front()).c_str());
+        continue;
+      }
+      state.queue.front()->head = false;
+    }
+    state.recalling = true;
+    write_directory(line, state, Directory{});
+    inv.lines.push_back(line);
+  }
+  inv_sets_[key] = inv;
+}
+
+bool Reference::inv_set_response(int slice, int htid, int source, int opcode, const InData* data) {
+  auto found = inv_sets_.find({slice, htid});
+  if (found == inv_sets_.end()) return false;
+  InvSet& inv = found->second;
+  if (!((inv.wait >> source) & 1)) {
+    env->fail("reference: %s from core %d to SnpInvalidateSet after its SnpResp", data ? "SnpRespData" : "SnpResp", source);
+    return true;
+  }
+  if (data) {
+    if (line_slice(data->line) != slice || line_set(data->line) != inv.set || !data->dirty) {
+      env->fail("reference: SnpRespData of line %011llx (dirty %d) from core %d to SnpInvalidateSet of set %d", (unsigned long long)data->line,
+                data->dirty, source, inv.set);
+      return true;
+    }
+    Shadow& expected = shadow_of(data->line);
+    if (data->poison != expected.poison || (!expected.poison && data->data != expected.data))
+      env->fail("reference: line %011llx from core %d to SnpInvalidateSet differs from the last write", (unsigned long long)data->line, source);
+    lines_[data->line].pending_writes.push_back({data->data, data->poison});
+    lines_[data->line].writes_open++;
+    env->cover("SnpRespData to SnpInvalidateSet");
+    return true;
+  }
+  if (opcode != kSnpResp) env->fail("reference: s_rsp opcode %d from core %d to SnpInvalidateSet", opcode, source);
+  inv.wait &= ~(1u << source);
+  if (inv.wait) return true;
+  std::vector<uint64_t> lines = inv.lines;
+  inv_sets_.erase(found);
+  for (uint64_t line : lines) {
+    LineState& state  = lines_[line];
+    state.recalling   = false;
+    state.quiet_since = env->cycle;
+    if (!state.queue.empty()) start(state, state.queue.front());
+  }
+  return true;
 }

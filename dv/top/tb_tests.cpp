@@ -730,6 +730,7 @@ std::vector<TestCase> build_tests() {
     config.sb_entries  = 32;
     config.write_delay = 2;
   };
+  add_recover_tests(tests);
   return tests;
 }
 

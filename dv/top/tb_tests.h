@@ -23,3 +23,4 @@ struct TestCase {
 };
 
 const TestCase* find_test(const std::string& name);
+void            add_recover_tests(std::vector<TestCase>& tests);

@@ -329,7 +329,7 @@ module cvh_ingress #(
           .clk        (clk),
           .rst_n      (rst_n),
           .retry_valid(retry_event[k] || rty_event[k]),
-          .retry_core (rty_event[k] ? rty_head[TXN_W+:CORE_W] : head_src[k*CORE_W+:CORE_W]),
+          .retry_core (rty_event[k] ? rty_head[CLASS_W+TXN_W+:CORE_W] : head_src[k*CORE_W+:CORE_W]),
           .grant_valid(grant_event[k]),
           .use_valid  (use_event[k]),
           .use_core   (head_src[k*CORE_W+:CORE_W]),

@@ -502,7 +502,7 @@ module cvh_victim #(
       .alloc_vic      (rc_pend_idx_reg),
       .alloc_presence (res_recall_presence),
       .la             (la_reg),
-      .snp_sent_valid (vic_snp_sent_valid),
+      .snp_sent_valid (vic_snp_sent_valid && !vic_snp_inv_set[vic_snp_sent_vic]),
       .snp_sent_vic   (vic_snp_sent_vic),
       .rsp_valid      (vic_rsp_valid & ~rcv_rsp_hit),
       .rsp_vic        (vic_rsp_vic),

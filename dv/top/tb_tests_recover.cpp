@@ -1,0 +1,219 @@
+// ============================================================================
+// tb_tests_recover.cpp
+// Set recovery and full-set retry scenarios
+// ============================================================================
+#include <cstdio>
+#include <cstring>
+#include <string>
+#include <vector>
+
+#include "Vcvh_top__Dpi.h"
+#include "tb_tests.h"
+
+namespace {
+
+// ----------------------------------------------------------------------------
+// Core programs
+// ----------------------------------------------------------------------------
+uint64_t value_count = 0x100000;
+
+struct Steps {
+  Core& core;
+  Steps& add(Operation::Kind kind, uint64_t line = 0, int word = 0, uint64_t value = 0) {
+    Operation operation;
+    operation.kind  = kind;
+    operation.line  = line;
+    operation.word  = word;
+    operation.value = value;
+    core.program.push_back(operation);
+    return *this;
+  }
+  Steps& load(uint64_t line, int word = 0) { return add(Operation::Load, line, word); }
+  Steps& store(uint64_t line, int word) {
+    return add(Operation::Store, line, word, (static_cast<uint64_t>(core.index + 1) << 48) | value_count++);
+  }
+  Steps& fence() { return add(Operation::Fence); }
+  Steps& until(uint64_t cycle) { return add(Operation::WaitUntil, 0, 0, cycle); }
+};
+
+Steps on(int core) { return Steps{env->cores[core]}; }
+
+// ----------------------------------------------------------------------------
+// Snoop-filter upsets
+// ----------------------------------------------------------------------------
+struct RamBank {
+  int slice;
+  int bank;
+};
+
+struct Upset {
+  bool armed = false;
+  int  slice = 0;
+  int  set   = 0;
+  int  first = 0;
+  int  count = 0;
+};
+
+std::vector<RamBank> banks;
+std::vector<Upset>   upsets;
+
+struct Release {
+  int      slice;
+  int      cycles;
+  uint64_t at;
+};
+
+std::vector<Release> releases;
+
+int index_after(const std::string& path, const char* key) {
+  size_t at = path.find(key);
+  if (at == std::string::npos) return -1;
+  return std::atoi(path.c_str() + at + std::strlen(key));
+}
+
+int set_bits() {
+  int bits = 0;
+  while ((1 << bits) < TB_SF_SETS) bits++;
+  return bits;
+}
+
+// Entry: forwarder, presence, state and tag, then SECDED check bits
+int code_width() {
+  int data  = 5 + kCores + 2 + (42 - 3 - set_bits());
+  int check = 1;
+  while ((1 << check) < data + check + 1) check++;
+  return data + check + 1;
+}
+
+// Two adjacent bits of one entry make it uncorrectable
+void arm_double_upset(int slice, int set, int way) {
+  Upset upset;
+  upset.armed = true;
+  upset.slice = slice;
+  upset.set   = set;
+  upset.first = way * code_width() + 3;
+  upset.count = 2;
+  upsets.push_back(upset);
+}
+
+// ----------------------------------------------------------------------------
+// Recovery of a set with dirty and clean lines
+// ----------------------------------------------------------------------------
+constexpr int      kRecoverSlice = 3;
+constexpr int      kRecoverSet   = 40 % TB_SF_SETS;
+constexpr uint64_t kUpsetCycle   = 4000;
+constexpr uint64_t kRequestCycle = 4100;
+constexpr int      kRecoverBound = 2000;
+
+std::vector<uint64_t> recover_lines;
+
+// Six cores hold a line each dirty and three hold lines clean. After the
+// upset, requests to lines of the set wait for the recovery and then read the
+// dirty data back from memory, which the reference model checks.
+void setup_recover_set() {
+  releases.clear();
+  upsets.clear();
+  recover_lines.clear();
+  for (int i = 0; i < 9; i++) {
+    recover_lines.push_back(make_line(kRecoverSlice, kRecoverSet, static_cast<uint64_t>(500 + i)));
+  }
+  for (int core = 0; core < 6; core++) on(core).store(recover_lines[core], 1).fence();
+  on(6).load(recover_lines[6]);
+  on(7).load(recover_lines[7]);
+  on(8).load(recover_lines[8]);
+  on(9).load(recover_lines[8]);
+
+  on(10).until(kRequestCycle).load(recover_lines[0], 1).load(recover_lines[6]);
+  on(11).until(kRequestCycle).store(recover_lines[1], 2).fence();
+  on(12).until(kRequestCycle + 5).load(recover_lines[2], 1).load(recover_lines[8]);
+  on(13).until(kRequestCycle + 5).load(recover_lines[5], 1);
+  on(14).until(kRequestCycle + 30).load(make_line(kRecoverSlice, (kRecoverSet + 1) % TB_SF_SETS, 900));
+}
+
+void recover_set_cycle() {
+  if (env->cycle == kUpsetCycle) arm_double_upset(kRecoverSlice, kRecoverSet, 0);
+}
+
+void check_recover_set() {
+  if (releases.empty()) {
+    env->fail("no set was released after the uncorrectable entry");
+    return;
+  }
+  for (const Release& release : releases) {
+    printf("RECOVERY slice %d set released %d cycles after detection (target %d)\n", release.slice, release.cycles,
+           kRecoverBound);
+    if (release.slice != kRecoverSlice) env->fail("slice %d recovered a set it was not given", release.slice);
+    if (release.cycles > kRecoverBound)
+      env->fail("set recovery took %d cycles, above the %d-cycle target", release.cycles, kRecoverBound);
+  }
+  if (releases.size() != 1) env->fail("%zu releases for one uncorrectable set", releases.size());
+}
+
+// ----------------------------------------------------------------------------
+// Full-set retry
+// ----------------------------------------------------------------------------
+// Twelve cores take the twelve ways of one set with ReadUnique, and more cores
+// then miss in the set while those trackers still wait for memory, so some of
+// them must be answered with RetryAck and sent again.
+void setup_full_set() {
+  int slice = 6;
+  int set   = 23 % TB_SF_SETS;
+  for (int core = 0; core < 20; core++) {
+    uint64_t line = make_line(slice, set, static_cast<uint64_t>(700 + core));
+    on(core).until(200).store(line, 1).fence().load(line, 1);
+  }
+}
+
+void configure_full_set(Config& config) {
+  config.max_cycles = 60000;
+  config.mem_jitter = 0;
+}
+
+}  // namespace
+
+// ----------------------------------------------------------------------------
+// DPI
+// ----------------------------------------------------------------------------
+extern "C" int tb_upset_register(const char* path) {
+  std::string text(path);
+  banks.push_back({index_after(text, "g_slice["), index_after(text, "g_bank[")});
+  return static_cast<int>(banks.size()) - 1;
+}
+
+extern "C" int tb_upset_poll(int id, int* row, int* first, int* count) {
+  const RamBank& bank = banks[static_cast<size_t>(id)];
+  for (Upset& upset : upsets) {
+    if (!upset.armed || upset.slice != bank.slice || (upset.set & 3) != bank.bank) continue;
+    upset.armed = false;
+    *row        = upset.set >> 2;
+    *first      = upset.first;
+    *count      = upset.count;
+    return 1;
+  }
+  return 0;
+}
+
+extern "C" void tb_recover_released(const char* path, int cycles) {
+  releases.push_back({index_after(std::string(path), "g_slice["), cycles, env->cycle});
+}
+
+// ----------------------------------------------------------------------------
+// Registration
+// ----------------------------------------------------------------------------
+void add_recover_tests(std::vector<TestCase>& tests) {
+  TestCase test{};
+  test.name       = "recover_set";
+  test.configure  = [](Config& config) { config.max_cycles = 60000; };
+  test.setup      = setup_recover_set;
+  test.each_cycle = recover_set_cycle;
+  test.check      = check_recover_set;
+  test.covers     = {"SnpInvalidateSet"};
+  tests.push_back(test);
+
+  TestCase full{};
+  full.name      = "full_set_retry";
+  full.configure = configure_full_set;
+  full.setup     = setup_full_set;
+  full.covers    = {"RetryAck"};
+  tests.push_back(full);
+}
