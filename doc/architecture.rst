@@ -293,7 +293,8 @@ reports one wait when every way is held (``res_wait_way``), when no recall
 entry is free (``res_wait_free``), or when its line matches an entry that is
 still recalling (``res_wait_recall`` with ``res_wait_vic``). That match is
 looked up in P1 (``rc_query_line``) and registered into P2. An uncorrectable
-entry makes its pass write nothing and wait as well.
+entry makes its pass write nothing and park its tracker (section `Set
+recovery`_).
 
 Recall
 ======
@@ -314,6 +315,102 @@ recalling entries in the allocation cycle, next to the tracker's hazard
 compare, and waits for that entry (``wvic``) instead of being offered to P0.
 The waits for a recalling entry and for a free entry are levels, so a wait
 that starts after its event ends at once.
+
+Set recovery
+============
+
+``cvh_recover`` recovers one snoop-filter set at a time. It takes the
+uncorrectable-entry report of the snoop filter (``err_uncorr_valid`` with
+``err_set``), which a lookup pass and the scrubber share, and marks the set.
+The mark has two slots. Slot 0 holds the set in recovery and slot 1 a set
+found meanwhile, which is recovered next. A set found while both slots are
+full is not recorded. Its lookup stays parked until the next release, is
+looked up again and reports the entry a second time.
+
+P3 compares the set of each pass with both slots, and P4 turns a marked set
+or an uncorrectable entry into a pass that writes nothing and reports
+``res_wait_park``. The same-set interlock keeps every later pass of the set
+behind the one that found the error, so each of them sees the mark. The
+tracker keeps such an entry parked (``park_reg``) until the sequencer raises
+``rcv_wake``, and then queues it as a pending lookup.
+
+The sequencer steps through the states in the following table.
+
+==========  ==================================================================
+State       Leaves when
+==========  ==================================================================
+DRAIN       four cycles have passed, no looked-up tracker has a line in the set
+            (``trk_looked`` with ``trk_la``) and no recalling victim entry has
+            one (``vic_recalling`` with ``vic_la``)
+RESERVE     ``cvh_victim`` reports 12 reserved entries (``rsv_done``)
+SNOOP       SnpInvalidateSet has been accepted on ``m_snp``
+COLLECT     32 SnpResp quoting the first reserved entry have been counted
+SETTLE      four cycles have passed, so that SnpRespData still in the
+            ``s_dat`` intake has reached its entry
+WRITE       the snoop filter has queued the all-invalid row (``row_done``)
+==========  ==================================================================
+
+While RESERVE lasts, ``cvh_victim`` offers no entry for WriteDataGo or recall
+and reserves one free entry per cycle, never one of the two offered entries.
+The first reserved entry names the recovery. Its line field holds the snoop
+address, whose set bits are the set, whose tag is zero and whose ``LA[2:0]``
+hash to the slice. The entry raises a snoop request on the recall path with
+all 32 targets, and ``vic_snp_inv_set`` makes ``cvh_snoop`` send it as
+SnpInvalidateSet. SnpResp messages that quote the entry are counted by the
+sequencer and kept out of the recall counters.
+
+A SnpRespData that quotes the first entry is steered by its ``s_dat_addr``.
+Its first beat takes the lowest unused reserved entry, the first entry last,
+and the entry then becomes an ordinary write of that line. It joins the write
+order behind older entries of the line and holds reads of the line until its
+BRESP. A message that is not dirty, names a line outside the set, or finds no
+reserved entry left is dropped, and the dirty cases are reported as protocol
+errors.
+
+For the row write the snoop filter holds new passes in P0 until P1 to P4 are
+empty and then pushes an all-invalid row with valid check bits into the bank
+queue, behind every older write of the set. In the same cycle the sequencer
+clears the mark, frees the unused reserved entries and releases the first
+entry unless it holds a write. ``rcv_wake`` stays high for four cycles, so
+that a pass that read the mark before it cleared is also woken.
+
+The outputs of the sequencer are listed in the following table.
+
+=================  =====  ====================================================
+Signal             Width  Meaning
+=================  =====  ====================================================
+``recovering``     1      a set is marked; ``cvh_slice`` output
+                          ``sf_recovering``, for SLICE_STATUS RECOVERING
+``time_valid``     1      pulse one cycle after a release
+``time_cycles``    16     cycles from the report to the release, saturating
+=================  =====  ====================================================
+
+The top-level test ``recover_set`` flips two bits of one entry of a set held
+by nine cores, six of them dirty, through a testbench hook on the RAM model.
+The set was released 58 cycles after the report, against the 2,000-cycle
+target, with 4-cycle crossbar hops (``make test``, test ``recover_set``). The
+dirty lines were read back from memory afterwards. Recovery under load, two
+sets at once, and the scrubber path have not been run.
+
+Full sets
+=========
+
+The ingress passes ``alloc_resv`` with each allocation, set when the request
+used a reservation. An allocating miss whose pass reports ``res_wait_way``
+without a reservation is marked for retry (``retry_reg``) and released once
+the ingress has room (``rty_room``), with ``rel_retry``, ``rel_src`` and
+``rel_txn``. The ingress queues these in a four-entry FIFO and sends
+RetryAck in a cycle when its message queue takes nothing else, entering the
+core in the age order of its class.
+
+A request with a reservation that finds the set full waits for a way as
+before and marks itself as a waiting holder (``hwait_reg``) until it gets a
+result that is not a wait. The busy-way query then answers ``bw_full`` for a
+pass of that set whose tracker (``bw_trk``) has no reservation, and P3 treats
+every way as busy, so that pass is retried even if a way is free.
+
+The top-level test ``full_set_retry`` sends 20 exclusive requests to one set
+of one slice at once and sees RetryAck and resent requests with reservations.
 
 I/O bridge to slice
 ===================

@@ -839,10 +839,6 @@ Victim with a pending Grant   Cannot occur, because the granted tracker holds th
                               acknowledged.
 ============================  ====================================================
 
-In this release a miss that finds all 12 ways held by live trackers waits for
-a way as a reservation holder does, with or without a reservation. The retry
-of such a request without a reservation is not built.
-
 Far atomics
 ===========
 
@@ -1144,10 +1140,6 @@ targets`_. Twelve entries are enough, because the row covers all lines of the
 set that a core holds, at most one core holds a line dirty, and a WriteBack
 already looked up has delivered its data by step 2, after which requester
 obligation 10 keeps its copy out of the answer.
-
-A SnpRespData that answers SnpInvalidateSet must name its line, which the
-fields of ``s_dat`` do not do. Set recovery is not built in this release, and
-``s_dat`` needs a line address before it can be.
 
 Recovery races
 --------------

@@ -149,6 +149,38 @@ void check_recover_set() {
   if (releases.size() != 1) env->fail("%zu releases for one uncorrectable set", releases.size());
 }
 
+// Two sets of one slice fail together. The second is marked while the first
+// recovers and is recovered after it.
+constexpr int kSecondSet = 41 % TB_SF_SETS;
+
+void setup_recover_two_sets() {
+  setup_recover_set();
+  for (int i = 0; i < 4; i++) {
+    uint64_t line = make_line(kRecoverSlice, kSecondSet, static_cast<uint64_t>(600 + i));
+    recover_lines.push_back(line);
+    on(16 + i).store(line, 1).fence();
+    on(20 + i).until(kRequestCycle + 2).load(line, 1);
+  }
+}
+
+void recover_two_sets_cycle() {
+  if (env->cycle == kUpsetCycle) {
+    arm_double_upset(kRecoverSlice, kRecoverSet, 0);
+    arm_double_upset(kRecoverSlice, kSecondSet, 5);
+  }
+}
+
+void check_recover_two_sets() {
+  if (releases.size() != 2) env->fail("%zu releases for two uncorrectable sets", releases.size());
+  for (const Release& release : releases) {
+    printf("RECOVERY slice %d set released %d cycles after detection (target %d)\n", release.slice, release.cycles,
+           kRecoverBound);
+    if (release.slice != kRecoverSlice) env->fail("slice %d recovered a set it was not given", release.slice);
+    if (release.cycles > kRecoverBound)
+      env->fail("set recovery took %d cycles, above the %d-cycle target", release.cycles, kRecoverBound);
+  }
+}
+
 // ----------------------------------------------------------------------------
 // Full-set retry
 // ----------------------------------------------------------------------------
@@ -207,13 +239,22 @@ void add_recover_tests(std::vector<TestCase>& tests) {
   test.setup      = setup_recover_set;
   test.each_cycle = recover_set_cycle;
   test.check      = check_recover_set;
-  test.covers     = {"SnpInvalidateSet"};
+  test.covers     = {"SnpInvalidateSet", "SnpRespData to SnpInvalidateSet"};
   tests.push_back(test);
+
+  TestCase two{};
+  two.name       = "recover_two_sets";
+  two.configure  = [](Config& config) { config.max_cycles = 60000; };
+  two.setup      = setup_recover_two_sets;
+  two.each_cycle = recover_two_sets_cycle;
+  two.check      = check_recover_two_sets;
+  two.covers     = {"SnpInvalidateSet", "SnpRespData to SnpInvalidateSet"};
+  tests.push_back(two);
 
   TestCase full{};
   full.name      = "full_set_retry";
   full.configure = configure_full_set;
   full.setup     = setup_full_set;
-  full.covers    = {"RetryAck"};
+  full.covers    = {"RetryAck", "request resent with a reservation"};
   tests.push_back(full);
 }

@@ -130,7 +130,16 @@ module tb_sf;
       .fg_ready        (fg_ready),
       .err_corr_valid  (err_corr_valid),
       .err_uncorr_valid(err_uncorr_valid),
-      .err_set         (err_set)
+      .err_set         (err_set),
+      // Set recovery is driven at the top level only
+      .rcv_park_valid  (2'b00),
+      .rcv_park_set    ('0),
+      .res_wait_park   (),
+      .rcv_row_req     (1'b0),
+      .rcv_row_set     ('0),
+      .rcv_row_done    (),
+      .bw_trk          (),
+      .bw_full         (1'b0)
   );
 
   // ==========================================================================

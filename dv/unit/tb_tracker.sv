@@ -190,7 +190,19 @@ module tb_tracker;
       .fg_sent_trk     (fg_sent_trk),
       .timeout_valid   (timeout_valid),
       .timeout_trk     (timeout_trk),
-      .proto_err_valid (proto_err_valid)
+      .proto_err_valid (proto_err_valid),
+      // Every request acts as a reservation holder, so a full set waits for
+      // a way. Retry and set recovery are driven at the top level only.
+      .res_wait_park   (1'b0),
+      .rcv_wake        (1'b0),
+      .trk_looked      (),
+      .alloc_resv      (1'b1),
+      .bw_trk          ('0),
+      .bw_full         (),
+      .rty_room        (1'b1),
+      .rel_retry       (),
+      .rel_src         (),
+      .rel_txn         ()
   );
 
   // ==========================================================================

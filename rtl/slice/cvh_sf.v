@@ -85,8 +85,9 @@ module cvh_sf #(
     input  wire [  $clog2(SF_SETS)-1:0] rcv_row_set,
     output wire                         rcv_row_done,
 
-    // Tracker of the busy-way query
-    output wire [$clog2(TRACKERS)-1:0] bw_trk
+    // Busy-way query: tracker of the pass, and every way counted as busy
+    output wire [$clog2(TRACKERS)-1:0] bw_trk,
+    input  wire                        bw_full
 );
 
   // ==========================================================================
@@ -482,7 +483,7 @@ module cvh_sf #(
       p3_tag_reg    <= p2_tag_reg;
       p3_corr_reg   <= p2_valid_reg && |p2_corr;
       p3_uncorr_reg <= p2_valid_reg && |p2_uncorr;
-      p3_busy_reg   <= bw_ways;
+      p3_busy_reg   <= bw_ways | {WAYS{bw_full}};
       p3_rc_hit_reg <= rc_query_hit;
       p3_rc_vic_reg <= rc_query_vic;
     end

@@ -339,6 +339,7 @@ module cvh_slice #(
   // Full-set retry
   wire                                 alloc_resv;
   wire [               `CVH_TRK_W-1:0] bw_trk;
+  wire                                 bw_full;
   wire                                 rty_room;
   wire                                 rel_retry;
   wire [              `CVH_CORE_W-1:0] rel_src;
@@ -493,6 +494,7 @@ module cvh_slice #(
       .trk_looked      (trk_looked),
       .alloc_resv      (alloc_resv),
       .bw_trk          (bw_trk),
+      .bw_full         (bw_full),
       .rty_room        (rty_room),
       .rel_retry       (rel_retry),
       .rel_src         (rel_src),
@@ -567,7 +569,8 @@ module cvh_slice #(
       .rcv_row_req        (rcv_row_req),
       .rcv_row_set        (rcv_row_set),
       .rcv_row_done       (rcv_row_done),
-      .bw_trk             (bw_trk)
+      .bw_trk             (bw_trk),
+      .bw_full            (bw_full)
   );
 
   // ==========================================================================

@@ -122,6 +122,7 @@ module cvh_tracker #(
     // Full-set retry
     input  wire                     alloc_resv,
     input  wire [   `CVH_TRK_W-1:0] bw_trk,
+    output wire                     bw_full,
     input  wire                     rty_room,
     output wire                     rel_retry,
     output wire [  `CVH_CORE_W-1:0] rel_src,
@@ -346,7 +347,17 @@ module cvh_tracker #(
     end
   end
 
-  wire bw_force = bw_holder && !resv_reg[bw_trk];
+  reg bw_full_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bw_full_reg <= 1'b0;
+    end else begin
+      bw_full_reg <= bw_holder && !resv_reg[bw_trk];
+    end
+  end
+
+  assign bw_full = bw_full_reg;
 
   // ==========================================================================
   // Entry control
@@ -532,7 +543,7 @@ module cvh_tracker #(
     if (!rst_n) begin
       bw_ways_reg <= {WAYS{1'b0}};
     end else begin
-      bw_ways_reg <= bw_hit | {WAYS{bw_force}};
+      bw_ways_reg <= bw_hit;
     end
   end
 
