@@ -389,8 +389,11 @@ The top-level test ``recover_set`` flips two bits of one entry of a set held
 by nine cores, six of them dirty, through a testbench hook on the RAM model.
 The set was released 58 cycles after the report, against the 2,000-cycle
 target, with 4-cycle crossbar hops (``make test``, test ``recover_set``). The
-dirty lines were read back from memory afterwards. Recovery under load, two
-sets at once, and the scrubber path have not been run.
+dirty lines were read back from memory afterwards. In test
+``recover_two_sets`` two sets of one slice fail together and were released
+after 61 and 117 cycles, the second after waiting for the first. Recovery
+under load, the scrubber path and SnpInvalidateSet answered from a writeback
+buffer have not been run.
 
 Full sets
 =========
