@@ -242,6 +242,12 @@ void Core::run_snoops() {
     // A snoop to a line with permission-holding stores waits for them so that
     // the fence that relied on the permission stays valid.
     if (snoop_must_hold(snoop.line)) return;
+    if (snoop.opcode == kSnpInvSet) {
+      bool hold = false;
+      for (const auto& [line, entry] : stores_)
+        if (entry.permission && line_slice(line) == snoop.slice && line_set(line) == line_set(snoop.line)) hold = true;
+      if (hold) return;
+    }
 
     if (!snoop_timed_ && permission_pending() && env->random.chance(env->config.hold_prob)) {
       snoop_timed_ = true;
@@ -357,7 +363,7 @@ void Core::process_snoop(const Snoop& snoop) {
     case kSnpInvSet: {
       int set = line_set(snoop.line);
       for (auto it = cache_.begin(); it != cache_.end();) {
-        if (line_slice(it->first) == snoop.slice && line_set(it->first) == set && !line_txn_.count(it->first)) {
+        if (line_slice(it->first) == snoop.slice && line_set(it->first) == set) {
           if (it->second.state == CacheState::M || it->second.state == CacheState::O) {
             data   = it->second.data;
             poison    = it->second.poison;
@@ -368,6 +374,16 @@ void Core::process_snoop(const Snoop& snoop) {
         } else {
           ++it;
         }
+      }
+      // A WriteBack that has not had WriteDataGo answers from its buffer
+      for (auto& [line, entry] : writebacks_) {
+        if (line_slice(line) != snoop.slice || line_set(line) != set || !entry.valid || entry.evict || entry.go) continue;
+        env->cover("SnpInvalidateSet answered from the writeback buffer");
+        data      = entry.data;
+        poison    = entry.poison;
+        data_line = line;
+        respond_data(true);
+        entry.valid = false;
       }
       respond(kSnpResp);
       break;

@@ -33,6 +33,14 @@ struct Steps {
     return add(Operation::Store, line, word, (static_cast<uint64_t>(core.index + 1) << 48) | value_count++);
   }
   Steps& fence() { return add(Operation::Fence); }
+  Steps& flush(uint64_t line) { return add(Operation::Flush, line, 0, 1); }
+  Steps& wait(int cycles) {
+    Operation operation;
+    operation.kind  = Operation::Wait;
+    operation.count = cycles;
+    core.program.push_back(operation);
+    return *this;
+  }
   Steps& until(uint64_t cycle) { return add(Operation::WaitUntil, 0, 0, cycle); }
 };
 
@@ -181,6 +189,50 @@ void check_recover_two_sets() {
   }
 }
 
+// Random loads, stores and flushes from 16 cores to three sets of one slice,
+// with an entry of one of those sets upset every 1,000 cycles. An upset that
+// lands on a row with a write still queued is overwritten and never seen, so
+// the test asks for at least one recovery.
+constexpr int kRandomSets = 3;
+
+void setup_recover_random() {
+  releases.clear();
+  upsets.clear();
+  std::vector<uint64_t> lines;
+  for (int set = 0; set < kRandomSets; set++)
+    for (int tag = 0; tag < 10; tag++)
+      lines.push_back(make_line(kRecoverSlice, (60 + set) % TB_SF_SETS, static_cast<uint64_t>(800 + tag)));
+  for (int core = 0; core < 16; core++) {
+    Steps steps = on(core);
+    for (int op = 0; op < env->config.ops; op++) {
+      uint64_t line = lines[static_cast<size_t>(env->random.range(0, static_cast<int>(lines.size()) - 1))];
+      int      kind = env->random.range(0, 9);
+      if (kind < 5)
+        steps.load(line, env->random.range(0, 7));
+      else if (kind < 9)
+        steps.store(line, env->random.range(0, 7));
+      else
+        steps.flush(line);
+      if (env->random.chance(0.3)) steps.wait(env->random.range(1, 40));
+    }
+  }
+}
+
+void recover_random_cycle() {
+  if (env->cycle % 1000 == 700)
+    arm_double_upset(kRecoverSlice, (60 + static_cast<int>(env->cycle / 1000) % kRandomSets) % TB_SF_SETS,
+                     static_cast<int>(env->cycle / 1000) % kWays);
+}
+
+void check_recover_random() {
+  if (releases.empty()) env->fail("no set was released");
+  int worst = 0;
+  for (const Release& release : releases)
+    if (release.cycles > worst) worst = release.cycles;
+  printf("RECOVERY %zu releases, longest %d cycles after detection (target %d)\n", releases.size(), worst, kRecoverBound);
+  if (worst > kRecoverBound) env->fail("set recovery took %d cycles, above the %d-cycle target", worst, kRecoverBound);
+}
+
 // ----------------------------------------------------------------------------
 // Full-set retry
 // ----------------------------------------------------------------------------
@@ -250,6 +302,18 @@ void add_recover_tests(std::vector<TestCase>& tests) {
   two.check      = check_recover_two_sets;
   two.covers     = {"SnpInvalidateSet", "SnpRespData to SnpInvalidateSet"};
   tests.push_back(two);
+
+  TestCase random{};
+  random.name       = "recover_random";
+  random.configure  = [](Config& config) {
+    config.max_cycles = 200000;
+    config.ops        = 500;
+  };
+  random.setup      = setup_recover_random;
+  random.each_cycle = recover_random_cycle;
+  random.check      = check_recover_random;
+  random.covers     = {"SnpInvalidateSet"};
+  tests.push_back(random);
 
   TestCase full{};
   full.name      = "full_set_retry";

@@ -154,8 +154,17 @@ void Crossbar::drive(Vcvh_top* top) {
     // Responses, up to two per transfer
     if (lane.rsp_driven == 0 && lane.initialized && lane.rsp_credits > 0) {
       std::vector<size_t> ready;
+      // A SnpResp to a victim entry follows the SnpRespData its core sent first
+      auto data_ahead = [&](const Timed& response) {
+        if (!(response.response.htid & 64)) return false;
+        if (lane.dat_active && lane.dat_current.core == response.core && lane.dat_current.data.htid == response.response.htid)
+          return true;
+        for (const Timed& data : lane.datas)
+          if (data.core == response.core && data.data.htid == response.response.htid) return true;
+        return false;
+      };
       for (size_t i = 0; i < lane.responses.size() && ready.size() < 2; i++)
-        if (lane.responses[i].time <= env->cycle) ready.push_back(i);
+        if (lane.responses[i].time <= env->cycle && !data_ahead(lane.responses[i])) ready.push_back(i);
       if (!ready.empty()) {
         int take = (ready.size() == 2 && env->random.chance(config.pack_rsp)) ? 2 : 1;
         for (int i = take - 1; i >= 0; i--) {
