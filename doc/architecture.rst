@@ -391,9 +391,13 @@ The set was released 58 cycles after the report, against the 2,000-cycle
 target, with 4-cycle crossbar hops (``make test``, test ``recover_set``). The
 dirty lines were read back from memory afterwards. In test
 ``recover_two_sets`` two sets of one slice fail together and were released
-after 61 and 117 cycles, the second after waiting for the first. Recovery
-under load, the scrubber path and SnpInvalidateSet answered from a writeback
-buffer have not been run.
+after 61 and 117 cycles, the second after waiting for the first. Test
+``recover_random`` runs random loads, stores and flushes from 16 cores to
+three sets of one slice and upsets an entry of one of them every 1,000
+cycles. It saw 10 releases, the longest 103 cycles after its report, with
+SnpInvalidateSet also answered from writeback buffers. ``recover_random_bp``
+repeats it with random hops and back-pressure. The scrubber path has not
+been run, because the scrubber is not built.
 
 Full sets
 =========
