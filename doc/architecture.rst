@@ -332,7 +332,10 @@ or an uncorrectable entry into a pass that writes nothing and reports
 ``res_wait_park``. The same-set interlock keeps every later pass of the set
 behind the one that found the error, so each of them sees the mark. The
 tracker keeps such an entry parked (``park_reg``) until the sequencer raises
-``rcv_wake``, and then queues it as a pending lookup.
+``rcv_wake``, and then queues it as a pending lookup. Woken entries take the
+round-robin order of replays, so entries of different lines do not keep
+their arrival order. Entries of one line keep it through the hazard chain,
+because only the head of a line is ever looked up.
 
 The sequencer steps through the states in the following table.
 
