@@ -674,6 +674,7 @@ std::vector<TestCase> build_tests() {
   };
 
   add_perf_tests(tests);
+  add_recover_tests(tests);
   return tests;
 }
 

@@ -51,6 +51,7 @@ module tb_sf;
   wire  [   `CVH_TRK_W-1:0] res_trk;
   wire                      res_wait_way;
   wire                      res_wait_free;
+  wire                      res_wait_park;
   wire                      res_hold_way;
   wire  [        SET_W-1:0] res_set;
   wire  [              3:0] res_way;
@@ -105,7 +106,9 @@ module tb_sf;
       .rep_la          (rep_la),
       .rep_src         (rep_src),
       .bw_set          (bw_set),
+      .bw_trk          (),
       .bw_ways         (bw_ways),
+      .bw_full         (1'b0),
       .rc_query_line   (),
       .rc_query_hit    (1'b0),
       .rc_query_vic    ('0),
@@ -115,6 +118,7 @@ module tb_sf;
       .res_trk         (res_trk),
       .res_wait_way    (res_wait_way),
       .res_wait_free   (res_wait_free),
+      .res_wait_park   (res_wait_park),
       .res_wait_recall (),
       .res_wait_vic    (),
       .res_hold_way    (res_hold_way),
@@ -151,7 +155,14 @@ module tb_sf;
       .inj_done        (inj_done),
       .err_reports     (err_reports),
       .recover_valid   (recover_valid),
-      .recover_set     (recover_set)
+      .recover_set     (recover_set),
+      // Set recovery is driven at the top level only
+      .rcv_drop        (1'b0),
+      .rcv_park_valid  (2'b00),
+      .rcv_park_set    ('0),
+      .rcv_row_req     (1'b0),
+      .rcv_row_set     ('0),
+      .rcv_row_done    ()
   );
 
   // ==========================================================================
@@ -793,7 +804,7 @@ module tb_sf;
       passes[p4].es = err_summary(set);
       passes[p4].predicted = 1'b1;
 
-      // An uncorrectable entry makes the pass wait and write nothing
+      // An uncorrectable entry parks the pass, which writes nothing
       if (passes[p4].es.uncorr_count > 0) begin
         dead_set[set] = 1'b1;
         passes[p4].e.grant = 1'b0;
@@ -911,9 +922,12 @@ module tb_sf;
     check_report(0, p.es, set, p.trk, id);
     check_report(1, p.es, set, p.trk, id);
     if (p.es.uncorr_count > 0) begin
-      check(res_wait_way && !res_hold_way && !res_snp_valid && !res_fwd_valid && res_grant == 2'd0,
-            $sformatf("%s: uncorrectable entry, wait %0d hold %0d snoop %0d fwd %0d grant %0d", id,
-                      res_wait_way, res_hold_way, res_snp_valid, res_fwd_valid, res_grant));
+      check(res_wait_park && !res_wait_way && !res_hold_way && !res_snp_valid && !res_fwd_valid &&
+            res_grant == 2'd0, $sformatf(
+            "%s: uncorrectable entry, park %0d wait %0d hold %0d snoop %0d fwd %0d grant %0d", id,
+            res_wait_park, res_wait_way, res_hold_way, res_snp_valid, res_fwd_valid, res_grant));
+    end else begin
+      check(!res_wait_park, $sformatf("%s: parked without an uncorrectable entry", id));
     end
     if (dead_set[set]) begin
       trk_phase[p.trk] = TRK_DONE;

@@ -27,6 +27,7 @@ module cvh_sf_chk #(
     input logic [`CVH_REQ_OP_W-1:0] rep_opcode,
     input logic scrub_valid,
     input logic scrub_go,
+    input logic rcv_go,
     input logic p1_valid_reg,
     input logic [$clog2(SF_SETS)-1:0] p1_set_reg,
     input logic p2_valid_reg,
@@ -43,6 +44,8 @@ module cvh_sf_chk #(
     input logic p4_alloc_ok_reg,
     input logic p4_valid_reg,
     input logic p4_scrub_reg,
+    input logic p4_rcv_reg,
+    input logic p4_park_reg,
     input logic p4_corr_reg,
     input logic [$clog2(SF_SETS)-1:0] p4_set_reg,
     input logic [`CVH_REQ_OP_W-1:0] p4_op_reg,
@@ -65,6 +68,7 @@ module cvh_sf_chk #(
     input logic res_valid,
     input logic [$clog2(TRACKERS)-1:0] res_trk,
     input logic res_wait_way,
+    input logic res_wait_park,
     input logic res_hold_way,
     input logic [1:0] res_grant,
     input logic [4*`CVH_ERR_REP_W-1:0] err_reports
@@ -231,7 +235,32 @@ module cvh_sf_chk #(
 
   a_uncorr_no_write :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   p4_valid_reg && p4_uncorr_reg |-> !wq_push_any && p4_wait_way);
+                   p4_valid_reg && !p4_rcv_reg && (p4_uncorr_reg || p4_park_reg)
+                   |-> !wq_push_any && !p4_wait_way);
+
+  a_uncorr_parked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   p4_valid_reg && !p4_rcv_reg && !p4_scrub_reg && (p4_uncorr_reg || p4_park_reg)
+                   |=> res_valid && res_wait_park && !res_wait_way);
+
+  a_park_only_blocked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   res_valid && res_wait_park |-> !res_wait_way && !res_hold_way);
+
+  // ==========================================================================
+  // Recovery row write
+  // ==========================================================================
+
+  a_recovery_row_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   p4_valid_reg && p4_rcv_reg |-> wq_push_any && p4_write_row == '0);
+
+  a_recovery_no_result :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   p4_valid_reg && p4_rcv_reg |-> !fg_valid && !recall_take ##1 !res_valid);
+
+  a_recovery_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) rcv_go |-> !new_ready && !rep_ready && !scrub_go);
 
   // ==========================================================================
   // Grant
