@@ -425,10 +425,17 @@ module cvh_victim #(
   always @* begin : b_rcv_pick
     integer v;
     rcv_pick_idx = {`CVH_VIC_W{1'b0}};
-    rcv_pred_idx = {`CVH_VIC_W{1'b0}};
     for (v = 0; v < VICTIMS; v = v + 1) begin
       rcv_match[v] = occ_reg[v] && (la_reg[v*`CVH_LA_W+:`CVH_LA_W] == in_la_reg);
       if (rcv_pick[v]) rcv_pick_idx = rcv_pick_idx | v[`CVH_VIC_W-1:0];
+    end
+  end
+
+  // Kept apart from the block above, which feeds rcv_pred_vec
+  always @* begin : b_rcv_pred
+    integer v;
+    rcv_pred_idx = {`CVH_VIC_W{1'b0}};
+    for (v = 0; v < VICTIMS; v = v + 1) begin
       if (rcv_pred_vec[v]) rcv_pred_idx = rcv_pred_idx | v[`CVH_VIC_W-1:0];
     end
   end
