@@ -494,9 +494,12 @@ void setup_full_set() {
     int slice = (6 + round) % kSlices;
     int set   = (90 + 11 * round) % TB_SF_SETS;
     int start = next_signal++;
+    // The first round starts once the slices have initialized. Requests sent
+    // earlier wait for credits and reach the slice in any order, so the late
+    // one need not be the thirteenth.
     Program starter = program(20);
     if (previous) starter.await(previous);
-    starter.wait(20).signal(start);
+    starter.wait(previous ? 20 : TB_SF_SETS / 4 + 100).signal(start);
     std::vector<int> done;
     for (int core = 0; core <= kLateCore; core++) {
       int      finished = next_signal++;
