@@ -766,9 +766,11 @@ after 61 and 117 cycles, the second after waiting for the first. Test
 three sets of one slice and upsets an entry of one of them every 1,000
 cycles. It saw 10 releases, the longest 103 cycles after its report, with
 SnpInvalidateSet also answered from writeback buffers. ``recover_random_bp``
-repeats it with random hops and back-pressure. Recovery started by the
-scrubber, and the step back of its counter after a set that was not
-recorded, have not been run at the top level.
+repeats it with random hops and back-pressure. In test ``recover_scrub`` no
+request touches the set after its entry is upset, so the scrubber finds it
+at its reset rate. The set was released 57 cycles after that report, and the
+lines read back afterwards were checked. The step back of the scrubber
+counter after a set that was not recorded has not been run at the top level.
 
 Full sets
 =========

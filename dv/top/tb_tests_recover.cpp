@@ -233,6 +233,44 @@ void check_recover_random() {
   if (worst > kRecoverBound) env->fail("set recovery took %d cycles, above the %d-cycle target", worst, kRecoverBound);
 }
 
+// Recovery started by the scrubber. Lines of one set are stored and loaded,
+// and nothing touches the set after its entry is upset, so only a scrub read
+// (one every 1,024 cycles after reset) can find it. The lines are read back
+// after the release, which the reference model checks.
+constexpr int      kScrubSet          = 6 % TB_SF_SETS;
+constexpr uint64_t kScrubUpsetCycle   = 3000;
+constexpr uint64_t kScrubRequestCycle = 12000;
+
+void setup_recover_scrub() {
+  releases.clear();
+  upsets.clear();
+  recover_lines.clear();
+  for (int i = 0; i < 8; i++)
+    recover_lines.push_back(make_line(kRecoverSlice, kScrubSet, static_cast<uint64_t>(550 + i)));
+  for (int core = 0; core < 6; core++) on(core).store(recover_lines[core], 1).fence();
+  on(6).load(recover_lines[6]);
+  on(7).load(recover_lines[7]);
+  for (int core = 0; core < 6; core++) on(10 + core).until(kScrubRequestCycle).load(recover_lines[core], 1);
+}
+
+void recover_scrub_cycle() {
+  if (env->cycle == kScrubUpsetCycle) arm_double_upset(kRecoverSlice, kScrubSet, 0);
+}
+
+void check_recover_scrub() {
+  if (releases.size() != 1) {
+    env->fail("%zu releases for one set found by the scrubber", releases.size());
+    return;
+  }
+  const Release& release = releases.front();
+  printf("RECOVERY slice %d set released at cycle %llu, %d cycles after detection\n", release.slice,
+         static_cast<unsigned long long>(release.at), release.cycles);
+  if (release.slice != kRecoverSlice) env->fail("slice %d recovered a set it was not given", release.slice);
+  if (release.at <= kScrubUpsetCycle || release.at >= kScrubRequestCycle)
+    env->fail("release at cycle %llu, not between the upset and the next request to the set",
+              static_cast<unsigned long long>(release.at));
+}
+
 // ----------------------------------------------------------------------------
 // Full-set retry
 // ----------------------------------------------------------------------------
@@ -314,6 +352,18 @@ void add_recover_tests(std::vector<TestCase>& tests) {
   random.check      = check_recover_random;
   random.covers     = {"SnpInvalidateSet"};
   tests.push_back(random);
+
+  TestCase scrub{};
+  scrub.name       = "recover_scrub";
+  scrub.configure  = [](Config& config) {
+    config.max_cycles = 60000;
+    config.watchdog   = 40000;
+  };
+  scrub.setup      = setup_recover_scrub;
+  scrub.each_cycle = recover_scrub_cycle;
+  scrub.check      = check_recover_scrub;
+  scrub.covers     = {"SnpInvalidateSet", "SnpRespData to SnpInvalidateSet"};
+  tests.push_back(scrub);
 
   TestCase full{};
   full.name      = "full_set_retry";
