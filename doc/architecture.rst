@@ -769,8 +769,11 @@ SnpInvalidateSet also answered from writeback buffers. ``recover_random_bp``
 repeats it with random hops and back-pressure. In test ``recover_scrub`` no
 request touches the set after its entry is upset, so the scrubber finds it
 at its reset rate. The set was released 57 cycles after that report, and the
-lines read back afterwards were checked. The step back of the scrubber
-counter after a set that was not recorded has not been run at the top level.
+lines read back afterwards were checked. In test ``recover_scrub_third`` the
+scrubber finds a third set while lookups hold both marks. The sequencer
+answered ``det_drop``, the scrubber read the set again at its next read, and
+the three sets were released after 58, 115 and 60 cycles, the third about
+1,000 cycles after the first read.
 
 Full sets
 =========

@@ -43,18 +43,22 @@ bind cvh_ram_1rw tb_sf_upset #(
     .DEPTH(DEPTH)
 ) u_tb_upset (.clk(clk));
 
-// Reports each release of a recovered set with its time
+// Reports each release of a recovered set with its time, and each failing
+// set the sequencer could not record
 module tb_recover_watch (
     input logic        clk,
     input logic        rst_n,
     input logic        time_valid,
-    input logic [15:0] time_cycles
+    input logic [15:0] time_cycles,
+    input logic        det_drop
 );
 
   import "DPI-C" function void tb_recover_released(input string path, input int cycles);
+  import "DPI-C" function void tb_recover_dropped(input string path);
 
   always @(posedge clk) begin
     if (rst_n && time_valid) tb_recover_released($sformatf("%m"), int'(time_cycles));
+    if (rst_n && det_drop) tb_recover_dropped($sformatf("%m"));
   end
 
 endmodule
@@ -63,5 +67,6 @@ bind cvh_recover tb_recover_watch u_tb_watch (
     .clk        (clk),
     .rst_n      (rst_n),
     .time_valid (time_valid),
-    .time_cycles(time_cycles)
+    .time_cycles(time_cycles),
+    .det_drop   (det_drop)
 );

@@ -72,6 +72,7 @@ struct Release {
 };
 
 std::vector<Release> releases;
+std::vector<uint64_t> drops;
 
 int index_after(const std::string& path, const char* key) {
   size_t at = path.find(key);
@@ -271,6 +272,49 @@ void check_recover_scrub() {
               static_cast<unsigned long long>(release.at));
 }
 
+// A third failing set is found by the scrubber while two others, found by
+// lookups, hold both marks. The sequencer cannot record it, and the scrubber
+// must read it again. Without that second read the set would wait a full
+// scrub round of 256 x 1,024 cycles.
+constexpr int      kThirdSet          = 7 % TB_SF_SETS;
+constexpr uint64_t kMarkUpsetCycle    = 8000;
+constexpr uint64_t kMarkRequestCycle  = 8210;
+
+void setup_recover_scrub_third() {
+  releases.clear();
+  upsets.clear();
+  drops.clear();
+  const int sets[3] = {kRecoverSet, kSecondSet, kThirdSet};
+  for (int set = 0; set < 3; set++) {
+    uint64_t again = set < 2 ? kMarkRequestCycle + static_cast<uint64_t>(set) : kScrubRequestCycle;
+    for (int i = 0; i < 4; i++) {
+      uint64_t line = make_line(kRecoverSlice, sets[set], static_cast<uint64_t>(650 + 10 * set + i));
+      on(8 * set + i).store(line, 1).fence();
+      on(8 * set + 4 + i).until(again).load(line, 1);
+    }
+  }
+}
+
+void recover_scrub_third_cycle() {
+  if (env->cycle == kScrubUpsetCycle) arm_double_upset(kRecoverSlice, kThirdSet, 0);
+  if (env->cycle == kMarkUpsetCycle) {
+    arm_double_upset(kRecoverSlice, kRecoverSet, 0);
+    arm_double_upset(kRecoverSlice, kSecondSet, 5);
+  }
+}
+
+void check_recover_scrub_third() {
+  for (uint64_t cycle : drops) printf("RECOVERY failing set not recorded at cycle %llu\n", static_cast<unsigned long long>(cycle));
+  for (const Release& release : releases)
+    printf("RECOVERY slice %d set released at cycle %llu, %d cycles after detection\n", release.slice,
+           static_cast<unsigned long long>(release.at), release.cycles);
+  if (drops.empty()) env->fail("the scrubber found no set while both marks were held");
+  if (releases.size() != 3) env->fail("%zu releases for three uncorrectable sets", releases.size());
+  for (const Release& release : releases)
+    if (release.at >= kScrubRequestCycle)
+      env->fail("release at cycle %llu, after the set was requested again", static_cast<unsigned long long>(release.at));
+}
+
 // ----------------------------------------------------------------------------
 // Full-set retry
 // ----------------------------------------------------------------------------
@@ -319,6 +363,8 @@ extern "C" void tb_recover_released(const char* path, int cycles) {
   releases.push_back({index_after(std::string(path), "g_slice["), cycles, env->cycle});
 }
 
+extern "C" void tb_recover_dropped(const char*) { drops.push_back(env->cycle); }
+
 // ----------------------------------------------------------------------------
 // Registration
 // ----------------------------------------------------------------------------
@@ -364,6 +410,18 @@ void add_recover_tests(std::vector<TestCase>& tests) {
   scrub.check      = check_recover_scrub;
   scrub.covers     = {"SnpInvalidateSet", "SnpRespData to SnpInvalidateSet"};
   tests.push_back(scrub);
+
+  TestCase third{};
+  third.name       = "recover_scrub_third";
+  third.configure  = [](Config& config) {
+    config.max_cycles = 60000;
+    config.watchdog   = 40000;
+  };
+  third.setup      = setup_recover_scrub_third;
+  third.each_cycle = recover_scrub_third_cycle;
+  third.check      = check_recover_scrub_third;
+  third.covers     = {"SnpInvalidateSet", "SnpRespData to SnpInvalidateSet"};
+  tests.push_back(third);
 
   TestCase full{};
   full.name      = "full_set_retry";
