@@ -744,6 +744,23 @@ cycles, so that a pass that read the mark before it cleared is also woken.
 Passes of the set that are woken behind the recovery pass wait at the
 interlock and then read the new row from the queue.
 
+The ports of ``cvh_sf`` used by recovery and by the full-set retry are given
+in the following table. Set widths are those of 8,192 sets.
+
+==================  =====  =====  ================================================
+Signal              Dir    Width  Meaning
+==================  =====  =====  ================================================
+``rcv_park_valid``  in     2      marks in use, slot 0 the set in recovery
+``rcv_park_set``    in     26     sets of both marks
+``rcv_drop``        in     1      the set on ``recover_set`` was not recorded
+``rcv_row_req``     in     1      recovery pass requested
+``rcv_row_set``     in     13     set of the recovery pass
+``rcv_row_done``    out    1      P0 has taken the recovery pass
+``res_wait_park``   out    1      the lookup is parked until ``rcv_wake``
+``bw_trk``          out    6      tracker of the pass in P1
+``bw_full``         in     1      every way of the set counts as busy
+==================  =====  =====  ================================================
+
 The outputs of the sequencer are listed in the following table.
 
 =================  =====  ====================================================
