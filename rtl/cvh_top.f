@@ -39,6 +39,7 @@ rtl/slice/cvh_tracker_timer.v
 rtl/slice/cvh_tracker_ack.v
 rtl/slice/cvh_tracker.v
 rtl/slice/cvh_snoop.v
+rtl/slice/cvh_recover.v
 rtl/slice/cvh_egress.v
 rtl/slice/cvh_atomic.v
 rtl/slice/cvh_io_in.v

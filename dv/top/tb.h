@@ -785,6 +785,7 @@ class Reference {
   void on_recall(const Snoop& snoop);
   void recall_response(int slice, int htid, int source, const char* what);
   void finish_recall(std::map<std::pair<int, int>, Recall>::iterator found);
+
   void try_retire(uint64_t line);
   bool expects_ack(const Transaction& transaction) const;
   bool complete(const Transaction& transaction) const;

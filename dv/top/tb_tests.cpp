@@ -677,6 +677,7 @@ std::vector<TestCase> build_tests() {
   add_perf_tests(tests);
   add_error_tests(tests);
   add_io_tests(tests);
+  add_recover_tests(tests);
   return tests;
 }
 

@@ -57,7 +57,8 @@ module cvh_tracker_chk #(
     input logic [                     TRACKERS-1:0] trk_acking,
     input logic                                     ack_wr_valid,
     input logic                                     ack_room,
-    input logic [                   `CVH_TRK_W-1:0] ack_wr_trk
+    input logic [                   `CVH_TRK_W-1:0] ack_wr_trk,
+    input logic [                     TRACKERS-1:0] retry_reg
 );
 
   localparam LA_W = `CVH_LA_W;
@@ -145,7 +146,8 @@ module cvh_tracker_chk #(
   else $error("free vector disagrees with the valid bits");
 
   a_release_resolved :
-  assert property (@(posedge clk) disable iff (!rst_n) rel_valid |-> resolved_reg[rel_trk])
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rel_valid |-> resolved_reg[rel_trk] || retry_reg[rel_trk])
   else $error("entry released before its lookup result");
 
   a_timeout_once :
@@ -281,5 +283,6 @@ bind cvh_tracker cvh_tracker_chk #(
     .trk_acking     (trk_acking),
     .ack_wr_valid   (ack_wr_valid),
     .ack_room       (ack_room),
-    .ack_wr_trk     (rel_idx)
+    .ack_wr_trk     (rel_idx),
+    .retry_reg      (retry_reg)
 );

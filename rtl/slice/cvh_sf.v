@@ -30,9 +30,11 @@ module cvh_sf #(
     input  wire [       `CVH_LA_W-1:0] rep_la,
     input  wire [     `CVH_CORE_W-1:0] rep_src,
 
-    // Busy-way query
-    output wire [$clog2(SF_SETS)-1:0] bw_set,
-    input  wire [               11:0] bw_ways,
+    // Busy-way query, with every way counted busy under bw_full
+    output wire [ $clog2(SF_SETS)-1:0] bw_set,
+    output wire [$clog2(TRACKERS)-1:0] bw_trk,
+    input  wire [                11:0] bw_ways,
+    input  wire                        bw_full,
 
     // Recall queries
     output wire [ `CVH_LA_W-4:0] rc_query_line,
@@ -46,6 +48,7 @@ module cvh_sf #(
     output reg [$clog2(TRACKERS)-1:0] res_trk,
     output reg                        res_wait_way,
     output reg                        res_wait_free,
+    output reg                        res_wait_park,
     output reg                        res_wait_recall,
     output reg [      `CVH_VIC_W-1:0] res_wait_vic,
     output reg                        res_hold_way,
@@ -93,7 +96,15 @@ module cvh_sf #(
 
     // Set with an uncorrectable entry
     output reg                       recover_valid,
-    output reg [$clog2(SF_SETS)-1:0] recover_set
+    output reg [$clog2(SF_SETS)-1:0] recover_set,
+
+    // Set recovery
+    input  wire                         rcv_drop,
+    input  wire [                  1:0] rcv_park_valid,
+    input  wire [2*$clog2(SF_SETS)-1:0] rcv_park_set,
+    input  wire                         rcv_row_req,
+    input  wire [  $clog2(SF_SETS)-1:0] rcv_row_set,
+    output wire                         rcv_row_done
 );
 
   // ==========================================================================
@@ -166,6 +177,7 @@ module cvh_sf #(
   wire             scrub_valid;
   wire [SET_W-1:0] scrub_set;
   wire             scrub_go;
+  wire             scrub_again;
 
   cvh_sf_scrub #(
       .SF_SETS(SF_SETS)
@@ -177,7 +189,9 @@ module cvh_sf #(
       .rate     (scrub_rate),
       .valid    (scrub_valid),
       .set      (scrub_set),
-      .take     (scrub_go)
+      .take     (scrub_go),
+      .again    (scrub_again),
+      .again_set(recover_set)
   );
 
   // ==========================================================================
@@ -185,8 +199,10 @@ module cvh_sf #(
   // ==========================================================================
 
   // Pass in P1. A scrub pass reads and corrects its set but reports no result.
+  // A recovery pass writes the all-invalid row and reports nothing.
   reg                   p1_valid_reg;
   reg                   p1_scrub_reg;
+  reg                   p1_rcv_reg;
   reg  [     TRK_W-1:0] p1_trk_reg;
   reg  [      OP_W-1:0] p1_op_reg;
   reg  [    CORE_W-1:0] p1_src_reg;
@@ -196,6 +212,7 @@ module cvh_sf #(
   // Pass in P2
   reg                   p2_valid_reg;
   reg                   p2_scrub_reg;
+  reg                   p2_rcv_reg;
   reg  [     TRK_W-1:0] p2_trk_reg;
   reg  [      OP_W-1:0] p2_op_reg;
   reg  [    CORE_W-1:0] p2_src_reg;
@@ -207,6 +224,7 @@ module cvh_sf #(
   // Pass in P3
   reg                   p3_valid_reg;
   reg                   p3_scrub_reg;
+  reg                   p3_rcv_reg;
   reg  [     TRK_W-1:0] p3_trk_reg;
   reg  [      OP_W-1:0] p3_op_reg;
   reg  [    CORE_W-1:0] p3_src_reg;
@@ -223,6 +241,8 @@ module cvh_sf #(
   // Pass in P4
   reg                   p4_valid_reg;
   reg                   p4_scrub_reg;
+  reg                   p4_rcv_reg;
+  reg                   p4_park_reg;
   reg  [     TRK_W-1:0] p4_trk_reg;
   reg  [      OP_W-1:0] p4_op_reg;
   reg  [    CORE_W-1:0] p4_src_reg;
@@ -290,30 +310,40 @@ module cvh_sf #(
     end
   end
 
+  // The recovery row write goes ahead of lookups. Like every other row write
+  // it is a pass from P0, so it stays inside the bank budget and queues
+  // behind older writes of its set.
+  wire [BANK_W-1:0] rcv_bank = rcv_row_set[BANK_W-1:0];
+  wire rcv_go = init_done && rcv_row_req && !pass_on_set(rcv_row_set) && bank_room[rcv_bank];
+
+  assign rcv_row_done = rcv_go;
+
   // Replays go first because they are older. A new candidate that is passed
   // over becomes a pending lookup and is replayed later.
-  wire rep_go = init_done && rep_valid && !pass_on_set(rep_set) && bank_room[rep_bank];
-  wire new_go = init_done && new_valid && !pass_on_set(new_set) && bank_room[new_bank];
+  wire rep_go = init_done && !rcv_go && rep_valid && !pass_on_set(rep_set) && bank_room[rep_bank];
+  wire new_go = init_done && !rcv_go && new_valid && !pass_on_set(new_set) && bank_room[new_bank];
 
   assign rep_ready = rep_go;
   assign new_ready = new_go && !rep_go;
 
-  // The scrubber takes only a cycle in which no lookup is offered
+  // The scrubber takes only a cycle in which no lookup or row write is offered
   wire [BANK_W-1:0] scrub_bank = scrub_set[BANK_W-1:0];
   wire              scrub_free = !pass_on_set(scrub_set) && bank_room[scrub_bank];
-  assign scrub_go = init_done && scrub_valid && !rep_valid && !new_valid && scrub_free;
+  assign scrub_go = init_done && scrub_valid && !rcv_row_req && !rep_valid && !new_valid
+                    && scrub_free;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       p1_valid_reg <= 1'b0;
     end else begin
-      p1_valid_reg <= rep_go || new_go || scrub_go;
+      p1_valid_reg <= rcv_go || rep_go || new_go || scrub_go;
     end
   end
 
   always @(posedge clk) begin
-    p1_scrub_reg <= !rep_go && !new_go;
-    p1_set_reg   <= rep_go ? rep_set : new_go ? new_set : scrub_set;
+    p1_scrub_reg <= !rcv_go && !rep_go && !new_go;
+    p1_rcv_reg   <= rcv_go;
+    p1_set_reg   <= rcv_go ? rcv_row_set : rep_go ? rep_set : new_go ? new_set : scrub_set;
     if (rep_go) begin
       p1_trk_reg <= rep_trk;
       p1_op_reg  <= rep_opcode;
@@ -401,6 +431,7 @@ module cvh_sf #(
   // ==========================================================================
 
   assign bw_set        = p1_set_reg;
+  assign bw_trk        = p1_trk_reg;
   assign rc_query_line = {p1_tag_reg, p1_set_reg};
 
   // Only the matching slot is carried to P2. That slot cannot drain in this
@@ -416,6 +447,7 @@ module cvh_sf #(
 
   always @(posedge clk) begin
     p2_scrub_reg    <= p1_scrub_reg;
+    p2_rcv_reg      <= p1_rcv_reg;
     p2_trk_reg      <= p1_trk_reg;
     p2_op_reg       <= p1_op_reg;
     p2_src_reg      <= p1_src_reg;
@@ -467,6 +499,7 @@ module cvh_sf #(
 
   always @(posedge clk) begin
     p3_scrub_reg  <= p2_scrub_reg;
+    p3_rcv_reg    <= p2_rcv_reg;
     p3_trk_reg    <= p2_trk_reg;
     p3_op_reg     <= p2_op_reg;
     p3_src_reg    <= p2_src_reg;
@@ -475,7 +508,7 @@ module cvh_sf #(
     p3_corr_reg   <= p2_corr;
     p3_uncorr_reg <= p2_uncorr;
     p3_syn_reg    <= p2_syn;
-    p3_busy_reg   <= bw_ways;
+    p3_busy_reg   <= bw_ways | {WAYS{bw_full}};
     p3_rc_hit_reg <= rc_query_hit;
     p3_rc_vic_reg <= rc_query_vic;
     p3_row_reg    <= p2_fixed_row;
@@ -547,6 +580,12 @@ module cvh_sf #(
       .fwd_other   (p3_fwd_other)
   );
 
+  // A pass on a set marked for recovery writes nothing and parks its tracker.
+  // A pass of the set reaches P3 only after the pass that found the error has
+  // left P4 and the mark has been set.
+  wire p3_marked = (rcv_park_valid[0] && p3_set_reg == rcv_park_set[0+:SET_W])
+                   || (rcv_park_valid[1] && p3_set_reg == rcv_park_set[SET_W+:SET_W]);
+
   // Corrected and uncorrectable entries of the row
   wire [ERR_CNT_W-1:0] p3_corr_count;
   wire [    WAY_W-1:0] p3_corr_way;
@@ -587,6 +626,8 @@ module cvh_sf #(
 
   always @(posedge clk) begin
     p4_scrub_reg        <= p3_scrub_reg;
+    p4_rcv_reg          <= p3_rcv_reg;
+    p4_park_reg         <= !p3_rcv_reg && p3_marked;
     p4_trk_reg          <= p3_trk_reg;
     p4_op_reg           <= p3_op_reg;
     p4_src_reg          <= p3_src_reg;
@@ -652,7 +693,7 @@ module cvh_sf #(
       .victim_ok   (p4_victim_ok_reg),
       .entry_ok    (rc_entry_ok),
       .recall_hit  (p4_rc_hit_reg),
-      .uncorr      (p4_uncorr_reg),
+      .uncorr      (p4_uncorr_reg || p4_park_reg),
       .hit_state   (p4_hit_state_reg),
       .hit_presence(p4_hit_presence_reg),
       .hit_fwd     (p4_hit_fwd_reg),
@@ -682,9 +723,12 @@ module cvh_sf #(
       .need_ack    (p4_need_ack)
   );
 
-  // A scrub pass only writes back a corrected row
-  wire p4_lookup = p4_valid_reg && !p4_scrub_reg;
+  // A scrub pass only writes back a corrected row. A recovery pass ignores
+  // the row it read.
+  wire p4_read = p4_valid_reg && !p4_rcv_reg;
+  wire p4_lookup = p4_read && !p4_scrub_reg;
   wire p4_write_new = !p4_scrub_reg && p4_write_entry;
+  wire p4_blocked = p4_uncorr_reg || p4_park_reg;
 
   // Fast Grant
   assign fg_valid = p4_lookup && p4_grant;
@@ -760,16 +804,20 @@ module cvh_sf #(
   generate
     for (w = 0; w < WAYS; w = w + 1) begin : g_splice
       localparam [WAY_W-1:0] WAY = w;
-      assign p4_write_row[w*CODE_W+:CODE_W] = (p4_write_new && p4_way_reg == WAY) ?
-          {p4_new_check, p4_new_entry} : p4_row_reg[w*CODE_W+:CODE_W];
+      assign p4_write_row[w*CODE_W+:CODE_W] = p4_rcv_reg ? {CODE_W{1'b0}} :
+          (p4_write_new && p4_way_reg == WAY) ? {p4_new_check, p4_new_entry} :
+          p4_row_reg[w*CODE_W+:CODE_W];
       assign wq_data[w*CODE_W+:CODE_W] = p4_write_row[w*CODE_W+:CODE_W] ^
           ({CODE_W{inj_flip && inj_flip_way[w]}} & inj_flip_bits);
     end
   endgenerate
 
-  // A row with an uncorrectable entry is left as found, so the error is seen
-  // again. A corrected row is written back even when no entry changes.
-  assign wq_push_any = p4_valid_reg && !p4_uncorr_reg && (p4_write_new || p4_corr_reg);
+  // A row with an uncorrectable entry is left as found until its recovery
+  // pass, so the error is seen again. A corrected row is written back even
+  // when no entry changes. All zeros is a codeword of the entry code, which
+  // makes the recovery row all-invalid without an encoder.
+  assign wq_push_any = p4_valid_reg
+                       && (p4_rcv_reg || (!p4_blocked && (p4_write_new || p4_corr_reg)));
 
   // ==========================================================================
   // Result
@@ -778,9 +826,11 @@ module cvh_sf #(
   always @(posedge clk) begin
     if (!rst_n) begin
       res_valid        <= 1'b0;
+      res_wait_park    <= 1'b0;
       res_recall_valid <= 1'b0;
     end else begin
       res_valid        <= p4_lookup;
+      res_wait_park    <= p4_lookup && p4_blocked;
       res_recall_valid <= recall_take;
     end
   end
@@ -857,9 +907,9 @@ module cvh_sf #(
       err_uncorr_reg <= 1'b0;
       recover_valid  <= 1'b0;
     end else begin
-      err_corr_reg   <= p4_valid_reg && p4_corr_reg;
-      err_uncorr_reg <= p4_valid_reg && p4_uncorr_reg;
-      recover_valid  <= p4_valid_reg && p4_uncorr_reg;
+      err_corr_reg   <= p4_read && p4_corr_reg;
+      err_uncorr_reg <= p4_read && p4_uncorr_reg;
+      recover_valid  <= p4_read && p4_uncorr_reg;
     end
   end
 
@@ -913,6 +963,9 @@ module cvh_sf #(
       err_uncorr_way_reg,
       err_uncorr_tag_reg
   );
+
+  // A scrubbed set that the sequencer could not record is read again
+  assign scrub_again = rcv_drop && err_scrub_reg;
 
   assign err_reports = {
     {ERR_W{err_uncorr_reg && err_scrub_reg}} & err_uncorr_report,

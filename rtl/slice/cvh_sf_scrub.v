@@ -18,7 +18,11 @@ module cvh_sf_scrub #(
     // Scrub read offered to P0
     output wire                       valid,
     output wire [$clog2(SF_SETS)-1:0] set,
-    input  wire                       take
+    input  wire                       take,
+
+    // Set whose failure the recovery sequencer could not record
+    input wire                       again,
+    input wire [$clog2(SF_SETS)-1:0] again_set
 );
 
   localparam SET_W = $clog2(SF_SETS);
@@ -48,10 +52,14 @@ module cvh_sf_scrub #(
     end
   end
 
-  // Sets in ascending order, wrapping after the last
+  // Sets in ascending order, wrapping after the last. The counter steps back
+  // to a set that failed while both recovery slots were full, so that set is
+  // read again at the next scrub read rather than a full round later.
   always @(posedge clk) begin
     if (!rst_n) begin
       set_reg <= {SET_W{1'b0}};
+    end else if (again) begin
+      set_reg <= again_set;
     end else if (take) begin
       set_reg <= set_reg + 1'b1;
     end

@@ -100,12 +100,14 @@ module cvh_sf_xform #(
   wire              need_way = allocating && !hit && !alloc_ok;
   wire              blocked = uncorr || recall_hit;
 
-  assign wait_way    = uncorr || (!recall_hit && need_way && !victim_ok);
+  // A set with an uncorrectable entry is parked for recovery, which the
+  // caller reports, so it waits for nothing here.
+  assign wait_way    = !blocked && need_way && !victim_ok;
   assign wait_recall = !uncorr && recall_hit;
   assign wait_free   = !blocked && need_way && victim_ok && !entry_ok;
   assign recall      = !blocked && need_way && victim_ok && entry_ok;
 
-  wire skip = wait_way || wait_recall || wait_free;
+  wire skip = uncorr || wait_way || wait_recall || wait_free;
 
   assign grant = exclusive && no_other && !skip;
 

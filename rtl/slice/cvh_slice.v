@@ -412,6 +412,41 @@ module cvh_slice #(
   wire [                        `CVH_TRK_W-1:0] egr_vic_alloc_trk;
   wire [                         `CVH_LA_W-1:0] egr_vic_alloc_la;
 
+  // Set recovery
+  wire                                 res_wait_park;
+  wire [                          1:0] rcv_park_valid;
+  wire [                  2*SET_W-1:0] rcv_park_set;
+  wire                                 rcv_wake;
+  wire [                 TRACKERS-1:0] trk_looked;
+  wire                                 rcv_rsv_req;
+  wire                                 rcv_rsv_done;
+  wire [               `CVH_VIC_W-1:0] rcv_rsv_first;
+  wire                                 rcv_release;
+  wire                                 rcv_snp_req;
+  wire [                `CVH_LA_W-1:0] rcv_snp_la;
+  wire [                `CVH_LA_W-1:0] rcv_snp_mask;
+  wire                                 rcv_collect;
+  wire [                  VICTIMS-1:0] vic_snp_inv_set;
+  wire                                 rcv_row_req;
+  wire [                    SET_W-1:0] rcv_row_set;
+  wire                                 rcv_row_done;
+  wire                                 rcv_drop;
+  wire                                 rcv_recovering;
+  // The recovery time is read by the bound checker and the testbench.
+  // verilator lint_off UNUSEDSIGNAL
+  wire                                 rcv_time_valid;
+  wire [                         15:0] rcv_time;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Full-set retry
+  wire                                 alloc_resv;
+  wire [               `CVH_TRK_W-1:0] bw_trk;
+  wire                                 bw_full;
+  wire                                 rty_room;
+  wire                                 rel_retry;
+  wire [              `CVH_CORE_W-1:0] rel_src;
+  wire [               `CVH_TXN_W-1:0] rel_txn;
+
   // ==========================================================================
   // Ingress
   // ==========================================================================
@@ -458,7 +493,12 @@ module cvh_slice #(
       .io_head_opcode (io_head_opcode),
       .io_head_la     (io_head_la),
       .io_head_tag    (io_head_tag),
-      .io_head_take   (io_head_take)
+      .io_head_take   (io_head_take),
+      .alloc_resv     (alloc_resv),
+      .rel_retry      (rel_retry),
+      .rel_src        (rel_src),
+      .rel_txn        (rel_txn),
+      .rty_room       (rty_room)
   );
 
   // ==========================================================================
@@ -560,7 +600,17 @@ module cvh_slice #(
       .trk_rsp_done    (trk_rsp_done),
       .timeout_valid   (err_timeout_valid),
       .timeout_trk     (err_timeout_trk),
-      .proto_err_valid (err_tracker_proto_valid)
+      .proto_err_valid (err_tracker_proto_valid),
+      .res_wait_park   (res_wait_park),
+      .rcv_wake        (rcv_wake),
+      .trk_looked      (trk_looked),
+      .alloc_resv      (alloc_resv),
+      .bw_trk          (bw_trk),
+      .bw_full         (bw_full),
+      .rty_room        (rty_room),
+      .rel_retry       (rel_retry),
+      .rel_src         (rel_src),
+      .rel_txn         (rel_txn)
   );
 
   // ==========================================================================
@@ -588,7 +638,9 @@ module cvh_slice #(
       .rep_la             (rep_la),
       .rep_src            (rep_src),
       .bw_set             (bw_set),
+      .bw_trk             (bw_trk),
       .bw_ways            (bw_ways),
+      .bw_full            (bw_full),
       .rc_query_line      (rc_query_line),
       .rc_query_hit       (rc_query_hit),
       .rc_query_vic       (rc_query_vic),
@@ -598,6 +650,7 @@ module cvh_slice #(
       .res_trk            (res_trk),
       .res_wait_way       (res_wait_way),
       .res_wait_free      (res_wait_free),
+      .res_wait_park      (res_wait_park),
       .res_wait_recall    (res_wait_recall),
       .res_wait_vic       (res_wait_vic),
       .res_hold_way       (res_hold_way),
@@ -634,13 +687,56 @@ module cvh_slice #(
       .inj_done           (sf_inj_done),
       .err_reports        (err_sf_reports),
       .recover_valid      (sf_recover_valid),
-      .recover_set        (sf_recover_set)
+      .recover_set        (sf_recover_set),
+      .rcv_drop           (rcv_drop),
+      .rcv_park_valid     (rcv_park_valid),
+      .rcv_park_set       (rcv_park_set),
+      .rcv_row_req        (rcv_row_req),
+      .rcv_row_set        (rcv_row_set),
+      .rcv_row_done       (rcv_row_done)
   );
 
-  // Set recovery is not built yet
-  // verilator lint_off UNUSEDSIGNAL
-  wire unused_recover = &{1'b0, sf_recover_valid, sf_recover_set};
-  // verilator lint_on UNUSEDSIGNAL
+  // ==========================================================================
+  // Set recovery
+  // ==========================================================================
+
+  cvh_recover #(
+      .SF_SETS (SF_SETS),
+      .TRACKERS(TRACKERS),
+      .VICTIMS (VICTIMS)
+  ) u_recover (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .slice_id          (slice_id),
+      .det_valid         (sf_recover_valid),
+      .det_set           (sf_recover_set),
+      .det_drop          (rcv_drop),
+      .park_valid        (rcv_park_valid),
+      .park_set          (rcv_park_set),
+      .park_wake         (rcv_wake),
+      .trk_looked        (trk_looked),
+      .trk_la            (trk_la),
+      .vic_recalling     (vic_recalling),
+      .vic_la            (vic_la),
+      .rsv_req           (rcv_rsv_req),
+      .rsv_done          (rcv_rsv_done),
+      .rsv_first         (rcv_rsv_first),
+      .rsv_release       (rcv_release),
+      .snp_req           (rcv_snp_req),
+      .snp_la            (rcv_snp_la),
+      .snp_mask          (rcv_snp_mask),
+      .collect           (rcv_collect),
+      .vic_snp_sent_valid(vic_snp_sent_valid),
+      .vic_snp_sent_vic  (vic_snp_sent_vic),
+      .vic_rsp_valid     (vic_rsp_valid),
+      .vic_rsp_vic       (vic_rsp_vic),
+      .row_req           (rcv_row_req),
+      .row_set           (rcv_row_set),
+      .row_done          (rcv_row_done),
+      .recovering        (rcv_recovering),
+      .time_valid        (rcv_time_valid),
+      .time_cycles       (rcv_time)
+  );
 
   // ==========================================================================
   // Snoops and responses
@@ -688,7 +784,8 @@ module cvh_slice #(
       .rsp_trk           (rsp_trk),
       .vic_rsp_valid     (vic_rsp_valid),
       .vic_rsp_vic       (vic_rsp_vic),
-      .proto_err_valid   (err_snoop_proto_valid)
+      .proto_err_valid   (err_snoop_proto_valid),
+      .vic_snp_inv_set   (vic_snp_inv_set)
   );
 
   // ==========================================================================
@@ -908,7 +1005,16 @@ module cvh_slice #(
       .err_wr_valid       (err_victim_write_valid),
       .proto_err_valid    (err_victim_proto_valid),
       .cp_done_valid      (cp_done_valid),
-      .cp_done_vic        (cp_done_vic)
+      .cp_done_vic        (cp_done_vic),
+      .rcv_rsv_req        (rcv_rsv_req),
+      .rcv_rsv_done       (rcv_rsv_done),
+      .rcv_rsv_first      (rcv_rsv_first),
+      .rcv_release        (rcv_release),
+      .rcv_snp_req        (rcv_snp_req),
+      .rcv_snp_la         (rcv_snp_la),
+      .rcv_snp_mask       (rcv_snp_mask),
+      .rcv_collect        (rcv_collect),
+      .vic_snp_inv_set    (vic_snp_inv_set)
   );
 
   // ==========================================================================
@@ -1037,7 +1143,7 @@ module cvh_slice #(
       .alloc_opcode   (alloc_opcode),
       .res_valid      (res_valid),
       .res_trk        (res_trk),
-      .res_wait       (res_wait_way || res_wait_free || res_wait_recall),
+      .res_wait       (res_wait_way || res_wait_free || res_wait_recall || res_wait_park),
       .rd_done_valid  (rd_done_valid),
       .rd_done_trk    (rd_done_trk),
       .rsp_done       (trk_rsp_done),
@@ -1155,12 +1261,12 @@ module cvh_slice #(
   // Controls and status not used yet
   // ==========================================================================
 
-  // The scrubber, memory retries, the failed-line table, set recovery,
-  // programmable timeouts and injection are not built yet.
+  // Memory retries, the failed-line table, programmable timeouts and
+  // injection outside the snoop filter are not built yet.
   assign lb_inj_done       = 1'b0;
   assign vd_inj_done       = 1'b0;
   assign inj_done          = sf_inj_done || lb_inj_done || vd_inj_done;
-  assign status_recovering = 1'b0;
+  assign status_recovering = rcv_recovering;
   assign status_poison_all = 1'b0;
   assign status_flt_used   = 4'd0;
 
