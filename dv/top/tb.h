@@ -603,6 +603,7 @@ class Reference {
 
   // Home ports
   void on_accept(int slice, const Request& request);
+  void on_allocate(int slice, int core, int txn);
   void on_snoop(const Snoop& snoop);
   void on_out_response(const OutResponse& response);
   void on_out_data_beat(int slice, const OutData& beat, int beat_index, bool last);
@@ -686,6 +687,7 @@ class Reference {
     uint64_t accepted     = 0;
     int      htid         = -1;
     bool     head         = false;
+    bool     allocated    = false;
     Reply    reply        = kReplyComp;
     unsigned memory_states = 0;
     bool     upgrade_dirty = false;

@@ -2,6 +2,8 @@
 // tb_ref.cpp
 // Transaction-level reference model and shadow memory
 // ============================================================================
+#include <algorithm>
+
 #include "tb.h"
 
 void Reference::reset() {
@@ -357,6 +359,38 @@ void Reference::on_accept(int slice, const Request& request) {
   state.queue.push_back(t);
   if (state.queue.size() == 1 && !state.recalling && !state.parked) start(state, t);
 }
+
+// A request is ordered on its line when it takes a tracker. Until then it
+// waits in its class buffer, where a request of another class can pass it.
+void Reference::on_allocate(int slice, int core, int txn) {
+  auto found = by_txn_.find({core, txn});
+  if (found == by_txn_.end() || found->second->slice != slice) {
+    env->fail("reference: tracker allocated at slice %d for core %d txn %d, which has no accepted request", slice, core, txn);
+    return;
+  }
+  TransactionPtr t = found->second;
+  t->allocated     = true;
+  LineState& state = lines_[t->request.line];
+  size_t     place = 0;
+  while (place < state.queue.size() && state.queue[place]->allocated && state.queue[place] != t) place++;
+  if (place == state.queue.size() || state.queue[place] == t) return;
+
+  TransactionPtr passed = state.queue[place];
+  if (started(*passed)) {
+    env->fail("reference: %s took a tracker behind %s, which was served without one", describe(*t).c_str(), describe(*passed).c_str());
+    return;
+  }
+  state.queue.erase(std::find(state.queue.begin(), state.queue.end(), t));
+  state.queue.insert(state.queue.begin() + place, t);
+  env->cover("request allocated ahead of an earlier request to its line");
+  if (place == 0 && !state.recalling && !state.parked) {
+    passed->head = false;
+    start(state, t);
+  }
+}
+
+// DPI import of cvh_alloc_tap.sv
+extern "C" void tb_allocate(int slice, int core, int txn) { env->reference.on_allocate(slice, core, txn); }
 
 void Reference::on_in_response(int slice, const InResponse& response) {
   if (response.stray) {

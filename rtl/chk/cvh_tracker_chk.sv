@@ -6,7 +6,8 @@
 
 module cvh_tracker_chk #(
     parameter TRACKERS = 64,
-    parameter SF_SETS  = 8192
+    parameter SF_SETS  = 8192,
+    parameter ACKS     = 16
 ) (
     input logic                                     clk,
     input logic                                     rst_n,
@@ -57,7 +58,11 @@ module cvh_tracker_chk #(
     input logic [                     TRACKERS-1:0] trk_acking,
     input logic                                     ack_wr_valid,
     input logic                                     ack_room,
-    input logic [                   `CVH_TRK_W-1:0] ack_wr_trk
+    input logic [                   `CVH_TRK_W-1:0] ack_wr_trk,
+    input logic [                     TRACKERS-1:0] live,
+    input logic [                     TRACKERS-1:0] wack_reg,
+    input logic [                         ACKS-1:0] ack_valid_reg,
+    input logic [               ACKS*`CVH_LA_W-1:0] ack_la_reg
 );
 
   localparam LA_W = `CVH_LA_W;
@@ -222,6 +227,26 @@ module cvh_tracker_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) ack_wr_valid |-> !trk_acking[ack_wr_trk])
   else $error("second CompAck table entry for tracker %0d", ack_wr_trk);
 
+  // An entry past its hazard waits must not share its line with a table
+  // entry. The entry releasing into the table is left out by live.
+  logic ack_line_clash;
+
+  always_comb begin
+    ack_line_clash = 1'b0;
+    for (int t = 0; t < TRACKERS; t++) begin
+      for (int k = 0; k < ACKS; k++) begin
+        if (live[t] && !chain_reg[t] && !wack_reg[t] && ack_valid_reg[k]
+            && la_reg[t*LA_W+:LA_W] == ack_la_reg[k*LA_W+:LA_W]) begin
+          ack_line_clash = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_ack_line_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !ack_line_clash)
+  else $error("an entry goes on while its line waits for CompAck in the table");
+
   a_msg_sent_req :
   assert property (@(posedge clk) disable iff (!rst_n) msg_sent_valid |-> trk_msg_req[msg_sent_trk])
   else $error("message sent for an entry with no message waiting");
@@ -230,7 +255,8 @@ endmodule
 
 bind cvh_tracker cvh_tracker_chk #(
     .TRACKERS(TRACKERS),
-    .SF_SETS (SF_SETS)
+    .SF_SETS (SF_SETS),
+    .ACKS    (ACKS)
 ) u_cvh_tracker_chk (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -281,5 +307,9 @@ bind cvh_tracker cvh_tracker_chk #(
     .trk_acking     (trk_acking),
     .ack_wr_valid   (ack_wr_valid),
     .ack_room       (ack_room),
-    .ack_wr_trk     (rel_idx)
+    .ack_wr_trk     (rel_idx),
+    .live           (live),
+    .wack_reg       (wack_reg),
+    .ack_valid_reg  (u_ack.valid_reg),
+    .ack_la_reg     (u_ack.la_reg)
 );
