@@ -460,8 +460,11 @@ The testbench checks each of them.
 Ordering and races
 ------------------
 
-Two requests to one line are served in the order the slice accepted them.
-The later one is looked up only after the earlier one has ended
+Two requests to one line are served in the order the slice accepted them,
+and a request is accepted when it takes a tracker. Requests of different
+classes that wait in their input buffers at the same time may therefore be
+accepted in either order. The later one is looked up only after the earlier
+one has ended
 (section `Completions and acknowledgements`_). Requests to different lines
 are unordered. The outcome of each race
 follows from the transaction table, as follows.
