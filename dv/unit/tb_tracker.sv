@@ -201,6 +201,8 @@ module tb_tracker;
       .res_wait_park   (1'b0),
       .rcv_wake        (1'b0),
       .trk_looked      (),
+      .acking_valid    (),
+      .acking_la       (),
       .alloc_resv      (1'b1),
       .bw_trk          ('0),
       .bw_full         (),

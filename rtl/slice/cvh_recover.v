@@ -7,7 +7,8 @@
 module cvh_recover #(
     parameter SF_SETS  = 8192,
     parameter TRACKERS = 64,
-    parameter VICTIMS  = 64
+    parameter VICTIMS  = 64,
+    parameter ACKS     = 16
 ) (
     input wire                    clk,
     input wire                    rst_n,
@@ -26,6 +27,8 @@ module cvh_recover #(
     // Trackers and recalls still using the set
     input wire [           TRACKERS-1:0] trk_looked,
     input wire [TRACKERS*`CVH_LA_W-1:0] trk_la,
+    input wire [               ACKS-1:0] acking_valid,
+    input wire [    ACKS*`CVH_LA_W-1:0] acking_la,
     input wire [            VICTIMS-1:0] vic_recalling,
     input wire [ VICTIMS*`CVH_LA_W-1:0] vic_la,
 
@@ -161,10 +164,16 @@ module cvh_recover #(
   always @* begin : p_users
     integer t;
     integer v;
+    integer a;
     trk_any = 1'b0;
     vic_any = 1'b0;
     for (t = 0; t < TRACKERS; t = t + 1) begin
       if (trk_looked[t] && trk_la[t*LA_W+SET_LSB+:SET_W] == active_set_reg) trk_any = 1'b1;
+    end
+    // A transaction released into the CompAck table still has its CompData
+    // on the way, so SnpInvalidateSet must not overtake it
+    for (a = 0; a < ACKS; a = a + 1) begin
+      if (acking_valid[a] && acking_la[a*LA_W+SET_LSB+:SET_W] == active_set_reg) trk_any = 1'b1;
     end
     for (v = 0; v < VICTIMS; v = v + 1) begin
       if (vic_recalling[v] && vic_la[v*LA_W+SET_LSB+:SET_W] == active_set_reg) vic_any = 1'b1;

@@ -161,6 +161,7 @@ module cvh_slice #(
   localparam SET_W = $clog2(SF_SETS);
   localparam LB_ROW_W = $clog2(2 * TRACKERS);
   localparam VD_ROW_W = $clog2(2 * VICTIMS);
+  localparam ACKS = 16;
 
   // ==========================================================================
   // Internal signals
@@ -418,6 +419,8 @@ module cvh_slice #(
   wire [                  2*SET_W-1:0] rcv_park_set;
   wire                                 rcv_wake;
   wire [                 TRACKERS-1:0] trk_looked;
+  wire [                     ACKS-1:0] acking_valid;
+  wire [           ACKS*`CVH_LA_W-1:0] acking_la;
   wire                                 rcv_rsv_req;
   wire                                 rcv_rsv_done;
   wire [               `CVH_VIC_W-1:0] rcv_rsv_first;
@@ -508,7 +511,8 @@ module cvh_slice #(
   cvh_tracker #(
       .TRACKERS(TRACKERS),
       .VICTIMS (VICTIMS),
-      .SF_SETS (SF_SETS)
+      .SF_SETS (SF_SETS),
+      .ACKS    (ACKS)
   ) u_tracker (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -604,6 +608,8 @@ module cvh_slice #(
       .res_wait_park   (res_wait_park),
       .rcv_wake        (rcv_wake),
       .trk_looked      (trk_looked),
+      .acking_valid    (acking_valid),
+      .acking_la       (acking_la),
       .alloc_resv      (alloc_resv),
       .bw_trk          (bw_trk),
       .bw_full         (bw_full),
@@ -703,7 +709,8 @@ module cvh_slice #(
   cvh_recover #(
       .SF_SETS (SF_SETS),
       .TRACKERS(TRACKERS),
-      .VICTIMS (VICTIMS)
+      .VICTIMS (VICTIMS),
+      .ACKS    (ACKS)
   ) u_recover (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -716,6 +723,8 @@ module cvh_slice #(
       .park_wake         (rcv_wake),
       .trk_looked        (trk_looked),
       .trk_la            (trk_la),
+      .acking_valid      (acking_valid),
+      .acking_la         (acking_la),
       .vic_recalling     (vic_recalling),
       .vic_la            (vic_la),
       .rsv_req           (rcv_rsv_req),

@@ -125,6 +125,8 @@ module cvh_tracker #(
     input  wire                res_wait_park,
     input  wire                rcv_wake,
     output wire [TRACKERS-1:0] trk_looked,
+    output wire [    ACKS-1:0] acking_valid,
+    output wire [ACKS*`CVH_LA_W-1:0] acking_la,
 
     // Full-set retry
     input  wire                     alloc_resv,
@@ -774,8 +776,11 @@ module cvh_tracker #(
       .res_set_held(ack_set_held),
       .free_hold   (ack_free_hold),
       .free_set    (ack_free_set),
-      .entry_valid (ack_entry_valid)
+      .entry_valid (ack_entry_valid),
+      .entry_la    (acking_la)
   );
+
+  assign acking_valid = ack_entry_valid;
 
   assign rel_valid = rel_valid_reg;
   assign rel_trk   = rel_trk_reg;

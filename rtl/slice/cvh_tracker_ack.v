@@ -41,7 +41,8 @@ module cvh_tracker_ack #(
     output wire [ `CVH_RSP_SLOTS-1:0] free_hold,
     output wire [`CVH_RSP_SLOTS*$clog2(SF_SETS)-1:0] free_set,
 
-    output wire [ACKS-1:0] entry_valid
+    output wire [ACKS-1:0] entry_valid,
+    output wire [ACKS*`CVH_LA_W-1:0] entry_la
 );
 
   localparam TRK_W = `CVH_TRK_W;
@@ -153,6 +154,7 @@ module cvh_tracker_ack #(
   end
 
   assign entry_valid = valid_reg;
+  assign entry_la    = la_reg;
 
   // ==========================================================================
   // Freed ways, one per slot, a cycle after the CompAck
