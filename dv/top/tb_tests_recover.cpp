@@ -375,7 +375,7 @@ void add_recover_tests(std::vector<TestCase>& tests) {
   test.setup      = setup_recover_set;
   test.each_cycle = recover_set_cycle;
   test.check      = check_recover_set;
-  test.covers     = {"SnpInvalidateSet", "SnpRespData to SnpInvalidateSet"};
+  test.covers     = {"SnpInvalidateSet", "dirty line returned by set recovery"};
   tests.push_back(test);
 
   TestCase two{};
@@ -384,7 +384,7 @@ void add_recover_tests(std::vector<TestCase>& tests) {
   two.setup      = setup_recover_two_sets;
   two.each_cycle = recover_two_sets_cycle;
   two.check      = check_recover_two_sets;
-  two.covers     = {"SnpInvalidateSet", "SnpRespData to SnpInvalidateSet"};
+  two.covers     = {"SnpInvalidateSet", "dirty line returned by set recovery"};
   tests.push_back(two);
 
   TestCase random{};
@@ -408,7 +408,7 @@ void add_recover_tests(std::vector<TestCase>& tests) {
   scrub.setup      = setup_recover_scrub;
   scrub.each_cycle = recover_scrub_cycle;
   scrub.check      = check_recover_scrub;
-  scrub.covers     = {"SnpInvalidateSet", "SnpRespData to SnpInvalidateSet"};
+  scrub.covers     = {"SnpInvalidateSet", "dirty line returned by set recovery"};
   tests.push_back(scrub);
 
   TestCase third{};
@@ -420,7 +420,7 @@ void add_recover_tests(std::vector<TestCase>& tests) {
   third.setup      = setup_recover_scrub_third;
   third.each_cycle = recover_scrub_third_cycle;
   third.check      = check_recover_scrub_third;
-  third.covers     = {"SnpInvalidateSet", "SnpRespData to SnpInvalidateSet"};
+  third.covers     = {"SnpInvalidateSet", "dirty line returned by set recovery"};
   tests.push_back(third);
 
   TestCase full{};
