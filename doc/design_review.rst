@@ -16,8 +16,8 @@ found six further cases. The fixes of both reviews are part of the
 interface specification or the microarchitecture.
 
 The covering column names tests as the top-level and unit test lists do,
-with unit tests marked. Where the covering part is not built yet, the test is
-described as planned.
+with unit tests marked. Where no test covers a case yet, the planned test is
+described.
 
 First review
 ============
@@ -53,38 +53,38 @@ No.   Failing case                                  Severity  Fix               
       core 0, and a clean CompUpgrade leaves                  forwarded on SnpUniqueFwd carries the     cex_upgrade_clean run
       core 1 clean. Core 1 never stores and                   dirty state.
       drops the line, so the write is lost.
-6     A write still gets an error BRESP after       high      Failed-line table. Reads of a line in it  not built yet (memory error
-      every retry. The victim entry frees, the                return poison until a later write of the  handling). Planned: a persistent
-      hold ends, and a later read returns the old             line succeeds.                            write error followed by a read of
-      memory value unmarked.                                                                            the line
+6     A write still gets an error BRESP after       high      Failed-line table. Reads of a line in it  err_write_fail, err_table_full,
+      every retry. The victim entry frees, the                return poison until a later write of the  mem_errors (unit)
+      hold ends, and a later read returns the old             line succeeds.
+      memory value unmarked.
 7     A reset in mid-traffic follows an accepted    high      One clock domain and one reset. The       reset_mid, which checks the
       AW whose W beats have not been sent, and the            crossbar, cores and memory controllers    request sent in the cycle after
       first write after reset pairs with the old              are reset with the home, as the           the first credit
       AW. Cores also keep credits from before the             specification states.
       reset and receive the initial credits again.
-8     A set holds 12 dirty lines. A WriteBack of    medium    The drain waits for every looked-up       not built yet (set recovery).
-      one has freed its way and waits for its data            tracker with a line in the set, whether   Planned: an uncorrectable entry in
-      while a new line fills the way. Recovery                or not it holds a way.                    a set with a WriteBack waiting for
-      starts because no tracker holds a way, and                                                        its data
+8     A set holds 12 dirty lines. A WriteBack of    medium    The drain waits for every looked-up       recover_set, recover_random,
+      one has freed its way and waits for its data            tracker with a line in the set, whether   err_recovery
+      while a new line fills the way. Recovery                or not it holds a way.
+      starts because no tracker holds a way, and
       13 dirty lines come back for 12 reserved
       entries.
-9     Under tracker exhaustion every freed tracker  medium    A minimum of trackers per class, two for  exhaustion and exhaustion_axi for
-      is reserved for a retried core. The I/O                 I/O, and a freed tracker is reserved      the core classes. The I/O part is
-      class has no retry path, never gets a                   only for a class it may serve.            not built yet. Planned: DMA writes
-      tracker, and its per-ID order stalls every                                                        during a core load that saturates
-      later DMA write.                                                                                  the trackers
-10    A reservation holder waits for a way of a     medium    While a reservation holder waits for a    not built yet (replacement).
-      full set. Each time a way frees, a new miss             way of a set, other misses to that set    Planned: many cores missing in one
-      already in the pipeline takes it.                       without a reservation are retried.        full set, with a bound on the wait
-                                                                                                        of each requester
-11    Victim entries live about 170 cycles, and     high      ``VICTIMS`` = 64.                         throughput. The testbench does not
-      writebacks, atomics and I/O writes reach 0.3                                                      yet report victim entries in use
+9     Under tracker exhaustion every freed tracker  medium    A minimum of trackers per class, two for  exhaustion, exhaustion_axi and
+      is reserved for a retried core. The I/O                 I/O, and a freed tracker is reserved      dma_load (DMA under a core load
+      class has no retry path, never gets a                   only for a class it may serve.            with retries)
+      tracker, and its per-ID order stalls every
+      later DMA write.
+10    A reservation holder waits for a way of a     medium    While a reservation holder waits for a    full_set, full_set_retry and
+      full set. Each time a way frees, a new miss             way of a set, other misses to that set    hot_set, which bounds the wait of
+      already in the pipeline takes it.                       without a reservation are retried.        each requester
+11    Victim entries live about 170 cycles, and     high      ``VICTIMS`` = 64.                         throughput and victim_full. The
+      writebacks, atomics and I/O writes reach 0.3                                                      testbench does not report victim
+                                                                                                        entries in use
       lines per cycle, needing about 51 entries.
       With 32, writebacks and replacement stall.
 12    Misses use 0.27 of the 0.3 lines per cycle    high      Atomic and I/O snoops return data from    throughput, which reports tracker
-      that 48 reads at 160 cycles allow. Atomic               any holder. The specification fixes the   occupancy and reads in flight. The
-      and I/O snoops that return only dirty data              hop latency and snoop delays of the       atomic and I/O part is not built
-      turn hits on clean lines into memory reads,             throughput test.                          yet
+      that 48 reads at 160 cycles allow. Atomic               any holder. The specification fixes the   occupancy and reads in flight,
+      and I/O snoops that return only dirty data              hop latency and snoop delays of the       atomic_mix and dma_states
+      turn hits on clean lines into memory reads,             throughput test.
       which overload the read pool and the
       trackers.
 13    CompAck and snoop responses reach 0.8 to 1.0  medium    ``s_rsp`` carries two messages per        throughput and rsp_pair
@@ -127,20 +127,20 @@ No.   Failing case                                  Severity  Fix               
       none is dirty, and every such hit becomes a
       memory read that the read budget cannot
       afford.
-19    The poison bit of a data buffer row has no    high      Each of the four SECDED check fields      not built yet (error injection).
-      check bits. An upset clears it and corrupt              covers its word and the poison bit, so    Planned: injection into bit 64 of
-      data is delivered unmarked, or sets it and              an upset of the poison bit is corrected.  a data buffer word
+19    The poison bit of a data buffer row has no    high      Each of the four SECDED check fields      no directed test. Injection is
+      check bits. An upset clears it and corrupt              covers its word and the poison bit, so    built, and an injection into the
+      data is delivered unmarked, or sets it and              an upset of the poison bit is corrected.  poison bit of a word is planned
       good data is reported poisoned.
-20    Writes keep failing after the failed-line     high      A sticky poison flag per slice. Every     not built yet (memory error
-      table is full. Each failing victim entry                later memory read of the slice returns    handling). Planned: persistent
-      keeps its line and retries, the victim                  poison, the error is logged, the victim   write errors on more lines than
-      buffer fills, writebacks and recalls stop,              entry frees, and only reset clears the    the table holds, then reads
+20    Writes keep failing after the failed-line     high      A sticky poison flag per slice. Every     err_table_full and mem_errors
+      table is full. Each failing victim entry                later memory read of the slice returns    (unit)
+      keeps its line and retries, the victim                  poison, the error is logged, the victim
+      buffer fills, writebacks and recalls stop,              entry frees, and only reset clears the
       and every request in the slice eventually               flag.
       hangs.
-21    An atomic or partial I/O write finds a held   high      Memory is read when no snooped core       not built yet (far atomics, I/O
-      line whose holders all dropped their clean              returns data, and a WriteBack or Evict    bridge). Planned: an atomic and a
-      copies without a message. Every snoop                   that empties P writes the entry as I.     partial DMA write to a line whose
-      response comes back without data and nothing                                                      holders dropped it
+21    An atomic or partial I/O write finds a held   high      Memory is read when no snooped core       no directed test. Planned: an
+      line whose holders all dropped their clean              returns data, and a WriteBack or Evict    atomic and a partial DMA write to
+      copies without a message. Every snoop                   that empties P writes the entry as I.     a line whose holders dropped it
+      response comes back without data and nothing
       reads memory, so the request waits forever.
 ====  ============================================  ========  ========================================  ==================================
 
@@ -196,8 +196,8 @@ following table.
 ====  ============================================  ========  ========================================  ==================================
 No.   Failing case                                  Severity  Fix                                       Covering test or run
 ====  ============================================  ========  ========================================  ==================================
-26    A ReadUnique is forwarded, its tracker moves  high      The drain of set recovery also waits      RECOVERY_ACK_COVER
-      to the CompAck table, and an uncorrectable              until no CompAck table entry holds a
+26    A ReadUnique is forwarded, its tracker moves  high      The drain of set recovery also waits      recover_random, not a directed
+      to the CompAck table, and an uncorrectable              until no CompAck table entry holds a      case
       entry in the same set starts recovery. The              line of the set.
       drain sees no looked-up tracker, and
       SnpInvalidateSet overtakes the forwarded
@@ -208,17 +208,17 @@ No.   Failing case                                  Severity  Fix               
       and hits with CompAck take the rest, so 64              hazard and frees a miss's tracker after
       trackers cannot carry the target.                       its lookup is the planned change. The
                                                               miss is listed as a known issue.
-28    A tracker in the CompAck table is reused for  low       AtomicData waits while its tracker's      ATOMIC_ACK_COVER
+28    A tracker in the CompAck table is reused for  low       AtomicData waits while its tracker's      no directed test
       an Atomic, whose AtomicData names the                   previous transaction expects a CompAck,
       tracker before the earlier CompAck arrives.             like every other message that names a
                                                               tracker.
-29    A third set found uncorrectable by the        low       RECOVERY_THIRD_FIX                        RECOVERY_THIRD_COVER
-      scrubber while two sets are marked is
+29    A third set found uncorrectable by the        low       The scrubber reads again a set that the   recover_scrub_third
+      scrubber while two sets are marked is                   sequencer could not record.
       dropped, and is found again only at the next
       lookup of the set or the next scrub pass.
-30    The 2,000-cycle recovery target assumes a     low       The target is stated for the default      recover_random
-      bounded drain. With ``MEM_RETRY`` at 15, an             ``MEM_RETRY`` and one set at a time; the
-      early grant whose read keeps failing holds              specification gives the bound.
+30    The 2,000-cycle recovery target assumes a     low       The specification states the target for   recover_random
+      bounded drain. With ``MEM_RETRY`` at 15, an             ``MEM_RETRY`` at most 4 with no other set
+      early grant whose read keeps failing holds              in recovery.
       the drain for about 2,600 cycles.
 31    The snoop-filter rework reports an            low       The pass parks its tracker for            full_set_retry, recover_set
       uncorrectable pass as a wait for a way, so a            recovery. An uncorrectable pass is
