@@ -19,6 +19,7 @@ rtl/common/cvh_inject.v
 // Slice units
 // ----------------------------------------------------------------------------
 rtl/slice/cvh_databuf.v
+rtl/slice/cvh_mem_flt.v
 rtl/slice/cvh_mem.v
 rtl/slice/cvh_victim_recall.v
 rtl/slice/cvh_victim.v

@@ -10,7 +10,9 @@ module tb_tracker;
   localparam SF_SETS = 256;
   localparam SET_W = $clog2(SF_SETS);
   localparam WAYS = 12;
+  // Ticks of 8 cycles, limit 75 ticks
   localparam TIMEOUT = 600;
+  localparam TICK_LOG2 = 3;
   localparam LOOKUP_DELAY = 5;
 
   // ==========================================================================
@@ -95,6 +97,7 @@ module tb_tracker;
   logic [               `CVH_TRK_W-1:0] fg_sent_trk;
   wire                                  timeout_valid;
   wire  [               `CVH_TRK_W-1:0] timeout_trk;
+  wire  [                          5:0] timeout_wait;
   wire                                  proto_err_valid;
 
   always #5 clk = ~clk;
@@ -102,7 +105,7 @@ module tb_tracker;
   cvh_tracker #(
       .TRACKERS      (TRACKERS),
       .SF_SETS       (SF_SETS),
-      .TIMEOUT_CYCLES(TIMEOUT)
+      .TIMEOUT_TICK_LOG2(TICK_LOG2)
   ) dut (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -188,8 +191,11 @@ module tb_tracker;
       .wdata_done_trk  (wdata_done_trk),
       .fg_sent_valid   (fg_sent_valid),
       .fg_sent_trk     (fg_sent_trk),
+      .timeout_en      (1'b1),
+      .timeout_limit   (16'(TIMEOUT >> TICK_LOG2)),
       .timeout_valid   (timeout_valid),
       .timeout_trk     (timeout_trk),
+      .timeout_wait    (timeout_wait),
       .proto_err_valid (proto_err_valid)
   );
 

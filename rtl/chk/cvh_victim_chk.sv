@@ -39,6 +39,7 @@ module cvh_victim_chk #(
     input logic [       `CVH_VIC_W-1:0] wr_issue_vic,
     input logic                         wr_done_valid,
     input logic [       `CVH_VIC_W-1:0] wr_done_vic,
+    input logic                         wr_done_retry,
     input logic [        `CVH_LA_W-1:0] hold_la,
     input logic                         hold_hit
 );
@@ -86,7 +87,7 @@ module cvh_victim_chk #(
       end
       if (wr_issue_valid) issued[wr_issue_vic] <= 1'b1;
       if (wr_done_valid) begin
-        occupied[wr_done_vic] <= 1'b0;
+        occupied[wr_done_vic] <= wr_done_retry;
         issued[wr_done_vic]   <= 1'b0;
       end
       for (int v = 0; v < VICTIMS; v++) begin
@@ -94,7 +95,7 @@ module cvh_victim_chk #(
       end
       recall_frees <= recall_frees + $countones(
           rc_free_mask
-      ) + int'(wr_done_valid && by_recall[wr_done_vic]);
+      ) + int'(wr_done_valid && !wr_done_retry && by_recall[wr_done_vic]);
     end
   end
 
@@ -289,6 +290,7 @@ bind cvh_victim cvh_victim_chk #(
     .wr_issue_vic      (wr_issue_vic),
     .wr_done_valid     (wr_done_valid),
     .wr_done_vic       (wr_done_vic),
+    .wr_done_retry     (wr_done_retry),
     .hold_la           (hold_la),
     .hold_hit          (hold_hit)
 );

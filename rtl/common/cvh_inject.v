@@ -36,7 +36,8 @@ module cvh_inject #(
   localparam COUNT_W = `CVH_INJ_INTERVAL_N_W;
   localparam BIT_W = `CVH_INJ_POS_BIT_W;
   localparam WORD_SEL_W = (WORDS > 1) ? $clog2(WORDS) : 1;
-  localparam [BIT_W-1:0] CODE_LAST = CODE_W;
+  localparam integer CODE_BITS = CODE_W;
+  localparam [BIT_W-1:0] CODE_LAST = CODE_BITS[BIT_W-1:0];
   localparam [WORD_SEL_W:0] WORDS_WIDE = WORDS;
 
   // ==========================================================================

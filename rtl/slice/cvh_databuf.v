@@ -3,6 +3,7 @@
 // Line buffer and victim data RAMs with SECDED
 // ============================================================================
 `include "cvh_defs.vh"
+`include "cvh_regs.vh"
 
 module cvh_databuf #(
     parameter TRACKERS = 64,
@@ -10,6 +11,17 @@ module cvh_databuf #(
 ) (
     input  wire                          clk,
     input  wire                          rst_n,
+    // Injection controls; each arm is set only while its target is selected
+    input  wire                              lb_inj_arm,
+    input  wire                              vd_inj_arm,
+    input  wire                              inj_double,
+    input  wire                              inj_repeat,
+    input  wire                              inj_random,
+    input  wire [ `CVH_INJ_INTERVAL_N_W-1:0] inj_interval,
+    input  wire [    `CVH_INJ_POS_BIT_W-1:0] inj_bit,
+    input  wire [   `CVH_INJ_POS_WORD_W-1:0] inj_word,
+    output wire                              lb_inj_done,
+    output wire                              vd_inj_done,
     // Line buffer write
     input  wire                          lb_wr_valid,
     input  wire [$clog2(2*TRACKERS)-1:0] lb_wr_row,
@@ -23,6 +35,9 @@ module cvh_databuf #(
     output wire                          lb_rd_poison,
     output wire                          lb_rd_corr,
     output wire                          lb_rd_uncorr,
+    output wire [$clog2(2*TRACKERS)-1:0] lb_rd_err_row,
+    output wire [                   1:0] lb_rd_err_word,
+    output wire [                   7:0] lb_rd_err_syndrome,
     // Victim data write
     input  wire                          vd_wr_valid,
     input  wire [ $clog2(2*VICTIMS)-1:0] vd_wr_row,
@@ -35,21 +50,65 @@ module cvh_databuf #(
     output wire [       `CVH_DATA_W-1:0] vd_rd_data,
     output wire                          vd_rd_poison,
     output wire                          vd_rd_corr,
-    output wire                          vd_rd_uncorr
+    output wire                          vd_rd_uncorr,
+    output wire [ $clog2(2*VICTIMS)-1:0] vd_rd_err_row,
+    output wire [                   1:0] vd_rd_err_word,
+    output wire [                   7:0] vd_rd_err_syndrome
 );
 
   `include "cvh_secded_w.vh"
 
   localparam CHECK_W = cvh_secded_check_w(`CVH_DB_WORD_W + 1);
   localparam CHECK_LSB = `CVH_DATA_W;
+  localparam CODE_W = `CVH_DB_WORD_W + 1 + CHECK_W;
+  localparam LB_ROW_W = $clog2(2 * TRACKERS);
+  localparam VD_ROW_W = $clog2(2 * VICTIMS);
 
   genvar w;
+
+  // Row image of a flip of one word's codeword: data bits, then the shared
+  // poison bit, then the word's check bits
+  function automatic [`CVH_DB_ROW_W-1:0] row_flip;
+    input valid;
+    input [`CVH_DB_WORDS-1:0] words;
+    input [CODE_W-1:0] bits;
+    integer i;
+    begin
+      row_flip = {`CVH_DB_ROW_W{1'b0}};
+      for (i = 0; i < `CVH_DB_WORDS; i = i + 1) begin
+        if (valid && words[i]) begin
+          row_flip[i*`CVH_DB_WORD_W+:`CVH_DB_WORD_W] = bits[`CVH_DB_WORD_W-1:0];
+          row_flip[`CVH_DB_POISON_BIT] = row_flip[`CVH_DB_POISON_BIT] | bits[`CVH_DB_WORD_W];
+          row_flip[CHECK_LSB+i*CHECK_W+:CHECK_W] = bits[CODE_W-1-:CHECK_W];
+        end
+      end
+    end
+  endfunction
+
+  // First word with the worst error, and its syndrome
+  function automatic [9:0] error_detail;
+    input [`CVH_DB_WORDS-1:0] corr;
+    input [`CVH_DB_WORDS-1:0] uncorr;
+    input [`CVH_DB_WORDS*CHECK_W-1:0] syndromes;
+    integer i;
+    reg [`CVH_DB_WORDS-1:0] pick;
+    begin
+      pick = (|uncorr) ? uncorr : corr;
+      error_detail = 10'd0;
+      for (i = `CVH_DB_WORDS - 1; i >= 0; i = i - 1) begin
+        if (pick[i]) begin
+          error_detail = {i[1:0], syndromes[i*CHECK_W+:CHECK_W]};
+        end
+      end
+    end
+  endfunction
 
   // --------------------------------------------------------------------------
   // Line buffer
   // --------------------------------------------------------------------------
   wire [`CVH_DB_ROW_W-1:0] lb_wr_code;
   wire [`CVH_DB_ROW_W-1:0] lb_rd_code;
+  wire [`CVH_DB_WORDS*CHECK_W-1:0] lb_syndromes;
   wire [  `CVH_DATA_W-1:0] lb_fix_data;
   wire [`CVH_DB_WORDS-1:0] lb_fix_poison;
   wire [`CVH_DB_WORDS-1:0] lb_word_corr;
@@ -61,7 +120,6 @@ module cvh_databuf #(
   // Encode and decode per word
   generate
     for (w = 0; w < `CVH_DB_WORDS; w = w + 1) begin : g_lb_word
-      wire [CHECK_W-1:0] unused_syndrome;
 
       cvh_secded_enc #(
           .DATA_W (`CVH_DB_WORD_W + 1),
@@ -80,10 +138,37 @@ module cvh_databuf #(
           .data_out({lb_fix_poison[w], lb_fix_data[w*`CVH_DB_WORD_W+:`CVH_DB_WORD_W]}),
           .err_corr(lb_word_corr[w]),
           .err_uncorr(lb_word_uncorr[w]),
-          .syndrome(unused_syndrome)
+          .syndrome(lb_syndromes[w*CHECK_W+:CHECK_W])
       );
     end
   endgenerate
+
+  // Injection on the write path
+  wire                     lb_flip_valid;
+  wire [`CVH_DB_WORDS-1:0] lb_flip_word;
+  wire [       CODE_W-1:0] lb_flip_bits;
+
+  cvh_inject #(
+      .WORDS (`CVH_DB_WORDS),
+      .CODE_W(CODE_W)
+  ) u_lb_inject (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .inj_arm     (lb_inj_arm),
+      .inj_double  (inj_double),
+      .inj_repeat  (inj_repeat),
+      .inj_random  (inj_random),
+      .inj_interval(inj_interval),
+      .inj_bit     (inj_bit),
+      .inj_word    (inj_word),
+      .write_valid (lb_wr_valid),
+      .flip_valid  (lb_flip_valid),
+      .flip_word   (lb_flip_word),
+      .flip_bits   (lb_flip_bits),
+      .inj_done    (lb_inj_done)
+  );
+
+  wire [`CVH_DB_ROW_W-1:0] lb_wr_stored = lb_wr_code ^ row_flip(lb_flip_valid, lb_flip_word, lb_flip_bits);
 
   cvh_ram_1r1w #(
       .WIDTH(`CVH_DB_ROW_W),
@@ -92,7 +177,7 @@ module cvh_databuf #(
       .clk  (clk),
       .wen  (lb_wr_valid),
       .waddr(lb_wr_row),
-      .wdata(lb_wr_code),
+      .wdata(lb_wr_stored),
       .ren  (lb_rd_valid),
       .raddr(lb_rd_row),
       .rdata(lb_rd_code)
@@ -116,6 +201,25 @@ module cvh_databuf #(
     end
   end
 
+  // Error detail follows the row through the pipeline
+  reg [LB_ROW_W-1:0] lb_ram_row_reg;
+  reg [LB_ROW_W-1:0] lb_out_row_reg;
+  reg [          9:0] lb_out_detail_reg;
+
+  always @(posedge clk) begin
+    if (lb_rd_valid) begin
+      lb_ram_row_reg <= lb_rd_row;
+    end
+    if (lb_ram_valid_reg) begin
+      lb_out_row_reg    <= lb_ram_row_reg;
+      lb_out_detail_reg <= error_detail(lb_word_corr, lb_word_uncorr, lb_syndromes);
+    end
+  end
+
+  assign lb_rd_err_row      = lb_out_row_reg;
+  assign lb_rd_err_word     = lb_out_detail_reg[9:8];
+  assign lb_rd_err_syndrome = lb_out_detail_reg[7:0];
+
   // An uncorrectable word poisons the whole beat and outranks a corrected one.
   always @(posedge clk) begin
     if (lb_ram_valid_reg) begin
@@ -137,6 +241,7 @@ module cvh_databuf #(
   // --------------------------------------------------------------------------
   wire [`CVH_DB_ROW_W-1:0] vd_wr_code;
   wire [`CVH_DB_ROW_W-1:0] vd_rd_code;
+  wire [`CVH_DB_WORDS*CHECK_W-1:0] vd_syndromes;
   wire [  `CVH_DATA_W-1:0] vd_fix_data;
   wire [`CVH_DB_WORDS-1:0] vd_fix_poison;
   wire [`CVH_DB_WORDS-1:0] vd_word_corr;
@@ -148,7 +253,6 @@ module cvh_databuf #(
   // Encode and decode per word
   generate
     for (w = 0; w < `CVH_DB_WORDS; w = w + 1) begin : g_vd_word
-      wire [CHECK_W-1:0] unused_syndrome;
 
       cvh_secded_enc #(
           .DATA_W (`CVH_DB_WORD_W + 1),
@@ -167,10 +271,37 @@ module cvh_databuf #(
           .data_out({vd_fix_poison[w], vd_fix_data[w*`CVH_DB_WORD_W+:`CVH_DB_WORD_W]}),
           .err_corr(vd_word_corr[w]),
           .err_uncorr(vd_word_uncorr[w]),
-          .syndrome(unused_syndrome)
+          .syndrome(vd_syndromes[w*CHECK_W+:CHECK_W])
       );
     end
   endgenerate
+
+  // Injection on the write path
+  wire                     vd_flip_valid;
+  wire [`CVH_DB_WORDS-1:0] vd_flip_word;
+  wire [       CODE_W-1:0] vd_flip_bits;
+
+  cvh_inject #(
+      .WORDS (`CVH_DB_WORDS),
+      .CODE_W(CODE_W)
+  ) u_vd_inject (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .inj_arm     (vd_inj_arm),
+      .inj_double  (inj_double),
+      .inj_repeat  (inj_repeat),
+      .inj_random  (inj_random),
+      .inj_interval(inj_interval),
+      .inj_bit     (inj_bit),
+      .inj_word    (inj_word),
+      .write_valid (vd_wr_valid),
+      .flip_valid  (vd_flip_valid),
+      .flip_word   (vd_flip_word),
+      .flip_bits   (vd_flip_bits),
+      .inj_done    (vd_inj_done)
+  );
+
+  wire [`CVH_DB_ROW_W-1:0] vd_wr_stored = vd_wr_code ^ row_flip(vd_flip_valid, vd_flip_word, vd_flip_bits);
 
   cvh_ram_1r1w #(
       .WIDTH(`CVH_DB_ROW_W),
@@ -179,7 +310,7 @@ module cvh_databuf #(
       .clk  (clk),
       .wen  (vd_wr_valid),
       .waddr(vd_wr_row),
-      .wdata(vd_wr_code),
+      .wdata(vd_wr_stored),
       .ren  (vd_rd_valid),
       .raddr(vd_rd_row),
       .rdata(vd_rd_code)
@@ -202,6 +333,25 @@ module cvh_databuf #(
       vd_out_valid_reg <= vd_ram_valid_reg;
     end
   end
+
+  // Error detail follows the row through the pipeline
+  reg [VD_ROW_W-1:0] vd_ram_row_reg;
+  reg [VD_ROW_W-1:0] vd_out_row_reg;
+  reg [          9:0] vd_out_detail_reg;
+
+  always @(posedge clk) begin
+    if (vd_rd_valid) begin
+      vd_ram_row_reg <= vd_rd_row;
+    end
+    if (vd_ram_valid_reg) begin
+      vd_out_row_reg    <= vd_ram_row_reg;
+      vd_out_detail_reg <= error_detail(vd_word_corr, vd_word_uncorr, vd_syndromes);
+    end
+  end
+
+  assign vd_rd_err_row      = vd_out_row_reg;
+  assign vd_rd_err_word     = vd_out_detail_reg[9:8];
+  assign vd_rd_err_syndrome = vd_out_detail_reg[7:0];
 
   // An uncorrectable word poisons the whole beat and outranks a corrected one.
   always @(posedge clk) begin

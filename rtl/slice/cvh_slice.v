@@ -145,6 +145,9 @@ module cvh_slice #(
   localparam SET_W = $clog2(SF_SETS);
   localparam LB_ROW_W = $clog2(2 * TRACKERS);
   localparam VD_ROW_W = $clog2(2 * VICTIMS);
+  localparam REP_SYNDROME_LSB = 13;
+  localparam [`CVH_INJ_CTRL_TARGET_W-1:0] INJ_TARGET_LB = 2'd1;
+  localparam [`CVH_INJ_CTRL_TARGET_W-1:0] INJ_TARGET_VD = 2'd2;
 
   // ==========================================================================
   // Internal signals
@@ -164,10 +167,14 @@ module cvh_slice #(
   wire                                 err_ingress_proto_valid;
   wire                                 err_tracker_proto_valid;
   wire                                 err_snoop_proto_valid;
-  wire                                 err_victim_proto_valid;
-  wire                                 err_victim_write_valid;
+  wire [                          1:0] err_victim_proto_count;
+  wire [                          3:0] err_victim_proto_code;
+  wire [              `CVH_HTID_W-1:0] err_victim_proto_htid;
   wire                                 err_timeout_valid;
   wire [               `CVH_TRK_W-1:0] err_timeout_trk;
+  wire [                          5:0] err_timeout_wait;
+  wire [           `CVH_ERR_REP_W-1:0] err_mem_read_report;
+  wire [           `CVH_ERR_REP_W-1:0] err_mem_write_report;
 
   // Injection done per target
   wire                                 sf_inj_done;
@@ -312,6 +319,7 @@ module cvh_slice #(
   wire                                 wr_done_valid;
   wire [               `CVH_VIC_W-1:0] wr_done_vic;
   wire [                          1:0] wr_done_resp;
+  wire                                 wr_done_retry;
   wire [                `CVH_LA_W-1:0] hold_la;
   wire                                 hold_hit;
 
@@ -327,6 +335,9 @@ module cvh_slice #(
   wire                                 lb_rd_poison;
   wire                                 lb_rd_corr;
   wire                                 lb_rd_uncorr;
+  wire [                 LB_ROW_W-1:0] lb_rd_err_row;
+  wire [                          1:0] lb_rd_err_word;
+  wire [                          7:0] lb_rd_err_syndrome;
   wire                                 vd_wr_valid;
   wire [                 VD_ROW_W-1:0] vd_wr_row;
   wire [              `CVH_DATA_W-1:0] vd_wr_data;
@@ -338,6 +349,10 @@ module cvh_slice #(
   wire                                 vd_rd_poison;
   wire                                 vd_rd_corr;
   wire                                 vd_rd_uncorr;
+  wire [                 VD_ROW_W-1:0] vd_rd_err_row;
+  wire [                          1:0] vd_rd_err_word;
+  wire [                          7:0] vd_rd_err_syndrome;
+  wire [                `CVH_LA_W-1:0] vd_rd_la;
 
   // ==========================================================================
   // Ingress
@@ -475,8 +490,11 @@ module cvh_slice #(
       .fg_sent_trk     (fg_sent_trk),
       .wdata_done_valid(wdata_done_valid),
       .wdata_done_trk  (wdata_done_trk),
+      .timeout_en      (ctrl_timeout_en),
+      .timeout_limit   (ctrl_timeout_limit),
       .timeout_valid   (err_timeout_valid),
       .timeout_trk     (err_timeout_trk),
+      .timeout_wait    (err_timeout_wait),
       .proto_err_valid (err_tracker_proto_valid)
   );
 
@@ -680,6 +698,7 @@ module cvh_slice #(
       .clk             (clk),
       .rst_n           (rst_n),
       .init_done       (init_done),
+      .ctrl_mem_retry  (ctrl_mem_retry),
       .trk_rd_req      (trk_rd_req),
       .trk_la          (trk_la),
       .hold_la         (hold_la),
@@ -704,6 +723,12 @@ module cvh_slice #(
       .wr_done_valid   (wr_done_valid),
       .wr_done_vic     (wr_done_vic),
       .wr_done_resp    (wr_done_resp),
+      .wr_done_retry   (wr_done_retry),
+      .vd_rd_la        (vd_rd_la),
+      .rd_err_report   (err_mem_read_report),
+      .wr_err_report   (err_mem_write_report),
+      .status_poison_all(status_poison_all),
+      .status_flt_used (status_flt_used),
       .m_axi_awvalid   (m_axi_awvalid),
       .m_axi_awready   (m_axi_awready),
       .m_axi_awid      (m_axi_awid),
@@ -795,13 +820,15 @@ module cvh_slice #(
       .wr_done_valid      (wr_done_valid),
       .wr_done_vic        (wr_done_vic),
       .wr_done_resp       (wr_done_resp),
+      .wr_done_retry      (wr_done_retry),
       .drsp_valid         (drsp_valid),
       .drsp_trk           (drsp_trk),
       .drsp_dirty         (drsp_dirty),
       .hold_la            (hold_la),
       .hold_hit           (hold_hit),
-      .err_wr_valid       (err_victim_write_valid),
-      .proto_err_valid    (err_victim_proto_valid)
+      .proto_err_count    (err_victim_proto_count),
+      .proto_err_code     (err_victim_proto_code),
+      .proto_err_htid     (err_victim_proto_htid)
   );
 
   // ==========================================================================
@@ -814,6 +841,16 @@ module cvh_slice #(
   ) u_databuf (
       .clk             (clk),
       .rst_n           (rst_n),
+      .lb_inj_arm      (inj_arm && (inj_target == INJ_TARGET_LB)),
+      .vd_inj_arm      (inj_arm && (inj_target == INJ_TARGET_VD)),
+      .inj_double      (inj_double),
+      .inj_repeat      (inj_repeat),
+      .inj_random      (inj_random),
+      .inj_interval    (inj_interval),
+      .inj_bit         (inj_bit),
+      .inj_word        (inj_word),
+      .lb_inj_done     (lb_inj_done),
+      .vd_inj_done     (vd_inj_done),
       .lb_wr_valid     (lb_wr_valid),
       .lb_wr_row       (lb_wr_row),
       .lb_wr_data      (lb_wr_data),
@@ -825,6 +862,9 @@ module cvh_slice #(
       .lb_rd_poison    (lb_rd_poison),
       .lb_rd_corr      (lb_rd_corr),
       .lb_rd_uncorr    (lb_rd_uncorr),
+      .lb_rd_err_row   (lb_rd_err_row),
+      .lb_rd_err_word  (lb_rd_err_word),
+      .lb_rd_err_syndrome(lb_rd_err_syndrome),
       .vd_wr_valid     (vd_wr_valid),
       .vd_wr_row       (vd_wr_row),
       .vd_wr_data      (vd_wr_data),
@@ -835,7 +875,10 @@ module cvh_slice #(
       .vd_rd_data      (vd_rd_data),
       .vd_rd_poison    (vd_rd_poison),
       .vd_rd_corr      (vd_rd_corr),
-      .vd_rd_uncorr    (vd_rd_uncorr)
+      .vd_rd_uncorr    (vd_rd_uncorr),
+      .vd_rd_err_row   (vd_rd_err_row),
+      .vd_rd_err_word  (vd_rd_err_word),
+      .vd_rd_err_syndrome(vd_rd_err_syndrome)
   );
 
   // ==========================================================================
@@ -870,6 +913,21 @@ module cvh_slice #(
     end
   endfunction
 
+  // A data buffer row with its word, beat and syndrome
+  function automatic [`CVH_ERR_REP_W-1:0] db_report;
+    input valid;
+    input [`CVH_ERR_CLASS_W-1:0] class_code;
+    input [`CVH_ERR_UNIT_W-1:0] unit;
+    input [`CVH_HTID_W-1:0] htid;
+    input beat;
+    input [1:0] word;
+    input [7:0] syndrome;
+    input [`CVH_LA_W-1:0] la;
+    begin
+      db_report = {la, beat, {2'b00, word}, 1'b1, htid, syndrome, unit, 4'd1, class_code, valid};
+    end
+  endfunction
+
   // The pass reports only its set
   wire [`CVH_LA_W-1:0] sf_err_la = {{(`CVH_LA_W - SET_W - `CVH_SLICE_W) {1'b0}}, err_sf_set, {`CVH_SLICE_W{1'b0}}};
   reg  [`CVH_ERR_SLOTS*`CVH_ERR_REP_W-1:0] reports;
@@ -883,18 +941,27 @@ module cvh_slice #(
         unit_report(err_sf_uncorr_valid, `CVH_ERR_CLASS_SF_UNCORR, `CVH_ERR_UNIT_SF_PASS, 1'b0, 7'd0);
     reports[`CVH_ERR_SLOT_SF_UNCORR*`CVH_ERR_REP_W+`CVH_ERR_REP_LA_LSB+:`CVH_LA_W] = sf_err_la;
     reports[`CVH_ERR_SLOT_LB_CORR*`CVH_ERR_REP_W+:`CVH_ERR_REP_W] =
-        unit_report(err_lb_corr_valid, `CVH_ERR_CLASS_DB_CORR, `CVH_ERR_UNIT_LINE_BUFFER, 1'b0, 7'd0);
+        db_report(err_lb_corr_valid, `CVH_ERR_CLASS_DB_CORR, `CVH_ERR_UNIT_LINE_BUFFER,
+                  {`CVH_HTID_TRK, lb_rd_err_row[LB_ROW_W-1:1]}, lb_rd_err_row[0],
+                  lb_rd_err_word, lb_rd_err_syndrome, {`CVH_LA_W{1'b0}});
     reports[`CVH_ERR_SLOT_LB_UNCORR*`CVH_ERR_REP_W+:`CVH_ERR_REP_W] =
-        unit_report(err_lb_uncorr_valid, `CVH_ERR_CLASS_DB_UNCORR, `CVH_ERR_UNIT_LINE_BUFFER, 1'b0, 7'd0);
+        db_report(err_lb_uncorr_valid, `CVH_ERR_CLASS_DB_UNCORR, `CVH_ERR_UNIT_LINE_BUFFER,
+                  {`CVH_HTID_TRK, lb_rd_err_row[LB_ROW_W-1:1]}, lb_rd_err_row[0],
+                  lb_rd_err_word, lb_rd_err_syndrome, {`CVH_LA_W{1'b0}});
     reports[`CVH_ERR_SLOT_VD_CORR*`CVH_ERR_REP_W+:`CVH_ERR_REP_W] =
-        unit_report(err_vd_corr_valid, `CVH_ERR_CLASS_DB_CORR, `CVH_ERR_UNIT_VICTIM_DATA, 1'b0, 7'd0);
+        db_report(err_vd_corr_valid, `CVH_ERR_CLASS_DB_CORR, `CVH_ERR_UNIT_VICTIM_DATA,
+                  {`CVH_HTID_VIC, vd_rd_err_row[VD_ROW_W-1:1]}, vd_rd_err_row[0],
+                  vd_rd_err_word, vd_rd_err_syndrome, vd_rd_la);
     reports[`CVH_ERR_SLOT_VD_UNCORR*`CVH_ERR_REP_W+:`CVH_ERR_REP_W] =
-        unit_report(err_vd_uncorr_valid, `CVH_ERR_CLASS_DB_UNCORR, `CVH_ERR_UNIT_VICTIM_DATA, 1'b0, 7'd0);
-    reports[`CVH_ERR_SLOT_MEM_WRITE*`CVH_ERR_REP_W+:`CVH_ERR_REP_W] =
-        unit_report(err_victim_write_valid, `CVH_ERR_CLASS_MEM_WR_FAIL, `CVH_ERR_UNIT_MEM_WRITE, 1'b0, 7'd0);
+        db_report(err_vd_uncorr_valid, `CVH_ERR_CLASS_DB_UNCORR, `CVH_ERR_UNIT_VICTIM_DATA,
+                  {`CVH_HTID_VIC, vd_rd_err_row[VD_ROW_W-1:1]}, vd_rd_err_row[0],
+                  vd_rd_err_word, vd_rd_err_syndrome, vd_rd_la);
+    reports[`CVH_ERR_SLOT_MEM_READ*`CVH_ERR_REP_W+:`CVH_ERR_REP_W] = err_mem_read_report;
+    reports[`CVH_ERR_SLOT_MEM_WRITE*`CVH_ERR_REP_W+:`CVH_ERR_REP_W] = err_mem_write_report;
     reports[`CVH_ERR_SLOT_TIMEOUT*`CVH_ERR_REP_W+:`CVH_ERR_REP_W] =
         unit_report(err_timeout_valid, `CVH_ERR_CLASS_TIMEOUT, `CVH_ERR_UNIT_TRACKER, 1'b1,
                     {`CVH_HTID_TRK, err_timeout_trk});
+    reports[`CVH_ERR_SLOT_TIMEOUT*`CVH_ERR_REP_W+REP_SYNDROME_LSB+:8] = {2'b00, err_timeout_wait};
     reports[`CVH_ERR_SLOT_INGRESS*`CVH_ERR_REP_W+:`CVH_ERR_REP_W] =
         unit_report(err_ingress_proto_valid, `CVH_ERR_CLASS_PROTO, `CVH_ERR_UNIT_INGRESS, 1'b0, 7'd0);
     reports[`CVH_ERR_SLOT_RSP_SNOOP*`CVH_ERR_REP_W+:`CVH_ERR_REP_W] =
@@ -902,7 +969,11 @@ module cvh_slice #(
     reports[`CVH_ERR_SLOT_RSP_TRK*`CVH_ERR_REP_W+:`CVH_ERR_REP_W] =
         unit_report(err_tracker_proto_valid, `CVH_ERR_CLASS_PROTO, `CVH_ERR_UNIT_RSP_INTAKE, 1'b0, 7'd0);
     reports[`CVH_ERR_SLOT_DAT*`CVH_ERR_REP_W+:`CVH_ERR_REP_W] =
-        unit_report(err_victim_proto_valid, `CVH_ERR_CLASS_PROTO, `CVH_ERR_UNIT_DAT_INTAKE, 1'b0, 7'd0);
+        unit_report(err_victim_proto_count != 2'd0, `CVH_ERR_CLASS_PROTO, `CVH_ERR_UNIT_DAT_INTAKE, 1'b1,
+                    err_victim_proto_htid);
+    reports[`CVH_ERR_SLOT_DAT*`CVH_ERR_REP_W+`CVH_ERR_REP_COUNT_LSB+:`CVH_ERR_REP_COUNT_W] =
+        {2'b00, err_victim_proto_count};
+    reports[`CVH_ERR_SLOT_DAT*`CVH_ERR_REP_W+REP_SYNDROME_LSB+:8] = {4'd0, err_victim_proto_code};
   end
 
   assign err_reports = reports;
@@ -911,32 +982,16 @@ module cvh_slice #(
   // Controls and status not used yet
   // ==========================================================================
 
-  // The scrubber, memory retries, the failed-line table, set recovery,
-  // programmable timeouts and injection are not built yet.
+  // The scrubber, set recovery and snoop-filter injection are not built yet.
   assign sf_inj_done       = 1'b0;
-  assign lb_inj_done       = 1'b0;
-  assign vd_inj_done       = 1'b0;
   assign inj_done          = sf_inj_done || lb_inj_done || vd_inj_done;
   assign status_recovering = 1'b0;
-  assign status_poison_all = 1'b0;
-  assign status_flt_used   = 4'd0;
 
   // verilator lint_off UNUSEDSIGNAL
   wire unused_controls = &{
     1'b0,
     ctrl_scrub_en,
-    ctrl_scrub_rate,
-    ctrl_mem_retry,
-    ctrl_timeout_en,
-    ctrl_timeout_limit,
-    inj_arm,
-    inj_target,
-    inj_double,
-    inj_repeat,
-    inj_random,
-    inj_interval,
-    inj_bit,
-    inj_word
+    ctrl_scrub_rate
   };
   // verilator lint_on UNUSEDSIGNAL
 

@@ -3,12 +3,13 @@
 // Transaction trackers with hazard chain and release
 // ============================================================================
 `include "cvh_defs.vh"
+`include "cvh_regs.vh"
 
 module cvh_tracker #(
-    parameter TRACKERS       = 64,
-    parameter VICTIMS        = 64,
-    parameter SF_SETS        = 8192,
-    parameter TIMEOUT_CYCLES = 65536
+    parameter TRACKERS          = 64,
+    parameter VICTIMS           = 64,
+    parameter SF_SETS           = 8192,
+    parameter TIMEOUT_TICK_LOG2 = 8
 ) (
     input wire clk,
     input wire rst_n,
@@ -109,9 +110,14 @@ module cvh_tracker #(
     input wire                                 wdata_done_valid,
     input wire [               `CVH_TRK_W-1:0] wdata_done_trk,
 
+    // Timeouts
+    input  wire                             timeout_en,
+    input  wire [`CVH_TIMEOUT_LIMIT_W-1:0]  timeout_limit,
+    output wire                             timeout_valid,
+    output wire [          `CVH_TRK_W-1:0]  timeout_trk,
+    output wire [                     5:0]  timeout_wait,
+
     // Errors
-    output wire                  timeout_valid,
-    output wire [`CVH_TRK_W-1:0] timeout_trk,
     output wire                  proto_err_valid
 );
 
@@ -467,6 +473,7 @@ module cvh_tracker #(
   // ==========================================================================
 
   wire [TRACKERS-1:0] done;
+  wire [TRACKERS*6-1:0] wait_flags;
   wire                res_wait = res_wait_way || res_wait_free || res_wait_recall;
 
   cvh_tracker_flow #(
@@ -523,6 +530,7 @@ module cvh_tracker #(
       .trk_msg_req     (trk_msg_req),
       .trk_msg_op      (trk_msg_op),
       .done            (done),
+      .wait_flags      (wait_flags),
       .proto_err_valid (proto_err_valid)
   );
 
@@ -573,16 +581,20 @@ module cvh_tracker #(
   // ==========================================================================
 
   cvh_tracker_timer #(
-      .TRACKERS      (TRACKERS),
-      .TIMEOUT_CYCLES(TIMEOUT_CYCLES)
+      .TRACKERS (TRACKERS),
+      .TICK_LOG2(TIMEOUT_TICK_LOG2)
   ) u_timer (
       .clk          (clk),
       .rst_n        (rst_n),
+      .timeout_en   (timeout_en),
+      .timeout_limit(timeout_limit),
       .alloc_valid  (alloc_valid),
       .alloc_trk    (alloc_trk),
       .live         (live),
+      .wait_flags   (wait_flags),
       .timeout_valid(timeout_valid),
-      .timeout_trk  (timeout_trk)
+      .timeout_trk  (timeout_trk),
+      .timeout_wait (timeout_wait)
   );
 
 endmodule

@@ -66,6 +66,7 @@ module cvh_tracker_flow #(
     output wire [               TRACKERS-1:0] trk_msg_req,
     output wire [TRACKERS*`CVH_MRSP_OP_W-1:0] trk_msg_op,
     output wire [               TRACKERS-1:0] done,
+    output wire [             TRACKERS*6-1:0] wait_flags,
     output wire                               proto_err_valid
 );
 
@@ -415,6 +416,25 @@ module cvh_tracker_flow #(
   assign trk_msg_req = msg_req_reg;
   assign trk_msg_op = msg_op_reg;
   assign proto_err_valid = proto_err_reg;
+
+  // What each entry waits for: lookup, snoop responses, memory read, data to
+  // send, write data, CompAck
+  reg [TRACKERS*6-1:0] wait_image;
+  integer f;
+  always @* begin
+    for (f = 0; f < TRACKERS; f = f + 1) begin
+      wait_image[f*6+:6] = {
+        ack_wait_reg[f],
+        comp_wait_reg[f],
+        data_req_reg[f],
+        rd_wait_reg[f] || rd_req_reg[f] || rd_busy_reg[f],
+        resolved_reg[f] && !all_rsp[f],
+        !resolved_reg[f]
+      };
+    end
+  end
+
+  assign wait_flags = wait_image;
 
   // An entry is done when nothing is left to send or to wait for
   assign done = resolved_reg & all_rsp & ~rd_wait_reg & ~rd_req_reg & ~rd_busy_reg

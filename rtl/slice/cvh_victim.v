@@ -68,12 +68,14 @@ module cvh_victim #(
     input  wire                                 wr_done_valid,
     input  wire [               `CVH_VIC_W-1:0] wr_done_vic,
     input  wire [                          1:0] wr_done_resp,
-    output wire                                 err_wr_valid,
+    input  wire                                 wr_done_retry,
     // Snoop data for trackers
     output wire                                 drsp_valid,
     output wire [               `CVH_TRK_W-1:0] drsp_trk,
     output wire                                 drsp_dirty,
-    output wire                                 proto_err_valid,
+    output wire [                          1:0] proto_err_count,
+    output wire [                          3:0] proto_err_code,
+    output wire [              `CVH_HTID_W-1:0] proto_err_htid,
     // Read hold query
     input  wire [                `CVH_LA_W-1:0] hold_la,
     output wire                                 hold_hit
@@ -208,7 +210,7 @@ module cvh_victim #(
   reg  [`CVH_VIC_W-1:0] pred_first_idx;
   reg  [`CVH_VIC_W-1:0] rc_pred_idx;
 
-  wire                  release_valid = wr_done_valid && issued_reg[wr_done_vic];
+  wire                  release_valid = wr_done_valid && issued_reg[wr_done_vic] && !wr_done_retry;
   wire [   VICTIMS-1:0] release_mask = release_valid ? (ONE << wr_done_vic) : {VICTIMS{1'b0}};
   wire [   VICTIMS-1:0] pred_vec = alloc_match & tail_reg & ~release_mask;
   wire [   VICTIMS-1:0] rc_pred_vec = recall_match & tail_reg & ~release_mask;
@@ -273,6 +275,8 @@ module cvh_victim #(
   wire in_snoop_ok = in_is_snoop && !in_to_victim && in_trk_known;
   wire in_recall_ok = in_is_snoop && in_to_victim && recalling[in_entry] && in_line_ok;
 
+  wire in_proto_err = in_valid_reg && !in_write_ok && !in_snoop_ok && !in_recall_ok && in_beat_reg;
+
   // Recall data is kept only when dirty
   wire in_store = in_write_ok || (in_recall_ok && in_dirty_reg);
 
@@ -284,19 +288,27 @@ module cvh_victim #(
   reg drsp_valid_reg;
   reg [`CVH_TRK_W-1:0] drsp_trk_reg;
   reg drsp_dirty_reg;
-  reg proto_err_valid_reg;
+  reg [1:0] proto_err_count_reg;
+  reg [3:0] proto_err_code_reg;
+  reg [`CVH_HTID_W-1:0] proto_err_htid_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       vd_wr_valid_reg     <= 1'b0;
       drsp_valid_reg      <= 1'b0;
-      proto_err_valid_reg <= 1'b0;
+      proto_err_count_reg <= 2'd0;
     end else begin
       vd_wr_valid_reg <= in_valid_reg && in_store;
       drsp_valid_reg <= in_valid_reg && in_snoop_ok && in_beat_reg;
-      proto_err_valid_reg <= (in_valid_reg && !in_write_ok && !in_snoop_ok && !in_recall_ok
-                              && in_beat_reg) || rc_proto_err;
+      proto_err_count_reg <= {1'b0, in_proto_err} + {1'b0, rc_proto_err};
     end
+  end
+
+  // Data naming an entry that expects none is code 6, a response a recall
+  // entry does not expect is code 5
+  always @(posedge clk) begin
+    proto_err_code_reg <= in_proto_err ? 4'd6 : 4'd5;
+    proto_err_htid_reg <= in_htid_reg;
   end
 
   always @(posedge clk) begin
@@ -316,7 +328,9 @@ module cvh_victim #(
   assign drsp_valid      = drsp_valid_reg;
   assign drsp_trk        = drsp_trk_reg;
   assign drsp_dirty      = drsp_dirty_reg;
-  assign proto_err_valid = proto_err_valid_reg;
+  assign proto_err_count = proto_err_count_reg;
+  assign proto_err_code  = proto_err_code_reg;
+  assign proto_err_htid  = proto_err_htid_reg;
 
   // WriteData complete
   wire [`CVH_VIC_W-1:0] vd_wr_entry = vd_wr_row_reg[`CVH_VIC_W:1];
@@ -415,6 +429,8 @@ module cvh_victim #(
   // Entry update
   // --------------------------------------------------------------------------
   wire [VICTIMS-1:0] issue_mask = wr_issue_valid ? (ONE << wr_issue_vic) : {VICTIMS{1'b0}};
+  // A failed write that is retried keeps its entry and requests again
+  wire [VICTIMS-1:0] retry_mask = (wr_done_valid && wr_done_retry) ? (ONE << wr_done_vic) : {VICTIMS{1'b0}};
   wire [VICTIMS-1:0] taken_mask = alloc_mask | rc_alloc_mask;
   wire [VICTIMS-1:0] freed_mask = release_mask | rc_free_mask;
   wire [VICTIMS-1:0] occ_next = (occ_reg | taken_mask) & ~freed_mask;
@@ -450,7 +466,7 @@ module cvh_victim #(
       occ_reg         <= occ_next;
       kind_recall_reg <= (kind_recall_reg & ~alloc_mask) | rc_alloc_mask;
       data_done_reg   <= (data_done_reg | data_done_mask | rc_write_mask) & ~taken_mask;
-      issued_reg      <= (issued_reg | issue_mask) & ~taken_mask & ~release_mask;
+      issued_reg      <= (issued_reg | issue_mask) & ~taken_mask & ~release_mask & ~retry_mask;
       tail_reg        <= (tail_reg & ~pred_vec & ~rc_pred_vec & ~freed_mask) | taken_mask;
       free_count_reg  <= free_base - free_taken;
       for (v = 0; v < VICTIMS; v = v + 1) begin
@@ -482,23 +498,11 @@ module cvh_victim #(
   // --------------------------------------------------------------------------
   // Outputs to the memory port
   // --------------------------------------------------------------------------
-  reg err_wr_valid_reg;
-
-  // An error response frees the entry like OKAY and the line data is lost. Retry is not
-  // supported, so the error is only reported.
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      err_wr_valid_reg <= 1'b0;
-    end else begin
-      err_wr_valid_reg <= release_valid && (wr_done_resp != `CVH_AXI_RESP_OKAY);
-    end
-  end
-
   assign vic_wr_req   = occ_reg & data_done_reg & ~pred_valid_reg & ~issued_reg;
   assign vic_la       = la_reg;
-  assign err_wr_valid = err_wr_valid_reg;
 
   wire unused_src = ^s_dat_src;
+  wire unused_resp = ^wr_done_resp;
   wire unused_ofs = ^s_dat_addr[`CVH_LINE_OFS_W-1:0];
 
 endmodule
