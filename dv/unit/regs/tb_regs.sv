@@ -133,6 +133,8 @@ module tb_regs #(
   logic [SOURCES-1:0] pulse[SLICES];
   logic [SET_W-1:0] sf_set[SLICES];
   logic [`CVH_TRK_W-1:0] timeout_trk[SLICES];
+  // Full reports driven straight into a slot, for record detail and counts
+  logic [`CVH_ERR_SLOTS*`CVH_ERR_REP_W-1:0] direct[SLICES];
 
   wire [SLICES-1:0] win_valid;
   wire win_write;
@@ -242,6 +244,11 @@ module tb_regs #(
             pulse_report(pulse[k][S_TRACKER_PROTO], `CVH_ERR_CLASS_PROTO, `CVH_ERR_UNIT_RSP_INTAKE, 0, 0, 0);
         reports[`CVH_ERR_SLOT_DAT*`CVH_ERR_REP_W+:`CVH_ERR_REP_W] =
             pulse_report(pulse[k][S_VICTIM_PROTO], `CVH_ERR_CLASS_PROTO, `CVH_ERR_UNIT_DAT_INTAKE, 0, 0, 0);
+        for (int d = 0; d < `CVH_ERR_SLOTS; d++) begin
+          if (direct[k][d*`CVH_ERR_REP_W+:`CVH_ERR_REP_W] != '0) begin
+            reports[d*`CVH_ERR_REP_W+:`CVH_ERR_REP_W] = direct[k][d*`CVH_ERR_REP_W+:`CVH_ERR_REP_W];
+          end
+        end
       end
 
       cvh_err u_err (
@@ -405,6 +412,7 @@ module tb_regs #(
     init_done = '0;
     for (int s = 0; s < SLICES; s++) begin
       pulse[s]       = '0;
+      direct[s]      = '0;
       sf_set[s]      = SET_W'($urandom);
       timeout_trk[s] = `CVH_TRK_W'($urandom);
     end
@@ -875,6 +883,118 @@ module tb_regs #(
               "REC_INFO after an error during its clear");
   endtask
 
+  // A report as a unit builds it
+  function automatic logic [`CVH_ERR_REP_W-1:0] full_report(
+      input int class_code, input int count, input int unit, input logic [7:0] syndrome,
+      input logic htid_valid, input logic [6:0] htid, input logic [3:0] way, input logic beat,
+      input logic [41:0] la);
+    return {la, beat, way, htid_valid, htid, syndrome, 4'(unit), 4'(count), 4'(class_code), 1'b1};
+  endfunction
+
+  // REC_INFO as the specification lays it out
+  function automatic logic [31:0] info_of(input bit overflow, input int unit,
+                                          input logic [7:0] syndrome, input logic htid_valid,
+                                          input logic [6:0] htid, input logic [3:0] way,
+                                          input logic beat);
+    return 32'h1 | (32'(overflow) << 1) | (32'(unit) << 2) | (32'(syndrome) << 6) |
+           (32'(htid) << 14) | (32'(way) << 21) | (32'(beat) << 25) | (32'(htid_valid) << 26);
+  endfunction
+
+  task automatic drive_direct(input int slice, input logic [`CVH_ERR_REP_W-1:0] slot_reports[`CVH_ERR_SLOTS]);
+    logic [`CVH_ERR_SLOTS*`CVH_ERR_REP_W-1:0] packed_reports;
+    foreach (slot_reports[d]) packed_reports[d*`CVH_ERR_REP_W+:`CVH_ERR_REP_W] = slot_reports[d];
+    direct[slice] = packed_reports;
+    @(negedge clk);
+    direct[slice] = '0;
+    idle(2);
+  endtask
+
+  task automatic test_details;
+    logic [`CVH_ERR_REP_W-1:0] slots[`CVH_ERR_SLOTS];
+    logic [41:0] la_a;
+    logic [41:0] la_b;
+    logic [7:0] syn_a;
+    logic [7:0] syn_b;
+    logic [31:0] count;
+
+    // Every field of a single report reaches the record
+    for (int c = 0; c < CLASSES; c++) begin
+      int s = c % SLICES;
+      int slot = $urandom_range(0, `CVH_ERR_SLOTS - 1);
+      logic [6:0] htid = 7'($urandom);
+      logic [3:0] way = 4'($urandom_range(0, 11));
+      logic beat = 1'($urandom);
+      la_a  = {10'($urandom), 32'($urandom)};
+      syn_a = 8'($urandom);
+      foreach (slots[d]) slots[d] = '0;
+      slots[slot] = full_report(c, 1, (c * 7) % 10, syn_a, 1'b1, htid, way, beat, la_a);
+      drive_direct(s, slots);
+      expect_rd(rec_addr(s, c, O_REC_INFO), info_of(0, (c * 7) % 10, syn_a, 1'b1, htid, way, beat),
+                $sformatf("REC_INFO of class %0d from slot %0d", c, slot));
+      expect_rd(rec_addr(s, c, O_REC_ADDR_LO), la_a[31:0], $sformatf("REC_ADDR_LO of class %0d", c));
+      expect_rd(rec_addr(s, c, O_REC_ADDR_HI), 32'(la_a[41:32]), $sformatf("REC_ADDR_HI of class %0d", c));
+      expect_rd(rec_addr(s, c, O_COUNT), 32'd1, $sformatf("COUNT of class %0d", c));
+    end
+
+    // Two slots of one class in one cycle: the lower slot is the record, both count
+    la_a  = 42'h155_5555_5555;
+    la_b  = 42'h2AA_AAAA_AAAA;
+    syn_a = 8'h3C;
+    syn_b = 8'hC3;
+    foreach (slots[d]) slots[d] = '0;
+    slots[`CVH_ERR_SLOT_VD_UNCORR] = full_report(C_DB_UNCORR, 1, U_VICTIM_DATA, syn_b, 1'b1, 7'h45, 4'd3, 1'b1, la_b);
+    slots[`CVH_ERR_SLOT_LB_UNCORR] = full_report(C_DB_UNCORR, 1, U_LINE_BUFFER, syn_a, 1'b1, 7'h12, 4'd1, 1'b0, la_a);
+    drive_direct(5, slots);
+    expect_rd(rec_addr(5, C_DB_UNCORR, O_REC_INFO), info_of(1, U_LINE_BUFFER, syn_a, 1'b1, 7'h12, 4'd1, 1'b0),
+              "REC_INFO of two uncorrectable rows in one cycle");
+    expect_rd(rec_addr(5, C_DB_UNCORR, O_REC_ADDR_LO), la_a[31:0], "REC_ADDR_LO of the lower slot");
+    expect_rd(rec_addr(5, C_DB_UNCORR, O_COUNT), 32'd2, "COUNT of two rows in one cycle");
+
+    // A report carrying several errors counts each and sets OVERFLOW
+    wr(rec_addr(6, C_PROTO, O_REC_INFO), 32'h1);
+    wr(rec_addr(6, C_PROTO, O_COUNT), 32'h0);
+    foreach (slots[d]) slots[d] = '0;
+    slots[`CVH_ERR_SLOT_RSP_SNOOP] = full_report(C_PROTO, 2, U_RSP_INTAKE, 8'd3, 1'b0, 7'd0, 4'd0, 1'b0, 42'd0);
+    slots[`CVH_ERR_SLOT_DAT] = full_report(C_PROTO, 3, U_DAT_INTAKE, 8'd6, 1'b1, 7'h41, 4'd0, 1'b0, 42'd0);
+    drive_direct(6, slots);
+    expect_rd(rec_addr(6, C_PROTO, O_REC_INFO), info_of(1, U_RSP_INTAKE, 8'd3, 1'b0, 7'd0, 4'd0, 1'b0),
+              "REC_INFO of protocol errors from two units");
+    expect_rd(rec_addr(6, C_PROTO, O_COUNT), 32'd5, "COUNT of protocol errors from two units");
+
+    // One report with a count above one on an empty record
+    wr(rec_addr(7, C_PROTO, O_REC_INFO), 32'h1);
+    foreach (slots[d]) slots[d] = '0;
+    slots[`CVH_ERR_SLOT_DAT] = full_report(C_PROTO, 2, U_DAT_INTAKE, 8'd6, 1'b1, 7'h41, 4'd0, 1'b0, 42'd0);
+    drive_direct(7, slots);
+    expect_rd(rec_addr(7, C_PROTO, O_REC_INFO), info_of(1, U_DAT_INTAKE, 8'd6, 1'b1, 7'h41, 4'd0, 1'b0),
+              "REC_INFO of a report of two errors");
+
+    // Every slot at once, each in its own class where it can
+    for (int s = 0; s < SLICES; s++) begin
+      for (int c = 0; c < CLASSES; c++) begin
+        wr(rec_addr(s, c, O_REC_INFO), 32'h1);
+        wr(rec_addr(s, c, O_COUNT), 32'h0);
+      end
+    end
+    foreach (slots[d]) slots[d] = full_report(d % CLASSES, 1 + d % 4, d % 10, 8'(d), 1'b1, 7'(d), 4'(d % 12), 1'(d), 42'(d) << 20);
+    drive_direct(3, slots);
+    for (int c = 0; c < CLASSES; c++) begin
+      int first = c;
+      int total = 0;
+      for (int d = 0; d < `CVH_ERR_SLOTS; d++) if (d % CLASSES == c) total += 1 + d % 4;
+      expect_rd(rec_addr(3, c, O_REC_INFO),
+                info_of(total > 1, first % 10, 8'(first), 1'b1, 7'(first), 4'(first % 12), 1'(first)),
+                $sformatf("REC_INFO of class %0d with every slot", c));
+      expect_rd(rec_addr(3, c, O_REC_ADDR_LO), 32'(first) << 20, $sformatf("REC_ADDR_LO of class %0d", c));
+      expect_rd(rec_addr(3, c, O_COUNT), 32'(total), $sformatf("COUNT of class %0d with every slot", c));
+    end
+
+    // Counts across cycles add up
+    rd(rec_addr(3, 0, O_COUNT), count);
+    repeat (5) drive_direct(3, slots);
+    expect_rd(rec_addr(3, 0, O_COUNT), count + 5 * (1 + 0 % 4 + 1 + 10 % 4), "COUNT after five cycles");
+  endtask
+
   task automatic test_counters;
     logic [31:0] expected[SLICES][CLASSES];
     logic [SOURCES-1:0] mask;
@@ -1078,6 +1198,7 @@ module tb_regs #(
       "counters":      test_counters();
       "reset_traffic": test_reset_traffic();
       "random":        test_random();
+      "details":       test_details();
       default: begin
         known = 1'b0;
         check(0, "unknown test");
@@ -1106,7 +1227,8 @@ module tb_regs #(
         "records",
         "counters",
         "reset_traffic",
-        "random"
+        "random",
+        "details"
     };
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
