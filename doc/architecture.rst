@@ -32,7 +32,8 @@ Module             Job
 ``cvh_snoop``      ``m_snp`` sender, ``s_rsp`` decode
 ``cvh_egress``     ``m_rsp`` arbiter and output register with the fast Grant
 ``cvh_dsend``      CompData from the line buffer to ``m_dat``
-``cvh_mem``        AXI4 master: reads by tracker, writes from victim entries
+``cvh_mem``        AXI4 master: reads by tracker, writes from victim entries,
+                   retries and the failed-line table (``cvh_mem_flt``)
 ``cvh_victim``     victim entries, WriteData intake, write ordering and holds
 ``cvh_databuf``    line buffer and victim data RAMs with SECDED and poison
 =================  ==========================================================
@@ -89,6 +90,10 @@ Unit               Cells     Flops
 ``cvh_databuf``    5,901     520
 slice total        217,105   33,246
 =================  ========  =======
+
+These figures were taken before the memory retries, the failed-line table,
+the error detail and the timer register file were added, and have not been
+measured again.
 
 A slice is about three times the estimate of 70,000 cells made before design, so layout must run unit by
 unit or at sizes reduced further than 256 sets.
@@ -253,7 +258,8 @@ the tracker and line. The message's ``htid`` is the entry, top bit set. The
 victim unit writes the two WriteData beats into the entry's data rows,
 reports ``wdata_done`` for the owning tracker, and offers the entry to the
 memory port. An entry issues its write only after every older entry of the
-same line has received its BRESP. A memory read is held while
+same line has completed its write, retries included (``wr_done`` without
+``wr_done_retry``). A memory read is held while
 ``vic_hold`` reports any occupied entry of the line.
 
 Data buffer
@@ -264,7 +270,11 @@ data rows ``2v`` and ``2v+1`` for entry *v*. A row is 289 bits: four 64-bit
 words, four 8-bit check fields and one poison bit. Each check field is a
 SECDED code over its word and the poison bit, so an upset of the poison bit
 is corrected like any other. Reads return data two cycles after the
-request, decoded, with poison and error flags.
+request, decoded, with poison and error flags. With the flags come the row
+that was read, the first word with the worst error and that word's decoder
+syndrome. Each RAM has its own ``cvh_inject``, which XORs the flip into the
+row after encoding, so the shared poison bit is bit 64 of every word's
+codeword.
 
 Snoop filter
 ============
@@ -314,6 +324,79 @@ recalling entries in the allocation cycle, next to the tracker's hazard
 compare, and waits for that entry (``wvic``) instead of being offered to P0.
 The waits for a recalling entry and for a free entry are levels, so a wait
 that starts after its event ends at once.
+
+Memory errors
+=============
+
+Read retries
+------------
+
+``cvh_mem`` keeps three fields per tracker for the read in flight: the
+attempts made (5 bits), the response of beat 0 and whether the line was in
+the failed-line table when the AR left. Both beats of every attempt are
+written to the line buffer, with poison set for an error response, a table
+hit or the slice poison flag. The outcome is decided in the cycle after the
+last beat, when the line buffer write of that beat takes place, from the
+stored beat 0 response and the beat 1 response. It is given in the following
+table.
+
+==============================================  ==========================================
+Last attempt                                    Action
+==============================================  ==========================================
+both beats OKAY                                 ``rd_done``; MEM_RECOVERED if attempts > 1
+SLVERR, no DECERR, attempts <= ``MEM_RETRY``    no ``rd_done``, the tracker's retry flag is set
+SLVERR past the retries, or any DECERR          ``rd_done``; MEM_RD_FAIL
+==============================================  ==========================================
+
+``rd_done`` keeps its timing of two cycles after the last beat, so the data
+latency is unchanged. A retry flag joins the tracker requests at the read
+arbiter. The picked retry skips the hold check and the pool check, because
+it already holds its place in the pool and no victim entry of its line can
+appear while its tracker is live, and its AR is not reported on
+``rd_issue``. An early Grant is untouched: the tracker waits for ``rd_done``
+as before and the CompData beats carry the poison of the last attempt.
+
+The line address of a report comes from the arbiter's line mux. A report
+pending in the cycle after the decision takes the mux for that cycle and
+blocks the pick, so no second 64-to-1 line mux is built.
+
+Write retries and the failed-line table
+---------------------------------------
+
+B responses pass two stages. B1 reads the attempts of the entry and decides
+between a retry and completion. When the entry completes with an error,
+after a retry, or while the failed-line table holds any line, B1 takes the
+write arbiter's line mux for one cycle to fetch the entry's line. B2 updates
+the table and drives ``wr_done``, which now comes one cycle later than
+before, so a read held by the entry is released only once the table shows
+the line. A retried entry gets ``wr_done`` with ``wr_done_retry`` set:
+``cvh_victim`` clears its issued bit and keeps it occupied, so it requests
+again with the same victim data and keeps holding reads of its line. Its
+successor in the write order still waits for it.
+
+``cvh_mem_flt`` holds 8 lines with a valid bit each. A final failure enters
+the line unless it is already present, an OKAY write of a present line
+removes it, and a failure with all 8 valid sets the sticky ``poison_all``
+flag instead (FLT_FULL). The AR check stage compares its line against the
+table in the cycle of the hold check. Reads of a line in the table have both
+beats poisoned, and while ``poison_all`` is set every R beat is poisoned.
+``status_poison_all`` and ``status_flt_used`` feed SLICE_STATUS.
+
+Tracker timeouts
+================
+
+``cvh_tracker_timer`` counts ticks of 256 cycles in one 16-bit counter and
+writes the tick of each allocation into a 64 x 16 register file. A pointer
+visits one entry per cycle, so every entry is checked four times per tick.
+The check subtracts in one stage and compares against ``TIMEOUT.LIMIT`` in
+the next, and a reallocation of the entry while it is in this pipeline
+cancels the check. A live entry whose age has reached the limit, that has
+not been reported since its allocation, is reported with its wait flags
+while ``TIMEOUT_EN`` is set and the limit is not zero. A report arrives
+between (LIMIT - 1) x 256 + 1 and LIMIT x 256 + 67 cycles after allocation.
+The wait flags come from ``cvh_tracker_flow`` as six bits per entry
+(``wait_flags``): lookup, snoop responses, memory read, data to send, write
+data and CompAck.
 
 I/O bridge to slice
 ===================
@@ -404,8 +487,32 @@ lowest slot as the first record and adds the counts of every report of the
 class to its counter. OVERFLOW is set when the record was already valid or
 when the class counted more than one error in the cycle.
 
+The reports of slots 4 to 14 carry the detail in the following table.
+
+=====  ==========================================================================
+Slot   Detail
+=====  ==========================================================================
+4-7    syndrome and word of the first word with the worst error, beat, the
+       tracker (line buffer) or victim entry (victim data) as htid; the line
+       address for victim data only, taken from the write being sent
+8      syndrome {attempts, 00, worst response of the last attempt}, tracker
+9      syndrome {attempts, 00, BRESP of the last attempt}, victim entry
+10     syndrome the six wait flags, tracker
+11     one error per report, no detail
+12     count 1 or 2 (one per bad ``s_rsp`` slot), no detail
+13     one report per cycle however many responses were surplus, no detail
+14     count 1 or 2 (a bad data message and a bad recall response in one
+       cycle), code 6 or 5, htid of the data message
+=====  ==========================================================================
+
+The line buffer is read by the CompData sender, which has no line address
+in reach without another 64-to-1 mux of 42 bits, so a line buffer record
+carries the tracker only. The attempts field saturates at 15.
+
 Injection controls reach every slice from the register block. ``inj_arm``
 of a slice is high while INJ_CTRL ARM is set, the slice is selected and it
 has not yet made its single injection. Each target instantiates
 ``cvh_inject``, which counts the target's writes, picks the position and
-returns the flip to apply to the codeword being written.
+returns the flip to apply to the codeword being written. The line buffer
+and the victim data are armed when TARGET is 1 and 2, and the slice's
+``inj_done`` is the OR of their done pulses.

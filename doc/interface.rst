@@ -230,7 +230,8 @@ Port                     Dir    Width  Description
 ``m_axi_rready``         out    1
 ``m_axi_rid``            in     7
 ``m_axi_rdata``          in     256
-``m_axi_rresp``          in     2      SLVERR marks the beat poisoned
+``m_axi_rresp``          in     2      SLVERR or DECERR on the last attempt
+                                       marks the beat poisoned
 ``m_axi_rlast``          in     1
 =======================  =====  =====  ====================================
 
@@ -1047,9 +1048,11 @@ is set is then delivered with both beats poisoned, and only reset clears the
 flag. A failed write therefore does not keep its victim entry, and no request
 waits on a memory that keeps failing.
 
-Memory retries and the failed-line table are not built in this release. Until
-they are, a read that returns SLVERR or DECERR is delivered poisoned without a
-retry, and a write that fails frees its victim entry and is lost.
+The record of a memory error gives in SYNDROME bits 7:4 the attempts made,
+saturating at 15, and in bits 1:0 the response of the last attempt: for a
+read the worse of its two beats (DECERR over SLVERR over OKAY), for a write
+its BRESP. A read or write that succeeds after a retry is recorded as
+MEM_RECOVERED with response OKAY.
 
 Poison
 ------
@@ -1078,6 +1081,11 @@ age reaches ``TIMEOUT.LIMIT`` while ``TIMEOUT_EN`` is set, a TIMEOUT error is
 recorded and ``irq_timeout`` is raised, once per allocation. The transaction
 is not aborted, because a response arriving after an abort would land on the
 next transaction of that tracker.
+
+The age is kept in whole ticks of a free-running counter, so a timeout is
+recorded between (LIMIT - 1) x 256 + 1 and LIMIT x 256 + 67 cycles after
+allocation. The record gives the tracker in HTID and the wait flags of the
+unit table in SYNDROME, and its line address is zero.
 
 Protocol errors
 ---------------
@@ -1321,11 +1329,13 @@ a slice register with at most 4. While ``rst_n`` is low ``pready`` is low and
 no register changes. An access to the window of a slice that is initializing
 is held with ``pready`` low until its initialization ends.
 
-In this release the records carry the class, the unit and, for a timeout,
-the tracker. The syndrome, way, beat and line address are recorded as zero,
-except that a snoop-filter record carries its set in the line address. The
-control fields (scrubber, memory retries, timeout, injection) are stored and
-read back but drive no unit yet.
+A line buffer record gives the tracker in HTID and a line address of zero. A
+victim data record gives the victim entry and its line. In this release a
+snoop-filter record carries only its set in the line address, and the
+protocol error records of the ingress and the response intake carry neither
+code nor HTID. The scrubber and injection into the snoop filter are not
+built, so SCRUB_EN, SCRUB_RATE and TARGET 0 are stored and read back but
+drive nothing.
 
 Performance targets
 ===================

@@ -739,5 +739,5 @@ const TestCase* find_test(const std::string& name) {
   static std::vector<TestCase> tests = build_tests();
   for (const TestCase& test : tests)
     if (name == test.name) return &test;
-  return nullptr;
+  return find_dpath_test(name);
 }

@@ -23,3 +23,4 @@ struct TestCase {
 };
 
 const TestCase* find_test(const std::string& name);
+const TestCase* find_dpath_test(const std::string& name);

@@ -34,7 +34,12 @@ module cvh_mem_chk #(
     input logic                     m_axi_rvalid,
     input logic                     m_axi_rready,
     input logic [`CVH_AXI_ID_W-1:0] m_axi_rid,
-    input logic                     m_axi_rlast
+    input logic                     m_axi_rlast,
+    input logic                     rd_done_valid,
+    input logic                     wr_done_valid,
+    input logic                     wr_done_retry,
+    input logic                     status_poison_all,
+    input logic [              3:0] status_flt_used
 );
 
   default clocking cb @(posedge clk);
@@ -152,6 +157,44 @@ module cvh_mem_chk #(
   assert property (m_axi_wvalid && m_axi_wready && !w_in_burst |-> !m_axi_wlast)
   else $error("%m: one-beat W burst");
 
+  // --------------------------------------------------------------------------
+  // Failed-line table and poison flag
+  // --------------------------------------------------------------------------
+  a_flt_bound :
+  assert property (status_flt_used <= 4'd8)
+  else $error("%m: %0d lines in the failed-line table", status_flt_used);
+
+  a_poison_sticky :
+  assert property ($past(status_poison_all) |-> status_poison_all)
+  else $error("%m: slice poison flag cleared without reset");
+
+  a_poison_after_full :
+  assert property ($rose(status_poison_all) |-> status_flt_used == 4'd8)
+  else $error("%m: poison flag set with room in the failed-line table");
+
+  a_retry_is_done :
+  assert property (wr_done_retry |-> wr_done_valid)
+  else $error("%m: write retry without a response");
+
+  // Every read that completes had an AR, and a retry never reports done early
+  int reads_done;
+  int reads_issued;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reads_done   <= 0;
+      reads_issued <= 0;
+    end else begin
+      reads_done   <= reads_done + int'(rd_done_valid);
+      reads_issued <= reads_issued + int'(m_axi_rvalid && m_axi_rready && m_axi_rlast &&
+                                          !m_axi_rid[`CVH_AXI_ID_W-1]);
+    end
+  end
+
+  a_done_after_last :
+  assert property (reads_done <= reads_issued)
+  else $error("%m: %0d reads done after %0d last beats", reads_done, reads_issued);
+
 endmodule
 
 bind cvh_mem cvh_mem_chk #(
@@ -184,5 +227,10 @@ bind cvh_mem cvh_mem_chk #(
     .m_axi_rvalid (m_axi_rvalid),
     .m_axi_rready (m_axi_rready),
     .m_axi_rid    (m_axi_rid),
-    .m_axi_rlast  (m_axi_rlast)
+    .m_axi_rlast  (m_axi_rlast),
+    .rd_done_valid(rd_done_valid),
+    .wr_done_valid(wr_done_valid),
+    .wr_done_retry(wr_done_retry),
+    .status_poison_all(status_poison_all),
+    .status_flt_used(status_flt_used)
 );

@@ -166,7 +166,7 @@ module cvh_slice #(
   wire                                 err_vd_uncorr_valid;
   wire                                 err_ingress_proto_valid;
   wire                                 err_tracker_proto_valid;
-  wire                                 err_snoop_proto_valid;
+  wire [                          1:0] err_snoop_proto_count;
   wire [                          1:0] err_victim_proto_count;
   wire [                          3:0] err_victim_proto_code;
   wire [              `CVH_HTID_W-1:0] err_victim_proto_htid;
@@ -608,7 +608,7 @@ module cvh_slice #(
       .rsp_trk           (rsp_trk),
       .vic_rsp_valid     (vic_rsp_valid),
       .vic_rsp_vic       (vic_rsp_vic),
-      .proto_err_valid   (err_snoop_proto_valid)
+      .proto_err_count   (err_snoop_proto_count)
   );
 
   // ==========================================================================
@@ -965,7 +965,9 @@ module cvh_slice #(
     reports[`CVH_ERR_SLOT_INGRESS*`CVH_ERR_REP_W+:`CVH_ERR_REP_W] =
         unit_report(err_ingress_proto_valid, `CVH_ERR_CLASS_PROTO, `CVH_ERR_UNIT_INGRESS, 1'b0, 7'd0);
     reports[`CVH_ERR_SLOT_RSP_SNOOP*`CVH_ERR_REP_W+:`CVH_ERR_REP_W] =
-        unit_report(err_snoop_proto_valid, `CVH_ERR_CLASS_PROTO, `CVH_ERR_UNIT_RSP_INTAKE, 1'b0, 7'd0);
+        unit_report(err_snoop_proto_count != 2'd0, `CVH_ERR_CLASS_PROTO, `CVH_ERR_UNIT_RSP_INTAKE, 1'b0, 7'd0);
+    reports[`CVH_ERR_SLOT_RSP_SNOOP*`CVH_ERR_REP_W+`CVH_ERR_REP_COUNT_LSB+:`CVH_ERR_REP_COUNT_W] =
+        {2'b00, err_snoop_proto_count};
     reports[`CVH_ERR_SLOT_RSP_TRK*`CVH_ERR_REP_W+:`CVH_ERR_REP_W] =
         unit_report(err_tracker_proto_valid, `CVH_ERR_CLASS_PROTO, `CVH_ERR_UNIT_RSP_INTAKE, 1'b0, 7'd0);
     reports[`CVH_ERR_SLOT_DAT*`CVH_ERR_REP_W+:`CVH_ERR_REP_W] =

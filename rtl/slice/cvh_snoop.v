@@ -62,7 +62,7 @@ module cvh_snoop #(
     output wire [`CVH_RSP_SLOTS*`CVH_TRK_W-1:0] rsp_trk,
     output wire [           `CVH_RSP_SLOTS-1:0] vic_rsp_valid,
     output wire [`CVH_RSP_SLOTS*`CVH_VIC_W-1:0] vic_rsp_vic,
-    output wire                                 proto_err_valid
+    output wire [                          1:0] proto_err_count
 );
 
   localparam TRK_W = `CVH_TRK_W;
@@ -254,7 +254,7 @@ module cvh_snoop #(
   reg     [        SLOTS-1:0] ack_valid_next;
   reg     [  SLOTS*TRK_W-1:0] rsp_trk_next;
   reg     [        SLOTS-1:0] vic_rsp_valid_next;
-  reg                         proto_err_next;
+  reg     [              1:0] proto_err_next;
 
   reg     [  `CVH_HTID_W-1:0] slot_htid;
   reg     [`CVH_RSP_OP_W-1:0] slot_opcode;
@@ -268,7 +268,7 @@ module cvh_snoop #(
     ack_valid_next = {SLOTS{1'b0}};
     rsp_trk_next = {(SLOTS * TRK_W) {1'b0}};
     vic_rsp_valid_next = {SLOTS{1'b0}};
-    proto_err_next = 1'b0;
+    proto_err_next = 2'd0;
     for (j = 0; j < SLOTS; j = j + 1) begin
       slot_htid = s_rsp_htid[j*`CVH_HTID_W+:`CVH_HTID_W];
       slot_opcode = s_rsp_opcode[j*`CVH_RSP_OP_W+:`CVH_RSP_OP_W];
@@ -284,7 +284,7 @@ module cvh_snoop #(
             rsp_valid_next[j] = 1'b1;
             rsp_fwded_next[j] = 1'b1;
           end
-          default:           proto_err_next = 1'b1;
+          default:           proto_err_next = proto_err_next + 2'd1;
         endcase
       end
 
@@ -295,9 +295,9 @@ module cvh_snoop #(
           `CVH_RSP_SNP_RESP: vic_rsp_valid_next[j] = 1'b1;
           `CVH_RSP_SNP_FWDED: begin
             vic_rsp_valid_next[j] = 1'b1;
-            proto_err_next        = 1'b1;
+            proto_err_next        = proto_err_next + 2'd1;
           end
-          default:           proto_err_next = 1'b1;
+          default:           proto_err_next = proto_err_next + 2'd1;
         endcase
       end
     end
@@ -308,7 +308,7 @@ module cvh_snoop #(
   reg [      SLOTS-1:0] ack_valid_reg;
   reg [SLOTS*TRK_W-1:0] rsp_trk_reg;
   reg [      SLOTS-1:0] vic_rsp_valid_reg;
-  reg                   proto_err_reg;
+  reg [            1:0] proto_err_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -317,7 +317,7 @@ module cvh_snoop #(
       ack_valid_reg <= {SLOTS{1'b0}};
       rsp_trk_reg <= {(SLOTS * TRK_W) {1'b0}};
       vic_rsp_valid_reg <= {SLOTS{1'b0}};
-      proto_err_reg <= 1'b0;
+      proto_err_reg <= 2'd0;
     end else begin
       rsp_valid_reg <= rsp_valid_next;
       rsp_fwded_reg <= rsp_fwded_next;
@@ -334,6 +334,6 @@ module cvh_snoop #(
   assign rsp_trk         = rsp_trk_reg;
   assign vic_rsp_valid   = vic_rsp_valid_reg;
   assign vic_rsp_vic     = rsp_trk_reg;
-  assign proto_err_valid = proto_err_reg;
+  assign proto_err_count = proto_err_reg;
 
 endmodule
