@@ -22,13 +22,14 @@ VFLAGS    := --binary --timing --assert --x-assign unique --x-initial unique \
              -y $(ROOT)/rtl/common -y $(ROOT)/rtl/slice +libext+.v \
              --build-jobs $(JOBS) -CFLAGS $(COPT) -o sim
 
-.PHONY: all sf sf_full tracker clean
+.PHONY: all sf sf_full tracker mem clean
 
-all: sf sf_full tracker
+all: sf sf_full tracker mem
 
 sf: $(BUILD)/sf/sim
 sf_full: $(BUILD)/sf_full/sim
 tracker: $(BUILD)/tracker/sim
+mem: $(BUILD)/mem/sim
 
 $(BUILD)/sf/sim: tb_sf.sv cvh_ram_upset.sv $(SF_RTL) $(SF_CHK) $(COMMON)
 	@rm -f $@
@@ -50,6 +51,15 @@ $(BUILD)/tracker/sim: tb_tracker.sv $(TRK_RTL) $(TRK_CHK) $(COMMON)
 	@test -f $(ROOT)/rtl/slice/cvh_tracker.v || { echo "missing rtl/slice/cvh_tracker.v"; exit 1; }
 	$(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/tracker --top-module tb_tracker \
 	  tb_tracker.sv $(TRK_CHK)
+
+MEM_RTL   := $(ROOT)/rtl/slice/cvh_mem.v $(ROOT)/rtl/slice/cvh_mem_flt.v
+MEM_CHK   := $(ROOT)/rtl/chk/cvh_mem_chk.sv $(ROOT)/rtl/chk/cvh_fifo_chk.sv
+
+$(BUILD)/mem/sim: tb_mem.sv $(MEM_RTL) $(MEM_CHK) $(COMMON)
+	@rm -f $@
+	@mkdir -p $(dir $@)
+	$(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/mem --top-module tb_mem \
+	  tb_mem.sv $(MEM_CHK)
 
 clean:
 	rm -rf $(BUILD)

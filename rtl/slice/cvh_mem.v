@@ -802,6 +802,6 @@ module cvh_mem #(
   assign wr_done_valid = b2_valid_reg;
   assign wr_done_vic   = b2_vic_reg;
   assign wr_done_resp  = b2_resp_reg;
-  assign wr_done_retry = b2_retry_reg;
+  assign wr_done_retry = b2_valid_reg && b2_retry_reg;
 
 endmodule

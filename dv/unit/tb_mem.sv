@@ -1,0 +1,422 @@
+// ============================================================================
+// tb_mem.sv
+// Unit testbench of memory retries and the failed-line table
+// ============================================================================
+`include "cvh_defs.vh"
+`include "cvh_regs.vh"
+
+module tb_mem;
+
+  localparam TRACKERS = 4;
+  localparam VICTIMS = 4;
+  localparam LA_W = `CVH_LA_W;
+  localparam REP_W = `CVH_ERR_REP_W;
+  localparam [1:0] OKAY = 2'b00;
+  localparam [1:0] SLVERR = 2'b10;
+  localparam [1:0] DECERR = 2'b11;
+
+  // Expected codes, from the specification
+  localparam C_MEM_RECOVERED = 4;
+  localparam C_MEM_RD_FAIL = 5;
+  localparam C_MEM_WR_FAIL = 6;
+  localparam C_FLT_FULL = 7;
+  localparam U_MEM_READ = 4;
+  localparam U_MEM_WRITE = 5;
+
+  // ==========================================================================
+  // Design under test
+  // ==========================================================================
+
+  logic clk = 1'b0;
+  logic rst_n;
+  logic [3:0] mem_retry;
+  logic [TRACKERS-1:0] trk_rd_req;
+  logic [TRACKERS*LA_W-1:0] trk_la;
+  wire rd_issue_valid;
+  wire [`CVH_TRK_W-1:0] rd_issue_trk;
+  wire rd_done_valid;
+  wire [`CVH_TRK_W-1:0] rd_done_trk;
+  wire [LA_W-1:0] hold_la;
+  wire lb_wr_valid;
+  wire [`CVH_TRK_W:0] lb_wr_row;
+  wire [`CVH_DATA_W-1:0] lb_wr_data;
+  wire lb_wr_poison;
+  logic [VICTIMS-1:0] vic_wr_req;
+  logic [VICTIMS*LA_W-1:0] vic_la;
+  wire wr_issue_valid;
+  wire [`CVH_VIC_W-1:0] wr_issue_vic;
+  wire wr_done_valid;
+  wire [`CVH_VIC_W-1:0] wr_done_vic;
+  wire [1:0] wr_done_resp;
+  wire wr_done_retry;
+  wire vd_rd_valid;
+  wire [`CVH_VIC_W:0] vd_rd_row;
+  logic [2:0] vd_pipe;
+  wire [LA_W-1:0] vd_rd_la;
+  wire [REP_W-1:0] rd_err_report;
+  wire [REP_W-1:0] wr_err_report;
+  wire status_poison_all;
+  wire [3:0] status_flt_used;
+  wire awvalid, wvalid, bready, arvalid, rready, wlast, wuser;
+  wire [6:0] awid, arid;
+  wire [47:0] awaddr, araddr;
+  wire [7:0] awlen, arlen;
+  wire [2:0] awsize, arsize;
+  wire [1:0] awburst, arburst;
+  wire [255:0] wdata;
+  wire [31:0] wstrb;
+  logic bvalid;
+  logic [6:0] bid;
+  logic [1:0] bresp;
+  logic rvalid;
+  logic [6:0] rid;
+  logic [255:0] rdata;
+  logic [1:0] rresp;
+  logic rlast;
+
+  always #5 clk = ~clk;
+
+  cvh_mem #(
+      .MEM_READS(4),
+      .TRACKERS (TRACKERS),
+      .VICTIMS  (VICTIMS)
+  ) dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .init_done        (1'b1),
+      .ctrl_mem_retry   (mem_retry),
+      .trk_rd_req       (trk_rd_req),
+      .trk_la           (trk_la),
+      .rd_issue_valid   (rd_issue_valid),
+      .rd_issue_trk     (rd_issue_trk),
+      .rd_done_valid    (rd_done_valid),
+      .rd_done_trk      (rd_done_trk),
+      .hold_la          (hold_la),
+      .hold_hit         (1'b0),
+      .lb_wr_valid      (lb_wr_valid),
+      .lb_wr_row        (lb_wr_row),
+      .lb_wr_data       (lb_wr_data),
+      .lb_wr_poison     (lb_wr_poison),
+      .vic_wr_req       (vic_wr_req),
+      .vic_la           (vic_la),
+      .wr_issue_valid   (wr_issue_valid),
+      .wr_issue_vic     (wr_issue_vic),
+      .wr_done_valid    (wr_done_valid),
+      .wr_done_vic      (wr_done_vic),
+      .wr_done_resp     (wr_done_resp),
+      .wr_done_retry    (wr_done_retry),
+      .vd_rd_valid      (vd_rd_valid),
+      .vd_rd_row        (vd_rd_row),
+      .vd_rd_data_valid (vd_pipe[1]),
+      .vd_rd_data       ('0),
+      .vd_rd_poison     (1'b0),
+      .vd_rd_la         (vd_rd_la),
+      .rd_err_report    (rd_err_report),
+      .wr_err_report    (wr_err_report),
+      .status_poison_all(status_poison_all),
+      .status_flt_used  (status_flt_used),
+      .m_axi_awvalid    (awvalid),
+      .m_axi_awready    (1'b1),
+      .m_axi_awid       (awid),
+      .m_axi_awaddr     (awaddr),
+      .m_axi_awlen      (awlen),
+      .m_axi_awsize     (awsize),
+      .m_axi_awburst    (awburst),
+      .m_axi_wvalid     (wvalid),
+      .m_axi_wready     (1'b1),
+      .m_axi_wdata      (wdata),
+      .m_axi_wstrb      (wstrb),
+      .m_axi_wlast      (wlast),
+      .m_axi_wuser      (wuser),
+      .m_axi_bvalid     (bvalid),
+      .m_axi_bready     (bready),
+      .m_axi_bid        (bid),
+      .m_axi_bresp      (bresp),
+      .m_axi_arvalid    (arvalid),
+      .m_axi_arready    (1'b1),
+      .m_axi_arid       (arid),
+      .m_axi_araddr     (araddr),
+      .m_axi_arlen      (arlen),
+      .m_axi_arsize     (arsize),
+      .m_axi_arburst    (arburst),
+      .m_axi_rvalid     (rvalid),
+      .m_axi_rready     (rready),
+      .m_axi_rid        (rid),
+      .m_axi_rdata      (rdata),
+      .m_axi_rresp      (rresp),
+      .m_axi_rlast      (rlast)
+  );
+
+  // Victim data comes back two cycles after the row read
+  always_ff @(posedge clk) begin
+    if (!rst_n) vd_pipe <= '0;
+    else vd_pipe <= {vd_pipe[1:0], vd_rd_valid};
+  end
+
+  // ==========================================================================
+  // Bookkeeping
+  // ==========================================================================
+
+  int errors;
+  int ar_count;
+  int aw_count;
+  int done_count;
+  int retry_count;
+  int issue_count;
+  logic [1:0] poison_seen;
+  logic [REP_W-1:0] last_report;
+  int reports;
+
+  function automatic void check(input bit ok, input string text);
+    if (!ok) begin
+      errors++;
+      $display("ERROR %s", text);
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (arvalid) ar_count <= ar_count + 1;
+    if (awvalid) aw_count <= aw_count + 1;
+    if (rd_done_valid) done_count <= done_count + 1;
+    if (rd_issue_valid) issue_count <= issue_count + 1;
+    if (wr_done_valid && wr_done_retry) retry_count <= retry_count + 1;
+    if (lb_wr_valid) poison_seen[lb_wr_row[0]] <= lb_wr_poison;
+    if (rd_err_report[0] || wr_err_report[0]) begin
+      last_report <= rd_err_report[0] ? rd_err_report : wr_err_report;
+      reports     <= reports + 1;
+    end
+  end
+
+  task automatic clear_counts;
+    ar_count    = 0;
+    aw_count    = 0;
+    done_count  = 0;
+    retry_count = 0;
+    issue_count = 0;
+    reports     = 0;
+    last_report = '0;
+  endtask
+
+  function automatic logic [7:0] syndrome_of(input int attempts, input logic [1:0] resp);
+    return {4'(attempts), 2'b00, resp};
+  endfunction
+
+  task automatic check_report(input int class_code, input int unit, input int attempts,
+                              input logic [1:0] resp, input logic [6:0] htid,
+                              input logic [LA_W-1:0] la, input string what);
+    check(reports == 1, $sformatf("%s: %0d reports", what, reports));
+    check(last_report[`CVH_ERR_REP_CLASS] == 4'(class_code),
+          $sformatf("%s: class %0d, expected %0d", what, last_report[`CVH_ERR_REP_CLASS], class_code));
+    check(last_report[`CVH_ERR_REP_UNIT] == 4'(unit), $sformatf("%s: unit", what));
+    check(last_report[`CVH_ERR_REP_COUNT] == 4'd1, $sformatf("%s: count", what));
+    check(last_report[`CVH_ERR_REP_SYNDROME] == syndrome_of(attempts, resp),
+          $sformatf("%s: syndrome %h, expected %h", what, last_report[`CVH_ERR_REP_SYNDROME],
+                    syndrome_of(attempts, resp)));
+    check(last_report[`CVH_ERR_REP_HTID] == htid && last_report[`CVH_ERR_REP_HTID_VALID],
+          $sformatf("%s: htid %h", what, last_report[`CVH_ERR_REP_HTID]));
+    check(last_report[`CVH_ERR_REP_LA] == la,
+          $sformatf("%s: line %h, expected %h", what, last_report[`CVH_ERR_REP_LA], la));
+  endtask
+
+  // ==========================================================================
+  // Memory responses
+  // ==========================================================================
+
+  // One read of tracker t; beat responses per attempt are given by the test.
+  // Every AR is answered, and the read ends with rd_done or a silence.
+  task automatic read_line(input int t, input logic [LA_W-1:0] la, input logic [1:0] resp0[$],
+                           input logic [1:0] resp1[$]);
+    int attempt = 0;
+    int quiet = 0;
+    int first_ar = ar_count;
+    trk_la[t*LA_W+:LA_W] = la;
+    trk_rd_req[t] = 1'b1;
+    while (quiet < 40 && done_count == 0) begin
+      @(negedge clk);
+      if (issue_count != 0) trk_rd_req[t] = 1'b0;
+      if (ar_count - first_ar > attempt) begin
+        check(attempt < resp0.size(), $sformatf("AR %0d beyond the attempts expected", attempt + 1));
+        check(arid == 7'(t) && araddr == {la, 6'd0}, $sformatf("AR id %h addr %h", arid, araddr));
+        repeat (3) @(negedge clk);
+        rvalid = 1'b1;
+        rid    = 7'(t);
+        rresp  = resp0[attempt < resp0.size() ? attempt : 0];
+        rlast  = 1'b0;
+        rdata  = {8{32'(attempt)}};
+        @(negedge clk);
+        rresp = resp1[attempt < resp1.size() ? attempt : 0];
+        rlast = 1'b1;
+        @(negedge clk);
+        rvalid = 1'b0;
+        rlast  = 1'b0;
+        attempt++;
+        quiet = 0;
+      end else begin
+        quiet++;
+      end
+    end
+    trk_rd_req[t] = 1'b0;
+    check(done_count == 1, $sformatf("read of tracker %0d: %0d done", t, done_count));
+    repeat (4) @(negedge clk);
+  endtask
+
+  // One write of entry v; BRESP per attempt given by the test
+  task automatic write_line(input int v, input logic [LA_W-1:0] la, input logic [1:0] resps[$]);
+    int attempt = 0;
+    int quiet = 0;
+    int first_aw = aw_count;
+    vic_la[v*LA_W+:LA_W] = la;
+    vic_wr_req[v] = 1'b1;
+    while (quiet < 40) begin
+      @(negedge clk);
+      if (aw_count - first_aw > attempt) begin
+        check(attempt < resps.size(), $sformatf("AW %0d beyond the attempts expected", attempt + 1));
+        check(awid == {1'b1, 6'(v)} && awaddr == {la, 6'd0}, $sformatf("AW id %h addr %h", awid, awaddr));
+        repeat (8) @(negedge clk);
+        bvalid = 1'b1;
+        bid    = {1'b1, 6'(v)};
+        bresp  = resps[attempt < resps.size() ? attempt : 0];
+        @(negedge clk);
+        bvalid = 1'b0;
+        attempt++;
+        quiet = 0;
+      end else begin
+        quiet++;
+      end
+    end
+    check(!vic_wr_req[v], $sformatf("write of entry %0d still requesting", v));
+    vic_wr_req[v] = 1'b0;
+  endtask
+
+  // The victim keeps its request up until a completion without retry
+  always @(posedge clk) begin
+    if (wr_done_valid && !wr_done_retry) vic_wr_req[wr_done_vic] <= 1'b0;
+  end
+
+  // ==========================================================================
+  // Tests
+  // ==========================================================================
+
+  task automatic test_reads;
+    logic [LA_W-1:0] la = 42'h123_4567_89AB;
+
+    // SLVERR once, cleared by the retry
+    mem_retry = 4'd1;
+    clear_counts();
+    read_line(1, la, '{SLVERR, OKAY}, '{OKAY, OKAY});
+    check(ar_count == 2 && issue_count == 1 && done_count == 1,
+          $sformatf("recovered read: %0d ARs, %0d issues, %0d done", ar_count, issue_count, done_count));
+    check(poison_seen == 2'b00, "recovered read delivered poisoned");
+    check_report(C_MEM_RECOVERED, U_MEM_READ, 2, OKAY, 7'h01, la, "recovered read");
+
+    // SLVERR on every attempt
+    clear_counts();
+    read_line(2, la + 1, '{OKAY, OKAY}, '{SLVERR, SLVERR});
+    check(ar_count == 2 && done_count == 1, $sformatf("failed read: %0d ARs", ar_count));
+    check(poison_seen == 2'b10, $sformatf("failed read poison %b, expected beat 1 only", poison_seen));
+    check_report(C_MEM_RD_FAIL, U_MEM_READ, 2, SLVERR, 7'h02, la + 1, "failed read");
+
+    // DECERR is not retried
+    clear_counts();
+    read_line(3, la + 2, '{DECERR}, '{OKAY});
+    check(ar_count == 1 && done_count == 1, $sformatf("DECERR read: %0d ARs", ar_count));
+    check(poison_seen == 2'b01, "DECERR read poison");
+    check_report(C_MEM_RD_FAIL, U_MEM_READ, 1, DECERR, 7'h03, la + 2, "DECERR read");
+
+    // Three retries, the third clears it
+    mem_retry = 4'd3;
+    clear_counts();
+    read_line(0, la + 3, '{SLVERR, OKAY, SLVERR, OKAY}, '{OKAY, SLVERR, OKAY, OKAY});
+    check(ar_count == 4 && done_count == 1, $sformatf("three retries: %0d ARs", ar_count));
+    check_report(C_MEM_RECOVERED, U_MEM_READ, 4, OKAY, 7'h00, la + 3, "three retries");
+
+    // No retry at all
+    mem_retry = 4'd0;
+    clear_counts();
+    read_line(0, la + 4, '{SLVERR}, '{OKAY});
+    check(ar_count == 1 && done_count == 1, $sformatf("no retries: %0d ARs", ar_count));
+    check_report(C_MEM_RD_FAIL, U_MEM_READ, 1, SLVERR, 7'h00, la + 4, "no retries");
+
+    // A clean read reports nothing
+    clear_counts();
+    read_line(1, la + 5, '{OKAY}, '{OKAY});
+    check(reports == 0 && poison_seen == 2'b00, "clean read");
+  endtask
+
+  task automatic test_writes;
+    logic [LA_W-1:0] base = 42'h0AB_CDEF_0000;
+
+    // A write that fails after its retry enters the table
+    mem_retry = 4'd1;
+    clear_counts();
+    write_line(2, base, '{SLVERR, SLVERR});
+    check(aw_count == 2 && retry_count == 1, $sformatf("failed write: %0d AWs, %0d retries", aw_count, retry_count));
+    check(status_flt_used == 4'd1 && !status_poison_all, "table after one failed write");
+    check_report(C_MEM_WR_FAIL, U_MEM_WRITE, 2, SLVERR, 7'h42, base, "failed write");
+
+    // A read of the line is poisoned on both beats although memory answers OKAY
+    clear_counts();
+    read_line(1, base, '{OKAY}, '{OKAY});
+    check(poison_seen == 2'b11, $sformatf("read of a failed line poison %b", poison_seen));
+    check(reports == 0, "read of a failed line reported");
+
+    // A retry that succeeds is recovered and removes nothing else
+    clear_counts();
+    write_line(1, base + 1, '{DECERR, OKAY});
+    check(aw_count == 2, "recovered write AWs");
+    check_report(C_MEM_RECOVERED, U_MEM_WRITE, 2, OKAY, 7'h41, base + 1, "recovered write");
+    check(status_flt_used == 4'd1, "table after a recovered write");
+
+    // An OKAY write of the failed line removes it
+    clear_counts();
+    write_line(3, base, '{OKAY});
+    check(status_flt_used == 4'd0 && reports == 0, "table after the line is written");
+    read_line(2, base, '{OKAY}, '{OKAY});
+    check(poison_seen == 2'b00, "read after the line was written again");
+
+    // Nine failed lines: eight fill the table, the ninth sets the poison flag
+    mem_retry = 4'd0;
+    for (int i = 0; i < 9; i++) begin
+      clear_counts();
+      write_line(i % VICTIMS, base + 42'(16 + i), '{SLVERR});
+      check_report(i < 8 ? C_MEM_WR_FAIL : C_FLT_FULL, U_MEM_WRITE, 1, SLVERR, {1'b1, 6'(i % VICTIMS)},
+                   base + 42'(16 + i), $sformatf("failed write %0d", i));
+    end
+    check(status_flt_used == 4'd8 && status_poison_all, "table full and poison flag set");
+
+    // Every read is poisoned from then on
+    clear_counts();
+    read_line(3, base + 42'h1000, '{OKAY}, '{OKAY});
+    check(poison_seen == 2'b11, "read after the poison flag");
+  endtask
+
+  initial begin
+    string only;
+    rst_n      = 1'b0;
+    mem_retry  = 4'd1;
+    trk_rd_req = '0;
+    trk_la     = '0;
+    vic_wr_req = '0;
+    vic_la     = '0;
+    bvalid     = 1'b0;
+    bid        = '0;
+    bresp      = '0;
+    rvalid     = 1'b0;
+    rid        = '0;
+    rdata      = '0;
+    rresp      = '0;
+    rlast      = 1'b0;
+    errors     = 0;
+    clear_counts();
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (4) @(negedge clk);
+    if (!$value$plusargs("test=%s", only)) only = "mem_errors";
+    test_reads();
+    test_writes();
+    if (errors == 0) $display("PASS %s seed=1", only);
+    else $display("FAIL %s seed=1 (%0d errors)", only, errors);
+    $finish;
+  end
+
+endmodule
