@@ -382,6 +382,15 @@ table in the cycle of the hold check. Reads of a line in the table have both
 beats poisoned, and while ``poison_all`` is set every R beat is poisoned.
 ``status_poison_all`` and ``status_flt_used`` feed SLICE_STATUS.
 
+The unit testbench ``tb_mem`` (``make test``, test ``mem_errors``) runs
+``cvh_mem`` alone against directed read and write responses: a retry that
+clears, SLVERR past the retries, DECERR, three retries and none, a failed
+write entering the table, a poisoned read of that line, its removal by an
+OKAY write, and the ninth failed line setting the poison flag. The top-level
+tests ``mem_read_retry`` and ``mem_read_retry_random`` check that reads
+failing once arrive clean, early-granted ones included. Write retries and
+the table are not yet tested at the top level.
+
 Tracker timeouts
 ================
 
