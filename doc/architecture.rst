@@ -92,8 +92,30 @@ slice total        217,105   33,246
 =================  ========  =======
 
 These figures were taken before the memory retries, the failed-line table,
-the error detail and the timer register file were added, and have not been
-measured again.
+the error detail and the timer register file were added. The same script
+(``syn/run_synth.sh`` at 256 sets, as ``make synth`` runs it) was run on the
+release before those changes and after them, with the results in the
+following table. Its counts differ from the table above, which came from an
+earlier version of the script.
+
+=================  ==================  ==================
+Unit               Cells (flops)       Cells (flops)
+                   before              after
+=================  ==================  ==================
+``cvh_mem``        13,710 (735)        25,192 (1,320)
+``cvh_databuf``    6,458 (190)         8,817 (231)
+``cvh_victim``     58,028 (2,590)      58,413 (2,590)
+``cvh_dsend``      9,609 (574)         9,609 (574)
+``cvh_tracker``    81,075 (4,050)      78,136 (3,840)
+slice total        283,317 (13,400)    294,386 (13,800)
+worst slack        +461 ps             +607 ps
+=================  ==================  ==================
+
+The timer's register file saves about 2,900 cells in the tracker. The memory
+port grows by the per-entry attempt counters with their incrementers, the
+table compares and the report registers, and the data buffer by its two
+injection units and the error detail. No area was recovered from the units
+named in the table above.
 
 A slice is about three times the estimate of 70,000 cells made before design, so layout must run unit by
 unit or at sizes reduced further than 256 sets.
