@@ -24,3 +24,4 @@ struct TestCase {
 
 const TestCase* find_test(const std::string& name);
 void add_perf_tests(std::vector<TestCase>& tests);
+const TestCase* find_dpath_test(const std::string& name);

@@ -3,13 +3,14 @@
 // Transaction trackers with hazard chain and release
 // ============================================================================
 `include "cvh_defs.vh"
+`include "cvh_regs.vh"
 
 module cvh_tracker #(
-    parameter TRACKERS       = 64,
-    parameter VICTIMS        = 64,
-    parameter SF_SETS        = 8192,
-    parameter TIMEOUT_CYCLES = 65536,
-    parameter ACKS           = 16
+    parameter TRACKERS          = 64,
+    parameter VICTIMS           = 64,
+    parameter SF_SETS           = 8192,
+    parameter TIMEOUT_TICK_LOG2 = 8,
+    parameter ACKS              = 16
 ) (
     input wire clk,
     input wire rst_n,
@@ -116,9 +117,14 @@ module cvh_tracker #(
     input  wire [TRACKERS-1:0] trk_home_hold,
     output wire [TRACKERS-1:0] trk_rsp_done,
 
+    // Timeouts
+    input  wire                             timeout_en,
+    input  wire [`CVH_TIMEOUT_LIMIT_W-1:0]  timeout_limit,
+    output wire                             timeout_valid,
+    output wire [          `CVH_TRK_W-1:0]  timeout_trk,
+    output wire [                     5:0]  timeout_wait,
+
     // Errors
-    output wire                  timeout_valid,
-    output wire [`CVH_TRK_W-1:0] timeout_trk,
     output wire                  proto_err_valid
 );
 
@@ -527,6 +533,7 @@ module cvh_tracker #(
   wire [TRACKERS-1:0] flow_msg_req;
   wire [   SLOTS-1:0] ack_taken;
   wire [   SLOTS-1:0] ack_to_flow = ack_valid & ~ack_taken;
+  wire [TRACKERS*6-1:0] flow_wait_flags;
   wire                res_wait = res_wait_way || res_wait_free || res_wait_recall;
 
   cvh_tracker_flow #(
@@ -587,6 +594,7 @@ module cvh_tracker #(
       .trk_msg_op      (trk_msg_op),
       .done            (done),
       .ack_only        (ack_only),
+      .wait_flags      (flow_wait_flags),
       .proto_err_valid (proto_err_valid)
   );
 
@@ -698,17 +706,35 @@ module cvh_tracker #(
   // Timeouts
   // ==========================================================================
 
+  // The timer watches live trackers only. An entry released into the CompAck
+  // table has ended its allocation, and the next allocation restarts the age,
+  // so a late CompAck is never charged to the following transaction. A live
+  // transaction held back by the previous CompAck reports it as its wait.
+  reg [TRACKERS*6-1:0] wait_flags;
+
+  always @* begin : p_wait_flags
+    integer t;
+    wait_flags = flow_wait_flags;
+    for (t = 0; t < TRACKERS; t = t + 1) begin
+      wait_flags[t*6+5] = flow_wait_flags[t*6+5] || trk_acking[t];
+    end
+  end
+
   cvh_tracker_timer #(
-      .TRACKERS      (TRACKERS),
-      .TIMEOUT_CYCLES(TIMEOUT_CYCLES)
+      .TRACKERS (TRACKERS),
+      .TICK_LOG2(TIMEOUT_TICK_LOG2)
   ) u_timer (
       .clk          (clk),
       .rst_n        (rst_n),
+      .timeout_en   (timeout_en),
+      .timeout_limit(timeout_limit),
       .alloc_valid  (alloc_valid),
       .alloc_trk    (alloc_trk),
       .live         (live),
+      .wait_flags   (wait_flags),
       .timeout_valid(timeout_valid),
-      .timeout_trk  (timeout_trk)
+      .timeout_trk  (timeout_trk),
+      .timeout_wait (timeout_wait)
   );
 
 endmodule
