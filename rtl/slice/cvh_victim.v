@@ -145,6 +145,7 @@ module cvh_victim #(
   reg  [    FREE_W-1:0] free_count_reg;
   reg  [`CVH_VIC_W-1:0] free_first_idx;
   reg  [`CVH_VIC_W-1:0] free_last_idx;
+  reg  [    FREE_W-1:0] free_base;
 
   wire [   VICTIMS-1:0] offer_mask = {VICTIMS{free_valid_reg}} & (ONE << free_idx_reg);
   wire [   VICTIMS-1:0] rc_offer_mask = {VICTIMS{rc_offer_valid_reg}} & (ONE << rc_offer_idx_reg);
@@ -172,6 +173,12 @@ module cvh_victim #(
     end
   end
 
+  // The WriteDataGo offer loads only while more than four entries stay free,
+  // since an offer it cannot use would hide a kept entry from the recall.
+  wire [FREE_W-1:0] free_after_recall = free_base - {{(FREE_W - 1) {1'b0}}, res_recall_valid}
+                                        - {{(FREE_W - 1) {1'b0}}, recall_take};
+  wire free_open_next = vic_alloc_valid ? (free_after_recall > KEPT + 1'b1) : (free_after_recall > KEPT);
+
   wire wdg_load = !free_valid_reg || vic_alloc_valid;
   wire rc_load = !rc_offer_valid_reg || recall_take;
   wire one_free = (free_first_idx == free_last_idx);
@@ -189,7 +196,7 @@ module cvh_victim #(
       rc_pend_idx_reg    <= {`CVH_VIC_W{1'b0}};
     end else begin
       if (wdg_load) begin
-        free_valid_reg <= |free_vec && !(rc_load && one_free);
+        free_valid_reg <= |free_vec && free_open_next && !(rc_load && one_free);
         free_idx_reg   <= free_first_idx;
       end
       if (rc_load) begin
@@ -444,8 +451,6 @@ module cvh_victim #(
   // Free entries next cycle, not counting the pending recall entry. The count
   // is taken from registers only, and this cycle's allocations are subtracted
   // at the end, so that m_rsp_ready reaches only the last adder.
-  reg  [ FREE_W-1:0] free_base;
-
   always @* begin : b_free_count
     integer v;
     free_base = {FREE_W{1'b0}};
