@@ -47,16 +47,15 @@ module cvh_slice_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) s_req_valid |-> s_req_ready)
   else $error("s_req_valid while s_req_ready is low");
 
-  // Credit class of each request opcode
+  // Credit class of each request opcode. An unknown opcode spends a read
+  // credit, and the ingress returns it like any read.
   logic [CLASSES-1:0] req_class_hit;
   always_comb begin
     req_class_hit = '0;
     case (s_req_opcode)
-      `CVH_REQ_READ_SHARED, `CVH_REQ_READ_UNIQUE, `CVH_REQ_MAKE_UNIQUE:
-      req_class_hit[`CVH_CLASS_READ] = 1'b1;
       `CVH_REQ_WRITE_BACK, `CVH_REQ_EVICT: req_class_hit[`CVH_CLASS_WREVICT] = 1'b1;
       `CVH_REQ_ATOMIC: req_class_hit[`CVH_CLASS_ATOMIC] = 1'b1;
-      default: req_class_hit = '0;
+      default: req_class_hit[`CVH_CLASS_READ] = 1'b1;
     endcase
   end
 
