@@ -685,6 +685,7 @@ module cvh_slice #(
       .vic_la            (vic_la),
       .vic_snp_sent_valid(vic_snp_sent_valid),
       .vic_snp_sent_vic  (vic_snp_sent_vic),
+      .vic_recalling     (vic_recalling),
       .m_snp_valid       (m_snp_valid),
       .m_snp_ready       (m_snp_ready),
       .m_snp_opcode      (m_snp_opcode),

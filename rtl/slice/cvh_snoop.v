@@ -32,6 +32,7 @@ module cvh_snoop #(
     input  wire [ VICTIMS*`CVH_LA_W-1:0] vic_la,
     output wire                          vic_snp_sent_valid,
     output wire [        `CVH_VIC_W-1:0] vic_snp_sent_vic,
+    input  wire [           VICTIMS-1:0] vic_recalling,
 
     // Snoop channel
     output wire                     m_snp_valid,
@@ -266,6 +267,7 @@ module cvh_snoop #(
   reg     [`CVH_RSP_OP_W-1:0] slot_opcode;
   reg                         slot_take;
   reg                         slot_to_trk;
+  reg                         slot_vic_open;
 
   integer                     j;
   always @* begin
@@ -280,6 +282,7 @@ module cvh_snoop #(
       slot_opcode = s_rsp_opcode[j*`CVH_RSP_OP_W+:`CVH_RSP_OP_W];
       slot_take = rsp_accept && s_rsp_slot_valid[j];
       slot_to_trk = (slot_htid[`CVH_HTID_W-1] == `CVH_HTID_TRK);
+      slot_vic_open = vic_recalling[slot_htid[VIC_W-1:0]] && !vic_snp_req[slot_htid[VIC_W-1:0]];
       rsp_trk_next[j*TRK_W+:TRK_W] = slot_htid[TRK_W-1:0];
 
       if (slot_take && slot_to_trk) begin
@@ -295,12 +298,16 @@ module cvh_snoop #(
       end
 
       // Only SnpResp answers SnpRecall. A SnpRespFwded is still counted, so
-      // that the entry finishes.
+      // that the entry finishes. A response to an entry whose SnpRecall has
+      // not gone out is dropped here and never reaches the recall counts.
       if (slot_take && !slot_to_trk) begin
         case (slot_opcode)
-          `CVH_RSP_SNP_RESP: vic_rsp_valid_next[j] = 1'b1;
+          `CVH_RSP_SNP_RESP: begin
+            vic_rsp_valid_next[j] = slot_vic_open;
+            if (!slot_vic_open) proto_err_next = proto_err_next + 2'd1;
+          end
           `CVH_RSP_SNP_FWDED: begin
-            vic_rsp_valid_next[j] = 1'b1;
+            vic_rsp_valid_next[j] = slot_vic_open;
             proto_err_next        = proto_err_next + 2'd1;
           end
           default:           proto_err_next = proto_err_next + 2'd1;
