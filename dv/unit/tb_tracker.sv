@@ -201,7 +201,8 @@ module tb_tracker;
       .timeout_valid   (timeout_valid),
       .timeout_trk     (timeout_trk),
       .timeout_wait    (timeout_wait),
-      .proto_err_valid (proto_err_valid)
+      .proto_err_valid (proto_err_valid),
+      .proto_err_code  ()
   );
 
   // ==========================================================================

@@ -47,7 +47,8 @@ module cvh_ingress #(
     output wire [    `CVH_TXN_W-1:0] ing_msg_txn,
     output wire [  `CVH_CLASS_W-1:0] ing_msg_class,
 
-    output wire err_proto_valid,
+    output wire       err_proto_valid,
+    output wire [3:0] err_proto_code,
 
     // Atomic class head leaves its buffer
     output wire atomic_take,
@@ -150,6 +151,7 @@ module cvh_ingress #(
   reg  [CLASS_W-1:0] acc_class_reg;
   reg  [ENTRY_W-1:0] acc_entry_reg;
   reg                err_proto_reg;
+  reg  [        3:0] err_proto_code_reg;
 
   wire               req_take = s_req_valid && ready_reg;
   wire [   LA_W-1:0] req_la = s_req_addr[`CVH_PA_W-1:`CVH_LINE_OFS_W];
@@ -174,6 +176,11 @@ module cvh_ingress #(
     end
   end
 
+  // Code of the error record, misrouting first
+  always @(posedge clk) begin
+    err_proto_code_reg <= req_misrouted ? 4'd0 : !req_known ? 4'd1 : 4'd2;
+  end
+
   always @(posedge clk) begin
     if (req_take) begin
       acc_class_reg <= class_of(s_req_opcode);
@@ -183,6 +190,7 @@ module cvh_ingress #(
 
   assign s_req_ready     = ready_reg;
   assign err_proto_valid = err_proto_reg;
+  assign err_proto_code  = err_proto_code_reg;
 
   // ==========================================================================
   // Class buffers

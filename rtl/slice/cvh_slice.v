@@ -179,8 +179,11 @@ module cvh_slice #(
   wire                                 err_vd_corr_valid;
   wire                                 err_vd_uncorr_valid;
   wire                                 err_ingress_proto_valid;
+  wire [                          3:0] err_ingress_proto_code;
   wire                                 err_tracker_proto_valid;
+  wire [                          3:0] err_tracker_proto_code;
   wire [                          1:0] err_snoop_proto_count;
+  wire [                          3:0] err_snoop_proto_code;
   wire [                          1:0] err_victim_proto_count;
   wire [                          3:0] err_victim_proto_code;
   wire [              `CVH_HTID_W-1:0] err_victim_proto_htid;
@@ -468,6 +471,7 @@ module cvh_slice #(
       .ing_msg_txn    (ing_msg_txn),
       .ing_msg_class  (ing_msg_class),
       .err_proto_valid(err_ingress_proto_valid),
+      .err_proto_code (err_ingress_proto_code),
       .atomic_take    (atomic_take),
       .io_head_valid  (io_head_valid),
       .io_head_opcode (io_head_opcode),
@@ -578,7 +582,8 @@ module cvh_slice #(
       .timeout_valid   (err_timeout_valid),
       .timeout_trk     (err_timeout_trk),
       .timeout_wait    (err_timeout_wait),
-      .proto_err_valid (err_tracker_proto_valid)
+      .proto_err_valid (err_tracker_proto_valid),
+      .proto_err_code  (err_tracker_proto_code)
   );
 
   // ==========================================================================
@@ -707,7 +712,8 @@ module cvh_slice #(
       .rsp_trk           (rsp_trk),
       .vic_rsp_valid     (vic_rsp_valid),
       .vic_rsp_vic       (vic_rsp_vic),
-      .proto_err_count   (err_snoop_proto_count)
+      .proto_err_count   (err_snoop_proto_count),
+      .proto_err_code    (err_snoop_proto_code)
   );
 
   // ==========================================================================
@@ -1209,12 +1215,15 @@ module cvh_slice #(
     reports[`CVH_ERR_SLOT_TIMEOUT*`CVH_ERR_REP_W+REP_SYNDROME_LSB+:8] = {2'b00, err_timeout_wait};
     reports[`CVH_ERR_SLOT_INGRESS*`CVH_ERR_REP_W+:`CVH_ERR_REP_W] =
         unit_report(err_ingress_proto_valid, `CVH_ERR_CLASS_PROTO, `CVH_ERR_UNIT_INGRESS, 1'b0, 7'd0);
+    reports[`CVH_ERR_SLOT_INGRESS*`CVH_ERR_REP_W+REP_SYNDROME_LSB+:8] = {4'd0, err_ingress_proto_code};
     reports[`CVH_ERR_SLOT_RSP_SNOOP*`CVH_ERR_REP_W+:`CVH_ERR_REP_W] =
         unit_report(err_snoop_proto_count != 2'd0, `CVH_ERR_CLASS_PROTO, `CVH_ERR_UNIT_RSP_INTAKE, 1'b0, 7'd0);
     reports[`CVH_ERR_SLOT_RSP_SNOOP*`CVH_ERR_REP_W+`CVH_ERR_REP_COUNT_LSB+:`CVH_ERR_REP_COUNT_W] =
         {2'b00, err_snoop_proto_count};
+    reports[`CVH_ERR_SLOT_RSP_SNOOP*`CVH_ERR_REP_W+REP_SYNDROME_LSB+:8] = {4'd0, err_snoop_proto_code};
     reports[`CVH_ERR_SLOT_RSP_TRK*`CVH_ERR_REP_W+:`CVH_ERR_REP_W] =
         unit_report(err_tracker_proto_valid, `CVH_ERR_CLASS_PROTO, `CVH_ERR_UNIT_RSP_INTAKE, 1'b0, 7'd0);
+    reports[`CVH_ERR_SLOT_RSP_TRK*`CVH_ERR_REP_W+REP_SYNDROME_LSB+:8] = {4'd0, err_tracker_proto_code};
     reports[`CVH_ERR_SLOT_DAT*`CVH_ERR_REP_W+:`CVH_ERR_REP_W] =
         unit_report(err_victim_proto_count != 2'd0, `CVH_ERR_CLASS_PROTO, `CVH_ERR_UNIT_DAT_INTAKE, 1'b1,
                     err_victim_proto_htid);

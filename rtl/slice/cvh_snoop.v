@@ -63,7 +63,8 @@ module cvh_snoop #(
     output wire [`CVH_RSP_SLOTS*`CVH_TRK_W-1:0] rsp_trk,
     output wire [           `CVH_RSP_SLOTS-1:0] vic_rsp_valid,
     output wire [`CVH_RSP_SLOTS*`CVH_VIC_W-1:0] vic_rsp_vic,
-    output wire [                          1:0] proto_err_count
+    output wire [                          1:0] proto_err_count,
+    output wire [                          3:0] proto_err_code
 );
 
   localparam TRK_W = `CVH_TRK_W;
@@ -262,11 +263,13 @@ module cvh_snoop #(
   reg     [  SLOTS*TRK_W-1:0] rsp_trk_next;
   reg     [        SLOTS-1:0] vic_rsp_valid_next;
   reg     [              1:0] proto_err_next;
+  reg     [              3:0] proto_code_next;
 
   reg     [  `CVH_HTID_W-1:0] slot_htid;
   reg     [`CVH_RSP_OP_W-1:0] slot_opcode;
   reg                         slot_take;
   reg                         slot_to_trk;
+  reg                         slot_vic_recall;
   reg                         slot_vic_open;
 
   integer                     j;
@@ -277,12 +280,14 @@ module cvh_snoop #(
     rsp_trk_next = {(SLOTS * TRK_W) {1'b0}};
     vic_rsp_valid_next = {SLOTS{1'b0}};
     proto_err_next = 2'd0;
+    proto_code_next = 4'd3;
     for (j = 0; j < SLOTS; j = j + 1) begin
       slot_htid = s_rsp_htid[j*`CVH_HTID_W+:`CVH_HTID_W];
       slot_opcode = s_rsp_opcode[j*`CVH_RSP_OP_W+:`CVH_RSP_OP_W];
       slot_take = rsp_accept && s_rsp_slot_valid[j];
       slot_to_trk = (slot_htid[`CVH_HTID_W-1] == `CVH_HTID_TRK);
-      slot_vic_open = vic_recalling[slot_htid[VIC_W-1:0]] && !vic_snp_req[slot_htid[VIC_W-1:0]];
+      slot_vic_recall = vic_recalling[slot_htid[VIC_W-1:0]];
+      slot_vic_open = slot_vic_recall && !vic_snp_req[slot_htid[VIC_W-1:0]];
       rsp_trk_next[j*TRK_W+:TRK_W] = slot_htid[TRK_W-1:0];
 
       if (slot_take && slot_to_trk) begin
@@ -304,11 +309,15 @@ module cvh_snoop #(
         case (slot_opcode)
           `CVH_RSP_SNP_RESP: begin
             vic_rsp_valid_next[j] = slot_vic_open;
-            if (!slot_vic_open) proto_err_next = proto_err_next + 2'd1;
+            if (!slot_vic_open) begin
+              proto_err_next  = proto_err_next + 2'd1;
+              proto_code_next = slot_vic_recall ? 4'd5 : 4'd4;
+            end
           end
           `CVH_RSP_SNP_FWDED: begin
             vic_rsp_valid_next[j] = slot_vic_open;
             proto_err_next        = proto_err_next + 2'd1;
+            proto_code_next       = slot_vic_recall ? 4'd5 : 4'd4;
           end
           default:           proto_err_next = proto_err_next + 2'd1;
         endcase
@@ -322,6 +331,7 @@ module cvh_snoop #(
   reg [SLOTS*TRK_W-1:0] rsp_trk_reg;
   reg [      SLOTS-1:0] vic_rsp_valid_reg;
   reg [            1:0] proto_err_reg;
+  reg [            3:0] proto_code_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -341,7 +351,8 @@ module cvh_snoop #(
 
   // Read only with the slot valid bits
   always @(posedge clk) begin
-    rsp_trk_reg <= rsp_trk_next;
+    rsp_trk_reg    <= rsp_trk_next;
+    proto_code_reg <= proto_code_next;
   end
 
   assign rsp_valid       = rsp_valid_reg;
@@ -351,5 +362,6 @@ module cvh_snoop #(
   assign vic_rsp_valid   = vic_rsp_valid_reg;
   assign vic_rsp_vic     = rsp_trk_reg;
   assign proto_err_count = proto_err_reg;
+  assign proto_err_code  = proto_code_reg;
 
 endmodule

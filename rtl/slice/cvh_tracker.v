@@ -125,7 +125,8 @@ module cvh_tracker #(
     output wire [                     5:0]  timeout_wait,
 
     // Errors
-    output wire                  proto_err_valid
+    output wire                  proto_err_valid,
+    output wire [           3:0] proto_err_code
 );
 
   localparam TRK_W = `CVH_TRK_W;
@@ -603,6 +604,30 @@ module cvh_tracker #(
   assign trk_snp_req  = flow_snp_req & ~trk_acking;
   assign trk_data_req = flow_data_req & ~trk_acking;
   assign trk_msg_req  = flow_msg_req & ~trk_acking;
+
+  // A response or CompAck to a tracker that is neither live nor in the
+  // CompAck table names a free tracker (code 4), any other is unexpected (5).
+  // The code is registered in step with the flow's error pulse.
+  reg       rsp_to_free;
+  reg [3:0] proto_code_reg;
+
+  always @* begin : p_rsp_free
+    integer j;
+    reg [TRK_W-1:0] named;
+    rsp_to_free = 1'b0;
+    for (j = 0; j < SLOTS; j = j + 1) begin
+      named = rsp_trk[j*TRK_W+:TRK_W];
+      if ((rsp_valid[j] || ack_valid[j]) && !live[named] && !trk_acking[named]) begin
+        rsp_to_free = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    proto_code_reg <= rsp_to_free ? 4'd4 : 4'd5;
+  end
+
+  assign proto_err_code = proto_code_reg;
 
   // ==========================================================================
   // Release
