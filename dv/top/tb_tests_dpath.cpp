@@ -82,7 +82,7 @@ void setup_read_retry_random() {
 }
 
 void read_retry_cycle() {
-  if (env->cycle % 97 != 0) return;
+  if (env->cycle % 41 != 0) return;
   uint64_t line = retry_lines[env->random.range(0, static_cast<int>(retry_lines.size()) - 1)];
   auto     found = env->backing.transient_errors.find(line);
   if (found == env->backing.transient_errors.end() || found->second == 0) {
