@@ -724,12 +724,19 @@ Recall
 
 ``cvh_victim`` keeps two offers among its free entries: the lowest for
 WriteDataGo, which may take it only while more than four entries are free,
-and the highest for a recall. ``cvh_victim_recall`` holds the recall state
-of each entry: the SnpRecall request and targets, the count of responses
-still due and whether dirty data has arrived. ``cvh_snoop`` alternates
-SnpRecall from victim entries with tracker snoops. A response whose htid
-names a victim entry is counted there, and dirty SnpRespData is written into
-the entry's data rows. Once every response has arrived the entry writes its
+and the highest for a recall. The WriteDataGo offer is loaded only while
+more than four entries stay free after this cycle's recall takes (five when
+the current offer is being taken), because an offer that cannot be used
+would hide one of the four kept entries from the recall offer. The home
+sequencer's copier takes the same offer and obeys the same rule.
+``cvh_victim_recall`` holds the recall state of each entry: the SnpRecall
+request and targets, the count of responses still due and whether dirty
+data has arrived. ``cvh_snoop`` alternates SnpRecall from victim entries
+with tracker snoops. A response whose htid names a victim entry is passed
+to the recall count only while that entry is recalling and its SnpRecall
+has gone out. Any other response to a victim entry is dropped by the
+response intake and counted as a protocol error there (unit 8). Dirty
+SnpRespData is written into the entry's data rows. Once every response has arrived the entry writes its
 data to memory if any was dirty, joining the write order of its line, and
 otherwise frees.
 
@@ -947,8 +954,9 @@ clears, SLVERR past the retries, DECERR, three retries and none, a failed
 write entering the table, a poisoned read of that line, its removal by an
 OKAY write, and the ninth failed line setting the poison flag. The top-level
 tests ``mem_read_retry`` and ``mem_read_retry_random`` check that reads
-failing once arrive clean, early-granted ones included. Write retries and
-the table are not yet tested at the top level.
+failing once arrive clean, early-granted ones included. Write retries, the
+failed-line table and the poison flag are covered at the top level by
+``err_transient``, ``err_write_fail`` and ``err_table_full``.
 
 Tracker timeouts
 ================
@@ -1075,9 +1083,13 @@ Slot   Detail
 8      syndrome {attempts, 00, worst response of the last attempt}, tracker
 9      syndrome {attempts, 00, BRESP of the last attempt}, victim entry
 10     syndrome the six wait flags, tracker
-11     one error per report, no detail
-12     count 1 or 2 (one per bad ``s_rsp`` slot), no detail
-13     one report per cycle however many responses were surplus, no detail
+11     one error per report, code 0 (misrouted, checked first), 1 or 2
+12     count 1 or 2 (one per bad ``s_rsp`` slot), code 3, 4 or 5 of the last
+       bad slot (4 for a victim entry that is not recalling, 5 for one whose
+       SnpRecall has not gone out or for SnpRespFwded)
+13     one report per cycle however many responses were surplus, code 4 when
+       a response names a tracker that is neither live nor in the CompAck
+       table, else 5
 14     count 1 or 2 (a bad data message and a bad recall response in one
        cycle), code 6 or 5, htid of the data message
 =====  ==========================================================================
