@@ -32,6 +32,7 @@ module cvh_snoop #(
     input  wire [ VICTIMS*`CVH_LA_W-1:0] vic_la,
     output wire                          vic_snp_sent_valid,
     output wire [        `CVH_VIC_W-1:0] vic_snp_sent_vic,
+    input  wire [           VICTIMS-1:0] vic_recalling,
 
     // Snoop channel
     output wire                     m_snp_valid,
@@ -62,7 +63,8 @@ module cvh_snoop #(
     output wire [`CVH_RSP_SLOTS*`CVH_TRK_W-1:0] rsp_trk,
     output wire [           `CVH_RSP_SLOTS-1:0] vic_rsp_valid,
     output wire [`CVH_RSP_SLOTS*`CVH_VIC_W-1:0] vic_rsp_vic,
-    output wire                                 proto_err_valid,
+    output wire [                          1:0] proto_err_count,
+    output wire [                          3:0] proto_err_code,
 
     // Victim entries whose snoop is SnpInvalidateSet rather than SnpRecall
     input wire [VICTIMS-1:0] vic_snp_inv_set
@@ -263,12 +265,15 @@ module cvh_snoop #(
   reg     [        SLOTS-1:0] ack_valid_next;
   reg     [  SLOTS*TRK_W-1:0] rsp_trk_next;
   reg     [        SLOTS-1:0] vic_rsp_valid_next;
-  reg                         proto_err_next;
+  reg     [              1:0] proto_err_next;
+  reg     [              3:0] proto_code_next;
 
   reg     [  `CVH_HTID_W-1:0] slot_htid;
   reg     [`CVH_RSP_OP_W-1:0] slot_opcode;
   reg                         slot_take;
   reg                         slot_to_trk;
+  reg                         slot_vic_recall;
+  reg                         slot_vic_open;
 
   integer                     j;
   always @* begin
@@ -277,12 +282,15 @@ module cvh_snoop #(
     ack_valid_next = {SLOTS{1'b0}};
     rsp_trk_next = {(SLOTS * TRK_W) {1'b0}};
     vic_rsp_valid_next = {SLOTS{1'b0}};
-    proto_err_next = 1'b0;
+    proto_err_next = 2'd0;
+    proto_code_next = 4'd3;
     for (j = 0; j < SLOTS; j = j + 1) begin
       slot_htid = s_rsp_htid[j*`CVH_HTID_W+:`CVH_HTID_W];
       slot_opcode = s_rsp_opcode[j*`CVH_RSP_OP_W+:`CVH_RSP_OP_W];
       slot_take = rsp_accept && s_rsp_slot_valid[j];
       slot_to_trk = (slot_htid[`CVH_HTID_W-1] == `CVH_HTID_TRK);
+      slot_vic_recall = vic_recalling[slot_htid[VIC_W-1:0]];
+      slot_vic_open = slot_vic_recall && !vic_snp_req[slot_htid[VIC_W-1:0]];
       rsp_trk_next[j*TRK_W+:TRK_W] = slot_htid[TRK_W-1:0];
 
       if (slot_take && slot_to_trk) begin
@@ -293,20 +301,28 @@ module cvh_snoop #(
             rsp_valid_next[j] = 1'b1;
             rsp_fwded_next[j] = 1'b1;
           end
-          default:           proto_err_next = 1'b1;
+          default:           proto_err_next = proto_err_next + 2'd1;
         endcase
       end
 
       // Only SnpResp answers SnpRecall. A SnpRespFwded is still counted, so
-      // that the entry finishes.
+      // that the entry finishes. A response to an entry whose SnpRecall has
+      // not gone out is dropped here and never reaches the recall counts.
       if (slot_take && !slot_to_trk) begin
         case (slot_opcode)
-          `CVH_RSP_SNP_RESP: vic_rsp_valid_next[j] = 1'b1;
-          `CVH_RSP_SNP_FWDED: begin
-            vic_rsp_valid_next[j] = 1'b1;
-            proto_err_next        = 1'b1;
+          `CVH_RSP_SNP_RESP: begin
+            vic_rsp_valid_next[j] = slot_vic_open;
+            if (!slot_vic_open) begin
+              proto_err_next  = proto_err_next + 2'd1;
+              proto_code_next = slot_vic_recall ? 4'd5 : 4'd4;
+            end
           end
-          default:           proto_err_next = 1'b1;
+          `CVH_RSP_SNP_FWDED: begin
+            vic_rsp_valid_next[j] = slot_vic_open;
+            proto_err_next        = proto_err_next + 2'd1;
+            proto_code_next       = slot_vic_recall ? 4'd5 : 4'd4;
+          end
+          default:           proto_err_next = proto_err_next + 2'd1;
         endcase
       end
     end
@@ -317,7 +333,8 @@ module cvh_snoop #(
   reg [      SLOTS-1:0] ack_valid_reg;
   reg [SLOTS*TRK_W-1:0] rsp_trk_reg;
   reg [      SLOTS-1:0] vic_rsp_valid_reg;
-  reg                   proto_err_reg;
+  reg [            1:0] proto_err_reg;
+  reg [            3:0] proto_code_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -325,7 +342,7 @@ module cvh_snoop #(
       rsp_fwded_reg <= {SLOTS{1'b0}};
       ack_valid_reg <= {SLOTS{1'b0}};
       vic_rsp_valid_reg <= {SLOTS{1'b0}};
-      proto_err_reg <= 1'b0;
+      proto_err_reg <= 2'd0;
     end else begin
       rsp_valid_reg <= rsp_valid_next;
       rsp_fwded_reg <= rsp_fwded_next;
@@ -337,7 +354,8 @@ module cvh_snoop #(
 
   // Read only with the slot valid bits
   always @(posedge clk) begin
-    rsp_trk_reg <= rsp_trk_next;
+    rsp_trk_reg    <= rsp_trk_next;
+    proto_code_reg <= proto_code_next;
   end
 
   assign rsp_valid       = rsp_valid_reg;
@@ -346,6 +364,7 @@ module cvh_snoop #(
   assign rsp_trk         = rsp_trk_reg;
   assign vic_rsp_valid   = vic_rsp_valid_reg;
   assign vic_rsp_vic     = rsp_trk_reg;
-  assign proto_err_valid = proto_err_reg;
+  assign proto_err_count = proto_err_reg;
+  assign proto_err_code  = proto_code_reg;
 
 endmodule
