@@ -250,6 +250,7 @@ module cvh_slice #(
   wire                                 rc_entry_ok;
   wire                                 recall_take;
   wire [                  VICTIMS-1:0] vic_recalling;
+  wire [                  VICTIMS-1:0] vic_collecting;
   wire [                  VICTIMS-1:0] vic_snp_req;
   wire [       VICTIMS*`CVH_CORES-1:0] vic_snp_targets;
   wire                                 vic_snp_sent_valid;
@@ -796,6 +797,7 @@ module cvh_slice #(
       .vic_snp_sent_valid(vic_snp_sent_valid),
       .vic_snp_sent_vic  (vic_snp_sent_vic),
       .vic_recalling     (vic_recalling),
+      .vic_collecting    (vic_collecting),
       .m_snp_valid       (m_snp_valid),
       .m_snp_ready       (m_snp_ready),
       .m_snp_opcode      (m_snp_opcode),
@@ -1057,7 +1059,8 @@ module cvh_slice #(
       .rcv_snp_la         (rcv_snp_la),
       .rcv_snp_mask       (rcv_snp_mask),
       .rcv_collect        (rcv_collect),
-      .vic_snp_inv_set    (vic_snp_inv_set)
+      .vic_snp_inv_set    (vic_snp_inv_set),
+      .vic_collecting     (vic_collecting)
   );
 
   // ==========================================================================

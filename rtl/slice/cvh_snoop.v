@@ -33,6 +33,7 @@ module cvh_snoop #(
     output wire                          vic_snp_sent_valid,
     output wire [        `CVH_VIC_W-1:0] vic_snp_sent_vic,
     input  wire [           VICTIMS-1:0] vic_recalling,
+    input  wire [           VICTIMS-1:0] vic_collecting,
 
     // Snoop channel
     output wire                     m_snp_valid,
@@ -290,7 +291,8 @@ module cvh_snoop #(
       slot_take = rsp_accept && s_rsp_slot_valid[j];
       slot_to_trk = (slot_htid[`CVH_HTID_W-1] == `CVH_HTID_TRK);
       slot_vic_recall = vic_recalling[slot_htid[VIC_W-1:0]];
-      slot_vic_open = slot_vic_recall && !vic_snp_req[slot_htid[VIC_W-1:0]];
+      slot_vic_open = (slot_vic_recall && !vic_snp_req[slot_htid[VIC_W-1:0]])
+                      || vic_collecting[slot_htid[VIC_W-1:0]];
       rsp_trk_next[j*TRK_W+:TRK_W] = slot_htid[TRK_W-1:0];
 
       if (slot_take && slot_to_trk) begin

@@ -91,7 +91,8 @@ module cvh_victim #(
     input  wire [                `CVH_LA_W-1:0] rcv_snp_la,
     input  wire [                `CVH_LA_W-1:0] rcv_snp_mask,
     input  wire                                 rcv_collect,
-    output wire [                  VICTIMS-1:0] vic_snp_inv_set
+    output wire [                  VICTIMS-1:0] vic_snp_inv_set,
+    output wire [                  VICTIMS-1:0] vic_collecting
 );
 
   localparam CRD_W = $clog2(`CVH_CRD_DAT + 1) + 1;
@@ -521,6 +522,9 @@ module cvh_victim #(
   endgenerate
 
   assign vic_snp_inv_set = {VICTIMS{rcv_snp_req}} & first_mask;
+
+  // The entry named by SnpInvalidateSet takes its responses while collecting
+  assign vic_collecting  = {VICTIMS{rcv_collect}} & first_mask;
   assign vic_snp_req     = rc_snp_req | vic_snp_inv_set;
   assign rcv_rsv_done    = (rsv_count_reg == RESERVE);
   assign rcv_rsv_first   = rsv_first_reg;
