@@ -8,8 +8,8 @@ Block
 =====
 
 ``cvh_top`` holds eight ``cvh_slice`` instances, eight error units
-(``cvh_err``), the register block (``cvh_regs``) and, in a later release,
-the I/O bridge (``cvh_iobridge``). Every slice is identical. Its slice number
+(``cvh_err``), the register block (``cvh_regs``) and the I/O bridge
+(``cvh_iobridge``). Every slice is identical. Its slice number
 is a constant input port (``slice_id``) rather than a parameter, so that
 simulation and hierarchical synthesis build one slice module for all eight.
 All logic runs on ``clk`` and is reset synchronously by ``rst_n``. RAMs sit
@@ -26,9 +26,9 @@ Module             Job
 ``cvh_ingress``    input buffers per class, credits, hash check, tracker
                    pick, RetryAck and PCrdGrant with reservations
 ``cvh_tracker``    64 entries, hazard CAM and per-line chain, flow flags,
-                   busy-way query, release
-``cvh_sf``         snoop-filter pipeline P0 to P4, banks, write queues,
-                   initialization
+                   busy-way query, release, CompAck table, timeouts
+``cvh_sf``         snoop-filter pipeline P0 to P4, banks, shared write queue,
+                   initialization, scrubber, injection
 ``cvh_snoop``      ``m_snp`` sender, ``s_rsp`` decode
 ``cvh_egress``     ``m_rsp`` arbiter and output register with the fast Grant
 ``cvh_dsend``      CompData from the line buffer to ``m_dat``
@@ -36,6 +36,9 @@ Module             Job
                    retries and the failed-line table (``cvh_mem_flt``)
 ``cvh_victim``     victim entries, WriteData intake, write ordering and holds
 ``cvh_databuf``    line buffer and victim data RAMs with SECDED and poison
+``cvh_homeop``     far atomics (``cvh_atomic``) and I/O line operations at
+                   the slice, with their input buffer and payload RAMs
+``cvh_recover``    set recovery sequencer
 =================  ==========================================================
 
 Timing
@@ -1209,9 +1212,10 @@ Slot   Source                       Classes
 14     data intake                  PROTO
 =====  ===========================  ==================================
 
-The error unit registers the bus, takes for each class the report of the
-lowest slot as the first record and adds the counts of every report of the
-class to its counter. OVERFLOW is set when the record was already valid or
+A slot carries only the classes listed for it, and the error unit looks for
+each class only in those slots. The error unit registers the bus, takes for
+each class the report of the lowest slot as the first record and adds the
+counts of every report of the class to its counter. OVERFLOW is set when the record was already valid or
 when the class counted more than one error in the cycle.
 
 The reports of slots 4 to 14 carry the detail in the following table.

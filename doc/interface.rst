@@ -1333,12 +1333,9 @@ no register changes. An access to the window of a slice that is initializing
 is held with ``pready`` low until its initialization ends.
 
 A line buffer record gives the tracker in HTID and a line address of zero. A
-victim data record gives the victim entry and its line. In this release a
-snoop-filter record carries only its set in the line address, and the
-protocol error records of the ingress and the response intake carry neither
-code nor HTID. The scrubber and injection into the snoop filter are not
-built, so SCRUB_EN, SCRUB_RATE and TARGET 0 are stored and read back but
-drive nothing.
+victim data record gives the victim entry and its line. A protocol error
+record gives its code in SYNDROME, and a record of the ingress carries no
+HTID.
 
 Performance targets
 ===================

@@ -19,6 +19,9 @@ foreach lib [concat $::env(CVH_STD_LIBS) $::env(CVH_RAM_LIBS)] {
   read_liberty $lib
 }
 read_verilog $out/$top.v
+if {$top eq "cvh_top"} {
+  read_verilog $out/slices.v
+}
 link_design $top
 read_sdc $::env(CVH_ROOT)/syn/cvh.sdc
 

@@ -111,4 +111,9 @@ if {$by_unit} {
 tee -o $out/stat.txt stat {*}$lib_args
 tee -o $out/stat_std.txt stat {*}$lib_args t:*_ASAP7_75t_R
 tee -o $out/stat_macro.txt stat {*}$lib_args t:fake*
-write_verilog -noattr -noexpr -nohex -nodec -blackboxes $out/$top.v
+write_verilog -noattr -noexpr -nohex -nodec $out/$top.v
+if {$glue} {
+  select {cvh_slice$*}
+  write_verilog -selected -blackboxes -noattr $out/slices.v
+  select -clear
+}

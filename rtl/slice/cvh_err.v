@@ -83,6 +83,46 @@ module cvh_err (
     src_report_reg <= err_reports;
   end
 
+  // Slots that can carry each class. A record selects among these few slots
+  // only, which keeps the priority and count logic of each class small.
+  function automatic [SOURCES-1:0] class_slots;
+    input integer code;
+    begin
+      class_slots = {SOURCES{1'b0}};
+      case (code)
+        0: begin
+          class_slots[`CVH_ERR_SLOT_SF_CORR]  = 1'b1;
+          class_slots[`CVH_ERR_SLOT_SCR_CORR] = 1'b1;
+        end
+        1: begin
+          class_slots[`CVH_ERR_SLOT_SF_UNCORR]  = 1'b1;
+          class_slots[`CVH_ERR_SLOT_SCR_UNCORR] = 1'b1;
+        end
+        2: begin
+          class_slots[`CVH_ERR_SLOT_LB_CORR] = 1'b1;
+          class_slots[`CVH_ERR_SLOT_VD_CORR] = 1'b1;
+        end
+        3: begin
+          class_slots[`CVH_ERR_SLOT_LB_UNCORR] = 1'b1;
+          class_slots[`CVH_ERR_SLOT_VD_UNCORR] = 1'b1;
+        end
+        4: begin
+          class_slots[`CVH_ERR_SLOT_MEM_READ]  = 1'b1;
+          class_slots[`CVH_ERR_SLOT_MEM_WRITE] = 1'b1;
+        end
+        5: class_slots[`CVH_ERR_SLOT_MEM_READ] = 1'b1;
+        6, 7: class_slots[`CVH_ERR_SLOT_MEM_WRITE] = 1'b1;
+        8: begin
+          class_slots[`CVH_ERR_SLOT_INGRESS]   = 1'b1;
+          class_slots[`CVH_ERR_SLOT_RSP_SNOOP] = 1'b1;
+          class_slots[`CVH_ERR_SLOT_RSP_TRK]   = 1'b1;
+          class_slots[`CVH_ERR_SLOT_DAT]       = 1'b1;
+        end
+        default: class_slots[`CVH_ERR_SLOT_TIMEOUT] = 1'b1;
+      endcase
+    end
+  endfunction
+
   // ==========================================================================
   // Records and counters
   // ==========================================================================
@@ -103,6 +143,7 @@ module cvh_err (
     for (c = 0; c < CLASSES; c = c + 1) begin : g_class
       localparam [CLASS_W-1:0] CODE = c;
       localparam [INDEX_W-1:0] INDEX = c;
+      localparam [SOURCES-1:0] SLOTS = class_slots(c);
 
       reg     [SOURCES-1:0] hits;
       reg     [  SUM_W-1:0] hit_count;
@@ -117,7 +158,8 @@ module cvh_err (
         first_la   = {LA_W{1'b0}};
         hit_count  = {SUM_W{1'b0}};
         for (s = SOURCES - 1; s >= 0; s = s - 1) begin
-          hits[s] = src_valid_reg[s] && (src_report_reg[s*REP_W+`CVH_ERR_REP_CLASS_LSB+:CLASS_W] == CODE);
+          hits[s] = SLOTS[s] && src_valid_reg[s] &&
+                    (src_report_reg[s*REP_W+`CVH_ERR_REP_CLASS_LSB+:CLASS_W] == CODE);
           if (hits[s]) begin
             first_info = info_word(src_report_reg[s*REP_W+:REP_W]);
             first_la   = src_report_reg[s*REP_W+`CVH_ERR_REP_LA_LSB+:LA_W];

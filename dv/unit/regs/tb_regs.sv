@@ -909,6 +909,38 @@ module tb_regs #(
     idle(2);
   endtask
 
+  // The slots that may carry each class, from the slot table of the
+  // microarchitecture (section Error reports)
+  function automatic int class_slot(int c, int pick);
+    int choices[$];
+    case (c)
+      0:       choices = '{`CVH_ERR_SLOT_SF_CORR, `CVH_ERR_SLOT_SCR_CORR};
+      1:       choices = '{`CVH_ERR_SLOT_SF_UNCORR, `CVH_ERR_SLOT_SCR_UNCORR};
+      2:       choices = '{`CVH_ERR_SLOT_LB_CORR, `CVH_ERR_SLOT_VD_CORR};
+      3:       choices = '{`CVH_ERR_SLOT_LB_UNCORR, `CVH_ERR_SLOT_VD_UNCORR};
+      4:       choices = '{`CVH_ERR_SLOT_MEM_READ, `CVH_ERR_SLOT_MEM_WRITE};
+      5:       choices = '{`CVH_ERR_SLOT_MEM_READ};
+      6, 7:    choices = '{`CVH_ERR_SLOT_MEM_WRITE};
+      8:       choices = '{`CVH_ERR_SLOT_INGRESS, `CVH_ERR_SLOT_RSP_SNOOP, `CVH_ERR_SLOT_RSP_TRK, `CVH_ERR_SLOT_DAT};
+      default: choices = '{`CVH_ERR_SLOT_TIMEOUT};
+    endcase
+    return choices[pick % choices.size()];
+  endfunction
+
+  // One class that each slot may carry
+  function automatic int slot_class(int d);
+    case (d)
+      `CVH_ERR_SLOT_SF_CORR, `CVH_ERR_SLOT_SCR_CORR:     return 0;
+      `CVH_ERR_SLOT_SF_UNCORR, `CVH_ERR_SLOT_SCR_UNCORR: return 1;
+      `CVH_ERR_SLOT_LB_CORR, `CVH_ERR_SLOT_VD_CORR:      return 2;
+      `CVH_ERR_SLOT_LB_UNCORR, `CVH_ERR_SLOT_VD_UNCORR:  return 3;
+      `CVH_ERR_SLOT_MEM_READ:                            return 5;
+      `CVH_ERR_SLOT_MEM_WRITE:                           return 6;
+      `CVH_ERR_SLOT_TIMEOUT:                             return 9;
+      default:                                           return 8;
+    endcase
+  endfunction
+
   task automatic test_details;
     logic [`CVH_ERR_REP_W-1:0] slots[`CVH_ERR_SLOTS];
     logic [41:0] la_a;
@@ -920,7 +952,7 @@ module tb_regs #(
     // Every field of a single report reaches the record
     for (int c = 0; c < CLASSES; c++) begin
       int s = c % SLICES;
-      int slot = $urandom_range(0, `CVH_ERR_SLOTS - 1);
+      int slot = class_slot(c, $urandom_range(0, 3));
       logic [6:0] htid = 7'($urandom);
       logic [3:0] way = 4'($urandom_range(0, 11));
       logic beat = 1'($urandom);
@@ -976,23 +1008,30 @@ module tb_regs #(
         wr(rec_addr(s, c, O_COUNT), 32'h0);
       end
     end
-    foreach (slots[d]) slots[d] = full_report(d % CLASSES, 1 + d % 4, d % 10, 8'(d), 1'b1, 7'(d), 4'(d % 12), 1'(d), 42'(d) << 20);
+    foreach (slots[d]) slots[d] = full_report(slot_class(d), 1 + d % 4, d % 10, 8'(d), 1'b1, 7'(d), 4'(d % 12), 1'(d), 42'(d) << 20);
     drive_direct(3, slots);
     for (int c = 0; c < CLASSES; c++) begin
-      int first = c;
+      int first = -1;
       int total = 0;
-      for (int d = 0; d < `CVH_ERR_SLOTS; d++) if (d % CLASSES == c) total += 1 + d % 4;
-      expect_rd(rec_addr(3, c, O_REC_INFO),
-                info_of(total > 1, first % 10, 8'(first), 1'b1, 7'(first), 4'(first % 12), 1'(first)),
-                $sformatf("REC_INFO of class %0d with every slot", c));
-      expect_rd(rec_addr(3, c, O_REC_ADDR_LO), 32'(first) << 20, $sformatf("REC_ADDR_LO of class %0d", c));
+      for (int d = `CVH_ERR_SLOTS - 1; d >= 0; d--) begin
+        if (slot_class(d) == c) begin
+          total += 1 + d % 4;
+          first = d;
+        end
+      end
+      if (first >= 0) begin
+        expect_rd(rec_addr(3, c, O_REC_INFO),
+                  info_of(total > 1, first % 10, 8'(first), 1'b1, 7'(first), 4'(first % 12), 1'(first)),
+                  $sformatf("REC_INFO of class %0d with every slot", c));
+        expect_rd(rec_addr(3, c, O_REC_ADDR_LO), 32'(first) << 20, $sformatf("REC_ADDR_LO of class %0d", c));
+      end
       expect_rd(rec_addr(3, c, O_COUNT), 32'(total), $sformatf("COUNT of class %0d with every slot", c));
     end
 
-    // Counts across cycles add up
+    // Counts across cycles add up (class 0 comes from slots 0 and 2)
     rd(rec_addr(3, 0, O_COUNT), count);
     repeat (5) drive_direct(3, slots);
-    expect_rd(rec_addr(3, 0, O_COUNT), count + 5 * (1 + 0 % 4 + 1 + 10 % 4), "COUNT after five cycles");
+    expect_rd(rec_addr(3, 0, O_COUNT), count + 5 * (1 + 0 % 4 + 1 + 2 % 4), "COUNT after five cycles");
   endtask
 
   task automatic test_counters;

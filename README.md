@@ -22,17 +22,19 @@ Coherence for Efficient Fences", sections 3.2 and 4.
    +-------------v------------v------------v--------------------------^------+
    | cvh_slice x 8                                                            |
    |  cvh_ingress --> cvh_tracker (64) --> cvh_sf  P0 P1 P2 P3 P4 ------+     |
-   |   credits,        hazard CAM,          4 banks x cvh_ram_1rw       |     |
-   |   retry and       chains, flags        SECDED, write queues        |     |
-   |   reservations        |  ^                                  fast Grant   |
+   |   credits,        hazard CAM,          4 banks, shared write queue |     |
+   |   retry and       chains, flags,       SECDED, scrubber            |     |
+   |   reservations    CompAck table        cvh_recover (set recovery)  |     |
+   |                       |  ^                                  fast Grant   |
    |                       v  |                                         v     |
    |  cvh_snoop (m_snp, s_rsp)   cvh_egress (m_rsp)   cvh_dsend (m_dat)       |
    |  cvh_victim (s_dat, 64 entries, recall)   cvh_databuf (1R1W, SECDED)     |
-   |  cvh_mem (AXI4 master, 48 reads, write ordering and read holds)          |
-   +-------------------------------------|------------------------------------+
-                                         v  m_axi (one per slice)
-   cvh_err x 8 + cvh_regs (APB4 s_apb, irq_error, irq_timeout)
-   s_axi (I/O-coherent port): present, not built (ready held low)
+   |  cvh_homeop (far atomics, I/O line operations)                           |
+   |  cvh_mem (AXI4 master, 48 reads, retries, failed-line table)             |
+   +------------------^----------------------|------------------------------+
+                      | io_req / io_cpl       v  m_axi (one per slice)
+   cvh_iobridge (s_axi, AXI4 slave)     cvh_err x 8 + cvh_regs (APB4 s_apb,
+                                         irq_error, irq_timeout)
 ```
 
 ## Documents
@@ -49,34 +51,46 @@ Coherence for Efficient Fences", sections 3.2 and 4.
 
 - Eight slices with the final top-level ports, credits on every inbound lane
   and credit release only after snoop-filter initialization.
-- Ingress with per-class buffers, the address-hash check, per-class tracker
-  minimums, RetryAck and PCrdGrant with reservations in age order.
+- Ingress with per-class buffers (read, write-evict, atomic and I/O), the
+  address-hash check, per-class tracker minimums, RetryAck and PCrdGrant with
+  reservations in age order.
 - Trackers with the address-hazard CAM, per-line chains replayed in arrival
-  order, service flags and the busy-way query.
+  order, service flags, the busy-way query and a CompAck table that frees a
+  tracker whose only wait left is the CompAck while keeping the line hazard.
 - The snoop-filter pipeline with four one-port banks, SECDED per entry, the
-  same-set interlock, per-bank write queues with read bypass, and the
-  transaction table for ReadShared, ReadUnique, MakeUnique, WriteBack and
-  Evict in every state, including the forwarder field, two-phase ReadUnique,
-  CompUpgrade marked dirty on O and stale writebacks.
-- Replacement and recall: a victim chosen among the ways no tracker holds,
-  S before O and U, pseudo-randomly; recall entries that send SnpRecall,
-  collect the responses and write dirty data to memory; requests to a line
-  being recalled wait for the recall, at allocation and at lookup.
+  same-set interlock, a shared three-slot write queue with read bypass, the
+  transaction table for every request in every state, a scrubber, error
+  injection and per-entry error reports.
+- Replacement and recall with a victim chosen among the ways no tracker
+  holds, and the full-set retry with the reserved replay of a reservation
+  holder.
+- Set recovery of an uncorrectable snoop-filter entry: the set is parked,
+  drained, broadcast-invalidated with SnpInvalidateSet, its dirty lines are
+  written to memory and the row is rewritten.
 - The permission-only Grant loaded from P4 straight into the `m_rsp` output
   register, CompData held until its Grant has been accepted.
 - Multicast snoops, two snoop responses or acknowledgements per `s_rsp`
   transfer, direct core-to-core forwarding with memory fallback.
 - The AXI4 memory port with ARID per tracker, 48 reads in flight, interleaved
-  read beats, WriteBack data steered into victim entries, write ordering per
-  line and read holds against every occupied victim entry, WUSER poison.
-- Data buffers with SECDED per 64 bits whose codes also cover the poison bit.
-- The APB4 register block with per-slice error records and counters and the
-  two interrupts.
+  read beats, read and write retries, the failed-line table and the sticky
+  poison flag, write ordering per line and read holds against every occupied
+  victim entry, WUSER poison.
+- Data buffers with SECDED per 64 bits whose codes also cover the poison bit,
+  with injection and error detail.
+- Far atomics (swap, add, signed and unsigned min and max, compare-and-swap,
+  32 and 64 bits) executed at the home, after a recall of a held line.
+- The I/O-coherent bridge: INCR and WRAP bursts of every size, narrow
+  transfers, writes ordered per AWID, reads in order per ARID through a
+  reorder buffer, full-line writes to unheld lines without a memory read.
+- The APB4 register block with per-slice error records and counters, the
+  controls of the scrubber, retries, timeouts and injection, and the two
+  interrupts.
 
 ## Build and test
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, Python 3 and
-rumur (Debian package, for `make model` only). The test command is:
+ccache, with rumur (Debian package) for `make model` and OpenSTA with the
+ASAP7 platform of the OpenROAD flow for `make synth`. The test command is:
 
 ```
 make test
@@ -85,11 +99,11 @@ make test
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the design with its checkers |
-| `make test` | unit testbenches (snoop filter, tracker, register block) and the top-level suite, ending with "N passed, N failed" |
+| `make test` | unit testbenches (snoop filter, tracker, far atomics and I/O at the slice, memory port, register block, I/O bridge) and the top-level suite, ending with "N passed, N failed" |
 | `make elab` | Yosys reads the whole design and one slice at 256 sets; fails on latches, loops, undriven or multiply driven nets |
 | `make mutants` | the mutant table `dv/mutants/table.tsv` (deliberate test bugs), each applied to a copy and run against its test |
 | `make model` | both rumur models (outside CI, about five minutes) |
-| `make synth` | Yosys synthesis of one slice to ASAP7 with fake macros and OpenSTA timing at 2604 ps (outside CI, about 16 minutes) |
+| `make synth` | Yosys synthesis of one slice to ASAP7 with fake macros and OpenSTA timing at 2604 ps, at 256 and 8,192 sets and two reduced sizes, the top level without its slices, and a run by unit (outside CI) |
 
 `.ci/run` installs what it needs and runs lint, elab, mutants and test.
 
@@ -101,39 +115,29 @@ Each figure names the target that measured it.
 |---|---|---|---|
 | Permission latency, idle slice | 8 cycles | 8 cycles | `make test` (test `latency`) |
 | Data latency after the last R beat, idle slice | 6 cycles | 6 cycles | `make test` (test `latency`) |
-| Requests accepted per cycle per slice, throughput mix | 0.9 | 0.68, missed | `make test` (test `throughput`) |
-| Open transactions per slice in the throughput run, as the testbench counts them (accepted, completion not yet seen), mean and max | | 59 and 67 | `make test` (test `throughput`) |
-| Reads in flight per slice in the throughput run, mean and max | 48 at most | 17 and 48 | `make test` (test `throughput`) |
+| Requests accepted per cycle per slice under the specification's throughput conditions, slowest slice and mean of eight | 0.9 | 0.806 and 0.814, missed | `make test` (test `throughput`) |
+| Tracker life by opcode and phase in the throughput run | | printed by the test; summarized in the microarchitecture document | `make test` (test `throughput`) |
+| Set recovery, detection to release | 2,000 cycles | 294 cycles at most over 10 recoveries under random traffic, 57 to 274 cycles in the directed tests | `make test` (tests `recover_random`, `recover_set`, `recover_two_sets`, `recover_scrub`) |
+| Single-bit injection into the snoop filter and the line buffer, errors counted against errors injected | every error counted, no corruption | 64 of 64 and 64 of 64, no corruption | `make test` (test `err_inject`) |
 | Initialization after reset | | 2,049 cycles at 8,192 sets | `make test` (test `smoke_full`) |
-| Standard cells per slice, 256 and 8,192 sets | | 217,105 and 217,062 | `make synth` |
-| Worst setup slack at 2604 ps, ASAP7 slow corner, before placement | 0 ps or more | +256 ps (256 sets), +292 ps (8,192 sets) | `make synth` |
-| Message model, states | | 1,159,448 and 5,258,638 | `make model` |
-| Pipeline model, states | | 320,832 | `make model` |
-
-The synthesis figures were taken before the last arbiter change (a prefix
-OR in `cvh_rr_arb`), which shortens the worst paths; they have not been
-measured again.
+SYNTH_ROWS
 
 ## Known issues
 
-Every line is a feature not built yet, a missed target or a test that fails.
+Every line is a feature not built yet, a missed target, a test that fails or
+a weakness found by review. The test output and `make synth` give the
+figures.
 
-| Item | Kind | Reason or figure |
+| Item | Kind | Reason |
 |---|---|---|
-| Full-set retry of requests without a reservation | not built | A miss that finds all 12 ways held by live trackers waits for a way instead of being retried. |
-| Recall corner tests | partial | `random_recall`, `recall_writeback` and `recall_request` run in CI. Not yet tested: a hot set with a bound on each requester's wait, all 12 ways busy, a full victim buffer, and the four entries kept for recall, which no test comes near. |
-| Far atomics and I/O line operations | partial | Built in the slice and run only in the slice testbench `tb_homeop` (unit tests `hop_*`). The top-level testbench issues no atomics, and `io_req` is tied off until the bridge exists. A slice serves one such operation at a time. |
-| I/O-coherent bridge | not built | `s_axi` holds its ready outputs low and its valid outputs low. |
-| Memory error handling | not built | Read SLVERR and DECERR poison the beat with no retry. A write error frees the victim entry and pulses an error, so that line's data is lost. There is no failed-line table and no sticky poison flag. |
-| Set recovery and the scrubber | not built | An uncorrectable snoop-filter entry makes every lookup of its set write nothing and replay. Single-bit errors are corrected only when a pass touches the set. |
-| Set recovery needs an address on `s_dat` | port gap | A SnpRespData answering SnpInvalidateSet cannot name its line, because `s_dat` has no address field. The port must be added before set recovery is built. |
-| Error injection | not built | The injection registers are stored but drive nothing, so the single-bit injection target is not measured. |
-| Error record detail | partial | Records carry class, unit and, for a timeout, the tracker. Syndrome, way, beat and line address are zero, except a snoop-filter set. The TIMEOUT and TIMEOUT_EN registers are not used: the timeout is fixed at 65,536 cycles. |
-| Error counts | partial | A snoop-filter pass with several corrected entries counts one error, and protocol errors of one unit in one cycle count as one. |
-| Throughput | missed target | 0.68 requests per cycle per slice on the slowest slice against 0.9 (`make test`, test `throughput`, a known-failing test). Trackers average 59 of 64, so the slice is bound by tracker occupancy. The test's generator uses 2 to 3 cycle hops and its own mix, not the 4-cycle hops of the specification's throughput conditions. |
-| Surviving mutants | unmet | m17, m19, m23, m24 and m27 survive (`make mutants`). Each mutates a reset or default value that is read only under a valid bit. None is proved equivalent by eqy or mcy, and the rule allows at most two waivers. They are listed in `dv/mutants/survivors.txt` and do not fail CI. |
-| Mutant coverage | partial | The 30 rows were drawn from the snoop-filter and tracker units only, the two units with testbenches of their own. The table was run once before it was committed; it has not been edited since it was drawn. |
-| CI time | missed aim | `.ci/run` took 13 minutes on 8 cores (44 CPU-minutes), so about 25 minutes on 2 cores, against an aim of 10. The mutant builds take half of it. |
+| Throughput | missed target | The test `throughput` stays below 0.9 requests per cycle per slice and is listed as failing. A miss holds its tracker for the whole memory read, so misses alone take most of the 64 trackers at the target rate. One design change has been made (the CompAck table); the planned second one frees a miss's tracker after its lookup into a read table that keeps the line hazard. |
+| Repeated uncorrectable detection | failing test | `err_recovery` fails: an uncorrectable entry read by a second pass before its set is marked is counted twice, while the test expects one count per injected error. The specification does not say which is meant. |
+| Repeated line-buffer injection | failing test | `err_inject_repeat` counts no corrected line-buffer error while injection repeats, possibly because the line buffer takes fewer writes than the interval in the window. Not yet diagnosed. |
+| Line order taken from the design | weakness | Requests of different classes that wait in their input buffers together may be accepted in either order. The reference model learns the order from a testbench tap on tracker allocation and then checks that service follows it. |
+| Error unit area | weakness | Each slice's error unit registers all 15 report slots and selects each class's first record among every slot, although each slot carries only the classes listed in the microarchitecture. Restricting the selection to those slots would remove most of its logic; the register bench drives classes on slots that do not carry them and would need the same change. |
+| Home operations one at a time | weakness | `cvh_homeop` serves one far atomic or I/O line operation at a time per slice, about 10 to 15 cycles each. No target covers their rate. |
+| Directed tests still planned | partial | No directed test yet for an upset of the poison bit of a data-buffer word, for an atomic or partial DMA write to a line whose holders dropped it silently, or for the order of a CompAck table entry and set recovery. |
+| Protocol models | partial | The message model runs 3 cores with 1 line and 2 cores with 2 lines in a 1-way set, and holds snoop responses only for stores to the snooped line. The pipeline model predates the CompAck table, the shared write queue, set recovery and the full-set retry. Neither covers atomics, I/O or credits. |
+| CI time | missed aim | `.ci/run` takes well over the ten-minute aim on 8 cores, most of it in the top-level suite and the mutant builds. |
 | Coverage, formal proofs, `make pnr` | not done | No line or branch coverage, no SymbiYosys proof and no layout have been run. |
-| Synthesis | partial | One slice is 217,000 cells, three times the estimate of about 70,000 made before design. Timing was taken before placement, without hold checks and before the last arbiter change. The eight-slice top level has not been synthesized. |
-| Protocol model sizes | partial | The message model runs 3 cores with 1 line and 2 cores with 2 lines in a 1-way set, and holds snoop responses only for stores to the snooped line. It leaves out atomics, I/O, set recovery, retry and credits. |
+| Eight-slice synthesis | partial | The eight-slice figure is composed from one slice and the top level synthesized without its slices; the paths between the slices and the top-level units are not timed together. |
