@@ -20,7 +20,7 @@ BUILD_ABS := $(abspath $(BUILD))
 
 export TMPDIR ?= /tmp
 
-.PHONY: all lint test elab model mutants synth clean unit-build top-build check-files
+.PHONY: all lint test elab model mutants mutants-top synth clean unit-build top-build check-files
 
 all: lint test elab
 
@@ -112,6 +112,9 @@ synth: check-files
 
 mutants: check-files
 	JOBS=$(JOBS) dv/mutants/run.sh $(BUILD_ABS)/mutants
+
+mutants-top: check-files
+	JOINED=top JOBS=$(JOBS) dv/mutants/run.sh $(BUILD_ABS)/mutants-top
 
 clean:
 	rm -rf $(BUILD)

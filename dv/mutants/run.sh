@@ -10,8 +10,11 @@ out=${1:-$root/build/mutants}
 jobs=${JOBS:-2}
 table=$root/dv/mutants/table.tsv
 
-# Units whose own unit tests all pass; rows of other units are not run
-joined=${JOINED:-sf sf_full tracker homeop mem regs iobridge top}
+# Benches whose rows are run. Rows caught by a top-level test are run only
+# when JOINED names top (make mutants-top), because each needs a build of the
+# whole top level, about eight minutes on a loaded 8-core machine, which does
+# not fit the time of CI.
+joined=${JOINED:-sf sf_full tracker homeop mem regs iobridge}
 
 if [ ! -f "$table" ]; then
   echo "error: $table is missing" >&2
