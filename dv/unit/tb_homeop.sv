@@ -1056,7 +1056,7 @@ module tb_homeop;
 
   initial begin
     integer limit;
-    if (!$value$plusargs("max_cycles=%d", limit)) limit = 400000;
+    if (!$value$plusargs("max_cycles=%d", limit)) limit = 60000;
     repeat (limit) @(posedge clk);
     $display("FAIL %s seed=%0d (time-out)", test_name, seed);
     $finish;

@@ -101,7 +101,8 @@ make test
 | `make lint` | Verilator `-Wall` and slang on the design with its checkers |
 | `make test` | unit testbenches (snoop filter, tracker, far atomics and I/O at the slice, memory port, register block, I/O bridge) and the top-level suite, ending with "N passed, N failed" |
 | `make elab` | Yosys reads the whole design and one slice at 256 sets; fails on latches, loops, undriven or multiply driven nets |
-| `make mutants` | the mutant table `dv/mutants/table.tsv` (deliberate test bugs), each applied to a copy and run against its test |
+| `make mutants` | the rows of the mutant table `dv/mutants/table.tsv` (deliberate test bugs) whose catching test is a unit test, each applied to a copy and run against its test |
+| `make mutants-top` | the rows whose catching test is a top-level test (outside CI, about eight minutes a row) |
 | `make model` | both rumur models (outside CI, about five minutes) |
 | `make synth` | Yosys synthesis of one slice to ASAP7 with fake macros and OpenSTA timing at 2604 ps, at 256 and 8,192 sets and two reduced sizes, the top level without its slices, and a run by unit (outside CI) |
 
@@ -134,10 +135,10 @@ figures.
 | Repeated uncorrectable detection | failing test | `err_recovery` fails: an uncorrectable entry read by a second pass before its set is marked is counted twice, while the test expects one count per injected error. The specification does not say which is meant. |
 | Repeated line-buffer injection | failing test | `err_inject_repeat` counts no corrected line-buffer error while injection repeats, possibly because the line buffer takes fewer writes than the interval in the window. Not yet diagnosed. |
 | Line order taken from the design | weakness | Requests of different classes that wait in their input buffers together may be accepted in either order. The reference model learns the order from a testbench tap on tracker allocation and then checks that service follows it. |
-| Error unit area | weakness | Each slice's error unit registers all 15 report slots and selects each class's first record among every slot, although each slot carries only the classes listed in the microarchitecture. Restricting the selection to those slots would remove most of its logic; the register bench drives classes on slots that do not carry them and would need the same change. |
 | Home operations one at a time | weakness | `cvh_homeop` serves one far atomic or I/O line operation at a time per slice, about 10 to 15 cycles each. No target covers their rate. |
 | Directed tests still planned | partial | No directed test yet for an upset of the poison bit of a data-buffer word, for an atomic or partial DMA write to a line whose holders dropped it silently, or for the order of a CompAck table entry and set recovery. |
 | Protocol models | partial | The message model runs 3 cores with 1 line and 2 cores with 2 lines in a 1-way set, and holds snoop responses only for stores to the snooped line. The pipeline model predates the CompAck table, the shared write queue, set recovery and the full-set retry. Neither covers atomics, I/O or credits. |
+| Top-level mutant rows | not run in CI | The rows caught by top-level tests each need a build of the whole top level, so they run only with `make mutants-top`. Of the 23 such rows, 8 were run: 6 killed and 2 (m26 and m27, ingress) survived because their test never fills a set; they are listed in `dv/mutants/survivors.txt`. The other 15 have not been run. |
 | CI time | missed aim | `.ci/run` takes well over the ten-minute aim on 8 cores, most of it in the top-level suite and the mutant builds. |
 | Coverage, formal proofs, `make pnr` | not done | No line or branch coverage, no SymbiYosys proof and no layout have been run. |
 | Eight-slice synthesis | partial | The eight-slice figure is composed from one slice and the top level synthesized without its slices; the paths between the slices and the top-level units are not timed together. |
