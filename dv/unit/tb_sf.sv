@@ -354,6 +354,7 @@ module tb_sf;
   bit inj_spent = 1'b0;
   int inj_made = 0;
   bit inj_done_due;
+  bit inj_done_due_last = 1'b0;
 
   // Flip of the written row when this write is the one the controls select
   function automatic void inject_write(input int set);
@@ -828,7 +829,9 @@ module tb_sf;
       check(!fg_valid, $sformatf("Grant offered for tracker %0d with no pass in P4", fg_trk));
     end
 
-    check(inj_done == inj_done_due, $sformatf("inj_done %0d, expected %0d", inj_done, inj_done_due));
+    // inj_done is registered, so it follows the flip by one cycle
+    check(inj_done == inj_done_due_last, $sformatf("inj_done %0d, expected %0d", inj_done, inj_done_due_last));
+    inj_done_due_last = inj_done_due;
 
     // Pass reports come with the result, scrub reports on their own
     if (!res_valid) begin

@@ -112,6 +112,17 @@ module cvh_inject #(
   assign flip_valid = fire;
   assign flip_word  = words;
   assign flip_bits  = bits;
-  assign inj_done   = fire && !inj_repeat;
+  // Registered, because the controls arrive from the top level and the
+  // done pulse returns there in the same cycle otherwise
+  reg inj_done_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      inj_done_reg <= 1'b0;
+    end else begin
+      inj_done_reg <= fire && !inj_repeat;
+    end
+  end
+
+  assign inj_done   = inj_done_reg;
 
 endmodule
