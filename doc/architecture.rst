@@ -71,57 +71,64 @@ beat is in the ``m_dat`` output register 6 cycles after the last R beat. The
 top-level test ``latency`` measures 8 cycles for the Grant and 6 for the data
 in an idle slice.
 
-Synthesis of one slice (``make synth``: Yosys, ASAP7 RVT slow-corner cells,
-RAMs as fake macros, OpenSTA at 2604 ps with 30 % input and output delays,
-before placement) gives the figures in the following table at
-``SF_SETS`` = 256. The worst setup slack was +256 ps, on the round-robin
-masks behind ``m_axi_awready`` and ``m_rsp_ready``. The arbiter mask has
-since been rebuilt as a log-depth prefix OR, and that change has not been
-timed.
+Synthesis
+---------
 
-=================  ========  =======
-Unit               Cells     Flops
-=================  ========  =======
-``cvh_tracker``    60,914    10,521
-``cvh_sf``         55,470    10,660
-``cvh_ingress``    22,484    3,278
-``cvh_victim``     20,519    4,331
-``cvh_mem``        16,876    2,019
-``cvh_snoop``      11,148    190
-``cvh_egress``     9,839     150
-``cvh_dsend``      9,288     1,577
-``cvh_databuf``    5,901     520
-slice total        217,105   33,246
-=================  ========  =======
+``make synth`` maps one slice to ASAP7 RVT slow-corner cells with the RAMs as
+fake macros and times it with OpenSTA at 2604 ps, with 30 % of the period as
+input and output delay, before placement. It also maps the top level with
+the slices left as black boxes, and one slice by unit, each unit kept as a
+module so that no optimization crosses a unit boundary. The results of the
+last run are given in the following table.
 
-These figures were taken before the memory retries, the failed-line table,
-the error detail and the timer register file were added. The same script
-(``syn/run_synth.sh`` at 256 sets, as ``make synth`` runs it) was run on the
-release before those changes and after them, with the results in the
-following table. Its counts differ from the table above, which came from an
-earlier version of the script.
+===================================================  =========  ============
+Configuration                                        Cells      Worst slack
+===================================================  =========  ============
+one slice, 256 sets, release sizes                   SYN256C    SYN256S
+one slice, 256 sets, 16 trackers, 16 victim          171,564    +10 ps
+entries, 12 reads
+top level without the slices                         140,771    +356 ps
+===================================================  =========  ============
 
-=================  ==================  ==================
-Unit               Cells (flops)       Cells (flops)
-                   before              after
-=================  ==================  ==================
-``cvh_mem``        13,710 (735)        25,192 (1,320)
-``cvh_databuf``    6,458 (190)         8,817 (231)
-``cvh_victim``     58,028 (2,590)      58,413 (2,590)
-``cvh_dsend``      9,609 (574)         9,609 (574)
-``cvh_tracker``    81,075 (4,050)      78,136 (3,840)
-slice total        283,317 (13,400)    294,386 (13,800)
-worst slack        +461 ps             +607 ps
-=================  ==================  ==================
+The reduced slice was timed before the injection done pulse was
+registered. Its worst path ran from the injection interval input through the
+injection counter to that output, both constrained as ports, and the pulse
+is now registered. The top level's worst path is in the bridge's write
+ordering. The eight-slice design is eight slices and the top level, because
+every slice is the same module. The paths between the slices and the top
+level are timed only as port constraints of each part.
 
-The timer's register file saves about 2,900 cells in the tracker. The memory
-port grows by the per-entry attempt counters with their incrementers, the
-table compares and the report registers, and the data buffer by its two
-injection units and the error detail. No area was recovered from the units
-named in the table above.
+The cells and flops by unit at the reduced sizes are given in the following
+table. The sum exceeds the flat figure above, because no optimization
+crosses the unit boundaries in this run.
 
-A slice is about three times the estimate of 70,000 cells made before design, so layout must run unit by
-unit or at sizes reduced further than 256 sets.
+=====================  ======  ======
+Unit                   Cells   Flops
+=====================  ======  ======
+``cvh_sf``             42,855  5,542
+``cvh_tracker``        29,857  3,933
+``cvh_ingress``        22,850  3,338
+``cvh_victim``         20,720  2,254
+``cvh_mem``            13,823  2,681
+``cvh_homeop``         13,573  1,751
+``cvh_databuf``        9,423   630
+``cvh_dsend``          8,166   1,468
+``cvh_io_in``          5,682   1,260
+``cvh_snoop``          5,498   167
+``cvh_hop_snpbuf``     4,255   549
+``cvh_egress``         2,248   100
+``cvh_hop_payload``    2,053   280
+``cvh_recover``        1,326   85
+``cvh_slice`` wiring   730     0
+=====================  ======  ======
+
+The snoop filter was reduced from 55,470 cells and 10,660 flops (section
+Snoop filter gives what was changed), and the tracker lost the resets of its
+datapath registers and gained the CompAck table. The memory port grew with
+the retries and the failed-line table, and the far atomics and I/O line
+operations added about 25,000 cells. No whole slice fits the 40,000 cells
+that one layout run takes, even at the reduced sizes, so layout must run
+unit by unit.
 
 Slice interfaces
 ================

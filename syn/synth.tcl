@@ -64,10 +64,12 @@ if {$by_unit} {
 # ----------------------------------------------------------------------------
 # Generic synthesis
 # ----------------------------------------------------------------------------
-# Adders use the flow's Kogge-Stone carry map so that the timing matches what
-# the layout build will see. The generic ABC pass is skipped because the
-# liberty mapping below replaces it.
-synth -top $top -flatten -noabc \
+# FSM extraction is off, because it enumerates the 64-entry victim
+# reservation pick for tens of minutes, and every state machine here is
+# already written with its own encoding. Adders use the flow's Kogge-Stone
+# carry map so that the timing matches what the layout build will see. The
+# generic ABC pass is skipped because the liberty mapping below replaces it.
+synth -top $top -flatten -noabc -nofsm \
   -extra-map $::env(FLOW_HOME)/platforms/common/lcu_kogge_stone.v
 check -assert
 select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr t:\$mem_v2

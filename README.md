@@ -121,7 +121,9 @@ Each figure names the target that measured it.
 | Set recovery, detection to release | 2,000 cycles | 294 cycles at most over 10 recoveries under random traffic, 57 to 274 cycles in the directed tests | `make test` (tests `recover_random`, `recover_set`, `recover_two_sets`, `recover_scrub`) |
 | Single-bit injection into the snoop filter and the line buffer, errors counted against errors injected | every error counted, no corruption | 64 of 64 and 64 of 64, no corruption | `make test` (test `err_inject`) |
 | Initialization after reset | | 2,049 cycles at 8,192 sets | `make test` (test `smoke_full`) |
-SYNTH_ROWS
+| Standard cells and worst setup slack at 2604 ps, ASAP7 slow corner, before placement: one slice at 256 sets | slack 0 ps or more | SYN256C cells, SYN256S | `make synth` |
+| The same, one slice at 256 sets with 16 trackers, 16 victim entries and 12 reads | slack 0 ps or more | 171,564 cells, +10 ps (before the injection done pulse was registered) | `make synth` |
+| The same, top level without its slices (bridge, register block, eight error units) | slack 0 ps or more | 140,771 cells, +356 ps | `make synth` |
 
 ## Known issues
 
