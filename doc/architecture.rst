@@ -84,14 +84,18 @@ last run are given in the following table.
 ===================================================  =========  ============
 Configuration                                        Cells      Worst slack
 ===================================================  =========  ============
-one slice, 256 sets, release sizes                   SYN256C    SYN256S
+one slice, 256 sets, release sizes                   326,772    +103 ps
 one slice, 256 sets, 16 trackers, 16 victim          171,564    +10 ps
 entries, 12 reads
 top level without the slices                         140,771    +356 ps
 ===================================================  =========  ============
 
-The reduced slice was timed before the injection done pulse was
-registered. Its worst path ran from the injection interval input through the
+The reduced slice and the top level were mapped with FSM extraction still
+on, and the reduced slice was timed before the injection done pulse was
+registered. The release-size slice's worst path runs from the victim unit's
+free count through the offer and reservation picks to the predecessor index
+of an entry, 49 cells deep. Its slack is below the 10 % of the period that
+placement is expected to take, and it is not yet pipelined. Its worst path ran from the injection interval input through the
 injection counter to that output, both constrained as ports, and the pulse
 is now registered. The top level's worst path is in the bridge's write
 ordering. The eight-slice design is eight slices and the top level, because
