@@ -141,7 +141,7 @@ figures.
 | Directed tests still planned | partial | No directed test yet for an upset of the poison bit of a data-buffer word, for an atomic or partial DMA write to a line whose holders dropped it silently, or for the order of a CompAck table entry and set recovery. |
 | Protocol models | partial | The message model runs 3 cores with 1 line and 2 cores with 2 lines in a 1-way set, and holds snoop responses only for stores to the snooped line. The pipeline model predates the CompAck table, the shared write queue, set recovery and the full-set retry. Neither covers atomics, I/O or credits. |
 | Top-level mutant rows | not run in CI | The rows caught by top-level tests each need a build of the whole top level, so they run only with `make mutants-top`. Of the 23 such rows, 8 were run: 6 killed and 2 (m26 and m27, ingress) survived because their test never fills a set; they are listed in `dv/mutants/survivors.txt`. The other 15 have not been run. |
-| CI time | missed aim | `.ci/run` takes well over the ten-minute aim on 8 cores, most of it in the top-level suite and the mutant builds. |
+| CI time | missed aim | `.ci/run` took about 20 minutes on 8 cores against the ten-minute aim, most of it in the top-level suite and the mutant builds, so it takes well over an hour on 2 cores. |
 | Coverage, formal proofs, `make pnr` | not done | No line or branch coverage, no SymbiYosys proof and no layout have been run. |
 | Timing margin | unmet | The slowest path of one slice at 256 sets, from the victim unit's free count to its predecessor index, has +103 ps of slack before placement, less than the 10 % of the period that placement is expected to take. It is not yet pipelined. |
 | Eight-slice synthesis | partial | The eight-slice figure is composed from one slice and the top level synthesized without its slices; the paths between the slices and the top-level units are not timed together. |
