@@ -101,7 +101,7 @@ Port                    Dir    Width    Description
 ``s_rsp_ready``         out    1        high once the slice has initialized
 ``s_rsp_slot_valid``    in     2        message present in slot *j*
 ``s_rsp_opcode``        in     2 x 2    message opcode per slot
-``s_rsp_htid``          in     2 x 7    home transaction ID being answered
+``s_rsp_htid``          in     2 x 8    home transaction ID being answered
 ``s_rsp_src``           in     2 x 5    sending core
 ``s_rsp_crd``           out    1        credit return, one pulse a transfer
 ======================  =====  =======  ==================================
@@ -119,7 +119,7 @@ Port                 Dir    Width  Description
 ``s_dat_valid``      in     1      beat valid
 ``s_dat_ready``      out    1      high once the slice has initialized
 ``s_dat_opcode``     in     1      0: WriteData, 1: SnpRespData
-``s_dat_htid``       in     7      home transaction ID being answered
+``s_dat_htid``       in     8      home transaction ID being answered
 ``s_dat_src``        in     5      sending core
 ``s_dat_addr``       in     48     line address, bits [5:0] zero: the line
                                    written (WriteData) or answered
@@ -147,7 +147,7 @@ Port                   Dir    Width  Description
 ``m_snp_opcode``       out    3      snoop opcode
 ``m_snp_addr``         out    48     line address, bits [5:0] zero
 ``m_snp_targets``      out    32     cores to snoop
-``m_snp_htid``         out    7      home transaction ID for the responses
+``m_snp_htid``         out    8      home transaction ID for the responses
 ``m_snp_fwd_core``     out    5      Fwd snoops: the core that is to receive
                                      the data (the requester)
 ``m_snp_fwd_txn``      out    8      Fwd snoops: the requester's transaction ID
@@ -166,7 +166,7 @@ Port                   Dir    Width  Description
 ``m_rsp_opcode``       out    3      message opcode
 ``m_rsp_tgt``          out    5      destination core
 ``m_rsp_txn``          out    8      requester's transaction ID
-``m_rsp_htid``         out    7      home ID to quote in CompAck or WriteData
+``m_rsp_htid``         out    8      home ID to quote in CompAck or WriteData
 ``m_rsp_dirty``        out    1      CompUpgrade: requester takes the line dirty
 ``m_rsp_class``        out    2      RetryAck and PCrdGrant: request class
 =====================  =====  =====  ======================================
@@ -185,7 +185,7 @@ Port                   Dir    Width  Description
 ``m_dat_opcode``       out    1      0: CompData, 1: AtomicData
 ``m_dat_tgt``          out    5      destination core
 ``m_dat_txn``          out    8      requester's transaction ID
-``m_dat_htid``         out    7      home ID to quote in CompAck
+``m_dat_htid``         out    8      home ID to quote in CompAck
 ``m_dat_state``        out    2      granted state: 1 S, 2 E, 3 M
 ``m_dat_beat``         out    1      beat index
 ``m_dat_data``         out    256    line data
@@ -221,7 +221,7 @@ Port                     Dir    Width  Description
 ``m_axi_bresp``          in     2
 ``m_axi_arvalid``        out    1
 ``m_axi_arready``        in     1
-``m_axi_arid``           out    7      tracker index, bit 6 clear
+``m_axi_arid``           out    7      line buffer index, bit 6 clear
 ``m_axi_araddr``         out    48
 ``m_axi_arlen``          out    8      always 1
 ``m_axi_arsize``         out    3      always 5
@@ -386,8 +386,11 @@ CompData forwarded by another core) and after CompUpgrade. Comp and
 AtomicData need no CompAck. A transaction ends once its completion has
 gone out, every snoop response has arrived and the CompAck, if one is
 needed, has arrived. A later request to the same line is looked up only
-after that, and no message of another transaction names its ``htid``
-before then.
+after that, and no message of another transaction names the ``htid``
+that its CompAck quotes before then. The htid of a Grant names a tracker,
+while the CompData that follows it names the line buffer holding the data,
+so the tracker of a Grant may serve another transaction once the Grant has
+been accepted.
 
 Snoops
 ------
@@ -630,8 +633,10 @@ quotes its htid. AtomicData is one beat with ``m_dat_beat`` 0 and
 ``m_dat_state`` 0. Bits 63:0 of its data hold the old value, zero-extended for
 a 32-bit operation, and the other bits are zero.
 
-An htid names a tracker when bit 6 is clear (bits 5:0 are the tracker) and a
-victim entry when bit 6 is set. Snoops sent for a request carry its tracker.
+An htid names a tracker when bits 7:6 are 0, a victim entry when they are 1
+and a line buffer when they are 2. Bits 5:0 are the index, and the value 3
+in bits 7:6 is never sent. CompData of a line read from memory names the line
+buffer that holds it, and CompData of any other source names the tracker. Snoops sent for a request carry its tracker.
 SnpRecall and SnpInvalidateSet carry a victim entry. The victim entry named by
 a WriteDataGo serves only the WriteData. Once the entry has written its line
 to memory it may be named by the WriteDataGo of another WriteBack, which can
@@ -693,6 +698,15 @@ write-evict     4         ``s_req``
 atomic          1         ``s_req``
 I/O             2         the I/O bridge
 ==============  ========  ==================================
+
+A line read from memory is held by one of 64 line buffers of the slice, and
+at most 48 reads are outstanding on ``m_axi`` at any time. The tracker of a
+request that reads memory frees once the read has been issued, its Grant, if
+any, has been accepted and every snoop response has arrived. The line buffer
+then sends the CompData. The transaction still ends only as section
+`Completions and acknowledgements`_ states, so a later request to the line
+waits for the CompAck as before, while the freed tracker can take a new
+request at once.
 
 A request of class *c* may take a free tracker only if the free trackers left
 afterwards still cover, for each other class, its minimum less the trackers it
