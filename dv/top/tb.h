@@ -32,6 +32,17 @@ constexpr int kRspCredits    = 4;
 constexpr int kDatCredits    = 4;
 constexpr int kReqCredits[kClasses] = {8, 4, 2};
 
+// Home transaction IDs. kHtidBits is the width of every htid port field and
+// must follow CVH_HTID_W; the class sits above the six index bits.
+constexpr int kHtidBits      = 7;
+constexpr int kHtidIndexBits = 6;
+constexpr int kHtidTracker   = 0;
+constexpr int kHtidVictim    = 1;
+constexpr int kHtidBuffer    = 2;
+constexpr int kHtidUnused    = 3;
+inline int htid_class(int htid) { return htid >> kHtidIndexBits; }
+inline int htid_index(int htid) { return htid & ((1 << kHtidIndexBits) - 1); }
+
 #ifndef TB_SF_SETS
 #define TB_SF_SETS 8192
 #endif
@@ -689,6 +700,9 @@ class Reference {
     int      slice        = 0;
     uint64_t accepted     = 0;
     int      htid         = -1;
+    int      ack_htid     = -1;
+    bool     tracker_free = false;
+    bool     tracker_lost = false;
     bool     head         = false;
     bool     allocated    = false;
     Reply    reply        = kReplyComp;
@@ -794,11 +808,15 @@ class Reference {
   TransactionPtr by_txn(int core, int txn, const char* what);
   TransactionPtr by_htid(int slice, int htid, const char* what);
   void bind_htid(TransactionPtr transaction, int htid, const char* what);
+  void bind_data_htid(TransactionPtr transaction, int htid);
+  void claim_htid(TransactionPtr transaction, int htid, const char* what);
+  void free_tracker(TransactionPtr transaction);
   std::string describe(const Transaction& transaction) const;
 
   std::unordered_map<uint64_t, LineState> lines_;
   std::map<std::pair<int, int>, TransactionPtr> by_txn_;
   std::map<std::pair<int, int>, TransactionPtr> by_htid_;
+  std::map<std::pair<int, int>, std::weak_ptr<Transaction>> freed_trackers_;
   std::map<std::pair<int, int>, Recall> recalls_;
   std::map<std::pair<int, int>, std::set<uint64_t>> filled_;
   int retries_[kCores][kSlices][kClasses] = {};

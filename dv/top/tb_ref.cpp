@@ -11,6 +11,7 @@ void Reference::reset() {
   lines_.clear();
   by_txn_.clear();
   by_htid_.clear();
+  freed_trackers_.clear();
   recalls_.clear();
   filled_.clear();
   for (auto& core : retries_)
@@ -55,13 +56,13 @@ bool Reference::idle() const {
 }
 
 std::string Reference::describe(const Transaction& transaction) const {
-  char buffer[320];
+  char buffer[360];
   snprintf(buffer, sizeof buffer,
-           "%s line %011llx core %d txn %d slice %d accepted at %llu htid %d (snoops sent %08x/%08x, waiting %08x/%08x, "
+           "%s line %011llx core %d txn %d slice %d accepted at %llu htid %d ack htid %d (snoops sent %08x/%08x, waiting %08x/%08x, "
            "grant %d data %d comp %d go %d writedata %d ack %d forwarded %d)",
            request_name(transaction.request.opcode), (unsigned long long)transaction.request.line, transaction.request.source,
            transaction.request.txn, transaction.slice, (unsigned long long)transaction.accepted, transaction.htid,
-           transaction.invalidate_sent, transaction.forward_sent, transaction.invalidate_wait, transaction.forward_wait,
+           transaction.ack_htid, transaction.invalidate_sent, transaction.forward_sent, transaction.invalidate_wait, transaction.forward_wait,
            transaction.grant_sent, transaction.data_sent, transaction.comp_sent, transaction.go_sent, transaction.write_data,
            transaction.acked, transaction.forwarded);
   return buffer;
@@ -249,8 +250,8 @@ void Reference::try_retire(uint64_t line) {
           env->fail("reference: core %d still holds line %011llx after the atomic of core %d", core, (unsigned long long)t->request.line,
                     t->request.source);
     by_txn_.erase({t->request.source, t->request.txn});
-    if (t->htid >= 0) {
-      auto owner = by_htid_.find({t->slice, t->htid});
+    for (int htid : {t->htid, t->ack_htid}) {
+      auto owner = by_htid_.find({t->slice, htid});
       if (owner != by_htid_.end() && owner->second == t) by_htid_.erase(owner);
     }
     active_[t->slice]--;
@@ -306,19 +307,81 @@ Reference::TransactionPtr Reference::by_htid(int slice, int htid, const char* wh
   return found->second;
 }
 
+void Reference::claim_htid(TransactionPtr t, int htid, const char* what) {
+  auto key   = std::make_pair(t->slice, htid);
+  auto found = by_htid_.find(key);
+  if (found != by_htid_.end() && found->second != t) {
+    env->fail("reference: %s names htid %d for %s while %s still holds it", what, htid, describe(*t).c_str(), describe(*found->second).c_str());
+    return;
+  }
+  auto freed = freed_trackers_.find(key);
+  if (freed != freed_trackers_.end()) {
+    TransactionPtr earlier = freed->second.lock();
+    if (earlier && earlier != t) earlier->tracker_lost = true;
+    freed_trackers_.erase(freed);
+  }
+  by_htid_[key] = t;
+}
+
+// Snoops, Grant, CompUpgrade, WriteDataGo and AtomicData name the tracker.
+// Only WriteDataGo may name a victim entry, which then takes the WriteData.
 void Reference::bind_htid(TransactionPtr t, int htid, const char* what) {
-  // Only WriteDataGo may name a victim entry, which then takes the WriteData
   bool writeback = t->request.opcode == kWriteBack && std::string(what) == "WriteDataGo";
-  if ((htid & 64) && !writeback) env->fail("reference: %s carries victim htid %d for %s", what, htid, describe(*t).c_str());
+  int  kind      = htid_class(htid);
+  if (kind == kHtidVictim && !writeback) env->fail("reference: %s carries victim htid %d for %s", what, htid, describe(*t).c_str());
+  if (kind == kHtidBuffer || kind == kHtidUnused)
+    env->fail("reference: %s carries htid %d of class %d for %s", what, htid, kind, describe(*t).c_str());
   if (t->htid < 0) {
-    auto found = by_htid_.find({t->slice, htid});
-    if (found != by_htid_.end() && found->second != t)
-      env->fail("reference: htid %d given to %s while %s still holds it", htid, describe(*t).c_str(), describe(*found->second).c_str());
-    t->htid                    = htid;
-    by_htid_[{t->slice, htid}] = t;
+    claim_htid(t, htid, what);
+    t->htid = htid;
   } else if (t->htid != htid) {
     env->fail("reference: %s carries htid %d, earlier messages of %s used %d", what, htid, describe(*t).c_str(), t->htid);
+  } else if (t->tracker_free) {
+    env->fail("reference: %s names tracker htid %d after %s no longer needed its tracker", what, htid, describe(*t).c_str());
   }
+}
+
+// CompData from the home names the line buffer when the line was read from
+// memory, else the tracker. A slice that keeps the data in the tracker names
+// the tracker, which is legal as long as no other transaction took it.
+void Reference::bind_data_htid(TransactionPtr t, int htid) {
+  int kind = htid_class(htid);
+  if (t->ack_htid >= 0) {
+    if (htid != t->ack_htid) env->fail("reference: CompData beats carry htids %d and %d for %s", t->ack_htid, htid, describe(*t).c_str());
+    return;
+  }
+  if (kind == kHtidBuffer) {
+    if (t->memory_reads == 0) env->fail("reference: CompData names line buffer htid %d for %s, which read no memory", htid, describe(*t).c_str());
+    claim_htid(t, htid, "CompData");
+  } else if (kind == kHtidTracker) {
+    if (t->htid >= 0 && t->htid != htid)
+      env->fail("reference: CompData carries htid %d, earlier messages of %s used %d", htid, describe(*t).c_str(), t->htid);
+    if (t->tracker_lost)
+      env->fail("reference: CompData names tracker htid %d for %s after another transaction used that tracker", htid, describe(*t).c_str());
+    claim_htid(t, htid, "CompData");
+    if (t->htid < 0) t->htid = htid;
+    t->tracker_free = false;
+  } else {
+    env->fail("reference: CompData carries htid %d of class %d for %s", htid, kind, describe(*t).c_str());
+    return;
+  }
+  t->ack_htid = htid;
+}
+
+// A request that reads memory frees its tracker once the read has been
+// issued, its Grant has been accepted and every snoop response has arrived.
+// From then on only the htid that its CompAck will quote stays reserved.
+void Reference::free_tracker(TransactionPtr t) {
+  if (t->htid < 0 || t->tracker_free || htid_class(t->htid) != kHtidTracker || t->ack_htid == t->htid) return;
+  if (t->reply != kReplyMemory && t->reply != kReplyGrant && t->reply != kReplyForward) return;
+  bool snoops_done = t->invalidate_sent == t->invalidate_mask && !t->invalidate_wait && t->forward_sent == t->forward_mask && !t->forward_wait;
+  if (t->memory_reads == 0 || t->forwarded || !snoops_done || (t->reply == kReplyGrant && !t->grant_sent)) return;
+  auto key   = std::make_pair(t->slice, t->htid);
+  auto owner = by_htid_.find(key);
+  if (owner != by_htid_.end() && owner->second == t) by_htid_.erase(owner);
+  freed_trackers_[key] = t;
+  t->tracker_free      = true;
+  env->cover("tracker free before the CompAck");
 }
 
 // ----------------------------------------------------------------------------
@@ -398,20 +461,26 @@ void Reference::on_in_response(int slice, const InResponse& response) {
     return;
   }
   if (io_response(slice, response.htid, response.source, nullptr)) return;
-  if ((response.htid & 64) && recoveries_.count({slice, response.htid})) {
+  bool victim = htid_class(response.htid) == kHtidVictim;
+  if (victim && recoveries_.count({slice, response.htid})) {
     recovery_response(slice, response.htid, response.source, nullptr);
     return;
   }
-  if ((response.htid & 64) && response.opcode != kCompAck) {
+  if (victim && response.opcode != kCompAck) {
     if (response.opcode != kSnpResp) env->fail("reference: s_rsp opcode %d from core %d to victim htid %d", response.opcode, response.source, response.htid);
     recall_response(slice, response.htid, response.source, "SnpResp");
     return;
   }
+  if (response.opcode != kCompAck && htid_class(response.htid) == kHtidBuffer)
+    env->fail("reference: snoop response from core %d quotes line buffer htid %d", response.source, response.htid);
   TransactionPtr t = by_htid(slice, response.htid, response.opcode == kCompAck ? "CompAck" : "snoop response");
   if (!t) return;
   uint32_t source = 1u << response.source;
   if (response.opcode == kCompAck) {
     if (response.source != t->request.source) env->fail("reference: CompAck from core %d for %s", response.source, describe(*t).c_str());
+    int quoted = t->ack_htid >= 0 ? t->ack_htid : t->htid;
+    if (response.htid != quoted)
+      env->fail("reference: CompAck quotes htid %d, the completion named %d for %s", response.htid, quoted, describe(*t).c_str());
     bool delivered = t->reply == kReplyUpgrade ? t->comp_sent : (t->data_sent || (t->reply == kReplyForward && t->forward_sent));
     if (!expects_ack(*t) || t->acked || !delivered) {
       env->fail("reference: unexpected CompAck for %s", describe(*t).c_str());
@@ -436,16 +505,18 @@ void Reference::on_in_response(int slice, const InResponse& response) {
     env->fail("reference: s_rsp opcode %d", response.opcode);
     return;
   }
+  free_tracker(t);
   try_retire(t->request.line);
 }
 
 void Reference::on_in_data(int slice, const InData& data) {
   if (data.opcode == kSnpRespData && io_response(slice, data.htid, data.source, &data)) return;
-  if ((data.htid & 64) && data.opcode == kSnpRespData && recoveries_.count({slice, data.htid})) {
+  bool victim = htid_class(data.htid) == kHtidVictim;
+  if (victim && data.opcode == kSnpRespData && recoveries_.count({slice, data.htid})) {
     recovery_response(slice, data.htid, data.source, &data);
     return;
   }
-  if ((data.htid & 64) && data.opcode == kSnpRespData) {
+  if (victim && data.opcode == kSnpRespData) {
     auto found = recalls_.find({slice, data.htid});
     if (found != recalls_.end() && data.dirty && (found->second.wait >> data.source & 1)) {
       uint64_t line     = found->second.line;
@@ -489,7 +560,7 @@ void Reference::on_in_data(int slice, const InData& data) {
   // The victim entry named by WriteDataGo is needed only for the WriteData;
   // the home may give it to another WriteBack once the entry has written its
   // line, which can be before this WriteBack's Comp arrives.
-  if (data.htid & 64) by_htid_.erase({slice, data.htid});
+  if (victim) by_htid_.erase({slice, data.htid});
   try_retire(t->request.line);
 }
 
@@ -562,7 +633,7 @@ void Reference::on_recall(const Snoop& snoop) {
   char        line_text[32];
   snprintf(line_text, sizeof line_text, "%011llx", (unsigned long long)snoop.line);
 
-  if (!(snoop.htid & 64)) env->fail("reference: SnpRecall of line %s carries tracker htid %d", line_text, snoop.htid);
+  if (htid_class(snoop.htid) != kHtidVictim) env->fail("reference: SnpRecall of line %s carries htid %d, not a victim entry", line_text, snoop.htid);
   auto holder = by_htid_.find(key);
   if (holder != by_htid_.end())
     env->fail("reference: SnpRecall of line %s uses htid %d while %s still holds it", line_text, snoop.htid, describe(*holder->second).c_str());
@@ -755,6 +826,8 @@ void Reference::on_out_response(const OutResponse& response) {
       env->fail("reference: unknown m_rsp opcode %d", response.opcode);
       return;
   }
+  if (response.opcode == kCompUpgrade) t->ack_htid = response.htid;
+  free_tracker(t);
   try_retire(t->request.line);
 }
 
@@ -762,7 +835,7 @@ void Reference::on_out_data_beat(int slice, const OutData& beat, int beat_index,
   TransactionPtr t = by_txn(beat.target, beat.txn, "CompData");
   if (!t) return;
   if (t->slice != slice) env->fail("reference: CompData from slice %d for %s", slice, describe(*t).c_str());
-  bind_htid(t, beat.htid, "CompData");
+  bind_data_htid(t, beat.htid);
   bool snoops_done = t->invalidate_sent == t->invalidate_mask && !t->invalidate_wait && t->forward_sent == t->forward_mask && !t->forward_wait;
   bool allowed     = (t->reply == kReplyMemory) || (t->reply == kReplyGrant && t->grant_sent) ||
                  (t->reply == kReplyForward && snoops_done && !t->forwarded);
@@ -850,6 +923,7 @@ void Reference::on_mem_read(int slice, uint64_t line) {
     env->fail("reference: memory read of line %011llx for %s while %d write(s) of the line wait for BRESP", (unsigned long long)line,
               describe(*t).c_str(), state.writes_open);
   if (++t->memory_reads > 1 + t->memory_errors) env->fail("reference: line %011llx read %d times for %s", (unsigned long long)line, t->memory_reads, describe(*t).c_str());
+  free_tracker(t);
 }
 
 void Reference::on_mem_write_done(int slice, uint64_t line) {
@@ -1275,13 +1349,17 @@ void Reference::io_snoop(const Snoop& snoop, LineState& state) {
   const Directory& dir = state.directory;
   uint32_t         want = dir.present;
   if (snoop.opcode == kSnpCopy) want = dir.state == kDirU ? dir.present : (dir.state == kDirO ? 1u << dir.owner : 0);
-  if (snoop.targets != want || (snoop.htid & 64))
+  if (snoop.targets != want || htid_class(snoop.htid) != kHtidTracker)
     env->fail("reference: I/O %s of line %011llx to %08x htid %d, state %d presence %08x", snoop_name(snoop.opcode),
               (unsigned long long)snoop.line, snoop.targets, snoop.htid, dir.state, dir.present);
   if (!state.queue.empty() && state.queue.front()->head) {
     state.queue.front()->head = false;
     env->cover("request queued behind an I/O access");
   }
+  auto holder = by_htid_.find({snoop.slice, snoop.htid});
+  if (holder != by_htid_.end())
+    env->fail("reference: I/O %s of line %011llx uses htid %d while %s still holds it", snoop_name(snoop.opcode), (unsigned long long)snoop.line,
+              snoop.htid, describe(*holder->second).c_str());
   state.parked = true;
   if (snoop.opcode != kSnpCopy) write_directory(snoop.line, state, Directory{});
   io_snoops_[{snoop.slice, snoop.htid}] = {snoop.line, snoop.opcode, snoop.targets};
@@ -1318,7 +1396,7 @@ void Reference::on_invalidate_set(const Snoop& snoop) {
   env->cover("SnpInvalidateSet");
   int set = line_set(snoop.line);
   if (snoop.targets != 0xffffffffu) env->fail("reference: SnpInvalidateSet to %08x, expected every core", snoop.targets);
-  if (!(snoop.htid & 64)) env->fail("reference: SnpInvalidateSet carries tracker htid %d", snoop.htid);
+  if (htid_class(snoop.htid) != kHtidVictim) env->fail("reference: SnpInvalidateSet carries htid %d, not a victim entry", snoop.htid);
   if (line_slice(snoop.line) != snoop.slice) env->fail("reference: SnpInvalidateSet address %011llx does not hash to slice %d", (unsigned long long)snoop.line, snoop.slice);
   if ((snoop.line >> 3) / TB_SF_SETS) env->fail("reference: SnpInvalidateSet address %011llx has tag bits set", (unsigned long long)snoop.line);
   for (auto& [line, state] : lines_) {

@@ -387,7 +387,7 @@ Seen seen(int slice) {
     out.snp.opcode     = static_cast<int>(PORT_GET(m_snp_opcode, slice, 3));
     out.snp.line       = PORT_GET(m_snp_addr, slice, 48) >> 6;
     out.snp.targets    = static_cast<uint32_t>(PORT_GET(m_snp_targets, slice, 32));
-    out.snp.htid       = static_cast<int>(PORT_GET(m_snp_htid, slice, 7));
+    out.snp.htid       = static_cast<int>(PORT_GET(m_snp_htid, slice, kHtidBits));
     out.snp.slice      = slice;
   }
   if (PORT_GET(m_rsp_valid, slice, 1) && PORT_GET(m_rsp_ready, slice, 1)) {
@@ -395,7 +395,7 @@ Seen seen(int slice) {
     out.rsp.opcode    = static_cast<int>(PORT_GET(m_rsp_opcode, slice, 3));
     out.rsp.target    = static_cast<int>(PORT_GET(m_rsp_tgt, slice, 5));
     out.rsp.txn       = static_cast<int>(PORT_GET(m_rsp_txn, slice, 8));
-    out.rsp.htid      = static_cast<int>(PORT_GET(m_rsp_htid, slice, 7));
+    out.rsp.htid      = static_cast<int>(PORT_GET(m_rsp_htid, slice, kHtidBits));
     out.rsp.req_class = static_cast<int>(PORT_GET(m_rsp_class, slice, 2));
     out.rsp.slice     = slice;
   }
@@ -580,8 +580,8 @@ void sample_victim_full() {
   for (int slice = 0; slice < kSlices; slice++) {
     Seen out   = seen(slice);
     auto take  = [&](int htid, VictimUse use, uint64_t line, const char* what) {
-      int entry = htid & 63;
-      if (!(htid & 64)) return;
+      int entry = htid_index(htid);
+      if (htid_class(htid) != kHtidVictim) return;
       VictimUse& current = victim_use[slice][entry];
       if (current != kVictimFree && !(use == kVictimRecall && current == kVictimRecall && victim_line[slice][entry] == line))
         env->fail("slice %d: %s names victim entry %d before its write has its BRESP", slice, what, entry);
