@@ -780,7 +780,8 @@ void setup_recovery() {
   uint64_t held = lines[0], dirty = lines[1], shared = lines[2], granted = lines[4], probe = lines[5];
   wait_init();
   steps.write(kRegScrubRate, 0);
-  int go = program_signal();
+  int go       = program_signal();
+  int released = program_signal();
   steps.call([=] { env->signals.insert(go); });
   int a = run_after(0, go, {load(held, 0)});
   int b = run_after(1, a, {store(dirty, 1, value_of(1)), fence()});
@@ -792,6 +793,7 @@ void setup_recovery() {
   auto rose     = std::make_shared<uint64_t>(0);
   auto fell     = std::make_shared<uint64_t>(0);
   auto grant_at = std::make_shared<uint64_t>(0);
+  auto early    = std::make_shared<bool>(false);
   steps.write(kRegInjPos, 0);
   steps.call([=] {
     uint64_t start = env->cycle;
@@ -815,7 +817,11 @@ void setup_recovery() {
       apb.read(slice_reg(slice, kRegSliceStatus), [=](uint32_t data, bool, int) {
         busy = false;
         bool recovering = data >> 1 & 1;
-        if (recovering && !*rose) *rose = env->cycle;
+        if (recovering && !*rose) {
+          *rose                        = env->cycle;
+          const Core::CacheLine* entry = env->cores[5].find_line(granted);
+          *early                       = entry && !entry->data_valid;
+        }
         if (!recovering && *rose && !*fell) *fell = env->cycle;
       });
     }
@@ -831,17 +837,21 @@ void setup_recovery() {
     printf("FIGURE %-22s %llu cycles from RECOVERING set to clear, target <= 2000 (make test)\n", "set recovery", (unsigned long long)took);
     for (uint64_t cycles : env->reference.recovery_cycles) printf("RECOVERY SnpInvalidateSet to release %llu cycles\n", (unsigned long long)cycles);
     if (took > 2000) env->fail("set recovery took %llu cycles, target 2000", (unsigned long long)took);
+    if (!*early) env->fail("the store to the granted line was not waiting for its data after a Grant when recovery started");
   });
   expect_count(kErrSfUncorr, [] { return 1; }, "SF_UNCORR");
   steps.read(rec_addr_lo(slice, kErrSfUncorr), [=](uint32_t data, bool, int) {
     if (((data >> 3) & (TB_SF_SETS - 1)) != static_cast<uint32_t>(set)) env->fail("SF_UNCORR record names set %u, expected %d", (data >> 3) & (TB_SF_SETS - 1), set);
   });
 
-  // Every core reads every line of the set afterwards
+  // Four cores read every line of the set once it is released. They must not
+  // start earlier, or their reads of the granted line would turn its store into
+  // a snooped ReadUnique with no Grant.
+  steps.call([=] { env->signals.insert(released); });
   for (int core = 7; core < 11; core++) {
     std::vector<Operation> reads;
     for (uint64_t line : lines) reads.push_back(load(line, (core + 1) % kWords));
-    int done = run_after(core, 0, reads);
+    int done = run_after(core, released, reads);
     steps.then(signalled(done));
   }
 }
