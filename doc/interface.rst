@@ -1001,7 +1001,7 @@ wherever data is lost. The error classes are given in the following table.
 Class   Name             Errors counted
 ======  ===============  ============================================================
 0       SF_CORR          snoop-filter entry corrected, one count per entry
-1       SF_UNCORR        snoop-filter entry uncorrectable
+1       SF_UNCORR        snoop-filter entry uncorrectable, one count per entry
 2       DB_CORR          line buffer or victim data row corrected, one count per row
                          read
 3       DB_UNCORR        line buffer or victim data row with an uncorrectable word
@@ -1013,6 +1013,11 @@ Class   Name             Errors counted
 8       PROTO            protocol error
 9       TIMEOUT          tracker timeout
 ======  ===============  ============================================================
+
+An uncorrectable snoop-filter entry is counted once, by the pass or scrub read
+that finds it first. A pass or scrub read that finds it again before its set
+is released does not count it, whether the pass was already under way when
+the set was marked or belongs to a request that the recovery parks.
 
 Error responses
 ---------------
@@ -1138,7 +1143,12 @@ filter, the line buffer or the victim data of the slices selected in
 the next write of the target or on each N-th write, at a programmed or a
 pseudo-random position. Codeword bit 0 is bit 0 of the entry or word. The data
 bits come first, followed in a data buffer word by the poison bit (bit 64) and
-then by the check bits. A test that injects into the snoop filter ends with
+then by the check bits. A write of the snoop filter is the write of one row
+(one set), and a write of the line buffer or the victim data is the write of
+one data row (one 32-byte beat), so a line read from memory makes two writes
+of its line buffer. Writes are counted from the write of ``INJ_CTRL`` that
+arms the injection, so with REPEAT set the first injection is made on the
+N-th write after it. A test that injects into the snoop filter ends with
 one full scrub pass, so that all injected entries have been read and counted.
 
 Set recovery
