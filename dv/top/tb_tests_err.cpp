@@ -2,10 +2,12 @@
 // tb_tests_err.cpp
 // Error, poison, recovery and register scenarios
 // ============================================================================
+#include <array>
 #include <cstdio>
 
 #include "Vcvh_top.h"
 #include "tb_io.h"
+#include "tb_ports.h"
 #include "tb_tests.h"
 
 Steps steps;
@@ -741,30 +743,115 @@ void setup_injection() {
   expect_count(kErrDbUncorr, [] { return 0; }, "DB_UNCORR");
 }
 
-// One injection per 1,000 writes of each target in turn; the count made is not
-// visible, so the run checks that errors were counted and nothing was lost
+// One injection per 1,000 writes of each target in turn. The snoop-filter
+// writes are not visible, so that phase runs until every slice has accepted
+// more requests than the interval and then only asks for corrected entries. A
+// line-buffer row is written by each R beat a slice accepts, so the injections
+// made there follow from the beats counted while injection was armed.
+constexpr int      kRepeatInterval = 1000;
+constexpr int      kRepeatWrites   = 1500;
+constexpr uint64_t kArmSlack       = 8;
+
+using Totals = std::array<int, kSlices>;
+
+std::vector<std::pair<uint64_t, int>> read_beats;
+Totals beat_totals{};
+Totals request_totals{};
+
+void record_handshakes() {
+  if (env->in_reset) return;
+  Vcvh_top* top = env->top;
+  for (int slice = 0; slice < kSlices; slice++) {
+    if (PORT_GET(m_axi_rvalid, slice, 1) && PORT_GET(m_axi_rready, slice, 1)) {
+      read_beats.push_back({env->cycle, slice});
+      beat_totals[slice]++;
+    }
+    if (PORT_GET(s_req_valid, slice, 1) && PORT_GET(s_req_ready, slice, 1)) request_totals[slice]++;
+  }
+}
+
+int count_between(int slice, uint64_t from, uint64_t to) {
+  int count = 0;
+  for (const auto& [cycle, where] : read_beats) count += where == slice && cycle >= from && cycle <= to;
+  return count;
+}
+
+bool every_slice_reached(const Totals& now, const Totals& start) {
+  for (int slice = 0; slice < kSlices; slice++)
+    if (now[slice] - start[slice] < kRepeatWrites) return false;
+  return true;
+}
+
+// Prefetches keep many reads in flight, so the line buffers take writes quickly
+void repeat_refill(Core& core) {
+  if (traffic_left[core.index] <= 0 && !traffic_held) return;
+  traffic_left[core.index]--;
+  uint64_t line   = traffic_lines[env->random.range(0, static_cast<int>(traffic_lines.size()) - 1)];
+  int      word   = env->random.range(0, kWords - 1);
+  int      choice = env->random.range(0, 99);
+  if (choice < 35) core.program.push_back(make_op(Operation::LoadAhead, line));
+  else if (choice < 60) core.program.push_back(load(line, word));
+  else if (choice < 85) core.program.push_back(store(line, word, value_of(core.index)));
+  else if (choice < 90) core.program.push_back(fence());
+  else core.program.push_back(flush(line, env->random.range(0, 2)));
+}
+
 void setup_injection_repeat() {
+  read_beats.clear();
+  beat_totals.fill(0);
+  request_totals.fill(0);
+  env->sample_hook = record_handshakes;
+  auto requests_at = std::make_shared<Totals>();
+  auto beats_at    = std::make_shared<Totals>();
+  auto armed       = std::make_shared<uint64_t>(0);
+  auto disarmed    = std::make_shared<uint64_t>(0);
   wait_init();
+
+  // Many more lines than the cores can cache, so most accesses read memory
   steps.call([] {
     traffic_held = true;
-    start_traffic(96, 100);
+    start_traffic(1536, 100);
+    for (int core = 0; core < 30; core++) env->cores[core].refill = repeat_refill;
   });
-  steps.write(kRegInjInterval, 1000);
-  for (int target = 0; target < 2; target++) {
-    steps.write(kRegInjCtrl, 1u | static_cast<uint32_t>(target) << 1 | 1u << 4 | 1u << 5 | 0xffu << 8);
-    steps.wait(12000);
-    steps.write(kRegInjCtrl, 0);
-  }
+  steps.write(kRegInjInterval, kRepeatInterval);
+  steps.write(kRegInjCtrl, 1u | 1u << 4 | 1u << 5 | 0xffu << 8);
+  steps.call([=] { *requests_at = request_totals; });
+  steps.until([=] { return every_slice_reached(request_totals, *requests_at); }, 100000, "snoop-filter injection over enough requests");
+  steps.write(kRegInjCtrl, 0);
+  steps.write(kRegInjCtrl, 1u | 1u << 1 | 1u << 4 | 1u << 5 | 0xffu << 8);
+  steps.call([=] {
+    *armed    = env->cycle;
+    *beats_at = beat_totals;
+  });
+  steps.until([=] { return every_slice_reached(beat_totals, *beats_at); }, 100000, "line-buffer injection over enough writes");
+  steps.write(kRegInjCtrl, 0);
+  steps.call([=] { *disarmed = env->cycle; });
   steps.call([] { traffic_held = false; });
   steps.until(traffic_done, 400000, "the end of the random traffic");
   steps.write(kRegScrubRate, 1);
   steps.wait(4 * TB_SF_SETS + 200);
   steps.write(kRegScrubRate, 0x400);
-  for (int error : {kErrSfCorr, kErrDbCorr})
-    count_all(error, [error](uint32_t total) {
-      printf("COUNT %-14s %u\n", error == kErrSfCorr ? "SF_CORR" : "DB_CORR", total);
-      if (!total) env->fail("%s counted nothing while injection repeated", error == kErrSfCorr ? "SF_CORR" : "DB_CORR");
-    });
+  count_all(kErrSfCorr, [](uint32_t total) {
+    printf("COUNT %-14s %u\n", "SF_CORR", total);
+    if (!total) env->fail("SF_CORR counted nothing while injection repeated");
+  });
+
+  // Beats within a few cycles of either register write may fall on either side
+  auto fewest = std::make_shared<int>(0);
+  auto most   = std::make_shared<int>(0);
+  steps.call([=] {
+    for (int slice = 0; slice < kSlices; slice++) {
+      int inner = count_between(slice, *armed + kArmSlack, *disarmed - kArmSlack);
+      int outer = count_between(slice, *armed - kArmSlack, *disarmed + kArmSlack);
+      printf("INJECT slice %d line-buffer rows written while armed %d to %d\n", slice, inner, outer);
+      *fewest += inner / kRepeatInterval;
+      *most += outer / kRepeatInterval;
+    }
+  });
+  count_all(kErrDbCorr, [=](uint32_t total) {
+    printf("COUNT %-14s %u, injected %d to %d\n", "DB_CORR", total, *fewest, *most);
+    if (static_cast<int>(total) < *fewest || static_cast<int>(total) > *most) env->fail("DB_CORR count %u, %d to %d single-bit errors injected", total, *fewest, *most);
+  });
   expect_count(kErrSfUncorr, [] { return 0; }, "SF_UNCORR");
   expect_count(kErrDbUncorr, [] { return 0; }, "DB_UNCORR");
 }
