@@ -225,3 +225,27 @@ No.   Failing case                                  Severity  Fix               
       request without a reservation would be                  never a wait for a way.
       retried again and again.
 ====  ============================================  ========  ========================================  ==================================
+
+Protocol models after the line buffers
+======================================
+
+The pipeline model was extended with the CompAck table, the shared write
+queue, set recovery and the line buffers that free a miss's tracker once its
+read is issued. Its runs found the case given in the following table. The
+run named rebuilds the counterexample with the wait removed and passes only
+if the property fails.
+
+====  ============================================  ========  ========================================  ==================================
+No.   Failing case                                  Severity  Fix                                       Covering test or run
+====  ============================================  ========  ========================================  ==================================
+32    ReadUnique to a line held by no core. The     high      The drain of set recovery also waits      cex_recover_buffers (model run),
+      Grant is accepted and the read issued, so               until no line buffer holds a line of the  pipe_recover. Planned directed
+      the tracker frees and the line buffer holds             set, as the line buffer design states.    test recover_early_grant
+      the line. An uncorrectable entry in the set             The recovery sequence of the interface
+      then starts recovery. The drain, as the                 specification (step 2) and the DRAIN
+      recovery sequence states it, sees no                    state of the microarchitecture name only
+      looked-up tracker, and SnpInvalidateSet                 looked-up trackers and recalling victim
+      reaches the core while it holds the Grant               entries, and must also name CompAck
+      without data. The CompData would then give              table entries (row 26) and line buffers.
+      it the line in E with no filter entry.
+====  ============================================  ========  ========================================  ==================================

@@ -1,37 +1,39 @@
 ==============================
 Corcovado-HN Protocol Models
-==============================
-
-.. sectnum::
-
-Models
 ======
 
-The coherence protocol and the snoop-filter pipeline are checked in Murphi
-with rumur before their RTL is relied on. The message model
-(``model/cvh_msg.m``) holds cores, crossbar channels, the home and memory at
-the level of messages. The pipeline model (``model/cvh_pipe.m``) holds one
-slice's trackers, pipeline stages, snoop-filter RAM and write queue, cycle
-by cycle. Both are exhaustive at the sizes given below.
+The coherence protocol and the slice's tracker and snoop-filter pipeline are
+checked in Murphi with rumur before their RTL is relied on. The message
+model (``model/cvh_msg.m``) holds cores, crossbar channels, the home and
+memory at the level of messages. The pipeline model (``model/cvh_pipe.m``)
+holds one slice's trackers, CompAck table, line buffers, pipeline stages,
+snoop-filter RAM, shared write queue and set recovery, cycle by cycle, with
+two cores around it. Both are exhaustive at the sizes given below.
 
-``make -C model`` generates, compiles and runs every configuration in
-``build/model`` and prints one line per model. The target fails if a model
-reports an error, leaves a cover point unhit or runs past 300 seconds.
-``make -C model counterexamples`` rebuilds each counterexample of section 5
-with its fix removed and passes only if rumur reports the expected failure.
+``make -C model`` generates, compiles (``-O2 -mcx16``) and runs every
+configuration in ``build/model`` and prints one line per model with its
+state count. The target fails if a model reports an error, leaves a cover
+point unhit or runs past 300 seconds. ``make -C model counterexamples``
+rebuilds each counterexample of section 5 with its fix removed and passes
+only if rumur reports the expected failure.
 
 The configurations are listed in the following table with the result of
-``make -C model`` (two verifier threads on a shared 8-core machine). Every
-run ends with no error and every cover point hit.
+``make -C model`` (two verifier threads on a shared 8-core machine under
+load). Every run ends with no error and every cover point hit.
 
-============  ============================================  =========  =======
-Model         Size                                          States     Seconds
-============  ============================================  =========  =======
-msg_race      3 cores, 1 line, memory errors                1,159,448  23
-msg_recall    2 cores, 2 lines in one 1-way set             5,258,638  192
-pipe          3 trackers, 2 lines in set 0 and 1 in set 1,  320,832    26
-              1 way, write-queue depth 2, 1 victim entry
-============  ============================================  =========  =======
+============  ================================================  =========  =======
+Model         Size                                              States     Seconds
+============  ================================================  =========  =======
+msg_race      3 cores, 1 line, memory errors                    @MR_S@     @MR_T@
+msg_recall    2 cores, 2 lines in one 1-way set, no silent      @MC_S@     @MC_T@
+              drop
+pipe_ack      2 cores, 2 trackers, 1 line buffer, 1 CompAck     @PA_S@     @PA_T@
+              table entry, 2 lines in one 1-way set, 1 bank
+pipe_recover  as pipe_ack, with 1 line in each of 2 sets and    @PR_S@     @PR_T@
+              uncorrectable entries
+pipe_queue    scrubber passes only, 6 sets in 2 banks,          @PQ_S@     @PQ_T@
+              3 write-queue slots
+============  ================================================  =========  =======
 
 Message model
 =============
@@ -116,7 +118,16 @@ and more than one request in flight per core. The two message
 configurations split the size because 3 cores with 2 lines ran past five
 minutes. msg_recall leaves out memory errors for the same reason, so poison
 is carried through WriteBack and forwarding in msg_race but never through a
-recall.
+recall. msg_recall also leaves out the silent drop of a clean copy (Evict
+still drops one), because with it the run took over 300 seconds on the
+loaded machine. A stale presence bit still arises there from an Evict or
+WriteBack in flight.
+
+The home has one transaction per line and names no tracker, line buffer or
+CompAck table entry, so the htid rules are checked in the pipeline model
+only. At this level a line buffer changes no message: a Grant is still
+followed by one CompData, sent after the Grant has been accepted, and the
+line stays busy until the CompAck.
 
 Pipeline model
 ==============
@@ -125,25 +136,47 @@ Contents
 --------
 
 Each firing of the rule ``cycle`` is one clock. Its inputs are at most one
-new request (a read that allocates on a miss, or a release that removes the
-line), at most one tracker release and the end of the recall in progress.
-A pass is in P0 in cycle *n* and in P1 to P4 in cycles *n*\ +1 to *n*\ +4.
+allocation from the ingress, the tracker picked among the pending replays,
+the end of the recall in progress, a scrubber pass and an uncorrectable
+entry found by the lookup in P3. A pass is in P0 in cycle *n* and in P1 to
+P4 in cycles *n*\ +1 to *n*\ +4. Everything outside the slice happens
+between two clocks as rules of its own, in any order and any number per
+cycle: a core's request, store and CompAck, the snoop and its response,
+the acceptance of a Grant, the memory read into a line buffer, the CompData
+of the line buffer, the forwarded CompData of a snooped core and the answer
+of every core to SnpInvalidateSet.
 
 The model contains:
 
-* tracker allocation with the hazard CAM, a chain pointer per entry and
-  replay of the next entry when its predecessor releases
-* the ``new`` candidate and the replays at P0, replays first and in any
-  order, which covers the round-robin
-* the same-set interlock over P1 to P4
-* the write-queue match at P0, which copies the newest queued row of the
-  set, and the bank read at P1 for a pass without a match
-* the busy-way vector formed at P1 from the tracker set and way records
-* tag compare, choice of an invalid way, or else a victim among the ways
-  that are not busy, and the recalling-victim check at P3
-* the row write at P4 into the write queue, which drains one row in every
-  cycle in which the bank is not read
-* the P4 result, registered, and applied by the tracker one cycle later
+* tracker allocation with the hazard compare against the trackers, the
+  CompAck table and the line buffers, and the chain of waiting entries
+* a release per cycle among the ready trackers, which frees the tracker,
+  moves it to the CompAck table or hands its line to its line buffer, and
+  passes the waiting successor on to the table entry or line buffer
+* the hold of snoops and Grants while the tracker has a table entry
+* one line buffer per memory read, which sends CompData once the Grant has
+  been accepted and keeps the line and its way until the CompAck
+* the recovery pass, the replays and the ``new`` candidate at P0, in that
+  order, under the same-set interlock and the bank budget
+* the bank read and the write-queue match at P1, the matched slot read at
+  P2, and the busy-way vector at P1 from the trackers, table entries and
+  line buffers
+* tag compare, the choice of an invalid way or a victim outside the
+  busy-way vector, and the recall and recovery-mark checks at P3
+* the row push at P4 into three age-ordered slots shared by the banks,
+  every bank that is not read writing its oldest row in the cycle
+* the P4 result, registered and applied by the tracker one cycle later
+* set recovery: the mark, parking, the drain of the set's looked-up
+  trackers, table entries, line buffers and recalling victim, the answers
+  to SnpInvalidateSet, the recovery pass and the wake of parked trackers
+
+Each snoop-filter way holds a tag and one owner core, which stands for the
+presence vector. A read that hits a line owned by another core snoops that
+core. A read that misses, or that finds the line owned by its own core,
+gets a Grant and reads memory. Data values are reduced to one bit per line
+that says whether memory holds the last store. A core writes its copy to
+memory when it sends WriteBack, when a recall reaches it and when it
+answers SnpInvalidateSet.
 
 Properties
 ----------
@@ -153,41 +186,70 @@ The checked properties are listed in the following table.
 ====================================  ==========================================
 Property                              Rule
 ====================================  ==========================================
+single writer                         a core holding a copy or a Grant excludes
+                                      every other copy and Grant of the line
+stale CompData                        CompData from a line buffer carries the
+                                      last store
+lookup order                          a pass that holds or releases a line
+                                      finds no CompAck owed for it and no other
+                                      live transaction of it
+CompAck                               a CompAck finds the table entry, the
+                                      tracker or the line buffer that expects
+                                      it, and a table entry of its tracker
+                                      belongs to the same line and core
 one tag per set                       no two valid ways of a set hold one line
-one tracker per way                   no two trackers in service record one
-                                      set and way
+one line per way                      the trackers, table entries and line
+                                      buffers that hold one way hold one line
 newest row                            every pass in P2 to P4 holds the row last
                                       written for its set
 interlock                             no two passes of one set in P1 to P4
-Grant only in I                       a Grant is given only for a line absent
-                                      from the newest row and not under recall
-recalled line has no live tracker     no tracker in service holds the line of
-                                      the active recall
-one entry per line in service         the chain lets one tracker per line past
-                                      lookup
-write queue                           a push never finds the queue full
-no lost wakeup                        a chained entry waits on a live entry of
-                                      its line, and an entry waiting for a way
-                                      or a recall has something that will wake
-                                      it
+rows per bank                         at most two rows of one bank are queued
+write queue                           a push finds a free slot, and a matched
+                                      slot is still there at P2
+Grant only in I                       a Grant is given only for a line that no
+                                      other core holds in the newest row and
+                                      that is not under recall
+recalled line has no live transaction no tracker in service, table entry or
+                                      line buffer holds the recalled line
+no lost wakeup                        every waiting entry waits on a live
+                                      holder of its line, of a way of its set,
+                                      on the victim entry or on a marked set
+deadlock                              after the cores stop, every path ends
+                                      quiescent
 ====================================  ==========================================
 
-Cover points confirm a queue bypass, a recall, a Grant with recall, a wait
-for a way, a wait for a recall and a chained request.
+The deadlock check uses rumur's stuttering detection, because the clock rule
+is always enabled. A ``drain`` flag that the model may set in any state
+stops new requests and stores. A state in which no rule changes anything is
+then a deadlock unless every tracker, table entry, line buffer, pass,
+queued row, recall and recovery has ended, where the flag clears.
+
+Cover points confirm a queue bypass, a recall, waits for a way, a recall,
+a predecessor, a table entry and a line buffer, a tracker reused while it
+has a table entry, a Grant held by a table entry, a parked lookup, a
+recovery drain waiting for a table entry and for a line buffer, a recovery
+pass, rows of two banks queued and a full queue.
 
 Left out
 --------
 
-The model has one bank, one victim entry, no scrubber, no initialization
-and no set recovery. The snoop-filter state of a line is reduced to present
-or absent. Only set 0 can fill, so two recalls from different sets never
-compete for the victim entry. In the RTL a pass in P3 can see a victim entry
-as free while a pass of another set in P4 is claiming it, and the P3 count
-of free entries must include that claim.
+Each configuration leaves out what its size cannot reach. pipe_ack has one
+set and no errors. A second line buffer changes nothing there, because the
+one way of the set is held until the CompAck, and the size with 2 lines in
+one set and 1 line in another ran past five minutes. pipe_recover has one
+line per set, so no recall and no wait for a way. The scrubber's error is
+found without its pass, by a rule that marks a set while no pass of the set
+is in flight. pipe_queue issues scrubber passes that push their row
+unchanged, with no requests, so its rows never change.
 
-Two lines in a 2-way set never fill the set, so the model uses one way. The
-choice between an invalid way and a victim, the busy-way vector and recall
-are all reached at this size.
+The model has one victim entry, one recovery mark (a second set found
+meanwhile is not recorded), no initialization, no RetryAck, no atomics or
+I/O operations and no memory errors. A request is ReadUnique or WriteBack,
+with at most one in flight per core. The CompData of a WriteBack is not
+modelled. The WriteBack data reaches memory as the request leaves the
+core, which stands for the hold of a read behind a queued write of its
+line. The busy-way query of a reservation holder (``bw_full``) is not
+modelled.
 
 Decisions
 =========
@@ -220,19 +282,42 @@ Message model
 Pipeline model
 --------------
 
-1. A pass that copies a queued row at P0 does not read the bank at P1, so
-   the queue may drain in that cycle.
-2. Every pass writes its row at P4 except one that waits for a way, for a
-   recall or for a free victim entry.
-3. The busy-way vector is sampled from the tracker records in P1. A result
-   is applied by the tracker in the cycle after P4, and the victim entry
-   becomes active in the same cycle.
-4. A request that arrives while its line is under recall and no tracker
-   holds the line waits for the victim entry without a lookup.
-5. Every miss that finds every way busy waits with ``res_wait_way``, as a
-   reservation holder does. RetryAck on a full set is not modelled.
-6. The fixes of sections 5.2 to 5.4 are in the model as the options
-   ``CAM_SKIPS_RELEASE``, ``WAIT_RECHECK`` and ``QUEUE_CREDITS``.
+1. Every pass reads its bank at P1, so a bank with a pass in P1 does not
+   drain in that cycle, and a matched slot is read at P2. A freed slot may
+   be filled again at the same edge, the lowest free slot first.
+2. Every pass writes its row at P4 except one that waits or is parked.
+3. The busy-way vector is sampled in P1. A result is applied by the
+   tracker in the cycle after P4, and the victim entry becomes active in
+   the same cycle.
+4. A request that arrives while its line is under recall and no entry holds
+   the line waits for the victim entry without a lookup.
+5. Every miss that finds every way busy waits with ``res_wait_way``.
+6. The hazard compare of a new request sees the CompAck table entry and
+   line buffer written in the same cycle by the release of the last
+   tracker of the line, and ignores those that free in that cycle. It
+   otherwise sees the trackers at the start of the cycle, less the one
+   that releases.
+7. A successor chained behind a tracker whose read was issued is passed on
+   to its line buffer, as one behind a tracker that moves to the table is
+   passed on to the table entry. Waiters for a way of the set wake when a
+   table entry or a line buffer frees.
+8. A tracker whose previous transaction is in the table may be looked up
+   and may issue its read. Its snoop and its Grant wait for the CompAck.
+   The Grant of such a tracker goes out through the message path, which
+   the model does not tell apart from the fast Grant.
+9. The line buffer is taken when the read is issued, and the tracker frees
+   in a later cycle once its Grant has been accepted and every snoop
+   response is in. The two beats arrive together with the CompData send,
+   since the CompData waits for both.
+10. A snoop response reaches the home before or after the forwarded
+    CompData reaches the requester, in either order.
+11. Parked trackers are woken after the results of the cycle in which P0
+    takes the recovery pass, which stands for the four cycles of
+    ``rcv_wake``.
+12. The fixes of sections 5.2 to 5.4 and the waits of this section's
+    counterexamples are options of the model (``CAM_SKIPS_RELEASE``,
+    ``WAIT_RECHECK``, ``QUEUE_CREDITS``, ``BUFFER_KEEPS_WAY``,
+    ``RECOVERY_WAITS_ACKS`` and ``RECOVERY_WAITS_BUFFERS``).
 
 Counterexamples
 ===============
@@ -263,9 +348,9 @@ Lost chain wakeup at release (cex_cam_release)
 
 Initial state: tracker 0 in service for line A, holding its way. In the
 cycle in which tracker 0 releases, a new request for A is allocated to
-tracker 2. The CAM still sees tracker 0 as valid and chains tracker 2
+tracker 1. The CAM still sees tracker 0 as valid and chains tracker 1
 behind it. The release wakes only entries that were already chained, so
-tracker 2 waits forever and times out.
+tracker 1 waits forever and times out.
 
 The suggested fix is that the CAM ignores the entry named by ``rel_trk`` in
 the same cycle, or treats a match on it as no match.
@@ -274,11 +359,11 @@ Lost wakeup of a way wait (cex_wait_recheck)
 --------------------------------------------
 
 Initial state: set 0 is full and tracker 0 holds its way in service.
-Tracker 2 misses on line B in set 0. Its busy-way query at P1 sees the way
+Tracker 1 misses on line B in set 0. Its busy-way query at P1 sees the way
 busy, and tracker 0 releases in the same cycle (any cycle up to the one in
 which the result is applied fails the same way). P4 reports
-``res_wait_way``, and tracker 2 starts to wait after the release pulse has
-passed. Unless another request of the set arrives, tracker 2 never replays.
+``res_wait_way``, and tracker 1 starts to wait after the release pulse has
+passed. Unless another request of the set arrives, tracker 1 never replays.
 The waits for a recalling victim entry and for a free victim entry have the
 same window.
 
@@ -290,25 +375,83 @@ replays at once when that entry has finished or finishes in that cycle.
 Write-queue overflow (cex_queue_credits)
 ----------------------------------------
 
-Size: three sets in one bank, queue depth 1, no credit count. Passes A, B
-and C to sets 0, 1 and 2 are issued at P0 in cycles 1, 2 and 5, each with
-an empty queue. A writes its row at the end of cycle 5. In cycle 6, C reads
-the bank at P1, so the queue cannot drain, and B writes its row into the
-full queue.
+Size: six sets in two banks, three shared slots, and P0 stalls only on a
+full queue. Scrubber passes to sets 0, 2 and 4 of bank 0 are issued in
+turn, one per cycle as the interlock allows. Bank 0 is read at P1 in every
+cycle, so it never drains, and every pass leaving P4 pushes another row of
+bank 0. The third queued row of bank 0 fails "rows per bank", and the next
+one finds no free slot.
 
-"A full write queue stalls P0" is not enough, because up to four passes
-already in P1 to P4 will each write. The suggested fix is that P0 issues a
-pass only while the queued writes plus the passes in P1 to P4 are fewer
-than the queue depth.
+A full queue alone is not a stall condition, because up to four passes in
+P1 to P4 will each push. The budget of the write queue (a bank's queued
+rows and passes in P1 to P4 fewer than four) keeps at most two rows of one
+bank queued, which pipe_queue confirms.
+
+Set recovery ahead of the forwarded CompData (cex_recover_acks)
+---------------------------------------------------------------
+
+Initial state: line X in set 1 held by core 0. Core 1 sends ReadUnique X,
+which hits, and core 0 answers SnpUniqueFwd with CompData to core 1 and
+SnpRespFwded to the home. The tracker now waits only for the CompAck and
+moves to the CompAck table. The scrubber finds an uncorrectable entry in
+set 1. A drain that counts only looked-up trackers ends at once, and every
+core answers SnpInvalidateSet before the forwarded CompData reaches core 1.
+The row is written as all invalid, and core 1 then takes X in E with no
+filter entry. A later ReadUnique X from core 0 misses and is granted while
+core 1 holds the line, which fails "single writer".
+
+The drain must also wait for the CompAck table entries of the set. This is
+section 6 of the design review, row 26, and the RTL of the sequencer has
+the wait (``acking_valid`` with ``acking_la``).
+
+Set recovery ahead of an early grant's data (cex_recover_buffers)
+-----------------------------------------------------------------
+
+Initial state: line X in set 0 held by no core. Core 0 sends ReadUnique X.
+The pass misses and the Grant is accepted on ``m_rsp``. The read is
+issued into a line buffer, so the tracker frees. The scrubber finds an
+uncorrectable entry in set 0. A drain that counts looked-up trackers and
+table entries ends at once, and SnpInvalidateSet reaches core 0 while it
+holds the Grant and no data, which the model reports as "SnpInvalidateSet
+to a granted core". Core 0 would answer SnpResp, the row would be written
+as all invalid, and the CompData from the line buffer would then give
+core 0 the line in E with no filter entry.
+
+The drain must also wait for the line buffers of the set, which the
+specification's recovery sequence does not yet say (section 6 of the
+design review, row 32).
+
+Line buffer without its way (cex_buffer_way)
+--------------------------------------------
+
+Size: pipe_ack, with the way of a line buffer freed when its tracker frees.
+Core 0 sends ReadUnique A, which misses in the one-way set, gets a Grant
+and reads memory into the line buffer. The tracker frees. A ReadUnique B
+from core 1 to the same set then finds the way free, recalls A and is
+granted, while A's CompData and CompAck are still to come. This fails
+"recalled line has no live transaction". The line buffer must keep its way
+in the busy-way query until the CompAck, as the specification's tracker
+classes require.
 
 Faults put back in
 ------------------
 
-Two known faults are put back in to show that the properties can fail.
-``cex_upgrade_clean`` sends CompUpgrade on an O line without the dirty mark.
-The requester abandons its store and drops its clean copy, and its next
-read receives stale data from memory. ``cex_no_interlock`` removes the
-same-set interlock and fails the interlock property.
+Known faults are put back in to show that the properties can fail, and
+each is reproduced under the name given.
+
+* ``cex_upgrade_clean`` sends CompUpgrade on an O line without the dirty
+  mark. The requester abandons its store and drops its clean copy, and its
+  next read receives stale data from memory.
+* ``cex_no_interlock`` removes the same-set interlock and fails the
+  interlock property.
+* ``cex_ack_hazard`` leaves the CompAck table out of the hazard compare. A
+  ReadUnique to a line whose previous transaction is in the table is
+  looked up before that CompAck, which fails "lookup before the previous
+  CompAck".
+* ``cex_ack_names`` lets a tracker with a table entry send its snoop at
+  once. The tracker is reused for a hit on another line, its forwarded
+  CompData names it, and that CompAck finds the table entry of the earlier
+  transaction ("CompAck for another transaction").
 
 Directed tests
 ==============
@@ -341,4 +484,13 @@ upgrade_on_o          Line M at core 0, ReadShared from core 1      Core 1 recei
                       then stores nothing and gives the line up.    the line up with WriteBack. A later read
                       Core 2 then reads the line.                   from core 2 returns the value core 0
                                                                     wrote.
+recover_early_grant   ReadUnique to a line held by no core. The     SnpInvalidateSet is sent only after the
+                      crossbar holds ``m_dat_ready`` low from the   CompAck of the ReadUnique. The core then
+                      Grant's acceptance for 200 cycles, and an     answers it with its line, and a later
+                      uncorrectable entry is upset in the line's    read of the line returns the value the
+                      set through the RAM hook meanwhile.           core stored.
+recover_forwarded     ReadUnique to a line held M by another core.  SnpInvalidateSet is sent only after the
+                      The crossbar delays the forwarded CompData    CompAck, and the requester answers it with
+                      by 200 cycles, and an uncorrectable entry is  SnpRespData.
+                      upset in the line's set meanwhile.
 ====================  ============================================  ==========================================

@@ -14,6 +14,9 @@ const
   CORE_REQUESTS     : 1;
   MEMORY_ERRORS     : true;
 
+  -- A clean copy may be dropped without Evict.
+  SILENT_DROP       : true;
+
   -- Keep a Grant ahead of the CompData of the same transaction at the core.
   -- Clearing it lets m_dat overtake m_rsp, which the ports do not forbid.
   GRANT_BEFORE_DATA : true;
@@ -603,7 +606,7 @@ ruleset c : core_t; l : line_t do
   end;
 
   rule "core silent drop"
-    (line.state = CACHE_S | line.state = CACHE_E) & isundefined(line.req)
+    SILENT_DROP & (line.state = CACHE_S | line.state = CACHE_E) & isundefined(line.req)
     & !holding_permission(c, l)
     & !drain
   ==>
