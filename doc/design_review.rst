@@ -240,7 +240,7 @@ No.   Failing case                                  Severity  Fix               
 ====  ============================================  ========  ========================================  ==================================
 32    ReadUnique to a line held by no core. The     high      The drain of set recovery also waits      cex_recover_buffers (model run),
       Grant is accepted and the read issued, so               until no line buffer holds a line of the  pipe_recover. Planned directed
-      the tracker frees and the line buffer holds             set, as the line buffer design states.    test recover_early_grant
+      the tracker frees and the line buffer holds             set.                                      test recover_early_grant
       the line. An uncorrectable entry in the set             The recovery sequence of the interface
       then starts recovery. The drain, as the                 specification (step 2) and the DRAIN
       recovery sequence states it, sees no                    state of the microarchitecture name only

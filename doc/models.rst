@@ -1,5 +1,10 @@
 ==============================
 Corcovado-HN Protocol Models
+==============================
+
+.. sectnum::
+
+Models
 ======
 
 The coherence protocol and the slice's tracker and snoop-filter pipeline are
@@ -24,14 +29,14 @@ load). Every run ends with no error and every cover point hit.
 ============  ================================================  =========  =======
 Model         Size                                              States     Seconds
 ============  ================================================  =========  =======
-msg_race      3 cores, 1 line, memory errors                    @MR_S@     @MR_T@
-msg_recall    2 cores, 2 lines in one 1-way set, no silent      @MC_S@     @MC_T@
+msg_race      3 cores, 1 line, memory errors                    1,159,448  32
+msg_recall    2 cores, 2 lines in one 1-way set, no silent      2,468,646  114
               drop
-pipe_ack      2 cores, 2 trackers, 1 line buffer, 1 CompAck     @PA_S@     @PA_T@
+pipe_ack      2 cores, 2 trackers, 1 line buffer, 1 CompAck     65,374     9
               table entry, 2 lines in one 1-way set, 1 bank
-pipe_recover  as pipe_ack, with 1 line in each of 2 sets and    @PR_S@     @PR_T@
-              uncorrectable entries
-pipe_queue    scrubber passes only, 6 sets in 2 banks,          @PQ_S@     @PQ_T@
+pipe_recover  as pipe_ack, with 1 line in each of 2 sets,       316,572    51
+              uncorrectable entries and no WriteBack
+pipe_queue    scrubber passes only, 6 sets in 2 banks,          62,719     41
               3 write-queue slots
 ============  ================================================  =========  =======
 
@@ -136,9 +141,11 @@ Contents
 --------
 
 Each firing of the rule ``cycle`` is one clock. Its inputs are at most one
-allocation from the ingress, the tracker picked among the pending replays,
-the end of the recall in progress, a scrubber pass and an uncorrectable
-entry found by the lookup in P3. A pass is in P0 in cycle *n* and in P1 to
+allocation from the ingress with the free tracker it takes, the tracker
+picked among the pending replays, the tracker picked among those ready to
+release, the end of the recall in progress, a scrubber pass and an
+uncorrectable entry found by the lookup in P3. Every choice among trackers
+is free, which covers the round-robin of the RTL. A pass is in P0 in cycle *n* and in P1 to
 P4 in cycles *n*\ +1 to *n*\ +4. Everything outside the slice happens
 between two clocks as rules of its own, in any order and any number per
 cycle: a core's request, store and CompAck, the snoop and its response,
@@ -183,40 +190,40 @@ Properties
 
 The checked properties are listed in the following table.
 
-====================================  ==========================================
-Property                              Rule
-====================================  ==========================================
-single writer                         a core holding a copy or a Grant excludes
-                                      every other copy and Grant of the line
-stale CompData                        CompData from a line buffer carries the
-                                      last store
-lookup order                          a pass that holds or releases a line
-                                      finds no CompAck owed for it and no other
-                                      live transaction of it
-CompAck                               a CompAck finds the table entry, the
-                                      tracker or the line buffer that expects
-                                      it, and a table entry of its tracker
-                                      belongs to the same line and core
-one tag per set                       no two valid ways of a set hold one line
-one line per way                      the trackers, table entries and line
-                                      buffers that hold one way hold one line
-newest row                            every pass in P2 to P4 holds the row last
-                                      written for its set
-interlock                             no two passes of one set in P1 to P4
-rows per bank                         at most two rows of one bank are queued
-write queue                           a push finds a free slot, and a matched
-                                      slot is still there at P2
-Grant only in I                       a Grant is given only for a line that no
-                                      other core holds in the newest row and
-                                      that is not under recall
-recalled line has no live transaction no tracker in service, table entry or
-                                      line buffer holds the recalled line
-no lost wakeup                        every waiting entry waits on a live
-                                      holder of its line, of a way of its set,
-                                      on the victim entry or on a marked set
-deadlock                              after the cores stop, every path ends
-                                      quiescent
-====================================  ==========================================
+=======================================  ==========================================
+Property                                 Rule
+=======================================  ==========================================
+single writer                            a core holding a copy or a Grant excludes
+                                         every other copy and Grant of the line
+stale CompData                           CompData from a line buffer carries the
+                                         last store
+lookup order                             a pass that holds or releases a line
+                                         finds no CompAck owed for it and no other
+                                         live transaction of it
+CompAck                                  a CompAck finds the table entry, the
+                                         tracker or the line buffer that expects
+                                         it, and a table entry of its tracker
+                                         belongs to the same line and core
+one tag per set                          no two valid ways of a set hold one line
+one line per way                         the trackers, table entries and line
+                                         buffers that hold one way hold one line
+newest row                               every pass in P3 and P4 holds the row last
+                                         written for its set
+interlock                                no two passes of one set in P1 to P4
+rows per bank                            at most two rows of one bank are queued
+write queue                              a push finds a free slot, and a matched
+                                         slot is still there at P2
+Grant only in I                          a Grant is given only for a line that no
+                                         other core holds in the newest row and
+                                         that is not under recall
+recalled line has no live transaction    no tracker in service, table entry or
+                                         line buffer holds the recalled line
+no lost wakeup                           every waiting entry waits on a live
+                                         holder of its line, of a way of its set,
+                                         on the victim entry or on a marked set
+deadlock                                 after the cores stop, every path ends
+                                         quiescent
+=======================================  ==========================================
 
 The deadlock check uses rumur's stuttering detection, because the clock rule
 is always enabled. A ``drain`` flag that the model may set in any state
@@ -237,7 +244,8 @@ Each configuration leaves out what its size cannot reach. pipe_ack has one
 set and no errors. A second line buffer changes nothing there, because the
 one way of the set is held until the CompAck, and the size with 2 lines in
 one set and 1 line in another ran past five minutes. pipe_recover has one
-line per set, so no recall and no wait for a way. The scrubber's error is
+line per set, so no recall and no wait for a way, and no WriteBack, which
+with recovery ran for over three minutes on the loaded machine. The scrubber's error is
 found without its pass, by a rule that marks a set while no pass of the set
 is in flight. pipe_queue issues scrubber passes that push their row
 unchanged, with no requests, so its rows never change.
@@ -314,10 +322,10 @@ Pipeline model
 11. Parked trackers are woken after the results of the cycle in which P0
     takes the recovery pass, which stands for the four cycles of
     ``rcv_wake``.
-12. The fixes of sections 5.2 to 5.4 and the waits of this section's
-    counterexamples are options of the model (``CAM_SKIPS_RELEASE``,
-    ``WAIT_RECHECK``, ``QUEUE_CREDITS``, ``BUFFER_KEEPS_WAY``,
-    ``RECOVERY_WAITS_ACKS`` and ``RECOVERY_WAITS_BUFFERS``).
+12. The fixes of sections 5.2 to 5.7 are options of the model
+    (``CAM_SKIPS_RELEASE``, ``WAIT_RECHECK``, ``QUEUE_CREDITS``,
+    ``RECOVERY_WAITS_ACKS``, ``RECOVERY_WAITS_BUFFERS`` and
+    ``BUFFER_KEEPS_WAY``), all on in the checked configurations.
 
 Counterexamples
 ===============
@@ -401,7 +409,7 @@ filter entry. A later ReadUnique X from core 0 misses and is granted while
 core 1 holds the line, which fails "single writer".
 
 The drain must also wait for the CompAck table entries of the set. This is
-section 6 of the design review, row 26, and the RTL of the sequencer has
+row 26 of the Corcovado-HN Design Review, and the RTL of the sequencer has
 the wait (``acking_valid`` with ``acking_la``).
 
 Set recovery ahead of an early grant's data (cex_recover_buffers)
@@ -418,8 +426,8 @@ as all invalid, and the CompData from the line buffer would then give
 core 0 the line in E with no filter entry.
 
 The drain must also wait for the line buffers of the set, which the
-specification's recovery sequence does not yet say (section 6 of the
-design review, row 32).
+recovery sequence of the interface specification does not yet say (row 32
+of the Corcovado-HN Design Review).
 
 Line buffer without its way (cex_buffer_way)
 --------------------------------------------

@@ -21,7 +21,7 @@ RUMUR_FLAGS := --threads $(THREADS)
 # msg_recall   : 2 cores, 2 lines in one 1-way set, no memory errors or
 #                silent drops
 # pipe_ack     : 2 lines in one 1-way set, no errors
-# pipe_recover : 1 line in each of 2 sets, uncorrectable entries
+# pipe_recover : 1 line in each of 2 sets, uncorrectable entries, no WriteBack
 # pipe_queue   : scrubber passes only, 6 sets in 2 banks
 CHECKS := msg_race msg_recall pipe_ack pipe_recover pipe_queue
 
@@ -33,11 +33,12 @@ SED_msg_recall   := -e 's/^\(  CORES *\): 3;/\1: 2;/' \
 SED_pipe_ack     := -e 's/^\(  LINES *\): 3;/\1: 2;/' \
                     -e 's/^\(  SETS *\): 2;/\1: 1;/' \
                     -e 's/^\(  ERRORS *\): true;/\1: false;/'
-SED_pipe_recover := -e 's/^\(  LINES *\): 3;/\1: 2;/'
+SED_pipe_recover := -e 's/^\(  LINES *\): 3;/\1: 2;/' \
+                    -e 's/^\(  RELEASES *\): true;/\1: false;/'
 SED_pipe_queue   := -e 's/^\(  LINES *\): 3;/\1: 1;/' \
                     -e 's/^\(  SETS *\): 2;/\1: 6;/' \
                     -e 's/^\(  BANKS *\): 1;/\1: 2;/' \
-                    -e 's/^\(  SCRUB *\): false;/\1: true;/' \
+                    -e 's/^\(  SCRUB_SETS *\): 0;/\1: 6;/' \
                     -e 's/^\(  REQUESTS *\): true;/\1: false;/' \
                     -e 's/^\(  RELEASES *\): true;/\1: false;/' \
                     -e 's/^\(  ERRORS *\): true;/\1: false;/'

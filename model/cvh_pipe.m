@@ -18,10 +18,10 @@ const
   SLOTS             : 3;
   BANK_BUDGET       : 4;
 
-  -- Stimulus
+  -- Stimulus. The scrubber may pass sets 0 to SCRUB_SETS - 1.
   REQUESTS          : true;
   RELEASES          : true;
-  SCRUB             : false;
+  SCRUB_SETS        : 0;
   ERRORS            : true;
 
   -- The CAM ignores an entry that releases in the same cycle.
@@ -470,7 +470,7 @@ end;
 -- the trackers picked for replay and release, the end of a recall, a
 -- scrubber pass and an uncorrectable entry at P3.
 ruleset alloc : boolean; arrive : core_t; alloc_trk : trk_t; pick : trk_t;
-        rel_pick : trk_t; recall_done : boolean; scrub : 0 .. SETS;
+        rel_pick : trk_t; recall_done : boolean; scrub : 0 .. SCRUB_SETS;
         upset : boolean do
 
 rule "cycle"
@@ -482,7 +482,6 @@ rule "cycle"
   & (!recall_done | vic_active)
   & ((exists t : trk_t do issuable(t) end) -> issuable(pick))
   & (!(exists t : trk_t do issuable(t) end) -> pick = 0)
-  & (scrub = SETS | SCRUB)
   & (!upset | (ERRORS & rcv_state = R_IDLE & pipe[3].valid & pipe[3].kind = PS_LOOKUP))
 ==>
 var rel_valid      : boolean;
@@ -570,7 +569,7 @@ begin
         p1.trk := t;
       end;
     end;
-    if !issue & scrub != SETS then
+    if !issue & scrub != SCRUB_SETS then
       if may_issue(scrub) then
         issue := true;
         p1.kind := PS_SCRUB;
@@ -1439,4 +1438,4 @@ cover "two banks queued"
                 & bank_of(queue[i].set) != bank_of(queue[j].set) end end;
 
 cover "queue full"
-  !SCRUB | queued_rows() = SLOTS;
+  SCRUB_SETS = 0 | queued_rows() = SLOTS;
