@@ -253,7 +253,7 @@ unchanged, with no requests, so its rows never change.
 The model has one victim entry, one recovery mark (a second set found
 meanwhile is not recorded), no initialization, no RetryAck, no atomics or
 I/O operations and no memory errors. A request is ReadUnique or WriteBack,
-with at most one in flight per core. The CompData of a WriteBack is not
+with at most one in flight per core. WriteDataGo and WriteData are not
 modelled. The WriteBack data reaches memory as the request leaves the
 core, which stands for the hold of a read behind a queued write of its
 line. The busy-way query of a reservation holder (``bw_full``) is not
@@ -454,8 +454,8 @@ each is reproduced under the name given.
   interlock property.
 * ``cex_ack_hazard`` leaves the CompAck table out of the hazard compare. A
   ReadUnique to a line whose previous transaction is in the table is
-  looked up before that CompAck, which fails "lookup before the previous
-  CompAck".
+  looked up before that CompAck, which fails the lookup order property
+  ("lookup while another transaction of the line is live").
 * ``cex_ack_names`` lets a tracker with a table entry send its snoop at
   once. The tracker is reused for a hit on another line, its forwarded
   CompData names it, and that CompAck finds the table entry of the earlier

@@ -116,7 +116,7 @@ WANT_cex_no_interlock  := invariant "interlock" failed
 SRC_cex_ack_hazard     := cvh_pipe.m
 SED_cex_ack_hazard     := $(SED_pipe_ack) \
                           -e 's/^\(      elsif\) exists i : ack_t do acks\[i\].valid & acks\[i\].line = n.line end then/\1 false then/'
-WANT_cex_ack_hazard    := lookup before the previous CompAck
+WANT_cex_ack_hazard    := lookup while another transaction of the line is live
 
 # A tracker with a table entry sends its snoop and Grant at once.
 SRC_cex_ack_names      := cvh_pipe.m
