@@ -244,10 +244,10 @@ Each configuration leaves out what its size cannot reach. pipe_ack has one
 set and no errors. A second line buffer changes nothing there, because the
 one way of the set is held until the CompAck, and the size with 2 lines in
 one set and 1 line in another ran past five minutes. pipe_recover has one
-line per set, so no recall and no wait for a way, and no WriteBack, which
-with recovery ran for over three minutes on the loaded machine. The scrubber's error is
-found without its pass, by a rule that marks a set while no pass of the set
-is in flight. pipe_queue issues scrubber passes that push their row
+line per set, so no recall and no wait for a way. It also has no WriteBack,
+because with WriteBack it ran for over three minutes on the loaded machine.
+The scrubber's error is found without its pass, by a rule that marks a set
+while no pass of the set is in flight. pipe_queue issues scrubber passes that push their row
 unchanged, with no requests, so its rows never change.
 
 The model has one victim entry, one recovery mark (a second set found
@@ -317,8 +317,10 @@ Pipeline model
    in a later cycle once its Grant has been accepted and every snoop
    response is in. The two beats arrive together with the CompData send,
    since the CompData waits for both.
-10. A snoop response reaches the home before or after the forwarded
-    CompData reaches the requester, in either order.
+10. A snoop response reaches the home in the step in which the snooped
+    core answers, and its forwarded CompData reaches the requester in a
+    later step. A CompAck therefore never arrives ahead of the snoop
+    response it follows.
 11. Parked trackers are woken after the results of the cycle in which P0
     takes the recovery pass, which stands for the four cycles of
     ``rcv_wake``.
