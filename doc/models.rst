@@ -29,14 +29,14 @@ load). Every run ends with no error and every cover point hit.
 ============  ================================================  =========  =======
 Model         Size                                              States     Seconds
 ============  ================================================  =========  =======
-msg_race      3 cores, 1 line, memory errors                    1,159,448  32
-msg_recall    2 cores, 2 lines in one 1-way set, no silent      2,468,646  114
+msg_race      3 cores, 1 line, memory errors                    1,159,448  25
+msg_recall    2 cores, 2 lines in one 1-way set, no silent      2,468,646  113
               drop
-pipe_ack      2 cores, 2 trackers, 1 line buffer, 1 CompAck     65,374     9
+pipe_ack      2 cores, 2 trackers, 1 line buffer, 1 CompAck     65,374     8
               table entry, 2 lines in one 1-way set, 1 bank
-pipe_recover  as pipe_ack, with 1 line in each of 2 sets,       316,572    51
+pipe_recover  as pipe_ack, with 1 line in each of 2 sets,       316,572    42
               uncorrectable entries and no WriteBack
-pipe_queue    scrubber passes only, 6 sets in 2 banks,          62,719     41
+pipe_queue    scrubber passes only, 6 sets in 2 banks,          62,719     30
               3 write-queue slots
 ============  ================================================  =========  =======
 
