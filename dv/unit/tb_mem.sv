@@ -390,6 +390,41 @@ module tb_mem;
     check(poison_seen == 2'b11, "read after the poison flag");
   endtask
 
+  // A line already in the table fails again and must stay poisoned until an
+  // OKAY write of it
+  task automatic test_flt_refail;
+    logic [LA_W-1:0] line = 42'h0CD_0123_4000;
+
+    mem_retry = 4'd1;
+    clear_counts();
+    write_line(0, line, '{SLVERR, SLVERR});
+    check_report(C_MEM_WR_FAIL, U_MEM_WRITE, 2, SLVERR, {1'b1, 6'd0}, line, "first failed write");
+    check(status_flt_used == 4'd1, $sformatf("table holds %0d lines after one failed write", status_flt_used));
+
+    // Written again from another entry, failing again
+    clear_counts();
+    write_line(1, line, '{DECERR, SLVERR});
+    check(aw_count == 2 && retry_count == 1,
+          $sformatf("repeated failed write: %0d AWs, %0d retries", aw_count, retry_count));
+    check_report(C_MEM_WR_FAIL, U_MEM_WRITE, 2, SLVERR, {1'b1, 6'd1}, line, "repeated failed write");
+    check(status_flt_used != 4'd0, "table empty after the line failed again");
+    check(!status_poison_all, "poison flag set with the table not full");
+
+    clear_counts();
+    read_line(2, line, '{OKAY}, '{OKAY});
+    check(poison_seen == 2'b11, $sformatf("read after a repeated failed write poison %b, expected 11", poison_seen));
+    check(reports == 0, "read of a failed line reported");
+
+    // One OKAY write removes the line, however often it failed
+    clear_counts();
+    write_line(3, line, '{OKAY});
+    check(reports == 0, "OKAY write reported");
+    check(status_flt_used == 4'd0, $sformatf("table holds %0d lines after the OKAY write", status_flt_used));
+    clear_counts();
+    read_line(0, line, '{OKAY}, '{OKAY});
+    check(poison_seen == 2'b00, $sformatf("read after the OKAY write poison %b", poison_seen));
+  endtask
+
   initial begin
     string only;
     rst_n      = 1'b0;
@@ -412,8 +447,14 @@ module tb_mem;
     rst_n = 1'b1;
     repeat (4) @(negedge clk);
     if (!$value$plusargs("test=%s", only)) only = "mem_errors";
-    test_reads();
-    test_writes();
+    case (only)
+      "mem_errors": begin
+        test_reads();
+        test_writes();
+      end
+      "mem_flt_refail": test_flt_refail();
+      default: check(1'b0, {"unknown test ", only});
+    endcase
     if (errors == 0) $display("PASS %s seed=1", only);
     else $display("FAIL %s seed=1 (%0d errors)", only, errors);
     $finish;
