@@ -1286,6 +1286,12 @@ INIT_STATUS     DONE            8        RO      0         all slices have initi
 ``irq_error`` is high while any of bits 8:0 of IRQ_STATUS is set, and
 ``irq_timeout`` while bit 9 is set.
 
+The scrubber of each slice reads one snoop-filter set every RATE cycles while
+SCRUB_EN is set and RATE is not zero, in ascending order of set. After reset it
+starts at set 0. Its first read is due RATE cycles after it starts, which is
+when initialization ends if SCRUB_EN is set and RATE is not zero, or else when
+software first sets SCRUB_EN or writes a RATE other than zero.
+
 Slice registers
 ---------------
 

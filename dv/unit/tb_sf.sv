@@ -1549,6 +1549,63 @@ module tb_sf;
              corr_counted, uncorr_counted);
   endtask
 
+  // Cycles from a start of the scrubber to its first report. Row 0 of every
+  // bank is upset at once, so sets 0 to 3 report when they are read.
+  task automatic first_scrub(input int rate, input bit after_reset, output longint delay,
+                             output int set);
+    longint start;
+    int earlier;
+    scrub_rate = 16'(rate);
+    scrub_en   = after_reset;
+    reset_and_init(1'b0);
+    if (!after_reset) begin
+      ticks(3 * rate + 50);
+      check(scrub_reports_total() == 0, "scrubber reported with SCRUB_EN clear");
+    end
+    upset(0, 9);
+    earlier = scrub_reports;
+    if (!after_reset) scrub_en = 1'b1;
+    start = cycle;
+    while (scrub_reports == earlier && cycle - start < 70000) tick();
+    delay = -1;
+    set   = -1;
+    for (int s = 0; s < 4; s++)
+      if (scrub_seen[s] > 0 && (set < 0 || scrub_cycle[s] < scrub_cycle[set])) set = s;
+    if (set >= 0) delay = scrub_cycle[set] - start;
+    check(set == 0, $sformatf("first scrub read after %0d cycles reported set %0d, expected 0",
+                              delay, set));
+    scrub_en = 1'b0;
+    ticks(4 * rate + 12);
+  endtask
+
+  function automatic int scrub_reports_total();
+    int n;
+    n = 0;
+    for (int s = 0; s < SF_SETS; s++) n += scrub_seen[s];
+    return n;
+  endfunction
+
+  // The first scrub read is due RATE cycles after initialization ends or
+  // after SCRUB_EN is set, so two rates move it by their difference
+  task automatic test_scrub_start();
+    int rates[2] = '{20, 45};
+    longint delay[2][2];
+    int set;
+    for (int from = 0; from < 2; from++) begin
+      string start;
+      if (from == 0) start = "initialization";
+      else start = "SCRUB_EN";
+      for (int r = 0; r < 2; r++) begin
+        first_scrub(rates[r], from == 0, delay[from][r], set);
+        $display("INFO first scrub report %0d cycles after %s at rate %0d", delay[from][r], start,
+                 rates[r]);
+      end
+      check(delay[from][0] >= 0 && delay[from][1] - delay[from][0] == rates[1] - rates[0],
+            $sformatf("first scrub report after %s at %0d and %0d cycles for rates %0d and %0d",
+                      start, delay[from][0], delay[from][1], rates[0], rates[1]));
+    end
+  endtask
+
   task automatic arm_injection(input int word, input int bit_index, input bit double_bit,
                                input bit repeat_mode, input int interval);
     inj_word     = 4'(word);
@@ -1726,6 +1783,7 @@ module tb_sf;
       "sf_wqueue": test_wqueue(length);
       "sf_reset": test_reset(length);
       "sf_scrub": test_scrub(length);
+      "sf_scrub_start": test_scrub_start();
       "sf_inject": test_inject(length);
       default: fail({"unknown test ", test_name});
     endcase
