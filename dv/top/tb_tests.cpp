@@ -678,6 +678,7 @@ std::vector<TestCase> build_tests() {
   add_error_tests(tests);
   add_io_tests(tests);
   add_recover_tests(tests);
+  add_plan_tests(tests);
   return tests;
 }
 

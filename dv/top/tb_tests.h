@@ -25,4 +25,5 @@ struct TestCase {
 const TestCase* find_test(const std::string& name);
 void add_perf_tests(std::vector<TestCase>& tests);
 void add_recover_tests(std::vector<TestCase>& tests);
+void add_plan_tests(std::vector<TestCase>& tests);
 const TestCase* find_dpath_test(const std::string& name);
