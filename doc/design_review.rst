@@ -73,9 +73,10 @@ No.   Failing case                                  Severity  Fix               
       class has no retry path, never gets a                   only for a class it may serve.            with retries)
       tracker, and its per-ID order stalls every
       later DMA write.
-10    A reservation holder waits for a way of a     medium    While a reservation holder waits for a    full_set, full_set_retry and
-      full set. Each time a way frees, a new miss             way of a set, other misses to that set    hot_set, which bounds the wait of
-      already in the pipeline takes it.                       without a reservation are retried.        each requester
+10    A reservation holder waits for a way of a     medium    While a reservation holder waits for a    full_set, full_set_retry,
+      full set. Each time a way frees, a new miss             way of a set, other misses to that set    exhaustion_full_set (every tracker
+      already in the pipeline takes it.                       without a reservation are retried.        in use) and hot_set, which bounds
+                                                                                                        the wait of each requester
 11    Victim entries live about 170 cycles, and     high      ``VICTIMS`` = 64.                         throughput and victim_full. The
       writebacks, atomics and I/O writes reach 0.3                                                      testbench does not report victim
                                                                                                         entries in use
@@ -127,9 +128,9 @@ No.   Failing case                                  Severity  Fix               
       none is dirty, and every such hit becomes a
       memory read that the read budget cannot
       afford.
-19    The poison bit of a data buffer row has no    high      Each of the four SECDED check fields      no directed test. Injection is
-      check bits. An upset clears it and corrupt              covers its word and the poison bit, so    built, and an injection into the
-      data is delivered unmarked, or sets it and              an upset of the poison bit is corrected.  poison bit of a word is planned
+19    The poison bit of a data buffer row has no    high      Each of the four SECDED check fields      inject_poison_bit, which upsets the
+      check bits. An upset clears it and corrupt              covers its word and the poison bit, so    poison bit of a clean and of a
+      data is delivered unmarked, or sets it and              an upset of the poison bit is corrected.  poisoned line buffer word
       good data is reported poisoned.
 20    Writes keep failing after the failed-line     high      A sticky poison flag per slice. Every     err_table_full and mem_errors
       table is full. Each failing victim entry                later memory read of the slice returns    (unit)
@@ -137,9 +138,9 @@ No.   Failing case                                  Severity  Fix               
       buffer fills, writebacks and recalls stop,              entry frees, and only reset clears the
       and every request in the slice eventually               flag.
       hangs.
-21    An atomic or partial I/O write finds a held   high      Memory is read when no snooped core       no directed test. Planned: an
-      line whose holders all dropped their clean              returns data, and a WriteBack or Evict    atomic and a partial DMA write to
-      copies without a message. Every snoop                   that empties P writes the entry as I.     a line whose holders dropped it
+21    An atomic or partial I/O write finds a held   high      Memory is read when no snooped core       dropped_holders (an atomic and a
+      line whose holders all dropped their clean              returns data, and a WriteBack or Evict    partial DMA write to lines whose
+      copies without a message. Every snoop                   that empties P writes the entry as I.     holders dropped them)
       response comes back without data and nothing
       reads memory, so the request waits forever.
 ====  ============================================  ========  ========================================  ==================================
