@@ -83,12 +83,12 @@ constexpr int      kFewOpen    = 32;
 
 struct FullSetTally {
   std::map<std::pair<int, int>, std::pair<uint64_t, bool>> open;
-  int set_retries   = 0;
+  int set_retries     = 0;
   int set_retries_few = 0;
-  int other_retries = 0;
-  int set_resv      = 0;
-  int resv_on_full  = 0;
-  int grants        = 0;
+  int other_retries   = 0;
+  int set_resv        = 0;
+  int resv_on_full    = 0;
+  int grants          = 0;
 } tally;
 
 uint64_t full_set_line(int index) { return make_line(kFullSlice, kFullSet, static_cast<uint64_t>(6000 + index)); }
@@ -145,8 +145,10 @@ void setup_full_set_exhaustion() {
   tally            = FullSetTally{};
   env->sample_hook = sample_full_set_exhaustion;
   for (int core = 0; core < kCores; core++) {
-    if (core < kSetCores) push_op(core, until(kSetStart));
-    if (core < kSetCores) push_op(core, store(full_set_line(core), 1, value_of(core)));
+    if (core < kSetCores) {
+      push_op(core, until(kSetStart));
+      push_op(core, store(full_set_line(core), 1, value_of(core)));
+    }
     push_op(core, until(kFloodStart));
     for (int i = 0; i < kFlood; i++) {
       uint64_t line = flood_line(core, i);
@@ -174,15 +176,14 @@ void check_full_set_exhaustion() {
 // credit of its slice. The reset in mid-traffic cuts atomics, loads and stores
 // of all cores.
 struct FirstAtomic {
-  bool     checked = true;
-  int      phases  = 0;
-  int      starts  = 0;
+  bool     checked        = true;
+  int      phases         = 0;
+  int      starts         = 0;
   uint64_t lines[kSlices] = {};
 } first_atomic;
 
 std::vector<uint64_t> mixed_lines;
 int                   mixed_left[kCores] = {};
-
 
 void mixed_refill(Core& core) {
   if (mixed_left[core.index] <= 0) return;
