@@ -26,4 +26,7 @@ const TestCase* find_test(const std::string& name);
 void add_perf_tests(std::vector<TestCase>& tests);
 void add_recover_tests(std::vector<TestCase>& tests);
 void add_plan_tests(std::vector<TestCase>& tests);
+void recovery_log_clear();
+void upset_sf_entry(int slice, int set, int way);
+int recovery_releases(int slice);
 const TestCase* find_dpath_test(const std::string& name);

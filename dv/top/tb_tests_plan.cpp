@@ -419,6 +419,57 @@ void setup_inject_poison_bit() {
   steps.expect(err_count(kInjectSlice, kErrDbUncorr), 0xffffffffu, 0, "DB_UNCORR after two poison-bit upsets");
 }
 
+// ----------------------------------------------------------------------------
+// Races with set recovery
+// ----------------------------------------------------------------------------
+// An entry of one set is made uncorrectable while a ReadUnique of the set
+// waits for its data after Grant. A WriteBack and an Evict of lines of the
+// set, and a miss to it, then reach the recovering set, and a line held
+// dirty is returned by SnpInvalidateSet. A core reads every line afterwards.
+constexpr int      kRaceSlice = 4;
+constexpr int      kRaceSet   = 60 % TB_SF_SETS;
+constexpr uint64_t kRaceUpset = 3000;
+
+uint64_t race_line(int index) { return make_line(kRaceSlice, kRaceSet, static_cast<uint64_t>(8100 + index)); }
+
+void setup_recover_races() {
+  recovery_log_clear();
+  push_op(0, store(race_line(0), 1, value_of(0)));
+  push_op(0, fence());
+  push_op(1, store(race_line(1), 2, value_of(1)));
+  push_op(1, fence());
+  push_op(2, load(race_line(2), 0));
+  push_op(3, store(race_line(3), 3, value_of(3)));
+  push_op(3, fence());
+
+  // Grant ahead of data, then the upset while the data is on its way
+  push_op(6, until(kRaceUpset - 30));
+  push_op(6, store(race_line(4), 4, value_of(6)));
+  push_op(6, fence());
+
+  push_op(0, until(kRaceUpset + 4));
+  push_op(0, flush(race_line(0), 1));
+  push_op(2, until(kRaceUpset + 4));
+  push_op(2, flush(race_line(2), 1));
+  push_op(5, until(kRaceUpset + 8));
+  push_op(5, load(race_line(5), 0));
+  push_op(1, until(kRaceUpset + 12));
+  push_op(1, flush(race_line(1), 1));
+
+  push_op(7, until(kRaceUpset + 4000));
+  for (int index = 0; index < 6; index++) push_op(7, load(race_line(index), 1 + index % 4));
+}
+
+void recover_races_cycle() {
+  if (env->cycle == kRaceUpset) upset_sf_entry(kRaceSlice, kRaceSet, 0);
+}
+
+void check_recover_races() {
+  int released = recovery_releases(kRaceSlice);
+  printf("RECOVERY slice %d released %d sets\n", kRaceSlice, released);
+  if (released != 1) env->fail("%d releases of slice %d for one uncorrectable set", released, kRaceSlice);
+}
+
 }  // namespace
 
 // ----------------------------------------------------------------------------
@@ -465,6 +516,19 @@ void add_plan_tests(std::vector<TestCase>& tests) {
   dropped.each_cycle = [] { steps.run(); };
   dropped.covers     = {"AtomicData", "Atomic on a held line", "I/O write snoop"};
   tests.push_back(dropped);
+
+  TestCase races{};
+  races.name       = "recover_races";
+  races.configure  = [](Config& config) {
+    config.max_cycles = 60000;
+    config.mem_jitter = 0;
+  };
+  races.setup      = setup_recover_races;
+  races.each_cycle = recover_races_cycle;
+  races.check      = check_recover_races;
+  races.covers     = {"SnpInvalidateSet", "SnpInvalidateSet answered from the writeback buffer", "WriteBack stale",
+                      "Evict R not in P", "dirty line returned by set recovery"};
+  tests.push_back(races);
 
   TestCase queued{};
   queued.name       = "race_queued_write";

@@ -338,6 +338,22 @@ void configure_full_set(Config& config) {
 }  // namespace
 
 // ----------------------------------------------------------------------------
+// Upsets for other scenarios
+// ----------------------------------------------------------------------------
+void recovery_log_clear() {
+  releases.clear();
+  upsets.clear();
+}
+
+void upset_sf_entry(int slice, int set, int way) { arm_double_upset(slice, set, way); }
+
+int recovery_releases(int slice) {
+  int count = 0;
+  for (const Release& release : releases) count += release.slice == slice;
+  return count;
+}
+
+// ----------------------------------------------------------------------------
 // DPI
 // ----------------------------------------------------------------------------
 extern "C" int tb_upset_register(const char* path) {
