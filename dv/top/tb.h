@@ -122,6 +122,8 @@ int popcount(uint32_t mask);
 // ----------------------------------------------------------------------------
 // Messages
 // ----------------------------------------------------------------------------
+// An int poison field is a mask of beats, bit b for beat b, as poison marks
+// one 32-byte beat.
 struct Request {
   int      opcode = 0;
   uint64_t line   = 0;
@@ -152,7 +154,7 @@ struct InData {
   uint64_t line   = 0;
   bool     dirty  = false;
   LineData data{};
-  bool     poison = false;
+  int      poison = 0;
   bool     stray  = false;
 };
 
@@ -310,6 +312,7 @@ struct Backing {
   std::unordered_set<uint64_t>           poisoned;
   std::unordered_set<uint64_t>           write_errors;
   std::unordered_map<uint64_t, int>      transient_errors;
+  std::unordered_map<uint64_t, int>      transient_beats;
   LineData read(uint64_t line) const;
 
   // Error stimulus and address counts
@@ -412,7 +415,7 @@ class Core {
   struct CacheLine {
     CacheState state      = CacheState::I;
     LineData   data{};
-    bool       poison     = false;
+    int        poison     = 0;
     bool       data_valid = false;
     uint64_t   used       = 0;
   };
@@ -421,7 +424,7 @@ class Core {
     bool     evict    = false;
     bool     valid    = false;
     LineData data{};
-    bool     poison   = false;
+    int      poison   = 0;
     bool     go       = false;
     bool     sent     = false;
   };
@@ -492,7 +495,7 @@ class Core {
   bool issue(int opcode, uint64_t line, int load_tag = -1, int load_word = -1);
   void issue_special(const Operation& operation);
   int  allocate_txn();
-  void install(uint64_t line, CacheState state, const LineData& data, bool poison);
+  void install(uint64_t line, CacheState state, const LineData& data, int poison);
   void make_room(uint64_t keep);
   bool evict(uint64_t line, bool force_message);
   void complete(int txn);
@@ -622,7 +625,7 @@ class Reference {
   void on_in_data(int slice, const InData& data);
   void on_mem_read(int slice, uint64_t line);
   void on_mem_read_error(int slice, uint64_t line);
-  void on_mem_write(int slice, uint64_t line, const LineData& data, bool poison);
+  void on_mem_write(int slice, uint64_t line, const LineData& data, int poison);
   void on_mem_write_done(int slice, uint64_t line);
 
   // Cores
@@ -653,6 +656,13 @@ class Reference {
     LineData data{};
     bool     poison = false;
     int      beats  = 3;
+    int  marks() const { return poison ? beats : 0; }
+    bool marked(int beat) const { return (marks() >> beat & 1) != 0; }
+    void mark(int mask) {
+      if (!mask) return;
+      beats  = poison ? (beats | mask) : mask;
+      poison = true;
+    }
   };
   std::unordered_map<uint64_t, Shadow> shadow;
   Shadow& shadow_of(uint64_t line);
@@ -684,6 +694,8 @@ class Reference {
   void io_write_end(int tag);
   bool snoop_outstanding(uint64_t line) const;
   bool io_read_check(uint64_t line, int beat, const uint8_t* bytes, uint32_t mask, bool slverr, std::string& why);
+  bool clean_beats_match(uint64_t line, const LineData& data, int poison);
+  static bool beats_equal(const LineData& data, const LineData& expected, int poison);
   static bool beat_matches(const Shadow& version, int beat, const uint8_t* bytes, uint32_t mask, bool slverr);
   static LineData merge(const LineData& data, const IoBytes& write);
   static uint64_t atomic_result(int atop, int atsize, uint64_t old_value, uint64_t operand, uint64_t compare);
@@ -740,23 +752,23 @@ class Reference {
     bool     unique_sent  = false;
     bool     snoop_data   = false;
     LineData snooped{};
-    bool     snooped_poison = false;
+    int      snooped_poison = 0;
     bool     atomic_sent  = false;
     LineData atomic_line{};
-    bool     atomic_poison = false;
+    int      atomic_poison = 0;
   };
   using TransactionPtr = std::shared_ptr<Transaction>;
   struct LineState {
     Directory directory;
     std::deque<TransactionPtr> queue;
-    std::deque<std::pair<LineData, bool>> pending_writes;
+    std::deque<std::pair<LineData, int>> pending_writes;
     bool     under_grant = false;
     bool     recalling   = false;
     uint64_t quiet_since = 0;
     int      writes_open = 0;
 
     // Writes being retried, I/O writes not yet seen, I/O traffic on the line
-    std::deque<std::pair<LineData, bool>> retrying;
+    std::deque<std::pair<LineData, int>> retrying;
     std::deque<int>                       retry_attempts;
     std::deque<std::pair<int, IoBytes>>   io_pending;
     bool     io = false;

@@ -335,7 +335,7 @@ void Core::process_snoop(const Snoop& snoop) {
   if (!held && found != writebacks_.end() && found->second.evict) env->cover("snoop crosses an Evict");
   bool     dirty  = cached ? (cached->state == CacheState::M || cached->state == CacheState::O) : writeback != nullptr;
   LineData data   = cached ? cached->data : (writeback ? writeback->data : LineData{});
-  bool     poison = cached ? cached->poison : (writeback ? writeback->poison : false);
+  int      poison = cached ? cached->poison : (writeback ? writeback->poison : 0);
   int      slice  = line_slice(snoop.line);
   if (slice != snoop.slice) env->fail("core %d: snoop for line %011llx came from slice %d", index, (unsigned long long)snoop.line, snoop.slice);
   if (cached && !cached->data_valid)
@@ -362,8 +362,8 @@ void Core::process_snoop(const Snoop& snoop) {
     message.htid      = snoop.htid;
     message.state     = state;
     message.data      = data;
-    message.poison[0] = poison;
-    message.poison[1] = poison;
+    message.poison[0] = poison & 1;
+    message.poison[1] = poison >> 1 & 1;
     message.slice     = slice;
     env->crossbar.forward_data(index, message);
   };
@@ -515,7 +515,7 @@ void Core::send_comp_ack(uint64_t line, int htid) {
   env->crossbar.send_response(index, line_slice(line), {kCompAck, htid, index});
 }
 
-void Core::install(uint64_t line, CacheState state, const LineData& data, bool poison) {
+void Core::install(uint64_t line, CacheState state, const LineData& data, int poison) {
   make_room(line);
   CacheLine& entry = cache_[line];
   entry.state      = state;
@@ -624,7 +624,7 @@ void Core::receive_response(const OutResponse& response) {
       CacheLine& cached = cache_[entry.line];
       cached.state      = CacheState::E;
       cached.data_valid = false;
-      cached.poison     = false;
+      cached.poison     = 0;
       cached.used       = clock_;
       entry.granted     = true;
       env->reference.on_grant_at_core(index, entry.line);
@@ -721,12 +721,11 @@ void Core::receive_data(const OutData& data) {
   if (!legal)
     env->fail("core %d: CompData state %d%s for %s txn %d%s", index, data.state, data.from_core >= 0 ? " (forwarded)" : "",
               request_name(entry.opcode), data.txn, entry.granted ? " after Grant" : "");
-  if (data.poison[0] != data.poison[1])
-    env->fail("core %d: CompData for line %011llx poisoned on one beat only", index, (unsigned long long)entry.line);
 
   env->reference.on_data_at_core(index, entry.line, data);
-  bool       poison = data.poison[0] || data.poison[1];
+  int        poison = (data.poison[0] ? 1 : 0) | (data.poison[1] ? 2 : 0);
   if (poison) env->cover("poisoned CompData delivered");
+  if (poison == 1 || poison == 2) env->cover("CompData poisoned on one beat");
   CacheState state  = data.state == kGrantS ? CacheState::S : (data.state == kGrantM ? CacheState::M : CacheState::E);
   if (entry.granted) {
     CacheLine& cached = cache_[entry.line];

@@ -152,7 +152,7 @@ void Memory::sample_outputs(Vcvh_top* top) {
       transient->second--;
     }
     env->backing.writes_of[write.line]++;
-    env->reference.on_mem_write(slice, write.line, write.data, write.poison);
+    env->reference.on_mem_write(slice, write.line, write.data, write.poison ? write.poison_beats : 0);
     responses_.push_back(write);
   }
 
@@ -180,7 +180,8 @@ void Memory::sample_outputs(Vcvh_top* top) {
     int slverr = env->backing.beats_poisoned(line);
     auto transient = env->backing.transient_errors.find(line);
     if (transient != env->backing.transient_errors.end() && transient->second > 0) {
-      slverr = 3;
+      auto beats = env->backing.transient_beats.find(line);
+      slverr |= beats == env->backing.transient_beats.end() ? 3 : beats->second;
       transient->second--;
     }
     bool decerr  = env->backing.decode_errors.count(line) != 0;

@@ -242,7 +242,7 @@ void Reference::try_retire(uint64_t line) {
     if (t->reply == kReplyAtomic) {
       Shadow& expected = shadow_of(t->request.line);
       expected.data    = t->atomic_line;
-      if (t->atomic_poison) expected.poison = true;
+      expected.mark(t->atomic_poison);
     }
     if (t->reply == kReplyAtomic)
       for (int core = 0; core < kCores; core++)
@@ -521,7 +521,7 @@ void Reference::on_in_data(int slice, const InData& data) {
     if (found != recalls_.end() && data.dirty && (found->second.wait >> data.source & 1)) {
       uint64_t line     = found->second.line;
       Shadow&  expected = shadow_of(line);
-      if (data.poison != expected.poison || (!expected.poison && data.data != expected.data))
+      if ((data.poison & ~expected.marks()) || !clean_beats_match(line, data.data, data.poison))
         env->fail("reference: recalled data of line %011llx from core %d differs from the last write", (unsigned long long)line, data.source);
       lines_[line].pending_writes.push_back({data.data, data.poison});
       lines_[line].writes_open++;
@@ -535,8 +535,7 @@ void Reference::on_in_data(int slice, const InData& data) {
   if (data.opcode == kSnpRespData && t->reply == kReplyAtomic && (t->unique_wait >> data.source & 1)) {
     t->unique_wait &= ~(1u << data.source);
     if (data.line != t->request.line) env->fail("reference: SnpRespData names line %011llx for %s", (unsigned long long)data.line, describe(*t).c_str());
-    Shadow& expected = shadow_of(t->request.line);
-    if (!data.poison && data.data != expected.data)
+    if ((data.poison & ~shadow_of(t->request.line).marks()) || !clean_beats_match(t->request.line, data.data, data.poison))
       env->fail("reference: SnpRespData from core %d to SnpUnique differs from the last write of line %011llx", data.source,
                 (unsigned long long)t->request.line);
     if (!t->snoop_data) {
@@ -872,7 +871,7 @@ void Reference::on_out_data_beat(int slice, const OutData& beat, int beat_index,
       continue;
     }
     if (want) {
-      expected.poison = true;
+      expected.mark(1 << half);
       continue;
     }
     for (int word = half * 4; word < half * 4 + 4; word++)
@@ -956,7 +955,7 @@ void Reference::on_mem_write_response(int slice, uint64_t line, int resp) {
   }
   state.retrying.pop_front();
   state.retry_attempts.pop_front();
-  shadow_of(line).poison = true;
+  shadow_of(line).mark(3);
   if (static_cast<int>(failed_lines[slice].size()) < 8 || failed_lines[slice].count(line)) {
     failed_lines[slice].insert(line);
     expected_write_failures++;
@@ -992,7 +991,7 @@ void Reference::on_mem_read_error(int slice, uint64_t line) {
   if (!state.queue.empty()) state.queue.front()->memory_errors++;
 }
 
-void Reference::on_mem_write(int slice, uint64_t line, const LineData& data, bool poison) {
+void Reference::on_mem_write(int slice, uint64_t line, const LineData& data, int poison) {
   LineState& state = lines_[line];
   if (!state.retrying.empty()) {
     if (state.retrying.front().first != data || state.retrying.front().second != poison)
@@ -1039,10 +1038,11 @@ void Reference::on_grant_at_core(int core, uint64_t line) {
 
 void Reference::on_data_at_core(int core, uint64_t line, const OutData& data) {
   Shadow& expected = shadow_of(line);
-  bool    poisoned = data.poison[0] || data.poison[1];
-  if (poisoned && !expected.poison)
-    env->fail("reference: core %d receives line %011llx poisoned, and no poison reached the line", core, (unsigned long long)line);
-  else if (!poisoned && data.data != expected.data && !matches_io(line, data.data))
+  int     poison   = (data.poison[0] ? 1 : 0) | (data.poison[1] ? 2 : 0);
+  if (poison & ~expected.marks())
+    env->fail("reference: core %d receives line %011llx with beat mask %d poisoned, and poison reached only mask %d", core,
+              (unsigned long long)line, poison, expected.marks());
+  else if (!clean_beats_match(line, data.data, poison) && !matches_io(line, data.data))
     env->fail("reference: core %d receives stale data for line %011llx (from %s)", core, (unsigned long long)line,
               data.from_core >= 0 ? "a forwarding core" : "the home");
   for (int other = 0; other < kCores; other++) {
@@ -1057,8 +1057,8 @@ void Reference::on_data_at_core(int core, uint64_t line, const OutData& data) {
 void Reference::on_load(int core, uint64_t line, int word, uint64_t value, bool from_store) {
   if (from_store) return;
   Shadow& expected = shadow_of(line);
-  if (expected.poison) return;
-  if (value != expected.data[word] && !expected.poison) {
+  if (expected.marked(word / 4)) return;
+  if (value != expected.data[word]) {
     LineData probe = expected.data;
     probe[word]    = value;
     if (matches_io(line, probe)) return;
@@ -1107,14 +1107,14 @@ void Reference::final_check() {
         if (dirty_holder >= 0) env->fail("reference: line %011llx dirty in cores %d and %d", (unsigned long long)line, dirty_holder, core);
         dirty_holder = core;
       }
-      if ((entry->poison && !expected.poison) || (!entry->poison && entry->data != expected.data))
+      if ((entry->poison & ~expected.marks()) || !beats_equal(entry->data, expected.data, entry->poison))
         env->fail("reference: core %d ends with a stale copy of line %011llx (%s)", core, (unsigned long long)line, cache_state_name(entry->state));
     }
     if (dirty_holder >= 0) continue;
     int  slice    = line_slice(line);
     if (failed_lines[slice].count(line) || poison_all[slice]) continue;
-    bool poisoned = env->backing.poisoned.count(line) != 0;
-    if ((poisoned && !expected.poison) || (!poisoned && env->backing.read(line) != expected.data))
+    int poisoned = env->backing.beats_poisoned(line);
+    if ((poisoned & ~expected.marks()) || !beats_equal(env->backing.read(line), expected.data, poisoned))
       env->fail("reference: memory ends with a stale line %011llx and no dirty copy holds the last write", (unsigned long long)line);
   }
 }
@@ -1122,6 +1122,15 @@ void Reference::final_check() {
 // ----------------------------------------------------------------------------
 // Poison expected on a beat read from memory
 // ----------------------------------------------------------------------------
+bool Reference::beats_equal(const LineData& data, const LineData& expected, int poison) {
+  for (int word = 0; word < kWords; word++)
+    if (!(poison >> (word / 4) & 1) && data[word] != expected[word]) return false;
+  return true;
+}
+
+// A poisoned beat carries no data to check
+bool Reference::clean_beats_match(uint64_t line, const LineData& data, int poison) { return beats_equal(data, shadow_of(line).data, poison); }
+
 bool Reference::expected_poison(const Transaction& t, int beat) const {
   if ((t.read_slverr | t.read_decerr) >> beat & 1) return true;
   return failed_lines[t.slice].count(t.request.line) || poison_all[t.slice];
@@ -1171,7 +1180,7 @@ void Reference::on_atomic_data(int slice, const OutData& beat) {
   int            word     = request.offset / 8;
   int            shift    = (request.offset % 8) * 8;
   bool           poison[2];
-  for (int b = 0; b < 2; b++) poison[b] = t->snoop_data ? t->snooped_poison : expected_poison(*t, b);
+  for (int b = 0; b < 2; b++) poison[b] = t->snoop_data ? (t->snooped_poison >> b & 1) != 0 : expected_poison(*t, b);
   uint64_t mask      = request.atsize ? ~0ull : 0xffffffffull;
   uint64_t old_value = (expected.data[word] >> shift) & mask;
 
@@ -1191,14 +1200,14 @@ void Reference::on_atomic_data(int slice, const OutData& beat) {
   } else {
     env->cover("atomic on a poisoned operand");
   }
-  bool any_poison = poison[0] || poison[1];
+  int marks = (poison[0] ? 1 : 0) | (poison[1] ? 2 : 0);
   // Holders may still read the old line until their SnpUnique lands, so the
   // shadow takes the new line only when the tracker retires
   LineState& state = lines_[request.line];
-  state.pending_writes.push_back({next, any_poison});
+  state.pending_writes.push_back({next, marks});
   state.writes_open++;
   t->atomic_line   = next;
-  t->atomic_poison = any_poison;
+  t->atomic_poison = marks;
   t->atomic_sent   = true;
   env->cover("AtomicData");
   try_retire(request.line);
@@ -1376,7 +1385,7 @@ bool Reference::io_response(int slice, int htid, int source, const InData* data)
   }
   if (data) {
     if (snoop.opcode == kSnpInvalidate) env->fail("reference: SnpRespData to SnpInvalidate from core %d", source);
-    if (!data->poison && data->data != shadow_of(snoop.line).data && !matches_io(snoop.line, data->data))
+    if (!clean_beats_match(snoop.line, data->data, data->poison) && !matches_io(snoop.line, data->data))
       env->fail("reference: SnpRespData from core %d for line %011llx differs from the last write", source, (unsigned long long)snoop.line);
   }
   snoop.wait &= ~(1u << source);
@@ -1422,8 +1431,7 @@ void Reference::recovery_response(int slice, int htid, int source, const InData*
   if (data) {
     if (line_slice(data->line) != slice || line_set(data->line) != recovery.set)
       env->fail("reference: SnpRespData to SnpInvalidateSet names line %011llx outside slice %d set %d", (unsigned long long)data->line, slice, recovery.set);
-    Shadow& expected = shadow_of(data->line);
-    if (!data->poison && data->data != expected.data)
+    if ((data->poison & ~shadow_of(data->line).marks()) || !clean_beats_match(data->line, data->data, data->poison))
       env->fail("reference: SnpRespData to SnpInvalidateSet for line %011llx differs from the last write", (unsigned long long)data->line);
     lines_[data->line].pending_writes.push_back({data->data, data->poison});
     lines_[data->line].writes_open++;

@@ -245,7 +245,7 @@ void Crossbar::drive(Vcvh_top* top) {
       PORT_SET(s_dat_addr, slice, 48, data.line << 6);
       PORT_SET(s_dat_dirty, slice, 1, data.dirty);
       PORT_SET(s_dat_beat, slice, 1, lane.dat_beat);
-      PORT_SET(s_dat_poison, slice, 1, data.poison);
+      PORT_SET(s_dat_poison, slice, 1, data.poison >> lane.dat_beat & 1);
       for (int word = 0; word < 4; word++) set_field(top->s_dat_data, slice * 256 + word * 64, 64, data.data[lane.dat_beat * 4 + word]);
     }
 
