@@ -679,6 +679,7 @@ std::vector<TestCase> build_tests() {
   add_io_tests(tests);
   add_recover_tests(tests);
   add_corner_tests(tests);
+  add_beat_tests(tests);
   return tests;
 }
 

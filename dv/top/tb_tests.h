@@ -26,4 +26,5 @@ const TestCase* find_test(const std::string& name);
 void add_perf_tests(std::vector<TestCase>& tests);
 void add_recover_tests(std::vector<TestCase>& tests);
 void add_corner_tests(std::vector<TestCase>& tests);
+void add_beat_tests(std::vector<TestCase>& tests);
 const TestCase* find_dpath_test(const std::string& name);
