@@ -1179,7 +1179,21 @@ meanwhile is marked and recovered next. The sequence is as follows.
    freed at once, and the others when their writes are done.
 
 Release is timed from detection against the target of section `Performance
-targets`_. Twelve entries are enough, because the row covers all lines of the
+targets`_. Neither event is visible at the ports, so the time is taken from
+handshakes that bound them. It starts at the ``s_req`` handshake of the first
+request to the set after the entry became uncorrectable, or at that moment
+itself if a request to the set was then in flight, or at the rise of
+``irq_error`` if that comes first. A detection by the scrubber shows only in
+``irq_error``, because SF_UNCORR is enabled in ``IRQ_ENABLE`` at reset. The
+time ends at the earlier of two events after the last SnpResp answering
+SnpInvalidateSet. One is the first handshake that serves a request to the set
+accepted before that SnpResp (its AR on ``m_axi``, a snoop of its line, or a
+message on ``m_rsp`` or ``m_dat`` to its requester). The other is the end of
+a read of SLICE_STATUS, begun after that SnpResp, that returns RECOVERING
+clear. The interval so measured contains the recovery, except for the delay
+from a scrubber detection to ``irq_error``.
+
+Twelve entries are enough, because the row covers all lines of the
 set that a core holds, at most one core holds a line dirty, and a WriteBack
 already looked up has delivered its data by step 2, after which requester
 obligation 10 keeps its copy out of the answer.
@@ -1384,7 +1398,8 @@ Single-bit errors       no corruption           one single-bit injection per 1,0
 Set recovery            2,000 cycles            detection of an uncorrectable entry to
                                                 release of the set, no core reading stale
                                                 data, with ``MEM_RETRY`` at most 4 and no
-                                                other set in recovery
+                                                other set in recovery, timed at the ports
+                                                as given in section `Set recovery`_
 ======================  ======================  ============================================
 
 Throughput test

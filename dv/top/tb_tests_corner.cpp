@@ -99,7 +99,7 @@ void wait_injected(const char* what) {
 // ----------------------------------------------------------------------------
 // Handshakes seen on the ports
 // ----------------------------------------------------------------------------
-enum EventKind { kReqIn, kRspIn, kSnpOut, kRspOut, kDatOut };
+enum EventKind { kReqIn, kRspIn, kSnpOut, kRspOut, kDatOut, kArOut };
 
 struct Event {
   uint64_t  cycle;
@@ -108,6 +108,8 @@ struct Event {
   int       core;
   int       opcode;
   uint32_t  targets;
+  int       htid = -1;
+  uint64_t  line = 0;
 };
 
 std::vector<Event> events;
@@ -123,11 +125,15 @@ void record_ports() {
         if (!get_field(top->s_rsp_slot_valid, slice * 2 + slot, 1)) continue;
         int source = static_cast<int>(get_field(top->s_rsp_src, (slice * 2 + slot) * 5, 5));
         int opcode = static_cast<int>(get_field(top->s_rsp_opcode, (slice * 2 + slot) * 2, 2));
-        events.push_back({env->cycle, kRspIn, slice, source, opcode, 0});
+        int htid   = static_cast<int>(get_field(top->s_rsp_htid, (slice * 2 + slot) * kHtidBits, kHtidBits));
+        events.push_back({env->cycle, kRspIn, slice, source, opcode, 0, htid});
       }
     if (PORT_GET(m_snp_valid, slice, 1) && PORT_GET(m_snp_ready, slice, 1))
       events.push_back({env->cycle, kSnpOut, slice, -1, static_cast<int>(PORT_GET(m_snp_opcode, slice, 3)),
-                        static_cast<uint32_t>(PORT_GET(m_snp_targets, slice, 32))});
+                        static_cast<uint32_t>(PORT_GET(m_snp_targets, slice, 32)), static_cast<int>(PORT_GET(m_snp_htid, slice, kHtidBits)),
+                        PORT_GET(m_snp_addr, slice, 48) >> 6});
+    if (PORT_GET(m_axi_arvalid, slice, 1) && PORT_GET(m_axi_arready, slice, 1))
+      events.push_back({env->cycle, kArOut, slice, -1, -1, 0, -1, PORT_GET(m_axi_araddr, slice, 48) >> 6});
     if (PORT_GET(m_rsp_valid, slice, 1) && PORT_GET(m_rsp_ready, slice, 1))
       events.push_back({env->cycle, kRspOut, slice, static_cast<int>(PORT_GET(m_rsp_tgt, slice, 5)), static_cast<int>(PORT_GET(m_rsp_opcode, slice, 3)), 0});
     if (PORT_GET(m_dat_valid, slice, 1) && PORT_GET(m_dat_ready, slice, 1) && !PORT_GET(m_dat_beat, slice, 1))
@@ -146,11 +152,12 @@ uint64_t first(EventKind kind, int slice, int core, int opcode) {
 // SLICE_STATUS.RECOVERING, polled while a test waits for a recovery
 // ----------------------------------------------------------------------------
 struct Poll {
-  int      slice  = 0;
-  bool     active = false;
-  bool     busy   = false;
-  uint64_t rose   = 0;
-  uint64_t fell   = 0;
+  int      slice       = 0;
+  bool     active      = false;
+  bool     busy        = false;
+  uint64_t rose        = 0;
+  uint64_t fell        = 0;
+  uint64_t fell_issued = 0;
 };
 
 std::shared_ptr<Poll> poll;
@@ -159,13 +166,15 @@ void poll_status() {
   if (!poll || !poll->active || poll->busy) return;
   poll->busy = true;
   std::shared_ptr<Poll> current = poll;
-  apb.read(slice_reg(current->slice, kRegSliceStatus), [current](uint32_t data, bool, int) {
+  uint64_t              issued  = env->cycle;
+  apb.read(slice_reg(current->slice, kRegSliceStatus), [current, issued](uint32_t data, bool, int) {
     current->busy   = false;
     bool recovering = data >> 1 & 1;
     if (recovering && !current->rose) current->rose = env->cycle;
     if (!recovering && current->rose && !current->fell) {
-      current->fell   = env->cycle;
-      current->active = false;
+      current->fell        = env->cycle;
+      current->fell_issued = issued;
+      current->active      = false;
     }
   });
 }
@@ -497,10 +506,38 @@ void setup_recover_live() {
     if (!a_data || a_data >= accepted || a_ack <= poll->rose) env->fail("the read was not waiting only for its CompAck when the entry was found");
     if (!b_grant || b_grant >= accepted || b_data <= poll->rose) env->fail("the early-granted store was not waiting for memory data when the entry was found");
     if (!sweep || sweep <= a_ack || sweep <= b_ack) env->fail("SnpInvalidateSet at %llu did not wait for both CompAcks", (unsigned long long)sweep);
-    uint64_t took = poll->fell - accepted;
-    printf("FIGURE %-22s at most %llu cycles from detection to release, target <= %llu\n", "set recovery", (unsigned long long)took,
-           (unsigned long long)kRecoveryBound);
-    if (took > kRecoveryBound) env->fail("set recovery took up to %llu cycles, target %llu", (unsigned long long)took, (unsigned long long)kRecoveryBound);
+
+    // Release bound: the probe and the late load are parked until the set is released
+    uint64_t answered = 0, end = 0;
+    uint32_t sources  = 0;
+    int      htid     = -1;
+    for (const Event& event : events) {
+      if (event.slice != kLiveSlice) continue;
+      if (event.kind == kSnpOut && event.opcode == kSnpInvSet && htid < 0) htid = event.htid;
+      if (event.kind == kRspIn && event.opcode == kSnpResp && event.htid == htid && htid >= 0 && !answered) {
+        sources |= 1u << event.core;
+        if (sources == 0xffffffffu) answered = event.cycle;
+      }
+      if (!answered || end || event.cycle <= answered) continue;
+      bool parked_line = event.line == c_line || event.line == d_line;
+      bool parked_core = event.core == prober || event.core == parked;
+      if (((event.kind == kArOut || event.kind == kSnpOut) && parked_line) || ((event.kind == kRspOut || event.kind == kDatOut) && parked_core))
+        end = event.cycle;
+    }
+    const char* end_by = "a parked request";
+    if (poll->fell && poll->fell_issued > answered && answered && (!end || poll->fell < end)) {
+      end    = poll->fell;
+      end_by = "SLICE_STATUS.RECOVERING clear";
+    }
+    printf("RECOVERY last SnpResp %llu, release seen at %llu (%s)\n", (unsigned long long)answered, (unsigned long long)end, end_by);
+    if (!answered) env->fail("SnpInvalidateSet did not get 32 SnpResp");
+    if (!end) env->fail("no port event marks the release of the set");
+    if (poll->fell && answered && poll->fell <= answered) env->fail("SLICE_STATUS.RECOVERING read clear before the last SnpResp to SnpInvalidateSet");
+    if (!accepted || !end) return;
+    uint64_t took = end - accepted;
+    printf("FIGURE %-22s %llu cycles at the ports from the probe's request to the release, target <= %llu\n", "set recovery",
+           (unsigned long long)took, (unsigned long long)kRecoveryBound);
+    if (took > kRecoveryBound) env->fail("set recovery took %llu cycles at the ports, target %llu", (unsigned long long)took, (unsigned long long)kRecoveryBound);
   });
   check_set_record(kLiveSlice, kLiveSet);
 

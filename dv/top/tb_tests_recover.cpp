@@ -7,7 +7,10 @@
 #include <string>
 #include <vector>
 
+#include "Vcvh_top.h"
 #include "Vcvh_top__Dpi.h"
+#include "tb_io.h"
+#include "tb_ports.h"
 #include "tb_tests.h"
 
 namespace {
@@ -94,6 +97,244 @@ int code_width() {
   return data + check + 1;
 }
 
+// ----------------------------------------------------------------------------
+// Recovery timed at the ports
+// ----------------------------------------------------------------------------
+// Detection and release are internal, so each recovery is timed from port
+// handshakes that bound them, as section Set recovery of the specification
+// defines. The start is the s_req handshake of the first request to the set
+// after the upset, or the upset itself if a request to the set was still in
+// flight then, or the rise of irq_error if that comes first (a scrubber
+// detection shows nowhere else). The end is the first of two events after the
+// last SnpResp to SnpInvalidateSet: a handshake that serves a request to the
+// set accepted before that SnpResp (AR, snoop, response or data), or the
+// completion of a SLICE_STATUS read, issued after that SnpResp, with
+// RECOVERING clear.
+constexpr int kRecoverBound = 2000;
+
+struct Accepted {
+  uint64_t cycle;
+  int      slice;
+  uint64_t line;
+  int      core;
+  int      txn;
+};
+
+struct Output {
+  uint64_t cycle;
+  int      slice;
+  uint64_t line;
+  int      core;
+  int      txn;
+  const char* what;
+};
+
+struct Applied {
+  uint64_t cycle;
+  int      slice;
+  int      set;
+  bool     live;
+};
+
+struct Sweep {
+  int         slice       = 0;
+  int         set         = 0;
+  int         htid        = 0;
+  uint64_t    sent        = 0;
+  uint32_t    answered    = 0;
+  uint64_t    answered_at = 0;
+  uint64_t    status_end  = 0;
+};
+
+std::vector<Accepted> accepted;
+std::vector<Output>   outputs;
+std::vector<Applied>  applied;
+std::vector<Sweep>    sweeps;
+std::vector<uint64_t> irq_rises;
+bool                  irq_level    = false;
+bool                  status_busy  = false;
+int                   sweep_signal = 0;
+
+void clear_watch() {
+  accepted.clear();
+  outputs.clear();
+  applied.clear();
+  sweeps.clear();
+  irq_rises.clear();
+  irq_level   = false;
+  status_busy = false;
+}
+
+const Accepted* request_of(int slice, int core, int txn, uint64_t before) {
+  const Accepted* found = nullptr;
+  for (const Accepted& request : accepted)
+    if (request.slice == slice && request.core == core && request.txn == txn && request.cycle <= before) found = &request;
+  return found;
+}
+
+const Accepted* request_to(int slice, uint64_t line, uint64_t before) {
+  const Accepted* found = nullptr;
+  for (const Accepted& request : accepted)
+    if (request.slice == slice && request.line == line && request.cycle <= before) found = &request;
+  return found;
+}
+
+// Polls SLICE_STATUS while a recovery has had all its SnpResp and no end
+void poll_status() {
+  if (status_busy) return;
+  for (const Sweep& sweep : sweeps) {
+    if (!sweep.answered_at || sweep.status_end) continue;
+    int      slice  = sweep.slice;
+    uint64_t issued = env->cycle;
+    status_busy     = true;
+    apb.read(slice_reg(slice, kRegSliceStatus), [slice, issued](uint32_t data, bool error, int) {
+      status_busy = false;
+      if (error || (data >> 1 & 1)) return;
+      for (Sweep& open : sweeps)
+        if (open.slice == slice && open.answered_at && open.answered_at < issued && !open.status_end) open.status_end = env->cycle;
+    });
+    return;
+  }
+}
+
+void watch_ports() {
+  if (env->in_reset) return;
+  Vcvh_top* top = env->top;
+  for (int slice = 0; slice < kSlices; slice++) {
+    if (PORT_GET(s_req_valid, slice, 1) && PORT_GET(s_req_ready, slice, 1))
+      accepted.push_back({env->cycle, slice, PORT_GET(s_req_addr, slice, 48) >> 6, static_cast<int>(PORT_GET(s_req_src, slice, 5)),
+                          static_cast<int>(PORT_GET(s_req_txn, slice, 8))});
+    if (PORT_GET(m_snp_valid, slice, 1) && PORT_GET(m_snp_ready, slice, 1)) {
+      uint64_t line = PORT_GET(m_snp_addr, slice, 48) >> 6;
+      if (PORT_GET(m_snp_opcode, slice, 3) == kSnpInvSet) {
+        Sweep sweep;
+        sweep.slice = slice;
+        sweep.set   = line_set(line);
+        sweep.htid  = static_cast<int>(PORT_GET(m_snp_htid, slice, kHtidBits));
+        sweep.sent  = env->cycle;
+        sweeps.push_back(sweep);
+      } else {
+        outputs.push_back({env->cycle, slice, line, -1, -1, "snoop"});
+      }
+    }
+    if (PORT_GET(s_rsp_valid, slice, 1) && PORT_GET(s_rsp_ready, slice, 1))
+      for (int slot = 0; slot < 2; slot++) {
+        int lane = slice * 2 + slot;
+        if (!get_field(top->s_rsp_slot_valid, lane, 1) || get_field(top->s_rsp_opcode, lane * 2, 2) != kSnpResp) continue;
+        int htid   = static_cast<int>(get_field(top->s_rsp_htid, lane * kHtidBits, kHtidBits));
+        int source = static_cast<int>(get_field(top->s_rsp_src, lane * 5, 5));
+        for (Sweep& sweep : sweeps) {
+          if (sweep.slice != slice || sweep.htid != htid || sweep.answered_at || (sweep.answered >> source & 1)) continue;
+          sweep.answered |= 1u << source;
+          if (sweep.answered != 0xffffffffu) break;
+          sweep.answered_at = env->cycle;
+
+          // A later detection must raise irq_error again
+          apb.write(kRegIrqStatus, 1u << kErrSfUncorr);
+          break;
+        }
+      }
+    if (PORT_GET(m_rsp_valid, slice, 1) && PORT_GET(m_rsp_ready, slice, 1)) {
+      int opcode = static_cast<int>(PORT_GET(m_rsp_opcode, slice, 3));
+      if (opcode != kRetryAck && opcode != kPCrdGrant)
+        outputs.push_back({env->cycle, slice, 0, static_cast<int>(PORT_GET(m_rsp_tgt, slice, 5)), static_cast<int>(PORT_GET(m_rsp_txn, slice, 8)), out_response_name(opcode)});
+    }
+    if (PORT_GET(m_dat_valid, slice, 1) && PORT_GET(m_dat_ready, slice, 1) && !PORT_GET(m_dat_beat, slice, 1))
+      outputs.push_back({env->cycle, slice, 0, static_cast<int>(PORT_GET(m_dat_tgt, slice, 5)), static_cast<int>(PORT_GET(m_dat_txn, slice, 8)), "data"});
+    if (PORT_GET(m_axi_arvalid, slice, 1) && PORT_GET(m_axi_arready, slice, 1))
+      outputs.push_back({env->cycle, slice, PORT_GET(m_axi_araddr, slice, 48) >> 6, -1, -1, "AR"});
+  }
+  bool irq = top->irq_error;
+  if (irq && !irq_level) {
+    irq_rises.push_back(env->cycle);
+    if (sweep_signal) env->signals.insert(sweep_signal);
+  }
+  irq_level = irq;
+  poll_status();
+}
+
+struct Timing {
+  uint64_t    start = 0;
+  uint64_t    end   = 0;
+  const char* start_by = "none";
+  const char* end_by   = "none";
+};
+
+// Start and end of one recovery, or zero where the ports show none
+Timing time_sweep(const Sweep& sweep) {
+  Timing timing;
+  const Applied* upset = nullptr;
+  for (const Applied& candidate : applied)
+    if (candidate.slice == sweep.slice && candidate.set == sweep.set && candidate.cycle < sweep.sent) upset = &candidate;
+  if (!upset) return timing;
+  if (upset->live) {
+    timing.start    = upset->cycle;
+    timing.start_by = "upset with a request in flight";
+  }
+  for (const Accepted& request : accepted) {
+    if (timing.start || request.slice != sweep.slice || line_set(request.line) != sweep.set || request.cycle < upset->cycle) continue;
+    timing.start    = request.cycle;
+    timing.start_by = "s_req";
+  }
+  for (uint64_t rise : irq_rises) {
+    if (rise < upset->cycle) continue;
+    if (!timing.start || rise < timing.start) {
+      timing.start    = rise;
+      timing.start_by = "irq_error";
+    }
+    break;
+  }
+
+  if (!sweep.answered_at) return timing;
+  for (const Output& output : outputs) {
+    if (output.slice != sweep.slice || output.cycle <= sweep.answered_at) continue;
+    const Accepted* request = output.core >= 0 ? request_of(output.slice, output.core, output.txn, sweep.answered_at)
+                                               : request_to(output.slice, output.line, sweep.answered_at);
+    if (!request || line_set(request->line) != sweep.set) continue;
+    if (output.core >= 0 && request_of(output.slice, output.core, output.txn, output.cycle) != request) continue;
+    timing.end    = output.cycle;
+    timing.end_by = output.what;
+    break;
+  }
+  if (sweep.status_end && (!timing.end || sweep.status_end < timing.end)) {
+    timing.end    = sweep.status_end;
+    timing.end_by = "SLICE_STATUS.RECOVERING clear";
+  }
+  return timing;
+}
+
+// Every recovery of the slice is timed and held to the bound
+void check_sweeps(int slice, size_t want, uint64_t& longest) {
+  size_t seen = 0;
+  longest     = 0;
+  for (const Sweep& sweep : sweeps) {
+    if (sweep.slice != slice) {
+      env->fail("slice %d sent SnpInvalidateSet for set %d, and no set of it was upset", sweep.slice, sweep.set);
+      continue;
+    }
+    seen++;
+    Timing timing = time_sweep(sweep);
+    printf("RECOVERY slice %d set %d start %llu (%s) SnpInvalidateSet %llu last SnpResp %llu end %llu (%s)\n", sweep.slice, sweep.set,
+           (unsigned long long)timing.start, timing.start_by, (unsigned long long)sweep.sent, (unsigned long long)sweep.answered_at,
+           (unsigned long long)timing.end, timing.end_by);
+    if (!timing.start) env->fail("no port event marks the detection before SnpInvalidateSet of set %d", sweep.set);
+    if (!sweep.answered_at) env->fail("SnpInvalidateSet of set %d did not get 32 SnpResp", sweep.set);
+    if (!timing.end) env->fail("no port event marks the release of set %d", sweep.set);
+    if (!timing.start || !timing.end) continue;
+    uint64_t took = timing.end - timing.start;
+    if (took > longest) longest = took;
+    if (took > kRecoverBound) env->fail("set recovery of set %d took %llu cycles at the ports, above the %d-cycle target", sweep.set, (unsigned long long)took, kRecoverBound);
+  }
+  if (want && seen != want) env->fail("%zu SnpInvalidateSet from slice %d, expected %zu", seen, slice, want);
+  if (!seen) env->fail("slice %d recovered no set", slice);
+}
+
+void start_watch() {
+  clear_watch();
+  sweep_signal     = 0;
+  env->sample_hook = watch_ports;
+}
+
 // Two adjacent bits of one entry make it uncorrectable
 void arm_double_upset(int slice, int set, int way) {
   Upset upset;
@@ -112,7 +353,6 @@ constexpr int      kRecoverSlice = 3;
 constexpr int      kRecoverSet   = 40 % TB_SF_SETS;
 constexpr uint64_t kUpsetCycle   = 4000;
 constexpr uint64_t kRequestCycle = 4100;
-constexpr int      kRecoverBound = 2000;
 
 std::vector<uint64_t> recover_lines;
 
@@ -123,6 +363,7 @@ void setup_recover_set() {
   releases.clear();
   upsets.clear();
   recover_lines.clear();
+  start_watch();
   for (int i = 0; i < 9; i++) {
     recover_lines.push_back(make_line(kRecoverSlice, kRecoverSet, static_cast<uint64_t>(500 + i)));
   }
@@ -144,18 +385,9 @@ void recover_set_cycle() {
 }
 
 void check_recover_set() {
-  if (releases.empty()) {
-    env->fail("no set was released after the uncorrectable entry");
-    return;
-  }
-  for (const Release& release : releases) {
-    printf("RECOVERY slice %d set released %d cycles after detection (target %d)\n", release.slice, release.cycles,
-           kRecoverBound);
-    if (release.slice != kRecoverSlice) env->fail("slice %d recovered a set it was not given", release.slice);
-    if (release.cycles > kRecoverBound)
-      env->fail("set recovery took %d cycles, above the %d-cycle target", release.cycles, kRecoverBound);
-  }
-  if (releases.size() != 1) env->fail("%zu releases for one uncorrectable set", releases.size());
+  uint64_t longest = 0;
+  check_sweeps(kRecoverSlice, 1, longest);
+  printf("FIGURE %-22s %llu cycles at the ports, target <= %d\n", "set recovery", (unsigned long long)longest, kRecoverBound);
 }
 
 // Two sets of one slice fail together. The second is marked while the first
@@ -180,14 +412,9 @@ void recover_two_sets_cycle() {
 }
 
 void check_recover_two_sets() {
-  if (releases.size() != 2) env->fail("%zu releases for two uncorrectable sets", releases.size());
-  for (const Release& release : releases) {
-    printf("RECOVERY slice %d set released %d cycles after detection (target %d)\n", release.slice, release.cycles,
-           kRecoverBound);
-    if (release.slice != kRecoverSlice) env->fail("slice %d recovered a set it was not given", release.slice);
-    if (release.cycles > kRecoverBound)
-      env->fail("set recovery took %d cycles, above the %d-cycle target", release.cycles, kRecoverBound);
-  }
+  uint64_t longest = 0;
+  check_sweeps(kRecoverSlice, 2, longest);
+  printf("FIGURE %-22s %llu cycles at the ports for the later set, target <= %d\n", "set recovery", (unsigned long long)longest, kRecoverBound);
 }
 
 // Random loads, stores and flushes from 16 cores to three sets of one slice,
@@ -199,6 +426,7 @@ constexpr int kRandomSets = 3;
 void setup_recover_random() {
   releases.clear();
   upsets.clear();
+  start_watch();
   std::vector<uint64_t> lines;
   for (int set = 0; set < kRandomSets; set++)
     for (int tag = 0; tag < 10; tag++)
@@ -226,18 +454,18 @@ void recover_random_cycle() {
 }
 
 void check_recover_random() {
-  if (releases.empty()) env->fail("no set was released");
-  int worst = 0;
-  for (const Release& release : releases)
-    if (release.cycles > worst) worst = release.cycles;
-  printf("RECOVERY %zu releases, longest %d cycles after detection (target %d)\n", releases.size(), worst, kRecoverBound);
-  if (worst > kRecoverBound) env->fail("set recovery took %d cycles, above the %d-cycle target", worst, kRecoverBound);
+  uint64_t longest = 0;
+  check_sweeps(kRecoverSlice, 0, longest);
+  printf("FIGURE %-22s %zu recoveries, longest %llu cycles at the ports, target <= %d\n", "set recovery", sweeps.size(), (unsigned long long)longest,
+         kRecoverBound);
 }
 
 // Recovery started by the scrubber. Lines of one set are stored and loaded,
 // and nothing touches the set after its entry is upset, so only a scrub read
-// (one every 1,024 cycles after reset) can find it. The lines are read back
-// after the release, which the reference model checks.
+// (one every 1,024 cycles after reset) can find it. A load to the set is sent
+// when irq_error rises, so that a parked request marks the release at the
+// ports. The lines are read back after the release, which the reference model
+// checks.
 constexpr int      kScrubSet          = 6 % TB_SF_SETS;
 constexpr uint64_t kScrubUpsetCycle   = 3000;
 constexpr uint64_t kScrubRequestCycle = 12000;
@@ -246,11 +474,18 @@ void setup_recover_scrub() {
   releases.clear();
   upsets.clear();
   recover_lines.clear();
-  for (int i = 0; i < 8; i++)
+  start_watch();
+  sweep_signal = program_signal();
+  for (int i = 0; i < 9; i++)
     recover_lines.push_back(make_line(kRecoverSlice, kScrubSet, static_cast<uint64_t>(550 + i)));
   for (int core = 0; core < 6; core++) on(core).store(recover_lines[core], 1).fence();
   on(6).load(recover_lines[6]);
   on(7).load(recover_lines[7]);
+  Operation detected;
+  detected.kind  = Operation::Await;
+  detected.count = sweep_signal;
+  env->cores[8].program.push_back(detected);
+  on(8).load(recover_lines[8]);
   for (int core = 0; core < 6; core++) on(10 + core).until(kScrubRequestCycle).load(recover_lines[core], 1);
 }
 
@@ -259,17 +494,15 @@ void recover_scrub_cycle() {
 }
 
 void check_recover_scrub() {
-  if (releases.size() != 1) {
-    env->fail("%zu releases for one set found by the scrubber", releases.size());
-    return;
-  }
-  const Release& release = releases.front();
-  printf("RECOVERY slice %d set released at cycle %llu, %d cycles after detection\n", release.slice,
-         static_cast<unsigned long long>(release.at), release.cycles);
-  if (release.slice != kRecoverSlice) env->fail("slice %d recovered a set it was not given", release.slice);
-  if (release.at <= kScrubUpsetCycle || release.at >= kScrubRequestCycle)
-    env->fail("release at cycle %llu, not between the upset and the next request to the set",
-              static_cast<unsigned long long>(release.at));
+  uint64_t longest = 0;
+  check_sweeps(kRecoverSlice, 1, longest);
+  printf("FIGURE %-22s %llu cycles at the ports, target <= %d\n", "set recovery", (unsigned long long)longest, kRecoverBound);
+  if (sweeps.size() != 1) return;
+  Timing timing = time_sweep(sweeps.front());
+  if (std::strcmp(timing.start_by, "irq_error") != 0) env->fail("the recovery did not start at the scrubber's detection (started by %s)", timing.start_by);
+  if (timing.start <= kScrubUpsetCycle || timing.end >= kScrubRequestCycle)
+    env->fail("recovery from %llu to %llu, not between the upset and the next request to the set", (unsigned long long)timing.start,
+              (unsigned long long)timing.end);
 }
 
 // A third failing set is found by the scrubber while two others, found by
@@ -351,6 +584,10 @@ extern "C" int tb_upset_poll(int id, int* row, int* first, int* count) {
   for (Upset& upset : upsets) {
     if (!upset.armed || upset.slice != bank.slice || (upset.set & 3) != bank.bank) continue;
     upset.armed = false;
+    bool live   = false;
+    for (const Accepted& request : accepted)
+      if (request.slice == upset.slice && line_set(request.line) == upset.set && env->reference.line_active(request.line)) live = true;
+    applied.push_back({env->cycle, upset.slice, upset.set, live});
     *row        = upset.set >> 2;
     *first      = upset.first;
     *count      = upset.count;
