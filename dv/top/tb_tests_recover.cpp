@@ -101,15 +101,11 @@ int code_width() {
 // Recovery timed at the ports
 // ----------------------------------------------------------------------------
 // Detection and release are internal, so each recovery is timed from port
-// handshakes that bound them, as section Set recovery of the specification
-// defines. The start is the s_req handshake of the first request to the set
-// after the upset, or the upset itself if a request to the set was still in
-// flight then, or the rise of irq_error if that comes first (a scrubber
-// detection shows nowhere else). The end is the first of two events after the
-// last SnpResp to SnpInvalidateSet: a handshake that serves a request to the
-// set accepted before that SnpResp (AR, snoop, response or data), or the
-// completion of a SLICE_STATUS read, issued after that SnpResp, with
-// RECOVERING clear.
+// handshakes that bound them. The start is the first request to the set after
+// the upset (the upset itself if one was in flight then) or the rise of
+// irq_error, whichever is first. The end is the first handshake serving a
+// parked request, or a SLICE_STATUS read with RECOVERING clear, issued after
+// the last SnpResp to SnpInvalidateSet.
 constexpr int kRecoverBound = 2000;
 
 struct Accepted {
