@@ -601,8 +601,10 @@ address are certain. A lookup pass names its tracker in ``htid`` with
 A pass or scrub read that finds an uncorrectable entry also pulses
 ``recover_valid`` with the set on ``recover_set``, in the cycle of its
 report, for the set recovery sequencer (see `Set recovery`_). The row is left
-as found until the sequencer writes it, so a later pass over the set reports
-the entry again.
+as found until the sequencer writes it, so a later pass over the set finds
+the entry again. Such a pass sees the mark in P3 and still pulses
+``recover_valid``, which the sequencer ignores, but it sends no SF_UNCORR
+report, because the pass that marked the set has already counted the entry.
 
 Scrubber
 --------

@@ -71,7 +71,11 @@ module cvh_sf_chk #(
     input logic res_wait_park,
     input logic res_hold_way,
     input logic [1:0] res_grant,
-    input logic [4*`CVH_ERR_REP_W-1:0] err_reports
+    input logic [4*`CVH_ERR_REP_W-1:0] err_reports,
+    input logic recover_valid,
+    input logic [$clog2(SF_SETS)-1:0] recover_set,
+    input logic [1:0] rcv_park_valid,
+    input logic [2*$clog2(SF_SETS)-1:0] rcv_park_set
 );
 
   localparam SET_W = $clog2(SF_SETS);
@@ -411,6 +415,22 @@ module cvh_sf_chk #(
                      rep[`CVH_ERR_REP_COUNT] != 0 && rep[`CVH_ERR_REP_COUNT] <= 12 &&
                      rep[`CVH_ERR_REP_WAY] < 12);
   end
+
+  // An uncorrectable entry is counted only by a read that finds its set
+  // unmarked. A read of a marked set raises the trigger but counts nothing.
+  wire report_set_marked = (rcv_park_valid[0] && rcv_park_set[0+:SET_W] == recover_set) ||
+      (rcv_park_valid[1] && rcv_park_set[SET_W+:SET_W] == recover_set);
+  wire uncorr_reported = err_reports[1*`CVH_ERR_REP_W+`CVH_ERR_REP_VALID] ||
+      err_reports[3*`CVH_ERR_REP_W+`CVH_ERR_REP_VALID];
+
+  a_uncorr_only_found :
+  assert property (@(posedge clk) disable iff (!rst_n) uncorr_reported |-> recover_valid);
+
+  a_uncorr_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   recover_valid |-> uncorr_reported == !report_set_marked)
+  else $error("SF_UNCORR report %0d for set %0d, marked %0d", uncorr_reported, recover_set,
+              report_set_marked);
 
   // ==========================================================================
   // Initialization

@@ -901,6 +901,9 @@ module cvh_sf #(
   reg [  CHECK_W-1:0] err_uncorr_syn_reg;
   reg [    TAG_W-1:0] err_uncorr_tag_reg;
 
+  // A pass parked on a marked set finds an entry that the marking pass has
+  // already counted, so it reports no SF_UNCORR. Its recovery trigger is
+  // kept and is ignored by the sequencer.
   always @(posedge clk) begin
     if (!rst_n) begin
       err_corr_reg   <= 1'b0;
@@ -908,7 +911,7 @@ module cvh_sf #(
       recover_valid  <= 1'b0;
     end else begin
       err_corr_reg   <= p4_read && p4_corr_reg;
-      err_uncorr_reg <= p4_read && p4_uncorr_reg;
+      err_uncorr_reg <= p4_read && p4_uncorr_reg && !p4_park_reg;
       recover_valid  <= p4_read && p4_uncorr_reg;
     end
   end
