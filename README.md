@@ -134,7 +134,7 @@ figures.
 | Item | Kind | Reason |
 |---|---|---|
 | Throughput | missed target | The test `throughput` stays below 0.9 requests per cycle per slice and is listed as failing. A miss holds its tracker for the whole memory read, so misses alone take most of the 64 trackers at the target rate. One design change has been made (the CompAck table); the planned second one frees a miss's tracker after its lookup into a read table that keeps the line hazard. |
-| Repeated uncorrectable count | failing test | `corner_uncorr_count` fails: an uncorrectable snoop-filter entry found again by a second lookup, either right behind the first or while its set recovers, is counted twice, while the specification asks for one count per entry. |
+| Repeated snoop-filter counts | weakness | A set found while both recovery slots are full is not marked, so the lookup that finds it again after the next release, or the scrub read that rereads it, counts its uncorrectable entry a second time. A corrected entry in a row that also holds an uncorrectable entry is counted by every pass over the row until the recovery, because the row is not written back. No test covers either case. |
 | Line order taken from the design | weakness | Requests of different classes that wait in their input buffers together may be accepted in either order. The reference model learns the order from a testbench tap on tracker allocation and then checks that service follows it. |
 | Home operations one at a time | weakness | `cvh_homeop` serves one far atomic or I/O line operation at a time per slice, about 10 to 15 cycles each. No target covers their rate. |
 | Protocol models | partial | The message model runs 3 cores with 1 line and 2 cores with 2 lines in a 1-way set, and holds snoop responses only for stores to the snooped line. The pipeline model predates the CompAck table, the shared write queue, set recovery and the full-set retry. Neither covers atomics, I/O or credits. |
