@@ -469,8 +469,10 @@ and a request is accepted when it takes a tracker. Requests of different
 classes that wait in their input buffers at the same time may therefore be
 accepted in either order. The later one is looked up only after the earlier
 one has ended
-(section `Completions and acknowledgements`_). Requests to different lines
-are unordered. The outcome of each race
+(section `Completions and acknowledgements`_). Each input buffer is served
+in arrival order, so two requests of one class to one line that are not
+retried are accepted in the order they arrived on ``s_req``. Requests to
+different lines are unordered. The outcome of each race
 follows from the transaction table, as follows.
 
 * WriteBack crossing a snoop. The core answers from its writeback buffer. If

@@ -25,7 +25,7 @@ RTL_FILES  := $(wildcard $(ROOT)/rtl/*.f $(ROOT)/rtl/*/*.v $(ROOT)/rtl/*/*.sv $(
 # The design list is used once it exists; before that the top file alone elaborates
 DESIGN     := $(if $(wildcard $(ROOT)/rtl/cvh_top.f),-f rtl/cvh_top.f,rtl/top/cvh_top.v)
 CHECKERS   := $(if $(wildcard $(ROOT)/rtl/cvh_chk.f),-f rtl/cvh_chk.f,)
-PROBES     := $(TB_DIR)/cvh_trk_probe.sv $(TB_DIR)/cvh_alloc_tap.sv
+PROBES     := $(TB_DIR)/cvh_trk_probe.sv
 
 SETS_sf256 := 256
 SETS_full  := 8192

@@ -614,7 +614,6 @@ class Reference {
 
   // Home ports
   void on_accept(int slice, const Request& request);
-  void on_allocate(int slice, int core, int txn);
   void on_snoop(const Snoop& snoop);
   void on_out_response(const OutResponse& response);
   void on_out_data_beat(int slice, const OutData& beat, int beat_index, bool last);
@@ -703,8 +702,8 @@ class Reference {
     int      ack_htid     = -1;
     bool     tracker_free = false;
     bool     tracker_lost = false;
+    bool     overtaken    = false;
     bool     head         = false;
-    bool     allocated    = false;
     Reply    reply        = kReplyComp;
     unsigned memory_states = 0;
     bool     upgrade_dirty = false;
@@ -746,6 +745,13 @@ class Reference {
     bool     atomic_poison = false;
   };
   using TransactionPtr = std::shared_ptr<Transaction>;
+  struct PendingRead {
+    int reads    = 0;
+    int errors   = 0;
+    int attempts = 0;
+    int slverr   = 0;
+    int decerr   = 0;
+  };
   struct LineState {
     Directory directory;
     std::deque<TransactionPtr> queue;
@@ -763,6 +769,9 @@ class Reference {
     int      io_bursts = 0;
     bool     parked = false;
     bool     retry_due = false;
+
+    // Memory reads that no message has yet tied to a request
+    PendingRead unclaimed;
   };
   struct IoSnoop {
     uint64_t line    = 0;
@@ -796,6 +805,11 @@ class Reference {
   };
 
   void start(LineState& state, TransactionPtr transaction);
+  bool serving(const LineState& state) const;
+  Transaction trial(LineState& state, const TransactionPtr& transaction);
+  TransactionPtr first_match(LineState& state, int request_class_index, const std::function<bool(const Transaction&)>& match);
+  bool reads_first(const Transaction& transaction) const;
+  TransactionPtr elect(TransactionPtr transaction, const char* what);
   bool started(const Transaction& transaction) const;
   void write_directory(uint64_t line, LineState& state, const Directory& next);
   void on_recall(const Snoop& snoop);

@@ -256,7 +256,6 @@ void Reference::try_retire(uint64_t line) {
     }
     active_[t->slice]--;
     if (state.queue.empty()) state.quiet_since = env->cycle;
-    if (!state.queue.empty() && !state.recalling && !state.parked) start(state, state.queue.front());
   }
 }
 
@@ -283,6 +282,94 @@ void Reference::write_directory(uint64_t line, LineState& state, const Directory
 }
 
 // ----------------------------------------------------------------------------
+// Order of requests on a line
+// ----------------------------------------------------------------------------
+// The slice orders requests to a line when they take trackers, and requests
+// of different classes may pass each other in their input buffers. The next
+// transaction on an idle line is therefore the one that the first message for
+// the line belongs to.
+bool Reference::serving(const LineState& state) const { return !state.queue.empty() && state.queue.front()->head; }
+
+// Lookup of a waiting request as if it were served now, without side effects
+Reference::Transaction Reference::trial(LineState& state, const TransactionPtr& t) {
+  auto     copy     = std::make_shared<Transaction>(*t);
+  auto     coverage = env->coverage;
+  uint64_t lookups  = env->stats.lookups;
+  uint64_t hits     = env->stats.sf_hits;
+  start(state, copy);
+  env->coverage       = std::move(coverage);
+  env->stats.lookups  = lookups;
+  env->stats.sf_hits  = hits;
+  return *copy;
+}
+
+// Oldest waiting request of a class that could have sent a message naming
+// no request. Passed requests are skipped, because their RetryAck may be late.
+Reference::TransactionPtr Reference::first_match(LineState& state, int request_class_index,
+                                                 const std::function<bool(const Transaction&)>& match) {
+  for (const TransactionPtr& t : state.queue)
+    if (request_class(t->request.opcode) == request_class_index && !t->overtaken && match(trial(state, t))) return t;
+  return nullptr;
+}
+
+// Whether a request would read memory before sending any other message
+bool Reference::reads_first(const Transaction& t) const {
+  return t.reply == kReplyMemory || t.reply == kReplyGrant || (t.reply == kReplyAtomic && t.unique_mask == 0);
+}
+
+Reference::TransactionPtr Reference::elect(TransactionPtr t, const char* what) {
+  LineState& state = lines_[t->request.line];
+  if (t->head) return t;
+  if (serving(state)) {
+    env->fail("reference: %s for %s before the earlier request to the line finished (%s)", what, describe(*t).c_str(),
+              describe(*state.queue.front()).c_str());
+    return nullptr;
+  }
+  if (state.recalling || state.parked) {
+    env->fail("reference: %s for %s while the line waits for a recall, an I/O access or a set recovery", what, describe(*t).c_str());
+    return nullptr;
+  }
+  // A class buffer is served in order, so an older request of the class that
+  // is passed must have been retried. Its RetryAck can still be on its way.
+  if (t->overtaken) {
+    env->fail("reference: %s for %s after a later request of its class was served first", what, describe(*t).c_str());
+    return nullptr;
+  }
+  for (const TransactionPtr& other : state.queue) {
+    if (other == t) break;
+    if (request_class(other->request.opcode) == request_class(t->request.opcode) && !other->overtaken) {
+      other->overtaken = true;
+      env->cover("request passed by a later one of its class");
+    }
+  }
+  if (state.queue.front() != t) {
+    state.queue.erase(std::find(state.queue.begin(), state.queue.end(), t));
+    state.queue.push_front(t);
+    env->cover("request served ahead of an earlier request to its line");
+  }
+  start(state, t);
+
+  // Memory reads seen before any message named the request
+  PendingRead& pending = state.unclaimed;
+  if (pending.reads) {
+    if (!reads_first(*t)) env->fail("reference: line %011llx read from memory before the first message of %s, which does not read it first",
+                          (unsigned long long)t->request.line, describe(*t).c_str());
+    t->memory_reads += pending.reads;
+    t->memory_errors += pending.errors;
+    t->read_attempts += pending.attempts;
+    if (pending.attempts) {
+      t->read_slverr = pending.slverr;
+      t->read_decerr = pending.decerr;
+    }
+    if (t->memory_reads > 1 + t->memory_errors)
+      env->fail("reference: line %011llx read %d times for %s", (unsigned long long)t->request.line, t->memory_reads, describe(*t).c_str());
+    env->cover("memory read claimed by the completion that followed it");
+    pending = PendingRead{};
+  }
+  return t;
+}
+
+// ----------------------------------------------------------------------------
 // Lookups by transaction and by home ID
 // ----------------------------------------------------------------------------
 Reference::TransactionPtr Reference::by_txn(int core, int txn, const char* what) {
@@ -291,10 +378,7 @@ Reference::TransactionPtr Reference::by_txn(int core, int txn, const char* what)
     env->fail("reference: %s to core %d txn %d, which has no accepted request", what, core, txn);
     return nullptr;
   }
-  if (!found->second->head) {
-    env->fail("reference: %s for %s before the earlier request to the line finished", what, describe(*found->second).c_str());
-    return nullptr;
-  }
+  if (!found->second->head) return elect(found->second, what);
   return found->second;
 }
 
@@ -420,40 +504,7 @@ void Reference::on_accept(int slice, const Request& request) {
   if (state.under_grant) env->cover("request to a line under a permission-only grant");
   if (state.recalling) env->cover("request to a line in recall");
   state.queue.push_back(t);
-  if (state.queue.size() == 1 && !state.recalling && !state.parked) start(state, t);
 }
-
-// A request is ordered on its line when it takes a tracker. Until then it
-// waits in its class buffer, where a request of another class can pass it.
-void Reference::on_allocate(int slice, int core, int txn) {
-  auto found = by_txn_.find({core, txn});
-  if (found == by_txn_.end() || found->second->slice != slice) {
-    env->fail("reference: tracker allocated at slice %d for core %d txn %d, which has no accepted request", slice, core, txn);
-    return;
-  }
-  TransactionPtr t = found->second;
-  t->allocated     = true;
-  LineState& state = lines_[t->request.line];
-  size_t     place = 0;
-  while (place < state.queue.size() && state.queue[place]->allocated && state.queue[place] != t) place++;
-  if (place == state.queue.size() || state.queue[place] == t) return;
-
-  TransactionPtr passed = state.queue[place];
-  if (started(*passed)) {
-    env->fail("reference: %s took a tracker behind %s, which was served without one", describe(*t).c_str(), describe(*passed).c_str());
-    return;
-  }
-  state.queue.erase(std::find(state.queue.begin(), state.queue.end(), t));
-  state.queue.insert(state.queue.begin() + place, t);
-  env->cover("request allocated ahead of an earlier request to its line");
-  if (place == 0 && !state.recalling && !state.parked) {
-    passed->head = false;
-    start(state, t);
-  }
-}
-
-// DPI import of cvh_alloc_tap.sv
-extern "C" void tb_allocate(int slice, int core, int txn) { env->reference.on_allocate(slice, core, txn); }
 
 void Reference::on_in_response(int slice, const InResponse& response) {
   if (response.stray) {
@@ -577,11 +628,30 @@ void Reference::on_snoop(const Snoop& snoop) {
     return;
   }
   LineState& state = lines_[snoop.line];
-  bool atomic_head = !state.queue.empty() && state.queue.front()->head && state.queue.front()->reply == kReplyAtomic;
+  bool atomic_head = !state.queue.empty() && (serving(state) ? state.queue.front()->reply == kReplyAtomic : state.queue.front()->request.opcode == kAtomic);
   if (state.io_bursts && !atomic_head && (snoop.opcode == kSnpCopy || snoop.opcode == kSnpUnique || snoop.opcode == kSnpInvalidate) &&
       (state.queue.empty() || !state.queue.front()->head || !started(*state.queue.front()))) {
     io_snoop(snoop, state);
     return;
+  }
+
+  // First message of the next request on the line
+  if (!serving(state) && !state.queue.empty()) {
+    TransactionPtr next;
+    if (snoop.opcode == kSnpSharedFwd || snoop.opcode == kSnpUniqueFwd) {
+      auto found = by_txn_.find({snoop.fwd_core, snoop.fwd_txn});
+      if (found != by_txn_.end() && found->second->request.line == snoop.line && !found->second->protocol) next = found->second;
+    } else if (snoop.opcode == kSnpInvalidate) {
+      next = first_match(state, kClassRead, [&](const Transaction& t) { return snoop.targets && !(snoop.targets & ~t.invalidate_mask); });
+    } else if (snoop.opcode == kSnpUnique) {
+      next = first_match(state, kClassAtomic, [&](const Transaction& t) { return t.unique_mask && snoop.targets == t.unique_mask; });
+    }
+
+    // With no request that fits, the oldest one of the class reports the mismatch
+    int snooping_class = snoop.opcode == kSnpUnique ? kClassAtomic : kClassRead;
+    if (!next && snoop.opcode != kSnpSharedFwd && snoop.opcode != kSnpUniqueFwd)
+      next = first_match(state, snooping_class, [](const Transaction&) { return true; });
+    if (next && !elect(next, snoop_name(snoop.opcode))) return;
   }
   if (state.queue.empty() || !state.queue.front()->head) {
     env->fail("reference: %s for line %011llx with no request being served", snoop_name(snoop.opcode), (unsigned long long)snoop.line);
@@ -667,8 +737,12 @@ void Reference::on_recall(const Snoop& snoop) {
       return;
     }
     head.head = false;
-    env->cover("request accepted ahead of a recall of its line");
   }
+  if (state.unclaimed.reads) {
+    env->fail("reference: SnpRecall of line %s after a memory read for a request to it", line_text);
+    return;
+  }
+  if (!state.queue.empty()) env->cover("request accepted ahead of a recall of its line");
   if (snoop.targets & ~dir.present)
     env->fail("reference: SnpRecall of line %s to %08x, presence vector %08x", line_text, snoop.targets, dir.present);
 
@@ -726,7 +800,6 @@ void Reference::finish_recall(std::map<std::pair<int, int>, Recall>::iterator fo
   recalls_.erase(found);
   state.recalling   = false;
   state.quiet_since = env->cycle;
-  if (!state.queue.empty() && !state.parked) start(state, state.queue.front());
 }
 
 void Reference::on_out_response(const OutResponse& response) {
@@ -759,7 +832,6 @@ void Reference::on_out_response(const OutResponse& response) {
     env->stats.retried[t->slice]++;
     if (env->stats.window_open) env->stats.window_retried[t->slice]++;
     LineState& state = lines_[t->request.line];
-    bool       head  = !state.queue.empty() && state.queue.front() == t;
     for (auto it = state.queue.begin(); it != state.queue.end(); ++it)
       if (*it == t) {
         state.queue.erase(it);
@@ -768,7 +840,6 @@ void Reference::on_out_response(const OutResponse& response) {
     by_txn_.erase(found);
     active_[t->slice]--;
     if (state.queue.empty()) state.quiet_since = env->cycle;
-    if (head && !state.queue.empty() && !state.recalling && !state.parked) start(state, state.queue.front());
     return;
   }
 
@@ -889,10 +960,26 @@ void Reference::on_out_data_beat(int slice, const OutData& beat, int beat_index,
 
 void Reference::on_mem_read(int slice, uint64_t line) {
   LineState& state = lines_[line];
-  if (state.io_bursts && (state.queue.empty() || !state.queue.front()->head || !started(*state.queue.front()))) {
+  if (state.io_bursts && (!serving(state) || !started(*state.queue.front()))) {
     if (state.writes_open)
       env->fail("reference: memory read of line %011llx for an I/O access while a write of the line waits for BRESP", (unsigned long long)line);
     return;
+  }
+
+  // A read before any message of the next request belongs to the oldest read
+  // or atomic request that reads first. When both do, the completion decides.
+  if (!serving(state) && !state.recalling && !state.parked && !state.queue.empty()) {
+    auto           first   = [&](const Transaction& t) { return reads_first(t); };
+    TransactionPtr read    = first_match(state, kClassRead, first);
+    TransactionPtr atomic  = first_match(state, kClassAtomic, first);
+    if (read && atomic) {
+      if (state.retry_due || state.writes_open)
+        env->fail("reference: memory read of line %011llx while a write of the line waits for BRESP or its retry", (unsigned long long)line);
+      state.unclaimed.reads++;
+      env->cover("memory read before the request it serves is known");
+      return;
+    }
+    if (read || atomic) elect(read ? read : atomic, "memory read");
   }
   if (state.queue.empty() || !state.queue.front()->head) {
     env->fail("reference: memory read of line %011llx at slice %d with no request being served", (unsigned long long)line, slice);
@@ -972,12 +1059,17 @@ void Reference::on_mem_read_done(int slice, uint64_t line, int slverr_beats, int
   bool error = slverr_beats || decerr_beats;
   int  attempts = 1;
   LineState& state = lines_[line];
-  if (!state.queue.empty() && state.queue.front()->head && started(*state.queue.front())) {
+  if (serving(state) && started(*state.queue.front())) {
     Transaction& t = *state.queue.front();
     t.read_attempts++;
     t.read_slverr = slverr_beats;
     t.read_decerr = decerr_beats;
     attempts      = t.read_attempts;
+  } else if (state.unclaimed.reads) {
+    state.unclaimed.attempts++;
+    state.unclaimed.slverr = slverr_beats;
+    state.unclaimed.decerr = decerr_beats;
+    attempts               = state.unclaimed.attempts;
   }
   bool final = !error || decerr_beats || attempts > mem_retry;
   if (!final) return;
@@ -989,7 +1081,10 @@ void Reference::on_mem_read_done(int slice, uint64_t line, int slverr_beats, int
 void Reference::on_mem_read_error(int slice, uint64_t line) {
   (void)slice;
   LineState& state = lines_[line];
-  if (!state.queue.empty()) state.queue.front()->memory_errors++;
+  if (serving(state))
+    state.queue.front()->memory_errors++;
+  else if (state.unclaimed.reads)
+    state.unclaimed.errors++;
 }
 
 void Reference::on_mem_write(int slice, uint64_t line, const LineData& data, bool poison) {
@@ -1090,6 +1185,7 @@ void Reference::final_check() {
               key.first, recall.htid, recall.wait | (recall.present & ~recall.sent));
   for (const auto& [line, state] : lines_) {
     if (!state.queue.empty()) env->fail("reference: line %011llx still has %zu requests at the end", (unsigned long long)line, state.queue.size());
+    if (state.unclaimed.reads) env->fail("reference: line %011llx has %d memory read(s) that no request claimed", (unsigned long long)line, state.unclaimed.reads);
     if (!state.pending_writes.empty())
       env->fail("reference: line %011llx has %zu WriteData never written to memory", (unsigned long long)line, state.pending_writes.size());
     if (!state.retrying.empty())
@@ -1352,10 +1448,8 @@ void Reference::io_snoop(const Snoop& snoop, LineState& state) {
   if (snoop.targets != want || htid_class(snoop.htid) != kHtidTracker)
     env->fail("reference: I/O %s of line %011llx to %08x htid %d, state %d presence %08x", snoop_name(snoop.opcode),
               (unsigned long long)snoop.line, snoop.targets, snoop.htid, dir.state, dir.present);
-  if (!state.queue.empty() && state.queue.front()->head) {
-    state.queue.front()->head = false;
-    env->cover("request queued behind an I/O access");
-  }
+  if (serving(state)) state.queue.front()->head = false;
+  if (!state.queue.empty()) env->cover("request queued behind an I/O access");
   auto holder = by_htid_.find({snoop.slice, snoop.htid});
   if (holder != by_htid_.end())
     env->fail("reference: I/O %s of line %011llx uses htid %d while %s still holds it", snoop_name(snoop.opcode), (unsigned long long)snoop.line,
@@ -1385,7 +1479,6 @@ bool Reference::io_response(int slice, int htid, int source, const InData* data)
   LineState& state = lines_[line];
   io_snoops_.erase(found);
   state.parked = false;
-  if (!state.queue.empty() && !state.recalling) start(state, state.queue.front());
   return true;
 }
 
@@ -1401,7 +1494,8 @@ void Reference::on_invalidate_set(const Snoop& snoop) {
   if ((snoop.line >> 3) / TB_SF_SETS) env->fail("reference: SnpInvalidateSet address %011llx has tag bits set", (unsigned long long)snoop.line);
   for (auto& [line, state] : lines_) {
     if (line_slice(line) != snoop.slice || line_set(line) != set) continue;
-    if (!state.queue.empty() && state.queue.front()->head) {
+    if (state.unclaimed.reads) env->fail("reference: SnpInvalidateSet after a memory read of line %011llx for a request to it", (unsigned long long)line);
+    if (serving(state)) {
       Transaction& head = *state.queue.front();
       if (started(head)) env->fail("reference: SnpInvalidateSet while a looked-up tracker serves line %011llx: %s", (unsigned long long)line, describe(head).c_str());
       head.head = false;
@@ -1438,6 +1532,5 @@ void Reference::recovery_response(int slice, int htid, int source, const InData*
   for (auto& [line, state] : lines_) {
     if (line_slice(line) != slice || line_set(line) != set) continue;
     state.parked = false;
-    if (!state.queue.empty() && !state.recalling) start(state, state.queue.front());
   }
 }
