@@ -572,13 +572,15 @@ void configure_full_set(Config& config) {
 void recovery_log_clear() {
   releases.clear();
   upsets.clear();
+  start_watch();
 }
 
 void upset_sf_entry(int slice, int set, int way) { arm_double_upset(slice, set, way); }
 
+// Recoveries seen at the ports: SnpInvalidateSet answered by all 32 cores
 int recovery_releases(int slice) {
   int count = 0;
-  for (const Release& release : releases) count += release.slice == slice;
+  for (const Sweep& sweep : sweeps) count += sweep.slice == slice && sweep.answered_at != 0;
   return count;
 }
 
