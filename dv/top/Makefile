@@ -27,12 +27,21 @@ DESIGN     := $(if $(wildcard $(ROOT)/rtl/cvh_top.f),-f rtl/cvh_top.f,rtl/top/cv
 CHECKERS   := $(if $(wildcard $(ROOT)/rtl/cvh_chk.f),-f rtl/cvh_chk.f,)
 PROBES     := $(TB_DIR)/cvh_trk_probe.sv $(TB_DIR)/cvh_alloc_tap.sv
 
+# Verilator runs from the root and is given relative paths, because file names
+# end up in the generated code and must match across copies of the tree for
+# the compiler cache to hit
+REL         = $(patsubst $(ROOT)/%,%,$(1))
+
 SETS_sf256 := 256
 SETS_full  := 8192
 
-VFLAGS := --cc --exe --build -j $(JOBS) --top-module cvh_top -Irtl/include \
+# One object per generated file, so that the compiler cache serves every file
+# a copy of the tree leaves unchanged. The optimization level goes in OPT_FAST
+# alone, because one in CFLAGS would come last and also apply to the code that
+# runs once at start-up.
+VFLAGS := --cc --exe --build -j $(JOBS) --output-groups 0 --top-module cvh_top -Irtl/include \
           --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style --unroll-count 4 \
-          -CFLAGS "$(COPT) -std=c++17 -I$(TB_DIR)" -MAKEFLAGS "OPT_FAST=$(COPT) OPT_SLOW=-O0"
+          -CFLAGS "-std=c++17 -I$(TB_DIR)" -MAKEFLAGS "OPT_FAST=$(COPT) OPT_SLOW=-O0"
 
 # ----------------------------------------------------------------------------
 # Targets
@@ -41,11 +50,11 @@ VFLAGS := --cc --exe --build -j $(JOBS) --top-module cvh_top -Irtl/include \
 
 all: $(foreach size,$(SIZES),$(BUILD)/$(size)/Vcvh_top)
 
-$(BUILD)/%/Vcvh_top: $(TB_SOURCES) $(TB_HEADERS) $(TB_HOOKS) $(RTL_FILES) $(PROBES)
+$(BUILD)/%/Vcvh_top: $(TB_SOURCES) $(TB_HEADERS) $(TB_HOOKS) $(RTL_FILES) $(PROBES) $(TB_DIR)/Makefile
 	@mkdir -p $(BUILD)/$*
 	cd $(ROOT) && $(VERILATOR) $(VFLAGS) -GSF_SETS=$(SETS_$*) \
 	  -CFLAGS "-DTB_SF_SETS=$(SETS_$*)" --Mdir $(BUILD)/$* -o Vcvh_top \
-	  $(DESIGN) $(CHECKERS) $(PROBES) $(TB_HOOKS) $(TB_SOURCES) > $(BUILD)/$*/build.log 2>&1 \
+	  $(DESIGN) $(CHECKERS) $(call REL,$(PROBES) $(TB_HOOKS) $(TB_SOURCES)) > $(BUILD)/$*/build.log 2>&1 \
 	  || (tail -40 $(BUILD)/$*/build.log; exit 1)
 
 test: all
