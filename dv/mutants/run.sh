@@ -11,16 +11,41 @@ jobs=${JOBS:-2}
 table=$root/dv/mutants/table.tsv
 
 # Benches whose rows are run. Rows caught by a top-level test are run only
-# when JOINED names top (make mutants-top), because each needs a build of the
-# whole top level, about eight minutes on a loaded 8-core machine, which does
-# not fit the time of CI.
+# when JOINED names top (make mutants-top). Each needs its own Verilator build
+# of the whole top level, of which the compiler cache serves only the
+# testbench files, because a change in any unit renames code throughout the
+# generated slice model. That is about eight minutes a row on one core, which
+# does not fit the time of CI.
 joined=${JOINED:-sf sf_full tracker homeop mem regs iobridge}
+
+# Rows to run, by index (m25 m28), else every row
+rows=${ROWS:-}
+
+# Top-level rows build the 256-set model with the flags of make test, so that
+# the compiler cache filled by that build serves the testbench files. At -O0
+# the catching tests run some thirty times slower, which costs more than the
+# compile saves. The time-out is about four times the slowest catching test
+# (random_recall) on the unmutated tree.
+top_copt=${TOP_COPT:--O1}
+
+# Unit benches are the other way round: the snoop-filter bench compiles in
+# 12 s at -O0 against 151 s at -O1, and its tests take seconds at either level
+unit_copt=${UNIT_COPT:--O0}
+top_timeout=${TOP_TIMEOUT:-300}
+
+# Compiler cache shared by all copies; paths under the root are made relative
+if [ -z "${OBJCACHE+set}" ] && command -v ccache > /dev/null; then
+  export OBJCACHE=ccache
+fi
+export CCACHE_BASEDIR=${CCACHE_BASEDIR:-$root}
+export CCACHE_NOHASHDIR=1
 
 if [ ! -f "$table" ]; then
   echo "error: $table is missing" >&2
   exit 1
 fi
 mkdir -p "$out"
+out=$(cd "$out" && pwd)
 
 # ----------------------------------------------------------------------------
 # One mutant: copy, apply, build, run; prints one result line
@@ -28,6 +53,10 @@ mkdir -p "$out"
 run_one() {
   local index=$1 file=$2 line=$3 old=$4 new=$5 test=$6
   local dir=$out/m$index bench result
+
+  if [ -n "$rows" ] && [[ " $rows " != *" m$index "* ]]; then
+    return
+  fi
 
   # The bench is the one whose list holds the catching test
   bench=$(awk -v t="$test" '$2 == t { print $1; exit }' \
@@ -77,13 +106,14 @@ EOF
 
   case $bench in
     top)
-      # One top-level test of the list, on the 256-set build
-      if ! make -C "$dir/dv/top" BUILD="$dir/build" SIZES=sf256 JOBS=1 COPT=-O0 > "$dir/build.log" 2>&1; then
+      # One top-level test of the list, on the 256-set build. The build folder
+      # sits where make test puts its own, so that relative paths match.
+      if ! make -C "$dir/dv/top" BUILD="$dir/build/top" SIZES=sf256 JOBS=1 COPT="$top_copt" > "$dir/build.log" 2>&1; then
         echo "NO KILL  m$index $file:$line (build error)"
         return
       fi
-      python3 "$dir/dv/top/run_tests.py" --build "$dir/build" --jobs 1 --timeout 600 --only "$test" > "$dir/run.log" 2>&1
-      if grep -q "TIMEOUT after" "$dir/build/logs/$test.log" 2> /dev/null; then
+      python3 "$dir/dv/top/run_tests.py" --build "$dir/build/top" --jobs 1 --timeout "$top_timeout" --only "$test" > "$dir/run.log" 2>&1
+      if grep -q "TIMEOUT after" "$dir/build/top/logs/$test.log" 2> /dev/null; then
         echo "NO KILL  m$index $file:$line (wall-clock time-out)"
       elif grep -qE "^PASS +$test " "$dir/run.log"; then
         echo "SURVIVED m$index $file:$line $test"
@@ -95,21 +125,21 @@ EOF
       return
       ;;
     regs)
-      if ! make -C "$dir/dv/unit/regs" BUILD="$dir/build" JOBS=1 COPT=-O0 "$dir/build/sf256/sim" > "$dir/build.log" 2>&1; then
+      if ! make -C "$dir/dv/unit/regs" BUILD="$dir/build" JOBS=1 COPT="$unit_copt" "$dir/build/sf256/sim" > "$dir/build.log" 2>&1; then
         echo "NO KILL  m$index $file:$line (build error)"
         return
       fi
       sim=$dir/build/sf256/sim
       ;;
     iobridge)
-      if ! make -C "$dir/dv/unit/iobridge" BUILD="$dir/build" JOBS=1 COPT=-O0 > "$dir/build.log" 2>&1; then
+      if ! make -C "$dir/dv/unit/iobridge" BUILD="$dir/build" JOBS=1 COPT="$unit_copt" > "$dir/build.log" 2>&1; then
         echo "NO KILL  m$index $file:$line (build error)"
         return
       fi
       sim=$dir/build/iobridge/sim
       ;;
     *)
-      if ! make -C "$dir/dv/unit" BUILD="$dir/build" JOBS=1 COPT=-O0 "$bench" > "$dir/build.log" 2>&1; then
+      if ! make -C "$dir/dv/unit" BUILD="$dir/build" JOBS=1 COPT="$unit_copt" "$bench" > "$dir/build.log" 2>&1; then
         echo "NO KILL  m$index $file:$line (build error)"
         return
       fi
@@ -131,7 +161,7 @@ EOF
   fi
 }
 export -f run_one
-export out joined root
+export out joined root rows top_copt unit_copt top_timeout
 
 # ----------------------------------------------------------------------------
 # All rows, in parallel
