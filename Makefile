@@ -53,14 +53,22 @@ unit-build:
 top-build: check-files
 	$(MAKE) -C dv/top BUILD=$(BUILD_ABS)/top JOBS=$(JOBS)
 
-# A bench that does not build reports its tests as failed, and a suite that
-# prints no summary counts as one failure. The last line is the sum.
+# The top-level build is the longest step, so it starts first and runs beside
+# the unit suites. A bench that does not build reports its tests as failed,
+# and a suite that prints no summary counts as one failure. The last line is
+# the sum.
 test:
 	@mkdir -p $(BUILD_ABS)/logs
-	@passed=0; failed=0; \
+	@rm -f $(BUILD_ABS)/logs/top-build.status
+	@{ rc=0; start=$$(date +%s); \
+	   $(MAKE) --no-print-directory top-build > $(BUILD_ABS)/logs/top-build.log 2>&1 || rc=$$?; \
+	   echo "time top-build: $$(( $$(date +%s) - start )) s"; \
+	   echo $$rc > $(BUILD_ABS)/logs/top-build.status; } & \
+	top_build=$$!; \
+	passed=0; failed=0; \
 	for suite in unit regs iobridge top; do \
 	  log=$(BUILD_ABS)/logs/$$suite.log; \
-	  rc=0; \
+	  rc=0; start=$$(date +%s); \
 	  if [ $$suite = unit ]; then \
 	    { $(MAKE) --no-print-directory unit-build > $(BUILD_ABS)/logs/unit-build.log 2>&1 \
 	        || echo "unit build incomplete, see $(BUILD_ABS)/logs/unit-build.log"; \
@@ -74,7 +82,8 @@ test:
 	    $(MAKE) --no-print-directory -C dv/unit/regs BUILD=$(BUILD_ABS)/regs JOBS=$(JOBS) test \
 	      2>&1 | tee $$log || rc=$$?; \
 	  else \
-	    { $(MAKE) --no-print-directory top-build > $(BUILD_ABS)/logs/top-build.log 2>&1 \
+	    wait $$top_build; \
+	    { [ "$$(cat $(BUILD_ABS)/logs/top-build.status 2> /dev/null)" = 0 ] \
 	      && python3 dv/top/run_tests.py --build $(BUILD_ABS)/top --jobs $(JOBS); } \
 	      2>&1 | tee $$log || rc=$$?; \
 	  fi; \
@@ -89,6 +98,7 @@ test:
 	    fi; \
 	    passed=$$((passed + p)); failed=$$((failed + f)); \
 	  fi; \
+	  echo "time $$suite suite: $$(( $$(date +%s) - start )) s"; \
 	done; \
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
