@@ -102,11 +102,11 @@ make test
 | `make test` | unit testbenches (snoop filter, tracker, far atomics and I/O at the slice, memory port, register block, I/O bridge) and the top-level suite, ending with "N passed, N failed" |
 | `make elab` | Yosys reads the whole design and one slice at 256 sets; fails on latches, loops, undriven or multiply driven nets |
 | `make mutants` | the rows of the mutant table `dv/mutants/table.tsv` (deliberate test bugs) whose catching test is a unit test, each applied to a copy and run against its test |
-| `make mutants-top` | the rows whose catching test is a top-level test (outside CI, about eight minutes a row) |
+| `make mutants-top` | the rows whose catching test is a top-level test (outside CI, three to twelve minutes a row on one core of a loaded machine) |
 | `make model` | both rumur models (outside CI, about five minutes) |
 | `make synth` | Yosys synthesis of one slice to ASAP7 with fake macros and OpenSTA timing at 2604 ps, at 256 and 8,192 sets and two reduced sizes, the top level without its slices, and a run by unit (outside CI) |
 
-`.ci/run` installs what it needs and runs lint, elab, mutants and test.
+`.ci/run` installs what it needs, runs lint and elab beside `make test`, then the unit mutant rows. Lint, elab and the mutant run each count as one test in its last line.
 
 ## Measured results
 
@@ -140,8 +140,8 @@ figures.
 | Home operations one at a time | weakness | `cvh_homeop` serves one far atomic or I/O line operation at a time per slice, about 10 to 15 cycles each. No target covers their rate. |
 | Directed tests still planned | partial | No directed test yet for an upset of the poison bit of a data-buffer word, for an atomic or partial DMA write to a line whose holders dropped it silently, or for the order of a CompAck table entry and set recovery. |
 | Protocol models | partial | The message model runs 3 cores with 1 line and 2 cores with 2 lines in a 1-way set, and holds snoop responses only for stores to the snooped line. The pipeline model predates the CompAck table, the shared write queue, set recovery and the full-set retry. Neither covers atomics, I/O or credits. |
-| Top-level mutant rows | not run in CI | The rows caught by top-level tests each need a build of the whole top level, so they run only with `make mutants-top`. Of the 23 such rows, 8 were run: 6 killed and 2 (m26 and m27, ingress) survived because their test never fills a set; they are listed in `dv/mutants/survivors.txt`. The other 15 have not been run. |
-| CI time | missed aim | `.ci/run` took about 20 minutes on 8 cores against the ten-minute aim, most of it in the top-level suite and the mutant builds, so it takes well over an hour on 2 cores. |
+| Top-level mutant rows | not run in CI | Each row caught by a top-level test needs its own Verilator build of the whole top level. The compiler cache serves the testbench files and, depending on the fault, part of the generated slice model, so a row took 3 to 12 minutes on one core of a loaded machine and the 23 rows do not fit the time of CI. They run with `make mutants-top`. All 23 were run: 14 killed and 9 survived (m26, m27, m33, m34, m37, m40, m46, m47, m64), none without a kill. With the four unit-bench survivors, 13 rows are listed in `dv/mutants/survivors.txt` against the two waivers the rule allows. None has a new test or an equivalence proof yet. |
+| CI time | missed aim | On two cores of a loaded machine `.ci/run` took 71 minutes against the ten-minute aim. The tests took 60 of them: the top-level build at both sizes (30 minutes, beside the unit suites), the unit and register benches (16 minutes each, mostly compiling) and the top-level tests (26 minutes). The unit mutant rows took 11 minutes, and lint and elab ran beside the tests. |
 | Coverage, formal proofs, `make pnr` | not done | No line or branch coverage, no SymbiYosys proof and no layout have been run. |
 | Timing margin | unmet | The slowest path of one slice at 256 sets, from the victim unit's free count to its predecessor index, has +103 ps of slack before placement, less than the 10 % of the period that placement is expected to take. It is not yet pipelined. |
 | Eight-slice synthesis | partial | The eight-slice figure is composed from one slice and the top level synthesized without its slices; the paths between the slices and the top-level units are not timed together. |
