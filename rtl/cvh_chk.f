@@ -5,6 +5,7 @@
 +incdir+rtl/include
 
 rtl/chk/cvh_fifo_chk.sv
+rtl/chk/cvh_rr_arb_chk.sv
 rtl/chk/cvh_mem_chk.sv
 rtl/chk/cvh_victim_recall_chk.sv
 rtl/chk/cvh_victim_chk.sv
