@@ -300,6 +300,16 @@ same line has completed its write, retries included (``wr_done`` without
 ``wr_done_retry``). A memory read is held while
 ``vic_hold`` reports any occupied entry of the line.
 
+An entry taken through ``vic_alloc_valid`` is occupied, given its line and
+made the tail of that line on the allocation edge. Its predecessor, the
+previous tail of the line, is found in the next cycle by comparing a
+registered copy of the line with every entry, so that neither the
+requester's pick nor the line read reaches the compare. The new entry cannot
+request its write in that cycle, because its data is not complete, and an
+entry of the same line filled by a recall or by set recovery in that cycle
+finds it as the tail. This is the same one-cycle step that a recall entry
+already takes between ``recall_take`` and its fill.
+
 Data buffer
 -----------
 

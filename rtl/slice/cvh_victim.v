@@ -149,12 +149,19 @@ module cvh_victim #(
   reg  [          VICTIMS-1:0] recall_match;
   reg  [          VICTIMS-1:0] hold_match;
 
+  // An allocation looks for its predecessor one cycle late, from registers
+  reg                  pend_valid_reg;
+  reg [`CVH_VIC_W-1:0] pend_idx_reg;
+  reg [ `CVH_LA_W-1:0] pend_la_reg;
+
+  wire [VICTIMS-1:0] pend_mask = {VICTIMS{pend_valid_reg}} & (ONE << pend_idx_reg);
+
   always @* begin : b_line_match
     integer                 v;
     reg     [`CVH_LA_W-1:0] line;
     for (v = 0; v < VICTIMS; v = v + 1) begin
       line            = la_reg[v*`CVH_LA_W+:`CVH_LA_W];
-      alloc_match[v]  = vic_alloc_valid && occ_reg[v] && (line == vic_alloc_la);
+      alloc_match[v]  = pend_valid_reg && occ_reg[v] && !pend_mask[v] && (line == pend_la_reg);
       recall_match[v] = res_recall_valid && occ_reg[v] && (line == res_recall_la);
       hold_match[v]   = occ_reg[v] && (line == hold_la);
     end
@@ -251,6 +258,25 @@ module cvh_victim #(
   // --------------------------------------------------------------------------
   // Predecessor of a new entry
   // --------------------------------------------------------------------------
+
+  // An entry taken through vic_alloc is occupied, named and made the tail of
+  // its line on the allocation edge, but its predecessor is found in the next
+  // cycle. This keeps the requester's pick and the line mux off the compare.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pend_valid_reg <= 1'b0;
+    end else begin
+      pend_valid_reg <= vic_alloc_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (vic_alloc_valid) begin
+      pend_idx_reg <= free_idx_reg;
+      pend_la_reg  <= vic_alloc_la;
+    end
+  end
+
   reg  [`CVH_VIC_W-1:0] pred_first_idx;
   reg  [`CVH_VIC_W-1:0] rc_pred_idx;
 
@@ -646,6 +672,8 @@ module cvh_victim #(
       free_count_reg  <= free_base - free_taken;
       for (v = 0; v < VICTIMS; v = v + 1) begin
         if (alloc_mask[v]) begin
+          pred_valid_reg[v] <= 1'b0;
+        end else if (pend_mask[v]) begin
           pred_valid_reg[v] <= |pred_vec;
         end else if (rc_alloc_mask[v]) begin
           pred_valid_reg[v] <= |rc_pred_vec;
@@ -662,9 +690,10 @@ module cvh_victim #(
     integer v;
     for (v = 0; v < VICTIMS; v = v + 1) begin
       if (alloc_mask[v]) begin
-        pred_idx_reg[v]                <= pred_first_idx;
         owner_reg[v]                   <= vic_alloc_trk;
         la_reg[v*`CVH_LA_W+:`CVH_LA_W] <= vic_alloc_la;
+      end else if (pend_mask[v]) begin
+        pred_idx_reg[v] <= pred_first_idx;
       end else if (rc_alloc_mask[v]) begin
         pred_idx_reg[v]                <= rc_pred_idx;
         la_reg[v*`CVH_LA_W+:`CVH_LA_W] <= res_recall_la;
