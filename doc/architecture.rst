@@ -292,7 +292,9 @@ Victim entries
 
 WriteDataGo needs a free victim entry. The egress sends it only when
 ``vic_free_valid`` is high, and on acceptance pulses ``vic_alloc_valid`` with
-the tracker and line. The message's ``htid`` is the entry, top bit set. The
+the tracker. The slice reads the tracker's line once for the egress and the
+home sequencer's copier, whichever allocates. The message's ``htid`` is the
+entry, top bit set. The
 victim unit writes the two WriteData beats into the entry's data rows,
 reports ``wdata_done`` for the owning tracker, and offers the entry to the
 memory port. An entry issues its write only after every older entry of the

@@ -24,7 +24,6 @@ module cvh_egress #(
     input  wire [   TRACKERS*`CVH_CORE_W-1:0] trk_src,
     input  wire [    TRACKERS*`CVH_TXN_W-1:0] trk_txn,
     input  wire [               TRACKERS-1:0] trk_dirty,
-    input  wire [     TRACKERS*`CVH_LA_W-1:0] trk_la,
     output wire                               msg_sent_valid,
     output wire [             `CVH_TRK_W-1:0] msg_sent_trk,
 
@@ -41,7 +40,6 @@ module cvh_egress #(
     input  wire [`CVH_VIC_W-1:0] vic_free_idx,
     output wire                  vic_alloc_valid,
     output wire [`CVH_TRK_W-1:0] vic_alloc_trk,
-    output wire [ `CVH_LA_W-1:0] vic_alloc_la,
 
     // Response channel
     output wire                      m_rsp_valid,
@@ -172,7 +170,6 @@ module cvh_egress #(
   reg  [ `CVH_HTID_W-1:0] out_htid_reg;
   reg                     out_dirty_reg;
   reg  [`CVH_CLASS_W-1:0] out_class_reg;
-  reg  [   `CVH_LA_W-1:0] out_la_reg;
 
   // One index selects the tracker fields for either source
   wire [       TRK_W-1:0] load_trk = fg_valid ? fg_trk : pick_trk_reg;
@@ -213,7 +210,6 @@ module cvh_egress #(
       out_htid_reg   <= {pick_kind, pick_entry};
       out_dirty_reg  <= pick_dirty;
       out_class_reg  <= {`CVH_CLASS_W{1'b0}};
-      out_la_reg     <= trk_la[pick_trk_reg*`CVH_LA_W+:`CVH_LA_W];
     end else if (take_ing) begin
       out_opcode_reg <= ing_msg_op;
       out_tgt_reg    <= ing_msg_tgt;
@@ -243,6 +239,5 @@ module cvh_egress #(
 
   assign vic_alloc_valid = msg_sent_valid && out_wdata_go_reg;
   assign vic_alloc_trk   = out_trk_reg;
-  assign vic_alloc_la    = out_la_reg;
 
 endmodule

@@ -20,7 +20,6 @@ module cvh_homeop #(
     input wire                     rd_done_valid,
     input wire [   `CVH_TRK_W-1:0] rd_done_trk,
     input wire [     TRACKERS-1:0] rsp_done,
-    input wire [TRACKERS*`CVH_LA_W-1:0] trk_la,
     input wire [TRACKERS*`CVH_TXN_W-1:0] trk_txn,
 
     // Tracker flags
@@ -53,7 +52,6 @@ module cvh_homeop #(
     output wire                  vic_claim,
     output wire                  vic_alloc_valid,
     output wire [`CVH_TRK_W-1:0] vic_alloc_trk,
-    output wire [ `CVH_LA_W-1:0] vic_alloc_la,
     output wire                  vic_done_valid,
     output wire [`CVH_VIC_W-1:0] vic_done_idx,
 
@@ -83,7 +81,6 @@ module cvh_homeop #(
 
   localparam TRK_W = `CVH_TRK_W;
   localparam VIC_W = `CVH_VIC_W;
-  localparam LA_W = `CVH_LA_W;
   localparam DATA_W = `CVH_DATA_W;
   localparam LINE_W = `CVH_LINE_W;
   localparam STRB_W = `CVH_LINE_STRB_W;
@@ -212,7 +209,6 @@ module cvh_homeop #(
   assign vic_claim       = idle && (|ready_copy);
   assign vic_alloc_valid = pick && pick_copy;
   assign vic_alloc_trk   = pick_idx;
-  assign vic_alloc_la    = trk_la[pick_idx*LA_W+:LA_W];
 
   // ==========================================================================
   // Sequencer

@@ -412,7 +412,6 @@ module cvh_slice #(
   wire                                          hop_vic_claim;
   wire                                          hop_vic_alloc_valid;
   wire [                        `CVH_TRK_W-1:0] hop_vic_alloc_trk;
-  wire [                         `CVH_LA_W-1:0] hop_vic_alloc_la;
   wire                                          cp_done_valid;
   wire [                        `CVH_VIC_W-1:0] cp_done_vic;
   wire                                          cp_wr_valid;
@@ -430,7 +429,6 @@ module cvh_slice #(
   wire                                          at_poison;
   wire                                          egr_vic_alloc_valid;
   wire [                        `CVH_TRK_W-1:0] egr_vic_alloc_trk;
-  wire [                         `CVH_LA_W-1:0] egr_vic_alloc_la;
 
   // Set recovery
   wire                                 res_wait_park;
@@ -844,7 +842,6 @@ module cvh_slice #(
       .trk_src        (trk_src),
       .trk_txn        (trk_txn),
       .trk_dirty      (trk_dirty),
-      .trk_la         (trk_la),
       .msg_sent_valid (msg_sent_valid),
       .msg_sent_trk   (msg_sent_trk),
       .ing_msg_valid  (ing_msg_valid),
@@ -857,7 +854,6 @@ module cvh_slice #(
       .vic_free_idx   (vic_free_idx),
       .vic_alloc_valid(egr_vic_alloc_valid),
       .vic_alloc_trk  (egr_vic_alloc_trk),
-      .vic_alloc_la   (egr_vic_alloc_la),
       .m_rsp_valid    (m_rsp_valid),
       .m_rsp_ready    (m_rsp_ready),
       .m_rsp_opcode   (m_rsp_opcode),
@@ -1126,9 +1122,10 @@ module cvh_slice #(
 
   // The copier and WriteDataGo share the victim offer, and the copier holds
   // the egress off it while a copy waits, so the two never take it together.
+  // Both name a live tracker, so one read of its line serves either.
   assign vic_alloc_valid = egr_vic_alloc_valid || hop_vic_alloc_valid;
   assign vic_alloc_trk   = hop_vic_alloc_valid ? hop_vic_alloc_trk : egr_vic_alloc_trk;
-  assign vic_alloc_la    = hop_vic_alloc_valid ? hop_vic_alloc_la : egr_vic_alloc_la;
+  assign vic_alloc_la    = trk_la[vic_alloc_trk*`CVH_LA_W+:`CVH_LA_W];
 
   cvh_io_in u_io_in (
       .clk          (clk),
@@ -1209,7 +1206,6 @@ module cvh_slice #(
       .rd_done_valid  (rd_done_valid),
       .rd_done_trk    (rd_done_trk),
       .rsp_done       (trk_rsp_done),
-      .trk_la         (trk_la),
       .trk_txn        (trk_txn),
       .home           (hop_home),
       .hold           (hop_hold),
@@ -1232,7 +1228,6 @@ module cvh_slice #(
       .vic_claim      (hop_vic_claim),
       .vic_alloc_valid(hop_vic_alloc_valid),
       .vic_alloc_trk  (hop_vic_alloc_trk),
-      .vic_alloc_la   (hop_vic_alloc_la),
       .vic_done_valid (cp_done_valid),
       .vic_done_idx   (cp_done_vic),
       .vd_busy        (vd_wr_valid),
