@@ -19,7 +19,6 @@ module cvh_atomic (
     input wire                   in_poison,
 
     // Result two cycles later
-    output wire        out_valid,
     output wire [63:0] out_word,
     output wire [63:0] out_old
 );
@@ -110,17 +109,8 @@ module cvh_atomic (
     end
   end
 
-  reg        s2_valid_reg;
   reg [63:0] s2_word_reg;
   reg [63:0] s2_old_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      s2_valid_reg <= 1'b0;
-    end else begin
-      s2_valid_reg <= s1_valid_reg;
-    end
-  end
 
   always @(posedge clk) begin
     if (s1_valid_reg) begin
@@ -129,8 +119,7 @@ module cvh_atomic (
     end
   end
 
-  assign out_valid = s2_valid_reg;
-  assign out_word  = s2_word_reg;
-  assign out_old   = s2_old_reg;
+  assign out_word = s2_word_reg;
+  assign out_old  = s2_old_reg;
 
 endmodule

@@ -237,7 +237,6 @@ module cvh_homeop #(
   wire                 opd_beat = opd_offset[5];
 
   // ALU
-  wire                 alu_out_valid;
   wire [         63:0] alu_out_word;
   wire [         63:0] alu_out_old;
 
@@ -252,7 +251,6 @@ module cvh_homeop #(
       .in_operand(opd_operand),
       .in_compare(opd_compare),
       .in_poison (poison_reg[opd_beat]),
-      .out_valid (alu_out_valid),
       .out_word  (alu_out_word),
       .out_old   (alu_out_old)
   );
@@ -357,7 +355,7 @@ module cvh_homeop #(
     end
   end
 
-  wire unused_alu = &{1'b0, alu_out_valid, opd_offset[1:0]};
+  wire unused_alu = &{1'b0, opd_offset[1:0]};
 
   // ==========================================================================
   // Per-tracker updates
