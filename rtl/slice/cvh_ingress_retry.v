@@ -94,6 +94,15 @@ module cvh_ingress_retry #(
   // Per-core counts
   // ==========================================================================
 
+  // At most two cores change a count in one cycle, so each count has one
+  // incremented and one decremented value, computed once and written by core.
+  wire [RESV_W-1:0] grant_resv = resv_cnt_reg[grant_core];
+  wire [RESV_W-1:0] use_resv = resv_cnt_reg[use_core];
+  wire [RETRY_W-1:0] retry_up = new_retries + 1'b1;
+  wire [RETRY_W-1:0] retry_down = grant_retries - 1'b1;
+  wire [RESV_W-1:0] resv_up = grant_resv + 1'b1;
+  wire [RESV_W-1:0] resv_down = use_resv - 1'b1;
+
   integer c;
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -103,12 +112,20 @@ module cvh_ingress_retry #(
       end
     end else begin
       for (c = 0; c < CORES; c = c + 1) begin
-        retry_cnt_reg[c] <= retry_cnt_reg[c]
-            + {{(RETRY_W - 1) {1'b0}}, retry_valid && (retry_core == c[CORE_W-1:0])}
-            - {{(RETRY_W - 1) {1'b0}}, grant_take && (grant_core == c[CORE_W-1:0])};
-        resv_cnt_reg[c] <= resv_cnt_reg[c]
-            + {{(RESV_W - 1) {1'b0}}, grant_take && (grant_core == c[CORE_W-1:0])}
-            - {{(RESV_W - 1) {1'b0}}, use_valid && (use_core == c[CORE_W-1:0])};
+        if (retry_valid && (retry_core == c[CORE_W-1:0])) begin
+          if (!(grant_take && (grant_core == c[CORE_W-1:0]))) begin
+            retry_cnt_reg[c] <= retry_up;
+          end
+        end else if (grant_take && (grant_core == c[CORE_W-1:0])) begin
+          retry_cnt_reg[c] <= retry_down;
+        end
+        if (grant_take && (grant_core == c[CORE_W-1:0])) begin
+          if (!(use_valid && (use_core == c[CORE_W-1:0]))) begin
+            resv_cnt_reg[c] <= resv_up;
+          end
+        end else if (use_valid && (use_core == c[CORE_W-1:0])) begin
+          resv_cnt_reg[c] <= resv_down;
+        end
       end
     end
   end
