@@ -337,8 +337,10 @@ module cvh_victim #(
   wire in_to_victim = (in_htid_reg[`CVH_HTID_W-1] == `CVH_HTID_VIC);
   wire in_is_write = (in_opcode_reg == `CVH_SDAT_WRITE_DATA);
   wire in_is_snoop = (in_opcode_reg == `CVH_SDAT_SNP_DATA);
-  // Data for a victim entry must name the entry's line
-  wire in_line_ok = (la_reg[in_entry*`CVH_LA_W+:`CVH_LA_W] == in_la_reg);
+  // Data for a victim entry must name the entry's line. The compare is the
+  // one made for every entry below, so only its result is selected here.
+  reg  [VICTIMS-1:0] in_line_eq;
+  wire in_line_ok = in_line_eq[in_entry];
   wire in_entry_open = occ_reg[in_entry] && !data_done_reg[in_entry] && !kind_recall_reg[in_entry];
   wire in_trk_known = ({1'b0, in_htid_reg[`CVH_TRK_W-1:0]} < TRACKERS);
   wire in_write_ok = in_is_write && in_to_victim && in_entry_open && in_line_ok;
@@ -475,7 +477,8 @@ module cvh_victim #(
     integer v;
     rcv_pick_idx = {`CVH_VIC_W{1'b0}};
     for (v = 0; v < VICTIMS; v = v + 1) begin
-      rcv_match[v] = occ_reg[v] && (la_reg[v*`CVH_LA_W+:`CVH_LA_W] == in_la_reg);
+      in_line_eq[v] = (la_reg[v*`CVH_LA_W+:`CVH_LA_W] == in_la_reg);
+      rcv_match[v]  = occ_reg[v] && in_line_eq[v];
       if (rcv_pick[v]) rcv_pick_idx = rcv_pick_idx | v[`CVH_VIC_W-1:0];
     end
   end
@@ -686,6 +689,10 @@ module cvh_victim #(
     end
   end
 
+  // Reservation and collection are separate sequencer states, so one line
+  // serves both recovery writes.
+  wire [`CVH_LA_W-1:0] rcv_line = rcv_collect ? in_la_reg : rcv_snp_la;
+
   always @(posedge clk) begin : b_entry_fields
     integer v;
     for (v = 0; v < VICTIMS; v = v + 1) begin
@@ -697,11 +704,11 @@ module cvh_victim #(
       end else if (rc_alloc_mask[v]) begin
         pred_idx_reg[v]                <= rc_pred_idx;
         la_reg[v*`CVH_LA_W+:`CVH_LA_W] <= res_recall_la;
-      end else if (rcv_take_mask[v]) begin
-        pred_idx_reg[v]                <= rcv_pred_idx;
-        la_reg[v*`CVH_LA_W+:`CVH_LA_W] <= in_la_reg;
-      end else if (rsv_take_mask[v]) begin
-        la_reg[v*`CVH_LA_W+:`CVH_LA_W] <= rcv_snp_la;
+      end else if (rcv_take_mask[v] || rsv_take_mask[v]) begin
+        la_reg[v*`CVH_LA_W+:`CVH_LA_W] <= rcv_line;
+        if (rcv_take_mask[v]) begin
+          pred_idx_reg[v] <= rcv_pred_idx;
+        end
       end
     end
   end
