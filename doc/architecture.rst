@@ -758,9 +758,13 @@ the current offer is being taken), because an offer that cannot be used
 would hide one of the four kept entries from the recall offer. The home
 sequencer's copier takes the same offer and obeys the same rule.
 ``cvh_victim_recall`` holds the recall state of each entry: the SnpRecall
-request and targets, the count of responses still due and whether dirty
-data has arrived. ``cvh_snoop`` alternates SnpRecall from victim entries
-with tracker snoops. A response whose htid names a victim entry is passed
+request, the count of responses still due and whether dirty data has
+arrived. The line and targets of each SnpRecall are written into a
+``cvh_ram_1r1w`` register file when the entry is filled. ``cvh_snoop`` reads
+it every cycle at the index its victim pick register will hold, so the row
+is ready when the pick is sent, and it takes the line of a SnpInvalidateSet
+from the recovery sequencer. ``cvh_snoop`` alternates SnpRecall from victim
+entries with tracker snoops. A response whose htid names a victim entry is passed
 to the recall count only while that entry is recalling and its SnpRecall
 has gone out. Any other response to a victim entry is dropped by the
 response intake and counted as a protocol error there (unit 8). Dirty

@@ -252,7 +252,9 @@ module cvh_slice #(
   wire [                  VICTIMS-1:0] vic_recalling;
   wire [                  VICTIMS-1:0] vic_collecting;
   wire [                  VICTIMS-1:0] vic_snp_req;
-  wire [       VICTIMS*`CVH_CORES-1:0] vic_snp_targets;
+  wire [               `CVH_VIC_W-1:0] vic_snp_rd_vic;
+  wire [                `CVH_LA_W-1:0] vic_snp_rd_la;
+  wire [               `CVH_CORES-1:0] vic_snp_rd_targets;
   wire                                 vic_snp_sent_valid;
   wire [               `CVH_VIC_W-1:0] vic_snp_sent_vic;
   wire [           `CVH_RSP_SLOTS-1:0] vic_rsp_valid;
@@ -790,8 +792,9 @@ module cvh_slice #(
       .snp_sent_valid    (snp_sent_valid),
       .snp_sent_trk      (snp_sent_trk),
       .vic_snp_req       (vic_snp_req),
-      .vic_snp_targets   (vic_snp_targets),
-      .vic_la            (vic_la),
+      .vic_snp_rd_vic    (vic_snp_rd_vic),
+      .vic_snp_rd_la     (vic_snp_rd_la),
+      .vic_snp_rd_targets(vic_snp_rd_targets),
       .vic_snp_sent_valid(vic_snp_sent_valid),
       .vic_snp_sent_vic  (vic_snp_sent_vic),
       .vic_recalling     (vic_recalling),
@@ -819,7 +822,8 @@ module cvh_slice #(
       .vic_rsp_vic       (vic_rsp_vic),
       .proto_err_count   (err_snoop_proto_count),
       .proto_err_code    (err_snoop_proto_code),
-      .vic_snp_inv_set   (vic_snp_inv_set)
+      .vic_snp_inv_set   (vic_snp_inv_set),
+      .inv_set_la        (rcv_snp_la)
   );
 
   // ==========================================================================
@@ -1007,7 +1011,9 @@ module cvh_slice #(
       .rc_query_hit       (rc_query_hit),
       .rc_query_vic       (rc_query_vic),
       .vic_snp_req        (vic_snp_req),
-      .vic_snp_targets    (vic_snp_targets),
+      .vic_snp_rd_vic     (vic_snp_rd_vic),
+      .vic_snp_rd_la      (vic_snp_rd_la),
+      .vic_snp_rd_targets (vic_snp_rd_targets),
       .vic_snp_sent_valid (vic_snp_sent_valid),
       .vic_snp_sent_vic   (vic_snp_sent_vic),
       .vic_rsp_valid      (vic_rsp_valid),

@@ -28,8 +28,9 @@ module cvh_snoop #(
 
     // Recall snoops of victim entries
     input  wire [           VICTIMS-1:0] vic_snp_req,
-    input  wire [VICTIMS*`CVH_CORES-1:0] vic_snp_targets,
-    input  wire [ VICTIMS*`CVH_LA_W-1:0] vic_la,
+    output wire [        `CVH_VIC_W-1:0] vic_snp_rd_vic,
+    input  wire [         `CVH_LA_W-1:0] vic_snp_rd_la,
+    input  wire [        `CVH_CORES-1:0] vic_snp_rd_targets,
     output wire                          vic_snp_sent_valid,
     output wire [        `CVH_VIC_W-1:0] vic_snp_sent_vic,
     input  wire [           VICTIMS-1:0] vic_recalling,
@@ -67,8 +68,10 @@ module cvh_snoop #(
     output wire [                          1:0] proto_err_count,
     output wire [                          3:0] proto_err_code,
 
-    // Victim entries whose snoop is SnpInvalidateSet rather than SnpRecall
-    input wire [VICTIMS-1:0] vic_snp_inv_set
+    // Victim entries whose snoop is SnpInvalidateSet rather than SnpRecall,
+    // and the line it names
+    input wire [  VICTIMS-1:0] vic_snp_inv_set,
+    input wire [`CVH_LA_W-1:0] inv_set_la
 );
 
   localparam TRK_W = `CVH_TRK_W;
@@ -171,6 +174,10 @@ module cvh_snoop #(
     end
   end
 
+  // The recall line and targets are read for the entry the pick register
+  // will hold
+  assign vic_snp_rd_vic = vpick_open ? varb_idx : vpick_vic_reg;
+
   // ==========================================================================
   // Snoop output register
   // ==========================================================================
@@ -180,6 +187,8 @@ module cvh_snoop #(
   reg [   `CVH_CORES-1:0] out_targets_reg;
   reg [  `CVH_CORE_W-1:0] out_fwd_core_reg;
   reg [   `CVH_TXN_W-1:0] out_fwd_txn_reg;
+
+  wire                    vic_inv_set = vic_snp_inv_set[vpick_vic_reg];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -198,9 +207,9 @@ module cvh_snoop #(
   always @(posedge clk) begin
     if (take_vic) begin
       out_trk_reg      <= vpick_vic_reg;
-      out_opcode_reg   <= vic_snp_inv_set[vpick_vic_reg] ? `CVH_SNP_INV_SET : `CVH_SNP_RECALL;
-      out_la_reg       <= vic_la[vpick_vic_reg*`CVH_LA_W+:`CVH_LA_W];
-      out_targets_reg  <= vic_snp_targets[vpick_vic_reg*`CVH_CORES+:`CVH_CORES];
+      out_opcode_reg   <= vic_inv_set ? `CVH_SNP_INV_SET : `CVH_SNP_RECALL;
+      out_la_reg       <= vic_inv_set ? inv_set_la : vic_snp_rd_la;
+      out_targets_reg  <= vic_inv_set ? {`CVH_CORES{1'b1}} : vic_snp_rd_targets;
       out_fwd_core_reg <= {`CVH_CORE_W{1'b0}};
       out_fwd_txn_reg  <= {`CVH_TXN_W{1'b0}};
     end else if (take_trk) begin

@@ -36,7 +36,9 @@ module cvh_victim #(
     output wire [               `CVH_VIC_W-1:0] rc_query_vic,
     // Recall snoops and responses
     output wire [                  VICTIMS-1:0] vic_snp_req,
-    output wire [       VICTIMS*`CVH_CORES-1:0] vic_snp_targets,
+    input  wire [               `CVH_VIC_W-1:0] vic_snp_rd_vic,
+    output wire [                `CVH_LA_W-1:0] vic_snp_rd_la,
+    output wire [               `CVH_CORES-1:0] vic_snp_rd_targets,
     input  wire                                 vic_snp_sent_valid,
     input  wire [               `CVH_VIC_W-1:0] vic_snp_sent_vic,
     input  wire [           `CVH_RSP_SLOTS-1:0] vic_rsp_valid,
@@ -140,7 +142,6 @@ module cvh_victim #(
   reg  [       `CVH_VIC_W-1:0] rcv_pred_idx;
   wire [   `CVH_RSP_SLOTS-1:0] rcv_rsp_hit;
   wire [          VICTIMS-1:0] rc_snp_req;
-  wire [VICTIMS*`CVH_CORES-1:0] rc_snp_targets;
 
   // --------------------------------------------------------------------------
   // Line compares
@@ -544,10 +545,6 @@ module cvh_victim #(
     for (r = 0; r < `CVH_RSP_SLOTS; r = r + 1) begin : g_rcv_rsp
       assign rcv_rsp_hit[r] = rcv_collect && (vic_rsp_vic[r*`CVH_VIC_W+:`CVH_VIC_W] == rsv_first_reg);
     end
-    for (r = 0; r < VICTIMS; r = r + 1) begin : g_rcv_snp
-      assign vic_snp_targets[r*`CVH_CORES+:`CVH_CORES] = rc_snp_targets[r*`CVH_CORES+:`CVH_CORES]
-                                                         | {`CVH_CORES{vic_snp_inv_set[r]}};
-    end
   endgenerate
 
   assign vic_snp_inv_set = {VICTIMS{rcv_snp_req}} & first_mask;
@@ -568,6 +565,7 @@ module cvh_victim #(
       .rst_n          (rst_n),
       .alloc_valid    (res_recall_valid),
       .alloc_vic      (rc_pend_idx_reg),
+      .alloc_la       (res_recall_la),
       .alloc_presence (res_recall_presence),
       .la             (la_reg),
       .snp_sent_valid (vic_snp_sent_valid && !vic_snp_inv_set[vic_snp_sent_vic]),
@@ -581,8 +579,10 @@ module cvh_victim #(
       .finish         (rc_finish),
       .dirty          (rc_dirty),
       .snp_req        (rc_snp_req),
-      .snp_targets    (rc_snp_targets),
-      .alloc_la       (rc_alloc_la),
+      .snp_rd_vic     (vic_snp_rd_vic),
+      .snp_rd_la      (vic_snp_rd_la),
+      .snp_rd_targets (vic_snp_rd_targets),
+      .trk_la         (rc_alloc_la),
       .alloc_hit      (rc_alloc_hit),
       .alloc_hit_vic  (rc_alloc_vic),
       .query_line     (rc_query_line),

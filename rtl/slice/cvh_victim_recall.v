@@ -13,6 +13,7 @@ module cvh_victim_recall #(
     // Entry taken by a recall
     input wire                  alloc_valid,
     input wire [`CVH_VIC_W-1:0] alloc_vic,
+    input wire [ `CVH_LA_W-1:0] alloc_la,
     input wire [`CVH_CORES-1:0] alloc_presence,
 
     // Entry lines
@@ -36,10 +37,14 @@ module cvh_victim_recall #(
     output wire [           VICTIMS-1:0] finish,
     output wire [           VICTIMS-1:0] dirty,
     output wire [           VICTIMS-1:0] snp_req,
-    output wire [VICTIMS*`CVH_CORES-1:0] snp_targets,
+
+    // Snoop line and targets, read every cycle and valid in the next
+    input  wire [`CVH_VIC_W-1:0] snp_rd_vic,
+    output wire [ `CVH_LA_W-1:0] snp_rd_la,
+    output wire [`CVH_CORES-1:0] snp_rd_targets,
 
     // Hazard on a newly allocated tracker, same cycle
-    input  wire [ `CVH_LA_W-1:0] alloc_la,
+    input  wire [ `CVH_LA_W-1:0] trk_la,
     output wire                  alloc_hit,
     output reg  [`CVH_VIC_W-1:0] alloc_hit_vic,
 
@@ -76,7 +81,6 @@ module cvh_victim_recall #(
   reg  [      VICTIMS-1:0] snp_req_reg;
   reg  [      VICTIMS-1:0] dirty_reg;
   reg  [VICTIMS*CNT_W-1:0] count_reg;
-  reg  [VICTIMS*CORES-1:0] targets_reg;
 
   wire [        CNT_W-1:0] alloc_count = ones(alloc_presence);
 
@@ -156,20 +160,24 @@ module cvh_victim_recall #(
     end
   end
 
-  always @(posedge clk) begin : p_targets
-    integer v;
-    for (v = 0; v < VICTIMS; v = v + 1) begin
-      if (alloc_valid && (alloc_vic == v[VIC_W-1:0])) begin
-        targets_reg[v*CORES+:CORES] <= alloc_presence;
-      end
-    end
-  end
+  // Line and targets of the SnpRecall, read only by the snoop sender
+  cvh_ram_1r1w #(
+      .WIDTH(LA_W + CORES),
+      .DEPTH(VICTIMS)
+  ) u_snoop (
+      .clk  (clk),
+      .wen  (alloc_valid),
+      .waddr(alloc_vic),
+      .wdata({alloc_la, alloc_presence}),
+      .ren  (1'b1),
+      .raddr(snp_rd_vic),
+      .rdata({snp_rd_la, snp_rd_targets})
+  );
 
   assign recalling       = recall_reg;
   assign finish          = finish_now;
   assign dirty           = dirty_reg;
   assign snp_req         = snp_req_reg;
-  assign snp_targets     = targets_reg;
   assign proto_err_valid = proto_err_reg;
 
   // ==========================================================================
@@ -186,7 +194,7 @@ module cvh_victim_recall #(
     reg [LA_W-1:0] line;
     for (v = 0; v < VICTIMS; v = v + 1) begin
       line           = la[v*LA_W+:LA_W];
-      alloc_match[v] = recall_reg[v] && (line == alloc_la);
+      alloc_match[v] = recall_reg[v] && (line == trk_la);
       query_match[v] = recall_reg[v] && (line[LA_W-1:3] == query_line);
     end
   end
