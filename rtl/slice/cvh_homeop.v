@@ -84,7 +84,6 @@ module cvh_homeop #(
   localparam DATA_W = `CVH_DATA_W;
   localparam LINE_W = `CVH_LINE_W;
   localparam STRB_W = `CVH_LINE_STRB_W;
-  localparam PAY_W = STRB_W + LINE_W;
   localparam BEAT_STRB = STRB_W / 2;
   localparam [TRACKERS-1:0] ONE = {{(TRACKERS - 1) {1'b0}}, 1'b1};
 
@@ -221,20 +220,22 @@ module cvh_homeop #(
   reg  [    VIC_W-1:0] op_vic_reg;
   reg  [   LINE_W-1:0] line_reg;
   reg  [          1:0] poison_reg;
-  reg  [    PAY_W-1:0] pay_reg;
+  reg  [          2:0] word_reg;
   reg  [         63:0] old_reg;
 
   wire [   DATA_W-1:0] src_data = op_snp_reg ? snp_rd_data : lb_rd_data;
   wire                 src_poison = op_snp_reg ? snp_rd_poison : lb_rd_poison;
 
-  // Atomic operand fields
-  wire [         63:0] opd_operand = pay_reg[P_OPERAND+:64];
-  wire [         63:0] opd_compare = pay_reg[P_COMPARE+:64];
-  wire                 opd_size = pay_reg[P_SIZE];
-  wire [`CVH_ATOP_W-1:0] opd_atop = pay_reg[P_ATOP+:`CVH_ATOP_W];
-  wire [`CVH_LINE_OFS_W-1:0] opd_offset = pay_reg[P_OFFSET+:`CVH_LINE_OFS_W];
+  // The payload row is read in S_CAP1 and used straight from the RAM in
+  // S_ALU or S_MERGE, so only the operand's word is kept for later states.
+  wire [         63:0] opd_operand = pay_rd_data[P_OPERAND+:64];
+  wire [         63:0] opd_compare = pay_rd_data[P_COMPARE+:64];
+  wire                 opd_size = pay_rd_data[P_SIZE];
+  wire [`CVH_ATOP_W-1:0] opd_atop = pay_rd_data[P_ATOP+:`CVH_ATOP_W];
+  wire [`CVH_LINE_OFS_W-1:0] opd_offset = pay_rd_data[P_OFFSET+:`CVH_LINE_OFS_W];
   wire [          2:0] opd_word = opd_offset[5:3];
   wire                 opd_beat = opd_offset[5];
+  wire                 word_beat = word_reg[2];
 
   // ALU
   wire [         63:0] alu_out_word;
@@ -262,10 +263,10 @@ module cvh_homeop #(
   always @* begin : b_merge
     integer i;
     for (i = 0; i < STRB_W; i = i + 1) begin
-      merged[i*8+:8] = pay_reg[LINE_W+i] ? pay_reg[i*8+:8] : line_reg[i*8+:8];
+      merged[i*8+:8] = pay_rd_data[LINE_W+i] ? pay_rd_data[i*8+:8] : line_reg[i*8+:8];
     end
     for (i = 0; i < 2; i = i + 1) begin
-      merged_poison[i] = poison_reg[i] && !(&pay_reg[LINE_W+i*BEAT_STRB+:BEAT_STRB]);
+      merged_poison[i] = poison_reg[i] && !(&pay_rd_data[LINE_W+i*BEAT_STRB+:BEAT_STRB]);
     end
   end
 
@@ -334,9 +335,6 @@ module cvh_homeop #(
       op_lb_reg   <= pick_lb;
       op_vic_reg  <= vic_free_idx;
     end
-    if (state_reg == S_RD1) begin
-      pay_reg <= pay_rd_data;
-    end
     if (state_reg == S_CAP0) begin
       line_reg[0+:DATA_W] <= src_data;
       poison_reg[0]       <= src_poison;
@@ -345,8 +343,11 @@ module cvh_homeop #(
       line_reg[DATA_W+:DATA_W] <= src_data;
       poison_reg[1]            <= src_poison;
     end
+    if (state_reg == S_ALU) begin
+      word_reg <= opd_word;
+    end
     if (state_reg == S_ALU_DONE) begin
-      line_reg[opd_word*64+:64] <= alu_out_word;
+      line_reg[word_reg*64+:64] <= alu_out_word;
       old_reg                   <= alu_out_old;
     end
     if (state_reg == S_MERGE) begin
@@ -418,7 +419,7 @@ module cvh_homeop #(
   assign lb_rd_row    = src_row;
   assign snp_rd_valid = op_snp_reg && reading;
   assign snp_rd_row   = src_row;
-  assign pay_rd_valid = (state_reg == S_RD0);
+  assign pay_rd_valid = (state_reg == S_CAP1);
   assign pay_rd_trk   = op_trk_reg;
 
   wire   writing = (state_reg == S_WR0) || (state_reg == S_WR1);
@@ -435,7 +436,7 @@ module cvh_homeop #(
   assign at_valid  = (state_reg == S_ATOMIC);
   assign at_trk    = op_trk_reg;
   assign at_data   = {{(DATA_W - 64) {1'b0}}, old_reg};
-  assign at_poison = poison_reg[opd_beat];
+  assign at_poison = poison_reg[word_beat];
 
   wire cpl_beat = (state_reg == S_CPL1);
 
