@@ -20,7 +20,7 @@ BUILD_ABS := $(abspath $(BUILD))
 
 export TMPDIR ?= /tmp
 
-.PHONY: all lint test elab model mutants mutants-top synth clean unit-build top-build check-files
+.PHONY: all lint test elab model mutants mutants-top synth synth-layout clean unit-build top-build check-files
 
 all: lint test elab
 
@@ -109,6 +109,14 @@ model:
 
 synth: check-files
 	syn/run_synth.sh $(BUILD_ABS)/syn
+
+# Reduced sizes only, with the report by unit at the layout configuration
+LAYOUT_CONFIG  := 256:TRACKERS=16,VICTIMS=16,MEM_READS=12
+REDUCED_CONFIG := 256:TRACKERS=8,VICTIMS=16,MEM_READS=8
+
+synth-layout: check-files
+	GLUE=0 UNITS=$(LAYOUT_CONFIG) syn/run_synth.sh $(BUILD_ABS)/syn-layout \
+	  $(LAYOUT_CONFIG) $(REDUCED_CONFIG)
 
 mutants: check-files
 	JOBS=$(JOBS) dv/mutants/run.sh $(BUILD_ABS)/mutants

@@ -8,6 +8,8 @@ set -euo pipefail
 if [ $# -lt 1 ]; then
   echo "usage: $0 <build-dir> [config ...]" >&2
   echo "  config: SF_SETS, or SF_SETS:NAME=VALUE,... for other slice parameters" >&2
+  echo "  UNITS=config runs the report by unit at that configuration (default the first)" >&2
+  echo "  GLUE=0 leaves out the top level without its slices" >&2
   exit 2
 fi
 
@@ -17,8 +19,11 @@ shift
 if [ $# -gt 0 ]; then
   sizes=("$@")
 else
-  sizes=(256 8192 256:TRACKERS=32,VICTIMS=32,MEM_READS=24 256:TRACKERS=16,VICTIMS=16,MEM_READS=12)
+  sizes=(256 8192 256:TRACKERS=32,VICTIMS=32,MEM_READS=24 256:TRACKERS=16,VICTIMS=16,MEM_READS=12
+    256:TRACKERS=8,VICTIMS=16,MEM_READS=8)
 fi
+units_config=${UNITS:-${sizes[0]}}
+glue=${GLUE:-1}
 
 export TMPDIR=${TMPDIR:-/tmp}
 export CVH_ROOT=$root
@@ -121,28 +126,30 @@ done
 # ----------------------------------------------------------------------------
 # Top level without the slices, at the release sizes
 # ----------------------------------------------------------------------------
-out=$build/top_glue
-mkdir -p "$out"
-export CVH_OUT=$out CVH_SF_SETS=8192 CVH_PARAMS="" CVH_TOP_GLUE=1
-if yosys -q -l "$out/yosys.log" -c "$root/syn/synth.tcl" > /dev/null 2>&1 \
-  && sta -no_init -no_splash -exit "$root/syn/sta.tcl" > "$out/sta.log" 2>&1; then
-  glue_cells=$(awk '/ cells$/ { print $1; exit }' "$out/stat_std.txt")
-  glue_wns=$(awk '/^worst slack/ { print $NF; exit }' "$out/sta.log")
-  echo "top level without slices: $glue_cells cells, worst slack $glue_wns ps (paths into the slices untimed)"
-  if [ -z "$glue_cells" ] || [ -z "$glue_wns" ]; then
-    echo "FAIL no result for the top level"
+if [ "$glue" != 0 ]; then
+  out=$build/top_glue
+  mkdir -p "$out"
+  export CVH_OUT=$out CVH_SF_SETS=8192 CVH_PARAMS="" CVH_TOP_GLUE=1
+  if yosys -q -l "$out/yosys.log" -c "$root/syn/synth.tcl" > /dev/null 2>&1 \
+    && sta -no_init -no_splash -exit "$root/syn/sta.tcl" > "$out/sta.log" 2>&1; then
+    glue_cells=$(awk '/ cells$/ { print $1; exit }' "$out/stat_std.txt")
+    glue_wns=$(awk '/^worst slack/ { print $NF; exit }' "$out/sta.log")
+    echo "top level without slices: $glue_cells cells, worst slack $glue_wns ps (paths into the slices untimed)"
+    if [ -z "$glue_cells" ] || [ -z "$glue_wns" ]; then
+      echo "FAIL no result for the top level"
+      status=1
+    fi
+  else
+    echo "FAIL synthesis or timing of the top level, see $out"
     status=1
   fi
-else
-  echo "FAIL synthesis or timing of the top level, see $out"
-  status=1
+  unset CVH_TOP_GLUE
 fi
-unset CVH_TOP_GLUE
 
 # ----------------------------------------------------------------------------
-# Cells and flops by unit, first configuration
+# Cells and flops by unit, first configuration unless UNITS names one
 # ----------------------------------------------------------------------------
-config=${sizes[0]}
+config=$units_config
 sets=${config%%:*}
 params=""
 if [ "$config" != "$sets" ]; then
@@ -151,10 +158,12 @@ fi
 out=$build/by_unit
 mkdir -p "$out"
 export CVH_OUT=$out CVH_SF_SETS=$sets CVH_PARAMS="${params//,/ }" CVH_BY_UNIT=1
+start=$(date +%s)
 if ! yosys -q -l "$out/yosys.log" -c "$root/syn/synth.tcl" > /dev/null 2>&1 || [ ! -s "$out/stat_units.txt" ]; then
   echo "FAIL synthesis by unit, see $out/yosys.log"
   exit 1
 fi
+end=$(date +%s)
 awk '
   /^=== / { name = $2; sub(/\$cvh_slice\.u_.*/, "", name); next }
   / cells$/ && !(name in cells) { cells[name] = $1 + 0; order[++n] = name; next }
@@ -165,5 +174,6 @@ awk '
   }' "$out/stat_units.txt" > "$out/units.txt"
 echo "by unit, $config (no optimization across units, so the sum exceeds the slice above)"
 cat "$out/units.txt"
+echo "run time by unit: synthesis $((end - start)) s"
 
 exit $status
