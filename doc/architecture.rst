@@ -78,61 +78,173 @@ Synthesis
 fake macros and times it with OpenSTA at 2604 ps, with 30 % of the period as
 input and output delay, before placement. It also maps the top level with
 the slices left as black boxes, and one slice by unit, each unit kept as a
-module so that no optimization crosses a unit boundary. The results of the
-last run are given in the following table.
+module so that no optimization crosses a unit boundary. ``make
+synth-layout`` maps only the two reduced slices of the following table and
+reports the units at the layout configuration (16 trackers, 16 victim
+entries, 12 reads). The results are given in the following table.
 
-===================================================  =========  ============
-Configuration                                        Cells      Worst slack
-===================================================  =========  ============
-one slice, 256 sets, release sizes                   326,772    +103 ps
-one slice, 256 sets, 16 trackers, 16 victim          171,564    +10 ps
-entries, 12 reads
-top level without the slices                         140,771    +356 ps
-===================================================  =========  ============
+====================================================  =======  ===========  ==========
+Configuration                                         Cells    Worst slack  Run time
+====================================================  =======  ===========  ==========
+one slice, 256 sets, release sizes                    307,484  +276 ps      33 min
+one slice, 256 sets, 16 trackers, 16 victim entries,  163,670  +599 ps      12 min
+12 reads (layout configuration)
+one slice, 256 sets, 8 trackers, 16 victim entries,   150,055  +581 ps      6 min
+8 reads
+top level without the slices                          140,771  +356 ps
+====================================================  =======  ===========  ==========
 
-The reduced slice and the top level were mapped with FSM extraction still
-on, and the reduced slice was timed before the injection done pulse was
-registered. The release-size slice's worst path runs from the victim unit's
-free count through the offer and reservation picks to the predecessor index
-of an entry, 49 cells deep. Its slack is below the 10 % of the period that
-placement is expected to take, and it is not yet pipelined. Its worst path ran from the injection interval input through the
-injection counter to that output, both constrained as ports, and the pulse
-is now registered. The top level's worst path is in the bridge's write
-ordering. The eight-slice design is eight slices and the top level, because
-every slice is the same module. The paths between the slices and the top
-level are timed only as port constraints of each part.
+The reduced slices were mapped by ``make synth-layout``. The release-size
+slice was mapped with the steps of ``make synth`` for its first
+configuration, before the recall line moved into the register file of
+section Recall, and the 8,192-set slice and the top level were not mapped
+again. The top level was mapped with FSM extraction still on. Run times are
+synthesis and timing on a shared machine.
 
-The cells and flops by unit at the reduced sizes are given in the following
-table. The sum exceeds the flat figure above, because no optimization
-crosses the unit boundaries in this run.
+The worst path of the release-size slice runs from the ingress allocation
+register through the free-tracker pick and the class pick to the retry
+queue of one class, 40 cells deep. The victim unit's worst path now ends at
+an entry's line register with +387 ps, and its predecessor index at
++460 ps, against +103 ps before the predecessor search was moved a cycle
+later (section Victim entries). Every path has more than the 10 % of the
+period (260 ps) that placement is expected to take. The eight-slice design
+is eight slices and the top level, because every slice is the same module.
+The paths between the slices and the top level are timed only as port
+constraints of each part.
 
-=====================  ======  ======
-Unit                   Cells   Flops
-=====================  ======  ======
-``cvh_sf``             42,855  5,542
-``cvh_tracker``        29,857  3,933
-``cvh_ingress``        22,850  3,338
-``cvh_victim``         20,720  2,254
-``cvh_mem``            13,823  2,681
-``cvh_homeop``         13,573  1,751
-``cvh_databuf``        9,423   630
-``cvh_dsend``          8,166   1,468
-``cvh_io_in``          5,682   1,260
-``cvh_snoop``          5,498   167
-``cvh_hop_snpbuf``     4,255   549
-``cvh_egress``         2,248   100
-``cvh_hop_payload``    2,053   280
-``cvh_recover``        1,326   85
-``cvh_slice`` wiring   730     0
-=====================  ======  ======
+Layout
+------
 
-The snoop filter was reduced from 55,470 cells and 10,660 flops (section
-Snoop filter gives what was changed), and the tracker lost the resets of its
-datapath registers and gained the CompAck table. The memory port grew with
-the retries and the failed-line table, and the far atomics and I/O line
-operations added about 25,000 cells. No whole slice fits the 40,000 cells
-that one layout run takes, even at the reduced sizes, so layout must run
-unit by unit.
+No whole slice fits the 40,000 cells that one layout run takes, even with
+8 trackers, because the snoop filter alone is above that, and the home
+sequencer with its buffers and the I/O input add about 23,000 cells that do
+not scale with the trackers either. Layout
+therefore runs unit by unit at the layout configuration. The cells and flops by unit at that configuration are
+given in the following table, from ``make synth-layout``.
+
+=====================  ======  ======  ==========
+Unit                   Cells   Flops   Fits
+=====================  ======  ======  ==========
+``cvh_sf``             44,209  5,543   no
+``cvh_tracker``        30,552  3,933   yes
+``cvh_ingress``        20,914  3,337   yes
+``cvh_victim``         18,558  1,780   yes
+``cvh_mem``            14,354  2,681   yes
+``cvh_homeop``         11,101  1,166   yes
+``cvh_databuf``        9,453   632     yes
+``cvh_dsend``          8,174   1,468   yes
+``cvh_io_in``          5,683   1,260   yes
+``cvh_hop_snpbuf``     4,282   549     yes
+``cvh_snoop``          3,698   171     yes
+``cvh_hop_payload``    2,053   280     yes
+``cvh_slice`` wiring   1,754   0       yes
+``cvh_recover``        1,332   85      yes
+``cvh_egress``         1,013   58      yes
+=====================  ======  ======  ==========
+
+Every unit but the snoop filter fits one layout run. The snoop filter does
+not depend on the tracker or victim counts, and at 256 sets it needs about
+4,000 cells fewer, or a split of its own, for example the four banks with
+the shared write queue apart from the pipeline P0 to P4. Most of its cells
+are the row-wide paths of that queue and of P2 to P4 (12 ways of 78 bits),
+which section Area keeps.
+
+Area
+----
+
+The cells and flops by unit at the release sizes before and after the
+changes of this section are given in the following table, from the run by
+unit of ``make synth``. The sum exceeds the flat figure of section
+Synthesis, because no optimization crosses the unit boundaries in this run.
+
+=====================  =======  =======  =======  =======
+Unit                   Cells    Flops    Cells    Flops
+                       before   before   after    after
+=====================  =======  =======  =======  =======
+``cvh_tracker``        99,930   12,257   99,911   12,257
+``cvh_victim``         77,118   7,187    64,536   5,188
+``cvh_sf``             42,288   5,553    44,190   5,553
+``cvh_mem``            24,060   3,611    25,744   3,611
+``cvh_ingress``        23,717   3,387    21,443   3,387
+``cvh_homeop``         20,320   2,173    14,837   1,600
+``cvh_snoop``          21,372   269      13,586   269
+``cvh_dsend``          11,582   1,578    11,582   1,578
+``cvh_databuf``        9,501    640      9,509    640
+``cvh_io_in``          5,682    1,260    5,683    1,260
+``cvh_slice`` wiring   808      0        5,199    0
+``cvh_hop_snpbuf``     4,738    597      4,768    597
+``cvh_egress``         8,288    150      3,651    108
+``cvh_recover``        2,749    85       2,749    85
+``cvh_hop_payload``    2,048    280      2,048    280
+sum                    354,201  39,027   329,436  36,413
+=====================  =======  =======  =======  =======
+
+The five changed units lost 32,762 cells and 2,614 flops together
+(``cvh_victim`` includes ``cvh_victim_recall``, and ``cvh_homeop`` includes
+``cvh_atomic``). The slice wiring gained 4,391 cells with the one 64-to-1
+line multiplexer that replaces the two in the egress and the home
+sequencer. ``cvh_sf`` and ``cvh_mem`` did not
+change, and their difference of up to 1,900 cells between the two runs
+shows how far the mapping of an unchanged unit moves from run to run. The
+run by unit took 26 minutes before and 14 minutes after.
+
+The changes are listed in the following table. Each keeps the throughput and
+the latency of its unit.
+
+=======================  ====================================================
+Unit                     Change
+=======================  ====================================================
+``cvh_victim``           The predecessor of an allocated entry is found one
+                         cycle after the allocation, from a registered copy
+                         of the line (timing, 49 flops added).
+``cvh_victim``           The line check of incoming data selects the result
+                         of the per-entry compare that set recovery already
+                         makes, instead of a 64-to-1 multiplexer of 42-bit
+                         lines.
+``cvh_victim``           Reservation and collection write entry lines
+                         through one shared multiplexer, because they are
+                         separate states of the recovery sequencer.
+``cvh_victim_recall``,   The line and targets of each SnpRecall sit in a
+``cvh_snoop``            64 by 74 ``cvh_ram_1r1w`` register file read by the
+                         snoop sender, which replaces 2,048 target flops and
+                         the sender's 64-to-1 multiplexers of victim lines
+                         and targets.
+``cvh_egress``,          The tracker line of a victim allocation is read
+``cvh_homeop``           once in the slice from the allocating tracker. The
+                         egress loses its 42-bit line register and both units
+                         lose a 64-to-1 line multiplexer.
+``cvh_homeop``           The payload RAM is read in the cycle before its row
+                         is used, which removes the 576-bit payload register.
+``cvh_atomic``           The unused ``out_valid`` output is removed.
+``cvh_ingress_retry``    Each per-core retry and reservation count is written
+                         from one shared incremented and one shared
+                         decremented value instead of an adder per core.
+=======================  ====================================================
+
+The structures in the following table were examined and kept.
+
+=======================  ====================================================
+Structure                Reason
+=======================  ====================================================
+victim entry lines in    Six compares read every entry each cycle
+flops                    (allocation, recall, read hold, recovery and data
+                         check, tracker hazard, lookup query).
+victim entry owner in    384 bits, which would occupy a 64 by 64 register
+flops                    file macro.
+tracker field            The snoop sender, the egress and the home sequencer
+multiplexers in          each read their own pick in the same cycle from the
+consumers                flat vectors that the tracker exports.
+snoop-filter write       A bank drains in any cycle in which it is not read,
+queue drain per bank     and up to three banks drain together. One shared
+                         drain would let the queue fill after a blocked
+                         drain and stall P0.
+ingress class buffers    An idle class passes its request from the acceptance
+in flops                 register to allocation in the same cycle, which a
+                         register file read would delay.
+I/O input payload slots  Two entries, below the smallest register file.
+recall response counts   Up to three entries change their count in one cycle.
+per entry
+=======================  ====================================================
 
 Slice interfaces
 ================

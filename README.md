@@ -104,7 +104,8 @@ make test
 | `make mutants` | the rows of the mutant table `dv/mutants/table.tsv` (deliberate test bugs) whose catching test is a unit test, each applied to a copy and run against its test |
 | `make mutants-top` | the rows whose catching test is a top-level test (outside CI, about eight minutes a row) |
 | `make model` | both rumur models (outside CI, about five minutes) |
-| `make synth` | Yosys synthesis of one slice to ASAP7 with fake macros and OpenSTA timing at 2604 ps, at 256 and 8,192 sets and two reduced sizes, the top level without its slices, and a run by unit (outside CI) |
+| `make synth` | Yosys synthesis of one slice to ASAP7 with fake macros and OpenSTA timing at 2604 ps, at 256 and 8,192 sets and three reduced sizes, the top level without its slices, and a run by unit (outside CI) |
+| `make synth-layout` | the slices with 16 and 8 trackers and the run by unit at the layout configuration, 16 trackers, 16 victim entries and 12 reads (outside CI, about 25 minutes) |
 
 `.ci/run` installs what it needs and runs lint, elab, mutants and test.
 
@@ -121,8 +122,10 @@ Each figure names the target that measured it.
 | Set recovery, detection to release | 2,000 cycles | 294 cycles at most over 10 recoveries under random traffic, 57 to 274 cycles in the directed tests | `make test` (tests `recover_random`, `recover_set`, `recover_two_sets`, `recover_scrub`) |
 | Single-bit injection into the snoop filter and the line buffer, errors counted against errors injected | every error counted, no corruption | 64 of 64 and 64 of 64, no corruption | `make test` (test `err_inject`) |
 | Initialization after reset | | 2,049 cycles at 8,192 sets | `make test` (test `smoke_full`) |
-| Standard cells and worst setup slack at 2604 ps, ASAP7 slow corner, before placement: one slice at 256 sets | slack 0 ps or more | 326,772 cells, +103 ps | `make synth` |
-| The same, one slice at 256 sets with 16 trackers, 16 victim entries and 12 reads | slack 0 ps or more | 171,564 cells, +10 ps (before the injection done pulse was registered and FSM extraction was turned off) | `make synth` |
+| Standard cells and worst setup slack at 2604 ps, ASAP7 slow corner, before placement: one slice at 256 sets | slack 0 ps or more | 307,484 cells, +276 ps (before the recall line moved into a register file) | `make synth` |
+| The same, one slice at 256 sets with 16 trackers, 16 victim entries and 12 reads | slack 0 ps or more | 163,670 cells, +599 ps | `make synth-layout` |
+| The same, one slice at 256 sets with 8 trackers, 16 victim entries and 8 reads | slack 0 ps or more | 150,055 cells, +581 ps | `make synth-layout` |
+| Largest unit at 16 trackers, 16 victim entries and 12 reads | 40,000 cells (one layout run) | snoop filter 44,209 cells, missed; every other unit 30,552 cells or fewer | `make synth-layout` |
 | The same, top level without its slices (bridge, register block, eight error units) | slack 0 ps or more | 140,771 cells, +356 ps (before FSM extraction was turned off) | `make synth` |
 
 ## Known issues
@@ -143,5 +146,5 @@ figures.
 | Top-level mutant rows | not run in CI | The rows caught by top-level tests each need a build of the whole top level, so they run only with `make mutants-top`. Of the 23 such rows, 8 were run: 6 killed and 2 (m26 and m27, ingress) survived because their test never fills a set; they are listed in `dv/mutants/survivors.txt`. The other 15 have not been run. |
 | CI time | missed aim | `.ci/run` took about 20 minutes on 8 cores against the ten-minute aim, most of it in the top-level suite and the mutant builds, so it takes well over an hour on 2 cores. |
 | Coverage, formal proofs, `make pnr` | not done | No line or branch coverage, no SymbiYosys proof and no layout have been run. |
-| Timing margin | unmet | The slowest path of one slice at 256 sets, from the victim unit's free count to its predecessor index, has +103 ps of slack before placement, less than the 10 % of the period that placement is expected to take. It is not yet pipelined. |
+| Snoop filter layout size | missed target | At the layout configuration the snoop filter maps to 44,209 cells, above the 40,000 that one layout run takes, so it needs about 4,000 cells fewer or a layout split of its own. Every other unit fits. |
 | Eight-slice synthesis | partial | The eight-slice figure is composed from one slice and the top level synthesized without its slices; the paths between the slices and the top-level units are not timed together. |
