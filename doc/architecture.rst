@@ -118,9 +118,17 @@ Layout
 No whole slice fits the 40,000 cells that one layout run takes, even with
 8 trackers, because the snoop filter alone is above that, and the home
 sequencer with its buffers and the I/O input add about 23,000 cells that do
-not scale with the trackers either. Layout
-therefore runs unit by unit at the layout configuration. The cells and flops by unit at that configuration are
-given in the following table, from ``make synth-layout``.
+not scale with the trackers either. Layout therefore runs unit by unit at
+the layout configuration.
+
+Both reduced slices keep 16 victim entries, because set recovery reserves
+12 entries (one per way) and 8 entries could never complete that
+reservation. Eight trackers still cover the seven that the class minimums
+of section Ingress set aside. The reduced sizes are elaborated, mapped and
+timed, but not simulated.
+
+The cells and flops by unit at the layout configuration are given in the
+following table, from ``make synth-layout``.
 
 =====================  ======  ======  ==========
 Unit                   Cells   Flops   Fits
