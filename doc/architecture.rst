@@ -86,7 +86,7 @@ entries, 12 reads). The results are given in the following table.
 ====================================================  =======  ===========  ==========
 Configuration                                         Cells    Worst slack  Run time
 ====================================================  =======  ===========  ==========
-one slice, 256 sets, release sizes                    307,484  +276 ps      33 min
+one slice, 256 sets, release sizes                    302,468  +385 ps      12 min
 one slice, 256 sets, 16 trackers, 16 victim entries,  163,670  +599 ps      12 min
 12 reads (layout configuration)
 one slice, 256 sets, 8 trackers, 16 victim entries,   150,055  +581 ps      6 min
@@ -96,16 +96,16 @@ top level without the slices                          140,771  +356 ps
 
 The reduced slices were mapped by ``make synth-layout``. The release-size
 slice was mapped with the steps of ``make synth`` for its first
-configuration, before the recall line moved into the register file of
-section Recall, and the 8,192-set slice and the top level were not mapped
+configuration, and the 8,192-set slice and the top level were not mapped
 again. The top level was mapped with FSM extraction still on. Run times are
-synthesis and timing on a shared machine.
+synthesis and timing on a shared machine, whose load made an earlier
+release-size run take 33 minutes.
 
 The worst path of the release-size slice runs from the ingress allocation
 register through the free-tracker pick and the class pick to the retry
-queue of one class, 40 cells deep. The victim unit's worst path now ends at
-an entry's line register with +387 ps, and its predecessor index at
-+460 ps, against +103 ps before the predecessor search was moved a cycle
+queue of one class, 41 cells deep. The victim unit's worst path now ends at
+an entry's line register with +473 ps, and its predecessor index at
++631 ps, against +103 ps before the predecessor search was moved a cycle
 later (section Victim entries). Every path has more than the 10 % of the
 period (260 ps) that placement is expected to take. The eight-slice design
 is eight slices and the top level, because every slice is the same module.

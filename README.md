@@ -122,7 +122,7 @@ Each figure names the target that measured it.
 | Set recovery, detection to release | 2,000 cycles | 294 cycles at most over 10 recoveries under random traffic, 57 to 274 cycles in the directed tests | `make test` (tests `recover_random`, `recover_set`, `recover_two_sets`, `recover_scrub`) |
 | Single-bit injection into the snoop filter and the line buffer, errors counted against errors injected | every error counted, no corruption | 64 of 64 and 64 of 64, no corruption | `make test` (test `err_inject`) |
 | Initialization after reset | | 2,049 cycles at 8,192 sets | `make test` (test `smoke_full`) |
-| Standard cells and worst setup slack at 2604 ps, ASAP7 slow corner, before placement: one slice at 256 sets | slack 0 ps or more | 307,484 cells, +276 ps (before the recall line moved into a register file) | `make synth` |
+| Standard cells and worst setup slack at 2604 ps, ASAP7 slow corner, before placement: one slice at 256 sets | slack 0 ps or more | 302,468 cells, +385 ps | `make synth` |
 | The same, one slice at 256 sets with 16 trackers, 16 victim entries and 12 reads | slack 0 ps or more | 163,670 cells, +599 ps | `make synth-layout` |
 | The same, one slice at 256 sets with 8 trackers, 16 victim entries and 8 reads | slack 0 ps or more | 150,055 cells, +581 ps | `make synth-layout` |
 | Largest unit at 16 trackers, 16 victim entries and 12 reads | 40,000 cells (one layout run) | snoop filter 44,209 cells, missed; every other unit 30,552 cells or fewer | `make synth-layout` |
