@@ -36,7 +36,9 @@ module cvh_victim #(
     output wire [               `CVH_VIC_W-1:0] rc_query_vic,
     // Recall snoops and responses
     output wire [                  VICTIMS-1:0] vic_snp_req,
-    output wire [       VICTIMS*`CVH_CORES-1:0] vic_snp_targets,
+    input  wire [               `CVH_VIC_W-1:0] vic_snp_rd_vic,
+    output wire [                `CVH_LA_W-1:0] vic_snp_rd_la,
+    output wire [               `CVH_CORES-1:0] vic_snp_rd_targets,
     input  wire                                 vic_snp_sent_valid,
     input  wire [               `CVH_VIC_W-1:0] vic_snp_sent_vic,
     input  wire [           `CVH_RSP_SLOTS-1:0] vic_rsp_valid,
@@ -140,7 +142,6 @@ module cvh_victim #(
   reg  [       `CVH_VIC_W-1:0] rcv_pred_idx;
   wire [   `CVH_RSP_SLOTS-1:0] rcv_rsp_hit;
   wire [          VICTIMS-1:0] rc_snp_req;
-  wire [VICTIMS*`CVH_CORES-1:0] rc_snp_targets;
 
   // --------------------------------------------------------------------------
   // Line compares
@@ -149,12 +150,19 @@ module cvh_victim #(
   reg  [          VICTIMS-1:0] recall_match;
   reg  [          VICTIMS-1:0] hold_match;
 
+  // An allocation looks for its predecessor one cycle late, from registers
+  reg                  pend_valid_reg;
+  reg [`CVH_VIC_W-1:0] pend_idx_reg;
+  reg [ `CVH_LA_W-1:0] pend_la_reg;
+
+  wire [VICTIMS-1:0] pend_mask = {VICTIMS{pend_valid_reg}} & (ONE << pend_idx_reg);
+
   always @* begin : b_line_match
     integer                 v;
     reg     [`CVH_LA_W-1:0] line;
     for (v = 0; v < VICTIMS; v = v + 1) begin
       line            = la_reg[v*`CVH_LA_W+:`CVH_LA_W];
-      alloc_match[v]  = vic_alloc_valid && occ_reg[v] && (line == vic_alloc_la);
+      alloc_match[v]  = pend_valid_reg && occ_reg[v] && !pend_mask[v] && (line == pend_la_reg);
       recall_match[v] = res_recall_valid && occ_reg[v] && (line == res_recall_la);
       hold_match[v]   = occ_reg[v] && (line == hold_la);
     end
@@ -251,6 +259,25 @@ module cvh_victim #(
   // --------------------------------------------------------------------------
   // Predecessor of a new entry
   // --------------------------------------------------------------------------
+
+  // An entry taken through vic_alloc is occupied, named and made the tail of
+  // its line on the allocation edge, but its predecessor is found in the next
+  // cycle. This keeps the requester's pick and the line mux off the compare.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pend_valid_reg <= 1'b0;
+    end else begin
+      pend_valid_reg <= vic_alloc_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (vic_alloc_valid) begin
+      pend_idx_reg <= free_idx_reg;
+      pend_la_reg  <= vic_alloc_la;
+    end
+  end
+
   reg  [`CVH_VIC_W-1:0] pred_first_idx;
   reg  [`CVH_VIC_W-1:0] rc_pred_idx;
 
@@ -311,8 +338,10 @@ module cvh_victim #(
   wire in_to_victim = (in_htid_reg[`CVH_HTID_W-1] == `CVH_HTID_VIC);
   wire in_is_write = (in_opcode_reg == `CVH_SDAT_WRITE_DATA);
   wire in_is_snoop = (in_opcode_reg == `CVH_SDAT_SNP_DATA);
-  // Data for a victim entry must name the entry's line
-  wire in_line_ok = (la_reg[in_entry*`CVH_LA_W+:`CVH_LA_W] == in_la_reg);
+  // Data for a victim entry must name the entry's line. The compare is the
+  // one made for every entry below, so only its result is selected here.
+  reg  [VICTIMS-1:0] in_line_eq;
+  wire in_line_ok = in_line_eq[in_entry];
   wire in_entry_open = occ_reg[in_entry] && !data_done_reg[in_entry] && !kind_recall_reg[in_entry];
   wire in_trk_known = ({1'b0, in_htid_reg[`CVH_TRK_W-1:0]} < TRACKERS);
   wire in_write_ok = in_is_write && in_to_victim && in_entry_open && in_line_ok;
@@ -449,7 +478,8 @@ module cvh_victim #(
     integer v;
     rcv_pick_idx = {`CVH_VIC_W{1'b0}};
     for (v = 0; v < VICTIMS; v = v + 1) begin
-      rcv_match[v] = occ_reg[v] && (la_reg[v*`CVH_LA_W+:`CVH_LA_W] == in_la_reg);
+      in_line_eq[v] = (la_reg[v*`CVH_LA_W+:`CVH_LA_W] == in_la_reg);
+      rcv_match[v]  = occ_reg[v] && in_line_eq[v];
       if (rcv_pick[v]) rcv_pick_idx = rcv_pick_idx | v[`CVH_VIC_W-1:0];
     end
   end
@@ -515,10 +545,6 @@ module cvh_victim #(
     for (r = 0; r < `CVH_RSP_SLOTS; r = r + 1) begin : g_rcv_rsp
       assign rcv_rsp_hit[r] = rcv_collect && (vic_rsp_vic[r*`CVH_VIC_W+:`CVH_VIC_W] == rsv_first_reg);
     end
-    for (r = 0; r < VICTIMS; r = r + 1) begin : g_rcv_snp
-      assign vic_snp_targets[r*`CVH_CORES+:`CVH_CORES] = rc_snp_targets[r*`CVH_CORES+:`CVH_CORES]
-                                                         | {`CVH_CORES{vic_snp_inv_set[r]}};
-    end
   endgenerate
 
   assign vic_snp_inv_set = {VICTIMS{rcv_snp_req}} & first_mask;
@@ -539,6 +565,7 @@ module cvh_victim #(
       .rst_n          (rst_n),
       .alloc_valid    (res_recall_valid),
       .alloc_vic      (rc_pend_idx_reg),
+      .alloc_la       (res_recall_la),
       .alloc_presence (res_recall_presence),
       .la             (la_reg),
       .snp_sent_valid (vic_snp_sent_valid && !vic_snp_inv_set[vic_snp_sent_vic]),
@@ -552,8 +579,10 @@ module cvh_victim #(
       .finish         (rc_finish),
       .dirty          (rc_dirty),
       .snp_req        (rc_snp_req),
-      .snp_targets    (rc_snp_targets),
-      .alloc_la       (rc_alloc_la),
+      .snp_rd_vic     (vic_snp_rd_vic),
+      .snp_rd_la      (vic_snp_rd_la),
+      .snp_rd_targets (vic_snp_rd_targets),
+      .trk_la         (rc_alloc_la),
       .alloc_hit      (rc_alloc_hit),
       .alloc_hit_vic  (rc_alloc_vic),
       .query_line     (rc_query_line),
@@ -646,6 +675,8 @@ module cvh_victim #(
       free_count_reg  <= free_base - free_taken;
       for (v = 0; v < VICTIMS; v = v + 1) begin
         if (alloc_mask[v]) begin
+          pred_valid_reg[v] <= 1'b0;
+        end else if (pend_mask[v]) begin
           pred_valid_reg[v] <= |pred_vec;
         end else if (rc_alloc_mask[v]) begin
           pred_valid_reg[v] <= |rc_pred_vec;
@@ -658,21 +689,26 @@ module cvh_victim #(
     end
   end
 
+  // Reservation and collection are separate sequencer states, so one line
+  // serves both recovery writes.
+  wire [`CVH_LA_W-1:0] rcv_line = rcv_collect ? in_la_reg : rcv_snp_la;
+
   always @(posedge clk) begin : b_entry_fields
     integer v;
     for (v = 0; v < VICTIMS; v = v + 1) begin
       if (alloc_mask[v]) begin
-        pred_idx_reg[v]                <= pred_first_idx;
         owner_reg[v]                   <= vic_alloc_trk;
         la_reg[v*`CVH_LA_W+:`CVH_LA_W] <= vic_alloc_la;
+      end else if (pend_mask[v]) begin
+        pred_idx_reg[v] <= pred_first_idx;
       end else if (rc_alloc_mask[v]) begin
         pred_idx_reg[v]                <= rc_pred_idx;
         la_reg[v*`CVH_LA_W+:`CVH_LA_W] <= res_recall_la;
-      end else if (rcv_take_mask[v]) begin
-        pred_idx_reg[v]                <= rcv_pred_idx;
-        la_reg[v*`CVH_LA_W+:`CVH_LA_W] <= in_la_reg;
-      end else if (rsv_take_mask[v]) begin
-        la_reg[v*`CVH_LA_W+:`CVH_LA_W] <= rcv_snp_la;
+      end else if (rcv_take_mask[v] || rsv_take_mask[v]) begin
+        la_reg[v*`CVH_LA_W+:`CVH_LA_W] <= rcv_line;
+        if (rcv_take_mask[v]) begin
+          pred_idx_reg[v] <= rcv_pred_idx;
+        end
       end
     end
   end
