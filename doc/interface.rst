@@ -1301,11 +1301,11 @@ REC_INFO        OVERFLOW        1        RO      0         another error of the 
                                                            VALID was set
 REC_INFO        UNIT            5:2      RO      0         unit that found the error (table below)
 REC_INFO        SYNDROME        13:6     RO      0         detail of the error (table below)
-REC_INFO        HTID            20:14    RO      0         tracker or victim entry involved, as an
-                                                           htid
-REC_INFO        WAY             24:21    RO      0         snoop-filter way, or word of a data row
-REC_INFO        BEAT            25       RO      0         beat of a data row
-REC_INFO        HTID_VALID      26       RO      0         HTID names a tracker or victim entry
+REC_INFO        HTID            21:14    RO      0         tracker, victim entry or line buffer
+                                                           involved, as an htid
+REC_INFO        WAY             25:22    RO      0         snoop-filter way, or word of a data row
+REC_INFO        BEAT            26       RO      0         beat of a data row
+REC_INFO        HTID_VALID      27       RO      0         HTID names an entry
 REC_ADDR_LO     LA              31:0     RO      0         bits 31:0 of the line address
 REC_ADDR_HI     LA              9:0      RO      0         bits 41:32 of the line address
 COUNT           COUNT           31:0     WC      0         errors of the class, saturating

@@ -20,6 +20,8 @@ rtl/common/cvh_inject.v
 // ----------------------------------------------------------------------------
 rtl/slice/cvh_databuf.v
 rtl/slice/cvh_mem_flt.v
+rtl/slice/cvh_mem_rd.v
+rtl/slice/cvh_mem_wr.v
 rtl/slice/cvh_mem.v
 rtl/slice/cvh_victim_recall.v
 rtl/slice/cvh_victim.v

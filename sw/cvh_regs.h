@@ -132,13 +132,13 @@
 #define CVH_REC_INFO_SYNDROME_SHIFT         6u
 #define CVH_REC_INFO_SYNDROME_MASK          0x00003FC0u
 #define CVH_REC_INFO_HTID_SHIFT             14u
-#define CVH_REC_INFO_HTID_MASK              0x001FC000u
-#define CVH_REC_INFO_WAY_SHIFT              21u
-#define CVH_REC_INFO_WAY_MASK               0x01E00000u
-#define CVH_REC_INFO_BEAT_SHIFT             25u
-#define CVH_REC_INFO_BEAT_MASK              0x02000000u
-#define CVH_REC_INFO_HTID_VALID_SHIFT       26u
-#define CVH_REC_INFO_HTID_VALID_MASK        0x04000000u
+#define CVH_REC_INFO_HTID_MASK              0x003FC000u
+#define CVH_REC_INFO_WAY_SHIFT              22u
+#define CVH_REC_INFO_WAY_MASK               0x03C00000u
+#define CVH_REC_INFO_BEAT_SHIFT             26u
+#define CVH_REC_INFO_BEAT_MASK              0x04000000u
+#define CVH_REC_INFO_HTID_VALID_SHIFT       27u
+#define CVH_REC_INFO_HTID_VALID_MASK        0x08000000u
 
 // ----------------------------------------------------------------------------
 // REC_ADDR_LO (RO)

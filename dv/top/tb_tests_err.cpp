@@ -546,8 +546,8 @@ void setup_timeout(uint64_t limit) {
     steps.read(rec_info(slice, kErrTimeout), [slice](uint32_t data, bool, int) {
       if (!(data & 1)) return;
       int unit = data >> 2 & 15;
-      int htid = data >> 14 & 127;
-      if (unit != 6 || !(data >> 26 & 1) || (htid & 64)) env->fail("TIMEOUT record of slice %d: %08x, expected unit 6 and a tracker htid", slice, data);
+      int htid = data >> 14 & 255;
+      if (unit != 6 || !(data >> 27 & 1) || (htid >> 6) != 0) env->fail("TIMEOUT record of slice %d: %08x, expected unit 6 and a tracker htid", slice, data);
     });
   expect_irq(kErrTimeout, true);
   steps.write(kRegIrqStatus, 1u << kErrTimeout);

@@ -387,7 +387,7 @@ Seen seen(int slice) {
     out.snp.opcode     = static_cast<int>(PORT_GET(m_snp_opcode, slice, 3));
     out.snp.line       = PORT_GET(m_snp_addr, slice, 48) >> 6;
     out.snp.targets    = static_cast<uint32_t>(PORT_GET(m_snp_targets, slice, 32));
-    out.snp.htid       = static_cast<int>(PORT_GET(m_snp_htid, slice, 7));
+    out.snp.htid       = static_cast<int>(PORT_GET(m_snp_htid, slice, kHtidBits));
     out.snp.slice      = slice;
   }
   if (PORT_GET(m_rsp_valid, slice, 1) && PORT_GET(m_rsp_ready, slice, 1)) {
@@ -395,7 +395,7 @@ Seen seen(int slice) {
     out.rsp.opcode    = static_cast<int>(PORT_GET(m_rsp_opcode, slice, 3));
     out.rsp.target    = static_cast<int>(PORT_GET(m_rsp_tgt, slice, 5));
     out.rsp.txn       = static_cast<int>(PORT_GET(m_rsp_txn, slice, 8));
-    out.rsp.htid      = static_cast<int>(PORT_GET(m_rsp_htid, slice, 7));
+    out.rsp.htid      = static_cast<int>(PORT_GET(m_rsp_htid, slice, kHtidBits));
     out.rsp.req_class = static_cast<int>(PORT_GET(m_rsp_class, slice, 2));
     out.rsp.slice     = slice;
   }

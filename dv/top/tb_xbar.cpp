@@ -215,7 +215,7 @@ void Crossbar::drive(Vcvh_top* top) {
       for (int slot = 0; slot < 2; slot++) {
         const InResponse& response = lane.rsp_current[slot].response;
         set_field(top->s_rsp_opcode, (slice * 2 + slot) * 2, 2, response.opcode);
-        set_field(top->s_rsp_htid, (slice * 2 + slot) * 7, 7, response.htid);
+        set_field(top->s_rsp_htid, (slice * 2 + slot) * kHtidBits, kHtidBits, response.htid);
         set_field(top->s_rsp_src, (slice * 2 + slot) * 5, 5, response.source);
       }
       if (lane.rsp_driven == 1 && slots == 2) std::swap(lane.rsp_current[0], lane.rsp_current[1]);
@@ -241,7 +241,7 @@ void Crossbar::drive(Vcvh_top* top) {
     if (lane.dat_driven) {
       const InData& data = lane.dat_current.data;
       PORT_SET(s_dat_opcode, slice, 1, data.opcode);
-      PORT_SET(s_dat_htid, slice, 7, data.htid);
+      PORT_SET(s_dat_htid, slice, kHtidBits, data.htid);
       PORT_SET(s_dat_src, slice, 5, data.source);
       PORT_SET(s_dat_addr, slice, 48, data.line << 6);
       PORT_SET(s_dat_dirty, slice, 1, data.dirty);
@@ -295,7 +295,7 @@ void Crossbar::sample_outputs(Vcvh_top* top) {
       snoop.opcode   = static_cast<int>(PORT_GET(m_snp_opcode, slice, 3));
       snoop.line     = addr >> 6;
       snoop.targets  = static_cast<uint32_t>(PORT_GET(m_snp_targets, slice, 32));
-      snoop.htid     = static_cast<int>(PORT_GET(m_snp_htid, slice, 7));
+      snoop.htid     = static_cast<int>(PORT_GET(m_snp_htid, slice, kHtidBits));
       snoop.fwd_core = static_cast<int>(PORT_GET(m_snp_fwd_core, slice, 5));
       snoop.fwd_txn  = static_cast<int>(PORT_GET(m_snp_fwd_txn, slice, 8));
       snoop.slice    = slice;
@@ -321,7 +321,7 @@ void Crossbar::sample_outputs(Vcvh_top* top) {
       response.opcode    = static_cast<int>(PORT_GET(m_rsp_opcode, slice, 3));
       response.target    = static_cast<int>(PORT_GET(m_rsp_tgt, slice, 5));
       response.txn       = static_cast<int>(PORT_GET(m_rsp_txn, slice, 8));
-      response.htid      = static_cast<int>(PORT_GET(m_rsp_htid, slice, 7));
+      response.htid      = static_cast<int>(PORT_GET(m_rsp_htid, slice, kHtidBits));
       response.dirty     = PORT_GET(m_rsp_dirty, slice, 1);
       response.req_class = static_cast<int>(PORT_GET(m_rsp_class, slice, 2));
       response.slice     = slice;
@@ -342,7 +342,7 @@ void Crossbar::sample_outputs(Vcvh_top* top) {
       int     opcode = static_cast<int>(PORT_GET(m_dat_opcode, slice, 1));
       beat.target    = static_cast<int>(PORT_GET(m_dat_tgt, slice, 5));
       beat.txn       = static_cast<int>(PORT_GET(m_dat_txn, slice, 8));
-      beat.htid      = static_cast<int>(PORT_GET(m_dat_htid, slice, 7));
+      beat.htid      = static_cast<int>(PORT_GET(m_dat_htid, slice, kHtidBits));
       beat.state     = static_cast<int>(PORT_GET(m_dat_state, slice, 2));
       beat.slice     = slice;
       int  index     = static_cast<int>(PORT_GET(m_dat_beat, slice, 1));

@@ -66,8 +66,8 @@ $(BUILD)/homeop/sim: tb_homeop.sv $(SLICE_RTL) $(SLICE_CHK) $(COMMON)
 	  $(SLICE_CHK)
 
 # Memory port
-MEM_RTL   := $(ROOT)/rtl/slice/cvh_mem.v $(ROOT)/rtl/slice/cvh_mem_flt.v
-MEM_CHK   := $(ROOT)/rtl/chk/cvh_mem_chk.sv $(ROOT)/rtl/chk/cvh_fifo_chk.sv
+MEM_RTL   := $(wildcard $(ROOT)/rtl/slice/cvh_mem*.v)
+MEM_CHK   := $(wildcard $(ROOT)/rtl/chk/cvh_mem*_chk.sv) $(ROOT)/rtl/chk/cvh_fifo_chk.sv
 
 $(BUILD)/mem/sim: tb_mem.sv $(MEM_RTL) $(MEM_CHK) $(COMMON)
 	@rm -f $@

@@ -427,7 +427,7 @@ module tb_homeop;
   always @(posedge clk) begin
     if (verbose && rst_n) begin
       if (m_snp_valid) $display("%0d m_snp op %0d la %h tgt %h htid %h", cycle, m_snp_opcode, m_snp_addr[47:6], m_snp_targets, m_snp_htid);
-      if (s_rsp_valid) $display("%0d s_rsp op %0d htid %h", cycle, s_rsp_opcode[1:0], s_rsp_htid[6:0]);
+      if (s_rsp_valid) $display("%0d s_rsp op %0d htid %h", cycle, s_rsp_opcode[1:0], s_rsp_htid[`CVH_HTID_W-1:0]);
       if (s_dat_valid) $display("%0d s_dat op %0d htid %h beat %0d", cycle, s_dat_opcode, s_dat_htid, s_dat_beat);
       if (m_rsp_valid) $display("%0d m_rsp op %0d tgt %0d htid %h", cycle, m_rsp_opcode, m_rsp_tgt, m_rsp_htid);
       if (m_dat_valid) $display("%0d m_dat op %0d tgt %0d beat %0d", cycle, m_dat_opcode, m_dat_tgt, m_dat_beat);
@@ -517,20 +517,20 @@ module tb_homeop;
     s_req_valid = 1'b0;
   endtask
 
-  task automatic send_rsp(input logic [1:0] opcode, input logic [6:0] htid, input logic [4:0] src);
+  task automatic send_rsp(input logic [1:0] opcode, input logic [`CVH_HTID_W-1:0] htid, input logic [4:0] src);
     @(negedge clk);
     while (rsp_crd == 0) @(negedge clk);
     rsp_crd = rsp_crd - 1;
     s_rsp_valid      = 1'b1;
     s_rsp_slot_valid = 2'b01;
     s_rsp_opcode     = {2'b00, opcode};
-    s_rsp_htid       = {7'd0, htid};
+    s_rsp_htid       = {{`CVH_HTID_W{1'b0}}, htid};
     s_rsp_src        = {5'd0, src};
     @(negedge clk);
     s_rsp_valid = 1'b0;
   endtask
 
-  task automatic send_snp_data(input logic [6:0] htid, input logic [4:0] src,
+  task automatic send_snp_data(input logic [`CVH_HTID_W-1:0] htid, input logic [4:0] src,
                                input logic [LA_W-1:0] la, input logic dirty,
                                input logic [`CVH_LINE_W-1:0] line, input logic [1:0] poison);
     @(negedge clk);
@@ -575,7 +575,7 @@ module tb_homeop;
   semaphore rsp_lane = new(1);
 
   task automatic answer(input logic [2:0] op, input logic [LA_W-1:0] la,
-                        input logic [31:0] targets, input logic [6:0] htid);
+                        input logic [31:0] targets, input logic [`CVH_HTID_W-1:0] htid);
     repeat (3) @(posedge clk);
     for (int core = 0; core < 32; core++) begin
       if (targets[core]) begin
@@ -750,7 +750,7 @@ module tb_homeop;
   task automatic take_unique(input logic [LA_W-1:0] la, input logic [1:0] poison);
     logic [`CVH_LINE_W-1:0] line;
     integer wait_cycles;
-    logic [6:0] htid;
+    logic [`CVH_HTID_W-1:0] htid;
     send_req(`CVH_REQ_READ_UNIQUE, la, 6'd0, HOLDER, 8'hf0, 3'd0, 1'b0, 64'd0, 64'd0);
     wait_cycles = 0;
     while (dat_log.size() < 2 && wait_cycles < 3000) begin

@@ -8,7 +8,9 @@
 module tb_mem;
 
   localparam TRACKERS = 4;
+  localparam LINE_BUFS = 4;
   localparam VICTIMS = 4;
+  localparam LB_W = `CVH_LB_W;
   localparam LA_W = `CVH_LA_W;
   localparam REP_W = `CVH_ERR_REP_W;
   localparam [1:0] OKAY = 2'b00;
@@ -34,11 +36,17 @@ module tb_mem;
   logic [TRACKERS*LA_W-1:0] trk_la;
   wire rd_issue_valid;
   wire [`CVH_TRK_W-1:0] rd_issue_trk;
+  wire [LB_W-1:0] rd_issue_buf;
   wire rd_done_valid;
   wire [`CVH_TRK_W-1:0] rd_done_trk;
+  wire [LB_W-1:0] rd_done_buf;
+  logic rel_valid;
+  logic [`CVH_TRK_W-1:0] rel_trk;
+  wire [TRACKERS*LB_W-1:0] trk_buf;
+  wire [LINE_BUFS*`CVH_TRK_W-1:0] buf_trk;
   wire [LA_W-1:0] hold_la;
   wire lb_wr_valid;
-  wire [`CVH_TRK_W:0] lb_wr_row;
+  wire [LB_W:0] lb_wr_row;
   wire [`CVH_DATA_W-1:0] lb_wr_data;
   wire lb_wr_poison;
   logic [VICTIMS-1:0] vic_wr_req;
@@ -79,6 +87,7 @@ module tb_mem;
   cvh_mem #(
       .MEM_READS(4),
       .TRACKERS (TRACKERS),
+      .LINE_BUFS(LINE_BUFS),
       .VICTIMS  (VICTIMS)
   ) dut (
       .clk              (clk),
@@ -89,8 +98,14 @@ module tb_mem;
       .trk_la           (trk_la),
       .rd_issue_valid   (rd_issue_valid),
       .rd_issue_trk     (rd_issue_trk),
+      .rd_issue_buf     (rd_issue_buf),
       .rd_done_valid    (rd_done_valid),
       .rd_done_trk      (rd_done_trk),
+      .rd_done_buf      (rd_done_buf),
+      .rel_valid        (rel_valid),
+      .rel_trk          (rel_trk),
+      .trk_buf          (trk_buf),
+      .buf_trk          (buf_trk),
       .hold_la          (hold_la),
       .hold_hit         (1'b0),
       .lb_wr_valid      (lb_wr_valid),
@@ -163,6 +178,8 @@ module tb_mem;
   int done_count;
   int retry_count;
   int issue_count;
+  int done_trk;
+  int done_buf;
   logic [1:0] poison_seen;
   logic [REP_W-1:0] last_report;
   int reports;
@@ -177,7 +194,11 @@ module tb_mem;
   always @(posedge clk) begin
     if (arvalid) ar_count <= ar_count + 1;
     if (awvalid) aw_count <= aw_count + 1;
-    if (rd_done_valid) done_count <= done_count + 1;
+    if (rd_done_valid) begin
+      done_count <= done_count + 1;
+      done_trk   <= int'(rd_done_trk);
+      done_buf   <= int'(rd_done_buf);
+    end
     if (rd_issue_valid) issue_count <= issue_count + 1;
     if (wr_done_valid && wr_done_retry) retry_count <= retry_count + 1;
     if (lb_wr_valid) poison_seen[lb_wr_row[0]] <= lb_wr_poison;
@@ -202,7 +223,7 @@ module tb_mem;
   endfunction
 
   task automatic check_report(input int class_code, input int unit, input int attempts,
-                              input logic [1:0] resp, input logic [6:0] htid,
+                              input logic [1:0] resp, input logic [`CVH_HTID_W-1:0] htid,
                               input logic [LA_W-1:0] la, input string what);
     check(reports == 1, $sformatf("%s: %0d reports", what, reports));
     check(last_report[`CVH_ERR_REP_CLASS] == 4'(class_code),
@@ -223,12 +244,14 @@ module tb_mem;
   // ==========================================================================
 
   // One read of tracker t; beat responses per attempt are given by the test.
-  // Every AR is answered, and the read ends with rd_done or a silence.
+  // Every AR is answered, and the read ends with rd_done or a silence. Every
+  // attempt uses the buffer of the first, and the tracker then releases it.
   task automatic read_line(input int t, input logic [LA_W-1:0] la, input logic [1:0] resp0[$],
                            input logic [1:0] resp1[$]);
     int attempt = 0;
     int quiet = 0;
     int first_ar = ar_count;
+    logic [6:0] first_id = '0;
     trk_la[t*LA_W+:LA_W] = la;
     trk_rd_req[t] = 1'b1;
     while (quiet < 40 && done_count == 0) begin
@@ -236,10 +259,12 @@ module tb_mem;
       if (issue_count != 0) trk_rd_req[t] = 1'b0;
       if (ar_count - first_ar > attempt) begin
         check(attempt < resp0.size(), $sformatf("AR %0d beyond the attempts expected", attempt + 1));
-        check(arid == 7'(t) && araddr == {la, 6'd0}, $sformatf("AR id %h addr %h", arid, araddr));
+        if (attempt == 0) first_id = arid;
+        check(!arid[6] && arid == first_id && araddr == {la, 6'd0},
+              $sformatf("AR id %h addr %h, first id %h", arid, araddr, first_id));
         repeat (3) @(negedge clk);
         rvalid = 1'b1;
-        rid    = 7'(t);
+        rid    = arid;
         rresp  = resp0[attempt < resp0.size() ? attempt : 0];
         rlast  = 1'b0;
         rdata  = {8{32'(attempt)}};
@@ -257,7 +282,52 @@ module tb_mem;
     end
     trk_rd_req[t] = 1'b0;
     check(done_count == 1, $sformatf("read of tracker %0d: %0d done", t, done_count));
+    check(done_trk == t && done_buf == int'(first_id[LB_W-1:0])
+          && trk_buf[t*LB_W+:LB_W] == first_id[LB_W-1:0],
+          $sformatf("read of tracker %0d: done for tracker %0d buffer %0d, AR id %h", t, done_trk,
+                    done_buf, first_id));
     repeat (4) @(negedge clk);
+    release_trk(t);
+  endtask
+
+  task automatic release_trk(input int t);
+    rel_valid = 1'b1;
+    rel_trk   = `CVH_TRK_W'(t);
+    @(negedge clk);
+    rel_valid = 1'b0;
+  endtask
+
+  // Reads of two trackers in flight together take two buffers, and a buffer
+  // is taken again only after its tracker has released it
+  task automatic test_pool;
+    logic [6:0] ids[$];
+    clear_counts();
+    trk_la[0*LA_W+:LA_W] = 42'h11;
+    trk_la[1*LA_W+:LA_W] = 42'h22;
+    trk_rd_req[1:0] = 2'b11;
+    repeat (12) begin
+      @(negedge clk);
+      if (arvalid) ids.push_back(arid);
+      if (issue_count >= 2) trk_rd_req[1:0] = 2'b00;
+    end
+    trk_rd_req[1:0] = 2'b00;
+    check(ids.size() == 2 && ids[0] != ids[1], $sformatf("two reads took ids %p", ids));
+    foreach (ids[i]) begin
+      rvalid = 1'b1;
+      rid    = ids[i];
+      rresp  = OKAY;
+      rlast  = 1'b0;
+      @(negedge clk);
+      rlast = 1'b1;
+      @(negedge clk);
+      rvalid = 1'b0;
+      rlast  = 1'b0;
+    end
+    repeat (4) @(negedge clk);
+    check(done_count == 2, $sformatf("pool reads: %0d done", done_count));
+    check(trk_buf[0+:LB_W] != trk_buf[LB_W+:LB_W], "two trackers share a buffer");
+    release_trk(0);
+    release_trk(1);
   endtask
 
   // One write of entry v; BRESP per attempt given by the test
@@ -307,35 +377,35 @@ module tb_mem;
     check(ar_count == 2 && issue_count == 1 && done_count == 1,
           $sformatf("recovered read: %0d ARs, %0d issues, %0d done", ar_count, issue_count, done_count));
     check(poison_seen == 2'b00, "recovered read delivered poisoned");
-    check_report(C_MEM_RECOVERED, U_MEM_READ, 2, OKAY, 7'h01, la, "recovered read");
+    check_report(C_MEM_RECOVERED, U_MEM_READ, 2, OKAY, 8'h01, la, "recovered read");
 
     // SLVERR on every attempt
     clear_counts();
     read_line(2, la + 1, '{OKAY, OKAY}, '{SLVERR, SLVERR});
     check(ar_count == 2 && done_count == 1, $sformatf("failed read: %0d ARs", ar_count));
     check(poison_seen == 2'b10, $sformatf("failed read poison %b, expected beat 1 only", poison_seen));
-    check_report(C_MEM_RD_FAIL, U_MEM_READ, 2, SLVERR, 7'h02, la + 1, "failed read");
+    check_report(C_MEM_RD_FAIL, U_MEM_READ, 2, SLVERR, 8'h02, la + 1, "failed read");
 
     // DECERR is not retried
     clear_counts();
     read_line(3, la + 2, '{DECERR}, '{OKAY});
     check(ar_count == 1 && done_count == 1, $sformatf("DECERR read: %0d ARs", ar_count));
     check(poison_seen == 2'b01, "DECERR read poison");
-    check_report(C_MEM_RD_FAIL, U_MEM_READ, 1, DECERR, 7'h03, la + 2, "DECERR read");
+    check_report(C_MEM_RD_FAIL, U_MEM_READ, 1, DECERR, 8'h03, la + 2, "DECERR read");
 
     // Three retries, the third clears it
     mem_retry = 4'd3;
     clear_counts();
     read_line(0, la + 3, '{SLVERR, OKAY, SLVERR, OKAY}, '{OKAY, SLVERR, OKAY, OKAY});
     check(ar_count == 4 && done_count == 1, $sformatf("three retries: %0d ARs", ar_count));
-    check_report(C_MEM_RECOVERED, U_MEM_READ, 4, OKAY, 7'h00, la + 3, "three retries");
+    check_report(C_MEM_RECOVERED, U_MEM_READ, 4, OKAY, 8'h00, la + 3, "three retries");
 
     // No retry at all
     mem_retry = 4'd0;
     clear_counts();
     read_line(0, la + 4, '{SLVERR}, '{OKAY});
     check(ar_count == 1 && done_count == 1, $sformatf("no retries: %0d ARs", ar_count));
-    check_report(C_MEM_RD_FAIL, U_MEM_READ, 1, SLVERR, 7'h00, la + 4, "no retries");
+    check_report(C_MEM_RD_FAIL, U_MEM_READ, 1, SLVERR, 8'h00, la + 4, "no retries");
 
     // A clean read reports nothing
     clear_counts();
@@ -352,7 +422,7 @@ module tb_mem;
     write_line(2, base, '{SLVERR, SLVERR});
     check(aw_count == 2 && retry_count == 1, $sformatf("failed write: %0d AWs, %0d retries", aw_count, retry_count));
     check(status_flt_used == 4'd1 && !status_poison_all, "table after one failed write");
-    check_report(C_MEM_WR_FAIL, U_MEM_WRITE, 2, SLVERR, 7'h42, base, "failed write");
+    check_report(C_MEM_WR_FAIL, U_MEM_WRITE, 2, SLVERR, 8'h42, base, "failed write");
 
     // A read of the line is poisoned on both beats although memory answers OKAY
     clear_counts();
@@ -364,7 +434,7 @@ module tb_mem;
     clear_counts();
     write_line(1, base + 1, '{DECERR, OKAY});
     check(aw_count == 2, "recovered write AWs");
-    check_report(C_MEM_RECOVERED, U_MEM_WRITE, 2, OKAY, 7'h41, base + 1, "recovered write");
+    check_report(C_MEM_RECOVERED, U_MEM_WRITE, 2, OKAY, 8'h41, base + 1, "recovered write");
     check(status_flt_used == 4'd1, "table after a recovered write");
 
     // An OKAY write of the failed line removes it
@@ -379,7 +449,7 @@ module tb_mem;
     for (int i = 0; i < 9; i++) begin
       clear_counts();
       write_line(i % VICTIMS, base + 42'(16 + i), '{SLVERR});
-      check_report(i < 8 ? C_MEM_WR_FAIL : C_FLT_FULL, U_MEM_WRITE, 1, SLVERR, {1'b1, 6'(i % VICTIMS)},
+      check_report(i < 8 ? C_MEM_WR_FAIL : C_FLT_FULL, U_MEM_WRITE, 1, SLVERR, {2'b01, 6'(i % VICTIMS)},
                    base + 42'(16 + i), $sformatf("failed write %0d", i));
     end
     check(status_flt_used == 4'd8 && status_poison_all, "table full and poison flag set");
@@ -396,6 +466,8 @@ module tb_mem;
     mem_retry  = 4'd1;
     trk_rd_req = '0;
     trk_la     = '0;
+    rel_valid  = 1'b0;
+    rel_trk    = '0;
     vic_wr_req = '0;
     vic_la     = '0;
     bvalid     = 1'b0;
@@ -413,6 +485,7 @@ module tb_mem;
     repeat (4) @(negedge clk);
     if (!$value$plusargs("test=%s", only)) only = "mem_errors";
     test_reads();
+    test_pool();
     test_writes();
     if (errors == 0) $display("PASS %s seed=1", only);
     else $display("FAIL %s seed=1 (%0d errors)", only, errors);

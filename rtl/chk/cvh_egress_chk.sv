@@ -65,7 +65,7 @@ module cvh_egress_chk #(
   // WriteDataGo names a victim entry, every other message a tracker or nothing
   a_rsp_htid_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   m_rsp_valid |-> (m_rsp_htid[`CVH_HTID_W-1] == `CVH_HTID_VIC)
+                   m_rsp_valid |-> (m_rsp_htid[`CVH_HTID_KIND] == `CVH_HTID_VIC)
                                    == (m_rsp_opcode == `CVH_MRSP_WDATA_GO))
   else $error("m_rsp htid kind does not match the opcode");
 

@@ -71,13 +71,13 @@ module cvh_mem_chk #(
   // Fixed fields
   // --------------------------------------------------------------------------
   a_ar_form :
-  assert property (m_axi_arvalid |-> m_axi_arid[`CVH_AXI_ID_W-1] == `CVH_HTID_TRK &&
+  assert property (m_axi_arvalid |-> m_axi_arid[`CVH_AXI_ID_W-1] == `CVH_AXI_ID_RD &&
       m_axi_araddr[`CVH_LINE_OFS_W-1:0] == '0 && m_axi_arlen == `CVH_AXI_LINE_LEN &&
       m_axi_arsize == `CVH_AXI_LINE_SIZE && m_axi_arburst == `CVH_AXI_BURST_INCR)
   else $error("%m: AR fields");
 
   a_aw_form :
-  assert property (m_axi_awvalid |-> m_axi_awid[`CVH_AXI_ID_W-1] == `CVH_HTID_VIC &&
+  assert property (m_axi_awvalid |-> m_axi_awid[`CVH_AXI_ID_W-1] == `CVH_AXI_ID_WR &&
       m_axi_awaddr[`CVH_LINE_OFS_W-1:0] == '0 && m_axi_awlen == `CVH_AXI_LINE_LEN &&
       m_axi_awsize == `CVH_AXI_LINE_SIZE && m_axi_awburst == `CVH_AXI_BURST_INCR)
   else $error("%m: AW fields");

@@ -78,7 +78,7 @@ module cvh_snoop_chk #(
   // Only SnpRecall and SnpInvalidateSet name a victim entry
   a_snp_htid_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   m_snp_valid |-> (m_snp_htid[`CVH_HTID_W-1] == `CVH_HTID_VIC)
+                   m_snp_valid |-> (m_snp_htid[`CVH_HTID_KIND] == `CVH_HTID_VIC)
                    == (m_snp_opcode == `CVH_SNP_RECALL || m_snp_opcode == `CVH_SNP_INV_SET))
   else $error("snoop htid kind does not match its opcode");
 

@@ -19,17 +19,24 @@
 `define CVH_STRB_W          32
 `define CVH_BEATS           2
 `define CVH_TXN_W           8
-`define CVH_HTID_W          7
+`define CVH_HTID_W          8
 `define CVH_TRK_W           6
 `define CVH_VIC_W           6
 `define CVH_STATE_W         2
 `define CVH_GSTATE_W        2
 
 // ----------------------------------------------------------------------------
-// Home transaction ID: the top bit selects trackers or victim entries
+// Home transaction ID: the two top bits select the entry kind
 // ----------------------------------------------------------------------------
-`define CVH_HTID_TRK        1'b0
-`define CVH_HTID_VIC        1'b1
+`define CVH_HTID_KIND       7:6
+`define CVH_HTID_TRK        2'b00
+`define CVH_HTID_VIC        2'b01
+`define CVH_HTID_LB         2'b10
+`define CVH_LB_W            6
+
+// AXI IDs: bit 6 selects reads of line buffers or writes of victim entries
+`define CVH_AXI_ID_RD       1'b0
+`define CVH_AXI_ID_WR       1'b1
 
 // ----------------------------------------------------------------------------
 // Request opcodes (s_req_opcode)
@@ -179,21 +186,21 @@
 // Error reports to the error unit, one slot per source. A report is built as
 // {la, beat, way, htid_valid, htid, syndrome, unit, count, class, valid}.
 // ----------------------------------------------------------------------------
-`define CVH_ERR_REP_W           76
+`define CVH_ERR_REP_W           77
 `define CVH_ERR_REP_VALID       0
 `define CVH_ERR_REP_CLASS       4:1
 `define CVH_ERR_REP_COUNT       8:5
 `define CVH_ERR_REP_UNIT        12:9
 `define CVH_ERR_REP_SYNDROME    20:13
-`define CVH_ERR_REP_HTID        27:21
-`define CVH_ERR_REP_HTID_VALID  28
-`define CVH_ERR_REP_WAY         32:29
-`define CVH_ERR_REP_BEAT        33
-`define CVH_ERR_REP_LA          75:34
+`define CVH_ERR_REP_HTID        28:21
+`define CVH_ERR_REP_HTID_VALID  29
+`define CVH_ERR_REP_WAY         33:30
+`define CVH_ERR_REP_BEAT        34
+`define CVH_ERR_REP_LA          76:35
 `define CVH_ERR_REP_COUNT_W     4
 `define CVH_ERR_REP_CLASS_LSB   1
 `define CVH_ERR_REP_COUNT_LSB   5
-`define CVH_ERR_REP_LA_LSB      34
+`define CVH_ERR_REP_LA_LSB      35
 
 `define CVH_ERR_SLOTS           15
 `define CVH_ERR_SLOT_SF_CORR    0

@@ -165,8 +165,8 @@
 `define CVH_REG_REC_INFO_STRIDE             8'h10
 `define CVH_REG_REC_INFO_COUNT              10
 `define CVH_REC_INFO_RESET                  32'h00000000
-`define CVH_REC_INFO_MASK                   32'h07FFFFFF
-`define CVH_REC_INFO_RO                     32'h07FFFFFE
+`define CVH_REC_INFO_MASK                   32'h0FFFFFFF
+`define CVH_REC_INFO_RO                     32'h0FFFFFFE
 `define CVH_REC_INFO_W1C                    32'h00000001
 `define CVH_REC_INFO_VALID                  0
 `define CVH_REC_INFO_VALID_LSB              0
@@ -180,17 +180,17 @@
 `define CVH_REC_INFO_SYNDROME               13:6
 `define CVH_REC_INFO_SYNDROME_LSB           6
 `define CVH_REC_INFO_SYNDROME_W             8
-`define CVH_REC_INFO_HTID                   20:14
+`define CVH_REC_INFO_HTID                   21:14
 `define CVH_REC_INFO_HTID_LSB               14
-`define CVH_REC_INFO_HTID_W                 7
-`define CVH_REC_INFO_WAY                    24:21
-`define CVH_REC_INFO_WAY_LSB                21
+`define CVH_REC_INFO_HTID_W                 8
+`define CVH_REC_INFO_WAY                    25:22
+`define CVH_REC_INFO_WAY_LSB                22
 `define CVH_REC_INFO_WAY_W                  4
-`define CVH_REC_INFO_BEAT                   25
-`define CVH_REC_INFO_BEAT_LSB               25
+`define CVH_REC_INFO_BEAT                   26
+`define CVH_REC_INFO_BEAT_LSB               26
 `define CVH_REC_INFO_BEAT_W                 1
-`define CVH_REC_INFO_HTID_VALID             26
-`define CVH_REC_INFO_HTID_VALID_LSB         26
+`define CVH_REC_INFO_HTID_VALID             27
+`define CVH_REC_INFO_HTID_VALID_LSB         27
 `define CVH_REC_INFO_HTID_VALID_W           1
 
 // ----------------------------------------------------------------------------

@@ -6,8 +6,8 @@
 `include "cvh_regs.vh"
 
 module cvh_databuf #(
-    parameter TRACKERS = 64,
-    parameter VICTIMS  = 64
+    parameter LINE_BUFS = 64,
+    parameter VICTIMS   = 64
 ) (
     input  wire                          clk,
     input  wire                          rst_n,
@@ -24,18 +24,18 @@ module cvh_databuf #(
     output wire                              vd_inj_done,
     // Line buffer write
     input  wire                          lb_wr_valid,
-    input  wire [$clog2(2*TRACKERS)-1:0] lb_wr_row,
+    input  wire [$clog2(2*LINE_BUFS)-1:0] lb_wr_row,
     input  wire [       `CVH_DATA_W-1:0] lb_wr_data,
     input  wire                          lb_wr_poison,
     // Line buffer read
     input  wire                          lb_rd_valid,
-    input  wire [$clog2(2*TRACKERS)-1:0] lb_rd_row,
+    input  wire [$clog2(2*LINE_BUFS)-1:0] lb_rd_row,
     output wire                          lb_rd_data_valid,
     output wire [       `CVH_DATA_W-1:0] lb_rd_data,
     output wire                          lb_rd_poison,
     output wire                          lb_rd_corr,
     output wire                          lb_rd_uncorr,
-    output wire [$clog2(2*TRACKERS)-1:0] lb_rd_err_row,
+    output wire [$clog2(2*LINE_BUFS)-1:0] lb_rd_err_row,
     output wire [                   1:0] lb_rd_err_word,
     output wire [                   7:0] lb_rd_err_syndrome,
     // Victim data write
@@ -57,7 +57,7 @@ module cvh_databuf #(
     // Line buffer read for the copy into a victim entry; the caller keeps the
     // CompData sender off the port, and the data returns on lb_rd_*
     input  wire                          cp_rd_valid,
-    input  wire [$clog2(2*TRACKERS)-1:0] cp_rd_row,
+    input  wire [$clog2(2*LINE_BUFS)-1:0] cp_rd_row,
     output wire                          cp_rd_data_valid,
     // Victim data write of a copied line, used only while vd_wr_valid is low
     input  wire                          cp_wr_valid,
@@ -71,7 +71,7 @@ module cvh_databuf #(
   localparam CHECK_W = cvh_secded_check_w(`CVH_DB_WORD_W + 1);
   localparam CHECK_LSB = `CVH_DATA_W;
   localparam CODE_W = `CVH_DB_WORD_W + 1 + CHECK_W;
-  localparam LB_ROW_W = $clog2(2 * TRACKERS);
+  localparam LB_ROW_W = $clog2(2 * LINE_BUFS);
   localparam VD_ROW_W = $clog2(2 * VICTIMS);
 
   genvar w;
@@ -182,7 +182,7 @@ module cvh_databuf #(
 
   cvh_ram_1r1w #(
       .WIDTH(`CVH_DB_ROW_W),
-      .DEPTH(2 * TRACKERS)
+      .DEPTH(2 * LINE_BUFS)
   ) u_lb_ram (
       .clk  (clk),
       .wen  (lb_wr_valid),

@@ -161,7 +161,7 @@ module cvh_egress #(
   wire [        OP_W-1:0] pick_op = trk_msg_op[pick_trk_reg*OP_W+:OP_W];
   wire                    pick_dirty = (pick_op == `CVH_MRSP_COMP_UPG) && trk_dirty[pick_trk_reg];
   wire [       TRK_W-1:0] pick_entry = pick_wdata_go_reg ? vic_free_idx : pick_trk_reg;
-  wire                    pick_kind = pick_wdata_go_reg ? `CVH_HTID_VIC : `CVH_HTID_TRK;
+  wire [             1:0] pick_kind = pick_wdata_go_reg ? `CVH_HTID_VIC : `CVH_HTID_TRK;
   wire                    ing_retry = (ing_msg_op == `CVH_MRSP_RETRY_ACK);
   wire                    ing_pcrd = (ing_msg_op == `CVH_MRSP_PCRD_GRANT);
   wire [`CVH_CLASS_W-1:0] ing_class = ing_msg_class & {`CVH_CLASS_W{ing_retry || ing_pcrd}};

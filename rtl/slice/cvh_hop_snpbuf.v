@@ -57,7 +57,7 @@ module cvh_hop_snpbuf #(
   reg                   in_poison_reg;
 
   wire in_take = s_dat_valid && s_dat_ready && (s_dat_opcode == `CVH_SDAT_SNP_DATA)
-                 && (s_dat_htid[`CVH_HTID_W-1] == `CVH_HTID_TRK);
+                 && (s_dat_htid[`CVH_HTID_KIND] == `CVH_HTID_TRK);
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -10,6 +10,7 @@ module cvh_slice #(
     parameter MEM_READS = 48,
     // Reduced only for layout and synthesis studies
     parameter TRACKERS  = 64,
+    parameter LINE_BUFS = TRACKERS,
     parameter VICTIMS   = 64
 ) (
     input wire                    clk,
@@ -159,7 +160,7 @@ module cvh_slice #(
 );
 
   localparam SET_W = $clog2(SF_SETS);
-  localparam LB_ROW_W = $clog2(2 * TRACKERS);
+  localparam LB_ROW_W = $clog2(2 * LINE_BUFS);
   localparam VD_ROW_W = $clog2(2 * VICTIMS);
   localparam ACKS = 16;
   localparam REP_SYNDROME_LSB = 13;
@@ -322,8 +323,12 @@ module cvh_slice #(
   // verilator lint_on UNUSEDSIGNAL
   wire                                 rd_issue_valid;
   wire [               `CVH_TRK_W-1:0] rd_issue_trk;
+  wire [                `CVH_LB_W-1:0] rd_issue_buf;
   wire                                 rd_done_valid;
   wire [               `CVH_TRK_W-1:0] rd_done_trk;
+  wire [                `CVH_LB_W-1:0] rd_done_buf;
+  wire [       TRACKERS*`CVH_LB_W-1:0] trk_buf;
+  wire [     LINE_BUFS*`CVH_TRK_W-1:0] buf_trk;
   wire                                 data_sent_valid;
   wire [               `CVH_TRK_W-1:0] data_sent_trk;
   wire                                 msg_sent_valid;
@@ -355,6 +360,7 @@ module cvh_slice #(
   wire                                 lb_wr_poison;
   wire                                 lb_rd_valid;
   wire [                 LB_ROW_W-1:0] lb_rd_row;
+  wire [             `CVH_TRK_W:0]     dsend_rd_row;
   wire                                 lb_rd_data_valid;
   wire [              `CVH_DATA_W-1:0] lb_rd_data;
   wire                                 lb_rd_poison;
@@ -409,6 +415,7 @@ module cvh_slice #(
   wire                                          hop_lb_hold;
   wire                                          cp_rd_valid;
   wire [                          LB_ROW_W-1:0] cp_rd_row;
+  wire [                        `CVH_TRK_W:0]   hop_lb_rd_row;
   wire                                          hop_vic_claim;
   wire                                          hop_vic_alloc_valid;
   wire [                        `CVH_TRK_W-1:0] hop_vic_alloc_trk;
@@ -882,7 +889,7 @@ module cvh_slice #(
       .trk_txn         (trk_txn),
       .trk_gstate      (trk_gstate),
       .lb_rd_valid     (lb_rd_valid),
-      .lb_rd_row       (lb_rd_row),
+      .lb_rd_row       (dsend_rd_row),
       .lb_rd_data_valid(lb_rd_data_valid),
       .lb_rd_data      (lb_rd_data),
       .lb_rd_poison    (lb_rd_poison),
@@ -906,6 +913,10 @@ module cvh_slice #(
       .at_poison       (at_poison)
   );
 
+  // Row of the tracker's line buffer
+  assign lb_rd_row = {trk_buf[dsend_rd_row[`CVH_TRK_W:1]*`CVH_LB_W+:`CVH_LB_W], dsend_rd_row[0]};
+  assign cp_rd_row = {trk_buf[hop_lb_rd_row[`CVH_TRK_W:1]*`CVH_LB_W+:`CVH_LB_W], hop_lb_rd_row[0]};
+
   // ==========================================================================
   // Memory port
   // ==========================================================================
@@ -913,6 +924,7 @@ module cvh_slice #(
   cvh_mem #(
       .MEM_READS(MEM_READS),
       .TRACKERS (TRACKERS),
+      .LINE_BUFS(LINE_BUFS),
       .VICTIMS  (VICTIMS)
   ) u_mem (
       .clk             (clk),
@@ -925,8 +937,14 @@ module cvh_slice #(
       .hold_hit        (hold_hit),
       .rd_issue_valid  (rd_issue_valid),
       .rd_issue_trk    (rd_issue_trk),
+      .rd_issue_buf    (rd_issue_buf),
       .rd_done_valid   (rd_done_valid),
       .rd_done_trk     (rd_done_trk),
+      .rd_done_buf     (rd_done_buf),
+      .rel_valid       (rel_valid),
+      .rel_trk         (rel_trk),
+      .trk_buf         (trk_buf),
+      .buf_trk         (buf_trk),
       .lb_wr_valid     (lb_wr_valid),
       .lb_wr_row       (lb_wr_row),
       .lb_wr_data      (lb_wr_data),
@@ -1068,8 +1086,8 @@ module cvh_slice #(
   // ==========================================================================
 
   cvh_databuf #(
-      .TRACKERS(TRACKERS),
-      .VICTIMS (VICTIMS)
+      .LINE_BUFS(LINE_BUFS),
+      .VICTIMS  (VICTIMS)
   ) u_databuf (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -1224,7 +1242,7 @@ module cvh_slice #(
       .pay_rd_data    (hop_pay_rd_data),
       .lb_hold        (hop_lb_hold),
       .lb_rd_valid    (cp_rd_valid),
-      .lb_rd_row      (cp_rd_row),
+      .lb_rd_row      (hop_lb_rd_row),
       .lb_rd_data     (lb_rd_data),
       .lb_rd_poison   (lb_rd_poison),
       .vic_free_valid (vic_free_valid),
@@ -1311,11 +1329,11 @@ module cvh_slice #(
     reports[`CVH_ERR_SLOT_SF_CORR*`CVH_ERR_REP_W+:4*`CVH_ERR_REP_W] = err_sf_reports;
     reports[`CVH_ERR_SLOT_LB_CORR*`CVH_ERR_REP_W+:`CVH_ERR_REP_W] =
         db_report(err_lb_corr_valid, `CVH_ERR_CLASS_DB_CORR, `CVH_ERR_UNIT_LINE_BUFFER,
-                  {`CVH_HTID_TRK, lb_rd_err_row[LB_ROW_W-1:1]}, lb_rd_err_row[0],
+                  {`CVH_HTID_TRK, buf_trk[lb_rd_err_row[LB_ROW_W-1:1]*`CVH_TRK_W+:`CVH_TRK_W]}, lb_rd_err_row[0],
                   lb_rd_err_word, lb_rd_err_syndrome, {`CVH_LA_W{1'b0}});
     reports[`CVH_ERR_SLOT_LB_UNCORR*`CVH_ERR_REP_W+:`CVH_ERR_REP_W] =
         db_report(err_lb_uncorr_valid, `CVH_ERR_CLASS_DB_UNCORR, `CVH_ERR_UNIT_LINE_BUFFER,
-                  {`CVH_HTID_TRK, lb_rd_err_row[LB_ROW_W-1:1]}, lb_rd_err_row[0],
+                  {`CVH_HTID_TRK, buf_trk[lb_rd_err_row[LB_ROW_W-1:1]*`CVH_TRK_W+:`CVH_TRK_W]}, lb_rd_err_row[0],
                   lb_rd_err_word, lb_rd_err_syndrome, {`CVH_LA_W{1'b0}});
     reports[`CVH_ERR_SLOT_VD_CORR*`CVH_ERR_REP_W+:`CVH_ERR_REP_W] =
         db_report(err_vd_corr_valid, `CVH_ERR_CLASS_DB_CORR, `CVH_ERR_UNIT_VICTIM_DATA,
@@ -1332,15 +1350,15 @@ module cvh_slice #(
                     {`CVH_HTID_TRK, err_timeout_trk});
     reports[`CVH_ERR_SLOT_TIMEOUT*`CVH_ERR_REP_W+REP_SYNDROME_LSB+:8] = {2'b00, err_timeout_wait};
     reports[`CVH_ERR_SLOT_INGRESS*`CVH_ERR_REP_W+:`CVH_ERR_REP_W] =
-        unit_report(err_ingress_proto_valid, `CVH_ERR_CLASS_PROTO, `CVH_ERR_UNIT_INGRESS, 1'b0, 7'd0);
+        unit_report(err_ingress_proto_valid, `CVH_ERR_CLASS_PROTO, `CVH_ERR_UNIT_INGRESS, 1'b0, {`CVH_HTID_W{1'b0}});
     reports[`CVH_ERR_SLOT_INGRESS*`CVH_ERR_REP_W+REP_SYNDROME_LSB+:8] = {4'd0, err_ingress_proto_code};
     reports[`CVH_ERR_SLOT_RSP_SNOOP*`CVH_ERR_REP_W+:`CVH_ERR_REP_W] =
-        unit_report(err_snoop_proto_count != 2'd0, `CVH_ERR_CLASS_PROTO, `CVH_ERR_UNIT_RSP_INTAKE, 1'b0, 7'd0);
+        unit_report(err_snoop_proto_count != 2'd0, `CVH_ERR_CLASS_PROTO, `CVH_ERR_UNIT_RSP_INTAKE, 1'b0, {`CVH_HTID_W{1'b0}});
     reports[`CVH_ERR_SLOT_RSP_SNOOP*`CVH_ERR_REP_W+`CVH_ERR_REP_COUNT_LSB+:`CVH_ERR_REP_COUNT_W] =
         {2'b00, err_snoop_proto_count};
     reports[`CVH_ERR_SLOT_RSP_SNOOP*`CVH_ERR_REP_W+REP_SYNDROME_LSB+:8] = {4'd0, err_snoop_proto_code};
     reports[`CVH_ERR_SLOT_RSP_TRK*`CVH_ERR_REP_W+:`CVH_ERR_REP_W] =
-        unit_report(err_tracker_proto_valid, `CVH_ERR_CLASS_PROTO, `CVH_ERR_UNIT_RSP_INTAKE, 1'b0, 7'd0);
+        unit_report(err_tracker_proto_valid, `CVH_ERR_CLASS_PROTO, `CVH_ERR_UNIT_RSP_INTAKE, 1'b0, {`CVH_HTID_W{1'b0}});
     reports[`CVH_ERR_SLOT_RSP_TRK*`CVH_ERR_REP_W+REP_SYNDROME_LSB+:8] = {4'd0, err_tracker_proto_code};
     reports[`CVH_ERR_SLOT_DAT*`CVH_ERR_REP_W+:`CVH_ERR_REP_W] =
         unit_report(err_victim_proto_count != 2'd0, `CVH_ERR_CLASS_PROTO, `CVH_ERR_UNIT_DAT_INTAKE, 1'b1,

@@ -273,6 +273,7 @@ module cvh_snoop #(
   reg     [`CVH_RSP_OP_W-1:0] slot_opcode;
   reg                         slot_take;
   reg                         slot_to_trk;
+  reg                         slot_to_vic;
   reg                         slot_vic_recall;
   reg                         slot_vic_open;
 
@@ -289,7 +290,8 @@ module cvh_snoop #(
       slot_htid = s_rsp_htid[j*`CVH_HTID_W+:`CVH_HTID_W];
       slot_opcode = s_rsp_opcode[j*`CVH_RSP_OP_W+:`CVH_RSP_OP_W];
       slot_take = rsp_accept && s_rsp_slot_valid[j];
-      slot_to_trk = (slot_htid[`CVH_HTID_W-1] == `CVH_HTID_TRK);
+      slot_to_trk = (slot_htid[`CVH_HTID_KIND] == `CVH_HTID_TRK);
+      slot_to_vic = (slot_htid[`CVH_HTID_KIND] == `CVH_HTID_VIC);
       slot_vic_recall = vic_recalling[slot_htid[VIC_W-1:0]];
       slot_vic_open = (slot_vic_recall && !vic_snp_req[slot_htid[VIC_W-1:0]])
                       || vic_collecting[slot_htid[VIC_W-1:0]];
@@ -310,7 +312,7 @@ module cvh_snoop #(
       // Only SnpResp answers SnpRecall. A SnpRespFwded is still counted, so
       // that the entry finishes. A response to an entry whose SnpRecall has
       // not gone out is dropped here and never reaches the recall counts.
-      if (slot_take && !slot_to_trk) begin
+      if (slot_take && slot_to_vic) begin
         case (slot_opcode)
           `CVH_RSP_SNP_RESP: begin
             vic_rsp_valid_next[j] = slot_vic_open;
@@ -326,6 +328,12 @@ module cvh_snoop #(
           end
           default:           proto_err_next = proto_err_next + 2'd1;
         endcase
+      end
+
+      // No entry of the slice answers to the other htid kinds
+      if (slot_take && !slot_to_trk && !slot_to_vic) begin
+        proto_err_next  = proto_err_next + 2'd1;
+        proto_code_next = 4'd4;
       end
     end
   end

@@ -308,7 +308,8 @@ module cvh_victim #(
 
   // Classify
   wire [`CVH_VIC_W-1:0] in_entry = in_htid_reg[`CVH_VIC_W-1:0];
-  wire in_to_victim = (in_htid_reg[`CVH_HTID_W-1] == `CVH_HTID_VIC);
+  wire in_to_victim = (in_htid_reg[`CVH_HTID_KIND] == `CVH_HTID_VIC);
+  wire in_to_trk = (in_htid_reg[`CVH_HTID_KIND] == `CVH_HTID_TRK);
   wire in_is_write = (in_opcode_reg == `CVH_SDAT_WRITE_DATA);
   wire in_is_snoop = (in_opcode_reg == `CVH_SDAT_SNP_DATA);
   // Data for a victim entry must name the entry's line
@@ -316,7 +317,7 @@ module cvh_victim #(
   wire in_entry_open = occ_reg[in_entry] && !data_done_reg[in_entry] && !kind_recall_reg[in_entry];
   wire in_trk_known = ({1'b0, in_htid_reg[`CVH_TRK_W-1:0]} < TRACKERS);
   wire in_write_ok = in_is_write && in_to_victim && in_entry_open && in_line_ok;
-  wire in_snoop_ok = in_is_snoop && !in_to_victim && in_trk_known;
+  wire in_snoop_ok = in_is_snoop && in_to_trk && in_trk_known;
   wire in_recall_ok = in_is_snoop && in_to_victim && recalling[in_entry] && in_line_ok;
 
   wire in_proto_err = in_valid_reg && !in_write_ok && !in_snoop_ok && !in_recall_ok && !rcv_hit

@@ -206,7 +206,7 @@ module tb_regs #(
   // Each pulse becomes a report in its slot, with the detail the slice gives
   function automatic logic [`CVH_ERR_REP_W-1:0] pulse_report(
       input logic valid, input logic [3:0] class_code, input logic [3:0] unit,
-      input logic htid_valid, input logic [6:0] htid, input logic [`CVH_LA_W-1:0] la);
+      input logic htid_valid, input logic [`CVH_HTID_W-1:0] htid, input logic [`CVH_LA_W-1:0] la);
     return {la, 1'b0, 4'd0, htid_valid, htid, 8'd0, unit, 4'd1, class_code, valid};
   endfunction
 
@@ -235,7 +235,7 @@ module tb_regs #(
             pulse_report(pulse[k][S_VICTIM_WRITE], `CVH_ERR_CLASS_MEM_WR_FAIL, `CVH_ERR_UNIT_MEM_WRITE, 0, 0, 0);
         reports[`CVH_ERR_SLOT_TIMEOUT*`CVH_ERR_REP_W+:`CVH_ERR_REP_W] =
             pulse_report(pulse[k][S_TIMEOUT], `CVH_ERR_CLASS_TIMEOUT, `CVH_ERR_UNIT_TRACKER, 1,
-                         {1'b0, timeout_trk[k]}, 0);
+                         {2'b00, timeout_trk[k]}, 0);
         reports[`CVH_ERR_SLOT_INGRESS*`CVH_ERR_REP_W+:`CVH_ERR_REP_W] =
             pulse_report(pulse[k][S_INGRESS_PROTO], `CVH_ERR_CLASS_PROTO, `CVH_ERR_UNIT_INGRESS, 0, 0, 0);
         reports[`CVH_ERR_SLOT_RSP_SNOOP*`CVH_ERR_REP_W+:`CVH_ERR_REP_W] =
@@ -821,7 +821,7 @@ module tb_regs #(
       wr(rec_addr(s, c, O_REC_INFO), 32'h1);
       pulse_and_settle(s, 1 << i, set, trk);
       expected = 32'h1 | (32'(sources[i].unit) << 2);
-      if (i == S_TIMEOUT) expected |= (32'(trk) << 14) | (32'h1 << 26);
+      if (i == S_TIMEOUT) expected |= (32'(trk) << 14) | (32'h1 << 27);
       expect_rd(rec_addr(s, c, O_REC_INFO), expected, {"REC_INFO of ", sources[i].name});
       expect_rd(rec_addr(s, c, O_REC_ADDR_LO), la[31:0], {"REC_ADDR_LO of ", sources[i].name});
       expect_rd(rec_addr(s, c, O_REC_ADDR_HI), 32'(la[41:32]), {"REC_ADDR_HI of ", sources[i].name
@@ -879,14 +879,14 @@ module tb_regs #(
     join
     idle(1);
     expect_rd(rec_addr(3, C_TIMEOUT, O_REC_INFO),
-              32'h1 | (U_TRACKER << 2) | (32'h22 << 14) | (32'h1 << 26),
+              32'h1 | (U_TRACKER << 2) | (32'h22 << 14) | (32'h1 << 27),
               "REC_INFO after an error during its clear");
   endtask
 
   // A report as a unit builds it
   function automatic logic [`CVH_ERR_REP_W-1:0] full_report(
       input int class_code, input int count, input int unit, input logic [7:0] syndrome,
-      input logic htid_valid, input logic [6:0] htid, input logic [3:0] way, input logic beat,
+      input logic htid_valid, input logic [`CVH_HTID_W-1:0] htid, input logic [3:0] way, input logic beat,
       input logic [41:0] la);
     return {la, beat, way, htid_valid, htid, syndrome, 4'(unit), 4'(count), 4'(class_code), 1'b1};
   endfunction
@@ -894,10 +894,10 @@ module tb_regs #(
   // REC_INFO as the specification lays it out
   function automatic logic [31:0] info_of(input bit overflow, input int unit,
                                           input logic [7:0] syndrome, input logic htid_valid,
-                                          input logic [6:0] htid, input logic [3:0] way,
+                                          input logic [`CVH_HTID_W-1:0] htid, input logic [3:0] way,
                                           input logic beat);
     return 32'h1 | (32'(overflow) << 1) | (32'(unit) << 2) | (32'(syndrome) << 6) |
-           (32'(htid) << 14) | (32'(way) << 21) | (32'(beat) << 25) | (32'(htid_valid) << 26);
+           (32'(htid) << 14) | (32'(way) << 22) | (32'(beat) << 26) | (32'(htid_valid) << 27);
   endfunction
 
   task automatic drive_direct(input int slice, input logic [`CVH_ERR_REP_W-1:0] slot_reports[`CVH_ERR_SLOTS]);
@@ -953,7 +953,7 @@ module tb_regs #(
     for (int c = 0; c < CLASSES; c++) begin
       int s = c % SLICES;
       int slot = class_slot(c, $urandom_range(0, 3));
-      logic [6:0] htid = 7'($urandom);
+      logic [`CVH_HTID_W-1:0] htid = 8'($urandom);
       logic [3:0] way = 4'($urandom_range(0, 11));
       logic beat = 1'($urandom);
       la_a  = {10'($urandom), 32'($urandom)};
@@ -974,10 +974,10 @@ module tb_regs #(
     syn_a = 8'h3C;
     syn_b = 8'hC3;
     foreach (slots[d]) slots[d] = '0;
-    slots[`CVH_ERR_SLOT_VD_UNCORR] = full_report(C_DB_UNCORR, 1, U_VICTIM_DATA, syn_b, 1'b1, 7'h45, 4'd3, 1'b1, la_b);
-    slots[`CVH_ERR_SLOT_LB_UNCORR] = full_report(C_DB_UNCORR, 1, U_LINE_BUFFER, syn_a, 1'b1, 7'h12, 4'd1, 1'b0, la_a);
+    slots[`CVH_ERR_SLOT_VD_UNCORR] = full_report(C_DB_UNCORR, 1, U_VICTIM_DATA, syn_b, 1'b1, 8'h45, 4'd3, 1'b1, la_b);
+    slots[`CVH_ERR_SLOT_LB_UNCORR] = full_report(C_DB_UNCORR, 1, U_LINE_BUFFER, syn_a, 1'b1, 8'h12, 4'd1, 1'b0, la_a);
     drive_direct(5, slots);
-    expect_rd(rec_addr(5, C_DB_UNCORR, O_REC_INFO), info_of(1, U_LINE_BUFFER, syn_a, 1'b1, 7'h12, 4'd1, 1'b0),
+    expect_rd(rec_addr(5, C_DB_UNCORR, O_REC_INFO), info_of(1, U_LINE_BUFFER, syn_a, 1'b1, 8'h12, 4'd1, 1'b0),
               "REC_INFO of two uncorrectable rows in one cycle");
     expect_rd(rec_addr(5, C_DB_UNCORR, O_REC_ADDR_LO), la_a[31:0], "REC_ADDR_LO of the lower slot");
     expect_rd(rec_addr(5, C_DB_UNCORR, O_COUNT), 32'd2, "COUNT of two rows in one cycle");
@@ -986,10 +986,10 @@ module tb_regs #(
     wr(rec_addr(6, C_PROTO, O_REC_INFO), 32'h1);
     wr(rec_addr(6, C_PROTO, O_COUNT), 32'h0);
     foreach (slots[d]) slots[d] = '0;
-    slots[`CVH_ERR_SLOT_RSP_SNOOP] = full_report(C_PROTO, 2, U_RSP_INTAKE, 8'd3, 1'b0, 7'd0, 4'd0, 1'b0, 42'd0);
-    slots[`CVH_ERR_SLOT_DAT] = full_report(C_PROTO, 3, U_DAT_INTAKE, 8'd6, 1'b1, 7'h41, 4'd0, 1'b0, 42'd0);
+    slots[`CVH_ERR_SLOT_RSP_SNOOP] = full_report(C_PROTO, 2, U_RSP_INTAKE, 8'd3, 1'b0, 8'd0, 4'd0, 1'b0, 42'd0);
+    slots[`CVH_ERR_SLOT_DAT] = full_report(C_PROTO, 3, U_DAT_INTAKE, 8'd6, 1'b1, 8'h41, 4'd0, 1'b0, 42'd0);
     drive_direct(6, slots);
-    expect_rd(rec_addr(6, C_PROTO, O_REC_INFO), info_of(1, U_RSP_INTAKE, 8'd3, 1'b0, 7'd0, 4'd0, 1'b0),
+    expect_rd(rec_addr(6, C_PROTO, O_REC_INFO), info_of(1, U_RSP_INTAKE, 8'd3, 1'b0, 8'd0, 4'd0, 1'b0),
               "REC_INFO of protocol errors from two units");
     expect_rd(rec_addr(6, C_PROTO, O_COUNT), 32'd5, "COUNT of protocol errors from two units");
 
@@ -1008,7 +1008,7 @@ module tb_regs #(
         wr(rec_addr(s, c, O_COUNT), 32'h0);
       end
     end
-    foreach (slots[d]) slots[d] = full_report(slot_class(d), 1 + d % 4, d % 10, 8'(d), 1'b1, 7'(d), 4'(d % 12), 1'(d), 42'(d) << 20);
+    foreach (slots[d]) slots[d] = full_report(slot_class(d), 1 + d % 4, d % 10, 8'(d), 1'b1, 8'(d), 4'(d % 12), 1'(d), 42'(d) << 20);
     drive_direct(3, slots);
     for (int c = 0; c < CLASSES; c++) begin
       int first = -1;

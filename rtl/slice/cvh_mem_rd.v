@@ -1,0 +1,457 @@
+// ============================================================================
+// cvh_mem_rd.v
+// Memory reads into the line buffer pool
+// ============================================================================
+`include "cvh_defs.vh"
+`include "cvh_regs.vh"
+
+module cvh_mem_rd #(
+    parameter MEM_READS = 48,
+    parameter TRACKERS  = 64,
+    parameter LINE_BUFS = 64
+) (
+    input  wire                              clk,
+    input  wire                              rst_n,
+    input  wire                              init_done,
+    input  wire [`CVH_MEM_RETRY_COUNT_W-1:0] ctrl_mem_retry,
+
+    // Read requests from the trackers
+    input  wire [              TRACKERS-1:0] trk_rd_req,
+    input  wire [    TRACKERS*`CVH_LA_W-1:0] trk_la,
+    output wire                              rd_issue_valid,
+    output wire [            `CVH_TRK_W-1:0] rd_issue_trk,
+    output wire [             `CVH_LB_W-1:0] rd_issue_buf,
+    output wire                              rd_done_valid,
+    output wire [            `CVH_TRK_W-1:0] rd_done_trk,
+    output wire [             `CVH_LB_W-1:0] rd_done_buf,
+
+    // Buffer of each tracker, owner of each buffer
+    input  wire                              rel_valid,
+    input  wire [            `CVH_TRK_W-1:0] rel_trk,
+    output wire [   TRACKERS*`CVH_LB_W-1:0]  trk_buf,
+    output wire [  LINE_BUFS*`CVH_TRK_W-1:0] buf_trk,
+
+    // Victim hold query and failed-line table
+    output wire [             `CVH_LA_W-1:0] hold_la,
+    input  wire                              hold_hit,
+    input  wire                              flt_look_hit,
+    input  wire                              poison_all,
+
+    // Line buffer write
+    output wire                              lb_wr_valid,
+    output wire [             `CVH_LB_W:0]   lb_wr_row,
+    output wire [           `CVH_DATA_W-1:0] lb_wr_data,
+    output wire                              lb_wr_poison,
+
+    // Error report
+    output wire [        `CVH_ERR_REP_W-1:0] rd_err_report,
+
+    // AXI4 read address
+    output wire                              m_axi_arvalid,
+    input  wire                              m_axi_arready,
+    output wire [         `CVH_AXI_ID_W-1:0] m_axi_arid,
+    output wire [             `CVH_PA_W-1:0] m_axi_araddr,
+    output wire [                       7:0] m_axi_arlen,
+    output wire [                       2:0] m_axi_arsize,
+    output wire [                       1:0] m_axi_arburst,
+
+    // AXI4 read data
+    input  wire                              m_axi_rvalid,
+    output wire                              m_axi_rready,
+    input  wire [         `CVH_AXI_ID_W-1:0] m_axi_rid,
+    input  wire [           `CVH_DATA_W-1:0] m_axi_rdata,
+    input  wire [                       1:0] m_axi_rresp,
+    input  wire                              m_axi_rlast
+);
+
+  localparam READS_W = $clog2(MEM_READS + 1);
+  localparam TRK_W = `CVH_TRK_W;
+  localparam LB_W = `CVH_LB_W;
+  localparam LA_W = `CVH_LA_W;
+  localparam RETRY_W = `CVH_MEM_RETRY_COUNT_W;
+  // Attempts reach MEM_RETRY + 1, one more than the retry count can hold
+  localparam ATT_W = RETRY_W + 1;
+  localparam [ATT_W-1:0] ATT_ONE = {{(ATT_W - 1) {1'b0}}, 1'b1};
+  localparam [TRACKERS-1:0] TRK_ONE = {{(TRACKERS - 1) {1'b0}}, 1'b1};
+  localparam [LINE_BUFS-1:0] LB_ONE = {{(LINE_BUFS - 1) {1'b0}}, 1'b1};
+
+  // Report image above the valid bit {la, beat, way, htid_valid, htid, syndrome, unit, count, class}
+  function automatic [`CVH_ERR_REP_W-1:1] report;
+    input [`CVH_ERR_CLASS_W-1:0] class_code;
+    input [`CVH_HTID_W-1:0] htid;
+    input [ATT_W-1:0] attempts;
+    input [1:0] resp;
+    input [LA_W-1:0] la;
+    begin
+      report = {
+        la,
+        1'b0,
+        4'd0,
+        1'b1,
+        htid,
+        attempts[ATT_W-1] ? 4'hF : attempts[3:0],
+        2'b00,
+        resp,
+        `CVH_ERR_UNIT_MEM_READ,
+        4'd1,
+        class_code
+      };
+    end
+  endfunction
+
+  // ==========================================================================
+  // Line buffer table
+  // ==========================================================================
+  reg  [LINE_BUFS-1:0] lb_valid_reg;
+  reg  [LINE_BUFS-1:0] lb_again_reg;
+  reg  [LINE_BUFS-1:0] lb_flt_reg;
+  reg  [     LA_W-1:0] lb_la_reg   [0:LINE_BUFS-1];
+  reg  [    TRK_W-1:0] lb_trk_reg  [0:LINE_BUFS-1];
+  reg  [    ATT_W-1:0] lb_att_reg  [0:LINE_BUFS-1];
+  reg  [          1:0] lb_resp0_reg[0:LINE_BUFS-1];
+  reg  [ TRACKERS-1:0] trk_has_buf_reg;
+  reg  [     LB_W-1:0] trk_buf_reg [0:TRACKERS-1];
+
+  // Lowest free buffer
+  reg  [     LB_W-1:0] lb_free_idx;
+  reg                  lb_free_any;
+
+  always @* begin : p_lb_free
+    integer b;
+    lb_free_idx = {LB_W{1'b0}};
+    lb_free_any = 1'b0;
+    for (b = LINE_BUFS - 1; b >= 0; b = b - 1) begin
+      if (!lb_valid_reg[b]) begin
+        lb_free_idx = b[LB_W-1:0];
+        lb_free_any = 1'b1;
+      end
+    end
+  end
+
+  genvar g;
+  generate
+    for (g = 0; g < TRACKERS; g = g + 1) begin : g_trk_buf
+      assign trk_buf[g*LB_W+:LB_W] = trk_buf_reg[g];
+    end
+    for (g = 0; g < LINE_BUFS; g = g + 1) begin : g_buf_trk
+      assign buf_trk[g*TRK_W+:TRK_W] = lb_trk_reg[g];
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Pick
+  // ==========================================================================
+
+  // A retry goes ahead of new reads and keeps its buffer and its pool place
+  reg  [ TRACKERS-1:0] rd_busy_reg;
+  wire [ TRACKERS-1:0] new_grant;
+  wire [    TRK_W-1:0] new_grant_idx;
+  wire                 new_grant_valid;
+  wire [LINE_BUFS-1:0] again_grant;
+  wire [     LB_W-1:0] again_grant_idx;
+  wire                 again_grant_valid;
+  wire                 chk_free;
+  wire                 pick_again = again_grant_valid && chk_free;
+  wire                 pick_new = new_grant_valid && chk_free && !again_grant_valid;
+  reg  [     LA_W-1:0] new_grant_la;
+
+  cvh_rr_arb #(
+      .N(TRACKERS)
+  ) u_new_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (trk_rd_req & ~rd_busy_reg),
+      .advance    (pick_new),
+      .grant_valid(new_grant_valid),
+      .grant      (new_grant),
+      .grant_idx  (new_grant_idx)
+  );
+
+  cvh_rr_arb #(
+      .N(LINE_BUFS)
+  ) u_again_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (lb_again_reg),
+      .advance    (pick_again),
+      .grant_valid(again_grant_valid),
+      .grant      (again_grant),
+      .grant_idx  (again_grant_idx)
+  );
+
+  always @* begin : p_new_grant_la
+    integer t;
+    new_grant_la = {LA_W{1'b0}};
+    for (t = 0; t < TRACKERS; t = t + 1) begin
+      new_grant_la = new_grant_la | ({LA_W{new_grant[t]}} & trk_la[t*LA_W+:LA_W]);
+    end
+  end
+
+  // ==========================================================================
+  // Hold and pool check
+  // ==========================================================================
+  reg                      chk_valid_reg;
+  reg                      chk_again_reg;
+  reg  [        TRK_W-1:0] chk_trk_reg;
+  reg  [         LB_W-1:0] chk_buf_reg;
+  reg  [         LA_W-1:0] chk_la_reg;
+  reg  [      READS_W-1:0] reads_reg;
+  reg                      arvalid_reg;
+  reg                      ar_again_reg;
+  reg  [`CVH_AXI_ID_W-1:0] arid_reg;
+  reg  [    `CVH_PA_W-1:0] araddr_reg;
+
+  // A retry has passed the hold check before
+  wire                     ar_free = !arvalid_reg || m_axi_arready;
+  wire                     pool_free = (reads_reg < MEM_READS[READS_W-1:0]) && lb_free_any;
+  wire                     chk_drop = chk_valid_reg && !chk_again_reg && hold_hit;
+  wire                     chk_issue = chk_valid_reg && ar_free &&
+                                       (chk_again_reg || (!hold_hit && pool_free));
+  wire                     chk_new = chk_issue && !chk_again_reg;
+  wire [         LB_W-1:0] chk_buf = chk_again_reg ? chk_buf_reg : lb_free_idx;
+
+  assign chk_free = !chk_valid_reg || chk_drop || chk_issue;
+  assign hold_la  = chk_la_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      chk_valid_reg <= 1'b0;
+    end else if (chk_free) begin
+      chk_valid_reg <= pick_again || pick_new;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pick_again) begin
+      chk_again_reg <= 1'b1;
+      chk_buf_reg   <= again_grant_idx;
+      chk_la_reg    <= lb_la_reg[again_grant_idx];
+    end else if (pick_new) begin
+      chk_again_reg <= 1'b0;
+      chk_trk_reg   <= new_grant_idx;
+      chk_la_reg    <= new_grant_la;
+    end
+  end
+
+  // ==========================================================================
+  // AR register
+  // ==========================================================================
+  reg             rd_issue_valid_reg;
+  reg [LB_W-1:0]  rd_issue_buf_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      arvalid_reg <= 1'b0;
+    end else if (ar_free) begin
+      arvalid_reg <= chk_issue;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (chk_issue) begin
+      ar_again_reg <= chk_again_reg;
+      arid_reg     <= {`CVH_AXI_ID_RD, chk_buf};
+      araddr_reg   <= {chk_la_reg, {`CVH_LINE_OFS_W{1'b0}}};
+    end
+  end
+
+  // The tracker hears of the first AR only
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_issue_valid_reg <= 1'b0;
+    end else begin
+      rd_issue_valid_reg <= arvalid_reg && m_axi_arready && !ar_again_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    rd_issue_buf_reg <= arid_reg[LB_W-1:0];
+  end
+
+  assign m_axi_arvalid  = arvalid_reg;
+  assign m_axi_arid     = arid_reg;
+  assign m_axi_araddr   = araddr_reg;
+  assign m_axi_arlen    = `CVH_AXI_LINE_LEN;
+  assign m_axi_arsize   = `CVH_AXI_LINE_SIZE;
+  assign m_axi_arburst  = `CVH_AXI_BURST_INCR;
+  assign rd_issue_valid = rd_issue_valid_reg;
+  assign rd_issue_buf   = rd_issue_buf_reg;
+  assign rd_issue_trk   = lb_trk_reg[rd_issue_buf_reg];
+
+  // ==========================================================================
+  // Buffer fields at issue
+  // ==========================================================================
+  always @(posedge clk) begin : b_lb_issue
+    integer b;
+    for (b = 0; b < LINE_BUFS; b = b + 1) begin
+      if (chk_issue && (chk_buf == b[LB_W-1:0])) begin
+        lb_att_reg[b] <= chk_again_reg ? lb_att_reg[b] + ATT_ONE : ATT_ONE;
+        lb_flt_reg[b] <= flt_look_hit;
+        if (!chk_again_reg) begin
+          lb_la_reg[b]  <= chk_la_reg;
+          lb_trk_reg[b] <= chk_trk_reg;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin : b_trk_issue
+    integer t;
+    for (t = 0; t < TRACKERS; t = t + 1) begin
+      if (chk_new && (chk_trk_reg == t[TRK_W-1:0])) begin
+        trk_buf_reg[t] <= lb_free_idx;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // R beats into the line buffer
+  // ==========================================================================
+  reg                    rready_reg;
+  reg                    lb_wr_valid_reg;
+  reg  [       LB_W:0]   lb_wr_row_reg;
+  reg  [`CVH_DATA_W-1:0] lb_wr_data_reg;
+  reg                    lb_wr_poison_reg;
+  reg  [            1:0] lb_wr_resp_reg;
+  reg                    rd_done_valid_reg;
+  reg  [     LB_W-1:0]   rd_done_buf_reg;
+
+  wire                   r_to_buf = (m_axi_rid[LB_W] == `CVH_AXI_ID_RD);
+  wire                   r_take = m_axi_rvalid && rready_reg && r_to_buf;
+
+  // An error beat, a line in the failed-line table and the slice poison flag
+  // all poison the beat. A beat of an attempt that is retried is overwritten.
+  wire                   r_poison = m_axi_rresp[1] || lb_flt_reg[m_axi_rid[LB_W-1:0]] || poison_all;
+
+  // Outcome of an attempt at its last beat
+  wire [     LB_W-1:0]   r1_buf = lb_wr_row_reg[LB_W:1];
+  wire                   r1_last = lb_wr_valid_reg && lb_wr_row_reg[0];
+  wire [            1:0] r1_resp0 = lb_resp0_reg[r1_buf];
+  wire [      ATT_W-1:0] r1_att = lb_att_reg[r1_buf];
+  wire                   r1_err = r1_resp0[1] || lb_wr_resp_reg[1];
+  wire                   r1_dec = (r1_resp0 == `CVH_AXI_RESP_DECERR) ||
+                                  (lb_wr_resp_reg == `CVH_AXI_RESP_DECERR);
+  wire                   r1_retry = r1_err && !r1_dec &&
+                                    (r1_att <= {1'b0, ctrl_mem_retry});
+  wire                   r1_report = r1_err ? !r1_retry : (r1_att != ATT_ONE);
+  wire [            1:0] r1_worst = r1_dec ? `CVH_AXI_RESP_DECERR :
+                                    r1_err ? `CVH_AXI_RESP_SLVERR : `CVH_AXI_RESP_OKAY;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rready_reg        <= 1'b0;
+      lb_wr_valid_reg   <= 1'b0;
+      rd_done_valid_reg <= 1'b0;
+    end else begin
+      rready_reg        <= init_done;
+      lb_wr_valid_reg   <= r_take;
+      rd_done_valid_reg <= r1_last && !r1_retry;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (r_take) begin
+      lb_wr_row_reg    <= {m_axi_rid[LB_W-1:0], m_axi_rlast};
+      lb_wr_data_reg   <= m_axi_rdata;
+      lb_wr_poison_reg <= r_poison;
+      lb_wr_resp_reg   <= m_axi_rresp;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (lb_wr_valid_reg && !lb_wr_row_reg[0]) begin
+      lb_resp0_reg[r1_buf] <= lb_wr_resp_reg;
+    end
+  end
+
+  // Done is reported only once the second row is in the RAM
+  always @(posedge clk) begin
+    rd_done_buf_reg <= r1_buf;
+  end
+
+  assign m_axi_rready  = rready_reg;
+  assign lb_wr_valid   = lb_wr_valid_reg;
+  assign lb_wr_row     = lb_wr_row_reg;
+  assign lb_wr_data    = lb_wr_data_reg;
+  assign lb_wr_poison  = lb_wr_poison_reg;
+  assign rd_done_valid = rd_done_valid_reg;
+  assign rd_done_buf   = rd_done_buf_reg;
+  assign rd_done_trk   = lb_trk_reg[rd_done_buf_reg];
+
+  // ==========================================================================
+  // Read error report
+  // ==========================================================================
+  reg                        rd_rep_valid_reg;
+  reg  [         LB_W-1:0]   rd_rep_buf_reg;
+  reg                        rd_rep_fail_reg;
+  reg  [        ATT_W-1:0]   rd_rep_att_reg;
+  reg  [              1:0]   rd_rep_resp_reg;
+  reg                        rd_report_valid_reg;
+  reg  [`CVH_ERR_REP_W-1:1]  rd_report_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_rep_valid_reg    <= 1'b0;
+      rd_report_valid_reg <= 1'b0;
+    end else begin
+      rd_rep_valid_reg    <= r1_last && r1_report;
+      rd_report_valid_reg <= rd_rep_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    rd_rep_buf_reg  <= r1_buf;
+    rd_rep_fail_reg <= r1_err;
+    rd_rep_att_reg  <= r1_att;
+    rd_rep_resp_reg <= r1_worst;
+  end
+
+  always @(posedge clk) begin
+    rd_report_reg <= report(
+        rd_rep_fail_reg ? `CVH_ERR_CLASS_MEM_RD_FAIL : `CVH_ERR_CLASS_MEM_RECOVERED,
+        {`CVH_HTID_TRK, lb_trk_reg[rd_rep_buf_reg]},
+        rd_rep_att_reg,
+        rd_rep_resp_reg,
+        lb_la_reg[rd_rep_buf_reg]
+    );
+  end
+
+  assign rd_err_report = {rd_report_reg, rd_report_valid_reg};
+
+  // ==========================================================================
+  // Bookkeeping
+  // ==========================================================================
+  wire [ TRACKERS-1:0] pick_mask = {TRACKERS{pick_new}} & new_grant;
+  wire [ TRACKERS-1:0] drop_mask = {TRACKERS{chk_drop}} & (TRK_ONE << chk_trk_reg);
+  wire [ TRACKERS-1:0] issue_mask = {TRACKERS{rd_issue_valid_reg}} & (TRK_ONE << rd_issue_trk);
+  wire [ TRACKERS-1:0] new_mask = {TRACKERS{chk_new}} & (TRK_ONE << chk_trk_reg);
+  wire [ TRACKERS-1:0] rel_mask = {TRACKERS{rel_valid}} & (TRK_ONE << rel_trk);
+  wire [LINE_BUFS-1:0] again_pick_mask = {LINE_BUFS{pick_again}} & again_grant;
+  wire [LINE_BUFS-1:0] again_mask = {LINE_BUFS{r1_last && r1_retry}} & (LB_ONE << r1_buf);
+  wire [LINE_BUFS-1:0] alloc_mask = {LINE_BUFS{chk_new}} & (LB_ONE << lb_free_idx);
+  wire                 rel_frees = rel_valid && trk_has_buf_reg[rel_trk];
+  wire [LINE_BUFS-1:0] free_mask = {LINE_BUFS{rel_frees}} & (LB_ONE << trk_buf_reg[rel_trk]);
+  wire                 read_ends = rd_done_valid_reg;
+
+  // The tracker keeps its request up until it hears of the issue
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_busy_reg     <= {TRACKERS{1'b0}};
+      trk_has_buf_reg <= {TRACKERS{1'b0}};
+      lb_valid_reg    <= {LINE_BUFS{1'b0}};
+      lb_again_reg    <= {LINE_BUFS{1'b0}};
+      reads_reg       <= {READS_W{1'b0}};
+    end else begin
+      rd_busy_reg     <= (rd_busy_reg | pick_mask) & ~drop_mask & ~issue_mask;
+      trk_has_buf_reg <= (trk_has_buf_reg & ~rel_mask) | new_mask;
+      lb_valid_reg    <= (lb_valid_reg & ~free_mask) | alloc_mask;
+      lb_again_reg    <= (lb_again_reg & ~again_pick_mask) | again_mask;
+      if (chk_new && !read_ends) begin
+        reads_reg <= reads_reg + 1'b1;
+      end else if (read_ends && !chk_new) begin
+        reads_reg <= reads_reg - 1'b1;
+      end
+    end
+  end
+
+endmodule
