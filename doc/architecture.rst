@@ -26,14 +26,17 @@ Module             Job
 ``cvh_ingress``    input buffers per class, credits, hash check, tracker
                    pick, RetryAck and PCrdGrant with reservations
 ``cvh_tracker``    64 entries, hazard CAM and per-line chain, flow flags,
-                   busy-way query, release, CompAck table, timeouts
+                   busy-way query, release, CompAck table, hand-off to the
+                   line buffer, timeouts
 ``cvh_sf``         snoop-filter pipeline P0 to P4, banks, shared write queue,
                    initialization, scrubber, injection
 ``cvh_snoop``      ``m_snp`` sender, ``s_rsp`` decode
 ``cvh_egress``     ``m_rsp`` arbiter and output register with the fast Grant
-``cvh_dsend``      CompData from the line buffer to ``m_dat``
-``cvh_mem``        AXI4 master: reads by tracker, writes from victim entries,
-                   retries and the failed-line table (``cvh_mem_flt``)
+``cvh_dsend``      CompData from the line buffers to ``m_dat``
+``cvh_mem``        AXI4 master: the read unit with the line buffer table
+                   (``cvh_mem_rd``), the write unit for the victim entries
+                   (``cvh_mem_wr``), retries and the failed-line table
+                   (``cvh_mem_flt``)
 ``cvh_victim``     victim entries, WriteData intake, write ordering and holds
 ``cvh_databuf``    line buffer and victim data RAMs with SECDED and poison
 ``cvh_homeop``     far atomics (``cvh_atomic``) and I/O line operations at
@@ -64,12 +67,13 @@ Edge   Registered at the end of the stage
 =====  =================================================================
 
 Data for an early-granted request reaches ``m_dat`` as follows. The last R
-beat is registered and written to the line buffer, and ``rd_done`` follows
-two cycles after the beat. The tracker raises ``trk_data_req`` on the next
-edge, the CompData sender reads the RAM in that cycle, and the decoded first
-beat is in the ``m_dat`` output register 6 cycles after the last R beat. The
-top-level test ``latency`` measures 8 cycles for the Grant and 6 for the data
-in an idle slice.
+beat is registered and written to the line buffer, and the read completes
+two cycles after the beat. The line buffer, to which the tracker has handed
+the transaction while the read was outstanding, sets its done bit on the
+next edge and asks the CompData sender, which reads the RAM in that cycle.
+The decoded first beat is in the ``m_dat`` output register 6 cycles after
+the last R beat. The top-level test ``latency`` measures 8 cycles for the
+Grant and 6 for the data in an idle slice.
 
 Synthesis
 ---------
@@ -248,13 +252,11 @@ Signal                  Width     Meaning
 ``trk_la``              64 x 42   line address
 ``trk_src``             64 x 5    requester
 ``trk_txn``             64 x 8    requester's transaction ID
-``trk_gstate``          64 x 2    granted state of home CompData
 ``trk_dirty``           64        CompUpgrade dirty
 ``trk_snp_req``         64        a snoop is waiting to be sent
 ``trk_snp_op``          64 x 3    its opcode
 ``trk_snp_targets``     64 x 32   its targets
 ``trk_rd_req``          64        a memory read is waiting to be issued
-``trk_data_req``        64        line buffer full, CompData to send
 ``trk_msg_req``         64        an ``m_rsp`` message is waiting
 ``trk_msg_op``          64 x 3    its opcode (Grant, CompUpgrade, Comp,
                                   WriteDataGo)
@@ -275,15 +277,16 @@ Signal                           Width  Meaning
 ``drsp_valid`` / ``_trk``        1 / 6  SnpRespData for a tracker
 ``rd_issue_valid`` / ``_trk``    1 / 6  AR accepted
 ``rd_done_valid`` / ``_trk``     1 / 6  both beats written to the line buffer
-``data_sent_valid`` / ``_trk``   1 / 6  second CompData beat accepted
+                                        of a tracker that has not handed off
 ``msg_sent_valid`` / ``_trk``    1 / 6  tracker ``m_rsp`` message accepted
 ``fg_sent_valid`` / ``_trk``     1 / 6  fast Grant accepted on ``m_rsp``
 ``wdata_done_valid`` / ``_trk``  1 / 6  WriteData complete in the victim entry
 ===============================  =====  ======================================
 
-The tracker raises ``trk_data_req`` only once the Grant of the entry, fast or
-not, has been accepted, so CompData never overtakes its Grant. It releases
-at most one entry per cycle. The hazard compare of a new request ignores the
+The tracker hands an entry off to its line buffer only once the Grant of
+the entry, fast or not, has been accepted, and the buffer sends CompData only
+after the hand-off, so CompData never overtakes its Grant. The tracker
+releases at most one entry per cycle. The hazard compare of a new request ignores the
 entry that releases in the same cycle, and a wait for a way starts only
 while another live entry still holds a way of the set, so no wakeup is lost.
 
@@ -303,8 +306,8 @@ same line has completed its write, retries included (``wr_done`` without
 Data buffer
 -----------
 
-The line buffer holds rows ``2t`` and ``2t+1`` for tracker *t*, the victim
-data rows ``2v`` and ``2v+1`` for entry *v*. A row is 289 bits: four 64-bit
+The line buffer RAM holds rows ``2b`` and ``2b+1`` for line buffer *b*, the
+victim data RAM rows ``2v`` and ``2v+1`` for entry *v*. A row is 289 bits: four 64-bit
 words, four 8-bit check fields and one poison bit. Each check field is a
 SECDED code over its word and the poison bit, so an upset of the poison bit
 is corrected like any other. Reads return data two cycles after the
@@ -338,13 +341,13 @@ Tracker
 
 A tracker entry lives from allocation to release. Allocation writes the
 request fields and runs the hazard compare against the youngest live entry
-of the line (the tail bit) and against the CompAck table. An entry with no
-hazard is offered to P0 in the next cycle. An entry with a hazard waits for
-its predecessor, for a CompAck table entry, for a recalling victim entry or
-for a way, and each wait ends in a replay through the round-robin ``rep``
-candidate. The flow flags in ``cvh_tracker_flow`` track snoops, responses,
-the memory read, CompData, ``m_rsp`` messages and CompAck, and one entry
-per cycle is released.
+of the line (the tail bit), against the CompAck table and against the
+detached line buffers. An entry with no hazard is offered to P0 in the next
+cycle. An entry with a hazard waits for its predecessor, for a CompAck table
+entry, for a line buffer, for a recalling victim entry or for a way, and
+each wait ends in a replay through the round-robin ``rep`` candidate. The
+flow flags in ``cvh_tracker_flow`` track snoops, responses, the memory read,
+``m_rsp`` messages and CompAck, and one entry per cycle is released.
 
 CompAck table
 -------------
@@ -364,8 +367,8 @@ for its own CompAck.
 * The table entry keeps its way in the busy-way query and in the set-held
   check of a wait for a way. Waiters on the set wake when it frees.
 * ``trk_acking`` marks the trackers with a table entry. For these trackers
-  the tracker holds back ``trk_snp_req``, ``trk_data_req`` and
-  ``trk_msg_req``, and the egress refuses a fast Grant, which then goes out
+  the tracker holds back ``trk_snp_req`` and ``trk_msg_req``, and the egress
+  refuses a fast Grant, which then goes out
   through the message path. A new transaction of the tracker may be looked
   up and read memory, but names its htid on no port before the previous
   CompAck has arrived. A CompAck that names a tracker with a table entry
@@ -374,6 +377,73 @@ for its own CompAck.
 A lost CompAck no longer times out its own transaction once it is in the
 table. It is reported as a timeout of the next transaction of that tracker
 that has to send, or of the next request to its line.
+
+Line buffer table
+-----------------
+
+The slice has 64 line buffers (parameter ``LINE_BUFS``, default
+``TRACKERS``), a pool kept by the read unit ``cvh_mem_rd`` apart from the
+trackers. The read unit takes the lowest free buffer in the check stage,
+when it commits a tracker's read to the AR register, so a read dropped by the
+hold check takes none. ARID is the buffer with bit 6 clear. At most
+``MEM_READS`` (48) reads are outstanding, counted from the first AR to the
+completion of the last attempt, however long the buffers stay taken. The
+fields of a buffer are given in the following table.
+
+=================  ==========  ================================================
+Field              Written     Meaning
+=================  ==========  ================================================
+valid              check       buffer taken
+line, tracker      check       line read and the tracker that reads it
+attempts, beat 0   check, R    retry state (section `Read retries`_)
+again              R           a retry is waiting
+detached           hand-off    holds the transaction of a freed tracker
+src, txn, state    hand-off    CompData header
+need-ack           hand-off    the CompData asks for CompAck
+hold, set, way     hand-off    the snoop-filter way held by the transaction
+done               R           both beats of the final attempt are in
+sent, acked        CompData,   second CompData beat accepted, CompAck taken
+                   CompAck
+=================  ==========  ================================================
+
+A tracker whose read has been issued hands the transaction to its buffer
+once its Grant, fast or by message, has been accepted, every snoop response
+is in and no message is left to send (``handoff`` of
+``cvh_tracker_flow``). The hand-off is a release. In the grant cycle of the
+release arbiter the tracker writes the fields of the hand-off into the
+buffer, and the tracker frees in the next cycle. From then on the buffer
+acts for the transaction as follows.
+
+* It asks the CompData sender to send once it is detached and done, and the
+  CompData names htid ``{2'b10, b}``. The completion of its read no longer
+  reaches the tracker, which may already serve another request.
+* It frees after its CompData when no CompAck is needed, and otherwise on
+  the CompAck quoting its htid. One buffer frees per cycle, the lowest.
+* It keeps the line. An allocation to the line waits on the buffer, and a
+  successor chained behind the tracker is passed on to the buffer. The wait
+  is a level on the detached bit, so a wait that starts after the free ends
+  at once.
+* It keeps its way in the busy-way query and in the set-held check of a wait
+  for a way. A freed-way pulse wakes the waiters on the set in the cycle the
+  buffer leaves the set-held compare, as for the CompAck table.
+* Set recovery waits for it as for a CompAck table entry. Its detached bits
+  and lines are appended to those of the CompAck table at ``cvh_recover``.
+* A second timer watches it from the hand-off (section `Tracker timeouts`_).
+
+Reads of far atomics and I/O line operations stay with their tracker, which
+never hands off. The sequencer reads the rows of the tracker's buffer, and
+the buffer frees when the tracker releases. A transaction ends in its buffer
+rather than moving into the CompAck table, because the buffer already holds
+the line and the way and is the entry that the CompAck names, and because the
+16-entry table would not hold the misses of a loaded slice.
+
+``rtl/chk/cvh_mem_rd_chk.sv`` checks that AR is stable until accepted and
+names a taken buffer, that at most ``MEM_READS`` ARs are outstanding, that a
+buffer is never taken twice or completed twice, that a hand-off names a
+buffer its tracker owns, that CompData of a buffer is sent once and only
+after its hand-off, that a CompAck is taken only by a buffer that expects
+one, that a buffer frees only when its transaction has ended and that no two
+detached buffers hold one line.
 
 Tracker life by phase
 ---------------------
@@ -1053,9 +1123,9 @@ Memory errors
 Read retries
 ------------
 
-``cvh_mem`` keeps three fields per tracker for the read in flight: the
-attempts made (5 bits), the response of beat 0 and whether the line was in
-the failed-line table when the AR left. Both beats of every attempt are
+``cvh_mem_rd`` keeps three fields per line buffer for the read in flight:
+the attempts made (5 bits), the response of beat 0 and whether the line was
+in the failed-line table when the AR left. Both beats of every attempt are
 written to the line buffer, with poison set for an error response, a table
 hit or the slice poison flag. The outcome is decided in the cycle after the
 last beat, when the line buffer write of that beat takes place, from the
@@ -1066,21 +1136,22 @@ table.
 Last attempt                                    Action
 ==============================================  ==========================================
 both beats OKAY                                 ``rd_done``; MEM_RECOVERED if attempts > 1
-SLVERR, no DECERR, attempts <= ``MEM_RETRY``    no ``rd_done``, the tracker's retry flag is set
+SLVERR, no DECERR, attempts <= ``MEM_RETRY``    no ``rd_done``, the buffer's retry flag is set
 SLVERR past the retries, or any DECERR          ``rd_done``; MEM_RD_FAIL
 ==============================================  ==========================================
 
 ``rd_done`` keeps its timing of two cycles after the last beat, so the data
-latency is unchanged. A retry flag joins the tracker requests at the read
-arbiter. The picked retry skips the hold check and the pool check, because
+latency is unchanged. Retry flags have their own round-robin arbiter over
+the buffers, which goes ahead of the tracker arbiter. The picked retry takes
+its line from the buffer, skips the hold check and the pool check, because
 it already holds its place in the pool and no victim entry of its line can
-appear while its tracker is live, and its AR is not reported on
-``rd_issue``. An early Grant is untouched: the tracker waits for ``rd_done``
-as before and the CompData beats carry the poison of the last attempt.
+appear while the buffer holds the line, and its AR is not reported on
+``rd_issue``. The retry keeps its buffer and ARID, so a tracker that has
+handed off is not involved. An early Grant is untouched, and the CompData
+beats carry the poison of the last attempt.
 
-The line address of a report comes from the arbiter's line mux. A report
-pending in the cycle after the decision takes the mux for that cycle and
-blocks the pick, so no second 64-to-1 line mux is built.
+The line address of a report comes from the buffer, and the record names
+the buffer as htid.
 
 Write retries and the failed-line table
 ---------------------------------------
@@ -1106,9 +1177,11 @@ beats poisoned, and while ``poison_all`` is set every R beat is poisoned.
 
 The unit testbench ``tb_mem`` (``make test``, test ``mem_errors``) runs
 ``cvh_mem`` alone against directed read and write responses: a retry that
-clears, SLVERR past the retries, DECERR, three retries and none, a failed
-write entering the table, a poisoned read of that line, its removal by an
-OKAY write, and the ninth failed line setting the poison flag. The top-level
+clears, SLVERR past the retries, DECERR, three retries and none, two reads
+in flight on two buffers, a hand-off with its CompData request, CompAck and
+freed way, a failed write entering the table, a poisoned read of that line,
+its removal by an OKAY write, and the ninth failed line setting the poison
+flag. The top-level
 tests ``mem_read_retry`` and ``mem_read_retry_random`` check that reads
 failing once arrive clean, early-granted ones included. Write retries, the
 failed-line table and the poison flag are covered at the top level by
@@ -1129,6 +1202,14 @@ between (LIMIT - 1) x 256 + 1 and LIMIT x 256 + 67 cycles after allocation.
 The wait flags come from ``cvh_tracker_flow`` as six bits per entry
 (``wait_flags``): lookup, snoop responses, memory read, data to send, write
 data and CompAck.
+
+A second timer of the same design watches the detached line buffers. It
+writes the birth tick at the hand-off, times a buffer while it holds a
+transaction and reports it with the buffer's htid and the wait flags memory
+read, data to send and CompAck. It gives way to the tracker timer: a buffer
+whose report falls in a cycle in which a tracker is reported is not marked
+and is reported on the next visit, 64 cycles later, so the two never share
+the report slot.
 
 Only live trackers are timed. An entry that moves into the CompAck table has
 ended its allocation, so the timer stops watching it there, and the next
@@ -1193,7 +1274,7 @@ Field           Width  Meaning
 ``count``       4      errors of the class in this report, 1 to 15
 ``unit``        4      unit code of the record
 ``syndrome``    8      syndrome of the first error
-``htid``        7      tracker or victim entry
+``htid``        8      tracker, victim entry or line buffer
 ``htid_valid``  1      ``htid`` is meaningful
 ``way``         4      snoop-filter way, or word of a data row
 ``beat``        1      beat of a data row
@@ -1235,15 +1316,18 @@ The reports of slots 4 to 14 carry the detail in the following table.
 Slot   Detail
 =====  ==========================================================================
 4-7    syndrome and word of the first word with the worst error, beat, the
-       tracker (line buffer) or victim entry (victim data) as htid; the line
-       address for victim data only, taken from the write being sent
-8      syndrome {attempts, 00, worst response of the last attempt}, tracker
+       line buffer or victim entry as htid; the line address for victim data
+       only, taken from the write being sent
+8      syndrome {attempts, 00, worst response of the last attempt}, line
+       buffer and its line
 9      syndrome {attempts, 00, BRESP of the last attempt}, victim entry
-10     syndrome the six wait flags, tracker
+10     syndrome the six wait flags, tracker or line buffer
 11     one error per report, code 0 (misrouted, checked first), 1 or 2
 12     count 1 or 2 (one per bad ``s_rsp`` slot), code 3, 4 or 5 of the last
        bad slot (4 for a victim entry that is not recalling, 5 for one whose
-       SnpRecall has not gone out or for SnpRespFwded)
+       SnpRecall has not gone out or for SnpRespFwded; for a line buffer 5
+       when it holds a transaction but expects no such message, else 4; 4
+       for htid kind 3)
 13     one report per cycle however many responses were surplus, code 4 when
        a response names a tracker that is neither live nor in the CompAck
        table, else 5
@@ -1253,7 +1337,7 @@ Slot   Detail
 
 The line buffer is read by the CompData sender, which has no line address
 in reach without another 64-to-1 mux of 42 bits, so a line buffer record
-carries the tracker only. The attempts field saturates at 15.
+carries the buffer only. The attempts field saturates at 15.
 
 Injection controls reach every slice from the register block. ``inj_arm``
 of a slice is high while INJ_CTRL ARM is set, the slice is selected and it

@@ -864,7 +864,9 @@ Victim with a pending Grant   Cannot occur, because the granted tracker holds th
 Far atomics
 ===========
 
-A far atomic is executed at the home on the line buffer of its tracker. It
+A far atomic is executed at the home on the line buffer that its tracker
+reads into, and the line buffer stays with the tracker until the tracker
+frees. It
 does not allocate a way and always leaves the entry in I. The operations are
 given in section `Atomic operations`_, and each returns the old value in
 AtomicData without CompAck.
@@ -1011,7 +1013,7 @@ Class   Name             Errors counted
                          failed-line table
 7       FLT_FULL         memory write failed with the failed-line table full
 8       PROTO            protocol error
-9       TIMEOUT          tracker timeout
+9       TIMEOUT          tracker or line buffer timeout
 ======  ===============  ============================================================
 
 Error responses
@@ -1108,6 +1110,12 @@ recorded between (LIMIT - 1) x 256 + 1 and LIMIT x 256 + 67 cycles after
 allocation. The record gives the tracker in HTID and the wait flags of the
 unit table in SYNDROME, and its line address is zero.
 
+A line buffer that finishes the transaction of a freed tracker (section
+`Tracker classes`_) is timed in the same way from the cycle its tracker
+freed, with the same threshold, and is recorded once per transaction. Its
+record gives the line buffer in HTID. A line buffer record is made one scan
+of 64 cycles later when a tracker record is made in the same cycle.
+
 Protocol errors
 ---------------
 
@@ -1122,7 +1130,8 @@ Code    Error                                               Handling
 1       Unknown request opcode                              one Comp
 2       Atomic with atop 7 or a misaligned offset           one Comp
 3       ``s_rsp`` opcode 3                                  dropped
-4       Response naming a free tracker or victim entry      dropped
+4       Response naming a free tracker, victim entry or     dropped
+        line buffer, or an htid with bits 7:6 equal to 3
 5       Response or CompAck not expected by its target      dropped
 6       Data naming an entry that expects no data           dropped, credit returned
 7       Second dirty SnpRespData for one recall             dropped
@@ -1346,8 +1355,10 @@ a slice register with at most 4. While ``rst_n`` is low ``pready`` is low and
 no register changes. An access to the window of a slice that is initializing
 is held with ``pready`` low until its initialization ends.
 
-A line buffer record gives the tracker in HTID and a line address of zero. A
-victim data record gives the victim entry and its line. A protocol error
+A line buffer record gives the line buffer in HTID and a line address of zero. A
+victim data record gives the victim entry and its line. A memory read record
+gives the line buffer of the read and its line, and a memory write record the
+victim entry and its line. A protocol error
 record gives its code in SYNDROME, and a record of the ingress carries no
 HTID.
 

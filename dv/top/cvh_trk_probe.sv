@@ -5,7 +5,8 @@
 `include "cvh_defs.vh"
 
 module cvh_trk_probe #(
-    parameter TRACKERS = 64
+    parameter TRACKERS  = 64,
+    parameter LINE_BUFS = 64
 ) (
     input logic                                 clk,
     input logic                                 rst_n,
@@ -33,8 +34,8 @@ module cvh_trk_probe #(
     input logic [`CVH_RSP_SLOTS*`CVH_TRK_W-1:0] rsp_trk,
     input logic                                 drsp_valid,
     input logic [             `CVH_TRK_W-1:0]   drsp_trk,
-    input logic                                 data_sent_valid,
-    input logic [             `CVH_TRK_W-1:0]   data_sent_trk,
+    input logic [              LINE_BUFS-1:0]   lb_valid,
+    input logic [              LINE_BUFS-1:0]   lb_held,
     input logic                                 msg_sent_valid,
     input logic [             `CVH_TRK_W-1:0]   msg_sent_trk,
     input logic                                 fg_sent_valid,
@@ -58,7 +59,7 @@ module cvh_trk_probe #(
   localparam PH_LOOKUP = 1;  // allocation to lookup result
   localparam PH_SNOOP = 2;  // result to last snoop sent
   localparam PH_RESP = 3;  // to last snoop response
-  localparam PH_SEND = 4;  // to last completion or CompData beat sent
+  localparam PH_SEND = 4;  // to last completion sent; CompData leaves from the line buffer
   localparam PH_ACK = 5;  // to CompAck
   localparam PH_REL = 6;  // to release
   localparam PH_IDLE = 7;  // release to next allocation of the entry
@@ -111,6 +112,8 @@ module cvh_trk_probe #(
   longint idle_sum;
   longint idle_count;
   longint live_sum;
+  longint lb_valid_sum;
+  longint lb_held_sum;
   longint samples;
   longint snoops;
   longint rsp_transfers;
@@ -132,6 +135,8 @@ module cvh_trk_probe #(
       cycle   <= cycle + 1;
       samples <= samples + 1;
       live_sum <= live_sum + longint'($countones(trk_valid));
+      lb_valid_sum <= lb_valid_sum + longint'($countones(lb_valid));
+      lb_held_sum <= lb_held_sum + longint'($countones(lb_held));
       if (m_snp_valid && m_snp_ready) snoops <= snoops + 1;
       if (s_rsp_valid && s_rsp_ready) begin
         rsp_transfers <= rsp_transfers + 1;
@@ -176,7 +181,6 @@ module cvh_trk_probe #(
         if (ack_valid[j]) t_ack[t] <= cycle;
       end
       if (drsp_valid) t_resp[drsp_trk] <= cycle;
-      if (data_sent_valid) t_send[data_sent_trk] <= cycle;
       if (msg_sent_valid) t_send[msg_sent_trk] <= cycle;
       if (fg_sent_valid) t_send[fg_sent_trk] <= cycle;
 
@@ -249,6 +253,9 @@ module cvh_trk_probe #(
         $display("PROBE slice %0d release to next allocation %.1f cycles, trackers valid %.1f", slice_id,
                  real'(idle_sum) / idle_count, real'(live_sum) / samples);
       if (samples != 0)
+        $display("PROBE slice %0d line buffers valid %.1f, of which finishing a released tracker's transaction %.1f",
+                 slice_id, real'(lb_valid_sum) / samples, real'(lb_held_sum) / samples);
+      if (samples != 0)
         $display("PROBE slice %0d m_snp busy %.2f, s_rsp transfers %.2f per cycle carrying %.2f messages", slice_id,
                  real'(snoops) / samples, real'(rsp_transfers) / samples, real'(rsp_messages) / samples);
     end
@@ -257,7 +264,8 @@ module cvh_trk_probe #(
 endmodule
 
 bind cvh_slice cvh_trk_probe #(
-    .TRACKERS(TRACKERS)
+    .TRACKERS (TRACKERS),
+    .LINE_BUFS(LINE_BUFS)
 ) u_cvh_trk_probe (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -285,8 +293,8 @@ bind cvh_slice cvh_trk_probe #(
     .rsp_trk        (rsp_trk),
     .drsp_valid     (drsp_valid),
     .drsp_trk       (drsp_trk),
-    .data_sent_valid(data_sent_valid),
-    .data_sent_trk  (data_sent_trk),
+    .lb_valid       (u_mem.u_rd.lb_valid_reg),
+    .lb_held        (lb_held),
     .msg_sent_valid (msg_sent_valid),
     .msg_sent_trk   (msg_sent_trk),
     .fg_sent_valid  (fg_sent_valid),

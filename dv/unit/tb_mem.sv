@@ -11,6 +11,8 @@ module tb_mem;
   localparam LINE_BUFS = 4;
   localparam VICTIMS = 4;
   localparam LB_W = `CVH_LB_W;
+  localparam SF_SETS = 256;
+  localparam SET_W = $clog2(SF_SETS);
   localparam LA_W = `CVH_LA_W;
   localparam REP_W = `CVH_ERR_REP_W;
   localparam [1:0] OKAY = 2'b00;
@@ -36,14 +38,37 @@ module tb_mem;
   logic [TRACKERS*LA_W-1:0] trk_la;
   wire rd_issue_valid;
   wire [`CVH_TRK_W-1:0] rd_issue_trk;
-  wire [LB_W-1:0] rd_issue_buf;
   wire rd_done_valid;
   wire [`CVH_TRK_W-1:0] rd_done_trk;
-  wire [LB_W-1:0] rd_done_buf;
   logic rel_valid;
   logic [`CVH_TRK_W-1:0] rel_trk;
   wire [TRACKERS*LB_W-1:0] trk_buf;
-  wire [LINE_BUFS*`CVH_TRK_W-1:0] buf_trk;
+  logic det_valid;
+  logic [`CVH_TRK_W-1:0] det_trk;
+  logic det_need_ack;
+  logic det_hold;
+  logic [SET_W-1:0] det_set;
+  logic [3:0] det_way;
+  wire [LINE_BUFS-1:0] lb_data_req;
+  wire [LINE_BUFS*`CVH_CORE_W-1:0] lb_src;
+  wire [LINE_BUFS*`CVH_TXN_W-1:0] lb_txn;
+  wire [LINE_BUFS*`CVH_GSTATE_W-1:0] lb_gstate;
+  logic data_sent_valid;
+  logic [LB_W-1:0] data_sent_buf;
+  wire [LINE_BUFS-1:0] lb_acking;
+  logic [`CVH_RSP_SLOTS-1:0] lb_ack_valid;
+  logic [`CVH_RSP_SLOTS*LB_W-1:0] lb_ack_buf;
+  wire [LINE_BUFS-1:0] lb_held;
+  wire [LINE_BUFS*LA_W-1:0] lb_la;
+  wire [LINE_BUFS*6-1:0] lb_wait_flags;
+  logic [LA_W-1:0] alloc_la;
+  wire lb_line_hit;
+  wire [LB_W-1:0] lb_line_idx;
+  logic [SET_W-1:0] bw_set;
+  wire [11:0] lb_bw_ways;
+  wire lb_set_held;
+  wire lb_free_hold;
+  wire [SET_W-1:0] lb_free_set;
   wire [LA_W-1:0] hold_la;
   wire lb_wr_valid;
   wire [LB_W:0] lb_wr_row;
@@ -88,7 +113,8 @@ module tb_mem;
       .MEM_READS(4),
       .TRACKERS (TRACKERS),
       .LINE_BUFS(LINE_BUFS),
-      .VICTIMS  (VICTIMS)
+      .VICTIMS  (VICTIMS),
+      .SF_SETS  (SF_SETS)
   ) dut (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -98,14 +124,41 @@ module tb_mem;
       .trk_la           (trk_la),
       .rd_issue_valid   (rd_issue_valid),
       .rd_issue_trk     (rd_issue_trk),
-      .rd_issue_buf     (rd_issue_buf),
       .rd_done_valid    (rd_done_valid),
       .rd_done_trk      (rd_done_trk),
-      .rd_done_buf      (rd_done_buf),
       .rel_valid        (rel_valid),
       .rel_trk          (rel_trk),
       .trk_buf          (trk_buf),
-      .buf_trk          (buf_trk),
+      .det_valid        (det_valid),
+      .det_trk          (det_trk),
+      .det_src          (5'd9),
+      .det_txn          (8'h5a),
+      .det_gstate       (`CVH_GSTATE_W'(2)),
+      .det_need_ack     (det_need_ack),
+      .det_hold         (det_hold),
+      .det_set          (det_set),
+      .det_way          (det_way),
+      .lb_data_req      (lb_data_req),
+      .lb_src           (lb_src),
+      .lb_txn           (lb_txn),
+      .lb_gstate        (lb_gstate),
+      .data_sent_valid  (data_sent_valid),
+      .data_sent_buf    (data_sent_buf),
+      .lb_acking        (lb_acking),
+      .lb_ack_valid     (lb_ack_valid),
+      .lb_ack_buf       (lb_ack_buf),
+      .lb_held          (lb_held),
+      .lb_la            (lb_la),
+      .lb_wait_flags    (lb_wait_flags),
+      .alloc_la         (alloc_la),
+      .lb_line_hit      (lb_line_hit),
+      .lb_line_idx      (lb_line_idx),
+      .bw_set           (bw_set),
+      .lb_bw_ways       (lb_bw_ways),
+      .res_set          (bw_set),
+      .lb_set_held      (lb_set_held),
+      .lb_free_hold     (lb_free_hold),
+      .lb_free_set      (lb_free_set),
       .hold_la          (hold_la),
       .hold_hit         (1'b0),
       .lb_wr_valid      (lb_wr_valid),
@@ -179,7 +232,7 @@ module tb_mem;
   int retry_count;
   int issue_count;
   int done_trk;
-  int done_buf;
+  int free_pulses;
   logic [1:0] poison_seen;
   logic [REP_W-1:0] last_report;
   int reports;
@@ -197,8 +250,8 @@ module tb_mem;
     if (rd_done_valid) begin
       done_count <= done_count + 1;
       done_trk   <= int'(rd_done_trk);
-      done_buf   <= int'(rd_done_buf);
     end
+    if (lb_free_hold) free_pulses <= free_pulses + 1;
     if (rd_issue_valid) issue_count <= issue_count + 1;
     if (wr_done_valid && wr_done_retry) retry_count <= retry_count + 1;
     if (lb_wr_valid) poison_seen[lb_wr_row[0]] <= lb_wr_poison;
@@ -215,6 +268,7 @@ module tb_mem;
     retry_count = 0;
     issue_count = 0;
     reports     = 0;
+    free_pulses = 0;
     last_report = '0;
   endtask
 
@@ -256,7 +310,6 @@ module tb_mem;
     trk_rd_req[t] = 1'b1;
     while (quiet < 40 && done_count == 0) begin
       @(negedge clk);
-      if (issue_count != 0) trk_rd_req[t] = 1'b0;
       if (ar_count - first_ar > attempt) begin
         check(attempt < resp0.size(), $sformatf("AR %0d beyond the attempts expected", attempt + 1));
         if (attempt == 0) first_id = arid;
@@ -280,12 +333,11 @@ module tb_mem;
         quiet++;
       end
     end
-    trk_rd_req[t] = 1'b0;
+    check(issue_count == 1 && !trk_rd_req[t], $sformatf("read of tracker %0d: %0d issues", t, issue_count));
     check(done_count == 1, $sformatf("read of tracker %0d: %0d done", t, done_count));
-    check(done_trk == t && done_buf == int'(first_id[LB_W-1:0])
-          && trk_buf[t*LB_W+:LB_W] == first_id[LB_W-1:0],
-          $sformatf("read of tracker %0d: done for tracker %0d buffer %0d, AR id %h", t, done_trk,
-                    done_buf, first_id));
+    check(done_trk == t && trk_buf[t*LB_W+:LB_W] == first_id[LB_W-1:0],
+          $sformatf("read of tracker %0d: done for tracker %0d, buffer %0d, AR id %h", t, done_trk,
+                    trk_buf[t*LB_W+:LB_W], first_id));
     repeat (4) @(negedge clk);
     release_trk(t);
   endtask
@@ -308,9 +360,8 @@ module tb_mem;
     repeat (12) begin
       @(negedge clk);
       if (arvalid) ids.push_back(arid);
-      if (issue_count >= 2) trk_rd_req[1:0] = 2'b00;
     end
-    trk_rd_req[1:0] = 2'b00;
+    check(trk_rd_req[1:0] == 2'b00, "read requests still up after the issues");
     check(ids.size() == 2 && ids[0] != ids[1], $sformatf("two reads took ids %p", ids));
     foreach (ids[i]) begin
       rvalid = 1'b1;
@@ -358,6 +409,11 @@ module tb_mem;
     vic_wr_req[v] = 1'b0;
   endtask
 
+  // A tracker drops its read request when it hears of the issue
+  always @(posedge clk) begin
+    if (rd_issue_valid) trk_rd_req[rd_issue_trk] <= 1'b0;
+  end
+
   // The victim keeps its request up until a completion without retry
   always @(posedge clk) begin
     if (wr_done_valid && !wr_done_retry) vic_wr_req[wr_done_vic] <= 1'b0;
@@ -377,40 +433,102 @@ module tb_mem;
     check(ar_count == 2 && issue_count == 1 && done_count == 1,
           $sformatf("recovered read: %0d ARs, %0d issues, %0d done", ar_count, issue_count, done_count));
     check(poison_seen == 2'b00, "recovered read delivered poisoned");
-    check_report(C_MEM_RECOVERED, U_MEM_READ, 2, OKAY, 8'h01, la, "recovered read");
+    check_report(C_MEM_RECOVERED, U_MEM_READ, 2, OKAY, 8'h80, la, "recovered read");
 
     // SLVERR on every attempt
     clear_counts();
     read_line(2, la + 1, '{OKAY, OKAY}, '{SLVERR, SLVERR});
     check(ar_count == 2 && done_count == 1, $sformatf("failed read: %0d ARs", ar_count));
     check(poison_seen == 2'b10, $sformatf("failed read poison %b, expected beat 1 only", poison_seen));
-    check_report(C_MEM_RD_FAIL, U_MEM_READ, 2, SLVERR, 8'h02, la + 1, "failed read");
+    check_report(C_MEM_RD_FAIL, U_MEM_READ, 2, SLVERR, 8'h80, la + 1, "failed read");
 
     // DECERR is not retried
     clear_counts();
     read_line(3, la + 2, '{DECERR}, '{OKAY});
     check(ar_count == 1 && done_count == 1, $sformatf("DECERR read: %0d ARs", ar_count));
     check(poison_seen == 2'b01, "DECERR read poison");
-    check_report(C_MEM_RD_FAIL, U_MEM_READ, 1, DECERR, 8'h03, la + 2, "DECERR read");
+    check_report(C_MEM_RD_FAIL, U_MEM_READ, 1, DECERR, 8'h80, la + 2, "DECERR read");
 
     // Three retries, the third clears it
     mem_retry = 4'd3;
     clear_counts();
     read_line(0, la + 3, '{SLVERR, OKAY, SLVERR, OKAY}, '{OKAY, SLVERR, OKAY, OKAY});
     check(ar_count == 4 && done_count == 1, $sformatf("three retries: %0d ARs", ar_count));
-    check_report(C_MEM_RECOVERED, U_MEM_READ, 4, OKAY, 8'h00, la + 3, "three retries");
+    check_report(C_MEM_RECOVERED, U_MEM_READ, 4, OKAY, 8'h80, la + 3, "three retries");
 
     // No retry at all
     mem_retry = 4'd0;
     clear_counts();
     read_line(0, la + 4, '{SLVERR}, '{OKAY});
     check(ar_count == 1 && done_count == 1, $sformatf("no retries: %0d ARs", ar_count));
-    check_report(C_MEM_RD_FAIL, U_MEM_READ, 1, SLVERR, 8'h00, la + 4, "no retries");
+    check_report(C_MEM_RD_FAIL, U_MEM_READ, 1, SLVERR, 8'h80, la + 4, "no retries");
 
     // A clean read reports nothing
     clear_counts();
     read_line(1, la + 5, '{OKAY}, '{OKAY});
     check(reports == 0 && poison_seen == 2'b00, "clean read");
+  endtask
+
+  // A tracker hands its read off before the data arrives. The buffer keeps
+  // the line and the way, asks to send once both beats are in, takes the
+  // CompAck and frees with one freed-way pulse. Its completion never reaches
+  // the tracker, which may already serve another request.
+  task automatic test_handoff;
+    logic [LA_W-1:0] la = 42'h0CC_0000_1234;
+    logic [6:0] id;
+    int b;
+    clear_counts();
+    trk_la[2*LA_W+:LA_W] = la;
+    trk_rd_req[2] = 1'b1;
+    while (!arvalid) @(negedge clk);
+    id = arid;
+    b  = int'(id[LB_W-1:0]);
+    while (issue_count == 0) @(negedge clk);
+    det_valid    = 1'b1;
+    det_trk      = 6'd2;
+    det_need_ack = 1'b1;
+    det_hold     = 1'b1;
+    det_set      = 8'd17;
+    det_way      = 4'd5;
+    @(negedge clk);
+    det_valid = 1'b0;
+    release_trk(2);
+    alloc_la = la;
+    bw_set   = 8'd17;
+    #1;
+    check(lb_held[b] && lb_line_hit && lb_line_idx == LB_W'(b), "detached buffer holds its line");
+    check(lb_bw_ways == 12'h020 && lb_set_held, $sformatf("detached buffer ways %h", lb_bw_ways));
+    check(!lb_data_req[b] && lb_acking[b], "data request before the beats");
+    check(lb_wait_flags[b*6+2], "waits for the memory read");
+    rvalid = 1'b1;
+    rid    = id;
+    rresp  = OKAY;
+    rlast  = 1'b0;
+    @(negedge clk);
+    rlast = 1'b1;
+    @(negedge clk);
+    rvalid = 1'b0;
+    rlast  = 1'b0;
+    repeat (4) @(negedge clk);
+    check(done_count == 0, "completion of a detached buffer reached the tracker");
+    check(lb_data_req[b] && lb_src[b*5+:5] == 5'd9 && lb_txn[b*8+:8] == 8'h5a,
+          "detached buffer asks to send its CompData");
+    data_sent_valid = 1'b1;
+    data_sent_buf   = LB_W'(b);
+    @(negedge clk);
+    data_sent_valid = 1'b0;
+    repeat (2) @(negedge clk);
+    check(!lb_data_req[b] && lb_held[b] && lb_acking[b] && lb_wait_flags[b*6+5],
+          "sent buffer waits for CompAck");
+    lb_ack_valid = 2'b10;
+    lb_ack_buf   = {LB_W'(b), LB_W'(0)};
+    @(negedge clk);
+    lb_ack_valid = 2'b00;
+    repeat (3) @(negedge clk);
+    #1;
+    check(!lb_held[b] && !lb_line_hit && lb_bw_ways == 12'h000 && !lb_set_held,
+          "buffer still holds after its CompAck");
+    check(free_pulses == 1 && lb_free_set == 8'd17, $sformatf("%0d freed-way pulses", free_pulses));
   endtask
 
   task automatic test_writes;
@@ -468,6 +586,18 @@ module tb_mem;
     trk_la     = '0;
     rel_valid  = 1'b0;
     rel_trk    = '0;
+    det_valid  = 1'b0;
+    det_trk    = '0;
+    det_need_ack = 1'b0;
+    det_hold   = 1'b0;
+    det_set    = '0;
+    det_way    = '0;
+    data_sent_valid = 1'b0;
+    data_sent_buf = '0;
+    lb_ack_valid = '0;
+    lb_ack_buf = '0;
+    alloc_la   = '0;
+    bw_set     = '0;
     vic_wr_req = '0;
     vic_la     = '0;
     bvalid     = 1'b0;
@@ -486,6 +616,7 @@ module tb_mem;
     if (!$value$plusargs("test=%s", only)) only = "mem_errors";
     test_reads();
     test_pool();
+    test_handoff();
     test_writes();
     if (errors == 0) $display("PASS %s seed=1", only);
     else $display("FAIL %s seed=1 (%0d errors)", only, errors);

@@ -7,6 +7,7 @@
 module tb_tracker;
 
   localparam TRACKERS = 64;
+  localparam LINE_BUFS = 64;
   localparam SF_SETS = 256;
   localparam SET_W = $clog2(SF_SETS);
   localparam WAYS = 12;
@@ -66,13 +67,11 @@ module tb_tracker;
   wire  [       TRACKERS*`CVH_LA_W-1:0] trk_la;
   wire  [     TRACKERS*`CVH_CORE_W-1:0] trk_src;
   wire  [      TRACKERS*`CVH_TXN_W-1:0] trk_txn;
-  wire  [   TRACKERS*`CVH_GSTATE_W-1:0] trk_gstate;
   wire  [                 TRACKERS-1:0] trk_dirty;
   wire  [                 TRACKERS-1:0] trk_snp_req;
   wire  [   TRACKERS*`CVH_SNP_OP_W-1:0] trk_snp_op;
   wire  [      TRACKERS*`CVH_CORES-1:0] trk_snp_targets;
   wire  [                 TRACKERS-1:0] trk_rd_req;
-  wire  [                 TRACKERS-1:0] trk_data_req;
   wire  [                 TRACKERS-1:0] trk_msg_req;
   wire  [  TRACKERS*`CVH_MRSP_OP_W-1:0] trk_msg_op;
   logic                                 snp_sent_valid;
@@ -87,8 +86,6 @@ module tb_tracker;
   logic [               `CVH_TRK_W-1:0] rd_issue_trk;
   logic                                 rd_done_valid;
   logic [               `CVH_TRK_W-1:0] rd_done_trk;
-  logic                                 data_sent_valid;
-  logic [               `CVH_TRK_W-1:0] data_sent_trk;
   logic                                 msg_sent_valid;
   logic [               `CVH_TRK_W-1:0] msg_sent_trk;
   logic                                 wdata_done_valid;
@@ -96,17 +93,36 @@ module tb_tracker;
   logic                                 fg_sent_valid;
   logic [               `CVH_TRK_W-1:0] fg_sent_trk;
   wire                                  timeout_valid;
-  wire  [               `CVH_TRK_W-1:0] timeout_trk;
+  wire  [              `CVH_HTID_W-1:0] timeout_htid;
   wire  [                          5:0] timeout_wait;
   wire                                  proto_err_valid;
   wire  [                 TRACKERS-1:0] trk_acking;
+  logic [       TRACKERS*`CVH_LB_W-1:0] trk_buf;
+  wire                                  det_valid;
+  wire  [               `CVH_TRK_W-1:0] det_trk;
+  wire  [              `CVH_CORE_W-1:0] det_src;
+  wire  [               `CVH_TXN_W-1:0] det_txn;
+  wire  [            `CVH_GSTATE_W-1:0] det_gstate;
+  wire                                  det_need_ack;
+  wire                                  det_hold;
+  wire  [                    SET_W-1:0] det_set;
+  wire  [                          3:0] det_way;
+  logic [                LINE_BUFS-1:0] lb_held;
+  logic [              LINE_BUFS*6-1:0] lb_wait_flags;
+  logic                                 lb_line_hit;
+  logic [                `CVH_LB_W-1:0] lb_line_idx;
+  logic [                     WAYS-1:0] lb_bw_ways;
+  logic                                 lb_set_held;
+  logic                                 lb_free_hold;
+  logic [                    SET_W-1:0] lb_free_set;
 
   always #5 clk = ~clk;
 
   cvh_tracker #(
       .TRACKERS      (TRACKERS),
       .SF_SETS       (SF_SETS),
-      .TIMEOUT_TICK_LOG2(TICK_LOG2)
+      .TIMEOUT_TICK_LOG2(TICK_LOG2),
+      .LINE_BUFS     (LINE_BUFS)
   ) dut (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -163,13 +179,11 @@ module tb_tracker;
       .trk_la          (trk_la),
       .trk_src         (trk_src),
       .trk_txn         (trk_txn),
-      .trk_gstate      (trk_gstate),
       .trk_dirty       (trk_dirty),
       .trk_snp_req     (trk_snp_req),
       .trk_snp_op      (trk_snp_op),
       .trk_snp_targets (trk_snp_targets),
       .trk_rd_req      (trk_rd_req),
-      .trk_data_req    (trk_data_req),
       .trk_msg_req     (trk_msg_req),
       .trk_msg_op      (trk_msg_op),
       .trk_acking      (trk_acking),
@@ -185,8 +199,6 @@ module tb_tracker;
       .rd_issue_trk    (rd_issue_trk),
       .rd_done_valid   (rd_done_valid),
       .rd_done_trk     (rd_done_trk),
-      .data_sent_valid (data_sent_valid),
-      .data_sent_trk   (data_sent_trk),
       .msg_sent_valid  (msg_sent_valid),
       .msg_sent_trk    (msg_sent_trk),
       .wdata_done_valid(wdata_done_valid),
@@ -199,7 +211,7 @@ module tb_tracker;
       .timeout_en      (1'b1),
       .timeout_limit   (16'(TIMEOUT >> TICK_LOG2)),
       .timeout_valid   (timeout_valid),
-      .timeout_trk     (timeout_trk),
+      .timeout_htid    (timeout_htid),
       .timeout_wait    (timeout_wait),
       .proto_err_valid (proto_err_valid),
       .proto_err_code  (),
@@ -210,6 +222,24 @@ module tb_tracker;
       .trk_looked      (),
       .acking_valid    (),
       .acking_la       (),
+      .trk_buf         (trk_buf),
+      .det_valid       (det_valid),
+      .det_trk         (det_trk),
+      .det_src         (det_src),
+      .det_txn         (det_txn),
+      .det_gstate      (det_gstate),
+      .det_need_ack    (det_need_ack),
+      .det_hold        (det_hold),
+      .det_set         (det_set),
+      .det_way         (det_way),
+      .lb_held         (lb_held),
+      .lb_wait_flags   (lb_wait_flags),
+      .lb_line_hit     (lb_line_hit),
+      .lb_line_idx     (lb_line_idx),
+      .lb_bw_ways      (lb_bw_ways),
+      .lb_set_held     (lb_set_held),
+      .lb_free_hold    (lb_free_hold),
+      .lb_free_set     (lb_free_set),
       .alloc_resv      (1'b1),
       .bw_trk          ('0),
       .bw_full         (),
@@ -274,7 +304,8 @@ module tb_tracker;
     bit rd_nofwd;
     bit rd_issued;
     bit rd_done;
-    bit data_sent;
+    bit handed;
+    int buf_idx;
     logic [1:0] grant;
     bit grant_sent;
     bit fg_sent;
@@ -294,7 +325,6 @@ module tb_tracker;
     // service the testbench has scheduled
     bit busy_snp;
     bit busy_rd;
-    bit busy_data;
     bit busy_msg;
     bit ack_planned;
     bit wdata_planned;
@@ -316,6 +346,31 @@ module tb_tracker;
     longint freed;
   } ackrec_t;
   ackrec_t ackrec[TRACKERS];
+
+  // Line buffers that finish the transaction of a released tracker. They
+  // stand in a line chain as LB_TOKEN plus the buffer, and the testbench
+  // plays the read unit, the CompData sender and the CompAck for them.
+  localparam LB_TOKEN = 2000;
+  typedef struct {
+    bit on;
+    bit owned;
+    logic [41:0] la;
+    bit hold;
+    int set;
+    int way;
+    bit need_ack;
+    bit done;
+    bit sent;
+    bit acked;
+    longint ack_due;
+    longint born;
+    longint freed;
+    bit timed_out;
+  } lbrec_t;
+  lbrec_t lbrec[LINE_BUFS];
+  int handoffs = 0;
+  int lb_timeouts = 0;
+  longint free_hold_at = -1;
   int ack_releases = 0;
   int acking_blocked = 0;
   bit released_now;
@@ -391,6 +446,7 @@ module tb_tracker;
   typedef struct {
     longint due;
     int trk;
+    int buf_idx;
   } timed_t;
   timed_t rd_returns[$];
   timed_t wdata_returns[$];
@@ -420,8 +476,6 @@ module tb_tracker;
   int rd_issue_next_trk;
   bit rd_done_next;
   int rd_done_next_trk;
-  bit data_next;
-  int data_next_trk;
   bit msg_next;
   int msg_next_trk;
   bit wdata_next;
@@ -458,6 +512,7 @@ module tb_tracker;
     for (int t = 0; t < TRACKERS; t++) begin
       ent[t] = '{default: 0};
       ackrec[t] = '{default: 0};
+      lbrec[t] = '{default: 0};
       free_since[t] = -100;
     end
     line_chain.delete();
@@ -498,10 +553,20 @@ module tb_tracker;
     return ent[t].rd_nofwd && responses_done(t) && !ent[t].fwded;
   endfunction
 
-  // CompData waits until its Grant, fast or deferred, has been accepted
-  function automatic bit want_data(input int t);
-    return ent[t].live && ent[t].rd_done && !ent[t].data_sent &&
+  // A read's line buffer sends the CompData, so the entry hands off once the
+  // read is issued, its Grant, fast or deferred, has been accepted and every
+  // snoop response is in
+  function automatic bit handoffable(input int t);
+    return ent[t].live && ent[t].has_result && !ent[t].waiting && !ent[t].handed &&
+        ent[t].rd_issued && responses_done(t) && want_msg(t) < 0 && !ent[t].busy_msg &&
         (ent[t].grant != 2'd2 || ent[t].grant_sent) && (ent[t].grant != 2'd1 || ent[t].fg_sent);
+  endfunction
+
+  function automatic int lbrec_count();
+    int n;
+    n = 0;
+    for (int b = 0; b < LINE_BUFS; b++) if (lbrec[b].on) n++;
+    return n;
   endfunction
 
   // Message expected next: -1 for none
@@ -540,12 +605,12 @@ module tb_tracker;
     bit completion;
     if (!ent[t].live || !ent[t].has_result || ent[t].waiting) return 1'b0;
     case (ent[t].reply)
-      2'd0: completion = ent[t].rd_issued ? ent[t].data_sent : 1'b1;
+      2'd0: completion = !ent[t].rd_issued;
       default: completion = ent[t].reply_sent;
     endcase
     if (ent[t].grant == 2'd2 && !ent[t].grant_sent) completion = 1'b0;
     if (ent[t].grant == 2'd1 && !ent[t].fg_sent) completion = 1'b0;
-    if (ent[t].rd_issued && !ent[t].data_sent) completion = 1'b0;
+    if (ent[t].rd_issued) completion = 1'b0;
     if (ent[t].rd_now && !ent[t].rd_issued) completion = 1'b0;
     return completion && responses_done(
         t
@@ -570,6 +635,8 @@ module tb_tracker;
       if (t != skip && ent[t].live && ent[t].hold && ent[t].set == set) v[ent[t].way] = 1'b1;
       if (ackrec[t].on && ackrec[t].hold && ackrec[t].set == set) v[ackrec[t].way] = 1'b1;
     end
+    for (int b = 0; b < LINE_BUFS; b++)
+      if (lbrec[b].on && lbrec[b].hold && lbrec[b].set == set) v[lbrec[b].way] = 1'b1;
     return v;
   endfunction
 
@@ -593,8 +660,18 @@ module tb_tracker;
     apply_pulses();
 
     // Timeouts
-    if (timeout_valid) begin
-      t = int'(timeout_trk);
+    if (timeout_valid && timeout_htid[7:6] == 2'b10) begin
+      int b;
+      b = int'(timeout_htid[5:0]);
+      timeouts_seen++;
+      lb_timeouts++;
+      check(lbrec[b].on && !lbrec[b].timed_out && cycle - lbrec[b].born >= TIMEOUT - TIMEOUT / 8,
+            $sformatf("timeout for line buffer %0d handed off in cycle %0d (held %0d, already %0d)",
+                      b, lbrec[b].born, lbrec[b].on, lbrec[b].timed_out));
+      lbrec[b].timed_out = 1'b1;
+    end else if (timeout_valid) begin
+      check(timeout_htid[7:6] == 2'b00, $sformatf("timeout htid %02h", timeout_htid));
+      t = int'(timeout_htid[5:0]);
       timeouts_seen++;
       check(ent[t].live && !ent[t].timed_out && cycle - ent[t].born >= TIMEOUT - TIMEOUT / 8,
             $sformatf(
@@ -610,6 +687,38 @@ module tb_tracker;
     for (int k = 0; k < TRACKERS; k++)
     if (ent[k].live && !ent[k].timed_out && cycle - ent[k].born == TIMEOUT + TIMEOUT / 8 + 8)
       fail($sformatf("no timeout for tracker %0d at age %0d", k, cycle - ent[k].born));
+    // A buffer's report may wait one more visit behind a tracker's
+    for (int b = 0; b < LINE_BUFS; b++)
+    if (lbrec[b].on && !lbrec[b].timed_out && cycle - lbrec[b].born == TIMEOUT + TIMEOUT / 8 + 8 + LINE_BUFS)
+      fail($sformatf("no timeout for line buffer %0d at age %0d", b, cycle - lbrec[b].born));
+
+    // Hand-off, written into the line buffer table a cycle before the release
+    if (det_valid) begin
+      t = int'(det_trk);
+      check(handoffable(t), $sformatf("tracker %0d hands off early (%s)", t, describe(t)));
+      check(det_src == ent[t].src && det_txn == ent[t].txn && det_gstate == ent[t].gstate
+            && det_need_ack == ent[t].need_ack && det_hold == ent[t].hold
+            && (!ent[t].hold || (int'(det_set) == ent[t].set && int'(det_way) == ent[t].way)),
+            $sformatf("tracker %0d hand-off fields differ", t));
+      if (ent[t].live && ent[t].rd_issued) begin
+        int b;
+        b = ent[t].buf_idx;
+        lbrec[b].on        = 1'b1;
+        lbrec[b].owned     = 1'b0;
+        lbrec[b].la        = ent[t].la;
+        lbrec[b].hold      = ent[t].hold;
+        lbrec[b].set       = ent[t].set;
+        lbrec[b].way       = ent[t].way;
+        lbrec[b].need_ack  = ent[t].need_ack;
+        lbrec[b].done      = ent[t].rd_done;
+        lbrec[b].sent      = 1'b0;
+        lbrec[b].acked     = 1'b0;
+        lbrec[b].born      = cycle;
+        lbrec[b].timed_out = 1'b0;
+        ent[t].handed      = 1'b1;
+        handoffs++;
+      end
+    end
 
     // Release
     released = 1'b0;
@@ -618,19 +727,20 @@ module tb_tracker;
       released_now = 1'b1;
       released_la = ent[int'(rel_trk)].la;
       t = int'(rel_trk);
-      check(releasable(t) || (ack_only(t) && ackrec_count() < ACKS), $sformatf(
+      check(releasable(t) || (ack_only(t) && ackrec_count() < ACKS) || ent[t].handed, $sformatf(
             "tracker %0d released early (%s)", t, describe(t)));
       check(rel_class == ent[t].cls, $sformatf(
             "tracker %0d released with class %0d, allocated %0d", t, rel_class, ent[t].cls));
       check(!trk_free[t], $sformatf("tracker %0d free while releasing", t));
       if (ent[t].live) begin
-        if (releasable(t)) do_release(t);
+        if (ent[t].handed) release_to_lb(t);
+        else if (releasable(t)) do_release(t);
         else release_to_ack(t);
       end
       released = 1'b1;
     end
     for (int k = 0; k < TRACKERS; k++) begin
-      if (releasable(k) || (ack_only(k) && ackrec_count() < ACKS)) begin
+      if (releasable(k) || (ack_only(k) && ackrec_count() < ACKS) || handoffable(k)) begin
         if (ent[k].releasable_since < 0) ent[k].releasable_since = cycle;
         else if (cycle - ent[k].releasable_since > 100)
           fail($sformatf("tracker %0d releasable for 100 cycles but not released", k));
@@ -666,7 +776,7 @@ module tb_tracker;
 
   function automatic string describe(input int t);
     return $sformatf(
-        "combo %0d reply %0d grant %0d/%0d rd %0d/%0d/%0d data %0d snp %0d/%0d %0d/%0d out %0d ack %0d/%0d",
+        "combo %0d reply %0d grant %0d/%0d rd %0d/%0d/%0d handed %0d snp %0d/%0d %0d/%0d out %0d ack %0d/%0d",
         ent[t].combo,
         ent[t].reply,
         ent[t].grant,
@@ -674,7 +784,7 @@ module tb_tracker;
         ent[t].rd_issued,
         ent[t].rd_done,
         ent[t].fwded,
-        ent[t].data_sent,
+        ent[t].handed,
         ent[t].snp1_want,
         ent[t].snp1_sent,
         ent[t].snp2_want,
@@ -691,9 +801,9 @@ module tb_tracker;
       // Nothing naming the tracker while its previous transaction waits for CompAck
       if (ackrec[t].on) begin
         check(trk_acking[t], $sformatf("tracker %0d waits for CompAck but trk_acking is low", t));
-        check(!trk_snp_req[t] && !trk_data_req[t] && !trk_msg_req[t], $sformatf(
+        check(!trk_snp_req[t] && !trk_msg_req[t], $sformatf(
               "tracker %0d asks to send while its previous transaction waits for CompAck", t));
-        if (want_snp(t) || want_data(t) || want_msg(t) >= 0) acking_blocked++;
+        if (want_snp(t) || want_msg(t) >= 0) acking_blocked++;
       end else if (trk_acking[t]) begin
         check(rel_valid && int'(rel_trk) == t, $sformatf(
               "tracker %0d shows trk_acking with no CompAck due", t));
@@ -712,12 +822,6 @@ module tb_tracker;
       if (trk_rd_req[t])
         check(want_rd(t) || ent[t].busy_rd, $sformatf(
               "tracker %0d asks for a read (%s)", t, describe(t)));
-      if (trk_data_req[t]) begin
-        check(want_data(t) || ent[t].busy_data, $sformatf(
-              "tracker %0d asks to send data (%s)", t, describe(t)));
-        check(trk_gstate[t*2+:2] == ent[t].gstate, $sformatf(
-              "tracker %0d trk_gstate %0d", t, trk_gstate[t*2+:2]));
-      end
       if (trk_msg_req[t]) begin
         check(m >= 0 || ent[t].busy_msg, $sformatf(
               "tracker %0d asks for message %0d (%s)", t, trk_msg_op[t*3+:3], describe(t)));
@@ -838,18 +942,20 @@ module tb_tracker;
     end
     if (rd_issue_valid) begin
       timed_t r;
+      int b;
+      b = 0;
+      while (lbrec[b].on || lbrec[b].owned) b++;
+      lbrec[b].owned = 1'b1;
+      ent[rd_issue_trk].buf_idx = b;
+      trk_buf[int'(rd_issue_trk)*`CVH_LB_W+:`CVH_LB_W] = `CVH_LB_W'(b);
       ent[rd_issue_trk].busy_rd = 1'b0;
       ent[rd_issue_trk].rd_issued = 1'b1;
       r.trk = int'(rd_issue_trk);
+      r.buf_idx = b;
       r.due = cycle + 2 + ($urandom % 40);
       rd_returns.push_back(r);
     end
     if (rd_done_valid) ent[rd_done_trk].rd_done = 1'b1;
-    if (data_sent_valid) begin
-      ent[data_sent_trk].busy_data = 1'b0;
-      ent[data_sent_trk].data_sent = 1'b1;
-      plan_ack(int'(data_sent_trk));
-    end
     if (msg_sent_valid) begin
       int t;
       int m;
@@ -906,6 +1012,77 @@ module tb_tracker;
     if (ackrec[t].hold) wake_set(ackrec[t].set);
     ackrec[t].on = 1'b0;
     ackrec[t].freed = cycle;
+  endfunction
+
+  // A detached buffer keeps the line at the head of its chain and the way
+  function automatic void release_to_lb(input int t);
+    logic [41:0] la;
+    la = ent[t].la;
+    check(line_chain[la][0] == t, $sformatf(
+          "tracker %0d released ahead of an older entry of its line", t));
+    line_chain[la][0] = LB_TOKEN + ent[t].buf_idx;
+    ent[t].live   = 1'b0;
+    ent[t].hold   = 1'b0;
+    free_since[t] = cycle;
+  endfunction
+
+  function automatic void free_lbrec(input int b);
+    logic [41:0] la;
+    la = lbrec[b].la;
+    check(line_chain[la][0] == LB_TOKEN + b, $sformatf(
+          "line buffer %0d is not at the head of its line", b));
+    line_chain[la].delete(0);
+    if (line_chain[la].size() > 0) ent[line_chain[la][0]].eligible_since = cycle + 2;
+    if (lbrec[b].hold) begin
+      wake_set(lbrec[b].set);
+      free_hold_at = cycle;
+      lb_free_set  = SET_W'(lbrec[b].set);
+    end
+    lbrec[b].on    = 1'b0;
+    lbrec[b].freed = cycle;
+  endfunction
+
+  // The testbench's read unit, CompData sender and CompAck for detached
+  // buffers: one CompData and one free per cycle
+  function automatic void serve_buffers();
+    bit sent_one;
+    bit freed_one;
+    sent_one  = 1'b0;
+    freed_one = 1'b0;
+    for (int b = 0; b < LINE_BUFS; b++) begin
+      if (!lbrec[b].on) continue;
+      if (!sent_one && lbrec[b].done && !lbrec[b].sent && ($urandom % 100) < service_rate) begin
+        lbrec[b].sent    = 1'b1;
+        lbrec[b].ack_due = cycle + 2 + ($urandom % 12);
+        if (($urandom % 100) < long_rate) lbrec[b].ack_due += TIMEOUT + 100;
+        sent_one = 1'b1;
+      end else if (lbrec[b].sent && lbrec[b].need_ack && !lbrec[b].acked && lbrec[b].ack_due <= cycle) begin
+        lbrec[b].acked = 1'b1;
+      end else if (!freed_one && lbrec[b].sent && (lbrec[b].acked || !lbrec[b].need_ack)) begin
+        free_lbrec(b);
+        freed_one = 1'b1;
+      end
+    end
+  endfunction
+
+  // Table outputs as the read unit shows them
+  function automatic void drive_buffers();
+    lb_line_hit = 1'b0;
+    lb_line_idx = '0;
+    lb_bw_ways  = '0;
+    lb_set_held = 1'b0;
+    for (int b = 0; b < LINE_BUFS; b++) begin
+      lb_held[b] = lbrec[b].on;
+      lb_wait_flags[b*6+:6] = {lbrec[b].sent && lbrec[b].need_ack && !lbrec[b].acked, 1'b0,
+                               lbrec[b].done && !lbrec[b].sent, !lbrec[b].done, 2'b00};
+      if (lbrec[b].on && lbrec[b].la == alloc_la) begin
+        lb_line_hit = 1'b1;
+        lb_line_idx = `CVH_LB_W'(b);
+      end
+      if (lbrec[b].on && lbrec[b].hold && lbrec[b].set == int'(bw_set)) lb_bw_ways[lbrec[b].way] = 1'b1;
+      if (lbrec[b].on && lbrec[b].hold && lbrec[b].set == int'(res_set)) lb_set_held = 1'b1;
+    end
+    lb_free_hold = (free_hold_at == cycle);
   endfunction
 
   function automatic void wake_set(input int set);
@@ -1021,6 +1198,8 @@ module tb_tracker;
     ent[t].fresh   = !ent[t].chained && !(released_now && released_la == la);
     for (int k = 0; k < TRACKERS; k++)
       if (!ackrec[k].on && ackrec[k].freed == cycle && ackrec[k].la == la) ent[t].fresh = 1'b0;
+    for (int b = 0; b < LINE_BUFS; b++)
+      if (!lbrec[b].on && lbrec[b].freed == cycle && lbrec[b].la == la) ent[t].fresh = 1'b0;
     line_chain[la].push_back(t);
   endfunction
 
@@ -1062,6 +1241,11 @@ module tb_tracker;
       if (inbox[i].trk == k && inbox[i].kind == M_ACK && inbox[i].due <= cycle + 8) soon = 1'b1;
       for (int j = 0; j < 2; j++) if (slot_next[j] && slot_next_trk[j] == k) soon = 1'b1;
       if (!soon) return 1'b1;
+    end
+    for (int b = 0; b < LINE_BUFS; b++) begin
+      if (lbrec[b].on && lbrec[b].hold && lbrec[b].set == set && lbrec[b].need_ack && !lbrec[b].acked
+          && lbrec[b].sent && lbrec[b].ack_due > cycle + 8)
+        return 1'b1;
     end
     return 1'b0;
   endfunction
@@ -1256,7 +1440,6 @@ module tb_tracker;
     // Service of flags, one of each kind per cycle as the real units do
     snp_next = 1'b0;
     rd_issue_next = 1'b0;
-    data_next = 1'b0;
     msg_next = 1'b0;
     t = int'($urandom % TRACKERS);
     for (int k = 0; k < TRACKERS; k++) begin
@@ -1276,13 +1459,6 @@ module tb_tracker;
         rd_issue_next_trk = c;
         ent[c].busy_rd = 1'b1;
       end
-      if (!data_next && trk_data_req[c] && !ent[c].busy_data && want_data(
-              c
-          ) && ($urandom % 100) < service_rate) begin
-        data_next = 1'b1;
-        data_next_trk = c;
-        ent[c].busy_data = 1'b1;
-      end
       if (!msg_next && trk_msg_req[c] && !ent[c].busy_msg && want_msg(
               c
           ) >= 0 && ($urandom % 100) < msg_rate) begin
@@ -1293,15 +1469,22 @@ module tb_tracker;
     end
 
     // Memory and write-data completions
+    // A read of a detached buffer completes in the buffer, out of the
+    // tracker's sight
     rd_done_next = 1'b0;
     foreach (rd_returns[i]) begin
       if (rd_returns[i].due <= cycle) begin
-        rd_done_next = 1'b1;
-        rd_done_next_trk = rd_returns[i].trk;
+        if (lbrec[rd_returns[i].buf_idx].on) begin
+          lbrec[rd_returns[i].buf_idx].done = 1'b1;
+        end else begin
+          rd_done_next = 1'b1;
+          rd_done_next_trk = rd_returns[i].trk;
+        end
         rd_returns.delete(i);
         break;
       end
     end
+    serve_buffers();
     fg_next = 1'b0;
     foreach (fg_returns[i]) begin
       if (fg_returns[i].due <= cycle + 1) begin
@@ -1404,6 +1587,7 @@ module tb_tracker;
     if (!in_reset) begin
       monitor();
       plan();
+      drive_buffers();
       // Bounds for the busy-way answer to this cycle's query
       bw_check_next = 1'b1;
       bw_must_next  = '0;
@@ -1423,6 +1607,12 @@ module tb_tracker;
           end else if (ackrec[t].freed == cycle) begin
             bw_may_next[ackrec[t].way] = 1'b1;
           end
+        end
+      end
+      for (int b = 0; b < LINE_BUFS; b++) begin
+        if (lbrec[b].on && lbrec[b].hold && lbrec[b].set == int'(bw_set)) begin
+          bw_may_next[lbrec[b].way]  = 1'b1;
+          bw_must_next[lbrec[b].way] = 1'b1;
         end
       end
     end else begin
@@ -1471,8 +1661,6 @@ module tb_tracker;
     rd_issue_trk <= 6'(rd_issue_next_trk);
     rd_done_valid <= rd_done_next;
     rd_done_trk <= 6'(rd_done_next_trk);
-    data_sent_valid <= data_next;
-    data_sent_trk <= 6'(data_next_trk);
     msg_sent_valid <= msg_next;
     msg_sent_trk <= 6'(msg_next_trk);
     wdata_done_valid <= wdata_next;
@@ -1512,7 +1700,6 @@ module tb_tracker;
     drsp_valid <= 1'b0;
     rd_issue_valid <= 1'b0;
     rd_done_valid <= 1'b0;
-    data_sent_valid <= 1'b0;
     msg_sent_valid <= 1'b0;
     wdata_done_valid <= 1'b0;
     fg_sent_valid <= 1'b0;
@@ -1521,7 +1708,6 @@ module tb_tracker;
     snp_next = 1'b0;
     rd_issue_next = 1'b0;
     rd_done_next = 1'b0;
-    data_next = 1'b0;
     msg_next = 1'b0;
     wdata_next = 1'b0;
     slot_next[0] = 1'b0;
@@ -1556,13 +1742,14 @@ module tb_tracker;
     // Drain: every entry must release
     drain = 1'b1;
     n = 0;
-    while ((live_count() > 0 || ackrec_count() > 0) && n < 4000) begin
+    while ((live_count() > 0 || ackrec_count() > 0 || lbrec_count() > 0) && n < 4000) begin
       tick();
       n++;
     end
     for (int t = 0; t < TRACKERS; t++)
       if (ent[t].live) fail($sformatf("tracker %0d never released (%s)", t, describe(t)));
     check(ackrec_count() == 0, "CompAck table entries left after drain");
+    check(lbrec_count() == 0, "detached line buffers left after drain");
     ticks(10);
     check(&trk_free, $sformatf("trk_free %016h after drain", trk_free));
     check(proto_expect.size() == 0, "stray messages left without proto_err_valid");
@@ -1585,8 +1772,10 @@ module tb_tracker;
              replays, timeouts_seen, strays_sent);
     $display("INFO releases into the CompAck table %0d, cycles with a send held for CompAck %0d",
              ack_releases, acking_blocked);
+    $display("INFO hand-offs to a line buffer %0d, line buffer timeouts %0d", handoffs, lb_timeouts);
     if (require_all) begin
       check(ack_releases > 0, "no release into the CompAck table");
+      check(handoffs > 0, "no hand-off to a line buffer");
       check(acking_blocked > 0, "no send held while the previous CompAck was due");
       check(missing == "", {"results never exercised:", missing});
       check(two_slots_one_entry > 0, "no cycle with two responses to one entry");
@@ -1631,7 +1820,15 @@ module tb_tracker;
     drsp_trk = '0;
     rd_issue_trk = '0;
     rd_done_trk = '0;
-    data_sent_trk = '0;
+    trk_buf = '0;
+    lb_held = '0;
+    lb_wait_flags = '0;
+    lb_line_hit = 1'b0;
+    lb_line_idx = '0;
+    lb_bw_ways = '0;
+    lb_set_held = 1'b0;
+    lb_free_hold = 1'b0;
+    lb_free_set = '0;
     msg_sent_trk = '0;
     wdata_done_trk = '0;
     fg_sent_trk = '0;

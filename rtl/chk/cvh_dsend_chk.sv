@@ -52,6 +52,13 @@ module cvh_dsend_chk (
                    !m_dat_beat && (m_dat_state == `CVH_GSTATE_I) && (m_dat_data[255:64] == '0))
   else $error("%m: malformed AtomicData to htid %h", m_dat_htid);
 
+  // CompData comes from a line buffer, AtomicData names its tracker
+  a_htid_kind :
+  assert property (m_dat_valid |-> m_dat_htid[`CVH_HTID_KIND] ==
+                   ((m_dat_opcode == `CVH_MDAT_ATOMIC) ? `CVH_HTID_TRK : `CVH_HTID_LB))
+  else $error("%m: %s with htid %h", (m_dat_opcode == `CVH_MDAT_ATOMIC) ? "AtomicData" : "CompData",
+              m_dat_htid);
+
   a_beat_order :
   assert property (m_dat_valid |-> (m_dat_beat == open) && (!open || m_dat_htid == open_htid))
   else $error("%m: beat %0d of htid %h out of order", m_dat_beat, m_dat_htid);

@@ -28,7 +28,6 @@ module cvh_tracker_chk #(
     input logic [                   `CVH_TRK_W-1:0] res_trk,
     input logic [                     TRACKERS-1:0] trk_snp_req,
     input logic [                     TRACKERS-1:0] trk_rd_req,
-    input logic [                     TRACKERS-1:0] trk_data_req,
     input logic [                     TRACKERS-1:0] trk_msg_req,
     input logic                                     snp_sent_valid,
     input logic [                   `CVH_TRK_W-1:0] snp_sent_trk,
@@ -36,8 +35,6 @@ module cvh_tracker_chk #(
     input logic [                   `CVH_TRK_W-1:0] rd_issue_trk,
     input logic                                     rd_done_valid,
     input logic [                   `CVH_TRK_W-1:0] rd_done_trk,
-    input logic                                     data_sent_valid,
-    input logic [                   `CVH_TRK_W-1:0] data_sent_trk,
     input logic                                     msg_sent_valid,
     input logic [                   `CVH_TRK_W-1:0] msg_sent_trk,
     input logic                                     timeout_valid,
@@ -62,6 +59,7 @@ module cvh_tracker_chk #(
     input logic [                     TRACKERS-1:0] retry_reg,
     input logic [                     TRACKERS-1:0] live,
     input logic [                     TRACKERS-1:0] wack_reg,
+    input logic [                     TRACKERS-1:0] wlb_reg,
     input logic [                         ACKS-1:0] ack_valid_reg,
     input logic [               ACKS*`CVH_LA_W-1:0] ack_la_reg
 );
@@ -105,7 +103,9 @@ module cvh_tracker_chk #(
   a_one_wait_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
                    ((chain_reg & wvic_reg) | (wvic_reg & wfree_reg) | (wfree_reg & wway_reg)
-                    | (wvic_reg & wway_reg) | (pend_reg & (wvic_reg | wfree_reg))) == '0)
+                    | (wvic_reg & wway_reg) | (pend_reg & (wvic_reg | wfree_reg))
+                    | (wlb_reg & (chain_reg | pend_reg | wvic_reg | wfree_reg | wway_reg | wack_reg)))
+                   == '0)
   else $error("an entry waits for two things at once");
 
   a_one_holder_per_way :
@@ -207,18 +207,13 @@ module cvh_tracker_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) rd_done_valid |-> rd_busy_reg[rd_done_trk])
   else $error("read completed for an entry with no read in flight");
 
-  a_data_sent_req :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   data_sent_valid |-> trk_data_req[data_sent_trk])
-  else $error("data sent for an entry with no data waiting");
-
   // ==========================================================================
   // CompAck table
   // ==========================================================================
 
   a_ack_no_send :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   (trk_acking & (trk_snp_req | trk_data_req | trk_msg_req)) == '0)
+                   (trk_acking & (trk_snp_req | trk_msg_req)) == '0)
   else $error("a tracker sends while its previous transaction waits for CompAck");
 
   a_ack_room :
@@ -237,7 +232,7 @@ module cvh_tracker_chk #(
     ack_line_clash = 1'b0;
     for (int t = 0; t < TRACKERS; t++) begin
       for (int k = 0; k < ACKS; k++) begin
-        if (live[t] && !chain_reg[t] && !wack_reg[t] && ack_valid_reg[k]
+        if (live[t] && !chain_reg[t] && !wack_reg[t] && !wlb_reg[t] && ack_valid_reg[k]
             && la_reg[t*LA_W+:LA_W] == ack_la_reg[k*LA_W+:LA_W]) begin
           ack_line_clash = 1'b1;
         end
@@ -279,7 +274,6 @@ bind cvh_tracker cvh_tracker_chk #(
     .res_trk        (res_trk),
     .trk_snp_req    (trk_snp_req),
     .trk_rd_req     (trk_rd_req),
-    .trk_data_req   (trk_data_req),
     .trk_msg_req    (trk_msg_req),
     .snp_sent_valid (snp_sent_valid),
     .snp_sent_trk   (snp_sent_trk),
@@ -287,12 +281,10 @@ bind cvh_tracker cvh_tracker_chk #(
     .rd_issue_trk   (rd_issue_trk),
     .rd_done_valid  (rd_done_valid),
     .rd_done_trk    (rd_done_trk),
-    .data_sent_valid(data_sent_valid),
-    .data_sent_trk  (data_sent_trk),
     .msg_sent_valid (msg_sent_valid),
     .msg_sent_trk   (msg_sent_trk),
-    .timeout_valid  (timeout_valid),
-    .timeout_trk    (timeout_trk),
+    .timeout_valid  (trk_timeout_valid),
+    .timeout_trk    (trk_timeout_trk),
     .valid_reg      (valid_reg),
     .chain_reg      (chain_reg),
     .pend_reg       (pend_reg),
@@ -313,6 +305,7 @@ bind cvh_tracker cvh_tracker_chk #(
     .retry_reg      (retry_reg),
     .live           (live),
     .wack_reg       (wack_reg),
+    .wlb_reg        (wlb_reg),
     .ack_valid_reg  (u_ack.valid_reg),
     .ack_la_reg     (u_ack.la_reg)
 );

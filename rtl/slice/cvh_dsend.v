@@ -5,65 +5,72 @@
 `include "cvh_defs.vh"
 
 module cvh_dsend #(
-    parameter TRACKERS = 64
+    parameter TRACKERS  = 64,
+    parameter LINE_BUFS = 64
 ) (
-    input  wire                              clk,
-    input  wire                              rst_n,
-    // Tracker requests and fields
-    input  wire [              TRACKERS-1:0] trk_data_req,
-    input  wire [  TRACKERS*`CVH_CORE_W-1:0] trk_src,
-    input  wire [   TRACKERS*`CVH_TXN_W-1:0] trk_txn,
-    input  wire [TRACKERS*`CVH_GSTATE_W-1:0] trk_gstate,
+    input  wire                               clk,
+    input  wire                               rst_n,
+    // Line buffer requests and fields
+    input  wire [              LINE_BUFS-1:0] lb_data_req,
+    input  wire [  LINE_BUFS*`CVH_CORE_W-1:0] lb_src,
+    input  wire [   LINE_BUFS*`CVH_TXN_W-1:0] lb_txn,
+    input  wire [LINE_BUFS*`CVH_GSTATE_W-1:0] lb_gstate,
+    // Tracker fields for AtomicData
+    input  wire [   TRACKERS*`CVH_CORE_W-1:0] trk_src,
+    input  wire [    TRACKERS*`CVH_TXN_W-1:0] trk_txn,
     // Line buffer read
-    output wire                              lb_rd_valid,
-    output wire [              `CVH_TRK_W:0] lb_rd_row,
-    input  wire                              lb_rd_data_valid,
-    input  wire [           `CVH_DATA_W-1:0] lb_rd_data,
-    input  wire                              lb_rd_poison,
+    output wire                               lb_rd_valid,
+    output wire [                `CVH_LB_W:0] lb_rd_row,
+    input  wire                               lb_rd_data_valid,
+    input  wire [            `CVH_DATA_W-1:0] lb_rd_data,
+    input  wire                               lb_rd_poison,
     // Outbound data channel
-    output wire                              m_dat_valid,
-    input  wire                              m_dat_ready,
-    output wire [        `CVH_MDAT_OP_W-1:0] m_dat_opcode,
-    output wire [           `CVH_CORE_W-1:0] m_dat_tgt,
-    output wire [            `CVH_TXN_W-1:0] m_dat_txn,
-    output wire [           `CVH_HTID_W-1:0] m_dat_htid,
-    output wire [          `CVH_STATE_W-1:0] m_dat_state,
-    output wire                              m_dat_beat,
-    output wire [           `CVH_DATA_W-1:0] m_dat_data,
-    output wire                              m_dat_poison,
+    output wire                               m_dat_valid,
+    input  wire                               m_dat_ready,
+    output wire [         `CVH_MDAT_OP_W-1:0] m_dat_opcode,
+    output wire [            `CVH_CORE_W-1:0] m_dat_tgt,
+    output wire [             `CVH_TXN_W-1:0] m_dat_txn,
+    output wire [            `CVH_HTID_W-1:0] m_dat_htid,
+    output wire [           `CVH_STATE_W-1:0] m_dat_state,
+    output wire                               m_dat_beat,
+    output wire [            `CVH_DATA_W-1:0] m_dat_data,
+    output wire                               m_dat_poison,
     // Service report
-    output wire                              data_sent_valid,
-    output wire [            `CVH_TRK_W-1:0] data_sent_trk,
+    output wire                               data_sent_valid,
+    output wire [              `CVH_LB_W-1:0] data_sent_buf,
     // AtomicData, and a hold on new picks while the line buffer is lent out
-    input  wire                              pick_hold,
-    input  wire                              at_valid,
-    output wire                              at_ready,
-    input  wire [            `CVH_TRK_W-1:0] at_trk,
-    input  wire [           `CVH_DATA_W-1:0] at_data,
-    input  wire                              at_poison
+    input  wire                               pick_hold,
+    input  wire                               at_valid,
+    output wire                               at_ready,
+    input  wire [             `CVH_TRK_W-1:0] at_trk,
+    input  wire [            `CVH_DATA_W-1:0] at_data,
+    input  wire                               at_poison
 );
 
   localparam SKID_DEPTH = 4;
   localparam SKID_CNT_W = $clog2(SKID_DEPTH + 1);
-  localparam HDR_W = `CVH_TRK_W + 1 + `CVH_CORE_W + `CVH_TXN_W + `CVH_GSTATE_W;
+  localparam LB_W = `CVH_LB_W;
+  // The index field carries the buffer of CompData or the tracker of AtomicData
+  localparam IDX_W = (LB_W > `CVH_TRK_W) ? LB_W : `CVH_TRK_W;
+  localparam HDR_W = IDX_W + 1 + `CVH_CORE_W + `CVH_TXN_W + `CVH_GSTATE_W;
   localparam BEAT_W = HDR_W + 1 + `CVH_DATA_W;
-  localparam [TRACKERS-1:0] TRK_ONE = {{(TRACKERS - 1) {1'b0}}, 1'b1};
+  localparam [LINE_BUFS-1:0] LB_ONE = {{(LINE_BUFS - 1) {1'b0}}, 1'b1};
 
   // --------------------------------------------------------------------------
   // Pick
   // --------------------------------------------------------------------------
-  reg  [  TRACKERS-1:0] busy_reg;
+  reg  [ LINE_BUFS-1:0] busy_reg;
   reg                   second_reg;
-  reg  [`CVH_TRK_W-1:0] second_trk_reg;
+  reg  [      LB_W-1:0] second_buf_reg;
   reg                   ram_valid_reg;
-  reg  [`CVH_TRK_W-1:0] ram_trk_reg;
+  reg  [      LB_W-1:0] ram_buf_reg;
   reg                   ram_beat_reg;
   reg                   dec_valid_reg;
   reg  [     HDR_W-1:0] dec_hdr_reg;
   reg                   out_valid_reg;
   wire [SKID_CNT_W-1:0] skid_count;
-  wire [  TRACKERS-1:0] grant;
-  wire [`CVH_TRK_W-1:0] grant_idx;
+  wire [ LINE_BUFS-1:0] grant;
+  wire [      LB_W-1:0] grant_idx;
   wire                  grant_valid;
 
   // Every beat already committed downstream, plus the two of a new pick, must fit
@@ -76,11 +83,11 @@ module cvh_dsend #(
   wire                  pick = grant_valid && room && !second_reg && !pick_hold;
 
   cvh_rr_arb #(
-      .N(TRACKERS)
+      .N(LINE_BUFS)
   ) u_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .req        (trk_data_req & ~busy_reg),
+      .req        (lb_data_req & ~busy_reg),
       .advance    (pick),
       .grant_valid(grant_valid),
       .grant      (grant),
@@ -89,7 +96,7 @@ module cvh_dsend #(
 
   // The first row read leaves straight from the arbiter to meet the CompData latency.
   assign lb_rd_valid = pick || second_reg;
-  assign lb_rd_row   = second_reg ? {second_trk_reg, 1'b1} : {grant_idx, 1'b0};
+  assign lb_rd_row   = second_reg ? {second_buf_reg, 1'b1} : {grant_idx, 1'b0};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -101,7 +108,7 @@ module cvh_dsend #(
 
   always @(posedge clk) begin
     if (pick) begin
-      second_trk_reg <= grant_idx;
+      second_buf_reg <= grant_idx;
     end
   end
 
@@ -119,14 +126,14 @@ module cvh_dsend #(
   end
 
   always @(posedge clk) begin
-    ram_trk_reg <= lb_rd_row[`CVH_TRK_W:1];
+    ram_buf_reg <= lb_rd_row[LB_W:1];
     ram_beat_reg <= lb_rd_row[0];
     dec_hdr_reg <= {
-      ram_trk_reg,
+      {{(IDX_W - LB_W) {1'b0}}, ram_buf_reg},
       ram_beat_reg,
-      trk_src[ram_trk_reg*`CVH_CORE_W+:`CVH_CORE_W],
-      trk_txn[ram_trk_reg*`CVH_TXN_W+:`CVH_TXN_W],
-      trk_gstate[ram_trk_reg*`CVH_GSTATE_W+:`CVH_GSTATE_W]
+      lb_src[ram_buf_reg*`CVH_CORE_W+:`CVH_CORE_W],
+      lb_txn[ram_buf_reg*`CVH_TXN_W+:`CVH_TXN_W],
+      lb_gstate[ram_buf_reg*`CVH_GSTATE_W+:`CVH_GSTATE_W]
     };
   end
 
@@ -165,7 +172,7 @@ module cvh_dsend #(
   // is queued or on its way from the line buffer, so the skid accounting holds.
   reg               out_atomic_reg;
   wire [BEAT_W-1:0] at_beat = {
-    at_trk,
+    {{(IDX_W - `CVH_TRK_W) {1'b0}}, at_trk},
     1'b0,
     trk_src[at_trk*`CVH_CORE_W+:`CVH_CORE_W],
     trk_txn[at_trk*`CVH_TXN_W+:`CVH_TXN_W],
@@ -207,39 +214,40 @@ module cvh_dsend #(
   // --------------------------------------------------------------------------
   // Outputs
   // --------------------------------------------------------------------------
-  wire [`CVH_TRK_W-1:0] out_trk = out_reg[BEAT_W-1-:`CVH_TRK_W];
+  wire [IDX_W-1:0] out_idx = out_reg[BEAT_W-1-:IDX_W];
 
   assign m_dat_valid = out_valid_reg;
   assign m_dat_opcode = out_atomic_reg ? `CVH_MDAT_ATOMIC : `CVH_MDAT_COMP_DATA;
-  assign m_dat_htid = {`CVH_HTID_TRK, out_trk};
-  assign m_dat_beat = out_reg[BEAT_W-1-`CVH_TRK_W];
+  assign m_dat_htid = out_atomic_reg ? {`CVH_HTID_TRK, out_idx[`CVH_TRK_W-1:0]}
+                                     : {`CVH_HTID_LB, out_idx[LB_W-1:0]};
+  assign m_dat_beat = out_reg[BEAT_W-1-IDX_W];
   assign {m_dat_tgt, m_dat_txn, m_dat_state, m_dat_poison, m_dat_data} =
-      out_reg[BEAT_W-2-`CVH_TRK_W:0];
+      out_reg[BEAT_W-2-IDX_W:0];
 
   // --------------------------------------------------------------------------
   // Completion and busy mask
   // --------------------------------------------------------------------------
   reg                   sent_valid_reg;
-  reg  [`CVH_TRK_W-1:0] sent_trk_reg;
+  reg  [      LB_W-1:0] sent_buf_reg;
 
-  wire [  TRACKERS-1:0] pick_mask = pick ? grant : {TRACKERS{1'b0}};
-  wire [  TRACKERS-1:0] sent_mask = sent_valid_reg ? (TRK_ONE << sent_trk_reg) : {TRACKERS{1'b0}};
+  wire [ LINE_BUFS-1:0] pick_mask = pick ? grant : {LINE_BUFS{1'b0}};
+  wire [ LINE_BUFS-1:0] sent_mask = sent_valid_reg ? (LB_ONE << sent_buf_reg) : {LINE_BUFS{1'b0}};
 
   always @(posedge clk) begin
     if (!rst_n) begin
       sent_valid_reg <= 1'b0;
-      busy_reg       <= {TRACKERS{1'b0}};
+      busy_reg       <= {LINE_BUFS{1'b0}};
     end else begin
-      sent_valid_reg <= out_valid_reg && m_dat_ready && m_dat_beat;
+      sent_valid_reg <= out_valid_reg && m_dat_ready && m_dat_beat && !out_atomic_reg;
       busy_reg       <= (busy_reg | pick_mask) & ~sent_mask;
     end
   end
 
   always @(posedge clk) begin
-    sent_trk_reg <= out_trk;
+    sent_buf_reg <= out_idx[LB_W-1:0];
   end
 
   assign data_sent_valid = sent_valid_reg;
-  assign data_sent_trk   = sent_trk_reg;
+  assign data_sent_buf   = sent_buf_reg;
 
 endmodule

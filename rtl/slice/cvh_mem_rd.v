@@ -1,6 +1,6 @@
 // ============================================================================
 // cvh_mem_rd.v
-// Memory reads into the line buffer pool
+// Memory reads and the line buffer table
 // ============================================================================
 `include "cvh_defs.vh"
 `include "cvh_regs.vh"
@@ -8,66 +8,106 @@
 module cvh_mem_rd #(
     parameter MEM_READS = 48,
     parameter TRACKERS  = 64,
-    parameter LINE_BUFS = 64
+    parameter LINE_BUFS = 64,
+    parameter SF_SETS   = 8192
 ) (
-    input  wire                              clk,
-    input  wire                              rst_n,
-    input  wire                              init_done,
-    input  wire [`CVH_MEM_RETRY_COUNT_W-1:0] ctrl_mem_retry,
+    input  wire                                clk,
+    input  wire                                rst_n,
+    input  wire                                init_done,
+    input  wire [  `CVH_MEM_RETRY_COUNT_W-1:0] ctrl_mem_retry,
 
     // Read requests from the trackers
-    input  wire [              TRACKERS-1:0] trk_rd_req,
-    input  wire [    TRACKERS*`CVH_LA_W-1:0] trk_la,
-    output wire                              rd_issue_valid,
-    output wire [            `CVH_TRK_W-1:0] rd_issue_trk,
-    output wire [             `CVH_LB_W-1:0] rd_issue_buf,
-    output wire                              rd_done_valid,
-    output wire [            `CVH_TRK_W-1:0] rd_done_trk,
-    output wire [             `CVH_LB_W-1:0] rd_done_buf,
+    input  wire [                TRACKERS-1:0] trk_rd_req,
+    input  wire [      TRACKERS*`CVH_LA_W-1:0] trk_la,
+    output wire                                rd_issue_valid,
+    output wire [              `CVH_TRK_W-1:0] rd_issue_trk,
+    output wire                                rd_done_valid,
+    output wire [              `CVH_TRK_W-1:0] rd_done_trk,
 
-    // Buffer of each tracker, owner of each buffer
-    input  wire                              rel_valid,
-    input  wire [            `CVH_TRK_W-1:0] rel_trk,
-    output wire [   TRACKERS*`CVH_LB_W-1:0]  trk_buf,
-    output wire [  LINE_BUFS*`CVH_TRK_W-1:0] buf_trk,
+    // Buffer of each tracker
+    input  wire                                rel_valid,
+    input  wire [              `CVH_TRK_W-1:0] rel_trk,
+    output wire [      TRACKERS*`CVH_LB_W-1:0] trk_buf,
+
+    // Hand-off from a releasing tracker
+    input  wire                                det_valid,
+    input  wire [              `CVH_TRK_W-1:0] det_trk,
+    input  wire [             `CVH_CORE_W-1:0] det_src,
+    input  wire [              `CVH_TXN_W-1:0] det_txn,
+    input  wire [           `CVH_GSTATE_W-1:0] det_gstate,
+    input  wire                                det_need_ack,
+    input  wire                                det_hold,
+    input  wire [         $clog2(SF_SETS)-1:0] det_set,
+    input  wire [                         3:0] det_way,
+
+    // CompData and CompAck of detached buffers
+    output wire [               LINE_BUFS-1:0] lb_data_req,
+    output wire [   LINE_BUFS*`CVH_CORE_W-1:0] lb_src,
+    output wire [    LINE_BUFS*`CVH_TXN_W-1:0] lb_txn,
+    output wire [ LINE_BUFS*`CVH_GSTATE_W-1:0] lb_gstate,
+    input  wire                                data_sent_valid,
+    input  wire [               `CVH_LB_W-1:0] data_sent_buf,
+    output wire [               LINE_BUFS-1:0] lb_acking,
+    input  wire [          `CVH_RSP_SLOTS-1:0] ack_valid,
+    input  wire [`CVH_RSP_SLOTS*`CVH_LB_W-1:0] ack_buf,
+
+    // Line and way holds of detached buffers
+    output wire [               LINE_BUFS-1:0] lb_held,
+    output wire [     LINE_BUFS*`CVH_LA_W-1:0] lb_la,
+    output wire [             LINE_BUFS*6-1:0] lb_wait_flags,
+    input  wire [               `CVH_LA_W-1:0] alloc_la,
+    output reg                                 line_hit,
+    output reg  [               `CVH_LB_W-1:0] line_idx,
+    input  wire [         $clog2(SF_SETS)-1:0] bw_set,
+    output reg  [                        11:0] bw_ways,
+    input  wire [         $clog2(SF_SETS)-1:0] res_set,
+    output reg                                 res_set_held,
+    output wire                                free_hold,
+    output wire [         $clog2(SF_SETS)-1:0] free_set,
 
     // Victim hold query and failed-line table
-    output wire [             `CVH_LA_W-1:0] hold_la,
-    input  wire                              hold_hit,
-    input  wire                              flt_look_hit,
-    input  wire                              poison_all,
+    output wire [               `CVH_LA_W-1:0] hold_la,
+    input  wire                                hold_hit,
+    input  wire                                flt_look_hit,
+    input  wire                                poison_all,
 
     // Line buffer write
-    output wire                              lb_wr_valid,
-    output wire [             `CVH_LB_W:0]   lb_wr_row,
-    output wire [           `CVH_DATA_W-1:0] lb_wr_data,
-    output wire                              lb_wr_poison,
+    output wire                                lb_wr_valid,
+    output wire [                 `CVH_LB_W:0] lb_wr_row,
+    output wire [             `CVH_DATA_W-1:0] lb_wr_data,
+    output wire                                lb_wr_poison,
 
     // Error report
-    output wire [        `CVH_ERR_REP_W-1:0] rd_err_report,
+    output wire [          `CVH_ERR_REP_W-1:0] rd_err_report,
 
     // AXI4 read address
-    output wire                              m_axi_arvalid,
-    input  wire                              m_axi_arready,
-    output wire [         `CVH_AXI_ID_W-1:0] m_axi_arid,
-    output wire [             `CVH_PA_W-1:0] m_axi_araddr,
-    output wire [                       7:0] m_axi_arlen,
-    output wire [                       2:0] m_axi_arsize,
-    output wire [                       1:0] m_axi_arburst,
+    output wire                                m_axi_arvalid,
+    input  wire                                m_axi_arready,
+    output wire [           `CVH_AXI_ID_W-1:0] m_axi_arid,
+    output wire [               `CVH_PA_W-1:0] m_axi_araddr,
+    output wire [                         7:0] m_axi_arlen,
+    output wire [                         2:0] m_axi_arsize,
+    output wire [                         1:0] m_axi_arburst,
 
     // AXI4 read data
-    input  wire                              m_axi_rvalid,
-    output wire                              m_axi_rready,
-    input  wire [         `CVH_AXI_ID_W-1:0] m_axi_rid,
-    input  wire [           `CVH_DATA_W-1:0] m_axi_rdata,
-    input  wire [                       1:0] m_axi_rresp,
-    input  wire                              m_axi_rlast
+    input  wire                                m_axi_rvalid,
+    output wire                                m_axi_rready,
+    input  wire [           `CVH_AXI_ID_W-1:0] m_axi_rid,
+    input  wire [             `CVH_DATA_W-1:0] m_axi_rdata,
+    input  wire [                         1:0] m_axi_rresp,
+    input  wire                                m_axi_rlast
 );
 
   localparam READS_W = $clog2(MEM_READS + 1);
   localparam TRK_W = `CVH_TRK_W;
   localparam LB_W = `CVH_LB_W;
   localparam LA_W = `CVH_LA_W;
+  localparam SET_W = $clog2(SF_SETS);
+  localparam CORE_W = `CVH_CORE_W;
+  localparam TXN_W = `CVH_TXN_W;
+  localparam GS_W = `CVH_GSTATE_W;
+  localparam SLOTS = `CVH_RSP_SLOTS;
+  localparam WAYS = 12;
   localparam RETRY_W = `CVH_MEM_RETRY_COUNT_W;
   // Attempts reach MEM_RETRY + 1, one more than the retry count can hold
   localparam ATT_W = RETRY_W + 1;
@@ -132,9 +172,6 @@ module cvh_mem_rd #(
   generate
     for (g = 0; g < TRACKERS; g = g + 1) begin : g_trk_buf
       assign trk_buf[g*LB_W+:LB_W] = trk_buf_reg[g];
-    end
-    for (g = 0; g < LINE_BUFS; g = g + 1) begin : g_buf_trk
-      assign buf_trk[g*TRK_W+:TRK_W] = lb_trk_reg[g];
     end
   endgenerate
 
@@ -275,7 +312,6 @@ module cvh_mem_rd #(
   assign m_axi_arsize   = `CVH_AXI_LINE_SIZE;
   assign m_axi_arburst  = `CVH_AXI_BURST_INCR;
   assign rd_issue_valid = rd_issue_valid_reg;
-  assign rd_issue_buf   = rd_issue_buf_reg;
   assign rd_issue_trk   = lb_trk_reg[rd_issue_buf_reg];
 
   // ==========================================================================
@@ -374,9 +410,157 @@ module cvh_mem_rd #(
   assign lb_wr_row     = lb_wr_row_reg;
   assign lb_wr_data    = lb_wr_data_reg;
   assign lb_wr_poison  = lb_wr_poison_reg;
-  assign rd_done_valid = rd_done_valid_reg;
-  assign rd_done_buf   = rd_done_buf_reg;
   assign rd_done_trk   = lb_trk_reg[rd_done_buf_reg];
+
+  // ==========================================================================
+  // Hand-off
+  // ==========================================================================
+
+  // A detached buffer finishes the transaction of its former tracker. It
+  // sends CompData once both beats are in, holds the line and the way until
+  // then and, if asked, until the CompAck quoting the buffer, and frees one
+  // buffer a cycle.
+  reg  [LINE_BUFS-1:0] lb_det_reg;
+  reg  [LINE_BUFS-1:0] lb_done_reg;
+  reg  [LINE_BUFS-1:0] lb_sent_reg;
+  reg  [LINE_BUFS-1:0] lb_acked_reg;
+  reg  [LINE_BUFS-1:0] lb_need_ack_reg;
+  reg  [LINE_BUFS-1:0] lb_hold_reg;
+  reg  [   CORE_W-1:0] lb_src_reg   [0:LINE_BUFS-1];
+  reg  [    TXN_W-1:0] lb_txn_reg   [0:LINE_BUFS-1];
+  reg  [     GS_W-1:0] lb_gstate_reg[0:LINE_BUFS-1];
+  reg  [    SET_W-1:0] lb_set_reg   [0:LINE_BUFS-1];
+  reg  [          3:0] lb_way_reg   [0:LINE_BUFS-1];
+
+  wire [     LB_W-1:0] det_buf = trk_buf_reg[det_trk];
+  wire [LINE_BUFS-1:0] lb_finished = lb_det_reg & lb_sent_reg & (lb_acked_reg | ~lb_need_ack_reg);
+  reg  [     LB_W-1:0] fin_idx;
+  reg                  fin_any;
+
+  always @* begin : p_fin
+    integer b;
+    fin_idx = {LB_W{1'b0}};
+    fin_any = 1'b0;
+    for (b = LINE_BUFS - 1; b >= 0; b = b - 1) begin
+      if (lb_finished[b]) begin
+        fin_idx = b[LB_W-1:0];
+        fin_any = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin : b_lb_det
+    integer b;
+    for (b = 0; b < LINE_BUFS; b = b + 1) begin
+      if (det_valid && (det_buf == b[LB_W-1:0])) begin
+        lb_need_ack_reg[b] <= det_need_ack;
+        lb_hold_reg[b]     <= det_hold;
+        lb_src_reg[b]      <= det_src;
+        lb_txn_reg[b]      <= det_txn;
+        lb_gstate_reg[b]   <= det_gstate;
+        lb_set_reg[b]      <= det_set;
+        lb_way_reg[b]      <= det_way;
+      end
+    end
+  end
+
+  reg [LINE_BUFS-1:0] ack_mask;
+
+  always @* begin : p_ack_mask
+    integer j;
+    ack_mask = {LINE_BUFS{1'b0}};
+    for (j = 0; j < SLOTS; j = j + 1) begin
+      if (ack_valid[j]) begin
+        ack_mask = ack_mask | (LB_ONE << ack_buf[j*LB_W+:LB_W]);
+      end
+    end
+  end
+
+  wire [LINE_BUFS-1:0] lb_det_mask = {LINE_BUFS{det_valid}} & (LB_ONE << det_buf);
+  wire [LINE_BUFS-1:0] lb_done_mask = {LINE_BUFS{rd_done_valid_reg}} & (LB_ONE << rd_done_buf_reg);
+  wire [LINE_BUFS-1:0] lb_sent_mask = {LINE_BUFS{data_sent_valid}} & (LB_ONE << data_sent_buf);
+  wire [LINE_BUFS-1:0] lb_fin_mask = {LINE_BUFS{fin_any}} & (LB_ONE << fin_idx);
+  wire [LINE_BUFS-1:0] lb_new_mask;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lb_det_reg   <= {LINE_BUFS{1'b0}};
+      lb_done_reg  <= {LINE_BUFS{1'b0}};
+      lb_sent_reg  <= {LINE_BUFS{1'b0}};
+      lb_acked_reg <= {LINE_BUFS{1'b0}};
+    end else begin
+      lb_det_reg   <= (lb_det_reg | lb_det_mask) & ~lb_fin_mask;
+      lb_done_reg  <= (lb_done_reg | lb_done_mask) & ~lb_new_mask;
+      lb_sent_reg  <= (lb_sent_reg | lb_sent_mask) & ~lb_new_mask;
+      lb_acked_reg <= (lb_acked_reg | (ack_mask & lb_det_reg)) & ~lb_new_mask;
+    end
+  end
+
+  // Freed way, a cycle after the buffer leaves the set-held compare
+  reg             free_hold_reg;
+  reg [SET_W-1:0] free_set_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      free_hold_reg <= 1'b0;
+    end else begin
+      free_hold_reg <= fin_any && lb_hold_reg[fin_idx];
+    end
+  end
+
+  always @(posedge clk) begin
+    free_set_reg <= lb_set_reg[fin_idx];
+  end
+
+  assign free_hold = free_hold_reg;
+  assign free_set  = free_set_reg;
+
+  // Per-buffer outputs
+  generate
+    for (g = 0; g < LINE_BUFS; g = g + 1) begin : g_lb_out
+      assign lb_src[g*CORE_W+:CORE_W]  = lb_src_reg[g];
+      assign lb_txn[g*TXN_W+:TXN_W]    = lb_txn_reg[g];
+      assign lb_gstate[g*GS_W+:GS_W]   = lb_gstate_reg[g];
+      assign lb_la[g*LA_W+:LA_W]       = lb_la_reg[g];
+      // Lookup, snoop responses, memory read, data to send, write data, CompAck
+      assign lb_wait_flags[g*6+:6] = {
+        lb_sent_reg[g] && lb_need_ack_reg[g] && !lb_acked_reg[g],
+        1'b0,
+        lb_done_reg[g] && !lb_sent_reg[g],
+        !lb_done_reg[g],
+        2'b00
+      };
+    end
+  endgenerate
+
+  // A detached buffer's tracker may already serve another request
+  assign rd_done_valid = rd_done_valid_reg && !lb_det_reg[rd_done_buf_reg]
+                         && !(det_valid && (det_buf == rd_done_buf_reg));
+
+  assign lb_data_req = lb_det_reg & lb_done_reg & ~lb_sent_reg;
+  assign lb_acking   = lb_det_reg & lb_need_ack_reg & ~lb_acked_reg;
+  assign lb_held     = lb_det_reg;
+
+  // Line, busy-way and set-held compares
+  always @* begin : p_lb_compare
+    integer b;
+    line_hit     = 1'b0;
+    line_idx     = {LB_W{1'b0}};
+    bw_ways      = {WAYS{1'b0}};
+    res_set_held = 1'b0;
+    for (b = 0; b < LINE_BUFS; b = b + 1) begin
+      if (lb_det_reg[b] && (lb_la_reg[b] == alloc_la)) begin
+        line_hit = 1'b1;
+        line_idx = b[LB_W-1:0];
+      end
+      if (lb_det_reg[b] && lb_hold_reg[b] && (lb_set_reg[b] == bw_set)) begin
+        bw_ways = bw_ways | ({{(WAYS - 1) {1'b0}}, 1'b1} << lb_way_reg[b]);
+      end
+      if (lb_det_reg[b] && lb_hold_reg[b] && (lb_set_reg[b] == res_set)) begin
+        res_set_held = 1'b1;
+      end
+    end
+  end
 
   // ==========================================================================
   // Read error report
@@ -409,7 +593,7 @@ module cvh_mem_rd #(
   always @(posedge clk) begin
     rd_report_reg <= report(
         rd_rep_fail_reg ? `CVH_ERR_CLASS_MEM_RD_FAIL : `CVH_ERR_CLASS_MEM_RECOVERED,
-        {`CVH_HTID_TRK, lb_trk_reg[rd_rep_buf_reg]},
+        {`CVH_HTID_LB, rd_rep_buf_reg},
         rd_rep_att_reg,
         rd_rep_resp_reg,
         lb_la_reg[rd_rep_buf_reg]
@@ -429,8 +613,12 @@ module cvh_mem_rd #(
   wire [LINE_BUFS-1:0] again_pick_mask = {LINE_BUFS{pick_again}} & again_grant;
   wire [LINE_BUFS-1:0] again_mask = {LINE_BUFS{r1_last && r1_retry}} & (LB_ONE << r1_buf);
   wire [LINE_BUFS-1:0] alloc_mask = {LINE_BUFS{chk_new}} & (LB_ONE << lb_free_idx);
+
+  assign lb_new_mask = alloc_mask;
   wire                 rel_frees = rel_valid && trk_has_buf_reg[rel_trk];
-  wire [LINE_BUFS-1:0] free_mask = {LINE_BUFS{rel_frees}} & (LB_ONE << trk_buf_reg[rel_trk]);
+  wire [LINE_BUFS-1:0] free_mask = ({LINE_BUFS{rel_frees}} & (LB_ONE << trk_buf_reg[rel_trk]))
+                                   | ({LINE_BUFS{fin_any}} & (LB_ONE << fin_idx));
+  wire [ TRACKERS-1:0] det_mask = {TRACKERS{det_valid}} & (TRK_ONE << det_trk);
   wire                 read_ends = rd_done_valid_reg;
 
   // The tracker keeps its request up until it hears of the issue
@@ -443,7 +631,7 @@ module cvh_mem_rd #(
       reads_reg       <= {READS_W{1'b0}};
     end else begin
       rd_busy_reg     <= (rd_busy_reg | pick_mask) & ~drop_mask & ~issue_mask;
-      trk_has_buf_reg <= (trk_has_buf_reg & ~rel_mask) | new_mask;
+      trk_has_buf_reg <= (trk_has_buf_reg & ~rel_mask & ~det_mask) | new_mask;
       lb_valid_reg    <= (lb_valid_reg & ~free_mask) | alloc_mask;
       lb_again_reg    <= (lb_again_reg & ~again_pick_mask) | again_mask;
       if (chk_new && !read_ends) begin

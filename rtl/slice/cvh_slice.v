@@ -190,7 +190,7 @@ module cvh_slice #(
   wire [                          3:0] err_victim_proto_code;
   wire [              `CVH_HTID_W-1:0] err_victim_proto_htid;
   wire                                 err_timeout_valid;
-  wire [               `CVH_TRK_W-1:0] err_timeout_trk;
+  wire [              `CVH_HTID_W-1:0] err_timeout_htid;
   wire [                          5:0] err_timeout_wait;
   wire [           `CVH_ERR_REP_W-1:0] err_mem_read_report;
   wire [           `CVH_ERR_REP_W-1:0] err_mem_write_report;
@@ -297,13 +297,11 @@ module cvh_slice #(
   wire [       TRACKERS*`CVH_LA_W-1:0] trk_la;
   wire [     TRACKERS*`CVH_CORE_W-1:0] trk_src;
   wire [      TRACKERS*`CVH_TXN_W-1:0] trk_txn;
-  wire [   TRACKERS*`CVH_GSTATE_W-1:0] trk_gstate;
   wire [                 TRACKERS-1:0] trk_dirty;
   wire [                 TRACKERS-1:0] trk_snp_req;
   wire [   TRACKERS*`CVH_SNP_OP_W-1:0] trk_snp_op;
   wire [      TRACKERS*`CVH_CORES-1:0] trk_snp_targets;
   wire [                 TRACKERS-1:0] trk_rd_req;
-  wire [                 TRACKERS-1:0] trk_data_req;
   wire [                 TRACKERS-1:0] trk_msg_req;
   wire [  TRACKERS*`CVH_MRSP_OP_W-1:0] trk_msg_op;
 
@@ -323,14 +321,36 @@ module cvh_slice #(
   // verilator lint_on UNUSEDSIGNAL
   wire                                 rd_issue_valid;
   wire [               `CVH_TRK_W-1:0] rd_issue_trk;
-  wire [                `CVH_LB_W-1:0] rd_issue_buf;
   wire                                 rd_done_valid;
   wire [               `CVH_TRK_W-1:0] rd_done_trk;
-  wire [                `CVH_LB_W-1:0] rd_done_buf;
   wire [       TRACKERS*`CVH_LB_W-1:0] trk_buf;
-  wire [     LINE_BUFS*`CVH_TRK_W-1:0] buf_trk;
   wire                                 data_sent_valid;
-  wire [               `CVH_TRK_W-1:0] data_sent_trk;
+  wire [                `CVH_LB_W-1:0] data_sent_buf;
+  wire                                 det_valid;
+  wire [               `CVH_TRK_W-1:0] det_trk;
+  wire [              `CVH_CORE_W-1:0] det_src;
+  wire [               `CVH_TXN_W-1:0] det_txn;
+  wire [            `CVH_GSTATE_W-1:0] det_gstate;
+  wire                                 det_need_ack;
+  wire                                 det_hold;
+  wire [                    SET_W-1:0] det_set;
+  wire [                          3:0] det_way;
+  wire [                LINE_BUFS-1:0] lb_data_req;
+  wire [    LINE_BUFS*`CVH_CORE_W-1:0] lb_src;
+  wire [     LINE_BUFS*`CVH_TXN_W-1:0] lb_txn;
+  wire [  LINE_BUFS*`CVH_GSTATE_W-1:0] lb_gstate;
+  wire [                LINE_BUFS-1:0] lb_acking;
+  wire [           `CVH_RSP_SLOTS-1:0] lb_ack_valid;
+  wire [ `CVH_RSP_SLOTS*`CVH_LB_W-1:0] lb_ack_buf;
+  wire [                LINE_BUFS-1:0] lb_held;
+  wire [      LINE_BUFS*`CVH_LA_W-1:0] lb_la;
+  wire [              LINE_BUFS*6-1:0] lb_wait_flags;
+  wire                                 lb_line_hit;
+  wire [                `CVH_LB_W-1:0] lb_line_idx;
+  wire [                         11:0] lb_bw_ways;
+  wire                                 lb_set_held;
+  wire                                 lb_free_hold;
+  wire [                    SET_W-1:0] lb_free_set;
   wire                                 msg_sent_valid;
   wire [               `CVH_TRK_W-1:0] msg_sent_trk;
   wire                                 wdata_done_valid;
@@ -360,7 +380,6 @@ module cvh_slice #(
   wire                                 lb_wr_poison;
   wire                                 lb_rd_valid;
   wire [                 LB_ROW_W-1:0] lb_rd_row;
-  wire [             `CVH_TRK_W:0]     dsend_rd_row;
   wire                                 lb_rd_data_valid;
   wire [              `CVH_DATA_W-1:0] lb_rd_data;
   wire                                 lb_rd_poison;
@@ -539,7 +558,8 @@ module cvh_slice #(
       .TRACKERS(TRACKERS),
       .VICTIMS (VICTIMS),
       .SF_SETS (SF_SETS),
-      .ACKS    (ACKS)
+      .ACKS    (ACKS),
+      .LINE_BUFS(LINE_BUFS)
   ) u_tracker (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -596,13 +616,11 @@ module cvh_slice #(
       .trk_la          (trk_la),
       .trk_src         (trk_src),
       .trk_txn         (trk_txn),
-      .trk_gstate      (trk_gstate),
       .trk_dirty       (trk_dirty),
       .trk_snp_req     (trk_snp_req),
       .trk_snp_op      (trk_snp_op),
       .trk_snp_targets (trk_snp_targets),
       .trk_rd_req      (trk_rd_req),
-      .trk_data_req    (trk_data_req),
       .trk_msg_req     (trk_msg_req),
       .trk_msg_op      (trk_msg_op),
       .trk_acking      (trk_acking),
@@ -618,8 +636,6 @@ module cvh_slice #(
       .rd_issue_trk    (rd_issue_trk),
       .rd_done_valid   (rd_done_valid),
       .rd_done_trk     (rd_done_trk),
-      .data_sent_valid (data_sent_valid),
-      .data_sent_trk   (data_sent_trk),
       .msg_sent_valid  (msg_sent_valid),
       .msg_sent_trk    (msg_sent_trk),
       .fg_sent_valid   (fg_sent_valid),
@@ -632,7 +648,7 @@ module cvh_slice #(
       .timeout_en      (ctrl_timeout_en),
       .timeout_limit   (ctrl_timeout_limit),
       .timeout_valid   (err_timeout_valid),
-      .timeout_trk     (err_timeout_trk),
+      .timeout_htid    (err_timeout_htid),
       .timeout_wait    (err_timeout_wait),
       .proto_err_valid (err_tracker_proto_valid),
       .proto_err_code  (err_tracker_proto_code),
@@ -641,6 +657,24 @@ module cvh_slice #(
       .trk_looked      (trk_looked),
       .acking_valid    (acking_valid),
       .acking_la       (acking_la),
+      .trk_buf         (trk_buf),
+      .det_valid       (det_valid),
+      .det_trk         (det_trk),
+      .det_src         (det_src),
+      .det_txn         (det_txn),
+      .det_gstate      (det_gstate),
+      .det_need_ack    (det_need_ack),
+      .det_hold        (det_hold),
+      .det_set         (det_set),
+      .det_way         (det_way),
+      .lb_held         (lb_held),
+      .lb_wait_flags   (lb_wait_flags),
+      .lb_line_hit     (lb_line_hit),
+      .lb_line_idx     (lb_line_idx),
+      .lb_bw_ways      (lb_bw_ways),
+      .lb_set_held     (lb_set_held),
+      .lb_free_hold    (lb_free_hold),
+      .lb_free_set     (lb_free_set),
       .alloc_resv      (alloc_resv),
       .bw_trk          (bw_trk),
       .bw_full         (bw_full),
@@ -741,7 +775,7 @@ module cvh_slice #(
       .SF_SETS (SF_SETS),
       .TRACKERS(TRACKERS),
       .VICTIMS (VICTIMS),
-      .ACKS    (ACKS)
+      .ACKS    (ACKS + LINE_BUFS)
   ) u_recover (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -754,8 +788,8 @@ module cvh_slice #(
       .park_wake         (rcv_wake),
       .trk_looked        (trk_looked),
       .trk_la            (trk_la),
-      .acking_valid      (acking_valid),
-      .acking_la         (acking_la),
+      .acking_valid      ({lb_held, acking_valid}),
+      .acking_la         ({lb_la, acking_la}),
       .vic_recalling     (vic_recalling),
       .vic_la            (vic_la),
       .rsv_req           (rcv_rsv_req),
@@ -783,8 +817,9 @@ module cvh_slice #(
   // ==========================================================================
 
   cvh_snoop #(
-      .TRACKERS(TRACKERS),
-      .VICTIMS (VICTIMS)
+      .TRACKERS (TRACKERS),
+      .VICTIMS  (VICTIMS),
+      .LINE_BUFS(LINE_BUFS)
   ) u_snoop (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -805,6 +840,8 @@ module cvh_slice #(
       .vic_snp_sent_vic  (vic_snp_sent_vic),
       .vic_recalling     (vic_recalling),
       .vic_collecting    (vic_collecting),
+      .lb_held           (lb_held),
+      .lb_acking         (lb_acking),
       .m_snp_valid       (m_snp_valid),
       .m_snp_ready       (m_snp_ready),
       .m_snp_opcode      (m_snp_opcode),
@@ -826,6 +863,8 @@ module cvh_slice #(
       .rsp_trk           (rsp_trk),
       .vic_rsp_valid     (vic_rsp_valid),
       .vic_rsp_vic       (vic_rsp_vic),
+      .lb_ack_valid      (lb_ack_valid),
+      .lb_ack_buf        (lb_ack_buf),
       .proto_err_count   (err_snoop_proto_count),
       .proto_err_code    (err_snoop_proto_code),
       .vic_snp_inv_set   (vic_snp_inv_set)
@@ -880,16 +919,19 @@ module cvh_slice #(
   // ==========================================================================
 
   cvh_dsend #(
-      .TRACKERS(TRACKERS)
+      .TRACKERS (TRACKERS),
+      .LINE_BUFS(LINE_BUFS)
   ) u_dsend (
       .clk             (clk),
       .rst_n           (rst_n),
-      .trk_data_req    (trk_data_req),
+      .lb_data_req     (lb_data_req),
+      .lb_src          (lb_src),
+      .lb_txn          (lb_txn),
+      .lb_gstate       (lb_gstate),
       .trk_src         (trk_src),
       .trk_txn         (trk_txn),
-      .trk_gstate      (trk_gstate),
       .lb_rd_valid     (lb_rd_valid),
-      .lb_rd_row       (dsend_rd_row),
+      .lb_rd_row       (lb_rd_row),
       .lb_rd_data_valid(lb_rd_data_valid),
       .lb_rd_data      (lb_rd_data),
       .lb_rd_poison    (lb_rd_poison),
@@ -904,7 +946,7 @@ module cvh_slice #(
       .m_dat_data      (m_dat_data),
       .m_dat_poison    (m_dat_poison),
       .data_sent_valid (data_sent_valid),
-      .data_sent_trk   (data_sent_trk),
+      .data_sent_buf   (data_sent_buf),
       .pick_hold       (hop_lb_hold || at_send),
       .at_valid        (at_send),
       .at_ready        (at_ready),
@@ -913,8 +955,7 @@ module cvh_slice #(
       .at_poison       (at_poison)
   );
 
-  // Row of the tracker's line buffer
-  assign lb_rd_row = {trk_buf[dsend_rd_row[`CVH_TRK_W:1]*`CVH_LB_W+:`CVH_LB_W], dsend_rd_row[0]};
+  // Row of the line buffer of a home operation's tracker
   assign cp_rd_row = {trk_buf[hop_lb_rd_row[`CVH_TRK_W:1]*`CVH_LB_W+:`CVH_LB_W], hop_lb_rd_row[0]};
 
   // ==========================================================================
@@ -925,7 +966,8 @@ module cvh_slice #(
       .MEM_READS(MEM_READS),
       .TRACKERS (TRACKERS),
       .LINE_BUFS(LINE_BUFS),
-      .VICTIMS  (VICTIMS)
+      .VICTIMS  (VICTIMS),
+      .SF_SETS  (SF_SETS)
   ) u_mem (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -937,14 +979,41 @@ module cvh_slice #(
       .hold_hit        (hold_hit),
       .rd_issue_valid  (rd_issue_valid),
       .rd_issue_trk    (rd_issue_trk),
-      .rd_issue_buf    (rd_issue_buf),
       .rd_done_valid   (rd_done_valid),
       .rd_done_trk     (rd_done_trk),
-      .rd_done_buf     (rd_done_buf),
       .rel_valid       (rel_valid),
       .rel_trk         (rel_trk),
       .trk_buf         (trk_buf),
-      .buf_trk         (buf_trk),
+      .det_valid       (det_valid),
+      .det_trk         (det_trk),
+      .det_src         (det_src),
+      .det_txn         (det_txn),
+      .det_gstate      (det_gstate),
+      .det_need_ack    (det_need_ack),
+      .det_hold        (det_hold),
+      .det_set         (det_set),
+      .det_way         (det_way),
+      .lb_data_req     (lb_data_req),
+      .lb_src          (lb_src),
+      .lb_txn          (lb_txn),
+      .lb_gstate       (lb_gstate),
+      .data_sent_valid (data_sent_valid),
+      .data_sent_buf   (data_sent_buf),
+      .lb_acking       (lb_acking),
+      .lb_ack_valid    (lb_ack_valid),
+      .lb_ack_buf      (lb_ack_buf),
+      .lb_held         (lb_held),
+      .lb_la           (lb_la),
+      .lb_wait_flags   (lb_wait_flags),
+      .alloc_la        (alloc_la),
+      .lb_line_hit     (lb_line_hit),
+      .lb_line_idx     (lb_line_idx),
+      .bw_set          (bw_set),
+      .lb_bw_ways      (lb_bw_ways),
+      .res_set         (res_set),
+      .lb_set_held     (lb_set_held),
+      .lb_free_hold    (lb_free_hold),
+      .lb_free_set     (lb_free_set),
       .lb_wr_valid     (lb_wr_valid),
       .lb_wr_row       (lb_wr_row),
       .lb_wr_data      (lb_wr_data),
@@ -1329,11 +1398,11 @@ module cvh_slice #(
     reports[`CVH_ERR_SLOT_SF_CORR*`CVH_ERR_REP_W+:4*`CVH_ERR_REP_W] = err_sf_reports;
     reports[`CVH_ERR_SLOT_LB_CORR*`CVH_ERR_REP_W+:`CVH_ERR_REP_W] =
         db_report(err_lb_corr_valid, `CVH_ERR_CLASS_DB_CORR, `CVH_ERR_UNIT_LINE_BUFFER,
-                  {`CVH_HTID_TRK, buf_trk[lb_rd_err_row[LB_ROW_W-1:1]*`CVH_TRK_W+:`CVH_TRK_W]}, lb_rd_err_row[0],
+                  {`CVH_HTID_LB, lb_rd_err_row[LB_ROW_W-1:1]}, lb_rd_err_row[0],
                   lb_rd_err_word, lb_rd_err_syndrome, {`CVH_LA_W{1'b0}});
     reports[`CVH_ERR_SLOT_LB_UNCORR*`CVH_ERR_REP_W+:`CVH_ERR_REP_W] =
         db_report(err_lb_uncorr_valid, `CVH_ERR_CLASS_DB_UNCORR, `CVH_ERR_UNIT_LINE_BUFFER,
-                  {`CVH_HTID_TRK, buf_trk[lb_rd_err_row[LB_ROW_W-1:1]*`CVH_TRK_W+:`CVH_TRK_W]}, lb_rd_err_row[0],
+                  {`CVH_HTID_LB, lb_rd_err_row[LB_ROW_W-1:1]}, lb_rd_err_row[0],
                   lb_rd_err_word, lb_rd_err_syndrome, {`CVH_LA_W{1'b0}});
     reports[`CVH_ERR_SLOT_VD_CORR*`CVH_ERR_REP_W+:`CVH_ERR_REP_W] =
         db_report(err_vd_corr_valid, `CVH_ERR_CLASS_DB_CORR, `CVH_ERR_UNIT_VICTIM_DATA,
@@ -1347,7 +1416,7 @@ module cvh_slice #(
     reports[`CVH_ERR_SLOT_MEM_WRITE*`CVH_ERR_REP_W+:`CVH_ERR_REP_W] = err_mem_write_report;
     reports[`CVH_ERR_SLOT_TIMEOUT*`CVH_ERR_REP_W+:`CVH_ERR_REP_W] =
         unit_report(err_timeout_valid, `CVH_ERR_CLASS_TIMEOUT, `CVH_ERR_UNIT_TRACKER, 1'b1,
-                    {`CVH_HTID_TRK, err_timeout_trk});
+                    err_timeout_htid);
     reports[`CVH_ERR_SLOT_TIMEOUT*`CVH_ERR_REP_W+REP_SYNDROME_LSB+:8] = {2'b00, err_timeout_wait};
     reports[`CVH_ERR_SLOT_INGRESS*`CVH_ERR_REP_W+:`CVH_ERR_REP_W] =
         unit_report(err_ingress_proto_valid, `CVH_ERR_CLASS_PROTO, `CVH_ERR_UNIT_INGRESS, 1'b0, {`CVH_HTID_W{1'b0}});

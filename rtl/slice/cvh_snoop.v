@@ -5,8 +5,9 @@
 `include "cvh_defs.vh"
 
 module cvh_snoop #(
-    parameter TRACKERS = 64,
-    parameter VICTIMS  = 64
+    parameter TRACKERS  = 64,
+    parameter VICTIMS   = 64,
+    parameter LINE_BUFS = 64
 ) (
     input wire clk,
     input wire rst_n,
@@ -34,6 +35,8 @@ module cvh_snoop #(
     output wire [        `CVH_VIC_W-1:0] vic_snp_sent_vic,
     input  wire [           VICTIMS-1:0] vic_recalling,
     input  wire [           VICTIMS-1:0] vic_collecting,
+    input  wire [         LINE_BUFS-1:0] lb_held,
+    input  wire [         LINE_BUFS-1:0] lb_acking,
 
     // Snoop channel
     output wire                     m_snp_valid,
@@ -62,6 +65,8 @@ module cvh_snoop #(
     output wire [           `CVH_RSP_SLOTS-1:0] rsp_fwded,
     output wire [           `CVH_RSP_SLOTS-1:0] ack_valid,
     output wire [`CVH_RSP_SLOTS*`CVH_TRK_W-1:0] rsp_trk,
+    output wire [           `CVH_RSP_SLOTS-1:0] lb_ack_valid,
+    output wire [`CVH_RSP_SLOTS*`CVH_LB_W-1:0]  lb_ack_buf,
     output wire [           `CVH_RSP_SLOTS-1:0] vic_rsp_valid,
     output wire [`CVH_RSP_SLOTS*`CVH_VIC_W-1:0] vic_rsp_vic,
     output wire [                          1:0] proto_err_count,
@@ -73,6 +78,7 @@ module cvh_snoop #(
 
   localparam TRK_W = `CVH_TRK_W;
   localparam VIC_W = `CVH_VIC_W;
+  localparam LB_W = `CVH_LB_W;
   localparam SLOTS = `CVH_RSP_SLOTS;
   localparam CRD_W = $clog2(`CVH_CRD_RSP + 1);
 
@@ -266,6 +272,7 @@ module cvh_snoop #(
   reg     [        SLOTS-1:0] ack_valid_next;
   reg     [  SLOTS*TRK_W-1:0] rsp_trk_next;
   reg     [        SLOTS-1:0] vic_rsp_valid_next;
+  reg     [        SLOTS-1:0] lb_ack_valid_next;
   reg     [              1:0] proto_err_next;
   reg     [              3:0] proto_code_next;
 
@@ -274,6 +281,9 @@ module cvh_snoop #(
   reg                         slot_take;
   reg                         slot_to_trk;
   reg                         slot_to_vic;
+  reg                         slot_to_lb;
+  reg                         slot_lb_held;
+  reg                         slot_lb_acking;
   reg                         slot_vic_recall;
   reg                         slot_vic_open;
 
@@ -284,6 +294,7 @@ module cvh_snoop #(
     ack_valid_next = {SLOTS{1'b0}};
     rsp_trk_next = {(SLOTS * TRK_W) {1'b0}};
     vic_rsp_valid_next = {SLOTS{1'b0}};
+    lb_ack_valid_next = {SLOTS{1'b0}};
     proto_err_next = 2'd0;
     proto_code_next = 4'd3;
     for (j = 0; j < SLOTS; j = j + 1) begin
@@ -292,6 +303,9 @@ module cvh_snoop #(
       slot_take = rsp_accept && s_rsp_slot_valid[j];
       slot_to_trk = (slot_htid[`CVH_HTID_KIND] == `CVH_HTID_TRK);
       slot_to_vic = (slot_htid[`CVH_HTID_KIND] == `CVH_HTID_VIC);
+      slot_to_lb = (slot_htid[`CVH_HTID_KIND] == `CVH_HTID_LB);
+      slot_lb_held = lb_held[slot_htid[LB_W-1:0]];
+      slot_lb_acking = lb_acking[slot_htid[LB_W-1:0]];
       slot_vic_recall = vic_recalling[slot_htid[VIC_W-1:0]];
       slot_vic_open = (slot_vic_recall && !vic_snp_req[slot_htid[VIC_W-1:0]])
                       || vic_collecting[slot_htid[VIC_W-1:0]];
@@ -330,8 +344,17 @@ module cvh_snoop #(
         endcase
       end
 
-      // No entry of the slice answers to the other htid kinds
-      if (slot_take && !slot_to_trk && !slot_to_vic) begin
+      // A line buffer takes only the CompAck of its CompData
+      if (slot_take && slot_to_lb) begin
+        lb_ack_valid_next[j] = (slot_opcode == `CVH_RSP_COMP_ACK) && slot_lb_acking;
+        if (!lb_ack_valid_next[j]) begin
+          proto_err_next  = proto_err_next + 2'd1;
+          proto_code_next = (slot_opcode > `CVH_RSP_SNP_FWDED) ? 4'd3 : slot_lb_held ? 4'd5 : 4'd4;
+        end
+      end
+
+      // No entry of the slice answers to htid kind 3
+      if (slot_take && !slot_to_trk && !slot_to_vic && !slot_to_lb) begin
         proto_err_next  = proto_err_next + 2'd1;
         proto_code_next = 4'd4;
       end
@@ -343,6 +366,7 @@ module cvh_snoop #(
   reg [      SLOTS-1:0] ack_valid_reg;
   reg [SLOTS*TRK_W-1:0] rsp_trk_reg;
   reg [      SLOTS-1:0] vic_rsp_valid_reg;
+  reg [      SLOTS-1:0] lb_ack_valid_reg;
   reg [            1:0] proto_err_reg;
   reg [            3:0] proto_code_reg;
 
@@ -352,12 +376,14 @@ module cvh_snoop #(
       rsp_fwded_reg <= {SLOTS{1'b0}};
       ack_valid_reg <= {SLOTS{1'b0}};
       vic_rsp_valid_reg <= {SLOTS{1'b0}};
+      lb_ack_valid_reg <= {SLOTS{1'b0}};
       proto_err_reg <= 2'd0;
     end else begin
       rsp_valid_reg <= rsp_valid_next;
       rsp_fwded_reg <= rsp_fwded_next;
       ack_valid_reg <= ack_valid_next;
       vic_rsp_valid_reg <= vic_rsp_valid_next;
+      lb_ack_valid_reg <= lb_ack_valid_next;
       proto_err_reg <= proto_err_next;
     end
   end
@@ -374,6 +400,8 @@ module cvh_snoop #(
   assign rsp_trk         = rsp_trk_reg;
   assign vic_rsp_valid   = vic_rsp_valid_reg;
   assign vic_rsp_vic     = rsp_trk_reg;
+  assign lb_ack_valid    = lb_ack_valid_reg;
+  assign lb_ack_buf      = rsp_trk_reg;
   assign proto_err_count = proto_err_reg;
   assign proto_err_code  = proto_code_reg;
 

@@ -10,7 +10,8 @@ module cvh_tracker #(
     parameter VICTIMS           = 64,
     parameter SF_SETS           = 8192,
     parameter TIMEOUT_TICK_LOG2 = 8,
-    parameter ACKS              = 16
+    parameter ACKS              = 16,
+    parameter LINE_BUFS         = 64
 ) (
     input wire clk,
     input wire rst_n,
@@ -79,13 +80,11 @@ module cvh_tracker #(
     output wire [     TRACKERS*`CVH_LA_W-1:0] trk_la,
     output wire [   TRACKERS*`CVH_CORE_W-1:0] trk_src,
     output wire [    TRACKERS*`CVH_TXN_W-1:0] trk_txn,
-    output wire [ TRACKERS*`CVH_GSTATE_W-1:0] trk_gstate,
     output wire [               TRACKERS-1:0] trk_dirty,
     output wire [               TRACKERS-1:0] trk_snp_req,
     output wire [ TRACKERS*`CVH_SNP_OP_W-1:0] trk_snp_op,
     output wire [    TRACKERS*`CVH_CORES-1:0] trk_snp_targets,
     output wire [               TRACKERS-1:0] trk_rd_req,
-    output wire [               TRACKERS-1:0] trk_data_req,
     output wire [               TRACKERS-1:0] trk_msg_req,
     output wire [TRACKERS*`CVH_MRSP_OP_W-1:0] trk_msg_op,
     output wire [               TRACKERS-1:0] trk_acking,
@@ -103,8 +102,6 @@ module cvh_tracker #(
     input wire [               `CVH_TRK_W-1:0] rd_issue_trk,
     input wire                                 rd_done_valid,
     input wire [               `CVH_TRK_W-1:0] rd_done_trk,
-    input wire                                 data_sent_valid,
-    input wire [               `CVH_TRK_W-1:0] data_sent_trk,
     input wire                                 msg_sent_valid,
     input wire [               `CVH_TRK_W-1:0] msg_sent_trk,
     input wire                                 fg_sent_valid,
@@ -121,7 +118,7 @@ module cvh_tracker #(
     input  wire                             timeout_en,
     input  wire [`CVH_TIMEOUT_LIMIT_W-1:0]  timeout_limit,
     output wire                             timeout_valid,
-    output wire [          `CVH_TRK_W-1:0]  timeout_trk,
+    output wire [         `CVH_HTID_W-1:0]  timeout_htid,
     output wire [                     5:0]  timeout_wait,
 
     // Errors
@@ -134,6 +131,26 @@ module cvh_tracker #(
     output wire [TRACKERS-1:0] trk_looked,
     output wire [    ACKS-1:0] acking_valid,
     output wire [ACKS*`CVH_LA_W-1:0] acking_la,
+
+    // Hand-off to the line buffer of the read
+    input  wire [     TRACKERS*`CVH_LB_W-1:0] trk_buf,
+    output wire                               det_valid,
+    output wire [              `CVH_TRK_W-1:0] det_trk,
+    output wire [             `CVH_CORE_W-1:0] det_src,
+    output wire [              `CVH_TXN_W-1:0] det_txn,
+    output wire [           `CVH_GSTATE_W-1:0] det_gstate,
+    output wire                               det_need_ack,
+    output wire                               det_hold,
+    output wire [         $clog2(SF_SETS)-1:0] det_set,
+    output wire [                         3:0] det_way,
+    input  wire [               LINE_BUFS-1:0] lb_held,
+    input  wire [             LINE_BUFS*6-1:0] lb_wait_flags,
+    input  wire                               lb_line_hit,
+    input  wire [               `CVH_LB_W-1:0] lb_line_idx,
+    input  wire [                        11:0] lb_bw_ways,
+    input  wire                               lb_set_held,
+    input  wire                               lb_free_hold,
+    input  wire [         $clog2(SF_SETS)-1:0] lb_free_set,
 
     // Full-set retry
     input  wire                     alloc_resv,
@@ -157,6 +174,7 @@ module cvh_tracker #(
   localparam WAYS = 12;
   localparam PICK_W = (TRACKERS > 1) ? $clog2(TRACKERS) : 1;
   localparam ACK_W = $clog2(ACKS);
+  localparam LB_W = `CVH_LB_W;
   localparam SLOTS = `CVH_RSP_SLOTS;
 
   // ==========================================================================
@@ -172,6 +190,7 @@ module cvh_tracker #(
   reg  [        TRACKERS-1:0] wvic_reg;
   reg  [        TRACKERS-1:0] hold_reg;
   reg  [        TRACKERS-1:0] wack_reg;
+  reg  [        TRACKERS-1:0] wlb_reg;
 
   reg  [TRACKERS*CLASS_W-1:0] class_reg;
   reg  [   TRACKERS*OP_W-1:0] opcode_reg;
@@ -183,6 +202,7 @@ module cvh_tracker #(
   reg  [  TRACKERS*SET_W-1:0] set_reg;
   reg  [  TRACKERS*WAY_W-1:0] way_reg;
   reg  [  TRACKERS*ACK_W-1:0] wack_idx_reg;
+  reg  [   TRACKERS*LB_W-1:0] wlb_idx_reg;
 
   reg                         rel_valid_reg;
   reg  [           TRK_W-1:0] rel_trk_reg;
@@ -191,6 +211,8 @@ module cvh_tracker #(
   reg  [           SET_W-1:0] rel_set_reg;
   reg                         rel_ack_reg;
   reg  [           ACK_W-1:0] rel_ack_idx_reg;
+  reg                         rel_lb_reg;
+  reg  [            LB_W-1:0] rel_lb_idx_reg;
 
   // The entry being released stays valid for its release cycle and is left
   // out of the hazard compare, so a request to its line allocated in that
@@ -229,12 +251,14 @@ module cvh_tracker #(
 
   wire              cam_hit = |cam_match;
 
-  // Released entries still waiting for CompAck keep their line
+  // Released entries still waiting for CompAck, and line buffers finishing
+  // the transaction of a released entry, keep their line
   wire              ack_line_hit;
   wire [ ACK_W-1:0] ack_line_idx;
   wire [  ACKS-1:0] ack_entry_valid;
   wire              ack_line_wait = !cam_hit && ack_line_hit;
-  wire              alloc_lookup = !cam_hit && !ack_line_hit && !rc_alloc_hit;
+  wire              lb_line_wait = !cam_hit && !ack_line_hit && lb_line_hit;
+  wire              alloc_lookup = !cam_hit && !ack_line_hit && !lb_line_hit && !rc_alloc_hit;
 
   // ==========================================================================
   // New candidate
@@ -401,8 +425,9 @@ module cvh_tracker #(
   reg  [TRACKERS-1:0] wvic_next;
   reg  [TRACKERS-1:0] hold_next;
   reg  [TRACKERS-1:0] wack_next;
+  reg  [TRACKERS-1:0] wlb_next;
 
-  wire                rel_frees_way = rel_valid_reg && rel_hold_reg && !rel_ack_reg;
+  wire                rel_frees_way = rel_valid_reg && rel_hold_reg && !rel_ack_reg && !rel_lb_reg;
   wire [   SLOTS-1:0] ack_free_hold;
   wire [SLOTS*SET_W-1:0] ack_free_set;
   wire                ack_set_held;
@@ -412,7 +437,7 @@ module cvh_tracker #(
 
   always @* begin : p_res_set_held
     integer t;
-    res_set_held = ack_set_held;
+    res_set_held = ack_set_held || lb_set_held;
     for (t = 0; t < TRACKERS; t = t + 1) begin
       if (live[t] && hold_reg[t] && (set_reg[t*SET_W+:SET_W] == res_set)) begin
         res_set_held = 1'b1;
@@ -433,6 +458,7 @@ module cvh_tracker #(
     wvic_next  = wvic_reg;
     hold_next  = hold_reg;
     wack_next  = wack_reg;
+    wlb_next   = wlb_reg;
 
     // Release
     if (rel_valid_reg) begin
@@ -442,14 +468,17 @@ module cvh_tracker #(
     end
 
     // Wake the successor and the waiters on a freed way. A predecessor that
-    // moved to the CompAck table passes its line on to the table entry.
+    // moved to the CompAck table or handed off to its line buffer passes its
+    // line on to the table entry or the buffer.
     for (t = 0; t < TRACKERS; t = t + 1) begin
       if (chain_reg[t] && rel_valid_reg && (pred_reg[t*TRK_W+:TRK_W] == rel_trk_reg)) begin
         chain_next[t] = 1'b0;
-        pend_next[t]  = !rel_ack_reg;
+        pend_next[t]  = !rel_ack_reg && !rel_lb_reg;
         wack_next[t]  = rel_ack_reg;
+        wlb_next[t]   = rel_lb_reg;
       end
-      way_freed = rel_frees_way && (set_reg[t*SET_W+:SET_W] == rel_set_reg);
+      way_freed = (rel_frees_way && (set_reg[t*SET_W+:SET_W] == rel_set_reg))
+                  || (lb_free_hold && (set_reg[t*SET_W+:SET_W] == lb_free_set));
       for (j = 0; j < SLOTS; j = j + 1) begin
         if (ack_free_hold[j] && (set_reg[t*SET_W+:SET_W] == ack_free_set[j*SET_W+:SET_W])) begin
           way_freed = 1'b1;
@@ -461,10 +490,14 @@ module cvh_tracker #(
       end
     end
 
-    // CompAck table waits are levels on the entry valid bits
+    // CompAck table and line buffer waits are levels on the entry valid bits
     for (t = 0; t < TRACKERS; t = t + 1) begin
       if (wack_reg[t] && !ack_entry_valid[wack_idx_reg[t*ACK_W+:ACK_W]]) begin
         wack_next[t] = 1'b0;
+        pend_next[t] = 1'b1;
+      end
+      if (wlb_reg[t] && !lb_held[wlb_idx_reg[t*LB_W+:LB_W]]) begin
+        wlb_next[t]  = 1'b0;
         pend_next[t] = 1'b1;
       end
     end
@@ -524,9 +557,10 @@ module cvh_tracker #(
       pend_next[alloc_trk]  = 1'b0;
       wway_next[alloc_trk]  = 1'b0;
       wfree_next[alloc_trk] = 1'b0;
-      wvic_next[alloc_trk]  = !cam_hit && !ack_line_hit && rc_alloc_hit;
+      wvic_next[alloc_trk]  = !cam_hit && !ack_line_hit && !lb_line_hit && rc_alloc_hit;
       hold_next[alloc_trk]  = 1'b0;
       wack_next[alloc_trk]  = ack_line_wait;
+      wlb_next[alloc_trk]   = lb_line_wait;
       tail_next             = tail_next & ~cam_match;
     end
   end
@@ -540,6 +574,7 @@ module cvh_tracker #(
       wfree_reg <= {TRACKERS{1'b0}};
       wvic_reg  <= {TRACKERS{1'b0}};
       wack_reg  <= {TRACKERS{1'b0}};
+      wlb_reg   <= {TRACKERS{1'b0}};
     end else begin
       valid_reg <= valid_next;
       chain_reg <= chain_next;
@@ -548,6 +583,7 @@ module cvh_tracker #(
       wfree_reg <= wfree_next;
       wvic_reg  <= wvic_next;
       wack_reg  <= wack_next;
+      wlb_reg   <= wlb_next;
     end
   end
 
@@ -571,9 +607,13 @@ module cvh_tracker #(
         pred_reg[e*TRK_W+:TRK_W]      <= cam_idx;
         wvic_idx_reg[e*VIC_W+:VIC_W]  <= rc_alloc_vic;
         wack_idx_reg[e*ACK_W+:ACK_W]  <= ack_line_idx;
+        wlb_idx_reg[e*LB_W+:LB_W]     <= lb_line_idx;
       end
       if (rel_valid_reg && rel_ack_reg && chain_reg[e] && (pred_reg[e*TRK_W+:TRK_W] == rel_trk_reg)) begin
         wack_idx_reg[e*ACK_W+:ACK_W] <= rel_ack_idx_reg;
+      end
+      if (rel_valid_reg && rel_lb_reg && chain_reg[e] && (pred_reg[e*TRK_W+:TRK_W] == rel_trk_reg)) begin
+        wlb_idx_reg[e*LB_W+:LB_W] <= rel_lb_idx_reg;
       end
       if (res_valid && (res_trk == e[TRK_W-1:0])) begin
         set_reg[e*SET_W+:SET_W]      <= res_set;
@@ -599,7 +639,7 @@ module cvh_tracker #(
         bw_hit = bw_hit | ({{(WAYS - 1) {1'b0}}, 1'b1} << way_reg[t*WAY_W+:WAY_W]);
       end
     end
-    bw_hit = bw_hit | ack_bw_ways;
+    bw_hit = bw_hit | ack_bw_ways | lb_bw_ways;
   end
 
   always @(posedge clk) begin
@@ -618,8 +658,10 @@ module cvh_tracker #(
 
   wire [TRACKERS-1:0] done;
   wire [TRACKERS-1:0] ack_only;
+  wire [TRACKERS-1:0] handoff;
+  wire [TRACKERS*`CVH_GSTATE_W-1:0] flow_gstate;
+  wire [TRACKERS-1:0] need_ack;
   wire [TRACKERS-1:0] flow_snp_req;
-  wire [TRACKERS-1:0] flow_data_req;
   wire [TRACKERS-1:0] flow_msg_req;
   wire [   SLOTS-1:0] ack_taken;
   wire [   SLOTS-1:0] ack_to_flow = ack_valid & ~ack_taken;
@@ -662,8 +704,6 @@ module cvh_tracker #(
       .rd_issue_trk    (rd_issue_trk),
       .rd_done_valid   (rd_done_valid),
       .rd_done_trk     (rd_done_trk),
-      .data_sent_valid (data_sent_valid),
-      .data_sent_trk   (data_sent_trk),
       .msg_sent_valid  (msg_sent_valid),
       .msg_sent_trk    (msg_sent_trk),
       .fg_sent_valid   (fg_sent_valid),
@@ -673,17 +713,18 @@ module cvh_tracker #(
       .home            (trk_home),
       .home_hold       (trk_home_hold),
       .rsp_done        (trk_rsp_done),
-      .trk_gstate      (trk_gstate),
+      .trk_gstate      (flow_gstate),
       .trk_dirty       (trk_dirty),
       .trk_snp_req     (flow_snp_req),
       .trk_snp_op      (trk_snp_op),
       .trk_snp_targets (trk_snp_targets),
       .trk_rd_req      (trk_rd_req),
-      .trk_data_req    (flow_data_req),
       .trk_msg_req     (flow_msg_req),
       .trk_msg_op      (trk_msg_op),
       .done            (done),
       .ack_only        (ack_only),
+      .handoff         (handoff),
+      .need_ack        (need_ack),
       .wait_flags      (flow_wait_flags),
       .proto_err_valid (proto_err_valid)
   );
@@ -691,7 +732,6 @@ module cvh_tracker #(
   // Nothing that names a tracker goes out while its previous transaction
   // waits for CompAck in the table
   assign trk_snp_req  = flow_snp_req & ~trk_acking;
-  assign trk_data_req = flow_data_req & ~trk_acking;
   assign trk_msg_req  = flow_msg_req & ~trk_acking;
 
   // A response or CompAck to a tracker that is neither live nor in the
@@ -749,7 +789,8 @@ module cvh_tracker #(
   ) u_rel_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .req        (live & (done | (ack_only & {TRACKERS{ack_room}}) | (retry_reg & {TRACKERS{rty_room}}))),
+      .req        (live & (done | handoff | (ack_only & {TRACKERS{ack_room}})
+                           | (retry_reg & {TRACKERS{rty_room}}))),
       .advance    (rel_any),
       .grant_valid(rel_any),
       .grant      (),
@@ -757,13 +798,30 @@ module cvh_tracker #(
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
+  // The hand-off is written into the line buffer table in the grant cycle,
+  // like the CompAck table, so the line is never left unguarded
+  wire            handoff_now = rel_any && handoff[rel_idx];
+  wire [LB_W-1:0] rel_buf = trk_buf[rel_idx*LB_W+:LB_W];
+
+  assign det_valid    = handoff_now;
+  assign det_trk      = rel_idx;
+  assign det_src      = src_reg[rel_idx*CORE_W+:CORE_W];
+  assign det_txn      = txn_reg[rel_idx*TXN_W+:TXN_W];
+  assign det_gstate   = flow_gstate[rel_idx*`CVH_GSTATE_W+:`CVH_GSTATE_W];
+  assign det_need_ack = need_ack[rel_idx];
+  assign det_hold     = hold_reg[rel_idx];
+  assign det_set      = set_reg[rel_idx*SET_W+:SET_W];
+  assign det_way      = way_reg[rel_idx*WAY_W+:WAY_W];
+
   always @(posedge clk) begin
     if (!rst_n) begin
       rel_valid_reg <= 1'b0;
       rel_ack_reg   <= 1'b0;
+      rel_lb_reg    <= 1'b0;
     end else begin
       rel_valid_reg <= rel_any;
       rel_ack_reg   <= ack_wr_valid;
+      rel_lb_reg    <= handoff_now;
     end
   end
 
@@ -774,6 +832,7 @@ module cvh_tracker #(
       rel_hold_reg  <= hold_reg[rel_idx];
       rel_set_reg     <= set_reg[rel_idx*SET_W+:SET_W];
       rel_ack_idx_reg <= ack_wr_idx;
+      rel_lb_idx_reg  <= rel_buf;
     end
   end
 
@@ -861,6 +920,15 @@ module cvh_tracker #(
     end
   end
 
+  wire            trk_report_due;
+  wire            trk_timeout_valid;
+  wire [TRK_W-1:0] trk_timeout_trk;
+  wire [      5:0] trk_timeout_wait;
+  wire            lb_timeout_valid;
+  wire [TRK_W-1:0] lb_timeout_buf;
+  wire [      5:0] lb_timeout_wait;
+
+  /* verilator lint_off PINCONNECTEMPTY */
   cvh_tracker_timer #(
       .TRACKERS (TRACKERS),
       .TICK_LOG2(TIMEOUT_TICK_LOG2)
@@ -873,9 +941,38 @@ module cvh_tracker #(
       .alloc_trk    (alloc_trk),
       .live         (live),
       .wait_flags   (wait_flags),
-      .timeout_valid(timeout_valid),
-      .timeout_trk  (timeout_trk),
-      .timeout_wait (timeout_wait)
+      .report_ready (1'b1),
+      .report_due   (trk_report_due),
+      .timeout_valid(trk_timeout_valid),
+      .timeout_trk  (trk_timeout_trk),
+      .timeout_wait (trk_timeout_wait)
   );
+
+  // Detached line buffers age from their hand-off. Their reports give way to
+  // the trackers' and are picked up on a later visit.
+  cvh_tracker_timer #(
+      .TRACKERS (LINE_BUFS),
+      .TICK_LOG2(TIMEOUT_TICK_LOG2)
+  ) u_lb_timer (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .timeout_en   (timeout_en),
+      .timeout_limit(timeout_limit),
+      .alloc_valid  (handoff_now),
+      .alloc_trk    (rel_buf),
+      .live         (lb_held),
+      .wait_flags   (lb_wait_flags),
+      .report_ready (!trk_report_due),
+      .report_due   (),
+      .timeout_valid(lb_timeout_valid),
+      .timeout_trk  (lb_timeout_buf),
+      .timeout_wait (lb_timeout_wait)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign timeout_valid = trk_timeout_valid || lb_timeout_valid;
+  assign timeout_htid  = trk_timeout_valid ? {`CVH_HTID_TRK, trk_timeout_trk}
+                                           : {`CVH_HTID_LB, lb_timeout_buf};
+  assign timeout_wait  = trk_timeout_valid ? trk_timeout_wait : lb_timeout_wait;
 
 endmodule

@@ -46,8 +46,6 @@ module cvh_tracker_flow #(
     input wire [               `CVH_TRK_W-1:0] rd_issue_trk,
     input wire                                 rd_done_valid,
     input wire [               `CVH_TRK_W-1:0] rd_done_trk,
-    input wire                                 data_sent_valid,
-    input wire [               `CVH_TRK_W-1:0] data_sent_trk,
     input wire                                 msg_sent_valid,
     input wire [               `CVH_TRK_W-1:0] msg_sent_trk,
     input wire                                 fg_sent_valid,
@@ -67,11 +65,12 @@ module cvh_tracker_flow #(
     output wire [ TRACKERS*`CVH_SNP_OP_W-1:0] trk_snp_op,
     output wire [    TRACKERS*`CVH_CORES-1:0] trk_snp_targets,
     output wire [               TRACKERS-1:0] trk_rd_req,
-    output wire [               TRACKERS-1:0] trk_data_req,
     output wire [               TRACKERS-1:0] trk_msg_req,
     output wire [TRACKERS*`CVH_MRSP_OP_W-1:0] trk_msg_op,
     output wire [               TRACKERS-1:0] done,
     output wire [               TRACKERS-1:0] ack_only,
+    output wire [               TRACKERS-1:0] handoff,
+    output wire [               TRACKERS-1:0] need_ack,
     output wire [             TRACKERS*6-1:0] wait_flags,
     output wire                               proto_err_valid
 );
@@ -124,7 +123,7 @@ module cvh_tracker_flow #(
   reg     [       TRACKERS-1:0] rd_wait_reg;
   reg     [       TRACKERS-1:0] rd_req_reg;
   reg     [       TRACKERS-1:0] rd_busy_reg;
-  reg     [       TRACKERS-1:0] data_req_reg;
+  reg     [       TRACKERS-1:0] lb_reg;
   reg     [       TRACKERS-1:0] msg_req_reg;
   reg     [ TRACKERS*MOP_W-1:0] msg_op_reg;
   reg     [       TRACKERS-1:0] upg_wait_reg;
@@ -147,7 +146,7 @@ module cvh_tracker_flow #(
   reg     [       TRACKERS-1:0] fast_wait_next;
   reg     [       TRACKERS-1:0] rd_req_next;
   reg     [       TRACKERS-1:0] rd_busy_next;
-  reg     [       TRACKERS-1:0] data_req_next;
+  reg     [       TRACKERS-1:0] lb_next;
   reg     [       TRACKERS-1:0] msg_req_next;
   reg     [ TRACKERS*MOP_W-1:0] msg_op_next;
   reg     [       TRACKERS-1:0] upg_wait_next;
@@ -187,7 +186,7 @@ module cvh_tracker_flow #(
     rd_wait_next    = rd_wait_reg;
     rd_req_next     = rd_req_reg;
     rd_busy_next    = rd_busy_reg;
-    data_req_next   = data_req_reg;
+    lb_next         = lb_reg;
     fast_wait_next  = fast_wait_reg;
     msg_req_next    = msg_req_reg;
     msg_op_next     = msg_op_reg;
@@ -277,10 +276,9 @@ module cvh_tracker_flow #(
       end else if (rd_done_valid && (rd_done_trk == index)) begin
         rd_busy_next[t] = 1'b0;
       end
-      if (rd_done_valid && (rd_done_trk == index) && !home[t]) begin
-        data_req_next[t] = 1'b1;
-      end else if (data_sent_valid && (data_sent_trk == index)) begin
-        data_req_next[t] = 1'b0;
+      // A line read for the requester goes out from its line buffer
+      if (rd_issue_valid && (rd_issue_trk == index) && !home[t]) begin
+        lb_next[t] = 1'b1;
       end
 
       // Messages on m_rsp
@@ -339,7 +337,7 @@ module cvh_tracker_flow #(
         rd_wait_next[t]              = 1'b0;
         rd_req_next[t]               = 1'b0;
         rd_busy_next[t]              = 1'b0;
-        data_req_next[t]             = 1'b0;
+        lb_next[t]                   = 1'b0;
         msg_req_next[t]              = 1'b0;
         upg_wait_next[t]             = 1'b0;
         comp_wait_next[t]            = 1'b0;
@@ -366,7 +364,7 @@ module cvh_tracker_flow #(
       rd_wait_reg    <= {TRACKERS{1'b0}};
       rd_req_reg     <= {TRACKERS{1'b0}};
       rd_busy_reg    <= {TRACKERS{1'b0}};
-      data_req_reg   <= {TRACKERS{1'b0}};
+      lb_reg         <= {TRACKERS{1'b0}};
       msg_req_reg    <= {TRACKERS{1'b0}};
       upg_wait_reg   <= {TRACKERS{1'b0}};
       comp_wait_reg  <= {TRACKERS{1'b0}};
@@ -383,7 +381,7 @@ module cvh_tracker_flow #(
       rd_wait_reg    <= rd_wait_next;
       rd_req_reg     <= rd_req_next;
       rd_busy_reg    <= rd_busy_next;
-      data_req_reg   <= data_req_next;
+      lb_reg         <= lb_next;
       msg_req_reg    <= msg_req_next;
       upg_wait_reg   <= upg_wait_next;
       comp_wait_reg  <= comp_wait_next;
@@ -414,16 +412,6 @@ module cvh_tracker_flow #(
   assign trk_snp_op = snp_op_reg;
   assign trk_snp_targets = targets_reg;
   assign trk_rd_req = rd_req_reg;
-  // CompData never overtakes its Grant, so the core always sees Grant first
-  reg [TRACKERS-1:0] grant_queued;
-  integer g;
-  always @* begin
-    for (g = 0; g < TRACKERS; g = g + 1) begin
-      grant_queued[g] = msg_req_reg[g] && (msg_op_reg[g*MOP_W+:MOP_W] == `CVH_MRSP_GRANT);
-    end
-  end
-
-  assign trk_data_req = data_req_reg & ~fast_wait_reg & ~grant_queued;
   assign trk_msg_req = msg_req_reg;
   assign trk_msg_op = msg_op_reg;
   assign proto_err_valid = proto_err_reg;
@@ -437,7 +425,7 @@ module cvh_tracker_flow #(
       wait_image[f*6+:6] = {
         ack_wait_reg[f],
         comp_wait_reg[f],
-        data_req_reg[f] || home_hold[f],
+        home_hold[f],
         rd_wait_reg[f] || rd_req_reg[f] || rd_busy_reg[f],
         resolved_reg[f] && !all_rsp[f],
         !resolved_reg[f]
@@ -447,13 +435,18 @@ module cvh_tracker_flow #(
 
   assign wait_flags = wait_image;
 
-  // An entry is done when nothing is left to send or to wait for
-  wire [TRACKERS-1:0] sent = resolved_reg & all_rsp & ~rd_wait_reg & ~rd_req_reg & ~rd_busy_reg
-                             & ~data_req_reg & ~msg_req_reg & ~upg_wait_reg & ~comp_wait_reg
-                             & ~fast_wait_reg & ~home_hold;
+  // An entry is done when nothing is left to send or to wait for. One whose
+  // line buffer is to send the CompData hands off once its read is issued,
+  // its Grant has been accepted and every snoop response is in, so the
+  // buffer never sends CompData ahead of the Grant.
+  wire [TRACKERS-1:0] settled = resolved_reg & all_rsp & ~rd_wait_reg & ~rd_req_reg & ~msg_req_reg
+                                & ~upg_wait_reg & ~comp_wait_reg & ~fast_wait_reg & ~home_hold;
+  wire [TRACKERS-1:0] sent = settled & ~rd_busy_reg & ~lb_reg;
 
   assign done     = sent & ~ack_wait_reg;
   assign ack_only = sent & ack_wait_reg;
+  assign handoff  = settled & lb_reg;
+  assign need_ack = ack_wait_reg;
   assign rsp_done = resolved_reg & all_rsp;
 
 endmodule

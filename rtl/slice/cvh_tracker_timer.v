@@ -18,6 +18,8 @@ module cvh_tracker_timer #(
     input  wire [          `CVH_TRK_W-1:0]  alloc_trk,
     input  wire [            TRACKERS-1:0]  live,
     input  wire [          TRACKERS*6-1:0]  wait_flags,
+    input  wire                             report_ready,
+    output wire                             report_due,
     output wire                             timeout_valid,
     output wire [          `CVH_TRK_W-1:0]  timeout_trk,
     output wire [                     5:0]  timeout_wait
@@ -119,8 +121,11 @@ module cvh_tracker_timer #(
 
   wire [TRACKERS-1:0] alloc_mask = alloc_valid ? ({{(TRACKERS - 1) {1'b0}}, 1'b1} << alloc_trk)
                                                : {TRACKERS{1'b0}};
-  wire [TRACKERS-1:0] report_mask = expired ? ({{(TRACKERS - 1) {1'b0}}, 1'b1} << age_trk_reg)
-                                            : {TRACKERS{1'b0}};
+  // A report that finds the slot taken is left for the next visit
+  wire report_take = expired && report_ready;
+
+  wire [TRACKERS-1:0] report_mask = report_take ? ({{(TRACKERS - 1) {1'b0}}, 1'b1} << age_trk_reg)
+                                                : {TRACKERS{1'b0}};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -142,7 +147,7 @@ module cvh_tracker_timer #(
     if (!rst_n) begin
       report_valid_reg <= 1'b0;
     end else begin
-      report_valid_reg <= expired;
+      report_valid_reg <= report_take;
     end
   end
 
@@ -151,6 +156,7 @@ module cvh_tracker_timer #(
     report_wait_reg <= wait_flags[age_trk_reg*6+:6];
   end
 
+  assign report_due    = expired;
   assign timeout_valid = report_valid_reg;
   assign timeout_trk   = report_trk_reg;
   assign timeout_wait  = report_wait_reg;

@@ -1,0 +1,183 @@
+// ============================================================================
+// cvh_mem_rd_chk.sv
+// Read unit and line buffer table checks
+// ============================================================================
+`include "cvh_defs.vh"
+
+module cvh_mem_rd_chk #(
+    parameter MEM_READS = 48,
+    parameter TRACKERS  = 64,
+    parameter LINE_BUFS = 64
+) (
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic                                  m_axi_arvalid,
+    input logic                                  m_axi_arready,
+    input logic [             `CVH_AXI_ID_W-1:0] m_axi_arid,
+    input logic [                 `CVH_PA_W-1:0] m_axi_araddr,
+    input logic                                  m_axi_rvalid,
+    input logic                                  m_axi_rready,
+    input logic                                  m_axi_rid_rd,
+    input logic                                  m_axi_rlast,
+    input logic                                  chk_new,
+    input logic [                 `CVH_LB_W-1:0] lb_free_idx,
+    input logic [                 LINE_BUFS-1:0] lb_valid_reg,
+    input logic [                 LINE_BUFS-1:0] lb_again_reg,
+    input logic [                 LINE_BUFS-1:0] lb_det_reg,
+    input logic [                 LINE_BUFS-1:0] lb_done_reg,
+    input logic [                 LINE_BUFS-1:0] lb_sent_reg,
+    input logic [                 LINE_BUFS-1:0] lb_acked_reg,
+    input logic [                 LINE_BUFS-1:0] lb_need_ack_reg,
+    input logic [   LINE_BUFS*`CVH_LA_W-1:0]     lb_la,
+    input logic [                  TRACKERS-1:0] trk_has_buf_reg,
+    input logic                                  det_valid,
+    input logic [                `CVH_TRK_W-1:0] det_trk,
+    input logic [                 `CVH_LB_W-1:0] det_buf,
+    input logic                                  rd_done_valid_reg,
+    input logic [                 `CVH_LB_W-1:0] rd_done_buf_reg,
+    input logic                                  data_sent_valid,
+    input logic [                 `CVH_LB_W-1:0] data_sent_buf,
+    input logic [            `CVH_RSP_SLOTS-1:0] ack_valid,
+    input logic [`CVH_RSP_SLOTS*`CVH_LB_W-1:0]   ack_buf,
+    input logic                                  fin_any,
+    input logic [                 `CVH_LB_W-1:0] fin_idx
+);
+
+  localparam LB_W = `CVH_LB_W;
+  localparam LA_W = `CVH_LA_W;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // ==========================================================================
+  // Read address and reads in flight
+  // ==========================================================================
+  a_ar_stable :
+  assert property (m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
+      {m_axi_arid, m_axi_araddr}
+  ))
+  else $error("%m: AR dropped or changed before ready");
+
+  a_arid_buffer :
+  assert property (m_axi_arvalid |-> lb_valid_reg[m_axi_arid[LB_W-1:0]])
+  else $error("%m: AR for line buffer %0d, which is free", m_axi_arid[LB_W-1:0]);
+
+  int ars_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ars_open <= 0;
+    end else begin
+      ars_open <= ars_open + int'(m_axi_arvalid && m_axi_arready)
+                  - int'(m_axi_rvalid && m_axi_rready && m_axi_rlast
+                         && m_axi_rid_rd);
+    end
+  end
+
+  a_reads_bound :
+  assert property (ars_open <= MEM_READS)
+  else $error("%m: %0d ARs outstanding", ars_open);
+
+  // ==========================================================================
+  // Buffer life
+  // ==========================================================================
+  a_alloc_free :
+  assert property (chk_new |-> !lb_valid_reg[lb_free_idx])
+  else $error("%m: line buffer %0d allocated twice", lb_free_idx);
+
+  a_states_valid :
+  assert property (((lb_again_reg | lb_det_reg) & ~lb_valid_reg) == '0)
+  else $error("%m: a free line buffer retries or holds a transaction");
+
+  a_done_once :
+  assert property (rd_done_valid_reg |-> lb_valid_reg[rd_done_buf_reg] && !lb_done_reg[rd_done_buf_reg])
+  else $error("%m: second read completion for line buffer %0d", rd_done_buf_reg);
+
+  a_det_owner :
+  assert property (det_valid |-> trk_has_buf_reg[det_trk] && lb_valid_reg[det_buf] && !lb_det_reg[det_buf])
+  else $error("%m: tracker %0d hands off buffer %0d, which it does not own", det_trk, det_buf);
+
+  // The tracker hands off only after its Grant has been accepted, so CompData
+  // from a detached buffer never passes its Grant
+  a_data_after_handoff :
+  assert property (data_sent_valid |-> lb_det_reg[data_sent_buf] && lb_done_reg[data_sent_buf]
+                   && !lb_sent_reg[data_sent_buf])
+  else $error("%m: CompData of line buffer %0d before its hand-off or twice", data_sent_buf);
+
+  logic ack_stray;
+
+  always_comb begin
+    ack_stray = 1'b0;
+    for (int j = 0; j < `CVH_RSP_SLOTS; j++) begin
+      if (ack_valid[j] && !(lb_det_reg[ack_buf[j*LB_W+:LB_W]] && lb_need_ack_reg[ack_buf[j*LB_W+:LB_W]]))
+        ack_stray = 1'b1;
+    end
+  end
+
+  a_ack_expected :
+  assert property (!ack_stray)
+  else $error("%m: CompAck accepted for a line buffer that expects none");
+
+  a_free_finished :
+  assert property (fin_any |-> lb_det_reg[fin_idx] && lb_sent_reg[fin_idx]
+                   && (lb_acked_reg[fin_idx] || !lb_need_ack_reg[fin_idx]))
+  else $error("%m: line buffer %0d freed before its transaction ended", fin_idx);
+
+  // Detached buffers hold different lines
+  logic line_clash;
+
+  always_comb begin
+    line_clash = 1'b0;
+    for (int a = 0; a < LINE_BUFS; a++) begin
+      for (int b = a + 1; b < LINE_BUFS; b++) begin
+        if (lb_det_reg[a] && lb_det_reg[b] && lb_la[a*LA_W+:LA_W] == lb_la[b*LA_W+:LA_W])
+          line_clash = 1'b1;
+      end
+    end
+  end
+
+  a_one_buffer_per_line :
+  assert property (!line_clash)
+  else $error("%m: two detached line buffers hold one line");
+
+endmodule
+
+bind cvh_mem_rd cvh_mem_rd_chk #(
+    .MEM_READS(MEM_READS),
+    .TRACKERS (TRACKERS),
+    .LINE_BUFS(LINE_BUFS)
+) u_mem_rd_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .m_axi_arvalid    (m_axi_arvalid),
+    .m_axi_arready    (m_axi_arready),
+    .m_axi_arid       (m_axi_arid),
+    .m_axi_araddr     (m_axi_araddr),
+    .m_axi_rvalid     (m_axi_rvalid),
+    .m_axi_rready     (m_axi_rready),
+    .m_axi_rid_rd     (m_axi_rid[`CVH_AXI_ID_W-1] == `CVH_AXI_ID_RD),
+    .m_axi_rlast      (m_axi_rlast),
+    .chk_new          (chk_new),
+    .lb_free_idx      (lb_free_idx),
+    .lb_valid_reg     (lb_valid_reg),
+    .lb_again_reg     (lb_again_reg),
+    .lb_det_reg       (lb_det_reg),
+    .lb_done_reg      (lb_done_reg),
+    .lb_sent_reg      (lb_sent_reg),
+    .lb_acked_reg     (lb_acked_reg),
+    .lb_need_ack_reg  (lb_need_ack_reg),
+    .lb_la            (lb_la),
+    .trk_has_buf_reg  (trk_has_buf_reg),
+    .det_valid        (det_valid),
+    .det_trk          (det_trk),
+    .det_buf          (det_buf),
+    .rd_done_valid_reg(rd_done_valid_reg),
+    .rd_done_buf_reg  (rd_done_buf_reg),
+    .data_sent_valid  (data_sent_valid),
+    .data_sent_buf    (data_sent_buf),
+    .ack_valid        (ack_valid),
+    .ack_buf          (ack_buf),
+    .fin_any          (fin_any),
+    .fin_idx          (fin_idx)
+);

@@ -57,6 +57,10 @@ Coherence for Efficient Fences", sections 3.2 and 4.
 - Trackers with the address-hazard CAM, per-line chains replayed in arrival
   order, service flags, the busy-way query and a CompAck table that frees a
   tracker whose only wait left is the CompAck while keeping the line hazard.
+- A pool of 64 line buffers with its own read unit. A tracker whose memory
+  read is issued hands its transaction to the line buffer once its Grant is
+  accepted and its snoop responses are in, and the buffer sends the CompData
+  and takes the CompAck while keeping the line hazard and the way.
 - The snoop-filter pipeline with four one-port banks, SECDED per entry, the
   same-set interlock, a shared three-slot write queue with read bypass, the
   transaction table for every request in every state, a scrubber, error
