@@ -580,8 +580,8 @@ void sample_victim_full() {
   for (int slice = 0; slice < kSlices; slice++) {
     Seen out   = seen(slice);
     auto take  = [&](int htid, VictimUse use, uint64_t line, const char* what) {
-      int entry = htid & 63;
-      if (!(htid & 64)) return;
+      int entry = htid_index(htid);
+      if (htid_class(htid) != kHtidVictim) return;
       VictimUse& current = victim_use[slice][entry];
       if (current != kVictimFree && !(use == kVictimRecall && current == kVictimRecall && victim_line[slice][entry] == line))
         env->fail("slice %d: %s names victim entry %d before its write has its BRESP", slice, what, entry);

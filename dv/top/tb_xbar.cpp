@@ -187,11 +187,10 @@ void Crossbar::drive(Vcvh_top* top) {
 
         // A SnpResp to SnpInvalidateSet follows the sender's SnpRespData to the home
         const Timed& timed = lane.responses[i];
-        bool behind_data   = (timed.response.htid & 64) && timed.response.opcode == kSnpResp &&
-                           lane.dat_active && lane.dat_current.core == timed.core && lane.dat_current.data.htid == timed.response.htid;
+        bool victim        = htid_class(timed.response.htid) == kHtidVictim && timed.response.opcode == kSnpResp;
+        bool behind_data   = victim && lane.dat_active && lane.dat_current.core == timed.core && lane.dat_current.data.htid == timed.response.htid;
         for (const Timed& data : lane.datas)
-          if ((timed.response.htid & 64) && timed.response.opcode == kSnpResp && data.core == timed.core && data.data.htid == timed.response.htid)
-            behind_data = true;
+          if (victim && data.core == timed.core && data.data.htid == timed.response.htid) behind_data = true;
         if (!behind_data) ready.push_back(i);
       }
       if (!ready.empty()) {
