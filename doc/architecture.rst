@@ -437,13 +437,24 @@ rather than moving into the CompAck table, because the buffer already holds
 the line and the way and is the entry that the CompAck names, and because the
 16-entry table would not hold the misses of a loaded slice.
 
+The buffer table adds three 64-entry compares to the tracker's paths: the
+line compare against ``alloc_la`` beside the hazard CAM, and the set compares
+of the busy-way query and of the set-held check. The figures of section
+`Synthesis`_ predate the table, which has not been synthesized.
+
 ``rtl/chk/cvh_mem_rd_chk.sv`` checks that AR is stable until accepted and
 names a taken buffer, that at most ``MEM_READS`` ARs are outstanding, that a
 buffer is never taken twice or completed twice, that a hand-off names a
 buffer its tracker owns, that CompData of a buffer is sent once and only
 after its hand-off, that a CompAck is taken only by a buffer that expects
 one, that a buffer frees only when its transaction has ended and that no two
-detached buffers hold one line.
+detached buffers hold one line. The tracker testbench ``tb_tracker``
+(``make test``, tests ``trk_*``) plays the read unit, the CompData sender and
+the CompAck for detached buffers. It checks that a hand-off comes only after
+the Grant and the snoop responses and carries the entry's fields, that a
+later request to the line waits for the buffer, that the buffer's way counts
+in the busy-way answer, and that a buffer left without its CompAck times out
+with its own htid. ``tb_mem`` checks the buffer side of one hand-off.
 
 Tracker life by phase
 ---------------------
@@ -510,6 +521,43 @@ without jitter, the slowest slice reaches 0.863 (0.846 before), and
 ``m_snp`` then becomes the busy lane. About 54 of 64 trackers are valid on
 average in both runs, close to the 57 that the class minimums leave to the
 read class while the write-evict class holds none.
+
+With the hand-off to the line buffer the test ``throughput`` (``make test``,
+seed 65, plusarg ``+trk_probe``) gives the mean life per phase in the
+following table, as the sum of all eight slices over the whole run. A miss
+now leaves its tracker once its AR is out, and the CompData, the CompAck and
+most of the memory read fall outside the life. The release phase of a miss
+(125 cycles) is the wait for one of the 48 reads, which are almost all in
+flight (46.8 on average), so the memory read limit rather than the trackers
+now sets the miss rate.
+
+==========  ==  ======  =====  ======  =====  ====  =====  ====  =====  =====
+Opcode      SF  Count   Queue  Lookup  Snoop  Resp  Send   Ack   Rel    Life
+==========  ==  ======  =====  ======  =====  ====  =====  ====  =====  =====
+ReadShared  I   18,897  11.7   8.2     0.0    0.0   0.0    0.0   124.6  132.8
+ReadShared  S   919     10.9   8.8     3.0    13.4  0.0    2.5   6.5    34.2
+ReadShared  O   2,161   10.9   8.6     3.0    13.4  0.0    2.5   6.4    34.0
+ReadShared  U   10,724  11.2   8.6     3.0    13.4  0.0    2.4   6.3    33.7
+ReadUnique  I   7,475   11.8   8.3     0.0    0.0   0.0    0.0   125.4  133.7
+ReadUnique  S   324     10.7   8.8     6.9    13.3  0.0    2.5   6.9    38.4
+ReadUnique  O   827     10.8   8.6     17.7   13.3  0.0    2.5   6.3    48.4
+ReadUnique  U   4,034   11.2   8.4     3.0    13.3  0.0    2.4   6.2    33.3
+MakeUnique  S   1,431   10.8   9.0     1.1    5.2   4.7    2.7   5.7    28.4
+MakeUnique  O   5,701   11.1   8.7     2.8    12.5  4.8    2.4   5.3    36.5
+WriteBack   O   1,824   3.9    8.5     0.0    0.0   24.8   0.0   7.8    41.1
+WriteBack   U   12,840  3.9    8.3     0.0    0.0   24.4   0.0   7.5    40.2
+Evict       S   1,056   3.8    8.6     0.0    0.0   3.7    0.0   8.3    20.5
+Evict       O   3,438   3.8    8.5     0.0    0.0   3.7    0.0   8.1    20.2
+Evict       U   6,775   3.8    8.2     0.0    0.0   3.6    0.0   7.6    19.5
+all             78,426  8.9    8.4     1.1    4.2   5.5    0.8   46.5   66.6
+==========  ==  ======  =====  ======  =====  ====  =====  ====  =====  =====
+
+In the same run each slice holds 50.8 of its 64 line buffers on average
+(50.8 to 51.2 across the slices), 49.0 of them detached, close to the
+0.27 x 190 = 51 expected for 0.9 requests per cycle. About 56 trackers are
+valid, most of them misses waiting for a read. The slowest slice accepts
+0.941 requests per cycle and the mean of the eight is 0.959, against the
+target of 0.9.
 
 Area
 ----

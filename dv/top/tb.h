@@ -34,7 +34,7 @@ constexpr int kReqCredits[kClasses] = {8, 4, 2};
 
 // Home transaction IDs. kHtidBits is the width of every htid port field and
 // must follow CVH_HTID_W; the class sits above the six index bits.
-constexpr int kHtidBits      = 7;
+constexpr int kHtidBits      = 8;
 constexpr int kHtidIndexBits = 6;
 constexpr int kHtidTracker   = 0;
 constexpr int kHtidVictim    = 1;

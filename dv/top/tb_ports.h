@@ -48,9 +48,6 @@ inline void set_field(T& port, int lsb, int width, uint64_t value) {
   }
 }
 
-// Width of an htid field
-constexpr int kHtidBits = 8;
-
 // Slice k of a port whose per-slice width is W
 #define PORT_GET(port, slice, width) get_field(top->port, (slice) * (width), (width))
 #define PORT_SET(port, slice, width, value) set_field(top->port, (slice) * (width), (width), (value))

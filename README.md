@@ -120,7 +120,7 @@ Each figure names the target that measured it.
 |---|---|---|---|
 | Permission latency, idle slice | 8 cycles | 8 cycles | `make test` (test `latency`) |
 | Data latency after the last R beat, idle slice | 6 cycles | 6 cycles | `make test` (test `latency`) |
-| Requests accepted per cycle per slice under the specification's throughput conditions, slowest slice and mean of eight | 0.9 | 0.806 and 0.814, missed | `make test` (test `throughput`) |
+| Requests accepted per cycle per slice under the specification's throughput conditions, slowest slice and mean of eight | 0.9 | 0.941 and 0.959, met | `make test` (test `throughput`) |
 | Tracker life by opcode and phase in the throughput run | | printed by the test; summarized in the microarchitecture document | `make test` (test `throughput`) |
 | Set recovery, detection to release | 2,000 cycles | 294 cycles at most over 10 recoveries under random traffic, 57 to 274 cycles in the directed tests | `make test` (tests `recover_random`, `recover_set`, `recover_two_sets`, `recover_scrub`) |
 | Single-bit injection into the snoop filter and the line buffer, errors counted against errors injected | every error counted, no corruption | 64 of 64 and 64 of 64, no corruption | `make test` (test `err_inject`) |
@@ -137,13 +137,13 @@ figures.
 
 | Item | Kind | Reason |
 |---|---|---|
-| Throughput | missed target | The test `throughput` stays below 0.9 requests per cycle per slice and is listed as failing. A miss holds its tracker for the whole memory read, so misses alone take most of the 64 trackers at the target rate. One design change has been made (the CompAck table); the planned second one frees a miss's tracker after its lookup into a read table that keeps the line hazard. |
 | Repeated uncorrectable detection | failing test | `err_recovery` fails: an uncorrectable entry read by a second pass before its set is marked is counted twice, while the test expects one count per injected error. The specification does not say which is meant. |
 | Repeated line-buffer injection | failing test | `err_inject_repeat` counts no corrected line-buffer error while injection repeats, possibly because the line buffer takes fewer writes than the interval in the window. Not yet diagnosed. |
 | Line order taken from the design | weakness | Requests of different classes that wait in their input buffers together may be accepted in either order. The reference model learns the order from a testbench tap on tracker allocation and then checks that service follows it. |
 | Home operations one at a time | weakness | `cvh_homeop` serves one far atomic or I/O line operation at a time per slice, about 10 to 15 cycles each. No target covers their rate. |
+| Synthesis of the line buffer table | not run | The synthesis figures above predate the line buffer pool and its table in `cvh_mem_rd`, which add three 64-entry compares to the tracker's allocation, busy-way and set-held paths. |
 | Directed tests still planned | partial | No directed test yet for an upset of the poison bit of a data-buffer word, for an atomic or partial DMA write to a line whose holders dropped it silently, or for the order of a CompAck table entry and set recovery. |
-| Protocol models | partial | The message model runs 3 cores with 1 line and 2 cores with 2 lines in a 1-way set, and holds snoop responses only for stores to the snooped line. The pipeline model predates the CompAck table, the shared write queue, set recovery and the full-set retry. Neither covers atomics, I/O or credits. |
+| Protocol models | partial | The message model runs 3 cores with 1 line and 2 cores with 2 lines in a 1-way set, and holds snoop responses only for stores to the snooped line. The pipeline model predates the CompAck table, the line buffer hand-off, the shared write queue, set recovery and the full-set retry. Neither covers atomics, I/O or credits. |
 | Top-level mutant rows | not run in CI | The rows caught by top-level tests each need a build of the whole top level, so they run only with `make mutants-top`. Of the 23 such rows, 8 were run: 6 killed and 2 (m26 and m27, ingress) survived because their test never fills a set; they are listed in `dv/mutants/survivors.txt`. The other 15 have not been run. |
 | CI time | missed aim | `.ci/run` took about 20 minutes on 8 cores against the ten-minute aim, most of it in the top-level suite and the mutant builds, so it takes well over an hour on 2 cores. |
 | Coverage, formal proofs, `make pnr` | not done | No line or branch coverage, no SymbiYosys proof and no layout have been run. |
