@@ -533,9 +533,10 @@ module cvh_mem_rd #(
     end
   endgenerate
 
-  // A detached buffer's tracker may already serve another request
-  assign rd_done_valid = rd_done_valid_reg && !lb_det_reg[rd_done_buf_reg]
-                         && !(det_valid && (det_buf == rd_done_buf_reg));
+  // A detached buffer's tracker may already serve another request. A read
+  // that completes in the hand-off cycle still reaches the tracker, which
+  // releases in the next cycle, so the release arbiter stays off this path.
+  assign rd_done_valid = rd_done_valid_reg && !lb_det_reg[rd_done_buf_reg];
 
   assign lb_data_req = lb_det_reg & lb_done_reg & ~lb_sent_reg;
   assign lb_acking   = lb_det_reg & lb_need_ack_reg & ~lb_acked_reg;
