@@ -430,6 +430,29 @@ acts for the transaction as follows.
   and lines are appended to those of the CompAck table at ``cvh_recover``.
 * A second timer watches it from the hand-off (section `Tracker timeouts`_).
 
+The signals between the tracker, the buffer table and the units that serve
+the buffers are given in the following table.
+
+==================================  ========  ===================================
+Signal                              Width     Meaning
+==================================  ========  ===================================
+``trk_buf``                         64 x 6    buffer of each tracker's read
+``det_valid`` / ``_trk``            1 / 6     hand-off in the release grant cycle
+``det_src``, ``_txn``, ``_gstate``  5, 8, 2   CompData header
+``det_need_ack``                    1         the CompData asks for CompAck
+``det_hold``, ``_set``, ``_way``    1, 13, 4  way held by the transaction
+``lb_held``                         64        buffer holds a transaction
+``lb_line_hit`` / ``_idx``          1 / 6     ``alloc_la`` matches a held buffer
+``lb_bw_ways``, ``lb_set_held``     12, 1     busy-way and set-held answers
+``lb_free_hold`` / ``_set``         1 / 13    freed-way pulse
+``lb_wait_flags``                   64 x 6    wait flags for the buffer timer
+``lb_data_req``                     64        CompData to send
+``lb_src``, ``_txn``, ``_gstate``   per buf.  CompData header
+``data_sent_valid`` / ``_buf``      1 / 6     second CompData beat accepted
+``lb_acking``                       64        buffer expects a CompAck
+``lb_ack_valid`` / ``_buf``         2 / 2x6   per ``s_rsp`` slot: CompAck taken
+==================================  ========  ===================================
+
 Reads of far atomics and I/O line operations stay with their tracker, which
 never hands off. The sequencer reads the rows of the tracker's buffer, and
 the buffer frees when the tracker releases. A transaction ends in its buffer
