@@ -864,9 +864,8 @@ Victim with a pending Grant   Cannot occur, because the granted tracker holds th
 Far atomics
 ===========
 
-A far atomic is executed at the home on the line buffer that its tracker
-reads into, and the line buffer stays with the tracker until the tracker
-frees. It
+A far atomic is executed at the home on the line buffer that its tracker reads
+into, and the line buffer stays with the tracker until the tracker frees. It
 does not allocate a way and always leaves the entry in I. The operations are
 given in section `Atomic operations`_, and each returns the old value in
 AtomicData without CompAck.
@@ -1355,12 +1354,11 @@ a slice register with at most 4. While ``rst_n`` is low ``pready`` is low and
 no register changes. An access to the window of a slice that is initializing
 is held with ``pready`` low until its initialization ends.
 
-A line buffer record gives the line buffer in HTID and a line address of zero. A
-victim data record gives the victim entry and its line. A memory read record
+A line buffer record gives the line buffer in HTID and a line address of zero.
+A victim data record gives the victim entry and its line. A memory read record
 gives the line buffer of the read and its line, and a memory write record the
-victim entry and its line. A protocol error
-record gives its code in SYNDROME, and a record of the ingress carries no
-HTID.
+victim entry and its line. A protocol error record gives its code in SYNDROME,
+and a record of the ingress carries no HTID.
 
 Performance targets
 ===================
