@@ -457,7 +457,8 @@ class Core {
   void receive_response(const OutResponse& response);
   void receive_data(const OutData& data);
   bool quiet() const;
-  bool program_done() const { return pc_ >= program.size() && !blocked_; }
+  // A core still inside a wait may refill its program when the wait ends
+  bool program_done() const { return pc_ >= program.size() && !blocked_ && wait_until_ <= clock_; }
   std::string describe_oldest(uint64_t& issued) const;
   int  outstanding_count() const { return static_cast<int>(outstanding_.size()); }
   bool holds(uint64_t line) const;

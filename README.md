@@ -138,6 +138,9 @@ figures.
 | Item | Kind | Reason |
 |---|---|---|
 | Repeated uncorrectable detection | failing test | `err_recovery` fails: an uncorrectable entry read by a second pass before its set is marked is counted twice, while the test expects one count per injected error. The specification does not say which is meant. |
+| Reads during an I/O burst | failing test | `dma_producer` and `dma_late_snoop` fail: the reference model counts the memory read of a ReadShared that has sent no message yet as the read of an I/O burst still open on the line, and then rejects the CompData, which names the line buffer of that read. |
+| MakeUnique coverage at one seed | failing test | `random_full` (seed 54) no longer reaches a MakeUnique with the requester in P outside state O at the timing of the line buffer hand-off; seeds 55 and 56 reach it. |
+| End of a refilled program | failing test | `reset_first_full` fails: the run can end in the one cycle between a core's last finished operation and its refill, and the request of that refill is then left at the final check. A core inside a trailing wait no longer counts as done, which fixed the same failure of `hot_set`. |
 | Repeated line-buffer injection | failing test | `err_inject_repeat` counts no corrected line-buffer error while injection repeats, possibly because the line buffer takes fewer writes than the interval in the window. Not yet diagnosed. |
 | Line order taken from the design | weakness | Requests of different classes that wait in their input buffers together may be accepted in either order. The reference model learns the order from a testbench tap on tracker allocation and then checks that service follows it. |
 | Home operations one at a time | weakness | `cvh_homeop` serves one far atomic or I/O line operation at a time per slice, about 10 to 15 cycles each. No target covers their rate. |
