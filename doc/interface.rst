@@ -866,7 +866,8 @@ Victim with a pending Grant   Cannot occur, because the granted tracker holds th
 Far atomics
 ===========
 
-A far atomic is executed at the home on the line buffer of its tracker. It
+A far atomic is executed at the home on the line buffer that its tracker reads
+into, and the line buffer stays with the tracker until the tracker frees. It
 does not allocate a way and always leaves the entry in I. The operations are
 given in section `Atomic operations`_, and each returns the old value in
 AtomicData without CompAck.
@@ -1013,7 +1014,7 @@ Class   Name             Errors counted
                          failed-line table
 7       FLT_FULL         memory write failed with the failed-line table full
 8       PROTO            protocol error
-9       TIMEOUT          tracker timeout
+9       TIMEOUT          tracker or line buffer timeout
 ======  ===============  ============================================================
 
 An uncorrectable snoop-filter entry is counted once, by the pass or scrub read
@@ -1115,6 +1116,12 @@ recorded between (LIMIT - 1) x 256 + 1 and LIMIT x 256 + 67 cycles after
 allocation. The record gives the tracker in HTID and the wait flags of the
 unit table in SYNDROME, and its line address is zero.
 
+A line buffer that finishes the transaction of a freed tracker (section
+`Tracker classes`_) is timed in the same way from the cycle its tracker
+freed, with the same threshold, and is recorded once per transaction. Its
+record gives the line buffer in HTID. A line buffer record is made one scan
+of 64 cycles later when a tracker record is made in the same cycle.
+
 Protocol errors
 ---------------
 
@@ -1129,7 +1136,8 @@ Code    Error                                               Handling
 1       Unknown request opcode                              one Comp
 2       Atomic with atop 7 or a misaligned offset           one Comp
 3       ``s_rsp`` opcode 3                                  dropped
-4       Response naming a free tracker or victim entry      dropped
+4       Response naming a free tracker, victim entry or     dropped
+        line buffer, or an htid with bits 7:6 equal to 3
 5       Response or CompAck not expected by its target      dropped
 6       Data naming an entry that expects no data           dropped, credit returned
 7       Second dirty SnpRespData for one recall             dropped
@@ -1333,11 +1341,11 @@ REC_INFO        OVERFLOW        1        RO      0         another error of the 
                                                            VALID was set
 REC_INFO        UNIT            5:2      RO      0         unit that found the error (table below)
 REC_INFO        SYNDROME        13:6     RO      0         detail of the error (table below)
-REC_INFO        HTID            20:14    RO      0         tracker or victim entry involved, as an
-                                                           htid
-REC_INFO        WAY             24:21    RO      0         snoop-filter way, or word of a data row
-REC_INFO        BEAT            25       RO      0         beat of a data row
-REC_INFO        HTID_VALID      26       RO      0         HTID names a tracker or victim entry
+REC_INFO        HTID            21:14    RO      0         tracker, victim entry or line buffer
+                                                           involved, as an htid
+REC_INFO        WAY             25:22    RO      0         snoop-filter way, or word of a data row
+REC_INFO        BEAT            26       RO      0         beat of a data row
+REC_INFO        HTID_VALID      27       RO      0         HTID names an entry
 REC_ADDR_LO     LA              31:0     RO      0         bits 31:0 of the line address
 REC_ADDR_HI     LA              9:0      RO      0         bits 41:32 of the line address
 COUNT           COUNT           31:0     WC      0         errors of the class, saturating
@@ -1378,10 +1386,11 @@ a slice register with at most 4. While ``rst_n`` is low ``pready`` is low and
 no register changes. An access to the window of a slice that is initializing
 is held with ``pready`` low until its initialization ends.
 
-A line buffer record gives the tracker in HTID and a line address of zero. A
-victim data record gives the victim entry and its line. A protocol error
-record gives its code in SYNDROME, and a record of the ingress carries no
-HTID.
+A line buffer record gives the line buffer in HTID and a line address of zero.
+A victim data record gives the victim entry and its line. A memory read record
+gives the line buffer of the read and its line, and a memory write record the
+victim entry and its line. A protocol error record gives its code in SYNDROME,
+and a record of the ingress carries no HTID.
 
 Performance targets
 ===================

@@ -34,7 +34,7 @@ constexpr int kReqCredits[kClasses] = {8, 4, 2};
 
 // Home transaction IDs. kHtidBits is the width of every htid port field and
 // must follow CVH_HTID_W; the class sits above the six index bits.
-constexpr int kHtidBits      = 7;
+constexpr int kHtidBits      = 8;
 constexpr int kHtidIndexBits = 6;
 constexpr int kHtidTracker   = 0;
 constexpr int kHtidVictim    = 1;
@@ -460,7 +460,8 @@ class Core {
   void receive_response(const OutResponse& response);
   void receive_data(const OutData& data);
   bool quiet() const;
-  bool program_done() const { return pc_ >= program.size() && !blocked_; }
+  // A core still inside a wait may refill its program when the wait ends
+  bool program_done() const { return pc_ >= program.size() && !blocked_ && wait_until_ <= clock_; }
   std::string describe_oldest(uint64_t& issued) const;
   int  outstanding_count() const { return static_cast<int>(outstanding_.size()); }
   bool holds(uint64_t line) const;

@@ -8,7 +8,11 @@
 module tb_mem;
 
   localparam TRACKERS = 4;
+  localparam LINE_BUFS = 4;
   localparam VICTIMS = 4;
+  localparam LB_W = `CVH_LB_W;
+  localparam SF_SETS = 256;
+  localparam SET_W = $clog2(SF_SETS);
   localparam LA_W = `CVH_LA_W;
   localparam REP_W = `CVH_ERR_REP_W;
   localparam [1:0] OKAY = 2'b00;
@@ -36,9 +40,38 @@ module tb_mem;
   wire [`CVH_TRK_W-1:0] rd_issue_trk;
   wire rd_done_valid;
   wire [`CVH_TRK_W-1:0] rd_done_trk;
+  logic rel_valid;
+  logic [`CVH_TRK_W-1:0] rel_trk;
+  wire [TRACKERS*LB_W-1:0] trk_buf;
+  logic det_valid;
+  logic [`CVH_TRK_W-1:0] det_trk;
+  logic det_need_ack;
+  logic det_hold;
+  logic [SET_W-1:0] det_set;
+  logic [3:0] det_way;
+  wire [LINE_BUFS-1:0] lb_data_req;
+  wire [LINE_BUFS*`CVH_CORE_W-1:0] lb_src;
+  wire [LINE_BUFS*`CVH_TXN_W-1:0] lb_txn;
+  wire [LINE_BUFS*`CVH_GSTATE_W-1:0] lb_gstate;
+  logic data_sent_valid;
+  logic [LB_W-1:0] data_sent_buf;
+  wire [LINE_BUFS-1:0] lb_acking;
+  logic [`CVH_RSP_SLOTS-1:0] lb_ack_valid;
+  logic [`CVH_RSP_SLOTS*LB_W-1:0] lb_ack_buf;
+  wire [LINE_BUFS-1:0] lb_held;
+  wire [LINE_BUFS*LA_W-1:0] lb_la;
+  wire [LINE_BUFS*6-1:0] lb_wait_flags;
+  logic [LA_W-1:0] alloc_la;
+  wire lb_line_hit;
+  wire [LB_W-1:0] lb_line_idx;
+  logic [SET_W-1:0] bw_set;
+  wire [11:0] lb_bw_ways;
+  wire lb_set_held;
+  wire lb_free_hold;
+  wire [SET_W-1:0] lb_free_set;
   wire [LA_W-1:0] hold_la;
   wire lb_wr_valid;
-  wire [`CVH_TRK_W:0] lb_wr_row;
+  wire [LB_W:0] lb_wr_row;
   wire [`CVH_DATA_W-1:0] lb_wr_data;
   wire lb_wr_poison;
   logic [VICTIMS-1:0] vic_wr_req;
@@ -79,7 +112,9 @@ module tb_mem;
   cvh_mem #(
       .MEM_READS(4),
       .TRACKERS (TRACKERS),
-      .VICTIMS  (VICTIMS)
+      .LINE_BUFS(LINE_BUFS),
+      .VICTIMS  (VICTIMS),
+      .SF_SETS  (SF_SETS)
   ) dut (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -91,6 +126,39 @@ module tb_mem;
       .rd_issue_trk     (rd_issue_trk),
       .rd_done_valid    (rd_done_valid),
       .rd_done_trk      (rd_done_trk),
+      .rel_valid        (rel_valid),
+      .rel_trk          (rel_trk),
+      .trk_buf          (trk_buf),
+      .det_valid        (det_valid),
+      .det_trk          (det_trk),
+      .det_src          (5'd9),
+      .det_txn          (8'h5a),
+      .det_gstate       (`CVH_GSTATE_W'(2)),
+      .det_need_ack     (det_need_ack),
+      .det_hold         (det_hold),
+      .det_set          (det_set),
+      .det_way          (det_way),
+      .lb_data_req      (lb_data_req),
+      .lb_src           (lb_src),
+      .lb_txn           (lb_txn),
+      .lb_gstate        (lb_gstate),
+      .data_sent_valid  (data_sent_valid),
+      .data_sent_buf    (data_sent_buf),
+      .lb_acking        (lb_acking),
+      .lb_ack_valid     (lb_ack_valid),
+      .lb_ack_buf       (lb_ack_buf),
+      .lb_held          (lb_held),
+      .lb_la            (lb_la),
+      .lb_wait_flags    (lb_wait_flags),
+      .alloc_la         (alloc_la),
+      .lb_line_hit      (lb_line_hit),
+      .lb_line_idx      (lb_line_idx),
+      .bw_set           (bw_set),
+      .lb_bw_ways       (lb_bw_ways),
+      .res_set          (bw_set),
+      .lb_set_held      (lb_set_held),
+      .lb_free_hold     (lb_free_hold),
+      .lb_free_set      (lb_free_set),
       .hold_la          (hold_la),
       .hold_hit         (1'b0),
       .lb_wr_valid      (lb_wr_valid),
@@ -163,6 +231,8 @@ module tb_mem;
   int done_count;
   int retry_count;
   int issue_count;
+  int done_trk;
+  int free_pulses;
   logic [1:0] poison_seen;
   logic [REP_W-1:0] last_report;
   int reports;
@@ -177,7 +247,11 @@ module tb_mem;
   always @(posedge clk) begin
     if (arvalid) ar_count <= ar_count + 1;
     if (awvalid) aw_count <= aw_count + 1;
-    if (rd_done_valid) done_count <= done_count + 1;
+    if (rd_done_valid) begin
+      done_count <= done_count + 1;
+      done_trk   <= int'(rd_done_trk);
+    end
+    if (lb_free_hold) free_pulses <= free_pulses + 1;
     if (rd_issue_valid) issue_count <= issue_count + 1;
     if (wr_done_valid && wr_done_retry) retry_count <= retry_count + 1;
     if (lb_wr_valid) poison_seen[lb_wr_row[0]] <= lb_wr_poison;
@@ -194,6 +268,7 @@ module tb_mem;
     retry_count = 0;
     issue_count = 0;
     reports     = 0;
+    free_pulses = 0;
     last_report = '0;
   endtask
 
@@ -202,7 +277,7 @@ module tb_mem;
   endfunction
 
   task automatic check_report(input int class_code, input int unit, input int attempts,
-                              input logic [1:0] resp, input logic [6:0] htid,
+                              input logic [1:0] resp, input logic [`CVH_HTID_W-1:0] htid,
                               input logic [LA_W-1:0] la, input string what);
     check(reports == 1, $sformatf("%s: %0d reports", what, reports));
     check(last_report[`CVH_ERR_REP_CLASS] == 4'(class_code),
@@ -223,23 +298,26 @@ module tb_mem;
   // ==========================================================================
 
   // One read of tracker t; beat responses per attempt are given by the test.
-  // Every AR is answered, and the read ends with rd_done or a silence.
+  // Every AR is answered, and the read ends with rd_done or a silence. Every
+  // attempt uses the buffer of the first, and the tracker then releases it.
   task automatic read_line(input int t, input logic [LA_W-1:0] la, input logic [1:0] resp0[$],
                            input logic [1:0] resp1[$]);
     int attempt = 0;
     int quiet = 0;
     int first_ar = ar_count;
+    logic [6:0] first_id = '0;
     trk_la[t*LA_W+:LA_W] = la;
     trk_rd_req[t] = 1'b1;
     while (quiet < 40 && done_count == 0) begin
       @(negedge clk);
-      if (issue_count != 0) trk_rd_req[t] = 1'b0;
       if (ar_count - first_ar > attempt) begin
         check(attempt < resp0.size(), $sformatf("AR %0d beyond the attempts expected", attempt + 1));
-        check(arid == 7'(t) && araddr == {la, 6'd0}, $sformatf("AR id %h addr %h", arid, araddr));
+        if (attempt == 0) first_id = arid;
+        check(!arid[6] && arid == first_id && araddr == {la, 6'd0},
+              $sformatf("AR id %h addr %h, first id %h", arid, araddr, first_id));
         repeat (3) @(negedge clk);
         rvalid = 1'b1;
-        rid    = 7'(t);
+        rid    = arid;
         rresp  = resp0[attempt < resp0.size() ? attempt : 0];
         rlast  = 1'b0;
         rdata  = {8{32'(attempt)}};
@@ -255,9 +333,52 @@ module tb_mem;
         quiet++;
       end
     end
-    trk_rd_req[t] = 1'b0;
+    check(issue_count == 1 && !trk_rd_req[t], $sformatf("read of tracker %0d: %0d issues", t, issue_count));
     check(done_count == 1, $sformatf("read of tracker %0d: %0d done", t, done_count));
+    check(done_trk == t && trk_buf[t*LB_W+:LB_W] == first_id[LB_W-1:0],
+          $sformatf("read of tracker %0d: done for tracker %0d, buffer %0d, AR id %h", t, done_trk,
+                    trk_buf[t*LB_W+:LB_W], first_id));
     repeat (4) @(negedge clk);
+    release_trk(t);
+  endtask
+
+  task automatic release_trk(input int t);
+    rel_valid = 1'b1;
+    rel_trk   = `CVH_TRK_W'(t);
+    @(negedge clk);
+    rel_valid = 1'b0;
+  endtask
+
+  // Reads of two trackers in flight together take two buffers, and a buffer
+  // is taken again only after its tracker has released it
+  task automatic test_pool;
+    logic [6:0] ids[$];
+    clear_counts();
+    trk_la[0*LA_W+:LA_W] = 42'h11;
+    trk_la[1*LA_W+:LA_W] = 42'h22;
+    trk_rd_req[1:0] = 2'b11;
+    repeat (12) begin
+      @(negedge clk);
+      if (arvalid) ids.push_back(arid);
+    end
+    check(trk_rd_req[1:0] == 2'b00, "read requests still up after the issues");
+    check(ids.size() == 2 && ids[0] != ids[1], $sformatf("two reads took ids %p", ids));
+    foreach (ids[i]) begin
+      rvalid = 1'b1;
+      rid    = ids[i];
+      rresp  = OKAY;
+      rlast  = 1'b0;
+      @(negedge clk);
+      rlast = 1'b1;
+      @(negedge clk);
+      rvalid = 1'b0;
+      rlast  = 1'b0;
+    end
+    repeat (4) @(negedge clk);
+    check(done_count == 2, $sformatf("pool reads: %0d done", done_count));
+    check(trk_buf[0+:LB_W] != trk_buf[LB_W+:LB_W], "two trackers share a buffer");
+    release_trk(0);
+    release_trk(1);
   endtask
 
   // One write of entry v; BRESP per attempt given by the test
@@ -288,6 +409,11 @@ module tb_mem;
     vic_wr_req[v] = 1'b0;
   endtask
 
+  // A tracker drops its read request when it hears of the issue
+  always @(posedge clk) begin
+    if (rd_issue_valid) trk_rd_req[rd_issue_trk] <= 1'b0;
+  end
+
   // The victim keeps its request up until a completion without retry
   always @(posedge clk) begin
     if (wr_done_valid && !wr_done_retry) vic_wr_req[wr_done_vic] <= 1'b0;
@@ -307,40 +433,102 @@ module tb_mem;
     check(ar_count == 2 && issue_count == 1 && done_count == 1,
           $sformatf("recovered read: %0d ARs, %0d issues, %0d done", ar_count, issue_count, done_count));
     check(poison_seen == 2'b00, "recovered read delivered poisoned");
-    check_report(C_MEM_RECOVERED, U_MEM_READ, 2, OKAY, 7'h01, la, "recovered read");
+    check_report(C_MEM_RECOVERED, U_MEM_READ, 2, OKAY, 8'h80, la, "recovered read");
 
     // SLVERR on every attempt
     clear_counts();
     read_line(2, la + 1, '{OKAY, OKAY}, '{SLVERR, SLVERR});
     check(ar_count == 2 && done_count == 1, $sformatf("failed read: %0d ARs", ar_count));
     check(poison_seen == 2'b10, $sformatf("failed read poison %b, expected beat 1 only", poison_seen));
-    check_report(C_MEM_RD_FAIL, U_MEM_READ, 2, SLVERR, 7'h02, la + 1, "failed read");
+    check_report(C_MEM_RD_FAIL, U_MEM_READ, 2, SLVERR, 8'h80, la + 1, "failed read");
 
     // DECERR is not retried
     clear_counts();
     read_line(3, la + 2, '{DECERR}, '{OKAY});
     check(ar_count == 1 && done_count == 1, $sformatf("DECERR read: %0d ARs", ar_count));
     check(poison_seen == 2'b01, "DECERR read poison");
-    check_report(C_MEM_RD_FAIL, U_MEM_READ, 1, DECERR, 7'h03, la + 2, "DECERR read");
+    check_report(C_MEM_RD_FAIL, U_MEM_READ, 1, DECERR, 8'h80, la + 2, "DECERR read");
 
     // Three retries, the third clears it
     mem_retry = 4'd3;
     clear_counts();
     read_line(0, la + 3, '{SLVERR, OKAY, SLVERR, OKAY}, '{OKAY, SLVERR, OKAY, OKAY});
     check(ar_count == 4 && done_count == 1, $sformatf("three retries: %0d ARs", ar_count));
-    check_report(C_MEM_RECOVERED, U_MEM_READ, 4, OKAY, 7'h00, la + 3, "three retries");
+    check_report(C_MEM_RECOVERED, U_MEM_READ, 4, OKAY, 8'h80, la + 3, "three retries");
 
     // No retry at all
     mem_retry = 4'd0;
     clear_counts();
     read_line(0, la + 4, '{SLVERR}, '{OKAY});
     check(ar_count == 1 && done_count == 1, $sformatf("no retries: %0d ARs", ar_count));
-    check_report(C_MEM_RD_FAIL, U_MEM_READ, 1, SLVERR, 7'h00, la + 4, "no retries");
+    check_report(C_MEM_RD_FAIL, U_MEM_READ, 1, SLVERR, 8'h80, la + 4, "no retries");
 
     // A clean read reports nothing
     clear_counts();
     read_line(1, la + 5, '{OKAY}, '{OKAY});
     check(reports == 0 && poison_seen == 2'b00, "clean read");
+  endtask
+
+  // A tracker hands its read off before the data arrives. The buffer keeps
+  // the line and the way, asks to send once both beats are in, takes the
+  // CompAck and frees with one freed-way pulse. Its completion never reaches
+  // the tracker, which may already serve another request.
+  task automatic test_handoff;
+    logic [LA_W-1:0] la = 42'h0CC_0000_1234;
+    logic [6:0] id;
+    int b;
+    clear_counts();
+    trk_la[2*LA_W+:LA_W] = la;
+    trk_rd_req[2] = 1'b1;
+    while (!arvalid) @(negedge clk);
+    id = arid;
+    b  = int'(id[LB_W-1:0]);
+    while (issue_count == 0) @(negedge clk);
+    det_valid    = 1'b1;
+    det_trk      = 6'd2;
+    det_need_ack = 1'b1;
+    det_hold     = 1'b1;
+    det_set      = 8'd17;
+    det_way      = 4'd5;
+    @(negedge clk);
+    det_valid = 1'b0;
+    release_trk(2);
+    alloc_la = la;
+    bw_set   = 8'd17;
+    #1;
+    check(lb_held[b] && lb_line_hit && lb_line_idx == LB_W'(b), "detached buffer holds its line");
+    check(lb_bw_ways == 12'h020 && lb_set_held, $sformatf("detached buffer ways %h", lb_bw_ways));
+    check(!lb_data_req[b] && lb_acking[b], "data request before the beats");
+    check(lb_wait_flags[b*6+2], "waits for the memory read");
+    rvalid = 1'b1;
+    rid    = id;
+    rresp  = OKAY;
+    rlast  = 1'b0;
+    @(negedge clk);
+    rlast = 1'b1;
+    @(negedge clk);
+    rvalid = 1'b0;
+    rlast  = 1'b0;
+    repeat (4) @(negedge clk);
+    check(done_count == 0, "completion of a detached buffer reached the tracker");
+    check(lb_data_req[b] && lb_src[b*5+:5] == 5'd9 && lb_txn[b*8+:8] == 8'h5a,
+          "detached buffer asks to send its CompData");
+    data_sent_valid = 1'b1;
+    data_sent_buf   = LB_W'(b);
+    @(negedge clk);
+    data_sent_valid = 1'b0;
+    repeat (2) @(negedge clk);
+    check(!lb_data_req[b] && lb_held[b] && lb_acking[b] && lb_wait_flags[b*6+5],
+          "sent buffer waits for CompAck");
+    lb_ack_valid = 2'b10;
+    lb_ack_buf   = {LB_W'(b), LB_W'(0)};
+    @(negedge clk);
+    lb_ack_valid = 2'b00;
+    repeat (3) @(negedge clk);
+    #1;
+    check(!lb_held[b] && !lb_line_hit && lb_bw_ways == 12'h000 && !lb_set_held,
+          "buffer still holds after its CompAck");
+    check(free_pulses == 1 && lb_free_set == 8'd17, $sformatf("%0d freed-way pulses", free_pulses));
   endtask
 
   task automatic test_writes;
@@ -352,7 +540,7 @@ module tb_mem;
     write_line(2, base, '{SLVERR, SLVERR});
     check(aw_count == 2 && retry_count == 1, $sformatf("failed write: %0d AWs, %0d retries", aw_count, retry_count));
     check(status_flt_used == 4'd1 && !status_poison_all, "table after one failed write");
-    check_report(C_MEM_WR_FAIL, U_MEM_WRITE, 2, SLVERR, 7'h42, base, "failed write");
+    check_report(C_MEM_WR_FAIL, U_MEM_WRITE, 2, SLVERR, 8'h42, base, "failed write");
 
     // A read of the line is poisoned on both beats although memory answers OKAY
     clear_counts();
@@ -364,7 +552,7 @@ module tb_mem;
     clear_counts();
     write_line(1, base + 1, '{DECERR, OKAY});
     check(aw_count == 2, "recovered write AWs");
-    check_report(C_MEM_RECOVERED, U_MEM_WRITE, 2, OKAY, 7'h41, base + 1, "recovered write");
+    check_report(C_MEM_RECOVERED, U_MEM_WRITE, 2, OKAY, 8'h41, base + 1, "recovered write");
     check(status_flt_used == 4'd1, "table after a recovered write");
 
     // An OKAY write of the failed line removes it
@@ -379,7 +567,7 @@ module tb_mem;
     for (int i = 0; i < 9; i++) begin
       clear_counts();
       write_line(i % VICTIMS, base + 42'(16 + i), '{SLVERR});
-      check_report(i < 8 ? C_MEM_WR_FAIL : C_FLT_FULL, U_MEM_WRITE, 1, SLVERR, {1'b1, 6'(i % VICTIMS)},
+      check_report(i < 8 ? C_MEM_WR_FAIL : C_FLT_FULL, U_MEM_WRITE, 1, SLVERR, {2'b01, 6'(i % VICTIMS)},
                    base + 42'(16 + i), $sformatf("failed write %0d", i));
     end
     check(status_flt_used == 4'd8 && status_poison_all, "table full and poison flag set");
@@ -431,6 +619,20 @@ module tb_mem;
     mem_retry  = 4'd1;
     trk_rd_req = '0;
     trk_la     = '0;
+    rel_valid  = 1'b0;
+    rel_trk    = '0;
+    det_valid  = 1'b0;
+    det_trk    = '0;
+    det_need_ack = 1'b0;
+    det_hold   = 1'b0;
+    det_set    = '0;
+    det_way    = '0;
+    data_sent_valid = 1'b0;
+    data_sent_buf = '0;
+    lb_ack_valid = '0;
+    lb_ack_buf = '0;
+    alloc_la   = '0;
+    bw_set     = '0;
     vic_wr_req = '0;
     vic_la     = '0;
     bvalid     = 1'b0;
@@ -450,6 +652,8 @@ module tb_mem;
     case (only)
       "mem_errors": begin
         test_reads();
+        test_pool();
+        test_handoff();
         test_writes();
       end
       "mem_flt_refail": test_flt_refail();

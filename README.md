@@ -57,6 +57,10 @@ Coherence for Efficient Fences", sections 3.2 and 4.
 - Trackers with the address-hazard CAM, per-line chains replayed in arrival
   order, service flags, the busy-way query and a CompAck table that frees a
   tracker whose only wait left is the CompAck while keeping the line hazard.
+- A pool of 64 line buffers with its own read unit. A tracker whose memory
+  read is issued hands its transaction to the line buffer once its Grant is
+  accepted and its snoop responses are in, and the buffer sends the CompData
+  and takes the CompAck while keeping the line hazard and the way.
 - The snoop-filter pipeline with four one-port banks, SECDED per entry, the
   same-set interlock, a shared three-slot write queue with read bypass, the
   transaction table for every request in every state, a scrubber, error
@@ -117,7 +121,7 @@ Each figure names the target that measured it.
 |---|---|---|---|
 | Permission latency, idle slice | 8 cycles | 8 cycles | `make test` (test `latency`) |
 | Data latency after the last R beat, idle slice | 6 cycles | 6 cycles | `make test` (test `latency`) |
-| Requests accepted per cycle per slice under the specification's throughput conditions, slowest slice and mean of eight | 0.9 | 0.806 and 0.814, missed | `make test` (test `throughput`) |
+| Requests accepted per cycle per slice under the specification's throughput conditions, slowest slice and mean of eight | 0.9 | 0.941 and 0.959, met | `make test` (test `throughput`) |
 | Tracker life by opcode and phase in the throughput run | | printed by the test; summarized in the microarchitecture document | `make test` (test `throughput`) |
 | Set recovery, detection to release | 2,000 cycles | 294 cycles at most over 10 recoveries under random traffic, 57 to 274 cycles in the directed tests | `make test` (tests `recover_random`, `recover_set`, `recover_two_sets`, `recover_scrub`) |
 | Single-bit injection into the snoop filter and the line buffer, errors counted against errors injected | every error counted, no corruption | 64 of 64 and 64 of 64, no corruption | `make test` (test `err_inject`) |
@@ -136,7 +140,10 @@ figures.
 
 | Item | Kind | Reason |
 |---|---|---|
-| Throughput | missed target | The test `throughput` stays below 0.9 requests per cycle per slice and is listed as failing. A miss holds its tracker for the whole memory read, so misses alone take most of the 64 trackers at the target rate. One design change has been made (the CompAck table); the planned second one frees a miss's tracker after its lookup into a read table that keeps the line hazard. |
+| Reads during an I/O burst | failing test | `dma_producer` and `dma_late_snoop` fail: the reference model counts the memory read of a ReadShared that has sent no message yet as the read of an I/O burst still open on the line, and then rejects the CompData, which names the line buffer of that read. |
+| MakeUnique coverage at one seed | failing test | `random_full` (seed 54) no longer reaches a MakeUnique with the requester in P outside state O at the timing of the line buffer hand-off; seeds 55 and 56 reach it. |
+| End of a refilled program | failing test | `reset_first_full` fails: the run can end in the one cycle between a core's last finished operation and its refill, and the request of that refill is then left at the final check. A core inside a trailing wait no longer counts as done, which fixed the same failure of `hot_set`. |
+| Synthesis of the line buffer table | not run | The synthesis figures above predate the line buffer pool and its table in `cvh_mem_rd`, which add three 64-entry compares to the tracker's allocation, busy-way and set-held paths. |
 | Repeated snoop-filter counts | weakness | A set found while both recovery slots are full is not marked, so the lookup that finds it again after the next release, or the scrub read that rereads it, counts its uncorrectable entry a second time. A corrected entry in a row that also holds an uncorrectable entry is counted by every pass over the row until the recovery, because the row is not written back. No test covers either case. |
 | Line order taken from the design | weakness | Requests of different classes that wait in their input buffers together may be accepted in either order. The reference model learns the order from a testbench tap on tracker allocation and then checks that service follows it. |
 | Home operations one at a time | weakness | `cvh_homeop` serves one far atomic or I/O line operation at a time per slice, about 10 to 15 cycles each. No target covers their rate. |
