@@ -38,6 +38,8 @@ groups=(
   "atomic|rtl/slice/cvh_atomic.v|hop_atomic|1|1"
   "recover|rtl/slice/cvh_recover.v|recover_random|2|1"
   "bridge|rtl/top/cvh_iobridge*.v|io_random|2|2"
+  "mem-rd|rtl/slice/cvh_mem_rd.v|mem_errors|2|1"
+  "mem-wr|rtl/slice/cvh_mem_wr.v|mem_errors|1|1"
 )
 
 touch "$table"
