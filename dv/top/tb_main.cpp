@@ -254,7 +254,7 @@ static void print_figures(bool verdict_latency) {
   if (verdict_latency && !ok) env->fail("latency target missed");
 
   for (int slice = 0; slice < kSlices; slice++)
-    printf("FIGURE slice %d  trackers mean %5.1f max %3.0f  reads in flight mean %5.1f max %3.0f  accepted %llu retried %llu  init %llu cycles\n",
+    printf("FIGURE slice %d  open requests mean %5.1f max %3.0f  reads in flight mean %5.1f max %3.0f  accepted %llu retried %llu  init %llu cycles\n",
            slice, stats.trackers[slice].mean(), stats.trackers[slice].peak, stats.reads_in_flight[slice].mean(),
            stats.reads_in_flight[slice].peak, (unsigned long long)stats.accepted[slice], (unsigned long long)stats.retried[slice],
            (unsigned long long)stats.init_cycles[slice]);

@@ -286,7 +286,7 @@ void check_throughput() {
     if (hits_by_opcode[opcode] != by_opcode[opcode]) valid = false;
 
   for (int slice = 0; slice < kSlices; slice++)
-    printf("THROUGHPUT slice %d  reads in flight mean %5.1f max %3.0f  credits held read %4.2f write-evict %4.2f  trackers mean %5.1f  "
+    printf("THROUGHPUT slice %d  reads in flight mean %5.1f max %3.0f  credits held read %4.2f write-evict %4.2f  open requests mean %5.1f  "
            "no request queued %llu  class idle for the mix %llu  waiting on s_rsp %.1f (max %.0f) s_dat %.1f (max %.0f)\n",
            slice, stats.window_reads[slice].mean(), stats.window_reads[slice].peak, stats.window_credits[slice][0].mean(),
            stats.window_credits[slice][1].mean(), stats.window_trackers[slice].mean(), (unsigned long long)stats.window_starved[slice],
