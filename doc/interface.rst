@@ -1153,6 +1153,17 @@ arms the injection, so with REPEAT set the first injection is made on the
 N-th write after it. A test that injects into the snoop filter ends with
 one full scrub pass, so that all injected entries have been read and counted.
 
+A data buffer word is coded like a snoop-filter entry. Its 64 data bits and
+the poison bit (codeword bits 0 to 64) take, in order, the codeword positions
+from 3 upward that are not a power of two. Check bit *c* (codeword bit 65 +
+*c*) for *c* = 0 to 6 covers position 2\ :sup:`c`, and check bit 7 (codeword
+bit 72) makes the parity of the whole codeword even. The decoder syndrome
+recorded in SYNDROME holds the parity error in bit 7 and the Hamming syndrome
+in bits 6 to 0. A single flipped bit at position *p* therefore gives
+``0x80 | p``, with *p* = 0 for the parity bit. For example, a flip of codeword
+bit 0 gives 0x83, of bit 2 gives 0x86, of bit 64 gives 0xC8 and of bit 65
+gives 0x81.
+
 Set recovery
 ============
 

@@ -335,6 +335,10 @@ class Memory {
 
   int slice = 0;
 
+  // Channels held low by a test, on top of the random back-pressure
+  bool aw_held = false;
+  bool w_held  = false;
+
  private:
   struct Read {
     int      id;

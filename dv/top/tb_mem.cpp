@@ -31,6 +31,8 @@ void Memory::reset() {
   b_active_   = -1;
   aw_waiting_ = false;
   ar_waiting_ = false;
+  aw_held     = false;
+  w_held      = false;
 }
 
 bool Memory::idle() const {
@@ -42,8 +44,8 @@ bool Memory::idle() const {
 // ----------------------------------------------------------------------------
 void Memory::drive(Vcvh_top* top) {
   Config& config = env->config;
-  aw_ready_      = env->random.chance(config.axi_ready);
-  w_ready_       = env->random.chance(config.axi_ready);
+  aw_ready_      = env->random.chance(config.axi_ready) && !aw_held;
+  w_ready_       = env->random.chance(config.axi_ready) && !w_held;
   ar_ready_      = env->random.chance(config.axi_ready);
   PORT_SET(m_axi_awready, slice, 1, aw_ready_);
   PORT_SET(m_axi_wready, slice, 1, w_ready_);

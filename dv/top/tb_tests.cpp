@@ -680,6 +680,7 @@ std::vector<TestCase> build_tests() {
   add_recover_tests(tests);
   add_corner_tests(tests);
   add_plan_tests(tests);
+  add_surv_tests(tests);
   add_beat_tests(tests);
   return tests;
 }

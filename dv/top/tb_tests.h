@@ -27,6 +27,7 @@ void add_perf_tests(std::vector<TestCase>& tests);
 void add_recover_tests(std::vector<TestCase>& tests);
 void add_corner_tests(std::vector<TestCase>& tests);
 void add_plan_tests(std::vector<TestCase>& tests);
+void add_surv_tests(std::vector<TestCase>& tests);
 void recovery_log_clear();
 void upset_sf_entry(int slice, int set, int way);
 int recovery_releases(int slice);
