@@ -485,6 +485,9 @@ class Core {
   std::function<void(Core&)> refill;
   uint64_t                done_cycle = 0;
 
+  // Snoops received are answered no earlier than this cycle
+  uint64_t                snoops_held_until = 0;
+
   // Results of atomics (value, tag) and of raw requests
   std::vector<LoadResult> atomics;
   int                     raw_comps = 0;

@@ -11,6 +11,7 @@ const char* cache_state_name(CacheState state) {
 
 void Core::reset(int core) {
   index = core;
+  snoops_held_until = 0;
   cache_.clear();
   writebacks_.clear();
   stores_.clear();
@@ -290,6 +291,7 @@ void Core::run_delayed_snoops() {
 }
 
 void Core::run_snoops() {
+  if (env->cycle < snoops_held_until) return;
   if (env->config.snoop_delay >= 0) {
     run_delayed_snoops();
     return;

@@ -291,9 +291,21 @@ void setup_write_retry() {
   });
 
   // The table may be updated some cycles after the BRESP, for which the
-  // specification gives no bound, so the status is read after a pause
-  steps.wait(300);
-  expect_flt_used(kRetrySlice, 0, "FLT_USED after the failed line was written");
+  // specification gives no bound, so the status is polled and the delay shown
+  auto since = std::make_shared<uint64_t>(0);
+  auto state = std::make_shared<int>(0);
+  steps.call([=] { *since = env->cycle; });
+  steps.until(
+      [=] {
+        if (*state == 2) return true;
+        if (*state == 0) {
+          *state = 1;
+          apb.read(slice_reg(kRetrySlice, kRegSliceStatus), [=](uint32_t data, bool, int) { *state = (data >> 4 & 15) == 0 ? 2 : 0; });
+        }
+        return false;
+      },
+      2000, "FLT_USED clear after the failed line was written");
+  steps.call([=] { printf("FLT_USED clear %llu cycles after the last BRESP of the slice\n", (unsigned long long)(env->cycle - *since)); });
   int reread = run_after(4, rewritten, {load(failed, 0, 4)});
   steps.then(signalled(reread));
   expect_load(4, 4, clean_value, "failed line after a successful write");
@@ -441,13 +453,66 @@ void setup_db_syndrome() {
 // Set recovery with live victim entries of the set
 // ----------------------------------------------------------------------------
 // Twelve cores fill one set with dirty lines. With memory writes held, one
-// line is written back and its way refilled, and then a store to a thirteenth
-// line recalls a victim. The entry is upset while the recall waits for its
-// answer, and a load to the set finds it. Every dirty line must reach memory
-// once, by WriteBack, recall or SnpInvalidateSet, and read back after release.
+// line is written back and its way refilled. Then, with the holders keeping
+// their snoop answers back, a store to a thirteenth line recalls a victim, the
+// entry is upset and a load to the set finds it. The recall entry stays
+// recalling until the holders answer, so SnpInvalidateSet must not leave
+// before the SnpRecall has been answered. Every dirty line must reach memory once, by
+// WriteBack, recall or SnpInvalidateSet, and read back after the release.
 constexpr int kDrainSlice = 5;
 constexpr int kDrainSet   = 77 % TB_SF_SETS;
 constexpr int kDrainLines = 15;
+
+struct RecallWatch {
+  std::map<int, uint32_t> waiting;
+  std::map<int, uint64_t> lines;
+  int      recalls  = 0;
+  int      sweeps   = 0;
+  uint64_t recalled = 0;
+  uint64_t answered = 0;
+  uint64_t swept    = 0;
+};
+
+std::shared_ptr<RecallWatch> recall_watch;
+
+void clear_recall_target(int htid, int source) {
+  auto found = recall_watch->waiting.find(htid);
+  if (found == recall_watch->waiting.end() || !found->second) return;
+  found->second &= ~(1u << source);
+  if (!found->second) recall_watch->answered = env->cycle;
+}
+
+void watch_recalls() {
+  if (env->in_reset || !recall_watch) return;
+  Vcvh_top* top   = env->top;
+  const int slice = kDrainSlice;
+  if (PORT_GET(s_rsp_valid, slice, 1) && PORT_GET(s_rsp_ready, slice, 1))
+    for (int slot = 0; slot < 2; slot++)
+      if (get_field(top->s_rsp_slot_valid, slice * 2 + slot, 1))
+        clear_recall_target(static_cast<int>(get_field(top->s_rsp_htid, (slice * 2 + slot) * kHtidBits, kHtidBits)),
+                            static_cast<int>(get_field(top->s_rsp_src, (slice * 2 + slot) * 5, 5)));
+  if (PORT_GET(s_dat_valid, slice, 1) && PORT_GET(s_dat_ready, slice, 1) && PORT_GET(s_dat_beat, slice, 1))
+    clear_recall_target(static_cast<int>(PORT_GET(s_dat_htid, slice, kHtidBits)), static_cast<int>(PORT_GET(s_dat_src, slice, 5)));
+  if (!PORT_GET(m_snp_valid, slice, 1) || !PORT_GET(m_snp_ready, slice, 1)) return;
+  int      opcode  = static_cast<int>(PORT_GET(m_snp_opcode, slice, 3));
+  int      htid    = static_cast<int>(PORT_GET(m_snp_htid, slice, kHtidBits));
+  uint64_t line    = PORT_GET(m_snp_addr, slice, 48) >> 6;
+  uint32_t targets = static_cast<uint32_t>(PORT_GET(m_snp_targets, slice, 32));
+  if (opcode == kSnpRecall) {
+    recall_watch->waiting[htid] = targets;
+    recall_watch->lines[htid]   = line;
+    recall_watch->recalls++;
+    recall_watch->recalled = env->cycle;
+  }
+  if (opcode != kSnpInvSet) return;
+  recall_watch->sweeps++;
+  recall_watch->swept = env->cycle;
+  if (!recall_watch->recalls) env->fail("SnpInvalidateSet sent before any SnpRecall, so the recall never overlapped the recovery");
+  for (const auto& [entry, wait] : recall_watch->waiting)
+    if (wait && line_set(recall_watch->lines[entry]) == line_set(line))
+      env->fail("SnpInvalidateSet sent while the SnpRecall of line %011llx (htid %d) still waits for cores %08x",
+                (unsigned long long)recall_watch->lines[entry], entry, wait);
+}
 
 void configure_drain(Config& config) {
   common_configure(config);
@@ -481,9 +546,12 @@ void setup_recover_drain() {
   int refill = run_after(14, queued, {store(line[14], 0, (*values)[14]), fence()});
   steps.then(signalled(refill));
 
-  // Recall, upset and the load that finds it
+  // Recall, upset and the load that finds it, with snoop answers held
   steps.call([=] {
+    recall_watch     = std::make_shared<RecallWatch>();
+    env->sample_hook = watch_recalls;
     *start = env->cycle;
+    for (int core = 0; core < kDrainLines; core++) env->cores[core].snoops_held_until = *start + 800;
     push_op(12, store(line[12], 0, (*values)[12]));
     push_op(12, fence());
     push_op(13, pause(30));
@@ -509,6 +577,12 @@ void setup_recover_drain() {
         env->fail("line %011llx of the recovered set holds %016llx in memory, expected %016llx", (unsigned long long)line[index],
                   (unsigned long long)env->backing.read(line[index])[0], (unsigned long long)(*values)[index]);
     }
+  });
+  steps.call([] {
+    printf("RECALLS %d SnpRecall sent at %llu and answered at %llu, %d SnpInvalidateSet sent at %llu\n", recall_watch->recalls,
+           (unsigned long long)recall_watch->recalled, (unsigned long long)recall_watch->answered, recall_watch->sweeps, (unsigned long long)recall_watch->swept);
+    if (recall_watch->recalls != 1 || recall_watch->sweeps != 1)
+      env->fail("%d SnpRecall and %d SnpInvalidateSet seen, expected one of each", recall_watch->recalls, recall_watch->sweeps);
   });
   expect_slice_count(kDrainSlice, kErrSfUncorr, 1, "SF_UNCORR");
   steps.expect(slice_reg(kDrainSlice, kRegSliceStatus), 0x2, 0, "SLICE_STATUS.RECOVERING after the release");
