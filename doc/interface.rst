@@ -1153,9 +1153,9 @@ arms the injection, so with REPEAT set the first injection is made on the
 N-th write after it. A test that injects into the snoop filter ends with
 one full scrub pass, so that all injected entries have been read and counted.
 
-A data buffer word is coded like a snoop-filter entry. Its 64 data bits and
-the poison bit (codeword bits 0 to 64) take, in order, the codeword positions
-from 3 upward that are not a power of two. Check bit *c* (codeword bit 65 +
+A data buffer word carries an extended Hamming code with 8 check bits. Its 64
+data bits and the poison bit (codeword bits 0 to 64) take, in order, the code
+positions from 3 upward that are not a power of two. Check bit *c* (codeword bit 65 +
 *c*) for *c* = 0 to 6 covers position 2\ :sup:`c`, and check bit 7 (codeword
 bit 72) makes the parity of the whole codeword even. The decoder syndrome
 recorded in SYNDROME holds the parity error in bit 7 and the Hamming syndrome
