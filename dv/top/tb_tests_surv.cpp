@@ -369,8 +369,8 @@ void setup_victim_chain() {
 // ----------------------------------------------------------------------------
 // Data-buffer syndromes at programmed positions
 // ----------------------------------------------------------------------------
-// A data-buffer word is coded like a snoop-filter entry, over its 64 data
-// bits and the poison bit. A flip of codeword bit k gives 0x80 | p, where p is
+// A data-buffer word carries an extended Hamming code over its 64 data bits
+// and the poison bit. A flip of codeword bit k gives 0x80 | p, where p is
 // the k-th position from 3 that is not a power of two for the 65 data bits,
 // 2^c for Hamming check bit c, and 0 for the parity bit.
 constexpr int kDataBits  = 65;
