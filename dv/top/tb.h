@@ -335,6 +335,10 @@ class Memory {
 
   int slice = 0;
 
+  // Channels held low by a test, on top of the random back-pressure
+  bool aw_held = false;
+  bool w_held  = false;
+
  private:
   struct Read {
     int      id;
@@ -481,6 +485,9 @@ class Core {
   std::vector<LoadResult> loads;
   std::function<void(Core&)> refill;
   uint64_t                done_cycle = 0;
+
+  // Snoops received are answered no earlier than this cycle
+  uint64_t                snoops_held_until = 0;
 
   // Results of atomics (value, tag) and of raw requests
   std::vector<LoadResult> atomics;
