@@ -791,8 +791,8 @@ reports one wait when every way is held (``res_wait_way``), when no recall
 entry is free (``res_wait_free``), or when its line matches an entry that is
 still recalling (``res_wait_recall`` with ``res_wait_vic``). That match is
 looked up in P1 (``rc_query_line``) and registered into P2. An uncorrectable
-entry makes its pass write nothing and park its tracker (section `Set
-recovery`_).
+entry makes its pass write nothing and park its tracker (section Set
+recovery).
 
 Write queue
 -----------
@@ -873,7 +873,7 @@ address are certain. A lookup pass names its tracker in ``htid`` with
 
 A pass or scrub read that finds an uncorrectable entry also pulses
 ``recover_valid`` with the set on ``recover_set``, in the cycle of its
-report, for the set recovery sequencer (see `Set recovery`_). The row is left
+report, for the set recovery sequencer (section Set recovery). The row is left
 as found until the sequencer writes it, so a later pass over the set finds
 the entry again. Such a pass sees the mark in P3 and still pulses
 ``recover_valid``, which the sequencer ignores, but it sends no SF_UNCORR

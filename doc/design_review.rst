@@ -218,8 +218,8 @@ No.   Failing case                                  Severity  Fix               
       dropped, and is found again only at the next
       lookup of the set or the next scrub pass.
 30    The 2,000-cycle recovery target assumes a     low       The specification states the target for   recover_random
-      bounded drain. With ``MEM_RETRY`` at 15, an             ``MEM_RETRY`` at most 4 with no other set
-      early grant whose read keeps failing holds              in recovery.
+      bounded drain. With ``MEM_RETRY`` at 15, an             ``MEM_RETRY`` at most 4 with no other
+      early grant whose read keeps failing holds              set in recovery.
       the drain for about 2,600 cycles.
 31    The snoop-filter rework reports an            low       The pass parks its tracker for            full_set_retry, recover_set
       uncorrectable pass as a wait for a way, so a            recovery. An uncorrectable pass is
