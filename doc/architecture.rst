@@ -1219,8 +1219,9 @@ The sequencer steps through the states in the following table.
 State       Leaves when
 ==========  ==================================================================
 DRAIN       four cycles have passed, no looked-up tracker has a line in the set
-            (``trk_looked`` with ``trk_la``) and no recalling victim entry has
-            one (``vic_recalling`` with ``vic_la``)
+            (``trk_looked`` with ``trk_la``), no CompAck table entry or held
+            line buffer has one (``acking_la`` and ``lb_la``) and no recalling
+            victim entry has one (``vic_recalling`` with ``vic_la``)
 RESERVE     ``cvh_victim`` reports 12 reserved entries (``rsv_done``)
 SNOOP       SnpInvalidateSet has been accepted on ``m_snp``
 COLLECT     32 SnpResp quoting the first reserved entry have been counted

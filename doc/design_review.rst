@@ -204,11 +204,12 @@ No.   Failing case                                  Severity  Fix               
       SnpInvalidateSet overtakes the forwarded
       CompData at the requester, which then holds
       the line dirty with no filter entry.
-27    With the specified mix, misses alone hold     medium    None in this release. A read table        throughput
-      about 53 trackers at 0.9 requests per cycle,            indexed by ARID that keeps the line
-      and hits with CompAck take the rest, so 64              hazard and frees a miss's tracker after
-      trackers cannot carry the target.                       its lookup is the planned change. The
-                                                              miss is listed as a known issue.
+27    With the specified mix, misses alone hold     medium    A tracker whose read has been issued      throughput
+      about 53 trackers at 0.9 requests per cycle,            hands its transaction to the line buffer
+      and hits with CompAck take the rest, so 64              of the read once its Grant is accepted
+      trackers cannot carry the target.                       and its snoop responses are in. The
+                                                              buffer keeps the line hazard and the
+                                                              way until the CompAck.
 28    A tracker in the CompAck table is reused for  low       AtomicData waits while its tracker's      no directed test
       an Atomic, whose AtomicData names the                   previous transaction expects a CompAck,
       tracker before the earlier CompAck arrives.             like every other message that names a
@@ -240,13 +241,13 @@ if the property fails.
 No.   Failing case                                  Severity  Fix                                       Covering test or run
 ====  ============================================  ========  ========================================  ==================================
 32    ReadUnique to a line held by no core. The     high      The drain of set recovery also waits      cex_recover_buffers (model run),
-      Grant is accepted and the read issued, so               until no line buffer holds a line of the  pipe_recover. Planned directed
-      the tracker frees and the line buffer holds             set.                                      test recover_early_grant
+      Grant is accepted and the read issued, so               until no line buffer holds a line of the  pipe_recover, corner_recover_live
+      the tracker frees and the line buffer holds             set.
       the line. An uncorrectable entry in the set             The recovery sequence of the interface
       then starts recovery. The drain, as the                 specification (step 2) and the DRAIN
       recovery sequence states it, sees no                    state of the microarchitecture name only
       looked-up tracker, and SnpInvalidateSet                 looked-up trackers and recalling victim
-      reaches the core while it holds the Grant               entries, and must also name CompAck
+      reaches the core while it holds the Grant               entries. Both now also name CompAck
       without data. The CompData would then give              table entries (row 26) and line buffers.
       it the line in E with no filter entry.
 ====  ============================================  ========  ========================================  ==================================

@@ -1182,10 +1182,11 @@ meanwhile is marked and recovered next. The sequence is as follows.
 1. The set is marked as recovering. The pass that found the error and each
    later lookup of the set write nothing, and their trackers are parked
    without being freed.
-2. The sequencer waits until no tracker that has been looked up has a line in
-   the set, whether or not it holds a way (a WriteBack waiting for its data,
-   an atomic and an I/O write included), and until no victim entry of the set
-   is recalling.
+2. The sequencer waits until no transaction that has been looked up has a
+   line in the set, whether it is held by its tracker, by the CompAck table or
+   by a line buffer, and whether or not it holds a way (a WriteBack waiting for
+   its data, an atomic and an I/O write included), and until no victim entry
+   of the set is recalling.
 3. It takes 12 victim entries. Other users get no victim entry until it has
    them.
 4. It sends SnpInvalidateSet to all 32 cores, with the htid of the first of
