@@ -682,6 +682,7 @@ std::vector<TestCase> build_tests() {
   add_plan_tests(tests);
   add_surv_tests(tests);
   add_beat_tests(tests);
+  add_review_tests(tests);
   return tests;
 }
 
