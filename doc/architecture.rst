@@ -478,8 +478,10 @@ detached line buffers. An entry with no hazard is offered to P0 in the next
 cycle. An entry with a hazard waits for its predecessor, for a CompAck table
 entry, for a line buffer, for a recalling victim entry or for a way, and
 each wait ends in a replay through the round-robin ``rep`` candidate. The
-flow flags in ``cvh_tracker_flow`` track snoops, responses, the memory read,
-``m_rsp`` messages and CompAck, and one entry per cycle is released.
+entry state, the hazard compare, the waits and the busy-way query are kept
+in ``cvh_tracker_entry``. The flow flags in ``cvh_tracker_flow`` track
+snoops, responses, the memory read, ``m_rsp`` messages and CompAck, and one
+entry per cycle is released.
 
 CompAck table
 -------------

@@ -40,6 +40,7 @@ rtl/slice/cvh_ingress.v
 rtl/slice/cvh_tracker_flow.v
 rtl/slice/cvh_tracker_timer.v
 rtl/slice/cvh_tracker_ack.v
+rtl/slice/cvh_tracker_entry.v
 rtl/slice/cvh_tracker.v
 rtl/slice/cvh_snoop.v
 rtl/slice/cvh_recover.v

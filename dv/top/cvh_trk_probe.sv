@@ -301,7 +301,7 @@ bind cvh_slice cvh_trk_probe #(
     .fg_sent_trk    (fg_sent_trk),
     .rel_valid      (rel_valid),
     .rel_trk        (rel_trk),
-    .trk_valid      (u_tracker.valid_reg),
+    .trk_valid      (u_tracker.u_entry.valid_reg),
     .m_snp_valid    (m_snp_valid),
     .m_snp_ready    (m_snp_ready),
     .s_rsp_valid    (s_rsp_valid),

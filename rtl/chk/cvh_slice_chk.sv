@@ -198,12 +198,12 @@ bind cvh_slice cvh_slice_chk #(
     .SF_SETS(SF_SETS)
 ) u_cvh_slice_chk (
     .*,
-    .trk_valid    (u_tracker.valid_reg),
+    .trk_valid    (u_tracker.u_entry.valid_reg),
     .trk_resolved (u_tracker.u_flow.resolved_reg),
-    .trk_hold     (u_tracker.hold_reg),
+    .trk_hold     (u_tracker.u_entry.hold_reg),
     .trk_la       (trk_la),
-    .trk_set      (u_tracker.set_reg),
-    .trk_way      (u_tracker.way_reg),
+    .trk_set      (u_tracker.u_entry.set_reg),
+    .trk_way      (u_tracker.u_entry.way_reg),
     .vic_recalling(vic_recalling),
     .vic_la       (vic_la),
     .recall_take  (recall_take),

@@ -163,7 +163,6 @@ module cvh_tracker #(
 );
 
   localparam TRK_W = `CVH_TRK_W;
-  localparam VIC_W = `CVH_VIC_W;
   localparam LA_W = `CVH_LA_W;
   localparam CORE_W = `CVH_CORE_W;
   localparam TXN_W = `CVH_TXN_W;
@@ -171,7 +170,6 @@ module cvh_tracker #(
   localparam CLASS_W = `CVH_CLASS_W;
   localparam SET_W = $clog2(SF_SETS);
   localparam WAY_W = 4;
-  localparam WAYS = 12;
   localparam PICK_W = (TRACKERS > 1) ? $clog2(TRACKERS) : 1;
   localparam ACK_W = $clog2(ACKS);
   localparam LB_W = `CVH_LB_W;
@@ -181,28 +179,11 @@ module cvh_tracker #(
   // Entry registers
   // ==========================================================================
 
-  reg  [        TRACKERS-1:0] valid_reg;
-  reg  [        TRACKERS-1:0] chain_reg;
-  reg  [        TRACKERS-1:0] tail_reg;
-  reg  [        TRACKERS-1:0] pend_reg;
-  reg  [        TRACKERS-1:0] wway_reg;
-  reg  [        TRACKERS-1:0] wfree_reg;
-  reg  [        TRACKERS-1:0] wvic_reg;
-  reg  [        TRACKERS-1:0] hold_reg;
-  reg  [        TRACKERS-1:0] wack_reg;
-  reg  [        TRACKERS-1:0] wlb_reg;
-
   reg  [TRACKERS*CLASS_W-1:0] class_reg;
   reg  [   TRACKERS*OP_W-1:0] opcode_reg;
   reg  [   TRACKERS*LA_W-1:0] la_reg;
   reg  [ TRACKERS*CORE_W-1:0] src_reg;
   reg  [  TRACKERS*TXN_W-1:0] txn_reg;
-  reg  [  TRACKERS*TRK_W-1:0] pred_reg;
-  reg  [  TRACKERS*VIC_W-1:0] wvic_idx_reg;
-  reg  [  TRACKERS*SET_W-1:0] set_reg;
-  reg  [  TRACKERS*WAY_W-1:0] way_reg;
-  reg  [  TRACKERS*ACK_W-1:0] wack_idx_reg;
-  reg  [   TRACKERS*LB_W-1:0] wlb_idx_reg;
 
   reg                         rel_valid_reg;
   reg  [           TRK_W-1:0] rel_trk_reg;
@@ -214,6 +195,14 @@ module cvh_tracker #(
   reg                         rel_lb_reg;
   reg  [            LB_W-1:0] rel_lb_idx_reg;
 
+  wire [        TRACKERS-1:0] entry_valid;
+  wire [        TRACKERS-1:0] entry_pend;
+  wire [        TRACKERS-1:0] entry_hold;
+  wire [  TRACKERS*SET_W-1:0] entry_set;
+  wire [  TRACKERS*WAY_W-1:0] entry_way;
+  wire [        TRACKERS-1:0] entry_retry;
+  wire                        alloc_lookup;
+
   // The entry being released stays valid for its release cycle and is left
   // out of the hazard compare, so a request to its line allocated in that
   // cycle does not chain behind it and miss the wake-up.
@@ -222,53 +211,36 @@ module cvh_tracker #(
 
   assign rel_mask = rel_valid_reg ? ({{(TRACKERS - 1) {1'b0}}, 1'b1} << rel_trk_reg)
                                   : {TRACKERS{1'b0}};
-  assign live = valid_reg & ~rel_mask;
 
-  assign trk_free = ~valid_reg;
+  assign trk_free = ~entry_valid;
   assign trk_la = la_reg;
   assign trk_src = src_reg;
   assign trk_txn = txn_reg;
 
-  // ==========================================================================
-  // Hazard compare
-  // ==========================================================================
+  // Request fields
+  integer e;
 
-  // Only the youngest entry of a line carries the tail bit, so at most one
-  // entry matches.
-  reg [TRACKERS-1:0] cam_match;
-  reg [   TRK_W-1:0] cam_idx;
-
-  always @* begin : p_hazard
-    integer t;
-    cam_idx = {TRK_W{1'b0}};
-    for (t = 0; t < TRACKERS; t = t + 1) begin
-      cam_match[t] = live[t] && tail_reg[t] && (la_reg[t*LA_W+:LA_W] == alloc_la);
-      if (cam_match[t]) begin
-        cam_idx = cam_idx | t[TRK_W-1:0];
+  always @(posedge clk) begin
+    for (e = 0; e < TRACKERS; e = e + 1) begin
+      if (alloc_valid && (alloc_trk == e[TRK_W-1:0])) begin
+        class_reg[e*CLASS_W+:CLASS_W] <= alloc_class;
+        opcode_reg[e*OP_W+:OP_W]      <= alloc_opcode;
+        la_reg[e*LA_W+:LA_W]          <= alloc_la;
+        src_reg[e*CORE_W+:CORE_W]     <= alloc_src;
+        txn_reg[e*TXN_W+:TXN_W]       <= alloc_txn;
       end
     end
   end
-
-  wire              cam_hit = |cam_match;
-
-  // Released entries still waiting for CompAck, and line buffers finishing
-  // the transaction of a released entry, keep their line
-  wire              ack_line_hit;
-  wire [ ACK_W-1:0] ack_line_idx;
-  wire [  ACKS-1:0] ack_entry_valid;
-  wire              ack_line_wait = !cam_hit && ack_line_hit;
-  wire              lb_line_wait = !cam_hit && !ack_line_hit && lb_line_hit;
-  wire              alloc_lookup = !cam_hit && !ack_line_hit && !lb_line_hit && !rc_alloc_hit;
 
   // ==========================================================================
   // New candidate
   // ==========================================================================
 
-  reg               new_valid_reg;
-  reg  [ TRK_W-1:0] new_trk_reg;
-  reg  [  OP_W-1:0] new_opcode_reg;
-  reg  [  LA_W-1:0] new_la_reg;
-  reg  [CORE_W-1:0] new_src_reg;
+  reg              new_valid_reg;
+  reg [ TRK_W-1:0] new_trk_reg;
+  reg [  OP_W-1:0] new_opcode_reg;
+  reg [  LA_W-1:0] new_la_reg;
+  reg [CORE_W-1:0] new_src_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -313,7 +285,7 @@ module cvh_tracker #(
   ) u_rep_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .req        (pend_reg),
+      .req        (entry_pend),
       .advance    (rep_load),
       .grant_valid(pend_any),
       .grant      (),
@@ -347,310 +319,89 @@ module cvh_tracker #(
   assign rep_src    = rep_src_reg;
 
   // ==========================================================================
-  // Parked, retried and looked-up entries
+  // Entry state
   // ==========================================================================
 
-  // park_reg: lookup parked on a set in recovery. looked_reg: lookup done.
-  // resv_reg: request used a reservation. hwait_reg: such a request waits
-  // for a way of its set, which makes other allocating misses there retry.
-  reg  [TRACKERS-1:0] park_reg;
-  reg  [TRACKERS-1:0] retry_reg;
-  reg  [TRACKERS-1:0] looked_reg;
-  reg  [TRACKERS-1:0] resv_reg;
-  reg  [TRACKERS-1:0] hwait_reg;
-
-  wire [TRACKERS-1:0] res_mask = {{(TRACKERS - 1) {1'b0}}, res_valid} << res_trk;
-  wire [TRACKERS-1:0] alloc_mask = {{(TRACKERS - 1) {1'b0}}, alloc_valid} << alloc_trk;
-  wire                res_other_wait = res_wait_park || res_wait_recall || res_wait_free;
-  wire                res_full = res_wait_way && !res_other_wait;
-  wire                res_done = !res_wait_way && !res_other_wait;
-  wire                res_resv = resv_reg[res_trk];
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      park_reg   <= {TRACKERS{1'b0}};
-      retry_reg  <= {TRACKERS{1'b0}};
-      looked_reg <= {TRACKERS{1'b0}};
-      resv_reg   <= {TRACKERS{1'b0}};
-      hwait_reg  <= {TRACKERS{1'b0}};
-    end else begin
-      park_reg <= ((park_reg & {TRACKERS{!rcv_wake}})
-                   | (res_mask & {TRACKERS{res_wait_park && !rcv_wake}})) & ~alloc_mask;
-      retry_reg <= (retry_reg | (res_mask & {TRACKERS{res_full && !res_resv}})) & ~rel_mask
-                   & ~alloc_mask;
-      looked_reg <= (looked_reg | (res_mask & {TRACKERS{res_done}})) & ~alloc_mask;
-      resv_reg <= (resv_reg & ~alloc_mask) | (alloc_mask & {TRACKERS{alloc_resv}});
-      hwait_reg <= ((hwait_reg & ~res_mask) | (res_mask & {TRACKERS{res_full && res_resv}}))
-                   & ~rel_mask & ~alloc_mask;
-    end
-  end
-
-  assign trk_looked = valid_reg & looked_reg;
-
-  // Reservation holder waiting on the queried set, for a pass without one
-  reg bw_holder;
-
-  always @* begin : p_bw_holder
-    integer t;
-    bw_holder = 1'b0;
-    for (t = 0; t < TRACKERS; t = t + 1) begin
-      if (valid_reg[t] && hwait_reg[t] && (set_reg[t*SET_W+:SET_W] == bw_set)) begin
-        bw_holder = 1'b1;
-      end
-    end
-  end
-
-  reg bw_full_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      bw_full_reg <= 1'b0;
-    end else begin
-      bw_full_reg <= bw_holder && !resv_reg[bw_trk];
-    end
-  end
-
-  assign bw_full = bw_full_reg;
-
-  // ==========================================================================
-  // Entry control
-  // ==========================================================================
-
-  reg  [TRACKERS-1:0] valid_next;
-  reg  [TRACKERS-1:0] chain_next;
-  reg  [TRACKERS-1:0] tail_next;
-  reg  [TRACKERS-1:0] pend_next;
-  reg  [TRACKERS-1:0] wway_next;
-  reg  [TRACKERS-1:0] wfree_next;
-  reg  [TRACKERS-1:0] wvic_next;
-  reg  [TRACKERS-1:0] hold_next;
-  reg  [TRACKERS-1:0] wack_next;
-  reg  [TRACKERS-1:0] wlb_next;
-
-  wire                rel_frees_way = rel_valid_reg && rel_hold_reg && !rel_ack_reg && !rel_lb_reg;
-  wire [   SLOTS-1:0] ack_free_hold;
+  // Line holds of the CompAck table
+  wire                   ack_line_hit;
+  wire [      ACK_W-1:0] ack_line_idx;
+  wire [       ACKS-1:0] ack_entry_valid;
+  wire                   ack_set_held;
+  wire [      SLOTS-1:0] ack_free_hold;
   wire [SLOTS*SET_W-1:0] ack_free_set;
-  wire                ack_set_held;
+  wire [           11:0] ack_bw_ways;
 
-  // Live holders of the result's set
-  reg                 res_set_held;
-
-  always @* begin : p_res_set_held
-    integer t;
-    res_set_held = ack_set_held || lb_set_held;
-    for (t = 0; t < TRACKERS; t = t + 1) begin
-      if (live[t] && hold_reg[t] && (set_reg[t*SET_W+:SET_W] == res_set)) begin
-        res_set_held = 1'b1;
-      end
-    end
-  end
-
-  always @* begin : p_entry_next
-    integer t;
-    integer j;
-    reg     way_freed;
-    valid_next = valid_reg;
-    chain_next = chain_reg;
-    tail_next  = tail_reg;
-    pend_next  = pend_reg;
-    wway_next  = wway_reg;
-    wfree_next = wfree_reg;
-    wvic_next  = wvic_reg;
-    hold_next  = hold_reg;
-    wack_next  = wack_reg;
-    wlb_next   = wlb_reg;
-
-    // Release
-    if (rel_valid_reg) begin
-      valid_next[rel_trk_reg] = 1'b0;
-      tail_next[rel_trk_reg]  = 1'b0;
-      hold_next[rel_trk_reg]  = 1'b0;
-    end
-
-    // Wake the successor and the waiters on a freed way. A predecessor that
-    // moved to the CompAck table or handed off to its line buffer passes its
-    // line on to the table entry or the buffer.
-    for (t = 0; t < TRACKERS; t = t + 1) begin
-      if (chain_reg[t] && rel_valid_reg && (pred_reg[t*TRK_W+:TRK_W] == rel_trk_reg)) begin
-        chain_next[t] = 1'b0;
-        pend_next[t]  = !rel_ack_reg && !rel_lb_reg;
-        wack_next[t]  = rel_ack_reg;
-        wlb_next[t]   = rel_lb_reg;
-      end
-      way_freed = (rel_frees_way && (set_reg[t*SET_W+:SET_W] == rel_set_reg))
-                  || (lb_free_hold && (set_reg[t*SET_W+:SET_W] == lb_free_set));
-      for (j = 0; j < SLOTS; j = j + 1) begin
-        if (ack_free_hold[j] && (set_reg[t*SET_W+:SET_W] == ack_free_set[j*SET_W+:SET_W])) begin
-          way_freed = 1'b1;
-        end
-      end
-      if (wway_reg[t] && way_freed) begin
-        wway_next[t] = 1'b0;
-        pend_next[t] = 1'b1;
-      end
-    end
-
-    // CompAck table and line buffer waits are levels on the entry valid bits
-    for (t = 0; t < TRACKERS; t = t + 1) begin
-      if (wack_reg[t] && !ack_entry_valid[wack_idx_reg[t*ACK_W+:ACK_W]]) begin
-        wack_next[t] = 1'b0;
-        pend_next[t] = 1'b1;
-      end
-      if (wlb_reg[t] && !lb_held[wlb_idx_reg[t*LB_W+:LB_W]]) begin
-        wlb_next[t]  = 1'b0;
-        pend_next[t] = 1'b1;
-      end
-    end
-
-    // Victim waits are levels, so a wait that starts after its event ends at
-    // once and no wake-up is lost.
-    for (t = 0; t < TRACKERS; t = t + 1) begin
-      if (wfree_reg[t] && rc_entry_ok) begin
-        wfree_next[t] = 1'b0;
-        pend_next[t]  = 1'b1;
-      end
-      if (wvic_reg[t] && !vic_recalling[wvic_idx_reg[t*VIC_W+:VIC_W]]) begin
-        wvic_next[t] = 1'b0;
-        pend_next[t] = 1'b1;
-      end
-    end
-
-    // Parked lookups go again once their set is released
-    pend_next = pend_next | (park_reg & {TRACKERS{rcv_wake}});
-
-    // Lookup offers
-    if (new_valid_reg && !new_ready) begin
-      pend_next[new_trk_reg] = 1'b1;
-    end
-    if (rep_load) begin
-      pend_next[pend_idx] = 1'b0;
-    end
-
-    // Lookup result. A holder of the set may have released between the busy
-    // query in P1 and this result, so the wait starts only while some other
-    // live entry still holds a way of the set; otherwise the request replays.
-    if (res_valid) begin
-      if (res_wait_park) begin
-        pend_next[res_trk] = rcv_wake;
-      end else if (res_wait_recall) begin
-        wvic_next[res_trk] = 1'b1;
-      end else if (res_wait_free) begin
-        wfree_next[res_trk] = 1'b1;
-      end else if (res_wait_way) begin
-        if (!resv_reg[res_trk]) begin
-          pend_next[res_trk] = 1'b0;
-        end else if (!res_set_held) begin
-          pend_next[res_trk] = 1'b1;
-        end else begin
-          wway_next[res_trk] = 1'b1;
-        end
-      end else begin
-        hold_next[res_trk] = res_hold_way;
-      end
-    end
-
-    // Allocation
-    if (alloc_valid) begin
-      valid_next[alloc_trk] = 1'b1;
-      chain_next[alloc_trk] = cam_hit;
-      tail_next[alloc_trk]  = 1'b1;
-      pend_next[alloc_trk]  = 1'b0;
-      wway_next[alloc_trk]  = 1'b0;
-      wfree_next[alloc_trk] = 1'b0;
-      wvic_next[alloc_trk]  = !cam_hit && !ack_line_hit && !lb_line_hit && rc_alloc_hit;
-      hold_next[alloc_trk]  = 1'b0;
-      wack_next[alloc_trk]  = ack_line_wait;
-      wlb_next[alloc_trk]   = lb_line_wait;
-      tail_next             = tail_next & ~cam_match;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      valid_reg <= {TRACKERS{1'b0}};
-      chain_reg <= {TRACKERS{1'b0}};
-      pend_reg  <= {TRACKERS{1'b0}};
-      wway_reg  <= {TRACKERS{1'b0}};
-      wfree_reg <= {TRACKERS{1'b0}};
-      wvic_reg  <= {TRACKERS{1'b0}};
-      wack_reg  <= {TRACKERS{1'b0}};
-      wlb_reg   <= {TRACKERS{1'b0}};
-    end else begin
-      valid_reg <= valid_next;
-      chain_reg <= chain_next;
-      pend_reg  <= pend_next;
-      wway_reg  <= wway_next;
-      wfree_reg <= wfree_next;
-      wvic_reg  <= wvic_next;
-      wack_reg  <= wack_next;
-      wlb_reg   <= wlb_next;
-    end
-  end
-
-  // The tail and hold bits are read only with the entry's valid bit
-  always @(posedge clk) begin
-    tail_reg <= tail_next;
-    hold_reg <= hold_next;
-  end
-
-  // Entry fields
-  integer e;
-
-  always @(posedge clk) begin
-    for (e = 0; e < TRACKERS; e = e + 1) begin
-      if (alloc_valid && (alloc_trk == e[TRK_W-1:0])) begin
-        class_reg[e*CLASS_W+:CLASS_W] <= alloc_class;
-        opcode_reg[e*OP_W+:OP_W]      <= alloc_opcode;
-        la_reg[e*LA_W+:LA_W]          <= alloc_la;
-        src_reg[e*CORE_W+:CORE_W]     <= alloc_src;
-        txn_reg[e*TXN_W+:TXN_W]       <= alloc_txn;
-        pred_reg[e*TRK_W+:TRK_W]      <= cam_idx;
-        wvic_idx_reg[e*VIC_W+:VIC_W]  <= rc_alloc_vic;
-        wack_idx_reg[e*ACK_W+:ACK_W]  <= ack_line_idx;
-        wlb_idx_reg[e*LB_W+:LB_W]     <= lb_line_idx;
-      end
-      if (rel_valid_reg && rel_ack_reg && chain_reg[e] && (pred_reg[e*TRK_W+:TRK_W] == rel_trk_reg)) begin
-        wack_idx_reg[e*ACK_W+:ACK_W] <= rel_ack_idx_reg;
-      end
-      if (rel_valid_reg && rel_lb_reg && chain_reg[e] && (pred_reg[e*TRK_W+:TRK_W] == rel_trk_reg)) begin
-        wlb_idx_reg[e*LB_W+:LB_W] <= rel_lb_idx_reg;
-      end
-      if (res_valid && (res_trk == e[TRK_W-1:0])) begin
-        set_reg[e*SET_W+:SET_W]      <= res_set;
-        way_reg[e*WAY_W+:WAY_W]      <= res_way;
-        wvic_idx_reg[e*VIC_W+:VIC_W] <= res_wait_vic;
-      end
-    end
-  end
-
-  // ==========================================================================
-  // Busy-way query
-  // ==========================================================================
-
-  reg [WAYS-1:0] bw_hit;
-  wire [WAYS-1:0] ack_bw_ways;
-  reg [WAYS-1:0] bw_ways_reg;
-
-  always @* begin : p_busy_ways
-    integer t;
-    bw_hit = {WAYS{1'b0}};
-    for (t = 0; t < TRACKERS; t = t + 1) begin
-      if (valid_reg[t] && hold_reg[t] && (set_reg[t*SET_W+:SET_W] == bw_set)) begin
-        bw_hit = bw_hit | ({{(WAYS - 1) {1'b0}}, 1'b1} << way_reg[t*WAY_W+:WAY_W]);
-      end
-    end
-    bw_hit = bw_hit | ack_bw_ways | lb_bw_ways;
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      bw_ways_reg <= {WAYS{1'b0}};
-    end else begin
-      bw_ways_reg <= bw_hit;
-    end
-  end
-
-  assign bw_ways = bw_ways_reg;
+  cvh_tracker_entry #(
+      .TRACKERS (TRACKERS),
+      .VICTIMS  (VICTIMS),
+      .SF_SETS  (SF_SETS),
+      .ACKS     (ACKS),
+      .LINE_BUFS(LINE_BUFS)
+  ) u_entry (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .alloc_valid    (alloc_valid),
+      .alloc_trk      (alloc_trk),
+      .alloc_la       (alloc_la),
+      .alloc_resv     (alloc_resv),
+      .la             (la_reg),
+      .rc_alloc_hit   (rc_alloc_hit),
+      .rc_alloc_vic   (rc_alloc_vic),
+      .ack_line_hit   (ack_line_hit),
+      .ack_line_idx   (ack_line_idx),
+      .lb_line_hit    (lb_line_hit),
+      .lb_line_idx    (lb_line_idx),
+      .alloc_lookup   (alloc_lookup),
+      .rel_valid      (rel_valid_reg),
+      .rel_trk        (rel_trk_reg),
+      .rel_mask       (rel_mask),
+      .rel_hold       (rel_hold_reg),
+      .rel_set        (rel_set_reg),
+      .rel_ack        (rel_ack_reg),
+      .rel_ack_idx    (rel_ack_idx_reg),
+      .rel_lb         (rel_lb_reg),
+      .rel_lb_idx     (rel_lb_idx_reg),
+      .new_valid      (new_valid_reg),
+      .new_ready      (new_ready),
+      .new_trk        (new_trk_reg),
+      .rep_load       (rep_load),
+      .rep_idx        (pend_idx),
+      .res_valid      (res_valid),
+      .res_trk        (res_trk),
+      .res_wait_way   (res_wait_way),
+      .res_wait_free  (res_wait_free),
+      .res_wait_recall(res_wait_recall),
+      .res_wait_vic   (res_wait_vic),
+      .res_wait_park  (res_wait_park),
+      .res_hold_way   (res_hold_way),
+      .res_set        (res_set),
+      .res_way        (res_way),
+      .rcv_wake       (rcv_wake),
+      .rc_entry_ok    (rc_entry_ok),
+      .vic_recalling  (vic_recalling),
+      .ack_entry_valid(ack_entry_valid),
+      .ack_set_held   (ack_set_held),
+      .ack_free_hold  (ack_free_hold),
+      .ack_free_set   (ack_free_set),
+      .lb_held        (lb_held),
+      .lb_set_held    (lb_set_held),
+      .lb_free_hold   (lb_free_hold),
+      .lb_free_set    (lb_free_set),
+      .bw_set         (bw_set),
+      .bw_trk         (bw_trk),
+      .ack_bw_ways    (ack_bw_ways),
+      .lb_bw_ways     (lb_bw_ways),
+      .bw_ways        (bw_ways),
+      .bw_full        (bw_full),
+      .valid          (entry_valid),
+      .live           (live),
+      .pend           (entry_pend),
+      .hold           (entry_hold),
+      .set            (entry_set),
+      .way            (entry_way),
+      .retry          (entry_retry),
+      .looked         (trk_looked)
+  );
 
   // ==========================================================================
   // Service flags
@@ -790,7 +541,7 @@ module cvh_tracker #(
       .clk        (clk),
       .rst_n      (rst_n),
       .req        (live & (done | handoff | (ack_only & {TRACKERS{ack_room}})
-                           | (retry_reg & {TRACKERS{rty_room}}))),
+                           | (entry_retry & {TRACKERS{rty_room}}))),
       .advance    (rel_any),
       .grant_valid(rel_any),
       .grant      (),
@@ -809,9 +560,9 @@ module cvh_tracker #(
   assign det_txn      = txn_reg[rel_idx*TXN_W+:TXN_W];
   assign det_gstate   = flow_gstate[rel_idx*`CVH_GSTATE_W+:`CVH_GSTATE_W];
   assign det_need_ack = need_ack[rel_idx];
-  assign det_hold     = hold_reg[rel_idx];
-  assign det_set      = set_reg[rel_idx*SET_W+:SET_W];
-  assign det_way      = way_reg[rel_idx*WAY_W+:WAY_W];
+  assign det_hold     = entry_hold[rel_idx];
+  assign det_set      = entry_set[rel_idx*SET_W+:SET_W];
+  assign det_way      = entry_way[rel_idx*WAY_W+:WAY_W];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -827,10 +578,10 @@ module cvh_tracker #(
 
   always @(posedge clk) begin
     if (rel_any) begin
-      rel_trk_reg   <= rel_idx;
-      rel_class_reg <= class_reg[rel_idx*CLASS_W+:CLASS_W];
-      rel_hold_reg  <= hold_reg[rel_idx];
-      rel_set_reg     <= set_reg[rel_idx*SET_W+:SET_W];
+      rel_trk_reg     <= rel_idx;
+      rel_class_reg   <= class_reg[rel_idx*CLASS_W+:CLASS_W];
+      rel_hold_reg    <= entry_hold[rel_idx];
+      rel_set_reg     <= entry_set[rel_idx*SET_W+:SET_W];
       rel_ack_idx_reg <= ack_wr_idx;
       rel_lb_idx_reg  <= rel_buf;
     end
@@ -850,9 +601,9 @@ module cvh_tracker #(
       .wr_valid    (ack_wr_valid),
       .wr_trk      (rel_idx),
       .wr_la       (la_reg[rel_idx*LA_W+:LA_W]),
-      .wr_hold     (hold_reg[rel_idx]),
-      .wr_set      (set_reg[rel_idx*SET_W+:SET_W]),
-      .wr_way      (way_reg[rel_idx*WAY_W+:WAY_W]),
+      .wr_hold     (entry_hold[rel_idx]),
+      .wr_set      (entry_set[rel_idx*SET_W+:SET_W]),
+      .wr_way      (entry_way[rel_idx*WAY_W+:WAY_W]),
       .room        (ack_room),
       .wr_idx      (ack_wr_idx),
       .ack_valid   (ack_valid),
@@ -887,7 +638,7 @@ module cvh_tracker #(
     if (!rst_n) begin
       rel_retry_reg <= 1'b0;
     end else begin
-      rel_retry_reg <= rel_any && retry_reg[rel_idx];
+      rel_retry_reg <= rel_any && entry_retry[rel_idx];
     end
   end
 
