@@ -623,8 +623,8 @@ class Reference {
   void on_out_data_beat(int slice, const OutData& beat, int beat_index, bool last);
   void on_in_response(int slice, const InResponse& response);
   void on_in_data(int slice, const InData& data);
-  void on_mem_read(int slice, uint64_t line);
-  void on_mem_read_error(int slice, uint64_t line);
+  void on_mem_read(int slice, uint64_t line, int buffer);
+  void on_mem_read_error(int slice, uint64_t line, int buffer);
   void on_mem_write(int slice, uint64_t line, const LineData& data, int poison);
   void on_mem_write_done(int slice, uint64_t line);
 
@@ -685,7 +685,7 @@ class Reference {
   int      strays = 0;
   std::vector<std::pair<uint64_t, uint64_t>> lifetimes;
   std::vector<uint64_t> recovery_cycles;
-  void on_mem_read_done(int slice, uint64_t line, int slverr_beats, int decerr_beats);
+  void on_mem_read_done(int slice, uint64_t line, int buffer, int slverr_beats, int decerr_beats);
   void on_mem_write_response(int slice, uint64_t line, int resp);
   void on_atomic_data(int slice, const OutData& beat);
   void io_open(uint64_t line);
@@ -797,6 +797,18 @@ class Reference {
     uint64_t started = 0;
   };
   std::map<std::pair<int, int>, IoSnoop>  io_snoops_;
+
+  // Memory reads during an I/O burst that may belong to a waiting request,
+  // by slice and line buffer
+  struct OpenRead {
+    uint64_t    line  = 0;
+    uint64_t    cycle = 0;
+    PendingRead read;
+  };
+  std::map<std::pair<int, int>, OpenRead> io_reads_;
+  void claim_io_read(const TransactionPtr& transaction, int buffer);
+  bool io_read_open(const Transaction& transaction) const;
+
   std::map<std::pair<int, int>, Recovery> recoveries_;
   void commit_io(uint64_t line, LineState& state, size_t index = 0);
   bool settle_io(uint64_t line, const std::function<bool(const LineData&)>& match);

@@ -195,7 +195,7 @@ void Memory::sample_outputs(Vcvh_top* top) {
     reads_.push_back(read);
     if (static_cast<int>(reads_.size()) > TB_MEM_READS)
       env->fail("slice %d: %zu reads in flight, limit %d", slice, reads_.size(), TB_MEM_READS);
-    env->reference.on_mem_read(slice, line);
+    env->reference.on_mem_read(slice, line, id);
   }
   ar_waiting_   = ar_valid && !ar_ready_;
   ar_held_addr_ = ar_addr;
@@ -212,8 +212,8 @@ void Memory::sample_inputs(Vcvh_top* top) {
       env->last_r_line[read.line]     = env->cycle;
       int slverr = (read.resp[0] == 2 ? 1 : 0) | (read.resp[1] == 2 ? 2 : 0);
       int decerr = (read.resp[0] == 3 ? 1 : 0) | (read.resp[1] == 3 ? 2 : 0);
-      if (read.error) env->reference.on_mem_read_error(slice, read.line);
-      env->reference.on_mem_read_done(slice, read.line, slverr, decerr);
+      if (read.error) env->reference.on_mem_read_error(slice, read.line, read.id);
+      env->reference.on_mem_read_done(slice, read.line, read.id, slverr, decerr);
       reads_.erase(reads_.begin() + r_active_);
     } else {
       read.beat = 1;

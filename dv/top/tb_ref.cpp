@@ -19,6 +19,7 @@ void Reference::reset() {
       for (int& count : slice) count = 0;
   for (int& count : active_) count = 0;
   io_snoops_.clear();
+  io_reads_.clear();
   recoveries_.clear();
   lifetimes.clear();
   recovery_cycles.clear();
@@ -395,8 +396,14 @@ void Reference::claim_htid(TransactionPtr t, int htid, const char* what) {
   auto key   = std::make_pair(t->slice, htid);
   auto found = by_htid_.find(key);
   if (found != by_htid_.end() && found->second != t) {
-    env->fail("reference: %s names htid %d for %s while %s still holds it", what, htid, describe(*t).c_str(), describe(*found->second).c_str());
-    return;
+    TransactionPtr holder = found->second;
+    if (!io_read_open(*holder)) {
+      env->fail("reference: %s names htid %d for %s while %s still holds it", what, htid, describe(*t).c_str(), describe(*holder).c_str());
+      return;
+    }
+    holder->tracker_free = true;
+    holder->tracker_lost = true;
+    env->cover("tracker of a Grant freed by a read during an I/O burst");
   }
   auto freed = freed_trackers_.find(key);
   if (freed != freed_trackers_.end()) {
@@ -435,6 +442,7 @@ void Reference::bind_data_htid(TransactionPtr t, int htid) {
     return;
   }
   if (kind == kHtidBuffer) {
+    if (t->memory_reads == 0) claim_io_read(t, htid & 63);
     if (t->memory_reads == 0) env->fail("reference: CompData names line buffer htid %d for %s, which read no memory", htid, describe(*t).c_str());
     claim_htid(t, htid, "CompData");
   } else if (kind == kHtidTracker) {
@@ -466,6 +474,32 @@ void Reference::free_tracker(TransactionPtr t) {
   freed_trackers_[key] = t;
   t->tracker_free      = true;
   env->cover("tracker free before the CompAck");
+}
+
+// A Grant whose read went out during an I/O burst frees its tracker with no
+// read counted yet. Its CompData must then name the buffer of such a read.
+bool Reference::io_read_open(const Transaction& t) const {
+  if (t.reply != kReplyGrant || !t.grant_sent || t.memory_reads || t.ack_htid >= 0) return false;
+  for (const auto& [key, open] : io_reads_)
+    if (key.first == t.slice && open.line == t.request.line && open.cycle >= t.accepted) return true;
+  return false;
+}
+
+void Reference::claim_io_read(const TransactionPtr& t, int buffer) {
+  auto open = io_reads_.find({t->slice, buffer});
+  if (open == io_reads_.end() || open->second.line != t->request.line || open->second.cycle < t->accepted) return;
+  if (!reads_first(*t)) return;
+  const PendingRead& read = open->second.read;
+  t->memory_reads  += read.reads;
+  t->memory_errors += read.errors;
+  t->read_attempts += read.attempts;
+  if (read.attempts) {
+    t->read_slverr = read.slverr;
+    t->read_decerr = read.decerr;
+  }
+  io_reads_.erase(open);
+  env->cover("memory read during an I/O burst claimed by its CompData");
+  free_tracker(t);
 }
 
 // ----------------------------------------------------------------------------
@@ -957,11 +991,35 @@ void Reference::on_out_data_beat(int slice, const OutData& beat, int beat_index,
   try_retire(t->request.line);
 }
 
-void Reference::on_mem_read(int slice, uint64_t line) {
+void Reference::on_mem_read(int slice, uint64_t line, int buffer) {
   LineState& state = lines_[line];
+  auto       key   = std::make_pair(slice, buffer);
+  auto       open  = io_reads_.find(key);
+
+  // A retry after a read error keeps the ARID, so it joins the read it repeats
+  if (open != io_reads_.end()) {
+    if (open->second.line == line && open->second.read.errors >= open->second.read.reads) {
+      if (state.writes_open)
+        env->fail("reference: memory read of line %011llx retried while a write of the line waits for BRESP", (unsigned long long)line);
+      open->second.read.reads++;
+      return;
+    }
+    io_reads_.erase(open);
+  }
+
+  // A read during an I/O burst before any message of a waiting request can
+  // be the I/O line operation's or the request's. The line buffer named by
+  // the request's CompData decides, so the read is kept by its buffer.
   if (state.io_bursts && (!serving(state) || !started(*state.queue.front()))) {
     if (state.writes_open)
       env->fail("reference: memory read of line %011llx for an I/O access while a write of the line waits for BRESP", (unsigned long long)line);
+    auto first = [&](const Transaction& t) { return reads_first(t); };
+    if (first_match(state, kClassRead, first) || first_match(state, kClassAtomic, first)) {
+      OpenRead& read  = io_reads_[key];
+      read.line       = line;
+      read.cycle      = env->cycle;
+      read.read.reads = 1;
+    }
     return;
   }
 
@@ -1054,11 +1112,18 @@ void Reference::on_mem_write_response(int slice, uint64_t line, int resp) {
   on_mem_write_done(slice, line);
 }
 
-void Reference::on_mem_read_done(int slice, uint64_t line, int slverr_beats, int decerr_beats) {
+void Reference::on_mem_read_done(int slice, uint64_t line, int buffer, int slverr_beats, int decerr_beats) {
   bool error = slverr_beats || decerr_beats;
   int  attempts = 1;
   LineState& state = lines_[line];
-  if (serving(state) && started(*state.queue.front())) {
+  auto open = io_reads_.find({slice, buffer});
+  if (open != io_reads_.end() && open->second.line == line) {
+    PendingRead& read = open->second.read;
+    read.attempts++;
+    read.slverr = slverr_beats;
+    read.decerr = decerr_beats;
+    attempts    = read.attempts;
+  } else if (serving(state) && started(*state.queue.front())) {
     Transaction& t = *state.queue.front();
     t.read_attempts++;
     t.read_slverr = slverr_beats;
@@ -1074,13 +1139,14 @@ void Reference::on_mem_read_done(int slice, uint64_t line, int slverr_beats, int
   if (!final) return;
   if (error) expected_read_failures++;
   else if (attempts > 1) expected_read_recoveries++;
-  (void)slice;
 }
 
-void Reference::on_mem_read_error(int slice, uint64_t line) {
-  (void)slice;
+void Reference::on_mem_read_error(int slice, uint64_t line, int buffer) {
   LineState& state = lines_[line];
-  if (serving(state))
+  auto open = io_reads_.find({slice, buffer});
+  if (open != io_reads_.end() && open->second.line == line)
+    open->second.read.errors++;
+  else if (serving(state))
     state.queue.front()->memory_errors++;
   else if (state.unclaimed.reads)
     state.unclaimed.errors++;

@@ -616,7 +616,8 @@ void add_io_tests(std::vector<TestCase>& tests) {
   tests.push_back(test);
   test = scenario("dma_poison", setup_dma_poison);
   tests.push_back(test);
-  test = scenario("dma_late_snoop", setup_dma_late, {"I/O write snoop", "I/O write behind an outstanding snoop response"});
+  test = scenario("dma_late_snoop", setup_dma_late,
+                  {"I/O write snoop", "I/O write behind an outstanding snoop response", "memory read during an I/O burst claimed by its CompData"});
   test.configure = [](Config& config) {
     common_configure(config);
     config.write_delay = 400;
