@@ -462,6 +462,8 @@ class Core {
   bool quiet() const;
   // A core still inside a wait may refill its program when the wait ends
   bool program_done() const { return pc_ >= program.size() && !blocked_ && wait_until_ <= clock_; }
+  // Refill an exhausted program, true if operations were added
+  bool top_up();
   std::string describe_oldest(uint64_t& issued) const;
   int  outstanding_count() const { return static_cast<int>(outstanding_.size()); }
   bool holds(uint64_t line) const;

@@ -90,7 +90,7 @@ void Core::step() {
   run_store_buffer();
 
   if (wait_until_ > clock_) return;
-  if (pc_ >= program.size() && refill) refill(*this);
+  top_up();
   if (pc_ >= program.size()) {
     blocked_ = false;
     return;
@@ -103,6 +103,12 @@ void Core::step() {
   } else {
     blocked_ = true;
   }
+}
+
+bool Core::top_up() {
+  size_t before = program.size();
+  if (pc_ >= program.size() && refill) refill(*this);
+  return program.size() != before;
 }
 
 bool Core::execute(const Operation& operation) {

@@ -217,6 +217,16 @@ static bool finished() {
   return true;
 }
 
+// A core that has just finished an operation refills its program only in its
+// next step. Every core is asked here before the run ends, because the run
+// could otherwise end in between and leave the refill's request in flight.
+static bool refilled() {
+  bool added = false;
+  for (Core& core : env->cores) added = core.top_up() || added;
+  if (added) env->cover("run kept going for a refill");
+  return added;
+}
+
 static void report_stall() {
   std::string oldest;
   uint64_t    oldest_cycle = ~0ull;
@@ -396,7 +406,7 @@ int main(int argc, char** argv) {
     }
     clock_once();
     if (test->each_cycle) test->each_cycle();
-    if (finished() && (!env->config.reset_at || reset_done)) break;
+    if (finished() && (!env->config.reset_at || reset_done) && !refilled()) break;
     if (env->cycle - env->progress > env->config.watchdog) {
       report_stall();
       break;
