@@ -142,6 +142,20 @@ void start_random(bool shared) {
   }
 }
 
+// A MakeUnique from a sharer of a line in S depends on timing under random
+// traffic, so one is built on a line of its own ahead of the random operations
+void start_random_make_unique() {
+  start_random(true);
+  uint64_t line = fresh_line();
+  Serial   serial;
+  serial.then(0, [&](Script& s) { s.load(line); })
+      .then(1, [&](Script& s) { s.load(line); })
+      .then(0, [&](Script& s) { s.flush(line, 1); })
+      .then(2, [&](Script& s) { s.load(line); })
+      .then(2, [&](Script& s) { s.store(line, 1); })
+      .then(3, [&](Script& s) { s.load(line, 1); });
+}
+
 // Few sets per slice with more lines than ways, so that misses recall
 void start_random_sets(int sets) {
   start_random(true);
@@ -636,7 +650,7 @@ std::vector<TestCase> build_tests() {
 
   test            = directed("random_private", [] { start_random(false); }, {});
   test->configure = [](Config& config) { config.max_cycles = 400000; };
-  test            = directed("random_shared", [] { start_random(true); }, {"ReadUnique with one other holder", "MakeUnique R in P"});
+  test            = directed("random_shared", start_random_make_unique, {"ReadUnique with one other holder", "MakeUnique R in P"});
   test->configure = [](Config& config) { config.max_cycles = 400000; };
 
   test            = directed("random_recall", [] { start_random_sets(4); },
