@@ -140,9 +140,6 @@ figures.
 
 | Item | Kind | Reason |
 |---|---|---|
-| Reads during an I/O burst | failing test | `dma_producer` and `dma_late_snoop` fail: the reference model counts the memory read of a ReadShared that has sent no message yet as the read of an I/O burst still open on the line, and then rejects the CompData, which names the line buffer of that read. |
-| MakeUnique coverage at one seed | failing test | `random_full` (seed 54) no longer reaches a MakeUnique with the requester in P outside state O at the timing of the line buffer hand-off; seeds 55 and 56 reach it. |
-| End of a refilled program | failing test | `reset_first_full` fails: the run can end in the one cycle between a core's last finished operation and its refill, and the request of that refill is then left at the final check. A core inside a trailing wait no longer counts as done, which fixed the same failure of `hot_set`. |
 | Synthesis of the line buffer table | not run | The synthesis figures above predate the line buffer pool and its table in `cvh_mem_rd`, which add three 64-entry compares to the tracker's allocation, busy-way and set-held paths. |
 | Repeated snoop-filter counts | weakness | A set found while both recovery slots are full is not marked, so the lookup that finds it again after the next release, or the scrub read that rereads it, counts its uncorrectable entry a second time. A corrected entry in a row that also holds an uncorrectable entry is counted by every pass over the row until the recovery, because the row is not written back. No test covers either case. |
 | Line order taken from the design | weakness | Requests of different classes that wait in their input buffers together may be accepted in either order. The reference model learns the order from a testbench tap on tracker allocation and then checks that service follows it. |
