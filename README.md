@@ -75,7 +75,7 @@ Coherence for Efficient Fences", sections 3.2 and 4.
   register, CompData held until its Grant has been accepted.
 - Multicast snoops, two snoop responses or acknowledgements per `s_rsp`
   transfer, direct core-to-core forwarding with memory fallback.
-- The AXI4 memory port with ARID per tracker, 48 reads in flight, interleaved
+- The AXI4 memory port with ARID per line buffer, 48 reads in flight, interleaved
   read beats, read and write retries, the failed-line table and the sticky
   poison flag, write ordering per line and read holds against every occupied
   victim entry, WUSER poison.
@@ -123,13 +123,13 @@ Each figure names the target that measured it.
 | Data latency after the last R beat, idle slice | 6 cycles | 6 cycles | `make test` (test `latency`) |
 | Requests accepted per cycle per slice under the specification's throughput conditions, slowest slice and mean of eight | 0.9 | 0.941 and 0.959, met | `make test` (test `throughput`) |
 | Tracker life by opcode and phase in the throughput run | | printed by the test; summarized in the microarchitecture document | `make test` (test `throughput`) |
-| Set recovery, detection to release | 2,000 cycles | 294 cycles at most over 10 recoveries under random traffic, 57 to 274 cycles in the directed tests | `make test` (tests `recover_random`, `recover_set`, `recover_two_sets`, `recover_scrub`) |
+| Set recovery, timed at the ports from the first sign of the detection to the first service of a parked request | 2,000 cycles | 308 cycles at most over 16 recoveries under random traffic, 61 to 284 cycles in the directed tests | `make test` (tests `recover_random`, `recover_set`, `recover_two_sets`, `recover_scrub`, `corner_recover_live`) |
 | Single-bit injection into the snoop filter and the line buffer, errors counted against errors injected | every error counted, no corruption | 64 of 64 and 64 of 64, no corruption | `make test` (test `err_inject`) |
 | Initialization after reset | | 2,049 cycles at 8,192 sets | `make test` (test `smoke_full`) |
-| Standard cells and worst setup slack at 2604 ps, ASAP7 slow corner, before placement: one slice at 256 sets | slack 0 ps or more | 302,468 cells, +385 ps | `make synth` |
-| The same, one slice at 256 sets with 16 trackers, 16 victim entries and 12 reads | slack 0 ps or more | 163,670 cells, +599 ps | `make synth-layout` |
-| The same, one slice at 256 sets with 8 trackers, 16 victim entries and 8 reads | slack 0 ps or more | 150,055 cells, +581 ps | `make synth-layout` |
-| Largest unit at 16 trackers, 16 victim entries and 12 reads | 40,000 cells (one layout run) | snoop filter 44,209 cells, missed; every other unit 30,552 cells or fewer | `make synth-layout` |
+| Standard cells and worst setup slack at 2604 ps, ASAP7 slow corner, before placement: one slice at 256 sets | slack 260 ps or more (10 % of the period, kept for placement) | 356,076 cells, +359 ps | `make synth` (first configuration) |
+| The same, one slice at 256 sets with 16 trackers, 16 victim entries and 12 reads | slack 260 ps or more | 177,742 cells, +629 ps | `make synth-layout` |
+| The same, one slice at 256 sets with 8 trackers, 16 victim entries and 8 reads | slack 260 ps or more | 156,117 cells, +657 ps | `make synth-layout` |
+| Largest unit at 16 trackers, 16 victim entries and 12 reads | 40,000 cells (one layout run) | snoop filter 43,494 cells, missed; every other unit 32,601 cells or fewer | `make synth-layout` |
 | The same, top level without its slices (bridge, register block, eight error units) | slack 0 ps or more | 140,771 cells, +356 ps (before FSM extraction was turned off) | `make synth` |
 
 ## Known issues
@@ -140,13 +140,17 @@ figures.
 
 | Item | Kind | Reason |
 |---|---|---|
-| Synthesis of the line buffer table | not run | The synthesis figures above predate the line buffer pool and its table in `cvh_mem_rd`, which add three 64-entry compares to the tracker's allocation, busy-way and set-held paths. |
-| Repeated snoop-filter counts | weakness | A set found while both recovery slots are full is not marked, so the lookup that finds it again after the next release, or the scrub read that rereads it, counts its uncorrectable entry a second time. A corrected entry in a row that also holds an uncorrectable entry is counted by every pass over the row until the recovery, because the row is not written back. No test covers either case. |
-| Line order taken from the design | weakness | Requests of different classes that wait in their input buffers together may be accepted in either order. The reference model learns the order from a testbench tap on tracker allocation and then checks that service follows it. |
-| Home operations one at a time | weakness | `cvh_homeop` serves one far atomic or I/O line operation at a time per slice, about 10 to 15 cycles each. No target covers their rate. |
-| Protocol models | partial | The message model runs 3 cores with 1 line and 2 cores with 2 lines in a 1-way set, and holds snoop responses only for stores to the snooped line. The pipeline model predates the CompAck table, the shared write queue, set recovery and the full-set retry. Neither covers atomics, I/O or credits. |
-| Top-level mutant rows | not run in CI | Each row caught by a top-level test needs its own Verilator build of the whole top level. The compiler cache serves the testbench files and, depending on the fault, part of the generated slice model, so a row took 3 to 12 minutes on one core of a loaded machine and the 23 rows do not fit the time of CI. They run with `make mutants-top`. All 23 were run: 14 killed and 9 survived (m26, m27, m33, m34, m37, m40, m46, m47, m64), none without a kill. With the four unit-bench survivors, 13 rows are listed in `dv/mutants/survivors.txt` against the two waivers the rule allows. None has a new test or an equivalence proof yet. |
-| CI time | missed aim | On two cores of a loaded machine `.ci/run` took 71 minutes against the ten-minute aim. The tests took 60 of them: the top-level build at both sizes (30 minutes, beside the unit suites), the unit and register benches (16 minutes each, mostly compiling) and the top-level tests (26 minutes). The unit mutant rows took 11 minutes, and lint and elab ran beside the tests. |
+| Top-level mutant rows | not run in CI | Each row caught by a top-level test needs its own Verilator build of the whole top level, 3 to 12 minutes on one core of a loaded machine, so the 23 rows run only with `make mutants-top`, against the rule that a unit's share joins CI. Every one has been run once on the tree of its time: 16 killed by their named test, 5 killed by tests written for them (m26, m27, m37, m40, m64) and 2 whose lines have since gone (m33, m34, with the memory port split). They have not all been run again on this tree. |
+| Mutant rows whose line is gone | stale | m30, m32, m33, m34, m35, m42 and m62 no longer find their text after the memory port split, the line buffer table and the area changes. They stay in the table and are reported as gone. |
+| CI time | missed aim | On two cores of a loaded machine `.ci/run` took 71 minutes against the ten-minute aim, most of it compiling the top-level model at both sizes and the unit and register benches, and running the top-level tests. |
 | Coverage, formal proofs, `make pnr` | not done | No line or branch coverage, no SymbiYosys proof and no layout have been run. |
-| Snoop filter layout size | missed target | At the layout configuration the snoop filter maps to 44,209 cells, above the 40,000 that one layout run takes, so it needs about 4,000 cells fewer or a layout split of its own. Every other unit fits. |
-| Eight-slice synthesis | partial | The eight-slice figure is composed from one slice and the top level synthesized without its slices; the paths between the slices and the top-level units are not timed together. |
+| Snoop filter layout size | missed target | At the layout configuration the snoop filter maps to 43,494 cells, above the 40,000 that one layout run takes, so it needs a layout split of its own (for example the banks with the write queue apart from P0 to P4) or about 3,500 cells fewer. Every other unit fits. |
+| Reduced sizes | not simulated | The slices with 16 and 8 trackers are elaborated, synthesized and timed, but no test runs at those sizes. |
+| Eight-slice synthesis | partial | The eight-slice figure is composed from one slice and the top level synthesized without its slices; the paths between the slices and the top-level units are not timed together. The top level was last synthesized before the htid was widened. |
+| Repeated snoop-filter counts | weakness | A set found while both recovery slots are full is not marked, so the lookup that finds it again after the next release, or the scrub read that rereads it, counts its uncorrectable entry a second time. A corrected entry in a row that also holds an uncorrectable entry is counted by every pass over the row until the recovery, because the row is not written back. No test covers either case, and the snoop-filter testbench does not model the once-per-entry rule. |
+| Home operations one at a time | weakness | `cvh_homeop` serves one far atomic or I/O line operation at a time per slice, about 10 to 15 cycles each. No target covers their rate. |
+| Orders the reference model cannot tell | weakness | The reference model takes the order of transactions on a line from the ports. An I/O line operation and a request that has sent nothing yet both carry tracker htids, and a far atomic's memory read during an I/O burst is given to the I/O operation. No test reaches a request served ahead of an earlier request to its line, or a Grant's tracker freed early during an I/O burst, so those paths of the model have not run. |
+| Recovery timing at the ports | weakness | A recovery found by the scrubber is visible only by `irq_error`, whose delay after the detection the specification does not bound, so its measured time may be short by that delay. `recover_scrub_third` and `err_recovery` still read the design's own recovery counter. |
+| Delayed snoop answers in the core model | weakness | With `--snoop-delay` the core model skips the rule that makes its answer to SnpInvalidateSet wait for stores that already hold permission. |
+| Design review cases without a directed test | partial | Findings 23 and 24 need cycle-exact timing and are left to the tracker testbench, and findings 26 and 28 have no directed case. |
+| Protocol models | partial | The message model's recall size runs without the silent drop of a clean copy, the pipeline model's recovery size leaves out WriteBack, and the write-queue bound is checked with 6 sets in 2 banks. The message model names no tracker or line buffer, so the htid rules are checked only in the pipeline model. Neither covers atomics, I/O or credits. |
