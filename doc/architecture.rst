@@ -90,31 +90,33 @@ entries, 12 reads). The results are given in the following table.
 ====================================================  =======  ===========  ==========
 Configuration                                         Cells    Worst slack  Run time
 ====================================================  =======  ===========  ==========
-one slice, 256 sets, release sizes                    302,468  +385 ps      12 min
-one slice, 256 sets, 16 trackers, 16 victim entries,  163,670  +599 ps      12 min
+one slice, 256 sets, release sizes                    356,076  +359 ps      33 min
+one slice, 256 sets, 16 trackers, 16 victim entries,  177,742  +629 ps      14 min
 12 reads (layout configuration)
-one slice, 256 sets, 8 trackers, 16 victim entries,   150,055  +581 ps      6 min
+one slice, 256 sets, 8 trackers, 16 victim entries,   156,117  +657 ps      5 min
 8 reads
 top level without the slices                          140,771  +356 ps
 ====================================================  =======  ===========  ==========
 
-The reduced slices were mapped by ``make synth-layout``. The release-size
-slice was mapped with the steps of ``make synth`` for its first
-configuration, and the 8,192-set slice and the top level were not mapped
-again. The top level was mapped with FSM extraction still on. Run times are
-synthesis and timing on a shared machine, whose load made an earlier
-release-size run take 33 minutes.
+The slices were mapped with the line buffer table and before the tracker was
+split into two modules, which changes no logic. The reduced slices were
+mapped by ``make synth-layout`` and the release-size slice with the steps of
+``make synth`` for its first configuration. The 8,192-set slice and the top
+level were not mapped again, and the top level was mapped with FSM
+extraction still on and with 7-bit htids. Run times are synthesis and timing
+on a shared, loaded machine.
 
-The worst path of the release-size slice runs from the ingress allocation
-register through the free-tracker pick and the class pick to the retry
-queue of one class, 41 cells deep. The victim unit's worst path now ends at
-an entry's line register with +473 ps, and its predecessor index at
-+631 ps, against +103 ps before the predecessor search was moved a cycle
-later (section Victim entries). Every path has more than the 10 % of the
-period (260 ps) that placement is expected to take. The eight-slice design
-is eight slices and the top level, because every slice is the same module.
-The paths between the slices and the top level are timed only as port
-constraints of each part.
+The line buffer table added about 54,000 cells to the release-size slice
+(302,468 cells at +385 ps before it), most of them in its per-buffer fields
+and in the three 64-entry compares of the tracker's allocation, busy-way and
+set-held paths. The worst path of the release-size slice runs from the
+victim unit's reservation count to the line register of an entry, 48 cells
+deep. Before the predecessor search was moved a cycle later (section Victim
+entries) the victim unit's worst path had +103 ps. Every path has more than
+the 10 % of the period (260 ps) that placement is expected to take. The
+eight-slice design is eight slices and the top level, because every slice is
+the same module. The paths between the slices and the top level are timed
+only as port constraints of each part.
 
 Layout
 ------
@@ -137,26 +139,26 @@ following table, from ``make synth-layout``.
 =====================  ======  ======  ==========
 Unit                   Cells   Flops   Fits
 =====================  ======  ======  ==========
-``cvh_sf``             44,209  5,543   no
-``cvh_tracker``        30,552  3,933   yes
-``cvh_ingress``        20,914  3,337   yes
-``cvh_victim``         18,558  1,780   yes
-``cvh_mem``            14,354  2,681   yes
-``cvh_homeop``         11,101  1,166   yes
+``cvh_sf``             43,494  5,544   no
+``cvh_tracker``        32,601  4,107   yes
+``cvh_mem``            25,648  4,069   yes
+``cvh_ingress``        21,161  3,337   yes
+``cvh_victim``         17,528  1,782   yes
+``cvh_homeop``         10,749  1,166   yes
 ``cvh_databuf``        9,453   632     yes
-``cvh_dsend``          8,174   1,468   yes
+``cvh_dsend``          8,167   1,468   yes
 ``cvh_io_in``          5,683   1,260   yes
-``cvh_hop_snpbuf``     4,282   549     yes
-``cvh_snoop``          3,698   171     yes
+``cvh_hop_snpbuf``     4,305   549     yes
+``cvh_snoop``          3,854   173     yes
 ``cvh_hop_payload``    2,053   280     yes
-``cvh_slice`` wiring   1,754   0       yes
-``cvh_recover``        1,332   85      yes
-``cvh_egress``         1,013   58      yes
+``cvh_slice`` wiring   1,867   0       yes
+``cvh_recover``        1,560   85      yes
+``cvh_egress``         1,012   58      yes
 =====================  ======  ======  ==========
 
 Every unit but the snoop filter fits one layout run. The snoop filter does
 not depend on the tracker or victim counts, and at 256 sets it needs about
-4,000 cells fewer, or a split of its own, for example the four banks with
+3,500 cells fewer, or a split of its own, for example the four banks with
 the shared write queue apart from the pipeline P0 to P4. Most of its cells
 are the row-wide paths of that queue and of P2 to P4 (12 ways of 78 bits),
 which section Area keeps.
@@ -596,8 +598,8 @@ the line and the way and is the entry that the CompAck names, and because the
 
 The buffer table adds three 64-entry compares to the tracker's paths: the
 line compare against ``alloc_la`` beside the hazard CAM, and the set compares
-of the busy-way query and of the set-held check. The figures of section
-`Synthesis`_ predate the table, which has not been synthesized.
+of the busy-way query and of the set-held check. Section `Synthesis`_ gives
+the cells it adds.
 
 ``rtl/chk/cvh_mem_rd_chk.sv`` checks that AR is stable until accepted and
 names a taken buffer, that at most ``MEM_READS`` ARs are outstanding, that a
