@@ -107,9 +107,9 @@ extraction still on and with 7-bit htids. Run times are synthesis and timing
 on a shared, loaded machine.
 
 The line buffer table added about 54,000 cells to the release-size slice
-(302,468 cells at +385 ps before it), most of them in its per-buffer fields
-and in the three 64-entry compares of the tracker's allocation, busy-way and
-set-held paths. The worst path of the release-size slice runs from the
+(302,468 cells at +385 ps before it). At the layout configuration the memory
+unit, which holds the table, grew from 14,354 to 25,648 cells and the
+tracker, which holds the compares against it, from 30,552 to 32,601. The worst path of the release-size slice runs from the
 victim unit's reservation count to the line register of an entry, 48 cells
 deep. Before the predecessor search was moved a cycle later (section Victim
 entries) the victim unit's worst path had +103 ps. Every path has more than
