@@ -1355,7 +1355,10 @@ the buffers, which goes ahead of the tracker arbiter. The picked retry takes
 its line from the buffer, skips the hold check and the pool check, because
 it already holds its place in the pool and no victim entry of its line can
 appear while the buffer holds the line, and its AR is not reported on
-``rd_issue``. The retry keeps its buffer and ARID, so a tracker that has
+``rd_issue``. A new read that finds the pool full in the check stage is
+dropped there, as on a hold hit, and its tracker's request stays raised.
+Otherwise the new read would keep the check stage occupied, and no retry of
+a read in the pool could enter it. The retry keeps its buffer and ARID, so a tracker that has
 handed off is not involved. An early Grant is untouched, and the CompData
 beats carry the poison of the last attempt.
 

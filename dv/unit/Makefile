@@ -22,14 +22,15 @@ VFLAGS    := --binary --timing --assert --x-assign unique --x-initial unique \
              -y $(ROOT)/rtl/common -y $(ROOT)/rtl/slice +libext+.v \
              --build-jobs $(JOBS) -CFLAGS $(COPT) -o sim
 
-.PHONY: all sf sf_full tracker homeop mem clean
+.PHONY: all sf sf_full tracker homeop mem mem_pool2 clean
 
-all: sf sf_full tracker homeop mem
+all: sf sf_full tracker homeop mem mem_pool2
 
 sf: $(BUILD)/sf/sim
 sf_full: $(BUILD)/sf_full/sim
 tracker: $(BUILD)/tracker/sim
 mem: $(BUILD)/mem/sim
+mem_pool2: $(BUILD)/mem_pool2/sim
 
 $(BUILD)/sf/sim: tb_sf.sv cvh_ram_upset.sv $(SF_RTL) $(SF_CHK) $(COMMON)
 	@rm -f $@
@@ -73,6 +74,13 @@ $(BUILD)/mem/sim: tb_mem.sv $(MEM_RTL) $(MEM_CHK) $(COMMON)
 	@rm -f $@
 	@mkdir -p $(dir $@)
 	$(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/mem --top-module tb_mem \
+	  tb_mem.sv $(MEM_CHK)
+
+# Pool of two reads, to fill it with three trackers
+$(BUILD)/mem_pool2/sim: tb_mem.sv $(MEM_RTL) $(MEM_CHK) $(COMMON)
+	@rm -f $@
+	@mkdir -p $(dir $@)
+	$(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/mem_pool2 --top-module tb_mem -GMEM_READS=2 \
 	  tb_mem.sv $(MEM_CHK)
 
 clean:

@@ -5,7 +5,9 @@
 `include "cvh_defs.vh"
 `include "cvh_regs.vh"
 
-module tb_mem;
+module tb_mem #(
+    parameter MEM_READS = 4
+);
 
   localparam TRACKERS = 4;
   localparam LINE_BUFS = 4;
@@ -110,7 +112,7 @@ module tb_mem;
   always #5 clk = ~clk;
 
   cvh_mem #(
-      .MEM_READS(4),
+      .MEM_READS(MEM_READS),
       .TRACKERS (TRACKERS),
       .LINE_BUFS(LINE_BUFS),
       .VICTIMS  (VICTIMS),
@@ -613,6 +615,101 @@ module tb_mem;
     check(poison_seen == 2'b00, $sformatf("read after the OKAY write poison %b", poison_seen));
   endtask
 
+  // Three reads against a pool of MEM_READS = 2. Every first attempt fails
+  // with SLVERR on both beats and every retry returns OKAY, so each read must
+  // end with the retry's data, unpoisoned, and one MEM_RECOVERED report.
+  task automatic test_retry_full;
+    localparam READS = 3;
+    logic [LA_W-1:0] la[READS];
+    logic [6:0] pend_id[$];
+    logic [47:0] pend_addr[$];
+    int pend_at[$];
+    int tries[int];
+    int done_of[READS];
+    logic [255:0] row_data[int];
+    logic row_poison[int];
+    logic [6:0] cur_id;
+    logic [47:0] cur_addr;
+    int cur_try;
+    int beat = -1;
+    int cycle = 0;
+    int ars = 0;
+    int b;
+
+    check(MEM_READS == 2, $sformatf("bench built with MEM_READS %0d, test needs 2", MEM_READS));
+    mem_retry = 4'd1;
+    clear_counts();
+    for (int t = 0; t < READS; t++) begin
+      la[t] = 42'h0EE_0000_0100 + 42'(t);
+      done_of[t] = 0;
+      trk_la[t*LA_W+:LA_W] = la[t];
+    end
+    trk_rd_req[READS-1:0] = '1;
+
+    while (cycle < 800 && done_count < READS) begin
+      @(negedge clk);
+      cycle++;
+
+      // Address and write capture
+      if (arvalid) begin
+        pend_id.push_back(arid);
+        pend_addr.push_back(araddr);
+        pend_at.push_back(cycle);
+        ars++;
+      end
+      if (lb_wr_valid) begin
+        row_data[int'(lb_wr_row)]   = lb_wr_data;
+        row_poison[int'(lb_wr_row)] = lb_wr_poison;
+      end
+      if (rd_done_valid && int'(rd_done_trk) < READS) done_of[rd_done_trk]++;
+
+      // Two beats per AR, in order, three cycles after the address
+      rvalid = 1'b0;
+      rlast  = 1'b0;
+      if (beat == 1) begin
+        rvalid = 1'b1;
+        rid    = cur_id;
+        rlast  = 1'b1;
+        rresp  = cur_try == 0 ? SLVERR : OKAY;
+        rdata  = {4{32'(cur_addr), 16'(cur_try), 16'd1}};
+        beat   = -1;
+      end else if (pend_id.size() != 0 && cycle - pend_at[0] >= 3) begin
+        cur_id  = pend_id.pop_front();
+        cur_addr = pend_addr.pop_front();
+        void'(pend_at.pop_front());
+        cur_try = tries.exists(int'(cur_id)) ? tries[int'(cur_id)] : 0;
+        tries[int'(cur_id)] = cur_try + 1;
+        rvalid  = 1'b1;
+        rid     = cur_id;
+        rresp   = cur_try == 0 ? SLVERR : OKAY;
+        rdata   = {4{32'(cur_addr), 16'(cur_try), 16'd0}};
+        beat    = 1;
+      end
+    end
+    rvalid = 1'b0;
+    rlast  = 1'b0;
+    repeat (8) @(negedge clk);
+
+    check(done_count == READS, $sformatf("pool full: %0d of %0d reads done after %0d cycles, %0d ARs",
+                                         done_count, READS, cycle, ars));
+    check(ars == 2 * READS, $sformatf("pool full: %0d ARs, expected %0d", ars, 2 * READS));
+    check(issue_count == READS, $sformatf("pool full: %0d issues", issue_count));
+    check(reports == READS, $sformatf("pool full: %0d reports, expected %0d", reports, READS));
+    for (int t = 0; t < READS; t++) begin
+      check(done_of[t] == 1, $sformatf("pool full: read of tracker %0d done %0d times", t, done_of[t]));
+      b = int'(trk_buf[t*LB_W+:LB_W]);
+      for (int k = 0; k < 2; k++) begin
+        check(row_data.exists(2 * b + k) && row_data[2 * b + k] == {4{32'(la[t] << 6), 16'd1, 16'(k)}},
+              $sformatf("pool full: tracker %0d beat %0d data not from its retry", t, k));
+        check(row_poison.exists(2 * b + k) && !row_poison[2 * b + k],
+              $sformatf("pool full: tracker %0d beat %0d poisoned", t, k));
+      end
+    end
+    if (done_count == READS) begin
+      for (int t = 0; t < READS; t++) release_trk(t);
+    end
+  endtask
+
   initial begin
     string only;
     rst_n      = 1'b0;
@@ -657,6 +754,7 @@ module tb_mem;
         test_writes();
       end
       "mem_flt_refail": test_flt_refail();
+      "mem_retry_full": test_retry_full();
       default: check(1'b0, {"unknown test ", only});
     endcase
     if (errors == 0) $display("PASS %s seed=1", only);

@@ -20,6 +20,7 @@ module cvh_mem_rd_chk #(
     input logic                                  m_axi_rid_rd,
     input logic                                  m_axi_rlast,
     input logic                                  chk_new,
+    input logic                                  pick_again,
     input logic [                 `CVH_LB_W-1:0] lb_free_idx,
     input logic [                 LINE_BUFS-1:0] lb_valid_reg,
     input logic [                 LINE_BUFS-1:0] lb_again_reg,
@@ -78,6 +79,24 @@ module cvh_mem_rd_chk #(
   a_reads_bound :
   assert property (ars_open <= MEM_READS)
   else $error("%m: %0d ARs outstanding", ars_open);
+
+  // A waiting retry enters the check stage within two cycles in which the AR
+  // register can move. Cycles of AR back-pressure are not counted.
+  localparam RETRY_WAIT_MAX = 2;
+
+  int retry_wait;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || pick_again || lb_again_reg == '0) begin
+      retry_wait <= 0;
+    end else if (!m_axi_arvalid || m_axi_arready) begin
+      retry_wait <= retry_wait + 1;
+    end
+  end
+
+  a_retry_taken :
+  assert property (retry_wait <= RETRY_WAIT_MAX)
+  else $error("%m: a read retry has waited %0d cycles for the check stage", retry_wait);
 
   // ==========================================================================
   // Buffer life
@@ -159,6 +178,7 @@ bind cvh_mem_rd cvh_mem_rd_chk #(
     .m_axi_rid_rd     (m_axi_rid[`CVH_AXI_ID_W-1] == `CVH_AXI_ID_RD),
     .m_axi_rlast      (m_axi_rlast),
     .chk_new          (chk_new),
+    .pick_again       (pick_again),
     .lb_free_idx      (lb_free_idx),
     .lb_valid_reg     (lb_valid_reg),
     .lb_again_reg     (lb_again_reg),

@@ -238,10 +238,12 @@ module cvh_mem_rd #(
   reg  [`CVH_AXI_ID_W-1:0] arid_reg;
   reg  [    `CVH_PA_W-1:0] araddr_reg;
 
-  // A retry has passed the hold check before
+  // A retry has passed the hold check before. A new read that finds the
+  // pool full is dropped like a hold hit, because a retry can only enter the
+  // check stage once it is empty. The tracker's request stays up.
   wire                     ar_free = !arvalid_reg || m_axi_arready;
   wire                     pool_free = (reads_reg < MEM_READS[READS_W-1:0]) && lb_free_any;
-  wire                     chk_drop = chk_valid_reg && !chk_again_reg && hold_hit;
+  wire                     chk_drop = chk_valid_reg && !chk_again_reg && (hold_hit || !pool_free);
   wire                     chk_issue = chk_valid_reg && ar_free &&
                                        (chk_again_reg || (!hold_hit && pool_free));
   wire                     chk_new = chk_issue && !chk_again_reg;
