@@ -1665,7 +1665,10 @@ Sequencer
 64 trackers picks a copy (an atomic or a write whose line is present, or a
 full write once looked up, and only while a victim entry is offered), an I/O
 read whose line is present, or a write completion. A copy takes the victim
-entry in the pick cycle. The steps are as follows.
+entry in the pick cycle. The offer is withheld from the copier while a
+WriteDataGo in the egress output register names it, because the egress
+allocates that entry only when the message is accepted. The copier and the
+egress therefore never allocate in the same cycle. The steps are as follows.
 
 1. Read the two rows of the line from the snoop buffer or from the line
    buffer, and the payload row. A line-buffer read holds the CompData sender
@@ -1710,7 +1713,9 @@ Port                              Unit             Rule
                                                    ``vd_wr_valid`` is low
 ``vic_alloc_*``                   ``cvh_victim``   shared with WriteDataGo; while a
                                                    copy waits the egress sees no
-                                                   offer
+                                                   offer, and while a WriteDataGo
+                                                   waits in the output register
+                                                   the copier sees none
 ``cp_done_valid``, ``_vic``       ``cvh_victim``   data of a copied entry complete
 ``pick_hold``                     ``cvh_dsend``    no new CompData pick this cycle
 ``at_valid``, ``at_ready``,       ``cvh_dsend``    AtomicData beat, taken when no

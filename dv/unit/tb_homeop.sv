@@ -32,6 +32,7 @@ module tb_homeop;
 
   logic                                   s_rsp_valid;
   wire                                    s_rsp_ready;
+  logic                                   m_rsp_ready;
   logic [               `CVH_RSP_SLOTS-1:0] s_rsp_slot_valid;
   logic [`CVH_RSP_SLOTS*`CVH_RSP_OP_W-1:0] s_rsp_opcode;
   logic [  `CVH_RSP_SLOTS*`CVH_HTID_W-1:0] s_rsp_htid;
@@ -165,7 +166,7 @@ module tb_homeop;
       .m_snp_fwd_core         (m_snp_fwd_core),
       .m_snp_fwd_txn          (m_snp_fwd_txn),
       .m_rsp_valid            (m_rsp_valid),
-      .m_rsp_ready            (1'b1),
+      .m_rsp_ready            (m_rsp_ready),
       .m_rsp_opcode           (m_rsp_opcode),
       .m_rsp_tgt              (m_rsp_tgt),
       .m_rsp_txn              (m_rsp_txn),
@@ -479,7 +480,7 @@ module tb_homeop;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (m_rsp_valid) rsp_log.push_back('{m_rsp_opcode, m_rsp_tgt, m_rsp_txn, m_rsp_htid});
+      if (m_rsp_valid && m_rsp_ready) rsp_log.push_back('{m_rsp_opcode, m_rsp_tgt, m_rsp_txn, m_rsp_htid});
       if (m_dat_valid) begin
         dat_log.push_back('{m_dat_opcode, m_dat_tgt, m_dat_txn, m_dat_htid, m_dat_beat,
                             m_dat_data, m_dat_poison});
@@ -776,6 +777,78 @@ module tb_homeop;
     repeat (10) @(posedge clk);
   endtask
 
+  // WriteData of the holder's copy to victim entry htid
+  task automatic send_write_data(input logic [`CVH_HTID_W-1:0] htid, input logic [LA_W-1:0] la,
+                                 input logic [`CVH_LINE_W-1:0] line, input logic [1:0] poison);
+    @(negedge clk);
+    while (dat_crd == 0) @(negedge clk);
+    dat_crd = dat_crd - 1;
+    for (int b = 0; b < 2; b++) begin
+      s_dat_valid  = 1'b1;
+      s_dat_opcode = `CVH_SDAT_WRITE_DATA;
+      s_dat_htid   = htid;
+      s_dat_src    = HOLDER;
+      s_dat_addr   = {la, 6'd0};
+      s_dat_dirty  = 1'b1;
+      s_dat_beat   = b[0];
+      s_dat_data   = line[b*256+:256];
+      s_dat_poison = poison[b];
+      @(negedge clk);
+    end
+    s_dat_valid = 1'b0;
+  endtask
+
+  // A WriteBack's WriteDataGo is held in the egress output register while an
+  // atomic to a line in I becomes ready to copy. The victim entry the message
+  // names must still take the WriteData once the message is accepted, so the
+  // line written back reads back and reaches memory.
+  task automatic run_wdgo_copy();
+    logic [LA_W-1:0] la_wb, la_at;
+    logic [`CVH_HTID_W-1:0] htid;
+    logic [`CVH_LINE_W-1:0] line;
+    logic [1:0] pois;
+    integer wait_cycles;
+    la_wb = line_of(42'h51_0000);
+    la_at = line_of(42'h52_0000);
+    take_unique(la_wb, 2'b00);
+    line = held_line[la_wb];
+    pois = held_poison[la_wb];
+
+    // WriteDataGo stalled in the output register
+    @(negedge clk);
+    m_rsp_ready = 1'b0;
+    send_req(`CVH_REQ_WRITE_BACK, la_wb, 6'd0, HOLDER, 8'he1, 3'd0, 1'b0, 64'd0, 64'd0);
+    wait_cycles = 0;
+    while (!(m_rsp_valid && m_rsp_opcode == `CVH_MRSP_WDATA_GO) && wait_cycles < 500) begin
+      @(negedge clk);
+      wait_cycles++;
+    end
+    check(m_rsp_valid && m_rsp_opcode == `CVH_MRSP_WDATA_GO && m_rsp_tgt == HOLDER,
+          "no WriteDataGo for the WriteBack");
+
+    // The atomic's copy becomes ready while the message waits
+    fork
+      do_atomic(la_at, `CVH_ATOP_ADD, 1'b1, 6'd8, 64'd3, 64'd0);
+      begin
+        repeat (200) @(negedge clk);
+        htid = m_rsp_htid;
+        check(m_rsp_valid && m_rsp_opcode == `CVH_MRSP_WDATA_GO && htid[7:6] == `CVH_HTID_VIC,
+              $sformatf("WriteDataGo left the output register or names htid %h", htid));
+        m_rsp_ready = 1'b1;
+        @(negedge clk);
+        send_write_data(htid, la_wb, line, pois);
+      end
+    join
+    held_line.delete(la_wb);
+    held_poison.delete(la_wb);
+    ref_line[la_wb] = line;
+    ref_poison[la_wb] = pois;
+
+    // The written line is read back through a second atomic
+    repeat (50) @(negedge clk);
+    do_atomic(la_wb, `CVH_ATOP_ADD, 1'b1, 6'd16, 64'd5, 64'd0);
+  endtask
+
   // ==========================================================================
   // Tests
   // ==========================================================================
@@ -1033,6 +1106,7 @@ module tb_homeop;
     s_dat_valid  = 1'b0;
     io_req_valid = 1'b0;
     io_cpl_ready = 1'b1;
+    m_rsp_ready  = 1'b1;
     s_rsp_slot_valid = '0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -1044,6 +1118,7 @@ module tb_homeop;
       "hop_io": run_io(length, 8);
       "hop_snoop": run_snooped(length / 4);
       "hop_mix": run_mix(length);
+      "hop_wdgo_copy": run_wdgo_copy();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     drain_and_compare();

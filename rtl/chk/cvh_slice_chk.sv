@@ -33,7 +33,14 @@ module cvh_slice_chk #(
     input logic [      64*`CVH_LA_W-1:0] vic_la,
     input logic                          recall_take,
     input logic [   $clog2(SF_SETS)-1:0] p4_set,
-    input logic [                   3:0] p4_way
+    input logic [                   3:0] p4_way,
+
+    // Victim offer
+    input logic [        `CVH_VIC_W-1:0] vic_free_idx,
+    input logic                          egr_vic_alloc_valid,
+    input logic                          hop_vic_alloc_valid,
+    input logic                          egr_vic_free_named,
+    input logic [       `CVH_HTID_W-1:0] m_rsp_htid
 );
 
   localparam CLASSES = `CVH_REQ_CLASSES;
@@ -191,6 +198,20 @@ module cvh_slice_chk #(
   a_victim_way_free :
   assert property (@(posedge clk) disable iff (!rst_n) !victim_way_held)
   else $error("victim way %0d of set %0h is held by a live tracker", p4_way, p4_set);
+
+  // ==========================================================================
+  // Victim offer
+  // ==========================================================================
+
+  a_vic_alloc_one :
+  assert property (@(posedge clk) disable iff (!rst_n) !(egr_vic_alloc_valid && hop_vic_alloc_valid))
+  else $error("WriteDataGo and a home copy allocate victim entry %0d together", vic_free_idx);
+
+  // The entry named by a waiting WriteDataGo stays on offer until it is sent
+  a_vic_named_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   egr_vic_free_named |-> m_rsp_htid == {`CVH_HTID_VIC, vic_free_idx})
+  else $error("WriteDataGo names victim entry %0h, offer moved to %0d", m_rsp_htid, vic_free_idx);
 
 endmodule
 

@@ -40,6 +40,7 @@ module cvh_egress #(
     input  wire [`CVH_VIC_W-1:0] vic_free_idx,
     output wire                  vic_alloc_valid,
     output wire [`CVH_TRK_W-1:0] vic_alloc_trk,
+    output wire                  vic_free_named,
 
     // Response channel
     output wire                      m_rsp_valid,
@@ -239,5 +240,6 @@ module cvh_egress #(
 
   assign vic_alloc_valid = msg_sent_valid && out_wdata_go_reg;
   assign vic_alloc_trk   = out_trk_reg;
+  assign vic_free_named  = out_wdata_go;
 
 endmodule

@@ -457,6 +457,7 @@ module cvh_slice #(
   wire                                          at_poison;
   wire                                          egr_vic_alloc_valid;
   wire [                        `CVH_TRK_W-1:0] egr_vic_alloc_trk;
+  wire                                          egr_vic_free_named;
 
   // Set recovery
   wire                                 res_wait_park;
@@ -904,6 +905,7 @@ module cvh_slice #(
       .vic_free_idx   (vic_free_idx),
       .vic_alloc_valid(egr_vic_alloc_valid),
       .vic_alloc_trk  (egr_vic_alloc_trk),
+      .vic_free_named (egr_vic_free_named),
       .m_rsp_valid    (m_rsp_valid),
       .m_rsp_ready    (m_rsp_ready),
       .m_rsp_opcode   (m_rsp_opcode),
@@ -1214,7 +1216,9 @@ module cvh_slice #(
   // ==========================================================================
 
   // The copier and WriteDataGo share the victim offer, and the copier holds
-  // the egress off it while a copy waits, so the two never take it together.
+  // the egress off it while a copy waits. The copier in turn keeps off the
+  // offer while a WriteDataGo in the egress output register names it,
+  // because that entry is allocated only when the message is accepted.
   // Both name a live tracker, so one read of its line serves either.
   assign vic_alloc_valid = egr_vic_alloc_valid || hop_vic_alloc_valid;
   assign vic_alloc_trk   = hop_vic_alloc_valid ? hop_vic_alloc_trk : egr_vic_alloc_trk;
@@ -1316,7 +1320,7 @@ module cvh_slice #(
       .lb_rd_row      (hop_lb_rd_row),
       .lb_rd_data     (lb_rd_data),
       .lb_rd_poison   (lb_rd_poison),
-      .vic_free_valid (vic_free_valid),
+      .vic_free_valid (vic_free_valid && !egr_vic_free_named),
       .vic_free_idx   (vic_free_idx),
       .vic_claim      (hop_vic_claim),
       .vic_alloc_valid(hop_vic_alloc_valid),
