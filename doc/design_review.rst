@@ -251,3 +251,34 @@ No.   Failing case                                  Severity  Fix               
       without data. The CompData would then give              table entries (row 26) and line buffers.
       it the line in E with no filter entry.
 ====  ============================================  ========  ========================================  ==================================
+
+Review of the line buffer hand-off
+==================================
+
+The hand-off of a miss's transaction from its tracker to its line buffer
+changed the microarchitecture, so it was reviewed in the same way as the
+plan. The review worked through a second request to a line whose buffer
+holds it, recall and way waits against detached buffers, set recovery with
+detached and retried reads, early WriteBacks, atomics and I/O behind a
+detached read, htid reuse, lost CompAcks, buffer row errors, reset and full
+resources, and recomputed the budgets of reads, buffers and trackers at the
+throughput target. It found the faults given in the following table.
+
+====  ============================================  ========  ========================================  ==================================
+No.   Failing case                                  Severity  Fix                                       Covering test or run
+====  ============================================  ========  ========================================  ==================================
+33    A WriteDataGo waits in the ``m_rsp`` output   high      The home sequencer sees the victim        review_wdgo_copy,
+      register under back-pressure while an                   offer only while no WriteDataGo waits     hop_wdgo_copy (unit)
+      atomic's copy becomes ready. The sequencer              in the output register, and a checker
+      takes the entry the WriteDataGo names, the              asserts that the two allocations never
+      WriteBack gets the next entry, its                      coincide.
+      WriteData is dropped and the line stays in
+      the write hold, so every later access to it
+      hangs.
+34    The read limit is full and a new read waits   high      A new read that finds the limit full      review_read_retry_full,
+      in the check stage of the read unit. Every              leaves the check stage as on a hold       mem_retry_full (unit)
+      counted read then fails its first attempt.              hit, and is picked again later. A
+      The retries cannot enter the check stage                checker asserts that a waiting retry
+      behind the new read, no read completes, so              enters the check stage within two
+      the limit never frees and the slice hangs.              cycles.
+====  ============================================  ========  ========================================  ==================================
