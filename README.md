@@ -3,8 +3,8 @@
 Corcovado-HN is the directory home node of a 32-core cluster. Eight slices
 each own one eighth of the physical address space, selected by an address
 hash. A slice keeps an inclusive snoop filter (8,192 sets by 12 ways), 64
-transaction trackers, 64 victim entries and an AXI4 master with up to 48
-reads in flight. An exclusive request to a line that no core holds gets a
+transaction trackers, 64 line buffers, 64 victim entries and an AXI4 master
+with up to 48 reads in flight. An exclusive request to a line that no core holds gets a
 permission-only grant (Grant) as soon as its snoop-filter lookup resolves,
 so the requester can complete fences while its store waits for memory data.
 Every later request to that line waits until the requester has acknowledged
@@ -30,7 +30,7 @@ Coherence for Efficient Fences", sections 3.2 and 4.
    |  cvh_snoop (m_snp, s_rsp)   cvh_egress (m_rsp)   cvh_dsend (m_dat)       |
    |  cvh_victim (s_dat, 64 entries, recall)   cvh_databuf (1R1W, SECDED)     |
    |  cvh_homeop (far atomics, I/O line operations)                           |
-   |  cvh_mem (AXI4 master, 48 reads, retries, failed-line table)             |
+   |  cvh_mem (AXI4 master, 64 line buffers, 48 reads, retries, failed lines) |
    +------------------^----------------------|------------------------------+
                       | io_req / io_cpl       v  m_axi (one per slice)
    cvh_iobridge (s_axi, AXI4 slave)     cvh_err x 8 + cvh_regs (APB4 s_apb,
