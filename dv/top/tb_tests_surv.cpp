@@ -394,7 +394,7 @@ const int kSyndromeBits[] = {0, 1, 2, 3, 4, 10, 33, 63, 64, 65, 66, 68, 71, 72};
 void check_db_record(int slice, int unit, int bit, int word, uint64_t line, const char* what) {
   uint32_t want = expected_syndrome(bit);
   steps.read(rec_info(slice, kErrDbCorr), [=](uint32_t data, bool failed, int) {
-    uint32_t got_unit = data >> 2 & 15, got = data >> 6 & 0xff, way = data >> 21 & 15, beat = data >> 25 & 1;
+    uint32_t got_unit = data >> 2 & 15, got = data >> 6 & 0xff, way = data >> 22 & 15, beat = data >> 26 & 1;
     printf("SYNDROME %s bit %2d word %d: %02x, expected %02x\n", what, bit, word, got, want);
     if (failed || !(data & 1) || got_unit != static_cast<uint32_t>(unit) || got != want || way != static_cast<uint32_t>(word) || beat != 0)
       env->fail("%s DB_CORR record of slice %d after a flip of bit %d of word %d is %08x (unit %u syndrome %02x word %u beat %u), expected unit %d syndrome %02x",
