@@ -142,7 +142,7 @@ figures.
 |---|---|---|
 | Top-level mutant rows | not run in CI | Each row caught by a top-level test needs its own Verilator build of the whole top level, 3 to 12 minutes on one core of a loaded machine, so the 23 rows run only with `make mutants-top`, against the rule that a unit's share joins CI. Every one has been run once on the tree of its time: 16 killed by their named test, 5 killed by tests written for them (m26, m27, m37, m40, m64) and 2 whose lines have since gone (m33, m34, with the memory port split). They have not all been run again on this tree. |
 | Mutant rows whose line is gone | stale | m30, m32, m33, m34, m35, m42 and m62 no longer find their text after the memory port split, the line buffer table and the area changes. They stay in the table and are reported as gone. |
-| CI time | missed aim | On two cores of a loaded machine `.ci/run` took 71 minutes against the ten-minute aim, most of it compiling the top-level model at both sizes and the unit and register benches, and running the top-level tests. |
+| CI time | missed aim | `.ci/run` on a clean clone took 15 minutes on 8 cores and 71 minutes on two cores of a loaded machine, against the ten-minute aim. Most of it is compiling the top-level model at both sizes and the unit and register benches, and running the top-level tests. |
 | Coverage, formal proofs, `make pnr` | not done | No line or branch coverage, no SymbiYosys proof and no layout have been run. |
 | Snoop filter layout size | missed target | At the layout configuration the snoop filter maps to 43,494 cells, above the 40,000 that one layout run takes, so it needs a layout split of its own (for example the banks with the write queue apart from P0 to P4) or about 3,500 cells fewer. Every other unit fits. |
 | Reduced sizes | not simulated | The slices with 16 and 8 trackers are elaborated, synthesized and timed, but no test runs at those sizes. |
