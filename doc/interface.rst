@@ -31,15 +31,17 @@ Parameter      Default  Meaning
 =============  =======  ====================================================
 ``SF_SETS``    8192     snoop-filter sets per slice, a power of two, 256 to 8192
 ``SF_WAYS``    12       ways per set (fixed)
-``TRACKERS``   64       transaction trackers per slice (fixed)
+``TRACKERS``   64       transaction trackers per slice, 8 to 64
 ``MEM_READS``  48       AXI reads in flight per slice
-``VICTIMS``    64       victim buffer entries per slice (fixed)
+``VICTIMS``    64       victim buffer entries per slice, 16 to 64
 =============  =======  ====================================================
 
 The following constants are fixed: 32 cores (``CORES``), 8 slices
 (``SLICES``), 48-bit physical addresses, 64-byte lines and 256-bit data.
-Only ``SF_SETS`` and ``MEM_READS`` are parameters of ``cvh_top``. The rows
-marked fixed are constants at the values shown.
+The rows marked fixed are constants at the values shown. ``TRACKERS``,
+``VICTIMS`` and ``MEM_READS`` below their defaults give the reduced sizes used
+for layout, at which every rule of this document holds, but the throughput
+and occupancy targets apply to the release values only.
 
 Ports
 =====

@@ -46,11 +46,12 @@ if [ ! -f "$table" ]; then
 fi
 mkdir -p "$out"
 out=$(cd "$out" && pwd)
+rm -f "$out"/m*/nokill.txt
 
 # ----------------------------------------------------------------------------
 # One mutant: copy, apply, build, run; prints one result line
 # ----------------------------------------------------------------------------
-run_one() {
+run_one_once() {
   local index=$1 file=$2 line=$3 old=$4 new=$5 test=$6
   local dir=$out/m$index bench result
 
@@ -160,7 +161,30 @@ EOF
     echo "NO KILL  m$index $file:$line (no result, exit $result)"
   fi
 }
-export -f run_one
+
+# A mutant whose build fails is built once more, because a build that ran out
+# of memory or disk beside the other copies says nothing of the mutant. Its
+# build folder is removed after the run, keeping the logs, so that the copies
+# do not fill the disk (about 160 MB each).
+run_one() {
+  local dir=$out/m$1 result
+  result=$(run_one_once "$@")
+  if [[ $result == "NO KILL"*"(build error)" ]]; then
+    result=$(run_one_once "$@")
+    result="$result (built twice)"
+  fi
+  if [[ $result == "NO KILL"* ]]; then
+    {
+      echo "== $result"
+      tail -n 15 "$dir/build.log" 2> /dev/null
+      tail -n 15 "$dir/run.log" 2> /dev/null
+    } > "$dir/nokill.txt"
+  fi
+  cp "$dir/build/top/logs/$6.log" "$dir/test.log" 2> /dev/null
+  rm -rf "$dir/build" "$dir/rtl" "$dir/dv" 2> /dev/null
+  [ -n "$result" ] && echo "$result"
+}
+export -f run_one run_one_once
 export out joined root rows top_copt unit_copt top_timeout
 
 # ----------------------------------------------------------------------------
@@ -181,6 +205,11 @@ while read -r _ index _; do
     unlisted=$((unlisted + 1))
   fi
 done < <(grep '^SURVIVED' "$out/results.txt")
+
+# The end of each unkilled mutant's logs, so that CI output shows why
+for file in "$out"/m*/nokill.txt; do
+  [ -f "$file" ] && cat "$file"
+done
 
 killed=$(grep -c '^KILLED' "$out/results.txt")
 survived=$(grep -c '^SURVIVED' "$out/results.txt")

@@ -7,7 +7,9 @@
 
 module cvh_top #(
     parameter SF_SETS   = 8192,
-    parameter MEM_READS = 48
+    parameter MEM_READS = 48,
+    parameter TRACKERS  = 64,
+    parameter VICTIMS   = 64
 ) (
     input  wire                                                  clk,
     input  wire                                                  rst_n,
@@ -232,7 +234,9 @@ module cvh_top #(
 
       cvh_slice #(
           .SF_SETS  (SF_SETS),
-          .MEM_READS(MEM_READS)
+          .MEM_READS(MEM_READS),
+          .TRACKERS (TRACKERS),
+          .VICTIMS  (VICTIMS)
       ) u_slice (
           .clk             (clk),
           .rst_n           (rst_n),
