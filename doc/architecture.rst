@@ -95,15 +95,14 @@ one slice, 256 sets, 16 trackers, 16 victim entries,  177,742  +629 ps      14 m
 12 reads (layout configuration)
 one slice, 256 sets, 8 trackers, 16 victim entries,   156,117  +657 ps      5 min
 8 reads
-top level without the slices                          140,771  +356 ps
+top level without the slices                          140,627  +335 ps      5 min
 ====================================================  =======  ===========  ==========
 
 The slices were mapped with the line buffer table and before the tracker was
 split into two modules, which changes no logic. The reduced slices were
 mapped by ``make synth-layout`` and the release-size slice with the steps of
-``make synth`` for its first configuration. The 8,192-set slice and the top
-level were not mapped again, and the top level was mapped with FSM
-extraction still on and with 7-bit htids. Run times are synthesis and timing
+``make synth`` for its first configuration. The top level was mapped again with 8-bit htids by the top-level step of
+``make synth``. The 8,192-set slice was not mapped again. Run times are synthesis and timing
 on a shared, loaded machine.
 
 The line buffer table added about 54,000 cells to the release-size slice

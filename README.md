@@ -130,7 +130,7 @@ Each figure names the target that measured it.
 | The same, one slice at 256 sets with 16 trackers, 16 victim entries and 12 reads | slack 260 ps or more | 177,742 cells, +629 ps | `make synth-layout` |
 | The same, one slice at 256 sets with 8 trackers, 16 victim entries and 8 reads | slack 260 ps or more | 156,117 cells, +657 ps | `make synth-layout` |
 | Largest unit at 16 trackers, 16 victim entries and 12 reads | 40,000 cells (one layout run) | snoop filter 43,494 cells, missed; every other unit 32,601 cells or fewer | `make synth-layout` |
-| The same, top level without its slices (bridge, register block, eight error units) | slack 0 ps or more | 140,771 cells, +356 ps (before FSM extraction was turned off) | `make synth` |
+| The same, top level without its slices (bridge, register block, eight error units) | slack 0 ps or more | 140,627 cells, +335 ps | `make synth` (top level step) |
 
 ## Known issues
 
@@ -146,7 +146,7 @@ figures.
 | Coverage, formal proofs, `make pnr` | not done | No line or branch coverage, no SymbiYosys proof and no layout have been run. |
 | Snoop filter layout size | missed target | At the layout configuration the snoop filter maps to 43,494 cells, above the 40,000 that one layout run takes, so it needs a layout split of its own (for example the banks with the write queue apart from P0 to P4) or about 3,500 cells fewer. Every other unit fits. |
 | Reduced sizes | not simulated | The slices with 16 and 8 trackers are elaborated, synthesized and timed, but no test runs at those sizes. |
-| Eight-slice synthesis | partial | The eight-slice figure is composed from one slice and the top level synthesized without its slices; the paths between the slices and the top-level units are not timed together. The top level was last synthesized before the htid was widened. |
+| Eight-slice synthesis | partial | The eight-slice figure is composed from one slice and the top level synthesized without its slices; the paths between the slices and the top-level units are not timed together. |
 | Repeated snoop-filter counts | weakness | A set found while both recovery slots are full is not marked, so the lookup that finds it again after the next release, or the scrub read that rereads it, counts its uncorrectable entry a second time. A corrected entry in a row that also holds an uncorrectable entry is counted by every pass over the row until the recovery, because the row is not written back. No test covers either case, and the snoop-filter testbench does not model the once-per-entry rule. |
 | Home operations one at a time | weakness | `cvh_homeop` serves one far atomic or I/O line operation at a time per slice, about 10 to 15 cycles each. No target covers their rate. |
 | Orders the reference model cannot tell | weakness | The reference model takes the order of transactions on a line from the ports. An I/O line operation and a request that has sent nothing yet both carry tracker htids, and a far atomic's memory read during an I/O burst is given to the I/O operation. No test reaches a request served ahead of an earlier request to its line, or a Grant's tracker freed early during an I/O burst, so those paths of the model have not run. |
