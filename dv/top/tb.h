@@ -694,6 +694,12 @@ class Reference {
   int      strays = 0;
   std::vector<std::pair<uint64_t, uint64_t>> lifetimes;
   std::vector<uint64_t> recovery_cycles;
+
+  // Runs of the order paths that need the ports to decide
+  uint64_t served_ahead       = 0;
+  uint64_t grants_freed_by_io = 0;
+  uint64_t atomic_reads_in_io = 0;
+  uint64_t invalidates_in_io  = 0;
   void on_mem_read_done(int slice, uint64_t line, int buffer, int slverr_beats, int decerr_beats);
   void on_mem_write_response(int slice, uint64_t line, int resp);
   void on_atomic_data(int slice, const OutData& beat);

@@ -35,6 +35,10 @@ void Reference::reset() {
   expected_write_recoveries = 0;
   expected_table_full       = 0;
   strays                    = 0;
+  served_ahead              = 0;
+  grants_freed_by_io        = 0;
+  atomic_reads_in_io        = 0;
+  invalidates_in_io         = 0;
 }
 
 void Reference::resync_shadow() { reset(); }
@@ -346,6 +350,7 @@ Reference::TransactionPtr Reference::elect(TransactionPtr t, const char* what) {
   if (state.queue.front() != t) {
     state.queue.erase(std::find(state.queue.begin(), state.queue.end(), t));
     state.queue.push_front(t);
+    served_ahead++;
     env->cover("request served ahead of an earlier request to its line");
   }
   start(state, t);
@@ -403,6 +408,7 @@ void Reference::claim_htid(TransactionPtr t, int htid, const char* what) {
     }
     holder->tracker_free = true;
     holder->tracker_lost = true;
+    grants_freed_by_io++;
     env->cover("tracker of a Grant freed by a read during an I/O burst");
   }
   auto freed = freed_trackers_.find(key);
@@ -662,10 +668,21 @@ void Reference::on_snoop(const Snoop& snoop) {
   }
   LineState& state = lines_[snoop.line];
   bool atomic_head = !state.queue.empty() && (serving(state) ? state.queue.front()->reply == kReplyAtomic : state.queue.front()->request.opcode == kAtomic);
-  if (state.io_bursts && !atomic_head && (snoop.opcode == kSnpCopy || snoop.opcode == kSnpUnique || snoop.opcode == kSnpInvalidate) &&
-      (state.queue.empty() || !state.queue.front()->head || !started(*state.queue.front()))) {
+
+  // Only I/O reads send SnpCopy. A full I/O write invalidates every core in
+  // P, while a request's SnpInvalidate always leaves out its requester or its
+  // forwarder. SnpUnique to P comes from an atomic or a partial I/O write
+  // alike, and goes to a waiting atomic at the head of the line.
+  bool io_kind = snoop.opcode == kSnpCopy || (snoop.opcode == kSnpInvalidate && snoop.targets == state.directory.present) ||
+                 (snoop.opcode == kSnpUnique && !atomic_head);
+  bool unstarted = state.queue.empty() || !state.queue.front()->head || !started(*state.queue.front());
+  if (state.io_bursts && io_kind && unstarted) {
     io_snoop(snoop, state);
     return;
+  }
+  if (state.io_bursts && unstarted && snoop.opcode == kSnpInvalidate) {
+    invalidates_in_io++;
+    env->cover("SnpInvalidate of a request during an I/O burst");
   }
 
   // First message of the next request on the line
@@ -1331,6 +1348,24 @@ void Reference::on_atomic_data(int slice, const OutData& beat) {
   }
   if (t->slice != slice) env->fail("reference: AtomicData from slice %d for %s", slice, describe(*t).c_str());
   bind_htid(t, beat.htid, "AtomicData");
+
+  // AtomicData names no line buffer, so a read of an unheld line made during
+  // an I/O burst, which was kept by its buffer, is taken here. The latest
+  // read of the line since the atomic was accepted is taken.
+  if (!t->snoop_data && t->unique_mask == 0 && t->memory_reads == 0) {
+    int buffer = -1;
+    uint64_t latest = 0;
+    for (const auto& [key, open] : io_reads_)
+      if (key.first == t->slice && open.line == t->request.line && open.cycle >= t->accepted && open.cycle >= latest) {
+        buffer = key.second;
+        latest = open.cycle;
+      }
+    if (buffer >= 0) {
+      claim_io_read(t, buffer);
+      atomic_reads_in_io++;
+      env->cover("memory read during an I/O burst claimed by an atomic");
+    }
+  }
   if (!t->snoop_data && (t->unique_wait || (t->unique_mask && !t->unique_sent) || t->memory_reads == 0))
     env->fail("reference: AtomicData before the old line was known for %s", describe(*t).c_str());
   if (beat.state != 0) env->fail("reference: AtomicData with state %d for %s", beat.state, describe(*t).c_str());
