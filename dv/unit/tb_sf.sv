@@ -82,6 +82,12 @@ module tb_sf;
   wire  [      4*REP_W-1:0] err_reports;
   wire                      recover_valid;
   wire  [        SET_W-1:0] recover_set;
+  wire                      rcv_drop;
+  logic [              1:0] rcv_park_valid;
+  logic [      2*SET_W-1:0] rcv_park_set;
+  logic                     rcv_row_req;
+  logic [        SET_W-1:0] rcv_row_set;
+  wire                      rcv_row_done;
 
   always #5 clk = ~clk;
 
@@ -156,13 +162,12 @@ module tb_sf;
       .err_reports     (err_reports),
       .recover_valid   (recover_valid),
       .recover_set     (recover_set),
-      // Set recovery is driven at the top level only
-      .rcv_drop        (1'b0),
-      .rcv_park_valid  (2'b00),
-      .rcv_park_set    ('0),
-      .rcv_row_req     (1'b0),
-      .rcv_row_set     ('0),
-      .rcv_row_done    ()
+      .rcv_drop        (rcv_drop),
+      .rcv_park_valid  (rcv_park_valid),
+      .rcv_park_set    (rcv_park_set),
+      .rcv_row_req     (rcv_row_req),
+      .rcv_row_set     (rcv_row_set),
+      .rcv_row_done    (rcv_row_done)
   );
 
   // ==========================================================================
@@ -204,6 +209,7 @@ module tb_sf;
   logic [4:0] model_fwd[SF_SETS][WAYS];
   bit dead_set[SF_SETS];
   logic [CODE_W-1:0] flip_mask[SF_SETS][WAYS];
+  bit counted[SF_SETS][WAYS];
 
   function automatic void model_clear();
     for (int s = 0; s < SF_SETS; s++) begin
@@ -214,6 +220,7 @@ module tb_sf;
         model_pres[s][w]  = '0;
         model_fwd[s][w]   = '0;
         flip_mask[s][w]   = '0;
+        counted[s][w]     = 1'b0;
       end
     end
   endfunction
@@ -255,14 +262,14 @@ module tb_sf;
     return {^mask, ham};
   endfunction
 
-  function automatic errsum_t err_summary(input int set);
+  function automatic errsum_t err_summary(input int set, input bit new_only = 1'b0);
     errsum_t es;
     es = '{default: 0};
     es.corr_way = -1;
     es.uncorr_way = -1;
     for (int w = 0; w < WAYS; w++) begin
       int n;
-      n = $countones(flip_mask[set][w]);
+      n = (new_only && counted[set][w]) ? 0 : $countones(flip_mask[set][w]);
       if (n == 1) begin
         if (es.corr_count == 0) begin
           es.corr_way = w;
@@ -286,6 +293,7 @@ module tb_sf;
   function automatic void row_read(input int set, input errsum_t es, input bit writes);
     if (es.uncorr_count == 0 && (writes || es.corr_count > 0))
       for (int w = 0; w < WAYS; w++) flip_mask[set][w] = '0;
+    for (int w = 0; w < WAYS; w++) counted[set][w] = flip_mask[set][w] != '0;
   endfunction
 
   // Stored tag of a way; an entry in state I is all zero
@@ -301,6 +309,8 @@ module tb_sf;
   int corr_counted = 0;
   int uncorr_counted = 0;
   int scrub_reports = 0;
+  int corr_reported = 0;
+  int uncorr_reported = 0;
 
   function automatic void check_report(input int n, input errsum_t es, input int set, input int trk,
                                        input string id);
@@ -317,6 +327,8 @@ module tb_sf;
     way = uncorr ? es.uncorr_way : es.corr_way;
     syn = uncorr ? es.uncorr_syn : es.corr_syn;
     r = report_slot(n);
+    if (r[`CVH_ERR_REP_VALID] && uncorr) uncorr_reported += int'(r[`CVH_ERR_REP_COUNT]);
+    else if (r[`CVH_ERR_REP_VALID]) corr_reported += int'(r[`CVH_ERR_REP_COUNT]);
     check(r[`CVH_ERR_REP_VALID] == (count > 0), $sformatf(
           "%s: report slot %0d valid %0d, expected %0d entries", id, n, r[`CVH_ERR_REP_VALID], count));
     if (count == 0 || !r[`CVH_ERR_REP_VALID]) return;
@@ -373,6 +385,7 @@ module tb_sf;
     if (inj_word < WAYS) begin
       if (inj_bit < CODE_W) flip_mask[set][inj_word][inj_bit] ^= 1'b1;
       if (inj_double && inj_bit + 1 < CODE_W) flip_mask[set][inj_word][inj_bit+1] ^= 1'b1;
+      counted[set][inj_word] = 1'b0;
     end
   endfunction
 
@@ -667,6 +680,7 @@ module tb_sf;
     bit fg_ready;
     expect_t e;
     errsum_t es;
+    errsum_t es_report;
   } pass_t;
 
   pass_t passes[$];
@@ -750,6 +764,93 @@ module tb_sf;
   endfunction
 
   // ==========================================================================
+  // Recovery sequencer model
+  // ==========================================================================
+  // With seq_on the bench marks each set found with an uncorrectable entry
+  // in one of two slots, answers rcv_drop for a set found while both are
+  // full, and releases slot 0 on request. Every find after the first, before
+  // the release, must then count nothing.
+  bit seq_on = 1'b0;
+  bit mark_valid[2];
+  int mark_set[2];
+  int pass_found_set = -1;
+  int found_by_pass[SF_SETS];
+  int found_by_scrub[SF_SETS];
+  int drops = 0;
+  int releases = 0;
+  bit row_req = 1'b0;
+  int row_set = 0;
+
+  assign rcv_drop = seq_on && recover_valid && mark_valid[0] && mark_valid[1] &&
+      int'(recover_set) != mark_set[0] && int'(recover_set) != mark_set[1];
+
+  function automatic void sequencer_clear();
+    for (int k = 0; k < 2; k++) begin
+      mark_valid[k] = 1'b0;
+      mark_set[k]   = -1;
+    end
+    for (int s = 0; s < SF_SETS; s++) begin
+      found_by_pass[s]  = 0;
+      found_by_scrub[s] = 0;
+    end
+    row_req = 1'b0;
+  endfunction
+
+  function automatic bit marked(input int set);
+    return (mark_valid[0] && mark_set[0] == set) || (mark_valid[1] && mark_set[1] == set);
+  endfunction
+
+  // Row written as all invalid by the recovery pass
+  function automatic void model_release(input int set);
+    for (int w = 0; w < WAYS; w++) begin
+      model_state[set][w] = `CVH_SF_I;
+      model_tag[set][w]   = '0;
+      model_pres[set][w]  = '0;
+      model_fwd[set][w]   = '0;
+      flip_mask[set][w]   = '0;
+      counted[set][w]     = 1'b0;
+    end
+    dead_set[set] = 1'b0;
+  endfunction
+
+  function automatic void sequencer();
+    int set;
+    set = int'(recover_set);
+    if (report_slot(1)[`CVH_ERR_REP_VALID] || report_slot(3)[`CVH_ERR_REP_VALID])
+      check(recover_valid, "uncorrectable entry reported without recover_valid");
+    if (pass_found_set >= 0)
+      check(recover_valid && set == pass_found_set, $sformatf(
+            "pass over set %0d with an uncorrectable entry: recover_valid %0d set %0d",
+            pass_found_set, recover_valid, set));
+    if (recover_valid) begin
+      check(err_summary(set).uncorr_count > 0, $sformatf(
+            "recover_valid for set %0d, which holds no uncorrectable entry", set));
+      if (pass_found_set == set) found_by_pass[set]++;
+      else found_by_scrub[set]++;
+      if (rcv_drop) drops++;
+      else if (!marked(set) && !mark_valid[0]) begin
+        mark_valid[0] = 1'b1;
+        mark_set[0]   = set;
+      end else if (!marked(set)) begin
+        mark_valid[1] = 1'b1;
+        mark_set[1]   = set;
+      end
+    end
+
+    // The mark clears in the cycle P0 takes the recovery pass
+    if (rcv_row_done) begin
+      check(row_req && mark_valid[0] && mark_set[0] == row_set, "rcv_row_done without a request");
+      model_release(row_set);
+      mark_valid[0] = mark_valid[1];
+      mark_set[0]   = mark_set[1];
+      mark_valid[1] = 1'b0;
+      mark_set[1]   = -1;
+      row_req       = 1'b0;
+      releases++;
+    end
+  endfunction
+
+  // ==========================================================================
   // Monitor: runs once per cycle on the values of that cycle
   // ==========================================================================
   function automatic void monitor();
@@ -803,6 +904,7 @@ module tb_sf;
       set = set_of(passes[p4].la);
       passes[p4].e = predict(passes[p4].op, passes[p4].la, passes[p4].src, passes[p4].busy);
       passes[p4].es = err_summary(set);
+      passes[p4].es_report = err_summary(set, seq_on);
       passes[p4].predicted = 1'b1;
 
       // An uncorrectable entry parks the pass, which writes nothing
@@ -851,18 +953,23 @@ module tb_sf;
       scrub_cycle[set] = cycle;
       if (es.corr_count == 0 && es.uncorr_count == 0)
         fail($sformatf("scrubber reported set %0d, which holds no flipped bit", set));
-      check_report(2, es, set, 0, $sformatf("scrub of set %0d", set));
-      check_report(3, es, set, 0, $sformatf("scrub of set %0d", set));
+      check_report(2, err_summary(set, seq_on), set, 0, $sformatf("scrub of set %0d", set));
+      check_report(3, err_summary(set, seq_on), set, 0, $sformatf("scrub of set %0d", set));
       if (es.uncorr_count > 0) dead_set[set] = 1'b1;
       row_read(set, es, 1'b0);
     end
-    check(recover_valid == (report_slot(1)[`CVH_ERR_REP_VALID] ||
-                            report_slot(3)[`CVH_ERR_REP_VALID]), $sformatf(
-          "recover_valid %0d with uncorrectable reports %0d %0d", recover_valid,
-          report_slot(1)[`CVH_ERR_REP_VALID], report_slot(3)[`CVH_ERR_REP_VALID]));
-    if (recover_valid)
-      check(recover_set == report_slot(report_slot(1)[`CVH_ERR_REP_VALID] ? 1 : 3)[`CVH_ERR_REP_LA]
-            [3+:SET_W], $sformatf("recover_set %0d", recover_set));
+    if (!seq_on) begin
+      check(recover_valid == (report_slot(1)[`CVH_ERR_REP_VALID] ||
+                              report_slot(3)[`CVH_ERR_REP_VALID]), $sformatf(
+            "recover_valid %0d with uncorrectable reports %0d %0d", recover_valid,
+            report_slot(1)[`CVH_ERR_REP_VALID], report_slot(3)[`CVH_ERR_REP_VALID]));
+      if (recover_valid)
+        check(recover_set == report_slot(report_slot(1)[`CVH_ERR_REP_VALID] ? 1 : 3)[`CVH_ERR_REP_LA]
+              [3+:SET_W], $sformatf("recover_set %0d", recover_set));
+    end else begin
+      sequencer();
+    end
+    pass_found_set = -1;
 
     // Candidates taken this cycle
     new_fire = new_valid && new_ready;
@@ -922,8 +1029,9 @@ module tb_sf;
     end
     e = p.e;
     passes_done++;
-    check_report(0, p.es, set, p.trk, id);
-    check_report(1, p.es, set, p.trk, id);
+    check_report(0, p.es_report, set, p.trk, id);
+    check_report(1, p.es_report, set, p.trk, id);
+    if (p.es.uncorr_count > 0) pass_found_set = set;
     if (p.es.uncorr_count > 0) begin
       check(res_wait_park && !res_wait_way && !res_hold_way && !res_snp_valid && !res_fwd_valid &&
             res_grant == 2'd0, $sformatf(
@@ -1122,6 +1230,10 @@ module tb_sf;
     rep_src <= trk_src[rep_offer_trk];
     bw_ways <= bw_next;
     fg_ready <= (($urandom % 100) < fg_ready_rate);
+    rcv_park_valid <= {mark_valid[1], mark_valid[0]};
+    rcv_park_set <= {SET_W'(mark_set[1]), SET_W'(mark_set[0])};
+    rcv_row_req <= row_req;
+    rcv_row_set <= SET_W'(row_set);
   end
 
   // Test code runs after the cycle's inputs are driven
@@ -1140,6 +1252,7 @@ module tb_sf;
     in_reset = 1'b1;
     trackers_clear();
     model_clear();
+    sequencer_clear();
     ticks(5);
     rst_n <= 1'b1;
     in_reset = 1'b0;
@@ -1371,8 +1484,10 @@ module tb_sf;
     upset_valid = 1'b1;
     tick();
     upset_valid = 1'b0;
-    for (int b = 0; b < 4; b++)
+    for (int b = 0; b < 4; b++) begin
       flip_mask[row*4+b][bit_index/CODE_W][bit_index%CODE_W] ^= 1'b1;
+      counted[row*4+b][bit_index/CODE_W] = 1'b0;
+    end
   endtask
 
   function automatic bit masks_clear(input bit skip_dead);
@@ -1743,6 +1858,164 @@ module tb_sf;
     report_rows(1'b0);
   endtask
 
+  // ==========================================================================
+  // Once-per-entry counting
+  // ==========================================================================
+  // A double injection into the row that a lookup writes
+  task automatic make_uncorrectable(input int set, input int way, input int tag);
+    int made;
+    made = inj_made;
+    arm_injection(way, 20, 1'b1, 1'b0, 1);
+    lookup_any(`CVH_REQ_READ_SHARED, make_la(set, tag), 5'd9);
+    wait_idle(200);
+    inj_arm = 1'b0;
+    ticks(4);
+    check(inj_made == made + 1, $sformatf("no injection into set %0d", set));
+  endtask
+
+  task automatic find(input logic [3:0] op, input int set, input int tag, input logic [4:0] src,
+                      input bit on_rep = 1'b0);
+    int t;
+    while (free_trk() < 0 || line_busy.exists(make_la(set, tag) >> 3)) tick();
+    t = free_trk();
+    lookup(t, op, make_la(set, tag), src, on_rep);
+    wait_idle(200);
+    ticks(4);
+  endtask
+
+  task automatic release_mark();
+    int n;
+    if (!mark_valid[0]) begin
+      fail("release requested with no set marked");
+      return;
+    end
+    row_set = mark_set[0];
+    row_req = 1'b1;
+    n = 0;
+    while (row_req && n < 400) begin
+      tick();
+      n++;
+    end
+    check(!row_req, $sformatf("recovery pass of set %0d never taken", row_set));
+    ticks(8);
+  endtask
+
+  task automatic scrub_until(input int set, input int finds, input int rate);
+    longint start;
+    scrub_rate = 16'(rate);
+    scrub_en   = 1'b1;
+    start      = cycle;
+    while (found_by_scrub[set] < finds && cycle - start < 2 * SF_SETS * rate + 100) tick();
+    scrub_en = 1'b0;
+    ticks(4 * rate + 12);
+    check(found_by_scrub[set] >= finds, $sformatf(
+          "scrubber found set %0d %0d times, expected %0d", set, found_by_scrub[set], finds));
+  endtask
+
+  function automatic void expect_reported(input int corr, input int uncorr, input string when);
+    check(corr_reported == corr, $sformatf(
+          "%s: %0d corrected entries reported, expected %0d", when, corr_reported, corr));
+    check(uncorr_reported == uncorr, $sformatf(
+          "%s: %0d uncorrectable entries reported, expected %0d", when, uncorr_reported, uncorr));
+  endfunction
+
+  // Two lookups and a scrub read find one entry before its release
+  task automatic test_count_once();
+    int set;
+    reset_and_init(1'b0);
+    seq_on = 1'b1;
+    release_max = 2;
+    set = 37;
+    make_uncorrectable(set, 6, 1);
+
+    find(`CVH_REQ_READ_SHARED, set, 2, 5'd3);
+    expect_reported(0, 1, "first lookup");
+    check(marked(set), $sformatf("set %0d not marked by its first report", set));
+
+    find(`CVH_REQ_READ_UNIQUE, set, 3, 5'd4);
+    expect_reported(0, 1, "second lookup of the marked set");
+    scrub_until(set, 1, 1);
+    expect_reported(0, 1, "scrub read of the marked set");
+    check(found_by_pass[set] == 2, $sformatf("set %0d found by %0d lookups, expected 2", set,
+                                             found_by_pass[set]));
+
+    // The released row is empty and clean
+    release_mark();
+    check(!marked(set) && releases == 1, $sformatf("set %0d still marked after its release", set));
+    find(`CVH_REQ_READ_SHARED, set, 1, 5'd5);
+    expect_reported(0, 1, "lookup after the release");
+    $display("INFO set %0d found by %0d lookups and %0d scrub reads, %0d uncorrectable entries reported",
+             set, found_by_pass[set], found_by_scrub[set], uncorr_reported);
+  endtask
+
+  // Sets found while both marks are in use
+  task automatic test_count_slots_full();
+    int sets[4] = '{40, 81, 122, 163};
+    reset_and_init(1'b0);
+    seq_on = 1'b1;
+    release_max = 2;
+    for (int k = 0; k < 4; k++) make_uncorrectable(sets[k], 3 + k, 1);
+
+    for (int k = 0; k < 3; k++) find(`CVH_REQ_READ_SHARED, sets[k], 2, 5'(10 + k));
+    check(marked(sets[0]) && marked(sets[1]) && !marked(sets[2]) && drops == 1, $sformatf(
+          "marks %0d:%0d %0d:%0d and %0d drops after three sets were found", mark_valid[0],
+          mark_set[0], mark_valid[1], mark_set[1], drops));
+    expect_reported(0, 3, "three sets found");
+
+    // The dropped lookup goes again after the next release
+    release_mark();
+    find(`CVH_REQ_READ_SHARED, sets[2], 2, 5'd12, 1'b1);
+    check(marked(sets[2]), $sformatf("set %0d not marked when found again", sets[2]));
+    expect_reported(0, 3, "dropped set found again by its lookup after a release");
+
+    // The scrubber finds the fourth set while both marks are in use
+    scrub_until(sets[3], 3, 2);
+    check(drops >= 2 && !marked(sets[3]), $sformatf("set %0d found by the scrubber with %0d drops",
+                                                     sets[3], drops));
+    expect_reported(0, 4, "fourth set found by repeated scrub reads with both marks in use");
+
+    // A release frees a mark and the next scrub read records the fourth set
+    release_mark();
+    scrub_until(sets[3], found_by_scrub[sets[3]] + 1, 2);
+    check(marked(sets[3]), $sformatf("set %0d not marked after a mark was freed", sets[3]));
+    expect_reported(0, 4, "fourth set found again after a release");
+    release_mark();
+    release_mark();
+    check(!mark_valid[0] && !mark_valid[1] && releases == 4, $sformatf(
+          "%0d releases, marks %0d %0d at the end", releases, mark_valid[0], mark_valid[1]));
+    for (int k = 0; k < 4; k++) find(`CVH_REQ_READ_UNIQUE, sets[k], 5, 5'd14);
+    expect_reported(0, 4, "lookups after the releases");
+    $display("INFO %0d drops, %0d releases, %0d uncorrectable entries reported for 4 entries", drops,
+             releases, uncorr_reported);
+  endtask
+
+  // A corrected entry in a row that also holds an uncorrectable one
+  task automatic test_count_corrected_row();
+    int set;
+    reset_and_init(1'b0);
+    seq_on = 1'b1;
+    release_max = 2;
+    set = 90;
+    make_uncorrectable(set, 8, 1);
+    upset(set / 4, 2 * CODE_W + 5);
+
+    find(`CVH_REQ_READ_SHARED, set, 2, 5'd6);
+    expect_reported(1, 1, "first lookup");
+    find(`CVH_REQ_READ_UNIQUE, set, 3, 5'd7);
+    expect_reported(1, 1, "second lookup of the marked set");
+
+    // A full scrub pass corrects the three other sets of the RAM row
+    scrub_full_pass(1, 1'b0);
+    check(found_by_scrub[set] == 1, $sformatf("set %0d found by %0d scrub reads, expected 1", set,
+                                              found_by_scrub[set]));
+    expect_reported(4, 1, "scrub pass over the row");
+
+    release_mark();
+    find(`CVH_REQ_READ_SHARED, set, 2, 5'd8);
+    expect_reported(4, 1, "lookup after the release");
+    check(masks_clear(1'b0), "flipped bits left after the release");
+  endtask
+
   initial begin
     int length;
     rst_n = 1'b0;
@@ -1760,6 +2033,11 @@ module tb_sf;
     rep_src = '0;
     scrub_en = 1'b0;
     scrub_rate = 16'd0;
+    rcv_park_valid = '0;
+    rcv_park_set = '0;
+    rcv_row_req = 1'b0;
+    rcv_row_set = '0;
+    sequencer_clear();
     inj_arm = 1'b0;
     inj_double = 1'b0;
     inj_repeat = 1'b0;
@@ -1785,6 +2063,9 @@ module tb_sf;
       "sf_scrub": test_scrub(length);
       "sf_scrub_start": test_scrub_start();
       "sf_inject": test_inject(length);
+      "sf_count_once": test_count_once();
+      "sf_count_slots_full": test_count_slots_full();
+      "sf_count_corrected_row": test_count_corrected_row();
       default: fail({"unknown test ", test_name});
     endcase
 
