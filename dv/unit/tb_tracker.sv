@@ -466,6 +466,42 @@ module tb_tracker;
   int long_rate = 3;
   int stray_rate = 0;
 
+  // Directed cases: scripted allocations, fixed delays, chosen results
+  bit directed = 1'b0;
+  int fixed_delay = -1;
+
+  typedef struct {
+    longint due;
+    logic [41:0] la;
+    logic [3:0] op;
+    int first;
+    int then;
+    int hold;
+    longint serve_from;
+  } order_t;
+  order_t orders[$];
+  int ordered[$];
+  int forced[TRACKERS][$];
+  int forced_hold[TRACKERS];
+  longint serve_from[TRACKERS];
+
+  typedef struct {
+    int trk;
+    logic [41:0] la;
+    longint cycle;
+    int kind;
+  } event_t;
+  event_t alloc_log[$];
+  event_t lookup_log[$];
+  event_t result_log[$];
+  event_t free_log[$];
+  bit alloc_fixed;
+  logic [41:0] alloc_next_la;
+  logic [3:0] alloc_next_op;
+  localparam FREE_TRACKER = 0;
+  localparam FREE_ACK = 1;
+  localparam FREE_BUFFER = 2;
+
   // Pulses prepared for the coming cycle
   logic [`CVH_TRK_W-1:0] alloc_next_trk;
   bit alloc_next;
@@ -500,6 +536,10 @@ module tb_tracker;
     return trk_la[t*`CVH_LA_W+:`CVH_LA_W];
   endfunction
 
+  function automatic int spread(input int range);
+    return (fixed_delay >= 0) ? fixed_delay : int'($urandom % range);
+  endfunction
+
   function automatic logic [41:0] make_la(input int set, input int tag);
     logic [41:0] la;
     la = '0;
@@ -516,6 +556,17 @@ module tb_tracker;
       free_since[t] = -100;
     end
     line_chain.delete();
+    for (int t = 0; t < TRACKERS; t++) begin
+      forced[t].delete();
+      forced_hold[t] = -1;
+      serve_from[t]  = 0;
+    end
+    orders.delete();
+    ordered.delete();
+    alloc_log.delete();
+    lookup_log.delete();
+    result_log.delete();
+    free_log.delete();
     passes.delete();
     inbox.delete();
     rd_returns.delete();
@@ -860,8 +911,8 @@ module tb_tracker;
       if (targets[c]) begin
         message_t msg;
         msg.trk = t;
-        msg.due = cycle + 1 + ($urandom % 24);
-        if (($urandom % 20) == 0) msg.due += 200;
+        msg.due = cycle + 1 + spread(24);
+        if (fixed_delay < 0 && ($urandom % 20) == 0) msg.due += 200;
         if (fwd_snoop && ($urandom % 100) < 60) begin
           msg.kind = M_FWDED;
           ent[t].fwd_answers++;
@@ -871,7 +922,7 @@ module tb_tracker;
             message_t ack;
             ack.trk = t;
             ack.kind = M_ACK;
-            ack.due = cycle + 2 + ($urandom % 30);
+            ack.due = cycle + 2 + spread(30);
             ent[t].ack_planned = 1'b1;
             inbox.push_back(ack);
           end
@@ -888,7 +939,7 @@ module tb_tracker;
     if (!ent[t].need_ack || ent[t].ack_planned) return;
     ack.trk  = t;
     ack.kind = M_ACK;
-    ack.due  = cycle + 1 + ($urandom % 12);
+    ack.due  = cycle + 1 + spread(12);
     if (($urandom % 100) < long_rate) ack.due += TIMEOUT + 100;
     ent[t].ack_planned = 1'b1;
     inbox.push_back(ack);
@@ -952,7 +1003,7 @@ module tb_tracker;
       ent[rd_issue_trk].rd_issued = 1'b1;
       r.trk = int'(rd_issue_trk);
       r.buf_idx = b;
-      r.due = cycle + 2 + ($urandom % 40);
+      r.due = cycle + 2 + spread(40);
       rd_returns.push_back(r);
     end
     if (rd_done_valid) ent[rd_done_trk].rd_done = 1'b1;
@@ -968,7 +1019,7 @@ module tb_tracker;
         timed_t w;
         ent[t].wdata_go_sent = 1'b1;
         w.trk = t;
-        w.due = cycle + 2 + ($urandom % 10);
+        w.due = cycle + 2 + spread(10);
         wdata_returns.push_back(w);
       end else begin
         ent[t].reply_sent = 1'b1;
@@ -1009,6 +1060,7 @@ module tb_tracker;
           "CompAck table entry of tracker %0d is not at the head of its line", t));
     line_chain[la].delete(0);
     if (line_chain[la].size() > 0) ent[line_chain[la][0]].eligible_since = cycle + 2;
+    free_log.push_back('{t, la, cycle, FREE_ACK});
     if (ackrec[t].hold) wake_set(ackrec[t].set);
     ackrec[t].on = 1'b0;
     ackrec[t].freed = cycle;
@@ -1033,6 +1085,7 @@ module tb_tracker;
           "line buffer %0d is not at the head of its line", b));
     line_chain[la].delete(0);
     if (line_chain[la].size() > 0) ent[line_chain[la][0]].eligible_since = cycle + 2;
+    free_log.push_back('{b, la, cycle, FREE_BUFFER});
     if (lbrec[b].hold) begin
       wake_set(lbrec[b].set);
       free_hold_at = cycle;
@@ -1053,7 +1106,7 @@ module tb_tracker;
       if (!lbrec[b].on) continue;
       if (!sent_one && lbrec[b].done && !lbrec[b].sent && ($urandom % 100) < service_rate) begin
         lbrec[b].sent    = 1'b1;
-        lbrec[b].ack_due = cycle + 2 + ($urandom % 12);
+        lbrec[b].ack_due = cycle + 2 + spread(12);
         if (($urandom % 100) < long_rate) lbrec[b].ack_due += TIMEOUT + 100;
         sent_one = 1'b1;
       end else if (lbrec[b].sent && lbrec[b].need_ack && !lbrec[b].acked && lbrec[b].ack_due <= cycle) begin
@@ -1108,6 +1161,7 @@ module tb_tracker;
       end
     end
     if (line_chain[la].size() > 0) ent[line_chain[la][0]].eligible_since = cycle + 1;
+    free_log.push_back('{t, la, cycle, FREE_TRACKER});
     // Wake entries waiting for a way of this set
     if (ent[t].hold) begin
       set = ent[t].set;
@@ -1167,6 +1221,7 @@ module tb_tracker;
         ent[t].waiting = 1'b0;
         ent[t].woken   = 1'b0;
       end
+      lookup_log.push_back('{t, ent[t].la, cycle, 0});
       p.trk   = t;
       p.start = cycle;
       p.set   = int'(ent[t].la[3+:SET_W]);
@@ -1201,6 +1256,7 @@ module tb_tracker;
     for (int b = 0; b < LINE_BUFS; b++)
       if (!lbrec[b].on && lbrec[b].freed == cycle && lbrec[b].la == la) ent[t].fresh = 1'b0;
     line_chain[la].push_back(t);
+    alloc_log.push_back('{t, la, cycle, 0});
   endfunction
 
   // ==========================================================================
@@ -1276,6 +1332,8 @@ module tb_tracker;
         ))
       combo = C_WAIT;
 
+    if (forced[t].size() > 0) combo = forced[t].pop_front();
+
     res_valid <= 1'b1;
     res_trk <= 6'(t);
     res_set <= SET_W'(p.set);
@@ -1298,12 +1356,19 @@ module tb_tracker;
     ent[t].in_pipe = 1'b0;
     ent[t].combo   = combo;
     combo_count[combo]++;
+    result_log.push_back('{t, ent[t].la, cycle, combo});
     if (combo == C_WAIT) begin
       res_wait_way <= 1'b1;
       ent[t].has_result = 1'b1;
       ent[t].waiting = 1'b1;
       ent[t].woken = 1'b0;
       ent[t].wait_set = p.set;
+      // With no holder of the set left the tracker must go on at once
+      if (holds_of(p.set, t) == '0) begin
+        ent[t].woken = 1'b1;
+        ent[t].woken_at = cycle;
+        ent[t].eligible_since = cycle + 1;
+      end
       return;
     end
 
@@ -1337,7 +1402,7 @@ module tb_tracker;
           end else begin
             timed_t g;
             g.trk = t;
-            g.due = cycle + 1 + ($urandom % 6);
+            g.due = cycle + 1 + spread(6);
             fg_returns.push_back(g);
           end
         end
@@ -1377,6 +1442,7 @@ module tb_tracker;
 
     // A way for the entry, never one another live entry or pass holds
     ent[t].hold = (combo != C_COMP && combo != C_WB) || ($urandom % 2);
+    if (forced_hold[t] >= 0) ent[t].hold = forced_hold[t] != 0;
     if (ent[t].hold) begin
       taken = holds_of(p.set, t);
       foreach (passes[i])
@@ -1417,6 +1483,11 @@ module tb_tracker;
     // P0 readiness: at most one candidate taken per cycle
     new_ready_next = ($urandom % 100) < ready_rate;
     rep_ready_next = !new_ready_next && ($urandom % 100) < ready_rate;
+    // A new candidate follows an allocation, else a replay may go
+    if (directed) begin
+      new_ready_next = alloc_valid;
+      rep_ready_next = !alloc_valid;
+    end
 
     // Busy-way query: the set in P1, else any set of the pool
     bw_set_next = int'(set_pool[$urandom%set_pool.size()]);
@@ -1437,6 +1508,30 @@ module tb_tracker;
       end
     end
 
+    // Scripted allocation
+    alloc_fixed = 1'b0;
+    if (orders.size() > 0 && orders[0].due <= cycle + 1) begin
+      order_t o;
+      o = orders.pop_front();
+      if (o.due < cycle + 1) fail($sformatf("scripted allocation for cycle %0d missed", o.due));
+      for (int c = 0; c < TRACKERS && !alloc_fixed; c++) begin
+        if (!ent[c].live && trk_free[c] && cycle - free_since[c] > 3 && !ackrec[c].on) begin
+          alloc_next       = 1'b1;
+          alloc_fixed      = 1'b1;
+          alloc_next_trk   = 6'(c);
+          alloc_next_la    = o.la;
+          alloc_next_op    = o.op;
+          forced[c].delete();
+          if (o.first >= 0) forced[c].push_back(o.first);
+          if (o.then >= 0) forced[c].push_back(o.then);
+          forced_hold[c] = o.hold;
+          serve_from[c]  = o.serve_from;
+          ordered.push_back(c);
+        end
+      end
+      if (!alloc_fixed) fail("no free tracker for a scripted allocation");
+    end
+
     // Service of flags, one of each kind per cycle as the real units do
     snp_next = 1'b0;
     rd_issue_next = 1'b0;
@@ -1445,6 +1540,7 @@ module tb_tracker;
     for (int k = 0; k < TRACKERS; k++) begin
       int c;
       c = (t + k) % TRACKERS;
+      if (cycle < serve_from[c]) continue;
       if (!snp_next && trk_snp_req[c] && !ent[c].busy_snp && want_snp(
               c
           ) && ($urandom % 100) < service_rate) begin
@@ -1576,8 +1672,6 @@ module tb_tracker;
   // ==========================================================================
   // Clocking: sample in the middle of the cycle, drive after the edge
   // ==========================================================================
-  logic [41:0] alloc_next_la;
-  logic [3:0] alloc_next_op;
   bit bw_check_next;
   logic [WAYS-1:0] bw_must_next;
   logic [WAYS-1:0] bw_may_next;
@@ -1648,6 +1742,10 @@ module tb_tracker;
                       (op_pick < 55) ? `CVH_REQ_READ_UNIQUE :
                       (op_pick < 75) ? `CVH_REQ_MAKE_UNIQUE :
                       (op_pick < 88) ? `CVH_REQ_WRITE_BACK : `CVH_REQ_EVICT;
+      if (alloc_fixed) begin
+        alloc_la <= alloc_next_la;
+        alloc_opcode <= alloc_next_op;
+      end
       alloc_class <= 2'($urandom % 3);
       alloc_src <= 5'($urandom);
       alloc_txn <= 8'($urandom);
@@ -1786,6 +1884,217 @@ module tb_tracker;
   endtask
 
   // ==========================================================================
+  // Directed cases
+  // ==========================================================================
+  localparam SETTLE_BOUND = 300;
+  localparam LOOKUP_BOUND = 16;
+  localparam DONE_BOUND = 120;
+  string free_name[3] = '{"tracker release", "CompAck table entry", "line buffer"};
+
+  task automatic directed_mode();
+    directed     = 1'b1;
+    alloc_rate   = 0;
+    fixed_delay  = 2;
+    service_rate = 100;
+    msg_rate     = 100;
+    long_rate    = 0;
+    stray_rate   = 0;
+    set_pool     = '{0};
+  endtask
+
+  function automatic bit unit_idle();
+    return !alloc_next && !alloc_valid && live_count() == 0 && ackrec_count() == 0 && lbrec_count() == 0 &&
+        orders.size() == 0 && inbox.size() == 0 && rd_returns.size() == 0;
+  endfunction
+
+  task automatic settle();
+    int n;
+    n = 0;
+    while (!unit_idle() && n < SETTLE_BOUND) begin
+      tick();
+      n++;
+    end
+    if (!unit_idle()) fail($sformatf("unit not idle %0d cycles after a directed case", SETTLE_BOUND));
+    ticks(6);
+  endtask
+
+  task automatic place(input longint due, input logic [41:0] la, input logic [3:0] op, input int first,
+                       input int then, input int hold, input longint serve);
+    orders.push_back('{due, la, op, first, then, hold, serve});
+  endtask
+
+  function automatic longint nth_event(ref event_t log[$], input logic [41:0] la, input int trk, input int n,
+                                       input longint from = 0);
+    int seen;
+    seen = 0;
+    foreach (log[i]) begin
+      if (log[i].la != la || (trk >= 0 && log[i].trk != trk) || log[i].cycle < from) continue;
+      if (seen == n) return log[i].cycle;
+      seen++;
+    end
+    return -1;
+  endfunction
+
+  function automatic int nth_kind(ref event_t log[$], input logic [41:0] la, input int n);
+    int seen;
+    seen = 0;
+    foreach (log[i]) begin
+      if (log[i].la != la) continue;
+      if (seen == n) return log[i].kind;
+      seen++;
+    end
+    return -1;
+  endfunction
+
+  function automatic void clear_logs();
+    alloc_log.delete();
+    lookup_log.delete();
+    result_log.delete();
+    free_log.delete();
+    ordered.delete();
+  endfunction
+
+  // A second request to a line, allocated at a swept offset around the cycle
+  // in which the line's older holder lets it go
+  task automatic chain_at_release();
+    int hits[3];
+    for (int kind = 0; kind < 3; kind++) begin
+      hits[kind] = 0;
+      for (int d = 0; d <= 30; d++) begin
+        longint base;
+        longint alloc_b;
+        longint free_a;
+        longint lookup_b;
+        longint free_b;
+        logic [41:0] la;
+        int second;
+        settle();
+        clear_logs();
+        base = cycle + 3;
+        la = make_la(8 + kind, 40 + d);
+
+        // Older request and its way of letting the line go
+        case (kind)
+          FREE_TRACKER: place(base, la, `CVH_REQ_EVICT, C_COMP, -1, 0, base + 12);
+          FREE_ACK:     place(base, la, `CVH_REQ_MAKE_UNIQUE, C_MU_ALONE, -1, 0, base + 12);
+          default:      place(base, la, `CVH_REQ_READ_SHARED, C_RS_MEM, -1, 0, base + 12);
+        endcase
+        place(base + 6 + d, la, `CVH_REQ_EVICT, C_COMP, -1, 0, 0);
+        settle();
+
+        alloc_b  = nth_event(alloc_log, la, -1, 1);
+        second  = ordered.size() == 2 ? ordered[1] : -1;
+        free_a   = nth_event(free_log, la, -1, 0);
+        free_b   = nth_event(free_log, la, -1, 1);
+        lookup_b = nth_event(lookup_log, la, second, 0, alloc_b);
+        check(alloc_b == base + 6 + d, $sformatf("second request allocated in cycle %0d, scripted for %0d", alloc_b,
+              base + 6 + d));
+        check(nth_kind(free_log, la, 0) == kind, $sformatf("older request let line %h go by %s, expected %s", la,
+              free_name[nth_kind(free_log, la, 0)], free_name[kind]));
+        if (alloc_b < 0 || free_a < 0 || lookup_b < 0 || free_b < 0) begin
+          fail($sformatf("%s offset %0d: allocation %0d, older free %0d, lookup %0d, second free %0d", free_name[kind],
+                         d, alloc_b, free_a, lookup_b, free_b));
+          continue;
+        end
+
+        // Order: the second request is looked up only once the line is let go
+        check(lookup_b > free_a, $sformatf(
+              "%s offset %0d: second request looked up in cycle %0d, line let go in cycle %0d", free_name[kind], d,
+              lookup_b, free_a));
+
+        // Progress: looked up and done within a bound of the later of the two events
+        check(lookup_b - (alloc_b > free_a ? alloc_b : free_a) <= LOOKUP_BOUND, $sformatf(
+              "%s offset %0d: second request allocated in cycle %0d, line let go in %0d, looked up only in %0d",
+              free_name[kind], d, alloc_b, free_a, lookup_b));
+        check(free_b - free_a <= DONE_BOUND, $sformatf("%s offset %0d: second request done in cycle %0d, %0d after the first",
+              free_name[kind], d, free_b, free_b - free_a));
+        if (alloc_b == free_a) hits[kind]++;
+      end
+      $display("INFO %-22s allocations in the cycle the line was let go %0d of 31", free_name[kind], hits[kind]);
+      check(hits[kind] > 0, $sformatf("%s: no allocation fell in the cycle the line was let go", free_name[kind]));
+    end
+  endtask
+
+  // A miss told to wait for a way while the last holder of the set lets it go,
+  // swept from before the busy-way query to after the result
+  task automatic way_wait_release();
+    int between[3];
+    int same[3];
+    // A holder that lets go later gets a later miss, so each sweep spans the query
+    int lag[3] = '{0, 3, 14};
+    for (int kind = 0; kind < 3; kind++) begin
+      between[kind] = 0;
+      same[kind]    = 0;
+      for (int d = 0; d <= 30; d++) begin
+        longint base;
+        longint query;
+        longint result;
+        longint free_h;
+        longint replay;
+        longint done_m;
+        logic [41:0] la_h;
+        logic [41:0] la_m;
+        int set;
+        int miss;
+        settle();
+        clear_logs();
+        base = cycle + 3;
+        set  = 24 + kind;
+        la_h = make_la(set, 60 + d);
+        la_m = make_la(set, 120 + d);
+
+        // Holder of a way of the set
+        case (kind)
+          FREE_TRACKER: place(base, la_h, `CVH_REQ_EVICT, C_COMP, -1, 1, base + 6 + d);
+          FREE_ACK:     place(base, la_h, `CVH_REQ_MAKE_UNIQUE, C_MU_ALONE, -1, 1, base + 6 + d);
+          default:      place(base, la_h, `CVH_REQ_READ_SHARED, C_RS_MEM, -1, 1, base + 6 + d);
+        endcase
+
+        // Miss told to wait, then served from memory on its replay
+        place(base + 10 + lag[kind], la_m, `CVH_REQ_READ_SHARED, C_WAIT, C_RS_MEM, -1, 0);
+        settle();
+
+        miss   = ordered.size() == 2 ? ordered[1] : -1;
+        query  = nth_event(lookup_log, la_m, miss, 0) + 1;
+        result = nth_event(result_log, la_m, miss, 0);
+        replay = nth_event(lookup_log, la_m, miss, 1);
+        free_h = nth_event(free_log, la_h, -1, 0);
+        done_m = nth_event(free_log, la_m, -1, 0);
+        if (query <= 0 || result < 0 || free_h < 0) begin
+          fail($sformatf("%s offset %0d: query %0d, wait result %0d, holder free %0d", free_name[kind], d, query,
+                         result, free_h));
+          continue;
+        end
+        check(nth_kind(free_log, la_h, 0) == kind, $sformatf("holder let its way go by %s, expected %s",
+              free_name[nth_kind(free_log, la_h, 0)], free_name[kind]));
+
+        // Progress: the waiting miss is looked up again and served
+        if (replay < 0 || done_m < 0) begin
+          fail($sformatf(
+               "%s offset %0d: miss told to wait in cycle %0d (query in %0d), holder let go in %0d, %s",
+               free_name[kind], d, result, query, free_h, replay < 0 ? "never looked up again" : "never done"));
+          continue;
+        end
+        check(replay - (result > free_h ? result : free_h) <= LOOKUP_BOUND, $sformatf(
+              "%s offset %0d: wait result in cycle %0d, holder let go in %0d, replay only in %0d", free_name[kind], d,
+              result, free_h, replay));
+        check(done_m - replay <= DONE_BOUND, $sformatf("%s offset %0d: miss replayed in cycle %0d, done only in %0d",
+              free_name[kind], d, replay, done_m));
+
+        // Order: no replay while the holder keeps its way
+        check(replay > free_h, $sformatf("%s offset %0d: miss looked up again in cycle %0d, holder let go in %0d",
+              free_name[kind], d, replay, free_h));
+        if (free_h >= query && free_h <= result) between[kind]++;
+        if (free_h == result) same[kind]++;
+      end
+      $display("INFO %-22s frees between the busy-way query and the wait result %0d, in the result cycle %0d",
+               free_name[kind], between[kind], same[kind]);
+      check(between[kind] > 0, $sformatf("%s: no free between the busy-way query and the wait result", free_name[kind]));
+      check(same[kind] > 0, $sformatf("%s: no free in the cycle of the wait result", free_name[kind]));
+    end
+  endtask
+
+  // ==========================================================================
   // Tests
   // ==========================================================================
   initial begin
@@ -1876,6 +2185,14 @@ module tb_tracker;
         run(length);
         report(1'b0);
         check(timeouts_seen > 0, "no timeout seen");
+      end
+      "chain_at_release": begin
+        directed_mode();
+        chain_at_release();
+      end
+      "way_wait_release": begin
+        directed_mode();
+        way_wait_release();
       end
       default: fail({"unknown test ", test_name});
     endcase
