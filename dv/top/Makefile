@@ -19,6 +19,7 @@ TB_SOURCES += $(TB_DIR)/tb_tests_perf.cpp $(TB_DIR)/tb_tests_recover.cpp
 TB_SOURCES += $(TB_DIR)/tb_apb.cpp $(TB_DIR)/tb_dma.cpp $(TB_DIR)/tb_tests_err.cpp $(TB_DIR)/tb_tests_io.cpp
 TB_SOURCES += $(TB_DIR)/tb_tests_dpath.cpp $(TB_DIR)/tb_tests_corner.cpp $(TB_DIR)/tb_tests_plan.cpp
 TB_SOURCES += $(TB_DIR)/tb_tests_beat.cpp $(TB_DIR)/tb_tests_surv.cpp $(TB_DIR)/tb_tests_review.cpp
+TB_SOURCES += $(TB_DIR)/tb_tests_finding.cpp
 TB_HOOKS   := $(TB_DIR)/tb_hooks.sv
 TB_HEADERS := $(wildcard $(TB_DIR)/*.h)
 RTL_FILES  := $(wildcard $(ROOT)/rtl/*.f $(ROOT)/rtl/*/*.v $(ROOT)/rtl/*/*.sv $(ROOT)/rtl/include/*.vh)

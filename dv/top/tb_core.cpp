@@ -273,6 +273,15 @@ bool Core::snoop_must_hold(uint64_t line) const {
   return found != stores_.end() && found->second.permission;
 }
 
+// SnpInvalidateSet removes every line of its set, so it waits for each store
+// with permission to one of them
+static bool set_store_pending(const std::map<uint64_t, Core::StoreEntry>& stores, const Snoop& snoop) {
+  if (snoop.opcode != kSnpInvSet) return false;
+  for (const auto& [line, entry] : stores)
+    if (entry.permission && line_slice(line) == snoop.slice && line_set(line) == line_set(snoop.line)) return true;
+  return false;
+}
+
 // ----------------------------------------------------------------------------
 // Snoops
 // ----------------------------------------------------------------------------
@@ -285,7 +294,9 @@ void Core::receive_snoop(const Snoop& snoop) {
 void Core::run_delayed_snoops() {
   std::set<uint64_t> waiting;
   for (auto it = snoops_.begin(); it != snoops_.end();) {
-    if (it->due > clock_ || waiting.count(it->line) || snoop_must_hold(it->line)) {
+    bool set_hold = set_store_pending(stores_, *it);
+    if (set_hold && it->due <= clock_) env->cover("SnpInvalidateSet held by a delayed core for a store with permission");
+    if (it->due > clock_ || waiting.count(it->line) || snoop_must_hold(it->line) || set_hold) {
       waiting.insert(it->line);
       ++it;
       continue;
@@ -308,11 +319,9 @@ void Core::run_snoops() {
     // A snoop to a line with permission-holding stores waits for them so that
     // the fence that relied on the permission stays valid.
     if (snoop_must_hold(snoop.line)) return;
-    if (snoop.opcode == kSnpInvSet) {
-      bool hold = false;
-      for (const auto& [line, entry] : stores_)
-        if (entry.permission && line_slice(line) == snoop.slice && line_set(line) == line_set(snoop.line)) hold = true;
-      if (hold) return;
+    if (set_store_pending(stores_, snoop)) {
+      env->cover("SnpInvalidateSet held for a store with permission");
+      return;
     }
 
     if (!snoop_timed_ && permission_pending() && env->random.chance(env->config.hold_prob)) {

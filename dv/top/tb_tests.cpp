@@ -697,6 +697,7 @@ std::vector<TestCase> build_tests() {
   add_surv_tests(tests);
   add_beat_tests(tests);
   add_review_tests(tests);
+  add_finding_tests(tests);
   return tests;
 }
 

@@ -33,4 +33,5 @@ void upset_sf_entry(int slice, int set, int way);
 int recovery_releases(int slice);
 void add_beat_tests(std::vector<TestCase>& tests);
 void add_review_tests(std::vector<TestCase>& tests);
+void add_finding_tests(std::vector<TestCase>& tests);
 const TestCase* find_dpath_test(const std::string& name);
