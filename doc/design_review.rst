@@ -164,15 +164,15 @@ No.   Failing case                                  Severity  Fix               
       orders ``m_dat`` behind ``m_rsp``. The late             two in that order (requester obligation
       Grant can then be taken as permission for a             11).
       later request of the same core.
-23    A request is allocated in the cycle in which  high      The CAM ignores the entry that releases   cex_cam_release (model run).
-      the tracker ahead of it on the line                     in the same cycle, so the request is not  Planned directed test
-      releases. The CAM still sees that tracker,              chained.                                  chain_at_release
+23    A request is allocated in the cycle in which  high      The CAM ignores the entry that releases   cex_cam_release (model run),
+      the tracker ahead of it on the line                     in the same cycle, so the request is not  chain_at_release (unit)
+      releases. The CAM still sees that tracker,              chained.
       chains the request behind it, and the
       release wakes nobody.
-24    A miss finds its set full while the last      high      A tracker that receives a wait result     cex_wait_recheck (model run).
-      tracker holding a way of the set releases               goes on at once when nothing it could     Planned directed test
-      between the busy-way query and the result.              wait for is left, counting an entry that  way_wait_release
-      The miss starts to wait after the release               frees in that cycle as gone.
+24    A miss finds its set full while the last      high      A tracker that receives a wait result     cex_wait_recheck (model run),
+      tracker holding a way of the set releases               goes on at once when nothing it could     way_wait_release (unit) for the
+      between the busy-way query and the result.              wait for is left, counting an entry that  wait for a way. No directed test
+      The miss starts to wait after the release               frees in that cycle as gone.              covers the victim entry waits
       pulse and never replays. Waits for a
       recalling or a free victim entry have the
       same window.
@@ -197,8 +197,8 @@ following table.
 ====  ============================================  ========  ========================================  ==================================
 No.   Failing case                                  Severity  Fix                                       Covering test or run
 ====  ============================================  ========  ========================================  ==================================
-26    A ReadUnique is forwarded, its tracker moves  high      The drain of set recovery also waits      recover_random, not a directed
-      to the CompAck table, and an uncorrectable              until no CompAck table entry holds a      case
+26    A ReadUnique is forwarded, its tracker moves  high      The drain of set recovery also waits      review_ack_drain, recover_random
+      to the CompAck table, and an uncorrectable              until no CompAck table entry holds a
       entry in the same set starts recovery. The              line of the set.
       drain sees no looked-up tracker, and
       SnpInvalidateSet overtakes the forwarded
@@ -210,7 +210,7 @@ No.   Failing case                                  Severity  Fix               
       trackers cannot carry the target.                       and its snoop responses are in. The
                                                               buffer keeps the line hazard and the
                                                               way until the CompAck.
-28    A tracker in the CompAck table is reused for  low       AtomicData waits while its tracker's      no directed test
+28    A tracker in the CompAck table is reused for  low       AtomicData waits while its tracker's      review_atomic_ack
       an Atomic, whose AtomicData names the                   previous transaction expects a CompAck,
       tracker before the earlier CompAck arrives.             like every other message that names a
                                                               tracker.

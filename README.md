@@ -151,6 +151,5 @@ figures.
 | Home operations one at a time | weakness | `cvh_homeop` serves one far atomic or I/O line operation at a time per slice, about 10 to 15 cycles each. No target covers their rate. |
 | Orders the reference model cannot tell | weakness | The reference model takes the order of transactions on a line from the ports. An I/O line operation and a request that has sent nothing yet both carry tracker htids, and a far atomic's memory read during an I/O burst is given to the I/O operation. No test reaches a request served ahead of an earlier request to its line, or a Grant's tracker freed early during an I/O burst, so those paths of the model have not run. |
 | Recovery timing at the ports | weakness | A recovery found by the scrubber is visible only by `irq_error`, whose delay after the detection the specification does not bound, so its measured time may be short by that delay. `recover_scrub_third` and `err_recovery` still read the design's own recovery counter. |
-| Delayed snoop answers in the core model | weakness | With `--snoop-delay` the core model skips the rule that makes its answer to SnpInvalidateSet wait for stores that already hold permission. |
-| Design review cases without a directed test | partial | Findings 23 and 24 need cycle-exact timing and are left to the tracker testbench, and findings 26 and 28 have no directed case. |
+| Design review cases without a directed test | partial | Finding 24 also covers waits for a recalling or a free victim entry. The tracker testbench ties those wait results low, so only the wait for a way has a directed test (`way_wait_release`). |
 | Protocol models | partial | The message model's recall size runs without the silent drop of a clean copy, the pipeline model's recovery size leaves out WriteBack, and the write-queue bound is checked with 6 sets in 2 banks. The message model names no tracker or line buffer, so the htid rules are checked only in the pipeline model. Neither covers atomics, I/O or credits. |
