@@ -126,8 +126,8 @@ uint64_t at(const Event* event) { return event ? event->cycle : 0; }
 // Set recovery drain against the CompAck table
 // ----------------------------------------------------------------------------
 // Every hop takes 40 cycles. A core holds a line of the set dirty and another
-// core's ReadUnique takes it by SnpUniqueFwd, so the tracker waits 40 cycles
-// for SnpRespFwded and then about 40 more in the CompAck table for the
+// core's ReadUnique takes it by SnpUniqueFwd, so the tracker waits about 80
+// cycles for SnpRespFwded and then about 40 more in the CompAck table for the
 // forwarded data's CompAck. Once the ReadUnique's pass has written the row,
 // an entry of the set is upset, and a load to another line of the set finds
 // it. The load is swept in steps of 4 cycles from 20 cycles after the
@@ -296,14 +296,14 @@ void configure_ack_drain(Config& config) {
 // ----------------------------------------------------------------------------
 // Every hop takes 30 cycles and memory answers in 10. Twelve cores upgrade
 // shared lines with MakeUnique at once, so twelve trackers sit in the CompAck
-// table for about 60 cycles after their CompUpgrade. Trackers are taken in
-// turn, so seven other cores send a stream of reads and atomics to lines no
-// core holds, about one request every two cycles, which brings the turn back
-// to those trackers. The stream starts at an offset swept in steps of 8
-// cycles. The port log keeps every tracker htid whose CompAck is due and
-// fails any message that names one of them. Far atomics are served one at a
-// time, about 12 cycles each, so the 35 atomics of a round wait behind each
-// other and the bound on each is set at 1,000 cycles.
+// table for about 60 cycles after their CompUpgrade. The slice hands out
+// trackers in turn, so seven other cores send a stream of reads and atomics
+// to lines no core holds, about one request every two cycles, which brings
+// the turn back to those trackers. The stream starts at an offset swept in
+// steps of 8 cycles. The port log keeps every tracker htid whose CompAck is
+// due and fails any message that names one of them. Far atomics are served
+// one at a time, about 12 cycles each, so the 35 atomics of a round wait
+// behind each other and the bound on each is set at 1,000 cycles.
 constexpr int      kAckSlice    = 4;
 constexpr int      kAckRounds   = 6;
 constexpr int      kAckPairs    = 12;
