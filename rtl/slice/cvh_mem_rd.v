@@ -115,29 +115,7 @@ module cvh_mem_rd #(
   localparam [TRACKERS-1:0] TRK_ONE = {{(TRACKERS - 1) {1'b0}}, 1'b1};
   localparam [LINE_BUFS-1:0] LB_ONE = {{(LINE_BUFS - 1) {1'b0}}, 1'b1};
 
-  // Report image above the valid bit {la, beat, way, htid_valid, htid, syndrome, unit, count, class}
-  function automatic [`CVH_ERR_REP_W-1:1] report;
-    input [`CVH_ERR_CLASS_W-1:0] class_code;
-    input [`CVH_HTID_W-1:0] htid;
-    input [ATT_W-1:0] attempts;
-    input [1:0] resp;
-    input [LA_W-1:0] la;
-    begin
-      report = {
-        la,
-        1'b0,
-        4'd0,
-        1'b1,
-        htid,
-        attempts[ATT_W-1] ? 4'hF : attempts[3:0],
-        2'b00,
-        resp,
-        `CVH_ERR_UNIT_MEM_READ,
-        4'd1,
-        class_code
-      };
-    end
-  endfunction
+  `include "cvh_mem_report.vh"
 
   // ==========================================================================
   // Line buffer table
@@ -594,7 +572,8 @@ module cvh_mem_rd #(
   end
 
   always @(posedge clk) begin
-    rd_report_reg <= report(
+    rd_report_reg <= cvh_mem_report(
+        `CVH_ERR_UNIT_MEM_READ,
         rd_rep_fail_reg ? `CVH_ERR_CLASS_MEM_RD_FAIL : `CVH_ERR_CLASS_MEM_RECOVERED,
         {`CVH_HTID_LB, rd_rep_buf_reg},
         rd_rep_att_reg,

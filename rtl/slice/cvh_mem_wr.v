@@ -77,29 +77,7 @@ module cvh_mem_wr #(
   localparam [ATT_W-1:0] ATT_ONE = {{(ATT_W - 1) {1'b0}}, 1'b1};
   localparam [VICTIMS-1:0] VIC_ONE = {{(VICTIMS - 1) {1'b0}}, 1'b1};
 
-  // Report image above the valid bit {la, beat, way, htid_valid, htid, syndrome, unit, count, class}
-  function automatic [`CVH_ERR_REP_W-1:1] report;
-    input [`CVH_ERR_CLASS_W-1:0] class_code;
-    input [`CVH_HTID_W-1:0] htid;
-    input [ATT_W-1:0] attempts;
-    input [1:0] resp;
-    input [LA_W-1:0] la;
-    begin
-      report = {
-        la,
-        1'b0,
-        4'd0,
-        1'b1,
-        htid,
-        attempts[ATT_W-1] ? 4'hF : attempts[3:0],
-        2'b00,
-        resp,
-        `CVH_ERR_UNIT_MEM_WRITE,
-        4'd1,
-        class_code
-      };
-    end
-  endfunction
+  `include "cvh_mem_report.vh"
 
   // --------------------------------------------------------------------------
   // Pick
@@ -424,7 +402,8 @@ module cvh_mem_wr #(
   end
 
   always @(posedge clk) begin
-    wr_report_reg <= report(
+    wr_report_reg <= cvh_mem_report(
+        `CVH_ERR_UNIT_MEM_WRITE,
         wr_class,
         {`CVH_HTID_VIC, b2_vic_reg},
         b2_att_reg,
