@@ -880,8 +880,11 @@ A pass or scrub read that finds an uncorrectable entry also pulses
 report, for the set recovery sequencer (section Set recovery). The row is left
 as found until the sequencer writes it, so a later pass over the set finds
 the entry again. Such a pass sees the mark in P3 and still pulses
-``recover_valid``, which the sequencer ignores, but it sends no SF_UNCORR
-report, because the pass that marked the set has already counted the entry.
+``recover_valid``, which the sequencer ignores, but it sends no SF_UNCORR or
+SF_CORR report, because the pass that marked the set has already counted the
+entries of the row. A pass or scrub read whose set the sequencer refuses
+(``rcv_drop``, section Set recovery) sends neither report either, because
+the read that later marks the set counts its entries.
 
 Scrubber
 --------
@@ -1199,11 +1202,12 @@ Set recovery
 pass and the scrubber share, and marks the set. The mark has two slots.
 Slot 0 holds the set in recovery and slot 1 a set found meanwhile, which is
 recovered next. A set found while both slots are full is not recorded, and
-the sequencer answers ``det_drop`` in the cycle of the report. A lookup that
-found it stays parked until the next release, is looked up again and reports
-the entry a second time. When the report came from the scrubber, the
-scrubber sets its counter back to that set, so the set is read again at the
-next scrub read.
+the sequencer answers ``det_drop`` in the cycle of the report, which
+suppresses both reports of that read. A lookup that found it stays parked
+until the next release and is looked up again. When the read came from the
+scrubber, the scrubber sets its counter back to that set, so the set is read
+again at the next scrub read. The read that finally marks the set counts its
+entries.
 
 P3 compares the set of each pass with both slots, and P4 turns a marked set
 or an uncorrectable entry into a pass that writes nothing and reports

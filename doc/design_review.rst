@@ -281,4 +281,14 @@ No.   Failing case                                  Severity  Fix               
       The retries cannot enter the check stage                checker asserts that a waiting retry
       behind the new read, no read completes, so              enters the check stage within two
       the limit never frees and the slice hangs.              cycles.
+35    Three sets of one slice fail together and     low       A read of a set that the sequencer        review_sf_count_once,
+      the third is found while both recovery slots            refuses counts nothing, and a read        sf_count_once (unit)
+      are held. It is not marked, so the lookup               parked on a mark counts no corrected
+      that finds it again after the first release,            entry either, so both entries are
+      and every scrub read of it, counts its                  counted by the read that marks the set.
+      uncorrectable entry again. A corrected entry            The specification states the rule for
+      in a row that also holds an uncorrectable               both cases and a checker asserts it.
+      one is counted by every pass over the row
+      until the recovery, because the row is not
+      written back.
 ====  ============================================  ========  ========================================  ==================================

@@ -1022,7 +1022,13 @@ Class   Name             Errors counted
 An uncorrectable snoop-filter entry is counted once, by the pass or scrub read
 that finds it first. A pass or scrub read that finds it again before its set
 is released does not count it, whether the pass was already under way when
-the set was marked or belongs to a request that the recovery parks.
+the set was marked or belongs to a request that the recovery parks. A slice
+marks at most two sets at a time (section `Set recovery`_). A read that finds
+a third set counts nothing, because the set is not marked and will be found
+again, and the entry is counted by the later read that marks the set. A
+corrected entry in a row that also holds an uncorrectable entry is counted
+once in the same way, by the read that counts the uncorrectable entry,
+because the row is not written back before its recovery.
 
 Error responses
 ---------------
@@ -1179,7 +1185,10 @@ Set recovery
 
 Set recovery starts when a lookup or the scrubber finds an uncorrectable
 snoop-filter entry. A slice recovers one set at a time, and a set found
-meanwhile is marked and recovered next. The sequence is as follows.
+meanwhile is marked and recovered next. A set found while another already
+waits is not marked. Its lookup is parked until the next release and then
+looked up again, and the scrubber reads the set again at its next read. The
+sequence is as follows.
 
 1. The set is marked as recovering. The pass that found the error and each
    later lookup of the set write nothing, and their trackers are parked

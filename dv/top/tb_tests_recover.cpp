@@ -572,10 +572,25 @@ void configure_full_set(Config& config) {
 void recovery_log_clear() {
   releases.clear();
   upsets.clear();
+  drops.clear();
   start_watch();
 }
 
 void upset_sf_entry(int slice, int set, int way) { arm_double_upset(slice, set, way); }
+
+// One flipped bit leaves the entry correctable
+void upset_sf_bit(int slice, int set, int way) {
+  Upset upset;
+  upset.armed = true;
+  upset.slice = slice;
+  upset.set   = set;
+  upset.first = way * code_width() + 5;
+  upset.count = 1;
+  upsets.push_back(upset);
+}
+
+// Failing sets the sequencer could not record
+int recovery_drops() { return static_cast<int>(drops.size()); }
 
 // Recoveries seen at the ports: SnpInvalidateSet answered by all 32 cores
 int recovery_releases(int slice) {

@@ -1,6 +1,6 @@
 // ============================================================================
 // tb_tests_review.cpp
-// Read retries at the read limit, WriteDataGo under back-pressure
+// Read retries, WriteDataGo and snoop-filter error counts
 // ============================================================================
 #include <cstdio>
 #include <map>
@@ -484,6 +484,76 @@ void setup_wdgo_copy() {
   });
 }
 
+// ----------------------------------------------------------------------------
+// Snoop-filter error counts with both recovery slots held
+// ----------------------------------------------------------------------------
+constexpr int kCountSlice   = 5;
+constexpr int kCountSets[3] = {40 % TB_SF_SETS, 41 % TB_SF_SETS, 42 % TB_SF_SETS};
+constexpr int kCountLines   = 8;
+
+// Three sets of one slice each hold an uncorrectable and a corrected entry.
+// Lookups to the first two take both recovery slots. Lookups to the third
+// arrive while both are held, so the sequencer refuses it until the first
+// release, and later lookups to the first two are parked on their marks.
+// Each of the six entries must be counted once.
+void setup_sf_count_once() {
+  std::vector<std::vector<uint64_t>> lines(3);
+  for (int set = 0; set < 3; set++)
+    for (int tag = 0; tag < kCountLines; tag++)
+      lines[static_cast<size_t>(set)].push_back(make_line(kCountSlice, kCountSets[set], static_cast<uint64_t>(3000 + 10 * set + tag)));
+  recovery_log_clear();
+  wait_init();
+  steps.write(kRegScrubRate, 0);
+
+  // Two dirty lines in each set
+  std::vector<int> stored;
+  for (int set = 0; set < 3; set++)
+    for (int k = 0; k < 2; k++) {
+      int core = 2 * set + k;
+      stored.push_back(run_after(core, 0, {store(lines[static_cast<size_t>(set)][static_cast<size_t>(k)], 1, value_of(core)), fence()}));
+    }
+  steps.then(all_signalled(stored));
+  steps.wait(200);
+
+  // Upsets on idle rows
+  steps.call([] {
+    for (int set = 0; set < 3; set++) {
+      upset_sf_entry(kCountSlice, kCountSets[set], 2 + set);
+      upset_sf_bit(kCountSlice, kCountSets[set], 7 + set);
+    }
+  });
+  steps.wait(20);
+
+  // The first two sets at once, then the third and more of the first two
+  // spread over the first recovery
+  int go = program_signal();
+  steps.call([=] { env->signals.insert(go); });
+  std::vector<int> loads;
+  loads.push_back(run_after(8, go, {load(lines[0][2], 0)}));
+  loads.push_back(run_after(9, go, {load(lines[1][2], 0)}));
+  for (int k = 0; k < 6; k++) loads.push_back(run_after(10 + k, go, {pause(10 + 8 * k), load(lines[2][static_cast<size_t>(2 + k)], 0)}));
+  for (int k = 0; k < 4; k++) loads.push_back(run_after(16 + k, go, {pause(20 + 10 * k), load(lines[static_cast<size_t>(k % 2)][static_cast<size_t>(3 + k)], 0)}));
+  steps.then(all_signalled(loads));
+  steps.until([] { return recovery_releases(kCountSlice) >= 3; }, 20000, "release of the three sets");
+  steps.wait(100);
+  steps.call([] {
+    printf("REVIEW %d lookups found a failing set while both slots were held, %d sets released\n", recovery_drops(), recovery_releases(kCountSlice));
+    if (recovery_drops() == 0) env->fail("no lookup found a failing set while both recovery slots were held");
+    if (recovery_releases(kCountSlice) != 3) env->fail("%d releases for three failing sets", recovery_releases(kCountSlice));
+  });
+  expect_total(kErrSfUncorr, [] { return 3; }, "SF_UNCORR");
+  expect_total(kErrSfCorr, [] { return 3; }, "SF_CORR");
+
+  // The dirty lines read back from memory
+  int again = program_signal();
+  steps.call([=] { env->signals.insert(again); });
+  std::vector<int> readers;
+  for (int set = 0; set < 3; set++)
+    for (int k = 0; k < 2; k++)
+      readers.push_back(run_after(20 + 2 * set + k, again, {load(lines[static_cast<size_t>(set)][static_cast<size_t>(k)], 1)}));
+  steps.then(all_signalled(readers));
+}
+
 }  // namespace
 
 // ----------------------------------------------------------------------------
@@ -501,4 +571,5 @@ void add_review_tests(std::vector<TestCase>& tests) {
   };
   tests.push_back(test);
   tests.push_back(scenario("review_wdgo_copy", setup_wdgo_copy, go_cycle, {"WriteDataGo held while an atomic or I/O write took a victim entry"}));
+  tests.push_back(scenario("review_sf_count_once", setup_sf_count_once, [] {}, {}));
 }

@@ -82,6 +82,11 @@ module tb_sf;
   wire  [      4*REP_W-1:0] err_reports;
   wire                      recover_valid;
   wire  [        SET_W-1:0] recover_set;
+  logic                     rcv_drop;
+  logic [              1:0] rcv_park_valid = 2'b00;
+  logic [      2*SET_W-1:0] rcv_park_set = '0;
+  logic                     rcv_row_req = 1'b0;
+  wire                      rcv_row_done;
 
   always #5 clk = ~clk;
 
@@ -156,13 +161,12 @@ module tb_sf;
       .err_reports     (err_reports),
       .recover_valid   (recover_valid),
       .recover_set     (recover_set),
-      // Set recovery is driven at the top level only
-      .rcv_drop        (1'b0),
-      .rcv_park_valid  (2'b00),
-      .rcv_park_set    ('0),
-      .rcv_row_req     (1'b0),
-      .rcv_row_set     ('0),
-      .rcv_row_done    ()
+      .rcv_drop        (rcv_drop),
+      .rcv_park_valid  (rcv_park_valid),
+      .rcv_park_set    (rcv_park_set),
+      .rcv_row_req     (rcv_row_req),
+      .rcv_row_set     (rcv_park_set[0+:SET_W]),
+      .rcv_row_done    (rcv_row_done)
   );
 
   // ==========================================================================
@@ -303,7 +307,7 @@ module tb_sf;
   int scrub_reports = 0;
 
   function automatic void check_report(input int n, input errsum_t es, input int set, input int trk,
-                                       input string id);
+                                       input string id, input bit counts = 1'b1);
     logic [REP_W-1:0] r;
     logic [41:0] la;
     bit uncorr;
@@ -313,7 +317,7 @@ module tb_sf;
     logic [7:0] syn;
     uncorr = (n % 2) == 1;
     scrub = n >= 2;
-    count = uncorr ? es.uncorr_count : es.corr_count;
+    count = !counts ? 0 : uncorr ? es.uncorr_count : es.corr_count;
     way = uncorr ? es.uncorr_way : es.corr_way;
     syn = uncorr ? es.uncorr_syn : es.corr_syn;
     r = report_slot(n);
@@ -345,6 +349,65 @@ module tb_sf;
       check(la == make_la(set, int'(stored_tag(set, way))), $sformatf(
             "%s: slot %0d address %011h, expected %011h", id, n, la,
             make_la(set, int'(stored_tag(set, way)))));
+  endfunction
+
+  // ==========================================================================
+  // Set recovery slots
+  // ==========================================================================
+  // The two marks of the sequencer, slot 0 in recovery and slot 1 waiting.
+  // They are taken only in tests that set slots_on, so every other test sees
+  // no mark and no drop.
+  bit                 slots_on = 1'b0;
+  logic [        1:0] slot_valid_next = 2'b00;
+  logic [2*SET_W-1:0] slot_set_next = '0;
+  bit                 row_req_next = 1'b0;
+  int                 drops_seen = 0;
+
+  function automatic bit set_marked(input int set);
+    return (rcv_park_valid[0] && int'(rcv_park_set[0+:SET_W]) == set) ||
+        (rcv_park_valid[1] && int'(rcv_park_set[SET_W+:SET_W]) == set);
+  endfunction
+
+  // A new set is refused only while one waits and the recovery is not ending
+  always_comb begin
+    rcv_drop = recover_valid && !set_marked(int'(recover_set)) && rcv_park_valid[1] &&
+        !(rcv_row_req && rcv_row_done);
+  end
+
+  // The recovery pass leaves the row all invalid
+  function automatic void set_recovered(input int set);
+    dead_set[set] = 1'b0;
+    for (int w = 0; w < WAYS; w++) begin
+      model_state[set][w] = `CVH_SF_I;
+      model_tag[set][w]   = '0;
+      model_pres[set][w]  = '0;
+      model_fwd[set][w]   = '0;
+      flip_mask[set][w]   = '0;
+    end
+  endfunction
+
+  // Marks of the next cycle, registered like those of the sequencer
+  function automatic void recovery_model();
+    bit finish;
+    finish = rcv_row_req && rcv_row_done;
+    slot_valid_next = rcv_park_valid;
+    slot_set_next = rcv_park_set;
+    if (rcv_drop) drops_seen++;
+    if (finish) begin
+      set_recovered(int'(rcv_park_set[0+:SET_W]));
+      row_req_next = 1'b0;
+      slot_valid_next = {1'b0, rcv_park_valid[1]};
+      slot_set_next[0+:SET_W] = rcv_park_set[SET_W+:SET_W];
+    end
+    if (slots_on && recover_valid && !set_marked(int'(recover_set)) && !rcv_drop) begin
+      if (!slot_valid_next[0]) begin
+        slot_valid_next[0] = 1'b1;
+        slot_set_next[0+:SET_W] = recover_set;
+      end else begin
+        slot_valid_next[1] = 1'b1;
+        slot_set_next[SET_W+:SET_W] = recover_set;
+      end
+    end
   endfunction
 
   // ==========================================================================
@@ -665,6 +728,7 @@ module tb_sf;
     bit predicted;
     bit fg_seen;
     bit fg_ready;
+    bit marked;
     expect_t e;
     errsum_t es;
   } pass_t;
@@ -793,6 +857,7 @@ module tb_sf;
         passes[i].busy = bw_next;
         passes[i].busy_seen = 1'b1;
       end
+      if (passes[i].start + 3 == cycle) passes[i].marked = set_marked(set_of(passes[i].la));
       if (passes[i].start + 4 == cycle) p4 = i;
     end
 
@@ -805,14 +870,15 @@ module tb_sf;
       passes[p4].es = err_summary(set);
       passes[p4].predicted = 1'b1;
 
-      // An uncorrectable entry parks the pass, which writes nothing
-      if (passes[p4].es.uncorr_count > 0) begin
+      // An uncorrectable entry or a marked set parks the pass, which writes nothing
+      if (passes[p4].es.uncorr_count > 0 || passes[p4].marked) begin
         dead_set[set] = 1'b1;
         passes[p4].e.grant = 1'b0;
       end
       writes = passes[p4].es.uncorr_count == 0 && !dead_set[set] && !passes[p4].e.wait_way &&
           passes[p4].e.row != ROW_WB_STALE && passes[p4].e.row != ROW_EV_NOT_P;
-      writes = writes || (passes[p4].es.uncorr_count == 0 && passes[p4].es.corr_count > 0);
+      writes = writes || (passes[p4].es.uncorr_count == 0 && !passes[p4].marked &&
+                          passes[p4].es.corr_count > 0);
       row_read(set, passes[p4].es, writes);
       if (writes) inject_write(set);
 
@@ -856,13 +922,12 @@ module tb_sf;
       if (es.uncorr_count > 0) dead_set[set] = 1'b1;
       row_read(set, es, 1'b0);
     end
-    check(recover_valid == (report_slot(1)[`CVH_ERR_REP_VALID] ||
-                            report_slot(3)[`CVH_ERR_REP_VALID]), $sformatf(
-          "recover_valid %0d with uncorrectable reports %0d %0d", recover_valid,
-          report_slot(1)[`CVH_ERR_REP_VALID], report_slot(3)[`CVH_ERR_REP_VALID]));
-    if (recover_valid)
+    // A read of a marked or refused set raises the trigger without a report
+    if (report_slot(1)[`CVH_ERR_REP_VALID] || report_slot(3)[`CVH_ERR_REP_VALID]) begin
+      check(recover_valid, "uncorrectable entry reported without recover_valid");
       check(recover_set == report_slot(report_slot(1)[`CVH_ERR_REP_VALID] ? 1 : 3)[`CVH_ERR_REP_LA]
             [3+:SET_W], $sformatf("recover_set %0d", recover_set));
+    end
 
     // Candidates taken this cycle
     new_fire = new_valid && new_ready;
@@ -871,6 +936,7 @@ module tb_sf;
     if (new_fire && rep_fire) fail("both candidates taken in one cycle");
     if (new_fire) accept(new_offer_trk, 1'b0);
     else if (rep_fire) accept(rep_offer_trk, 1'b1);
+    recovery_model();
   endfunction
 
   function automatic void accept(input int t, input bit from_rep);
@@ -922,9 +988,17 @@ module tb_sf;
     end
     e = p.e;
     passes_done++;
-    check_report(0, p.es, set, p.trk, id);
-    check_report(1, p.es, set, p.trk, id);
-    if (p.es.uncorr_count > 0) begin
+
+    // Only a pass that marks its set, or one that finds no uncorrectable
+    // entry, counts the entries of the row
+    check(recover_valid == (p.es.uncorr_count > 0), $sformatf(
+          "%s: recover_valid %0d with %0d uncorrectable entries", id, recover_valid,
+          p.es.uncorr_count));
+    if (recover_valid)
+      check(int'(recover_set) == set, $sformatf("%s: recover_set %0d", id, recover_set));
+    check_report(0, p.es, set, p.trk, id, !p.marked && !rcv_drop);
+    check_report(1, p.es, set, p.trk, id, !p.marked && !rcv_drop);
+    if (p.es.uncorr_count > 0 || p.marked) begin
       check(res_wait_park && !res_wait_way && !res_hold_way && !res_snp_valid && !res_fwd_valid &&
             res_grant == 2'd0, $sformatf(
             "%s: uncorrectable entry, park %0d wait %0d hold %0d snoop %0d fwd %0d grant %0d", id,
@@ -1122,6 +1196,9 @@ module tb_sf;
     rep_src <= trk_src[rep_offer_trk];
     bw_ways <= bw_next;
     fg_ready <= (($urandom % 100) < fg_ready_rate);
+    rcv_park_valid <= slot_valid_next;
+    rcv_park_set <= slot_set_next;
+    rcv_row_req <= row_req_next;
   end
 
   // Test code runs after the cycle's inputs are driven
@@ -1140,6 +1217,8 @@ module tb_sf;
     in_reset = 1'b1;
     trackers_clear();
     model_clear();
+    slot_valid_next = 2'b00;
+    row_req_next = 1'b0;
     ticks(5);
     rst_n <= 1'b1;
     in_reset = 1'b0;
@@ -1450,6 +1529,111 @@ module tb_sf;
                                          uncorr_counted));
     $display("INFO %0d corrected and %0d uncorrectable entries reported", corr_counted,
              uncorr_counted);
+  endtask
+
+  // Counts of a row whose four sets each hold one corrected and one
+  // uncorrectable entry, with the recovery slots modelled. Banks 0 and 1 fill
+  // both slots, so bank 2 is found while they are full, by a lookup and by
+  // scrub reads, and bank 3 is found later by the scrubber alone. Each entry
+  // must be counted exactly once, by the read that marks its set.
+  task automatic expect_counts(input int corr, input int uncorr, input string when);
+    wait_idle(200);
+    ticks(8);
+    check(corr_counted == corr && uncorr_counted == uncorr, $sformatf(
+          "%s: %0d corrected and %0d uncorrectable entries counted, expected %0d and %0d", when,
+          corr_counted, uncorr_counted, corr, uncorr));
+  endtask
+
+  task automatic recover_release();
+    int n;
+    row_req_next = 1'b1;
+    n = 0;
+    while (row_req_next && n < 100) begin
+      tick();
+      n++;
+    end
+    check(!row_req_next, "recovery pass never taken");
+    ticks(8);
+  endtask
+
+  task automatic scrub_for(input int cycles);
+    scrub_rate = 16'd1;
+    scrub_en   = 1'b1;
+    ticks(cycles);
+    scrub_en = 1'b0;
+    ticks(12);
+  endtask
+
+  task automatic test_count_once();
+    int row;
+    int sets[4];
+    int bit_index;
+    int drops;
+    reset_and_init(1'b0);
+    release_max = 2;
+    slots_on = 1'b1;
+    row = 5 % (SF_SETS / 4);
+    for (int b = 0; b < 4; b++) sets[b] = row * 4 + b;
+    for (int b = 0; b < 4; b++)
+      for (int k = 0; k < 3; k++) lookup_any(`CVH_REQ_READ_SHARED, make_la(sets[b], 10 + k), 5'd1);
+    wait_idle(200);
+    ticks(40);
+    upset(row, 7 * CODE_W + 4);
+    bit_index = 2 * CODE_W + int'($urandom % (CODE_W - 1));
+    upset(row, bit_index);
+    upset(row, bit_index + 1);
+
+    // Banks 0 and 1 take both slots
+    lookup_any(`CVH_REQ_EVICT, make_la(sets[0], 10), 5'd30);
+    expect_counts(1, 1, "first set marked");
+    lookup_any(`CVH_REQ_EVICT, make_la(sets[1], 10), 5'd30);
+    expect_counts(2, 2, "second set marked");
+    check(rcv_park_valid == 2'b11, $sformatf("slots %b after two sets", rcv_park_valid));
+
+    // Bank 2 is refused, and later reads of the marked sets are parked
+    drops = drops_seen;
+    lookup_any(`CVH_REQ_EVICT, make_la(sets[2], 10), 5'd30);
+    expect_counts(2, 2, "lookup of a set found with both slots full");
+    check(drops_seen == drops + 1, "lookup with both slots full not refused");
+    for (int b = 0; b < 2; b++) lookup_any(`CVH_REQ_READ_SHARED, make_la(sets[b], 11), 5'd29);
+    expect_counts(2, 2, "lookups of marked sets");
+
+    // The scrubber reads the marked sets and keeps reading the refused one
+    drops = drops_seen;
+    scrub_for(SF_SETS + 80);
+    check(drops_seen > drops + 1, $sformatf(
+          "%0d scrub reads refused, the refused set was not read again", drops_seen - drops));
+    expect_counts(2, 2, "scrub reads with both slots full");
+
+    // After the first release a lookup marks bank 2 and counts it
+    recover_release();
+    check(rcv_park_valid == 2'b01, $sformatf("slots %b after a release", rcv_park_valid));
+    lookup_any(`CVH_REQ_EVICT, make_la(sets[2], 11), 5'd28);
+    expect_counts(3, 3, "replayed lookup after a release");
+    lookup_any(`CVH_REQ_EVICT, make_la(sets[2], 12), 5'd28);
+    expect_counts(3, 3, "second lookup of the newly marked set");
+
+    // Bank 3 is refused to the scrubber, then counted by it after a release
+    drops = drops_seen;
+    scrub_for(SF_SETS + 80);
+    check(drops_seen > drops, "scrubber found no set while both slots were full");
+    expect_counts(3, 3, "scrub reads of the fourth set with both slots full");
+    recover_release();
+    scrub_for(40);
+    expect_counts(4, 4, "scrub read after the second release");
+    check(rcv_park_valid == 2'b11, $sformatf("slots %b with the fourth set marked",
+                                             rcv_park_valid));
+
+    // Both remaining sets recovered, after which the row reads clean
+    recover_release();
+    recover_release();
+    check(rcv_park_valid == 2'b00, $sformatf("slots %b after every release", rcv_park_valid));
+    for (int b = 0; b < 4; b++) lookup_any(`CVH_REQ_READ_UNIQUE, make_la(sets[b], 13), 5'd3);
+    scrub_for(SF_SETS + 20);
+    expect_counts(4, 4, "reads after every recovery");
+    check(masks_clear(1'b0), "flipped bits left after the recoveries");
+    $display("INFO %0d corrected and %0d uncorrectable entries counted, %0d reads refused",
+             corr_counted, uncorr_counted, drops_seen);
   endtask
 
   // Scrub every set once on an idle pipeline and check the spacing of the reads
@@ -1779,6 +1963,7 @@ module tb_sf;
       "sf_init": test_init();
       "sf_interlock": test_interlock();
       "sf_ecc": test_ecc();
+      "sf_count_once": test_count_once();
       "sf_random": test_random(length);
       "sf_wqueue": test_wqueue(length);
       "sf_reset": test_reset(length);

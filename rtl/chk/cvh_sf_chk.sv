@@ -75,7 +75,8 @@ module cvh_sf_chk #(
     input logic recover_valid,
     input logic [$clog2(SF_SETS)-1:0] recover_set,
     input logic [1:0] rcv_park_valid,
-    input logic [2*$clog2(SF_SETS)-1:0] rcv_park_set
+    input logic [2*$clog2(SF_SETS)-1:0] rcv_park_set,
+    input logic rcv_drop
 );
 
   localparam SET_W = $clog2(SF_SETS);
@@ -416,21 +417,34 @@ module cvh_sf_chk #(
                      rep[`CVH_ERR_REP_WAY] < 12);
   end
 
-  // An uncorrectable entry is counted only by a read that finds its set
-  // unmarked. A read of a marked set raises the trigger but counts nothing.
+  // An uncorrectable entry is counted only by the read that marks its set.
+  // A read of a marked set, or of a set the sequencer could not record,
+  // raises the trigger but counts nothing, corrected entries of the row
+  // included.
   wire report_set_marked = (rcv_park_valid[0] && rcv_park_set[0+:SET_W] == recover_set) ||
       (rcv_park_valid[1] && rcv_park_set[SET_W+:SET_W] == recover_set);
   wire uncorr_reported = err_reports[1*`CVH_ERR_REP_W+`CVH_ERR_REP_VALID] ||
       err_reports[3*`CVH_ERR_REP_W+`CVH_ERR_REP_VALID];
+  wire corr_reported = err_reports[0*`CVH_ERR_REP_W+`CVH_ERR_REP_VALID] ||
+      err_reports[2*`CVH_ERR_REP_W+`CVH_ERR_REP_VALID];
 
   a_uncorr_only_found :
   assert property (@(posedge clk) disable iff (!rst_n) uncorr_reported |-> recover_valid);
 
   a_uncorr_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   recover_valid |-> uncorr_reported == !report_set_marked)
-  else $error("SF_UNCORR report %0d for set %0d, marked %0d", uncorr_reported, recover_set,
-              report_set_marked);
+                   recover_valid |-> uncorr_reported == (!report_set_marked && !rcv_drop))
+  else $error("SF_UNCORR report %0d for set %0d, marked %0d, dropped %0d", uncorr_reported,
+              recover_set, report_set_marked, rcv_drop);
+
+  a_corr_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   recover_valid && (report_set_marked || rcv_drop) |-> !corr_reported)
+  else $error("SF_CORR report for set %0d, marked %0d, dropped %0d", recover_set,
+              report_set_marked, rcv_drop);
+
+  a_drop_found :
+  assert property (@(posedge clk) disable iff (!rst_n) rcv_drop |-> recover_valid);
 
   // ==========================================================================
   // Initialization

@@ -99,9 +99,9 @@ module cvh_recover #(
                                || (wait_reg && det_set == wait_set_reg);
   wire             det_new = det_valid && !det_known;
 
-  // A third set found while two are marked is not recorded. A lookup that
-  // found it stays parked until the next release, replays and reports the
-  // entry again, and the scrubber reads such a set again.
+  // A third set found while two are marked is not recorded, and the read
+  // that found it counts nothing. A lookup that found it stays parked until
+  // the next release and replays, and the scrubber reads such a set again.
   wire             take_active = det_new && (!active_reg || finish) && !wait_reg;
   wire             take_wait = det_new && !take_active && !wait_reg;
   wire             take_moved = det_new && finish && wait_reg;

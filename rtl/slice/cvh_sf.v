@@ -901,16 +901,16 @@ module cvh_sf #(
   reg [  CHECK_W-1:0] err_uncorr_syn_reg;
   reg [    TAG_W-1:0] err_uncorr_tag_reg;
 
-  // A pass parked on a marked set finds an entry that the marking pass has
-  // already counted, so it reports no SF_UNCORR. Its recovery trigger is
-  // kept and is ignored by the sequencer.
+  // A pass parked on a marked set finds entries that the marking pass has
+  // already counted, corrected ones included, because the row is not written
+  // back. Its recovery trigger is kept and is ignored by the sequencer.
   always @(posedge clk) begin
     if (!rst_n) begin
       err_corr_reg   <= 1'b0;
       err_uncorr_reg <= 1'b0;
       recover_valid  <= 1'b0;
     end else begin
-      err_corr_reg   <= p4_read && p4_corr_reg;
+      err_corr_reg   <= p4_read && p4_corr_reg && !p4_park_reg;
       err_uncorr_reg <= p4_read && p4_uncorr_reg && !p4_park_reg;
       recover_valid  <= p4_read && p4_uncorr_reg;
     end
@@ -967,14 +967,15 @@ module cvh_sf #(
       err_uncorr_tag_reg
   );
 
-  // A scrubbed set that the sequencer could not record is read again
+  // A set that the sequencer could not record is found again, so the read
+  // that found it counts nothing, and a scrubbed set is read again
   assign scrub_again = rcv_drop && err_scrub_reg;
 
   assign err_reports = {
-    {ERR_W{err_uncorr_reg && err_scrub_reg}} & err_uncorr_report,
-    {ERR_W{err_corr_reg && err_scrub_reg}} & err_corr_report,
-    {ERR_W{err_uncorr_reg && !err_scrub_reg}} & err_uncorr_report,
-    {ERR_W{err_corr_reg && !err_scrub_reg}} & err_corr_report
+    {ERR_W{err_uncorr_reg && err_scrub_reg && !rcv_drop}} & err_uncorr_report,
+    {ERR_W{err_corr_reg && err_scrub_reg && !rcv_drop}} & err_corr_report,
+    {ERR_W{err_uncorr_reg && !err_scrub_reg && !rcv_drop}} & err_uncorr_report,
+    {ERR_W{err_corr_reg && !err_scrub_reg && !rcv_drop}} & err_corr_report
   };
 
 endmodule
