@@ -20,7 +20,7 @@ BUILD_ABS := $(abspath $(BUILD))
 
 export TMPDIR ?= /tmp
 
-.PHONY: all lint test elab model mutants mutants-top synth synth-layout clean unit-build top-build check-files
+.PHONY: all lint lint-size test elab model mutants mutants-top synth synth-layout clean unit-build top-build check-files
 
 all: lint test elab
 
@@ -38,11 +38,26 @@ check-files:
 # ----------------------------------------------------------------------------
 # Lint
 # ----------------------------------------------------------------------------
+# Each layout build is linted at its own sizes as well as at the release sizes
+comma := ,
+size_words = SF_SETS=$(word 1,$(subst :, ,$(1))) $(subst $(comma), ,$(word 2,$(subst :, ,$(1))))
+verilator_sizes = $(addprefix -G,$(call size_words,$(1)))
+slang_sizes = $(addprefix -G ,$(call size_words,$(1)))
+
 lint: check-files
 	$(VERILATOR) --lint-only -Wall -Irtl/include --top-module $(TOP) \
 	  $(WAIVERS) -f $(RTL_F) -f $(CHK_F)
 	$(SLANG) --top $(TOP) -Irtl/include -Werror -f $(RTL_F) -f $(CHK_F)
-	@echo "lint: verilator and slang clean"
+	@for config in $(LAYOUT_CONFIG) $(REDUCED_CONFIG); do \
+	  $(MAKE) --no-print-directory lint-size SIZE=$$config || exit 1; \
+	done
+	@echo "lint: verilator and slang clean at the release, layout and reduced sizes"
+
+lint-size: check-files
+	$(VERILATOR) --lint-only -Wall -Irtl/include --top-module $(TOP) \
+	  $(WAIVERS) -f $(RTL_F) -f $(CHK_F) $(call verilator_sizes,$(SIZE))
+	$(SLANG) --top $(TOP) -Irtl/include -Werror -f $(RTL_F) -f $(CHK_F) \
+	  $(call slang_sizes,$(SIZE))
 
 # ----------------------------------------------------------------------------
 # Unit and top-level tests

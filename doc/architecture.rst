@@ -133,6 +133,18 @@ reservation. Eight trackers still cover the seven that the class minimums
 of section Ingress set aside. The reduced sizes are elaborated, mapped and
 timed, but not simulated.
 
+Tracker, victim entry and line buffer numbers inside a slice are as wide as
+``TRACKERS``, ``VICTIMS`` and ``LINE_BUFS`` need. The fields that carry them
+out of the slice keep their release widths: the htid of every message and
+error report, and the AXI IDs. A number is zero-extended into such a field.
+An htid that names an entry past the last one of a reduced slice is treated
+as naming a free entry, and a response whose AXI ID names no line buffer or
+victim entry is dropped. At the release sizes both checks always pass.
+``make lint`` runs Verilator and slang at the release sizes and at both
+reduced configurations. The snoop filter still builds its report htid from
+the tracker number without the padding, which the field zero-extends, so
+that one expansion is waived.
+
 The cells and flops by unit at the layout configuration are given in the
 following table, from ``make synth-layout``.
 

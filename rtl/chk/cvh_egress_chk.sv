@@ -5,13 +5,14 @@
 `include "cvh_defs.vh"
 
 module cvh_egress_chk #(
-    parameter TRACKERS = 64
+    parameter TRACKERS = 64,
+    parameter VICTIMS  = 64
 ) (
     input logic                               clk,
     input logic                               rst_n,
     input logic                               fg_valid,
     input logic                               fg_ready,
-    input logic [             `CVH_TRK_W-1:0] fg_trk,
+    input logic [       $clog2(TRACKERS)-1:0] fg_trk,
     input logic [               TRACKERS-1:0] trk_msg_req,
     input logic [TRACKERS*`CVH_MRSP_OP_W-1:0] trk_msg_op,
     input logic                               ing_msg_valid,
@@ -21,13 +22,13 @@ module cvh_egress_chk #(
     input logic [             `CVH_TXN_W-1:0] ing_msg_txn,
     input logic [           `CVH_CLASS_W-1:0] ing_msg_class,
     input logic                               vic_free_valid,
-    input logic [             `CVH_VIC_W-1:0] vic_free_idx,
+    input logic [        $clog2(VICTIMS)-1:0] vic_free_idx,
     input logic                               vic_alloc_valid,
     input logic                               pick_valid_reg,
-    input logic [             `CVH_TRK_W-1:0] pick_trk_reg,
+    input logic [       $clog2(TRACKERS)-1:0] pick_trk_reg,
     input logic                               out_valid_reg,
     input logic                               out_from_trk_reg,
-    input logic [             `CVH_TRK_W-1:0] out_trk_reg,
+    input logic [       $clog2(TRACKERS)-1:0] out_trk_reg,
     input logic                               m_rsp_valid,
     input logic                               m_rsp_ready,
     input logic [         `CVH_MRSP_OP_W-1:0] m_rsp_opcode,
@@ -88,9 +89,9 @@ module cvh_egress_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
                    fg_valid && fg_ready |=> m_rsp_valid && m_rsp_opcode ==
   `CVH_MRSP_GRANT
-  && m_rsp_htid == {`CVH_HTID_TRK, $past(
+  && m_rsp_htid == {`CVH_HTID_TRK, `CVH_TRK_W'($past(
       fg_trk
-  )})
+  ))})
   else $error("accepted fast Grant not in the output register");
 
   a_no_double_pick :
@@ -125,7 +126,7 @@ module cvh_egress_chk #(
   // output register waits, but the entry it names stays offered.
   a_vic_alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   vic_alloc_valid |-> m_rsp_htid == {`CVH_HTID_VIC, vic_free_idx})
+                   vic_alloc_valid |-> m_rsp_htid == {`CVH_HTID_VIC, `CVH_VIC_W'(vic_free_idx)})
   else $error("WriteDataGo names an entry that is not offered");
 
   // Input assumption: an ingress message is held until it is taken
@@ -145,4 +146,7 @@ module cvh_egress_chk #(
 
 endmodule
 
-bind cvh_egress cvh_egress_chk #(.TRACKERS(TRACKERS)) u_cvh_egress_chk (.*);
+bind cvh_egress cvh_egress_chk #(
+    .TRACKERS(TRACKERS),
+    .VICTIMS (VICTIMS)
+) u_cvh_egress_chk (.*);

@@ -14,7 +14,7 @@ module cvh_ingress_chk #(
     input logic [   `CVH_REQ_OP_W-1:0] s_req_opcode,
     input logic [`CVH_REQ_CLASSES-1:0] s_req_crd,
     input logic                        alloc_valid,
-    input logic [      `CVH_TRK_W-1:0] alloc_trk,
+    input logic [$clog2(TRACKERS)-1:0] alloc_trk,
     input logic [        TRACKERS-1:0] trk_free,
     input logic                        ing_msg_valid,
     input logic                        ing_msg_ready,
@@ -23,16 +23,17 @@ module cvh_ingress_chk #(
     input logic [      `CVH_TXN_W-1:0] ing_msg_txn,
     input logic [    `CVH_CLASS_W-1:0] ing_msg_class,
     input logic [        TRACKERS-1:0] inflight,
-    input logic [        `CVH_TRK_W:0] spare_reg,
-    input logic [        `CVH_TRK_W:0] held_wrevict,
-    input logic [        `CVH_TRK_W:0] held_atomic,
-    input logic [        `CVH_TRK_W:0] io_unmet,
+    input logic [  $clog2(TRACKERS):0] spare_reg,
+    input logic [  $clog2(TRACKERS):0] held_wrevict,
+    input logic [  $clog2(TRACKERS):0] held_atomic,
+    input logic [  $clog2(TRACKERS):0] io_unmet,
     input logic                        grant_now,
     input logic [`CVH_REQ_CLASSES-1:0] use_event
 );
 
+  localparam TRK_W = $clog2(TRACKERS);
   localparam CLASSES = `CVH_REQ_CLASSES;
-  localparam CNT_W = `CVH_TRK_W + 1;
+  localparam CNT_W = TRK_W + 1;
 
   // ==========================================================================
   // Credits

@@ -5,7 +5,9 @@
 `include "cvh_defs.vh"
 
 module cvh_slice_chk #(
-    parameter SF_SETS = 8192
+    parameter SF_SETS  = 8192,
+    parameter TRACKERS = 64,
+    parameter VICTIMS  = 64
 ) (
     input logic                        clk,
     input logic                        rst_n,
@@ -23,24 +25,25 @@ module cvh_slice_chk #(
     input logic                        s_dat_crd,
 
     // Trackers and victim entries
-    input logic [                  63:0] trk_valid,
-    input logic [                  63:0] trk_resolved,
-    input logic [                  63:0] trk_hold,
-    input logic [      64*`CVH_LA_W-1:0] trk_la,
-    input logic [64*$clog2(SF_SETS)-1:0] trk_set,
-    input logic [              64*4-1:0] trk_way,
-    input logic [                  63:0] vic_recalling,
-    input logic [      64*`CVH_LA_W-1:0] vic_la,
-    input logic                          recall_take,
-    input logic [   $clog2(SF_SETS)-1:0] p4_set,
-    input logic [                   3:0] p4_way,
+    input logic [                TRACKERS-1:0] trk_valid,
+    input logic [                TRACKERS-1:0] trk_resolved,
+    input logic [                TRACKERS-1:0] trk_hold,
+    input logic [      TRACKERS*`CVH_LA_W-1:0] trk_la,
+    input logic [TRACKERS*$clog2(SF_SETS)-1:0] trk_set,
+    input logic [              TRACKERS*4-1:0] trk_way,
+    input logic [                 VICTIMS-1:0] vic_recalling,
+    input logic [       VICTIMS*`CVH_LA_W-1:0] vic_la,
+    input logic                                recall_take,
+    input logic [         $clog2(SF_SETS)-1:0] p4_set,
+    input logic [                         3:0] p4_way,
 
     // Victim offer
-    input logic [        `CVH_VIC_W-1:0] vic_free_idx,
-    input logic                          egr_vic_alloc_valid,
-    input logic                          hop_vic_alloc_valid,
-    input logic                          egr_vic_free_named,
-    input logic [       `CVH_HTID_W-1:0] m_rsp_htid
+    input logic [$clog2(VICTIMS)-1:0] vic_free_idx,
+    input logic                       egr_vic_alloc_valid,
+    input logic                       hop_vic_alloc_valid,
+    input logic                       egr_vic_free_named,
+    input logic [    `CVH_HTID_W-1:0] m_rsp_htid,
+    input logic [     `CVH_VIC_W-1:0] sf_wait_vic
 );
 
   localparam CLASSES = `CVH_REQ_CLASSES;
@@ -177,12 +180,12 @@ module cvh_slice_chk #(
   always_comb begin
     recall_line_live = 1'b0;
     victim_way_held  = 1'b0;
-    for (int t = 0; t < 64; t++) begin
+    for (int t = 0; t < TRACKERS; t++) begin
       if (recall_take && trk_valid[t] && trk_hold[t] && trk_set[t*SET_W+:SET_W] == p4_set
           && trk_way[t*4+:4] == p4_way) begin
         victim_way_held = 1'b1;
       end
-      for (int v = 0; v < 64; v++) begin
+      for (int v = 0; v < VICTIMS; v++) begin
         if (vic_recalling[v] && trk_valid[t] && trk_resolved[t]
             && trk_la[t*LA_W+:LA_W] == vic_la[v*LA_W+:LA_W]) begin
           recall_line_live = 1'b1;
@@ -210,13 +213,20 @@ module cvh_slice_chk #(
   // The entry named by a waiting WriteDataGo stays on offer until it is sent
   a_vic_named_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   egr_vic_free_named |-> m_rsp_htid == {`CVH_HTID_VIC, vic_free_idx})
+                   egr_vic_free_named |-> m_rsp_htid == {`CVH_HTID_VIC, `CVH_VIC_W'(vic_free_idx)})
   else $error("WriteDataGo names victim entry %0h, offer moved to %0d", m_rsp_htid, vic_free_idx);
+
+  // The snoop filter names only victim entries that the slice has
+  a_sf_wait_vic_known :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(sf_wait_vic) < VICTIMS)
+  else $error("snoop filter names victim entry %0d of %0d", sf_wait_vic, VICTIMS);
 
 endmodule
 
 bind cvh_slice cvh_slice_chk #(
-    .SF_SETS(SF_SETS)
+    .SF_SETS (SF_SETS),
+    .TRACKERS(TRACKERS),
+    .VICTIMS (VICTIMS)
 ) u_cvh_slice_chk (
     .*,
     .trk_valid    (u_tracker.u_entry.valid_reg),

@@ -5,36 +5,39 @@
 `include "cvh_defs.vh"
 
 module cvh_snoop_chk #(
-    parameter TRACKERS = 64,
-    parameter VICTIMS  = 64
+    parameter  TRACKERS = 64,
+    parameter  VICTIMS  = 64,
+    localparam TRK_W    = $clog2(TRACKERS),
+    localparam VIC_W    = $clog2(VICTIMS),
+    localparam OUT_W    = (VIC_W > TRK_W) ? VIC_W : TRK_W
 ) (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic [  `CVH_SLICE_W-1:0] slice_id,
-    input logic [      TRACKERS-1:0] trk_snp_req,
-    input logic                      pick_valid_reg,
-    input logic [    `CVH_TRK_W-1:0] pick_trk_reg,
-    input logic                      out_valid_reg,
-    input logic [    `CVH_TRK_W-1:0] out_trk_reg,
-    input logic                      out_vic_reg,
-    input logic [       VICTIMS-1:0] vic_snp_req,
-    input logic                      vpick_valid_reg,
-    input logic [    `CVH_VIC_W-1:0] vpick_vic_reg,
-    input logic                      m_snp_valid,
-    input logic                      m_snp_ready,
-    input logic [ `CVH_SNP_OP_W-1:0] m_snp_opcode,
-    input logic [     `CVH_PA_W-1:0] m_snp_addr,
-    input logic [    `CVH_CORES-1:0] m_snp_targets,
-    input logic [   `CVH_HTID_W-1:0] m_snp_htid,
-    input logic [   `CVH_CORE_W-1:0] m_snp_fwd_core,
-    input logic [    `CVH_TXN_W-1:0] m_snp_fwd_txn,
-    input logic                      s_rsp_valid,
-    input logic                      s_rsp_ready,
-    input logic [`CVH_RSP_SLOTS-1:0] s_rsp_slot_valid,
-    input logic                      s_rsp_crd,
-    input logic [`CVH_RSP_SLOTS-1:0] rsp_valid,
-    input logic [`CVH_RSP_SLOTS-1:0] rsp_fwded,
-    input logic [`CVH_RSP_SLOTS-1:0] ack_valid
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic [    `CVH_SLICE_W-1:0] slice_id,
+    input logic [        TRACKERS-1:0] trk_snp_req,
+    input logic                        pick_valid_reg,
+    input logic [$clog2(TRACKERS)-1:0] pick_trk_reg,
+    input logic                        out_valid_reg,
+    input logic [           OUT_W-1:0] out_trk_reg,
+    input logic                        out_vic_reg,
+    input logic [         VICTIMS-1:0] vic_snp_req,
+    input logic                        vpick_valid_reg,
+    input logic [ $clog2(VICTIMS)-1:0] vpick_vic_reg,
+    input logic                        m_snp_valid,
+    input logic                        m_snp_ready,
+    input logic [   `CVH_SNP_OP_W-1:0] m_snp_opcode,
+    input logic [       `CVH_PA_W-1:0] m_snp_addr,
+    input logic [      `CVH_CORES-1:0] m_snp_targets,
+    input logic [     `CVH_HTID_W-1:0] m_snp_htid,
+    input logic [     `CVH_CORE_W-1:0] m_snp_fwd_core,
+    input logic [      `CVH_TXN_W-1:0] m_snp_fwd_txn,
+    input logic                        s_rsp_valid,
+    input logic                        s_rsp_ready,
+    input logic [  `CVH_RSP_SLOTS-1:0] s_rsp_slot_valid,
+    input logic                        s_rsp_crd,
+    input logic [  `CVH_RSP_SLOTS-1:0] rsp_valid,
+    input logic [  `CVH_RSP_SLOTS-1:0] rsp_fwded,
+    input logic [  `CVH_RSP_SLOTS-1:0] ack_valid
 );
 
   // ==========================================================================
@@ -90,23 +93,25 @@ module cvh_snoop_chk #(
   // One tracker is never in the pick and output registers together
   a_snp_no_double_pick :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   pick_valid_reg && out_valid_reg && !out_vic_reg |-> pick_trk_reg != out_trk_reg)
+                   pick_valid_reg && out_valid_reg && !out_vic_reg
+                   |-> OUT_W'(pick_trk_reg) != out_trk_reg)
   else $error("one tracker picked twice before its snoop was sent");
 
   a_recall_no_double_pick :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   vpick_valid_reg && out_valid_reg && out_vic_reg |-> vpick_vic_reg != out_trk_reg)
+                   vpick_valid_reg && out_valid_reg && out_vic_reg
+                   |-> OUT_W'(vpick_vic_reg) != out_trk_reg)
   else $error("one victim entry picked twice before its recall was sent");
 
   // The tracker or victim entry keeps its flag up until the snoop is sent
   a_snp_req_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   out_valid_reg && !out_vic_reg |-> trk_snp_req[out_trk_reg])
+                   out_valid_reg && !out_vic_reg |-> trk_snp_req[out_trk_reg[TRK_W-1:0]])
   else $error("tracker withdrew a snoop that is being sent");
 
   a_recall_req_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   out_valid_reg && out_vic_reg |-> vic_snp_req[out_trk_reg])
+                   out_valid_reg && out_vic_reg |-> vic_snp_req[out_trk_reg[VIC_W-1:0]])
   else $error("victim entry withdrew a recall that is being sent");
 
   // ==========================================================================

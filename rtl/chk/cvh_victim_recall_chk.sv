@@ -7,24 +7,26 @@
 module cvh_victim_recall_chk #(
     parameter VICTIMS = 64
 ) (
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input logic                                 alloc_valid,
-    input logic [               `CVH_VIC_W-1:0] alloc_vic,
-    input logic [               `CVH_CORES-1:0] alloc_presence,
-    input logic [                  VICTIMS-1:0] recall_reg,
-    input logic [                  VICTIMS-1:0] snp_req_reg,
-    input logic [                  VICTIMS-1:0] finish,
-    input logic                                 snp_sent_valid,
-    input logic [               `CVH_VIC_W-1:0] snp_sent_vic,
-    input logic [           `CVH_RSP_SLOTS-1:0] rsp_valid,
-    input logic [`CVH_RSP_SLOTS*`CVH_VIC_W-1:0] rsp_vic,
-    input logic                                 drsp_valid,
-    input logic [               `CVH_VIC_W-1:0] drsp_vic,
-    input logic                                 alloc_hit,
-    input logic [                  VICTIMS-1:0] alloc_match,
-    input logic [                  VICTIMS-1:0] query_match
+    input logic                                      clk,
+    input logic                                      rst_n,
+    input logic                                      alloc_valid,
+    input logic [               $clog2(VICTIMS)-1:0] alloc_vic,
+    input logic [                    `CVH_CORES-1:0] alloc_presence,
+    input logic [                       VICTIMS-1:0] recall_reg,
+    input logic [                       VICTIMS-1:0] snp_req_reg,
+    input logic [                       VICTIMS-1:0] finish,
+    input logic                                      snp_sent_valid,
+    input logic [               $clog2(VICTIMS)-1:0] snp_sent_vic,
+    input logic [                `CVH_RSP_SLOTS-1:0] rsp_valid,
+    input logic [`CVH_RSP_SLOTS*$clog2(VICTIMS)-1:0] rsp_vic,
+    input logic                                      drsp_valid,
+    input logic [               $clog2(VICTIMS)-1:0] drsp_vic,
+    input logic                                      alloc_hit,
+    input logic [                       VICTIMS-1:0] alloc_match,
+    input logic [                       VICTIMS-1:0] query_match
 );
+
+  localparam VIC_W = $clog2(VICTIMS);
 
   default clocking cb @(posedge clk);
   endclocking
@@ -42,7 +44,7 @@ module cvh_victim_recall_chk #(
     int n;
     n = int'(drsp_valid && int'(drsp_vic) == v);
     for (int j = 0; j < `CVH_RSP_SLOTS; j++) begin
-      if (rsp_valid[j] && int'(rsp_vic[j*`CVH_VIC_W+:`CVH_VIC_W]) == v) n++;
+      if (rsp_valid[j] && int'(rsp_vic[j*VIC_W+:VIC_W]) == v) n++;
     end
     return n;
   endfunction

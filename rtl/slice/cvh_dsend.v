@@ -20,7 +20,7 @@ module cvh_dsend #(
     input  wire [    TRACKERS*`CVH_TXN_W-1:0] trk_txn,
     // Line buffer read
     output wire                               lb_rd_valid,
-    output wire [                `CVH_LB_W:0] lb_rd_row,
+    output wire [        $clog2(LINE_BUFS):0] lb_rd_row,
     input  wire                               lb_rd_data_valid,
     input  wire [            `CVH_DATA_W-1:0] lb_rd_data,
     input  wire                               lb_rd_poison,
@@ -36,22 +36,23 @@ module cvh_dsend #(
     output wire [            `CVH_DATA_W-1:0] m_dat_data,
     output wire                               m_dat_poison,
     // Service report
-    output wire                               data_sent_valid,
-    output wire [              `CVH_LB_W-1:0] data_sent_buf,
+    output wire                         data_sent_valid,
+    output wire [$clog2(LINE_BUFS)-1:0] data_sent_buf,
     // AtomicData, and a hold on new picks while the line buffer is lent out
     input  wire                               pick_hold,
     input  wire                               at_valid,
     output wire                               at_ready,
-    input  wire [             `CVH_TRK_W-1:0] at_trk,
+    input  wire [       $clog2(TRACKERS)-1:0] at_trk,
     input  wire [            `CVH_DATA_W-1:0] at_data,
     input  wire                               at_poison
 );
 
+  localparam TRK_W = $clog2(TRACKERS);
   localparam SKID_DEPTH = 4;
   localparam SKID_CNT_W = $clog2(SKID_DEPTH + 1);
-  localparam LB_W = `CVH_LB_W;
+  localparam LB_W = $clog2(LINE_BUFS);
   // The index field carries the buffer of CompData or the tracker of AtomicData
-  localparam IDX_W = (LB_W > `CVH_TRK_W) ? LB_W : `CVH_TRK_W;
+  localparam IDX_W = (LB_W > TRK_W) ? LB_W : TRK_W;
   localparam HDR_W = IDX_W + 1 + `CVH_CORE_W + `CVH_TXN_W + `CVH_GSTATE_W;
   localparam BEAT_W = HDR_W + 1 + `CVH_DATA_W;
   localparam [LINE_BUFS-1:0] LB_ONE = {{(LINE_BUFS - 1) {1'b0}}, 1'b1};
@@ -172,7 +173,7 @@ module cvh_dsend #(
   // is queued or on its way from the line buffer, so the skid accounting holds.
   reg               out_atomic_reg;
   wire [BEAT_W-1:0] at_beat = {
-    {{(IDX_W - `CVH_TRK_W) {1'b0}}, at_trk},
+    {{(IDX_W - TRK_W) {1'b0}}, at_trk},
     1'b0,
     trk_src[at_trk*`CVH_CORE_W+:`CVH_CORE_W],
     trk_txn[at_trk*`CVH_TXN_W+:`CVH_TXN_W],
@@ -218,8 +219,10 @@ module cvh_dsend #(
 
   assign m_dat_valid = out_valid_reg;
   assign m_dat_opcode = out_atomic_reg ? `CVH_MDAT_ATOMIC : `CVH_MDAT_COMP_DATA;
-  assign m_dat_htid = out_atomic_reg ? {`CVH_HTID_TRK, out_idx[`CVH_TRK_W-1:0]}
-                                     : {`CVH_HTID_LB, out_idx[LB_W-1:0]};
+  wire [`CVH_TRK_W-1:0] out_trk = {{(`CVH_TRK_W - TRK_W) {1'b0}}, out_idx[TRK_W-1:0]};
+  wire [ `CVH_LB_W-1:0] out_buf = {{(`CVH_LB_W - LB_W) {1'b0}}, out_idx[LB_W-1:0]};
+
+  assign m_dat_htid = out_atomic_reg ? {`CVH_HTID_TRK, out_trk} : {`CVH_HTID_LB, out_buf};
   assign m_dat_beat = out_reg[BEAT_W-1-IDX_W];
   assign {m_dat_tgt, m_dat_txn, m_dat_state, m_dat_poison, m_dat_data} =
       out_reg[BEAT_W-2-IDX_W:0];

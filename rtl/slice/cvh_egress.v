@@ -5,18 +5,19 @@
 `include "cvh_defs.vh"
 
 module cvh_egress #(
-    parameter TRACKERS = 64
+    parameter TRACKERS = 64,
+    parameter VICTIMS  = 64
 ) (
     input wire clk,
     input wire rst_n,
 
     // Fast Grant from P4
-    input  wire                  fg_valid,
-    input  wire [`CVH_TRK_W-1:0] fg_trk,
-    output wire                  fg_ready,
-    output wire                  fg_sent_valid,
-    output wire [`CVH_TRK_W-1:0] fg_sent_trk,
-    input  wire [  TRACKERS-1:0] trk_acking,
+    input  wire                        fg_valid,
+    input  wire [$clog2(TRACKERS)-1:0] fg_trk,
+    output wire                        fg_ready,
+    output wire                        fg_sent_valid,
+    output wire [$clog2(TRACKERS)-1:0] fg_sent_trk,
+    input  wire [        TRACKERS-1:0] trk_acking,
 
     // Tracker flags and fields
     input  wire [               TRACKERS-1:0] trk_msg_req,
@@ -25,7 +26,7 @@ module cvh_egress #(
     input  wire [    TRACKERS*`CVH_TXN_W-1:0] trk_txn,
     input  wire [               TRACKERS-1:0] trk_dirty,
     output wire                               msg_sent_valid,
-    output wire [             `CVH_TRK_W-1:0] msg_sent_trk,
+    output wire [       $clog2(TRACKERS)-1:0] msg_sent_trk,
 
     // Ingress messages
     input  wire                      ing_msg_valid,
@@ -36,11 +37,11 @@ module cvh_egress #(
     input  wire [  `CVH_CLASS_W-1:0] ing_msg_class,
 
     // Victim entry allocation
-    input  wire                  vic_free_valid,
-    input  wire [`CVH_VIC_W-1:0] vic_free_idx,
-    output wire                  vic_alloc_valid,
-    output wire [`CVH_TRK_W-1:0] vic_alloc_trk,
-    output wire                  vic_free_named,
+    input  wire                        vic_free_valid,
+    input  wire [ $clog2(VICTIMS)-1:0] vic_free_idx,
+    output wire                        vic_alloc_valid,
+    output wire [$clog2(TRACKERS)-1:0] vic_alloc_trk,
+    output wire                        vic_free_named,
 
     // Response channel
     output wire                      m_rsp_valid,
@@ -53,7 +54,8 @@ module cvh_egress #(
     output wire [  `CVH_CLASS_W-1:0] m_rsp_class
 );
 
-  localparam TRK_W = `CVH_TRK_W;
+  localparam TRK_W = $clog2(TRACKERS);
+  localparam VIC_W = $clog2(VICTIMS);
   localparam OP_W = `CVH_MRSP_OP_W;
 
   // ==========================================================================
@@ -159,7 +161,9 @@ module cvh_egress #(
   // Payload of the tracker pick and the ingress message
   wire [        OP_W-1:0] pick_op = trk_msg_op[pick_trk_reg*OP_W+:OP_W];
   wire                    pick_dirty = (pick_op == `CVH_MRSP_COMP_UPG) && trk_dirty[pick_trk_reg];
-  wire [       TRK_W-1:0] pick_entry = pick_wdata_go_reg ? vic_free_idx : pick_trk_reg;
+  wire [  `CVH_VIC_W-1:0] pick_vic = {{(`CVH_VIC_W - VIC_W) {1'b0}}, vic_free_idx};
+  wire [  `CVH_TRK_W-1:0] pick_trk = {{(`CVH_TRK_W - TRK_W) {1'b0}}, pick_trk_reg};
+  wire [  `CVH_TRK_W-1:0] pick_entry = pick_wdata_go_reg ? pick_vic : pick_trk;
   wire [             1:0] pick_kind = pick_wdata_go_reg ? `CVH_HTID_VIC : `CVH_HTID_TRK;
   wire                    ing_retry = (ing_msg_op == `CVH_MRSP_RETRY_ACK);
   wire                    ing_pcrd = (ing_msg_op == `CVH_MRSP_PCRD_GRANT);
@@ -200,7 +204,7 @@ module cvh_egress #(
       out_opcode_reg <= `CVH_MRSP_GRANT;
       out_tgt_reg    <= load_tgt;
       out_txn_reg    <= load_txn;
-      out_htid_reg   <= {`CVH_HTID_TRK, fg_trk};
+      out_htid_reg   <= {`CVH_HTID_TRK, {(`CVH_TRK_W - TRK_W) {1'b0}}, fg_trk};
       out_dirty_reg  <= 1'b0;
       out_class_reg  <= {`CVH_CLASS_W{1'b0}};
     end else if (take_trk) begin

@@ -5,21 +5,22 @@
 `include "cvh_defs.vh"
 
 module cvh_homeop #(
-    parameter TRACKERS = 64
+    parameter TRACKERS = 64,
+    parameter VICTIMS  = 64
 ) (
     input wire clk,
     input wire rst_n,
 
     // Entry lifetime and lookup result
-    input wire                     alloc_valid,
-    input wire [   `CVH_TRK_W-1:0] alloc_trk,
-    input wire [`CVH_REQ_OP_W-1:0] alloc_opcode,
-    input wire                     res_valid,
-    input wire [   `CVH_TRK_W-1:0] res_trk,
-    input wire                     res_wait,
-    input wire                     rd_done_valid,
-    input wire [   `CVH_TRK_W-1:0] rd_done_trk,
-    input wire [     TRACKERS-1:0] rsp_done,
+    input wire                           alloc_valid,
+    input wire [   $clog2(TRACKERS)-1:0] alloc_trk,
+    input wire [      `CVH_REQ_OP_W-1:0] alloc_opcode,
+    input wire                           res_valid,
+    input wire [   $clog2(TRACKERS)-1:0] res_trk,
+    input wire                           res_wait,
+    input wire                           rd_done_valid,
+    input wire [   $clog2(TRACKERS)-1:0] rd_done_trk,
+    input wire [           TRACKERS-1:0] rsp_done,
     input wire [TRACKERS*`CVH_TXN_W-1:0] trk_txn,
 
     // Tracker flags
@@ -27,47 +28,47 @@ module cvh_homeop #(
     output wire [TRACKERS-1:0] hold,
 
     // Snoop data buffer
-    output wire [    TRACKERS-1:0] snp_want,
-    input  wire [    TRACKERS-1:0] snp_got,
-    output wire                    snp_rd_valid,
-    output wire [  `CVH_TRK_W:0]   snp_rd_row,
-    input  wire [ `CVH_DATA_W-1:0] snp_rd_data,
-    input  wire                    snp_rd_poison,
+    output wire [      TRACKERS-1:0] snp_want,
+    input  wire [      TRACKERS-1:0] snp_got,
+    output wire                      snp_rd_valid,
+    output wire [$clog2(TRACKERS):0] snp_rd_row,
+    input  wire [   `CVH_DATA_W-1:0] snp_rd_data,
+    input  wire                      snp_rd_poison,
 
     // Payload RAM
     output wire                                    pay_rd_valid,
-    output wire [                  `CVH_TRK_W-1:0] pay_rd_trk,
+    output wire [            $clog2(TRACKERS)-1:0] pay_rd_trk,
     input  wire [`CVH_LINE_STRB_W+`CVH_LINE_W-1:0] pay_rd_data,
 
     // Line buffer copy read
-    output wire                   lb_hold,
-    output wire                   lb_rd_valid,
-    output wire [  `CVH_TRK_W:0]  lb_rd_row,
-    input  wire [`CVH_DATA_W-1:0] lb_rd_data,
-    input  wire                   lb_rd_poison,
+    output wire                      lb_hold,
+    output wire                      lb_rd_valid,
+    output wire [$clog2(TRACKERS):0] lb_rd_row,
+    input  wire [   `CVH_DATA_W-1:0] lb_rd_data,
+    input  wire                      lb_rd_poison,
 
     // Victim entry for the new line
-    input  wire                  vic_free_valid,
-    input  wire [`CVH_VIC_W-1:0] vic_free_idx,
-    output wire                  vic_claim,
-    output wire                  vic_alloc_valid,
-    output wire [`CVH_TRK_W-1:0] vic_alloc_trk,
-    output wire                  vic_done_valid,
-    output wire [`CVH_VIC_W-1:0] vic_done_idx,
+    input  wire                        vic_free_valid,
+    input  wire [ $clog2(VICTIMS)-1:0] vic_free_idx,
+    output wire                        vic_claim,
+    output wire                        vic_alloc_valid,
+    output wire [$clog2(TRACKERS)-1:0] vic_alloc_trk,
+    output wire                        vic_done_valid,
+    output wire [ $clog2(VICTIMS)-1:0] vic_done_idx,
 
     // Victim data write, yielding to the WriteData intake
-    input  wire                   vd_busy,
-    output wire                   vd_wr_valid,
-    output wire [  `CVH_VIC_W:0]  vd_wr_row,
-    output wire [`CVH_DATA_W-1:0] vd_wr_data,
-    output wire                   vd_wr_poison,
+    input  wire                     vd_busy,
+    output wire                     vd_wr_valid,
+    output wire [$clog2(VICTIMS):0] vd_wr_row,
+    output wire [  `CVH_DATA_W-1:0] vd_wr_data,
+    output wire                     vd_wr_poison,
 
     // AtomicData
-    output wire                   at_valid,
-    input  wire                   at_ready,
-    output wire [ `CVH_TRK_W-1:0] at_trk,
-    output wire [`CVH_DATA_W-1:0] at_data,
-    output wire                   at_poison,
+    output wire                        at_valid,
+    input  wire                        at_ready,
+    output wire [$clog2(TRACKERS)-1:0] at_trk,
+    output wire [     `CVH_DATA_W-1:0] at_data,
+    output wire                        at_poison,
 
     // I/O completions
     output wire                     io_cpl_valid,
@@ -79,8 +80,8 @@ module cvh_homeop #(
     output wire                     io_cpl_poison
 );
 
-  localparam TRK_W = `CVH_TRK_W;
-  localparam VIC_W = `CVH_VIC_W;
+  localparam TRK_W = $clog2(TRACKERS);
+  localparam VIC_W = $clog2(VICTIMS);
   localparam DATA_W = `CVH_DATA_W;
   localparam LINE_W = `CVH_LINE_W;
   localparam STRB_W = `CVH_LINE_STRB_W;

@@ -23,13 +23,13 @@ module cvh_hop_payload #(
     input wire [`CVH_LINE_STRB_W+`CVH_LINE_W-1:0] io_payload,
 
     // Allocation
-    input wire                    alloc_valid,
-    input wire [  `CVH_TRK_W-1:0] alloc_trk,
-    input wire [`CVH_CLASS_W-1:0] alloc_class,
+    input wire                        alloc_valid,
+    input wire [$clog2(TRACKERS)-1:0] alloc_trk,
+    input wire [    `CVH_CLASS_W-1:0] alloc_class,
 
     // Read, data in the next cycle
     input  wire                                    rd_valid,
-    input  wire [                  `CVH_TRK_W-1:0] rd_trk,
+    input  wire [            $clog2(TRACKERS)-1:0] rd_trk,
     output wire [`CVH_LINE_STRB_W+`CVH_LINE_W-1:0] rd_data
 );
 

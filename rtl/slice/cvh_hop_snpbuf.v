@@ -11,9 +11,9 @@ module cvh_hop_snpbuf #(
     input wire rst_n,
 
     // Entry lifetime and interest
-    input wire                  alloc_valid,
-    input wire [`CVH_TRK_W-1:0] alloc_trk,
-    input wire [  TRACKERS-1:0] want,
+    input wire                        alloc_valid,
+    input wire [$clog2(TRACKERS)-1:0] alloc_trk,
+    input wire [        TRACKERS-1:0] want,
 
     // Inbound data channel, observed
     input wire                      s_dat_valid,
@@ -28,18 +28,18 @@ module cvh_hop_snpbuf #(
     output wire [TRACKERS-1:0] got,
 
     // Read, decoded two cycles later
-    input  wire                   rd_valid,
-    input  wire [`CVH_TRK_W:0]    rd_row,
-    output wire                   rd_data_valid,
-    output wire [`CVH_DATA_W-1:0] rd_data,
-    output wire                   rd_poison,
-    output wire                   rd_corr,
-    output wire                   rd_uncorr
+    input  wire                      rd_valid,
+    input  wire [$clog2(TRACKERS):0] rd_row,
+    output wire                      rd_data_valid,
+    output wire [   `CVH_DATA_W-1:0] rd_data,
+    output wire                      rd_poison,
+    output wire                      rd_corr,
+    output wire                      rd_uncorr
 );
 
   `include "cvh_secded_w.vh"
 
-  localparam TRK_W = `CVH_TRK_W;
+  localparam TRK_W = $clog2(TRACKERS);
   localparam CHECK_W = cvh_secded_check_w(`CVH_DB_WORD_W + 1);
   localparam CHECK_LSB = `CVH_DATA_W;
   localparam [TRACKERS-1:0] ONE = {{(TRACKERS - 1) {1'b0}}, 1'b1};
@@ -57,7 +57,8 @@ module cvh_hop_snpbuf #(
   reg                   in_poison_reg;
 
   wire in_take = s_dat_valid && s_dat_ready && (s_dat_opcode == `CVH_SDAT_SNP_DATA)
-                 && (s_dat_htid[`CVH_HTID_KIND] == `CVH_HTID_TRK);
+                 && (s_dat_htid[`CVH_HTID_KIND] == `CVH_HTID_TRK)
+                 && ({1'b0, s_dat_htid[`CVH_TRK_W-1:0]} < TRACKERS[`CVH_TRK_W:0]);
 
   always @(posedge clk) begin
     if (!rst_n) begin

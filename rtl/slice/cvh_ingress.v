@@ -27,17 +27,17 @@ module cvh_ingress #(
     output wire [`CVH_REQ_CLASSES-1:0] s_req_crd,
 
     // Allocation
-    output wire                     alloc_valid,
-    output wire [   `CVH_TRK_W-1:0] alloc_trk,
-    output wire [ `CVH_CLASS_W-1:0] alloc_class,
-    output wire [`CVH_REQ_OP_W-1:0] alloc_opcode,
-    output wire [    `CVH_LA_W-1:0] alloc_la,
-    output wire [  `CVH_CORE_W-1:0] alloc_src,
-    output wire [   `CVH_TXN_W-1:0] alloc_txn,
-    input  wire [     TRACKERS-1:0] trk_free,
-    input  wire                     rel_valid,
-    input  wire [   `CVH_TRK_W-1:0] rel_trk,
-    input  wire [ `CVH_CLASS_W-1:0] rel_class,
+    output wire                        alloc_valid,
+    output wire [$clog2(TRACKERS)-1:0] alloc_trk,
+    output wire [    `CVH_CLASS_W-1:0] alloc_class,
+    output wire [   `CVH_REQ_OP_W-1:0] alloc_opcode,
+    output wire [       `CVH_LA_W-1:0] alloc_la,
+    output wire [     `CVH_CORE_W-1:0] alloc_src,
+    output wire [      `CVH_TXN_W-1:0] alloc_txn,
+    input  wire [        TRACKERS-1:0] trk_free,
+    input  wire                        rel_valid,
+    input  wire [$clog2(TRACKERS)-1:0] rel_trk,
+    input  wire [    `CVH_CLASS_W-1:0] rel_class,
 
     // Messages to the egress
     output wire                      ing_msg_valid,
@@ -74,7 +74,7 @@ module cvh_ingress #(
   localparam CORE_W = `CVH_CORE_W;
   localparam TXN_W = `CVH_TXN_W;
   localparam CLASS_W = `CVH_CLASS_W;
-  localparam TRK_W = `CVH_TRK_W;
+  localparam TRK_W = $clog2(TRACKERS);
   localparam MOP_W = `CVH_MRSP_OP_W;
   localparam CORES = `CVH_CORES;
   localparam PICK_W = (TRACKERS > 1) ? $clog2(TRACKERS) : 1;

@@ -20,18 +20,18 @@ module cvh_mem_rd #(
     input  wire [                TRACKERS-1:0] trk_rd_req,
     input  wire [      TRACKERS*`CVH_LA_W-1:0] trk_la,
     output wire                                rd_issue_valid,
-    output wire [              `CVH_TRK_W-1:0] rd_issue_trk,
+    output wire [        $clog2(TRACKERS)-1:0] rd_issue_trk,
     output wire                                rd_done_valid,
-    output wire [              `CVH_TRK_W-1:0] rd_done_trk,
+    output wire [        $clog2(TRACKERS)-1:0] rd_done_trk,
 
     // Buffer of each tracker
-    input  wire                                rel_valid,
-    input  wire [              `CVH_TRK_W-1:0] rel_trk,
-    output wire [      TRACKERS*`CVH_LB_W-1:0] trk_buf,
+    input  wire                                  rel_valid,
+    input  wire [          $clog2(TRACKERS)-1:0] rel_trk,
+    output wire [TRACKERS*$clog2(LINE_BUFS)-1:0] trk_buf,
 
     // Hand-off from a releasing tracker
     input  wire                                det_valid,
-    input  wire [              `CVH_TRK_W-1:0] det_trk,
+    input  wire [        $clog2(TRACKERS)-1:0] det_trk,
     input  wire [             `CVH_CORE_W-1:0] det_src,
     input  wire [              `CVH_TXN_W-1:0] det_txn,
     input  wire [           `CVH_GSTATE_W-1:0] det_gstate,
@@ -41,15 +41,15 @@ module cvh_mem_rd #(
     input  wire [                         3:0] det_way,
 
     // CompData and CompAck of detached buffers
-    output wire [               LINE_BUFS-1:0] lb_data_req,
-    output wire [   LINE_BUFS*`CVH_CORE_W-1:0] lb_src,
-    output wire [    LINE_BUFS*`CVH_TXN_W-1:0] lb_txn,
-    output wire [ LINE_BUFS*`CVH_GSTATE_W-1:0] lb_gstate,
-    input  wire                                data_sent_valid,
-    input  wire [               `CVH_LB_W-1:0] data_sent_buf,
-    output wire [               LINE_BUFS-1:0] lb_acking,
-    input  wire [          `CVH_RSP_SLOTS-1:0] ack_valid,
-    input  wire [`CVH_RSP_SLOTS*`CVH_LB_W-1:0] ack_buf,
+    output wire [                       LINE_BUFS-1:0] lb_data_req,
+    output wire [           LINE_BUFS*`CVH_CORE_W-1:0] lb_src,
+    output wire [            LINE_BUFS*`CVH_TXN_W-1:0] lb_txn,
+    output wire [         LINE_BUFS*`CVH_GSTATE_W-1:0] lb_gstate,
+    input  wire                                        data_sent_valid,
+    input  wire [               $clog2(LINE_BUFS)-1:0] data_sent_buf,
+    output wire [                       LINE_BUFS-1:0] lb_acking,
+    input  wire [                  `CVH_RSP_SLOTS-1:0] ack_valid,
+    input  wire [`CVH_RSP_SLOTS*$clog2(LINE_BUFS)-1:0] ack_buf,
 
     // Line and way holds of detached buffers
     output wire [               LINE_BUFS-1:0] lb_held,
@@ -57,7 +57,7 @@ module cvh_mem_rd #(
     output wire [             LINE_BUFS*6-1:0] lb_wait_flags,
     input  wire [               `CVH_LA_W-1:0] alloc_la,
     output reg                                 line_hit,
-    output reg  [               `CVH_LB_W-1:0] line_idx,
+    output reg  [       $clog2(LINE_BUFS)-1:0] line_idx,
     input  wire [         $clog2(SF_SETS)-1:0] bw_set,
     output reg  [                        11:0] bw_ways,
     input  wire [         $clog2(SF_SETS)-1:0] res_set,
@@ -73,7 +73,7 @@ module cvh_mem_rd #(
 
     // Line buffer write
     output wire                                lb_wr_valid,
-    output wire [                 `CVH_LB_W:0] lb_wr_row,
+    output wire [         $clog2(LINE_BUFS):0] lb_wr_row,
     output wire [             `CVH_DATA_W-1:0] lb_wr_data,
     output wire                                lb_wr_poison,
 
@@ -99,8 +99,8 @@ module cvh_mem_rd #(
 );
 
   localparam READS_W = $clog2(MEM_READS + 1);
-  localparam TRK_W = `CVH_TRK_W;
-  localparam LB_W = `CVH_LB_W;
+  localparam TRK_W = $clog2(TRACKERS);
+  localparam LB_W = $clog2(LINE_BUFS);
   localparam LA_W = `CVH_LA_W;
   localparam SET_W = $clog2(SF_SETS);
   localparam CORE_W = `CVH_CORE_W;
@@ -267,7 +267,7 @@ module cvh_mem_rd #(
   always @(posedge clk) begin
     if (chk_issue) begin
       ar_again_reg <= chk_again_reg;
-      arid_reg     <= {`CVH_AXI_ID_RD, chk_buf};
+      arid_reg     <= {`CVH_AXI_ID_RD, {(`CVH_AXI_ID_W - 1 - LB_W) {1'b0}}, chk_buf};
       araddr_reg   <= {chk_la_reg, {`CVH_LINE_OFS_W{1'b0}}};
     end
   end
@@ -332,7 +332,9 @@ module cvh_mem_rd #(
   reg                    rd_done_valid_reg;
   reg  [     LB_W-1:0]   rd_done_buf_reg;
 
-  wire                   r_to_buf = (m_axi_rid[LB_W] == `CVH_AXI_ID_RD);
+  wire [`CVH_AXI_ID_W-1:0] r_buf_id = {1'b0, m_axi_rid[`CVH_AXI_ID_W-2:0]};
+  wire                     r_to_buf = (m_axi_rid[`CVH_AXI_ID_W-1] == `CVH_AXI_ID_RD)
+                                    && (r_buf_id < LINE_BUFS[`CVH_AXI_ID_W-1:0]);
   wire                   r_take = m_axi_rvalid && rready_reg && r_to_buf;
 
   // An error beat, a line in the failed-line table and the slice poison flag
@@ -575,7 +577,7 @@ module cvh_mem_rd #(
     rd_report_reg <= cvh_mem_report(
         `CVH_ERR_UNIT_MEM_READ,
         rd_rep_fail_reg ? `CVH_ERR_CLASS_MEM_RD_FAIL : `CVH_ERR_CLASS_MEM_RECOVERED,
-        {`CVH_HTID_LB, rd_rep_buf_reg},
+        {`CVH_HTID_LB, {(`CVH_LB_W - LB_W) {1'b0}}, rd_rep_buf_reg},
         rd_rep_att_reg,
         rd_rep_resp_reg,
         lb_la_reg[rd_rep_buf_reg]

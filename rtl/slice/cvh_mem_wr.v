@@ -17,15 +17,15 @@ module cvh_mem_wr #(
     input  wire [               VICTIMS-1:0] vic_wr_req,
     input  wire [     VICTIMS*`CVH_LA_W-1:0] vic_la,
     output wire                              wr_issue_valid,
-    output wire [            `CVH_VIC_W-1:0] wr_issue_vic,
+    output wire [       $clog2(VICTIMS)-1:0] wr_issue_vic,
     output wire                              wr_done_valid,
-    output wire [            `CVH_VIC_W-1:0] wr_done_vic,
+    output wire [       $clog2(VICTIMS)-1:0] wr_done_vic,
     output wire [                       1:0] wr_done_resp,
     output wire                              wr_done_retry,
 
     // Victim data read
     output wire                              vd_rd_valid,
-    output wire [              `CVH_VIC_W:0] vd_rd_row,
+    output wire [         $clog2(VICTIMS):0] vd_rd_row,
     input  wire                              vd_rd_data_valid,
     input  wire [           `CVH_DATA_W-1:0] vd_rd_data,
     input  wire                              vd_rd_poison,
@@ -69,7 +69,7 @@ module cvh_mem_wr #(
   localparam W_DEPTH = 4;
   localparam W_CNT_W = $clog2(W_DEPTH + 1);
   localparam W_ENTRY_W = `CVH_DATA_W + 2;
-  localparam VIC_W = `CVH_VIC_W;
+  localparam VIC_W = $clog2(VICTIMS);
   localparam LA_W = `CVH_LA_W;
   localparam RETRY_W = `CVH_MEM_RETRY_COUNT_W;
   // Attempts reach MEM_RETRY + 1, one more than the retry count can hold
@@ -146,7 +146,7 @@ module cvh_mem_wr #(
 
   always @(posedge clk) begin
     if (wr_pick) begin
-      awid_reg   <= {`CVH_AXI_ID_WR, wr_grant_idx};
+      awid_reg   <= {`CVH_AXI_ID_WR, {(`CVH_AXI_ID_W - 1 - VIC_W) {1'b0}}, wr_grant_idx};
       awaddr_reg <= {wr_grant_la, {`CVH_LINE_OFS_W{1'b0}}};
     end
   end
@@ -339,7 +339,9 @@ module cvh_mem_wr #(
   reg                   b2_need_la_reg;
   reg  [      LA_W-1:0] b2_la_reg;
 
-  wire                  b_to_vic = (m_axi_bid[VIC_W] == `CVH_AXI_ID_WR);
+  wire [`CVH_AXI_ID_W-1:0] b_vic_id = {1'b0, m_axi_bid[`CVH_AXI_ID_W-2:0]};
+  wire                     b_to_vic = (m_axi_bid[`CVH_AXI_ID_W-1] == `CVH_AXI_ID_WR)
+                                   && (b_vic_id < VICTIMS[`CVH_AXI_ID_W-1:0]);
   wire                  b_take = m_axi_bvalid && bready_reg && b_to_vic;
   wire [     ATT_W-1:0] b1_att = wr_att_reg[b1_vic_reg];
   wire                  b1_err = b1_resp_reg[1];
@@ -405,7 +407,7 @@ module cvh_mem_wr #(
     wr_report_reg <= cvh_mem_report(
         `CVH_ERR_UNIT_MEM_WRITE,
         wr_class,
-        {`CVH_HTID_VIC, b2_vic_reg},
+        {`CVH_HTID_VIC, {(`CVH_VIC_W - VIC_W) {1'b0}}, b2_vic_reg},
         b2_att_reg,
         b2_resp_reg,
         b2_la_reg

@@ -33,20 +33,20 @@ module cvh_recover #(
     input wire [ VICTIMS*`CVH_LA_W-1:0] vic_la,
 
     // Victim entries
-    output wire                  rsv_req,
-    input  wire                  rsv_done,
-    input  wire [`CVH_VIC_W-1:0] rsv_first,
-    output wire                  rsv_release,
+    output wire                       rsv_req,
+    input  wire                       rsv_done,
+    input  wire [$clog2(VICTIMS)-1:0] rsv_first,
+    output wire                       rsv_release,
 
     // SnpInvalidateSet and its responses
-    output wire                                 snp_req,
-    output wire [                `CVH_LA_W-1:0] snp_la,
-    output wire [                `CVH_LA_W-1:0] snp_mask,
-    output wire                                 collect,
-    input  wire                                 vic_snp_sent_valid,
-    input  wire [               `CVH_VIC_W-1:0] vic_snp_sent_vic,
-    input  wire [           `CVH_RSP_SLOTS-1:0] vic_rsp_valid,
-    input  wire [`CVH_RSP_SLOTS*`CVH_VIC_W-1:0] vic_rsp_vic,
+    output wire                                      snp_req,
+    output wire [                     `CVH_LA_W-1:0] snp_la,
+    output wire [                     `CVH_LA_W-1:0] snp_mask,
+    output wire                                      collect,
+    input  wire                                      vic_snp_sent_valid,
+    input  wire [               $clog2(VICTIMS)-1:0] vic_snp_sent_vic,
+    input  wire [                `CVH_RSP_SLOTS-1:0] vic_rsp_valid,
+    input  wire [`CVH_RSP_SLOTS*$clog2(VICTIMS)-1:0] vic_rsp_vic,
 
     // Row write
     output wire                       row_req,
@@ -61,7 +61,7 @@ module cvh_recover #(
 
   localparam SET_W = $clog2(SF_SETS);
   localparam LA_W = `CVH_LA_W;
-  localparam VIC_W = `CVH_VIC_W;
+  localparam VIC_W = $clog2(VICTIMS);
   localparam SLOTS = `CVH_RSP_SLOTS;
   localparam CORES = `CVH_CORES;
   localparam CNT_W = $clog2(CORES + 1);

@@ -159,6 +159,9 @@ module cvh_slice #(
     output wire [                              3:0] status_flt_used
 );
 
+  localparam VIC_W = $clog2(VICTIMS);
+  localparam TRK_W = $clog2(TRACKERS);
+  localparam LB_W = $clog2(LINE_BUFS);
   localparam SET_W = $clog2(SF_SETS);
   localparam LB_ROW_W = $clog2(2 * LINE_BUFS);
   localparam VD_ROW_W = $clog2(2 * VICTIMS);
@@ -207,7 +210,7 @@ module cvh_slice #(
 
   // Allocation and release
   wire                                 alloc_valid;
-  wire [               `CVH_TRK_W-1:0] alloc_trk;
+  wire [                    TRK_W-1:0] alloc_trk;
   wire [             `CVH_CLASS_W-1:0] alloc_class;
   wire [            `CVH_REQ_OP_W-1:0] alloc_opcode;
   wire [                `CVH_LA_W-1:0] alloc_la;
@@ -215,7 +218,7 @@ module cvh_slice #(
   wire [               `CVH_TXN_W-1:0] alloc_txn;
   wire [                 TRACKERS-1:0] trk_free;
   wire                                 rel_valid;
-  wire [               `CVH_TRK_W-1:0] rel_trk;
+  wire [                    TRK_W-1:0] rel_trk;
   wire [             `CVH_CLASS_W-1:0] rel_class;
 
   // Ingress messages
@@ -229,13 +232,13 @@ module cvh_slice #(
   // Lookup candidates and busy ways
   wire                                 new_valid;
   wire                                 new_ready;
-  wire [               `CVH_TRK_W-1:0] new_trk;
+  wire [                    TRK_W-1:0] new_trk;
   wire [            `CVH_REQ_OP_W-1:0] new_opcode;
   wire [                `CVH_LA_W-1:0] new_la;
   wire [              `CVH_CORE_W-1:0] new_src;
   wire                                 rep_valid;
   wire                                 rep_ready;
-  wire [               `CVH_TRK_W-1:0] rep_trk;
+  wire [                    TRK_W-1:0] rep_trk;
   wire [            `CVH_REQ_OP_W-1:0] rep_opcode;
   wire [                `CVH_LA_W-1:0] rep_la;
   wire [              `CVH_CORE_W-1:0] rep_src;
@@ -245,29 +248,30 @@ module cvh_slice #(
   // Recall hazards and entries
   wire [                `CVH_LA_W-4:0] rc_query_line;
   wire                                 rc_query_hit;
-  wire [               `CVH_VIC_W-1:0] rc_query_vic;
+  wire [                    VIC_W-1:0] rc_query_vic;
   wire                                 rc_alloc_hit;
-  wire [               `CVH_VIC_W-1:0] rc_alloc_vic;
+  wire [                    VIC_W-1:0] rc_alloc_vic;
   wire                                 rc_entry_ok;
   wire                                 recall_take;
   wire [                  VICTIMS-1:0] vic_recalling;
   wire [                  VICTIMS-1:0] vic_collecting;
   wire [                  VICTIMS-1:0] vic_snp_req;
-  wire [               `CVH_VIC_W-1:0] vic_snp_rd_vic;
+  wire [                    VIC_W-1:0] vic_snp_rd_vic;
   wire [                `CVH_LA_W-1:0] vic_snp_rd_la;
   wire [               `CVH_CORES-1:0] vic_snp_rd_targets;
   wire                                 vic_snp_sent_valid;
-  wire [               `CVH_VIC_W-1:0] vic_snp_sent_vic;
+  wire [                    VIC_W-1:0] vic_snp_sent_vic;
   wire [           `CVH_RSP_SLOTS-1:0] vic_rsp_valid;
-  wire [`CVH_RSP_SLOTS*`CVH_VIC_W-1:0] vic_rsp_vic;
+  wire [     `CVH_RSP_SLOTS*VIC_W-1:0] vic_rsp_vic;
 
   // Lookup result
   wire                                 res_valid;
-  wire [               `CVH_TRK_W-1:0] res_trk;
+  wire [                    TRK_W-1:0] res_trk;
   wire                                 res_wait_way;
   wire                                 res_wait_free;
   wire                                 res_wait_recall;
-  wire [               `CVH_VIC_W-1:0] res_wait_vic;
+  wire [                    VIC_W-1:0] res_wait_vic;
+  wire [               `CVH_VIC_W-1:0] sf_wait_vic;
   wire                                 res_hold_way;
   wire [                    SET_W-1:0] res_set;
   wire [                          3:0] res_way;
@@ -289,11 +293,11 @@ module cvh_slice #(
   wire [               `CVH_CORES-1:0] res_recall_presence;
 
   // Fast Grant
-  wire                                 fg_valid;
-  wire [               `CVH_TRK_W-1:0] fg_trk;
-  wire                                 fg_ready;
-  wire                                 fg_sent_valid;
-  wire [               `CVH_TRK_W-1:0] fg_sent_trk;
+  wire             fg_valid;
+  wire [TRK_W-1:0] fg_trk;
+  wire             fg_ready;
+  wire             fg_sent_valid;
+  wire [TRK_W-1:0] fg_sent_trk;
 
   // Tracker flags and fields
   wire [       TRACKERS*`CVH_LA_W-1:0] trk_la;
@@ -308,28 +312,28 @@ module cvh_slice #(
   wire [  TRACKERS*`CVH_MRSP_OP_W-1:0] trk_msg_op;
 
   // Service pulses
-  wire                                 snp_sent_valid;
-  wire [               `CVH_TRK_W-1:0] snp_sent_trk;
-  wire [           `CVH_RSP_SLOTS-1:0] rsp_valid;
-  wire [           `CVH_RSP_SLOTS-1:0] rsp_fwded;
-  wire [           `CVH_RSP_SLOTS-1:0] ack_valid;
-  wire [`CVH_RSP_SLOTS*`CVH_TRK_W-1:0] rsp_trk;
+  wire                                     snp_sent_valid;
+  wire [                        TRK_W-1:0] snp_sent_trk;
+  wire [               `CVH_RSP_SLOTS-1:0] rsp_valid;
+  wire [               `CVH_RSP_SLOTS-1:0] rsp_fwded;
+  wire [               `CVH_RSP_SLOTS-1:0] ack_valid;
+  wire [         `CVH_RSP_SLOTS*TRK_W-1:0] rsp_trk;
   wire [                     TRACKERS-1:0] trk_acking;
-  wire                                 drsp_valid;
-  wire [               `CVH_TRK_W-1:0] drsp_trk;
+  wire                                     drsp_valid;
+  wire [                        TRK_W-1:0] drsp_trk;
   // verilator lint_off UNUSEDSIGNAL
   // Tracker snoop data is taken whole, so its dirty flag has no reader.
   wire                                 drsp_dirty;
   // verilator lint_on UNUSEDSIGNAL
   wire                                 rd_issue_valid;
-  wire [               `CVH_TRK_W-1:0] rd_issue_trk;
+  wire [                    TRK_W-1:0] rd_issue_trk;
   wire                                 rd_done_valid;
-  wire [               `CVH_TRK_W-1:0] rd_done_trk;
-  wire [       TRACKERS*`CVH_LB_W-1:0] trk_buf;
+  wire [                    TRK_W-1:0] rd_done_trk;
+  wire [            TRACKERS*LB_W-1:0] trk_buf;
   wire                                 data_sent_valid;
-  wire [                `CVH_LB_W-1:0] data_sent_buf;
+  wire [                     LB_W-1:0] data_sent_buf;
   wire                                 det_valid;
-  wire [               `CVH_TRK_W-1:0] det_trk;
+  wire [                    TRK_W-1:0] det_trk;
   wire [              `CVH_CORE_W-1:0] det_src;
   wire [               `CVH_TXN_W-1:0] det_txn;
   wire [            `CVH_GSTATE_W-1:0] det_gstate;
@@ -343,33 +347,33 @@ module cvh_slice #(
   wire [  LINE_BUFS*`CVH_GSTATE_W-1:0] lb_gstate;
   wire [                LINE_BUFS-1:0] lb_acking;
   wire [           `CVH_RSP_SLOTS-1:0] lb_ack_valid;
-  wire [ `CVH_RSP_SLOTS*`CVH_LB_W-1:0] lb_ack_buf;
+  wire [      `CVH_RSP_SLOTS*LB_W-1:0] lb_ack_buf;
   wire [                LINE_BUFS-1:0] lb_held;
   wire [      LINE_BUFS*`CVH_LA_W-1:0] lb_la;
   wire [              LINE_BUFS*6-1:0] lb_wait_flags;
   wire                                 lb_line_hit;
-  wire [                `CVH_LB_W-1:0] lb_line_idx;
+  wire [                     LB_W-1:0] lb_line_idx;
   wire [                         11:0] lb_bw_ways;
   wire                                 lb_set_held;
   wire                                 lb_free_hold;
   wire [                    SET_W-1:0] lb_free_set;
   wire                                 msg_sent_valid;
-  wire [               `CVH_TRK_W-1:0] msg_sent_trk;
+  wire [                    TRK_W-1:0] msg_sent_trk;
   wire                                 wdata_done_valid;
-  wire [               `CVH_TRK_W-1:0] wdata_done_trk;
+  wire [                    TRK_W-1:0] wdata_done_trk;
 
   // Victim entries and memory writes
   wire                                 vic_free_valid;
-  wire [               `CVH_VIC_W-1:0] vic_free_idx;
+  wire [                    VIC_W-1:0] vic_free_idx;
   wire                                 vic_alloc_valid;
-  wire [               `CVH_TRK_W-1:0] vic_alloc_trk;
+  wire [                    TRK_W-1:0] vic_alloc_trk;
   wire [                `CVH_LA_W-1:0] vic_alloc_la;
   wire [                  VICTIMS-1:0] vic_wr_req;
   wire [        VICTIMS*`CVH_LA_W-1:0] vic_la;
   wire                                 wr_issue_valid;
-  wire [               `CVH_VIC_W-1:0] wr_issue_vic;
+  wire [                    VIC_W-1:0] wr_issue_vic;
   wire                                 wr_done_valid;
-  wire [               `CVH_VIC_W-1:0] wr_done_vic;
+  wire [                    VIC_W-1:0] wr_done_vic;
   wire [                          1:0] wr_done_resp;
   wire                                 wr_done_retry;
   wire [                `CVH_LA_W-1:0] hold_la;
@@ -431,33 +435,33 @@ module cvh_slice #(
   wire                                          hop_snp_rd_corr;
   wire                                          hop_snp_rd_uncorr;
   wire                                          hop_pay_rd_valid;
-  wire [                        `CVH_TRK_W-1:0] hop_pay_rd_trk;
+  wire [                             TRK_W-1:0] hop_pay_rd_trk;
   wire [      `CVH_LINE_STRB_W+`CVH_LINE_W-1:0] hop_pay_rd_data;
   wire                                          hop_lb_hold;
   wire                                          cp_rd_valid;
   wire [                          LB_ROW_W-1:0] cp_rd_row;
-  wire [                        `CVH_TRK_W:0]   hop_lb_rd_row;
+  wire [                               TRK_W:0] hop_lb_rd_row;
   wire                                          hop_vic_claim;
   wire                                          hop_vic_alloc_valid;
-  wire [                        `CVH_TRK_W-1:0] hop_vic_alloc_trk;
+  wire [                             TRK_W-1:0] hop_vic_alloc_trk;
   wire                                          cp_done_valid;
-  wire [                        `CVH_VIC_W-1:0] cp_done_vic;
+  wire [                             VIC_W-1:0] cp_done_vic;
   wire                                          cp_wr_valid;
   wire [                          VD_ROW_W-1:0] cp_wr_row;
   wire [                       `CVH_DATA_W-1:0] cp_wr_data;
   wire                                          cp_wr_poison;
   wire                                          at_valid;
   wire                                          at_ready;
-  wire [                        `CVH_TRK_W-1:0] at_trk;
+  wire [                             TRK_W-1:0] at_trk;
 
   // AtomicData names its tracker, so it waits while the tracker's previous
   // transaction still expects a CompAck
-  wire                                          at_send = at_valid && !trk_acking[at_trk];
-  wire [                       `CVH_DATA_W-1:0] at_data;
-  wire                                          at_poison;
-  wire                                          egr_vic_alloc_valid;
-  wire [                        `CVH_TRK_W-1:0] egr_vic_alloc_trk;
-  wire                                          egr_vic_free_named;
+  wire                   at_send = at_valid && !trk_acking[at_trk];
+  wire [`CVH_DATA_W-1:0] at_data;
+  wire                   at_poison;
+  wire                   egr_vic_alloc_valid;
+  wire [      TRK_W-1:0] egr_vic_alloc_trk;
+  wire                   egr_vic_free_named;
 
   // Set recovery
   wire                                 res_wait_park;
@@ -469,7 +473,7 @@ module cvh_slice #(
   wire [           ACKS*`CVH_LA_W-1:0] acking_la;
   wire                                 rcv_rsv_req;
   wire                                 rcv_rsv_done;
-  wire [               `CVH_VIC_W-1:0] rcv_rsv_first;
+  wire [                    VIC_W-1:0] rcv_rsv_first;
   wire                                 rcv_release;
   wire                                 rcv_snp_req;
   wire [                `CVH_LA_W-1:0] rcv_snp_la;
@@ -489,7 +493,7 @@ module cvh_slice #(
 
   // Full-set retry
   wire                                 alloc_resv;
-  wire [               `CVH_TRK_W-1:0] bw_trk;
+  wire [                    TRK_W-1:0] bw_trk;
   wire                                 bw_full;
   wire                                 rty_room;
   wire                                 rel_retry;
@@ -715,7 +719,7 @@ module cvh_slice #(
       .bw_full            (bw_full),
       .rc_query_line      (rc_query_line),
       .rc_query_hit       (rc_query_hit),
-      .rc_query_vic       (rc_query_vic),
+      .rc_query_vic       ({{(`CVH_VIC_W - VIC_W) {1'b0}}, rc_query_vic}),
       .rc_entry_ok        (rc_entry_ok),
       .recall_take        (recall_take),
       .res_valid          (res_valid),
@@ -724,7 +728,7 @@ module cvh_slice #(
       .res_wait_free      (res_wait_free),
       .res_wait_park      (res_wait_park),
       .res_wait_recall    (res_wait_recall),
-      .res_wait_vic       (res_wait_vic),
+      .res_wait_vic       (sf_wait_vic),
       .res_hold_way       (res_hold_way),
       .res_set            (res_set),
       .res_way            (res_way),
@@ -767,6 +771,9 @@ module cvh_slice #(
       .rcv_row_set        (rcv_row_set),
       .rcv_row_done       (rcv_row_done)
   );
+
+  // The snoop filter keeps victim entry numbers at their message width
+  assign res_wait_vic = sf_wait_vic[VIC_W-1:0];
 
   // ==========================================================================
   // Set recovery
@@ -878,7 +885,8 @@ module cvh_slice #(
   // ==========================================================================
 
   cvh_egress #(
-      .TRACKERS(TRACKERS)
+      .TRACKERS(TRACKERS),
+      .VICTIMS (VICTIMS)
   ) u_egress (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -958,7 +966,7 @@ module cvh_slice #(
   );
 
   // Row of the line buffer of a home operation's tracker
-  assign cp_rd_row = {trk_buf[hop_lb_rd_row[`CVH_TRK_W:1]*`CVH_LB_W+:`CVH_LB_W], hop_lb_rd_row[0]};
+  assign cp_rd_row = {trk_buf[hop_lb_rd_row[TRK_W:1]*LB_W+:LB_W], hop_lb_rd_row[0]};
 
   // ==========================================================================
   // Memory port
@@ -1290,7 +1298,8 @@ module cvh_slice #(
   );
 
   cvh_homeop #(
-      .TRACKERS(TRACKERS)
+      .TRACKERS(TRACKERS),
+      .VICTIMS (VICTIMS)
   ) u_homeop (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -1397,25 +1406,30 @@ module cvh_slice #(
   endfunction
 
   reg  [`CVH_ERR_SLOTS*`CVH_ERR_REP_W-1:0] reports;
+  wire [                    `CVH_LB_W-1:0] lb_err_buf;
+  wire [                   `CVH_VIC_W-1:0] vd_err_vic;
+
+  assign lb_err_buf = {{(`CVH_LB_W - LB_W) {1'b0}}, lb_rd_err_row[LB_ROW_W-1:1]};
+  assign vd_err_vic = {{(`CVH_VIC_W - VIC_W) {1'b0}}, vd_rd_err_row[VD_ROW_W-1:1]};
 
   always @* begin
     reports = {(`CVH_ERR_SLOTS * `CVH_ERR_REP_W) {1'b0}};
     reports[`CVH_ERR_SLOT_SF_CORR*`CVH_ERR_REP_W+:4*`CVH_ERR_REP_W] = err_sf_reports;
     reports[`CVH_ERR_SLOT_LB_CORR*`CVH_ERR_REP_W+:`CVH_ERR_REP_W] =
         db_report(err_lb_corr_valid, `CVH_ERR_CLASS_DB_CORR, `CVH_ERR_UNIT_LINE_BUFFER,
-                  {`CVH_HTID_LB, lb_rd_err_row[LB_ROW_W-1:1]}, lb_rd_err_row[0],
+                  {`CVH_HTID_LB, lb_err_buf}, lb_rd_err_row[0],
                   lb_rd_err_word, lb_rd_err_syndrome, {`CVH_LA_W{1'b0}});
     reports[`CVH_ERR_SLOT_LB_UNCORR*`CVH_ERR_REP_W+:`CVH_ERR_REP_W] =
         db_report(err_lb_uncorr_valid, `CVH_ERR_CLASS_DB_UNCORR, `CVH_ERR_UNIT_LINE_BUFFER,
-                  {`CVH_HTID_LB, lb_rd_err_row[LB_ROW_W-1:1]}, lb_rd_err_row[0],
+                  {`CVH_HTID_LB, lb_err_buf}, lb_rd_err_row[0],
                   lb_rd_err_word, lb_rd_err_syndrome, {`CVH_LA_W{1'b0}});
     reports[`CVH_ERR_SLOT_VD_CORR*`CVH_ERR_REP_W+:`CVH_ERR_REP_W] =
         db_report(err_vd_corr_valid, `CVH_ERR_CLASS_DB_CORR, `CVH_ERR_UNIT_VICTIM_DATA,
-                  {`CVH_HTID_VIC, vd_rd_err_row[VD_ROW_W-1:1]}, vd_rd_err_row[0],
+                  {`CVH_HTID_VIC, vd_err_vic}, vd_rd_err_row[0],
                   vd_rd_err_word, vd_rd_err_syndrome, vd_rd_la);
     reports[`CVH_ERR_SLOT_VD_UNCORR*`CVH_ERR_REP_W+:`CVH_ERR_REP_W] =
         db_report(err_vd_uncorr_valid, `CVH_ERR_CLASS_DB_UNCORR, `CVH_ERR_UNIT_VICTIM_DATA,
-                  {`CVH_HTID_VIC, vd_rd_err_row[VD_ROW_W-1:1]}, vd_rd_err_row[0],
+                  {`CVH_HTID_VIC, vd_err_vic}, vd_rd_err_row[0],
                   vd_rd_err_word, vd_rd_err_syndrome, vd_rd_la);
     reports[`CVH_ERR_SLOT_MEM_READ*`CVH_ERR_REP_W+:`CVH_ERR_REP_W] = err_mem_read_report;
     reports[`CVH_ERR_SLOT_MEM_WRITE*`CVH_ERR_REP_W+:`CVH_ERR_REP_W] = err_mem_write_report;

@@ -25,15 +25,15 @@ module cvh_snoop #(
     input  wire [  TRACKERS*`CVH_CORE_W-1:0] trk_src,
     input  wire [   TRACKERS*`CVH_TXN_W-1:0] trk_txn,
     output wire                              snp_sent_valid,
-    output wire [            `CVH_TRK_W-1:0] snp_sent_trk,
+    output wire [      $clog2(TRACKERS)-1:0] snp_sent_trk,
 
     // Recall snoops of victim entries
     input  wire [           VICTIMS-1:0] vic_snp_req,
-    output wire [        `CVH_VIC_W-1:0] vic_snp_rd_vic,
+    output wire [   $clog2(VICTIMS)-1:0] vic_snp_rd_vic,
     input  wire [         `CVH_LA_W-1:0] vic_snp_rd_la,
     input  wire [        `CVH_CORES-1:0] vic_snp_rd_targets,
     output wire                          vic_snp_sent_valid,
-    output wire [        `CVH_VIC_W-1:0] vic_snp_sent_vic,
+    output wire [   $clog2(VICTIMS)-1:0] vic_snp_sent_vic,
     input  wire [           VICTIMS-1:0] vic_recalling,
     input  wire [           VICTIMS-1:0] vic_collecting,
     input  wire [         LINE_BUFS-1:0] lb_held,
@@ -62,16 +62,16 @@ module cvh_snoop #(
     output wire                                    s_rsp_crd,
 
     // Decoded responses, one cycle after the transfer
-    output wire [           `CVH_RSP_SLOTS-1:0] rsp_valid,
-    output wire [           `CVH_RSP_SLOTS-1:0] rsp_fwded,
-    output wire [           `CVH_RSP_SLOTS-1:0] ack_valid,
-    output wire [`CVH_RSP_SLOTS*`CVH_TRK_W-1:0] rsp_trk,
-    output wire [           `CVH_RSP_SLOTS-1:0] lb_ack_valid,
-    output wire [`CVH_RSP_SLOTS*`CVH_LB_W-1:0]  lb_ack_buf,
-    output wire [           `CVH_RSP_SLOTS-1:0] vic_rsp_valid,
-    output wire [`CVH_RSP_SLOTS*`CVH_VIC_W-1:0] vic_rsp_vic,
-    output wire [                          1:0] proto_err_count,
-    output wire [                          3:0] proto_err_code,
+    output wire [                  `CVH_RSP_SLOTS-1:0] rsp_valid,
+    output wire [                  `CVH_RSP_SLOTS-1:0] rsp_fwded,
+    output wire [                  `CVH_RSP_SLOTS-1:0] ack_valid,
+    output wire [ `CVH_RSP_SLOTS*$clog2(TRACKERS)-1:0] rsp_trk,
+    output wire [                  `CVH_RSP_SLOTS-1:0] lb_ack_valid,
+    output wire [`CVH_RSP_SLOTS*$clog2(LINE_BUFS)-1:0] lb_ack_buf,
+    output wire [                  `CVH_RSP_SLOTS-1:0] vic_rsp_valid,
+    output wire [  `CVH_RSP_SLOTS*$clog2(VICTIMS)-1:0] vic_rsp_vic,
+    output wire [                                 1:0] proto_err_count,
+    output wire [                                 3:0] proto_err_code,
 
     // Victim entries whose snoop is SnpInvalidateSet rather than SnpRecall,
     // and the line it names
@@ -79,9 +79,11 @@ module cvh_snoop #(
     input wire [`CVH_LA_W-1:0] inv_set_la
 );
 
-  localparam TRK_W = `CVH_TRK_W;
-  localparam VIC_W = `CVH_VIC_W;
-  localparam LB_W = `CVH_LB_W;
+  localparam TRK_W = $clog2(TRACKERS);
+  localparam VIC_W = $clog2(VICTIMS);
+  localparam LB_W = $clog2(LINE_BUFS);
+  localparam OUT_W = (VIC_W > TRK_W) ? VIC_W : TRK_W;
+  localparam RSP_W = (LB_W > OUT_W) ? LB_W : OUT_W;
   localparam SLOTS = `CVH_RSP_SLOTS;
   localparam CRD_W = $clog2(`CVH_CRD_RSP + 1);
 
@@ -91,14 +93,14 @@ module cvh_snoop #(
 
   // A tracker or victim entry stays out of its arbiter from its pick until
   // its sent pulse, because its request flag only drops on the edge after.
-  reg                 pick_valid_reg;
-  reg  [   TRK_W-1:0] pick_trk_reg;
-  reg                 vpick_valid_reg;
-  reg  [   VIC_W-1:0] vpick_vic_reg;
-  reg                 out_valid_reg;
-  reg                 out_vic_reg;
-  reg  [   TRK_W-1:0] out_trk_reg;
-  reg                 vic_last_reg;
+  reg             pick_valid_reg;
+  reg [TRK_W-1:0] pick_trk_reg;
+  reg             vpick_valid_reg;
+  reg [VIC_W-1:0] vpick_vic_reg;
+  reg             out_valid_reg;
+  reg             out_vic_reg;
+  reg [OUT_W-1:0] out_trk_reg;
+  reg             vic_last_reg;
 
   wire                out_is_trk = out_valid_reg && !out_vic_reg;
   wire                out_is_vic = out_valid_reg && out_vic_reg;
@@ -212,14 +214,14 @@ module cvh_snoop #(
   // Snoop fields, read only with out_valid_reg
   always @(posedge clk) begin
     if (take_vic) begin
-      out_trk_reg      <= vpick_vic_reg;
+      out_trk_reg      <= {{(OUT_W - VIC_W) {1'b0}}, vpick_vic_reg};
       out_opcode_reg   <= vic_inv_set ? `CVH_SNP_INV_SET : `CVH_SNP_RECALL;
       out_la_reg       <= vic_inv_set ? inv_set_la : vic_snp_rd_la;
       out_targets_reg  <= vic_inv_set ? {`CVH_CORES{1'b1}} : vic_snp_rd_targets;
       out_fwd_core_reg <= {`CVH_CORE_W{1'b0}};
       out_fwd_txn_reg  <= {`CVH_TXN_W{1'b0}};
     end else if (take_trk) begin
-      out_trk_reg      <= pick_trk_reg;
+      out_trk_reg      <= {{(OUT_W - TRK_W) {1'b0}}, pick_trk_reg};
       out_opcode_reg   <= trk_snp_op[pick_trk_reg*`CVH_SNP_OP_W+:`CVH_SNP_OP_W];
       out_la_reg       <= trk_la[pick_trk_reg*`CVH_LA_W+:`CVH_LA_W];
       out_targets_reg  <= trk_snp_targets[pick_trk_reg*`CVH_CORES+:`CVH_CORES];
@@ -232,14 +234,15 @@ module cvh_snoop #(
   assign m_snp_opcode       = out_opcode_reg;
   assign m_snp_addr         = {out_la_reg, {`CVH_LINE_OFS_W{1'b0}}};
   assign m_snp_targets      = out_targets_reg;
-  assign m_snp_htid         = {out_vic_reg ? `CVH_HTID_VIC : `CVH_HTID_TRK, out_trk_reg};
+  assign m_snp_htid         = {out_vic_reg ? `CVH_HTID_VIC : `CVH_HTID_TRK,
+                               {(`CVH_HTID_W - 2 - OUT_W) {1'b0}}, out_trk_reg};
   assign m_snp_fwd_core     = out_fwd_core_reg;
   assign m_snp_fwd_txn      = out_fwd_txn_reg;
 
   assign snp_sent_valid     = out_is_trk && m_snp_ready;
-  assign snp_sent_trk       = out_trk_reg;
+  assign snp_sent_trk       = out_trk_reg[TRK_W-1:0];
   assign vic_snp_sent_valid = out_is_vic && m_snp_ready;
-  assign vic_snp_sent_vic   = out_trk_reg;
+  assign vic_snp_sent_vic   = out_trk_reg[VIC_W-1:0];
 
   // ==========================================================================
   // Response credits
@@ -279,7 +282,7 @@ module cvh_snoop #(
   reg     [        SLOTS-1:0] rsp_valid_next;
   reg     [        SLOTS-1:0] rsp_fwded_next;
   reg     [        SLOTS-1:0] ack_valid_next;
-  reg     [  SLOTS*TRK_W-1:0] rsp_trk_next;
+  reg     [  SLOTS*RSP_W-1:0] rsp_idx_next;
   reg     [        SLOTS-1:0] vic_rsp_valid_next;
   reg     [        SLOTS-1:0] lb_ack_valid_next;
   reg     [              1:0] proto_err_next;
@@ -291,6 +294,9 @@ module cvh_snoop #(
   reg                         slot_to_trk;
   reg                         slot_to_vic;
   reg                         slot_to_lb;
+  reg                         slot_trk_known;
+  reg                         slot_vic_known;
+  reg                         slot_lb_known;
   reg                         slot_lb_held;
   reg                         slot_lb_acking;
   reg                         slot_vic_recall;
@@ -301,7 +307,7 @@ module cvh_snoop #(
     rsp_valid_next = {SLOTS{1'b0}};
     rsp_fwded_next = {SLOTS{1'b0}};
     ack_valid_next = {SLOTS{1'b0}};
-    rsp_trk_next = {(SLOTS * TRK_W) {1'b0}};
+    rsp_idx_next = {(SLOTS * RSP_W) {1'b0}};
     vic_rsp_valid_next = {SLOTS{1'b0}};
     lb_ack_valid_next = {SLOTS{1'b0}};
     proto_err_next = 2'd0;
@@ -313,14 +319,21 @@ module cvh_snoop #(
       slot_to_trk = (slot_htid[`CVH_HTID_KIND] == `CVH_HTID_TRK);
       slot_to_vic = (slot_htid[`CVH_HTID_KIND] == `CVH_HTID_VIC);
       slot_to_lb = (slot_htid[`CVH_HTID_KIND] == `CVH_HTID_LB);
-      slot_lb_held = lb_held[slot_htid[LB_W-1:0]];
-      slot_lb_acking = lb_acking[slot_htid[LB_W-1:0]];
-      slot_vic_recall = vic_recalling[slot_htid[VIC_W-1:0]];
-      slot_vic_open = (slot_vic_recall && !vic_snp_req[slot_htid[VIC_W-1:0]])
-                      || vic_collecting[slot_htid[VIC_W-1:0]];
-      rsp_trk_next[j*TRK_W+:TRK_W] = slot_htid[TRK_W-1:0];
+      // An htid past the last entry of a reduced slice names a free entry
+      slot_trk_known = ({1'b0, slot_htid[`CVH_TRK_W-1:0]} < TRACKERS[`CVH_TRK_W:0]);
+      slot_vic_known = ({1'b0, slot_htid[`CVH_VIC_W-1:0]} < VICTIMS[`CVH_VIC_W:0]);
+      slot_lb_known = ({1'b0, slot_htid[`CVH_LB_W-1:0]} < LINE_BUFS[`CVH_LB_W:0]);
+      slot_lb_held = slot_lb_known && lb_held[slot_htid[LB_W-1:0]];
+      slot_lb_acking = slot_lb_known && lb_acking[slot_htid[LB_W-1:0]];
+      slot_vic_recall = slot_vic_known && vic_recalling[slot_htid[VIC_W-1:0]];
+      slot_vic_open = slot_vic_known && ((slot_vic_recall && !vic_snp_req[slot_htid[VIC_W-1:0]])
+                      || vic_collecting[slot_htid[VIC_W-1:0]]);
+      rsp_idx_next[j*RSP_W+:RSP_W] = slot_htid[RSP_W-1:0];
 
-      if (slot_take && slot_to_trk) begin
+      if (slot_take && slot_to_trk && !slot_trk_known) begin
+        proto_err_next  = proto_err_next + 2'd1;
+        proto_code_next = 4'd4;
+      end else if (slot_take && slot_to_trk) begin
         case (slot_opcode)
           `CVH_RSP_COMP_ACK: ack_valid_next[j] = 1'b1;
           `CVH_RSP_SNP_RESP: rsp_valid_next[j] = 1'b1;
@@ -373,7 +386,7 @@ module cvh_snoop #(
   reg [      SLOTS-1:0] rsp_valid_reg;
   reg [      SLOTS-1:0] rsp_fwded_reg;
   reg [      SLOTS-1:0] ack_valid_reg;
-  reg [SLOTS*TRK_W-1:0] rsp_trk_reg;
+  reg [SLOTS*RSP_W-1:0] rsp_idx_reg;
   reg [      SLOTS-1:0] vic_rsp_valid_reg;
   reg [      SLOTS-1:0] lb_ack_valid_reg;
   reg [            1:0] proto_err_reg;
@@ -399,19 +412,26 @@ module cvh_snoop #(
 
   // Read only with the slot valid bits
   always @(posedge clk) begin
-    rsp_trk_reg    <= rsp_trk_next;
+    rsp_idx_reg    <= rsp_idx_next;
     proto_code_reg <= proto_code_next;
   end
 
   assign rsp_valid       = rsp_valid_reg;
   assign rsp_fwded       = rsp_fwded_reg;
   assign ack_valid       = ack_valid_reg;
-  assign rsp_trk         = rsp_trk_reg;
   assign vic_rsp_valid   = vic_rsp_valid_reg;
-  assign vic_rsp_vic     = rsp_trk_reg;
   assign lb_ack_valid    = lb_ack_valid_reg;
-  assign lb_ack_buf      = rsp_trk_reg;
   assign proto_err_count = proto_err_reg;
   assign proto_err_code  = proto_code_reg;
+
+  // Entry number of each slot, for the kind the slot names
+  genvar s;
+  generate
+    for (s = 0; s < SLOTS; s = s + 1) begin : g_rsp_index
+      assign rsp_trk[s*TRK_W+:TRK_W]     = rsp_idx_reg[s*RSP_W+:TRK_W];
+      assign vic_rsp_vic[s*VIC_W+:VIC_W] = rsp_idx_reg[s*RSP_W+:VIC_W];
+      assign lb_ack_buf[s*LB_W+:LB_W]    = rsp_idx_reg[s*RSP_W+:LB_W];
+    end
+  endgenerate
 
 endmodule

@@ -17,64 +17,64 @@ module cvh_tracker #(
     input wire rst_n,
 
     // Allocation and release
-    input  wire                     alloc_valid,
-    input  wire [   `CVH_TRK_W-1:0] alloc_trk,
-    input  wire [ `CVH_CLASS_W-1:0] alloc_class,
-    input  wire [`CVH_REQ_OP_W-1:0] alloc_opcode,
-    input  wire [    `CVH_LA_W-1:0] alloc_la,
-    input  wire [  `CVH_CORE_W-1:0] alloc_src,
-    input  wire [   `CVH_TXN_W-1:0] alloc_txn,
-    output wire [     TRACKERS-1:0] trk_free,
-    output wire                     rel_valid,
-    output wire [   `CVH_TRK_W-1:0] rel_trk,
-    output wire [ `CVH_CLASS_W-1:0] rel_class,
+    input  wire                        alloc_valid,
+    input  wire [$clog2(TRACKERS)-1:0] alloc_trk,
+    input  wire [    `CVH_CLASS_W-1:0] alloc_class,
+    input  wire [   `CVH_REQ_OP_W-1:0] alloc_opcode,
+    input  wire [       `CVH_LA_W-1:0] alloc_la,
+    input  wire [     `CVH_CORE_W-1:0] alloc_src,
+    input  wire [      `CVH_TXN_W-1:0] alloc_txn,
+    output wire [        TRACKERS-1:0] trk_free,
+    output wire                        rel_valid,
+    output wire [$clog2(TRACKERS)-1:0] rel_trk,
+    output wire [    `CVH_CLASS_W-1:0] rel_class,
 
     // Recalling victim entries
-    input wire                  rc_alloc_hit,
-    input wire [`CVH_VIC_W-1:0] rc_alloc_vic,
-    input wire [   VICTIMS-1:0] vic_recalling,
-    input wire                  rc_entry_ok,
+    input wire                       rc_alloc_hit,
+    input wire [$clog2(VICTIMS)-1:0] rc_alloc_vic,
+    input wire [        VICTIMS-1:0] vic_recalling,
+    input wire                       rc_entry_ok,
 
     // Lookup candidates
-    output wire                     new_valid,
-    input  wire                     new_ready,
-    output wire [   `CVH_TRK_W-1:0] new_trk,
-    output wire [`CVH_REQ_OP_W-1:0] new_opcode,
-    output wire [    `CVH_LA_W-1:0] new_la,
-    output wire [  `CVH_CORE_W-1:0] new_src,
-    output wire                     rep_valid,
-    input  wire                     rep_ready,
-    output wire [   `CVH_TRK_W-1:0] rep_trk,
-    output wire [`CVH_REQ_OP_W-1:0] rep_opcode,
-    output wire [    `CVH_LA_W-1:0] rep_la,
-    output wire [  `CVH_CORE_W-1:0] rep_src,
+    output wire                        new_valid,
+    input  wire                        new_ready,
+    output wire [$clog2(TRACKERS)-1:0] new_trk,
+    output wire [   `CVH_REQ_OP_W-1:0] new_opcode,
+    output wire [       `CVH_LA_W-1:0] new_la,
+    output wire [     `CVH_CORE_W-1:0] new_src,
+    output wire                        rep_valid,
+    input  wire                        rep_ready,
+    output wire [$clog2(TRACKERS)-1:0] rep_trk,
+    output wire [   `CVH_REQ_OP_W-1:0] rep_opcode,
+    output wire [       `CVH_LA_W-1:0] rep_la,
+    output wire [     `CVH_CORE_W-1:0] rep_src,
 
     // Busy-way query
     input  wire [$clog2(SF_SETS)-1:0] bw_set,
     output wire [               11:0] bw_ways,
 
     // Lookup result
-    input wire                       res_valid,
-    input wire [     `CVH_TRK_W-1:0] res_trk,
-    input wire                       res_wait_way,
-    input wire                       res_wait_free,
-    input wire                       res_wait_recall,
-    input wire [     `CVH_VIC_W-1:0] res_wait_vic,
-    input wire                       res_hold_way,
-    input wire [$clog2(SF_SETS)-1:0] res_set,
-    input wire [                3:0] res_way,
-    input wire                       res_snp_valid,
-    input wire [  `CVH_SNP_OP_W-1:0] res_snp_op,
-    input wire [     `CVH_CORES-1:0] res_snp_targets,
-    input wire                       res_fwd_valid,
-    input wire [    `CVH_CORE_W-1:0] res_fwd_core,
-    input wire [                1:0] res_grant,
-    input wire                       res_rd_now,
-    input wire                       res_rd_nofwd,
-    input wire [                1:0] res_reply,
-    input wire [  `CVH_GSTATE_W-1:0] res_gstate,
-    input wire                       res_dirty,
-    input wire                       res_need_ack,
+    input wire                        res_valid,
+    input wire [$clog2(TRACKERS)-1:0] res_trk,
+    input wire                        res_wait_way,
+    input wire                        res_wait_free,
+    input wire                        res_wait_recall,
+    input wire [ $clog2(VICTIMS)-1:0] res_wait_vic,
+    input wire                        res_hold_way,
+    input wire [ $clog2(SF_SETS)-1:0] res_set,
+    input wire [                 3:0] res_way,
+    input wire                        res_snp_valid,
+    input wire [   `CVH_SNP_OP_W-1:0] res_snp_op,
+    input wire [      `CVH_CORES-1:0] res_snp_targets,
+    input wire                        res_fwd_valid,
+    input wire [     `CVH_CORE_W-1:0] res_fwd_core,
+    input wire [                 1:0] res_grant,
+    input wire                        res_rd_now,
+    input wire                        res_rd_nofwd,
+    input wire [                 1:0] res_reply,
+    input wire [   `CVH_GSTATE_W-1:0] res_gstate,
+    input wire                        res_dirty,
+    input wire                        res_need_ack,
 
     // Per-tracker flags and fields
     output wire [     TRACKERS*`CVH_LA_W-1:0] trk_la,
@@ -90,24 +90,24 @@ module cvh_tracker #(
     output wire [               TRACKERS-1:0] trk_acking,
 
     // Service pulses
-    input wire                                 snp_sent_valid,
-    input wire [               `CVH_TRK_W-1:0] snp_sent_trk,
-    input wire [           `CVH_RSP_SLOTS-1:0] rsp_valid,
-    input wire [           `CVH_RSP_SLOTS-1:0] rsp_fwded,
-    input wire [           `CVH_RSP_SLOTS-1:0] ack_valid,
-    input wire [`CVH_RSP_SLOTS*`CVH_TRK_W-1:0] rsp_trk,
-    input wire                                 drsp_valid,
-    input wire [               `CVH_TRK_W-1:0] drsp_trk,
-    input wire                                 rd_issue_valid,
-    input wire [               `CVH_TRK_W-1:0] rd_issue_trk,
-    input wire                                 rd_done_valid,
-    input wire [               `CVH_TRK_W-1:0] rd_done_trk,
-    input wire                                 msg_sent_valid,
-    input wire [               `CVH_TRK_W-1:0] msg_sent_trk,
-    input wire                                 fg_sent_valid,
-    input wire [               `CVH_TRK_W-1:0] fg_sent_trk,
-    input wire                                 wdata_done_valid,
-    input wire [               `CVH_TRK_W-1:0] wdata_done_trk,
+    input wire                                       snp_sent_valid,
+    input wire [               $clog2(TRACKERS)-1:0] snp_sent_trk,
+    input wire [                 `CVH_RSP_SLOTS-1:0] rsp_valid,
+    input wire [                 `CVH_RSP_SLOTS-1:0] rsp_fwded,
+    input wire [                 `CVH_RSP_SLOTS-1:0] ack_valid,
+    input wire [`CVH_RSP_SLOTS*$clog2(TRACKERS)-1:0] rsp_trk,
+    input wire                                       drsp_valid,
+    input wire [               $clog2(TRACKERS)-1:0] drsp_trk,
+    input wire                                       rd_issue_valid,
+    input wire [               $clog2(TRACKERS)-1:0] rd_issue_trk,
+    input wire                                       rd_done_valid,
+    input wire [               $clog2(TRACKERS)-1:0] rd_done_trk,
+    input wire                                       msg_sent_valid,
+    input wire [               $clog2(TRACKERS)-1:0] msg_sent_trk,
+    input wire                                       fg_sent_valid,
+    input wire [               $clog2(TRACKERS)-1:0] fg_sent_trk,
+    input wire                                       wdata_done_valid,
+    input wire [               $clog2(TRACKERS)-1:0] wdata_done_trk,
 
     // Operations executed at the home
     input  wire [TRACKERS-1:0] trk_home,
@@ -133,36 +133,36 @@ module cvh_tracker #(
     output wire [ACKS*`CVH_LA_W-1:0] acking_la,
 
     // Hand-off to the line buffer of the read
-    input  wire [     TRACKERS*`CVH_LB_W-1:0] trk_buf,
-    output wire                               det_valid,
-    output wire [              `CVH_TRK_W-1:0] det_trk,
-    output wire [             `CVH_CORE_W-1:0] det_src,
-    output wire [              `CVH_TXN_W-1:0] det_txn,
-    output wire [           `CVH_GSTATE_W-1:0] det_gstate,
-    output wire                               det_need_ack,
-    output wire                               det_hold,
-    output wire [         $clog2(SF_SETS)-1:0] det_set,
-    output wire [                         3:0] det_way,
-    input  wire [               LINE_BUFS-1:0] lb_held,
-    input  wire [             LINE_BUFS*6-1:0] lb_wait_flags,
-    input  wire                               lb_line_hit,
-    input  wire [               `CVH_LB_W-1:0] lb_line_idx,
-    input  wire [                        11:0] lb_bw_ways,
-    input  wire                               lb_set_held,
-    input  wire                               lb_free_hold,
-    input  wire [         $clog2(SF_SETS)-1:0] lb_free_set,
+    input  wire [TRACKERS*$clog2(LINE_BUFS)-1:0] trk_buf,
+    output wire                                  det_valid,
+    output wire [          $clog2(TRACKERS)-1:0] det_trk,
+    output wire [               `CVH_CORE_W-1:0] det_src,
+    output wire [                `CVH_TXN_W-1:0] det_txn,
+    output wire [             `CVH_GSTATE_W-1:0] det_gstate,
+    output wire                                  det_need_ack,
+    output wire                                  det_hold,
+    output wire [           $clog2(SF_SETS)-1:0] det_set,
+    output wire [                           3:0] det_way,
+    input  wire [                 LINE_BUFS-1:0] lb_held,
+    input  wire [               LINE_BUFS*6-1:0] lb_wait_flags,
+    input  wire                                  lb_line_hit,
+    input  wire [         $clog2(LINE_BUFS)-1:0] lb_line_idx,
+    input  wire [                          11:0] lb_bw_ways,
+    input  wire                                  lb_set_held,
+    input  wire                                  lb_free_hold,
+    input  wire [           $clog2(SF_SETS)-1:0] lb_free_set,
 
     // Full-set retry
-    input  wire                     alloc_resv,
-    input  wire [   `CVH_TRK_W-1:0] bw_trk,
-    output wire                     bw_full,
-    input  wire                     rty_room,
-    output wire                     rel_retry,
-    output wire [  `CVH_CORE_W-1:0] rel_src,
-    output wire [   `CVH_TXN_W-1:0] rel_txn
+    input  wire                        alloc_resv,
+    input  wire [$clog2(TRACKERS)-1:0] bw_trk,
+    output wire                        bw_full,
+    input  wire                        rty_room,
+    output wire                        rel_retry,
+    output wire [     `CVH_CORE_W-1:0] rel_src,
+    output wire [      `CVH_TXN_W-1:0] rel_txn
 );
 
-  localparam TRK_W = `CVH_TRK_W;
+  localparam TRK_W = $clog2(TRACKERS);
   localparam LA_W = `CVH_LA_W;
   localparam CORE_W = `CVH_CORE_W;
   localparam TXN_W = `CVH_TXN_W;
@@ -172,7 +172,7 @@ module cvh_tracker #(
   localparam WAY_W = 4;
   localparam PICK_W = (TRACKERS > 1) ? $clog2(TRACKERS) : 1;
   localparam ACK_W = $clog2(ACKS);
-  localparam LB_W = `CVH_LB_W;
+  localparam LB_W = $clog2(LINE_BUFS);
   localparam SLOTS = `CVH_RSP_SLOTS;
 
   // ==========================================================================
@@ -722,8 +722,11 @@ module cvh_tracker #(
   /* verilator lint_on PINCONNECTEMPTY */
 
   assign timeout_valid = trk_timeout_valid || lb_timeout_valid;
-  assign timeout_htid  = trk_timeout_valid ? {`CVH_HTID_TRK, trk_timeout_trk}
-                                           : {`CVH_HTID_LB, lb_timeout_buf};
+  wire [`CVH_TRK_W-1:0] timeout_trk_field = {{(`CVH_TRK_W - TRK_W) {1'b0}}, trk_timeout_trk};
+  wire [ `CVH_LB_W-1:0] timeout_buf_field = {{(`CVH_LB_W - LB_W) {1'b0}}, lb_timeout_buf};
+
+  assign timeout_htid  = trk_timeout_valid ? {`CVH_HTID_TRK, timeout_trk_field}
+                                           : {`CVH_HTID_LB, timeout_buf_field};
   assign timeout_wait  = trk_timeout_valid ? trk_timeout_wait : lb_timeout_wait;
 
 endmodule

@@ -13,20 +13,20 @@ module cvh_tracker_ack #(
     input wire rst_n,
 
     // Entry write from a release
-    input  wire                       wr_valid,
-    input  wire [     `CVH_TRK_W-1:0] wr_trk,
-    input  wire [      `CVH_LA_W-1:0] wr_la,
-    input  wire                       wr_hold,
-    input  wire [$clog2(SF_SETS)-1:0] wr_set,
-    input  wire [                3:0] wr_way,
-    output wire                       room,
-    output wire [ $clog2(ACKS)-1:0]   wr_idx,
+    input  wire                        wr_valid,
+    input  wire [$clog2(TRACKERS)-1:0] wr_trk,
+    input  wire [       `CVH_LA_W-1:0] wr_la,
+    input  wire                        wr_hold,
+    input  wire [ $clog2(SF_SETS)-1:0] wr_set,
+    input  wire [                 3:0] wr_way,
+    output wire                        room,
+    output wire [    $clog2(ACKS)-1:0] wr_idx,
 
     // CompAck intake, per s_rsp slot
-    input  wire [           `CVH_RSP_SLOTS-1:0] ack_valid,
-    input  wire [`CVH_RSP_SLOTS*`CVH_TRK_W-1:0] ack_trk,
-    output wire [           `CVH_RSP_SLOTS-1:0] ack_taken,
-    output wire [                 TRACKERS-1:0] trk_acking,
+    input  wire [                 `CVH_RSP_SLOTS-1:0] ack_valid,
+    input  wire [`CVH_RSP_SLOTS*$clog2(TRACKERS)-1:0] ack_trk,
+    output wire [                 `CVH_RSP_SLOTS-1:0] ack_taken,
+    output wire [                       TRACKERS-1:0] trk_acking,
 
     // Allocation compare
     input  wire [  `CVH_LA_W-1:0] alloc_la,
@@ -45,7 +45,7 @@ module cvh_tracker_ack #(
     output wire [ACKS*`CVH_LA_W-1:0] entry_la
 );
 
-  localparam TRK_W = `CVH_TRK_W;
+  localparam TRK_W = $clog2(TRACKERS);
   localparam LA_W = `CVH_LA_W;
   localparam SET_W = $clog2(SF_SETS);
   localparam IDX_W = $clog2(ACKS);

@@ -16,47 +16,47 @@ module cvh_tracker_entry #(
 
     // Allocation and hazard compare
     input  wire                          alloc_valid,
-    input  wire [        `CVH_TRK_W-1:0] alloc_trk,
+    input  wire [  $clog2(TRACKERS)-1:0] alloc_trk,
     input  wire [         `CVH_LA_W-1:0] alloc_la,
     input  wire                          alloc_resv,
     input  wire [TRACKERS*`CVH_LA_W-1:0] la,
     input  wire                          rc_alloc_hit,
-    input  wire [        `CVH_VIC_W-1:0] rc_alloc_vic,
+    input  wire [   $clog2(VICTIMS)-1:0] rc_alloc_vic,
     input  wire                          ack_line_hit,
     input  wire [      $clog2(ACKS)-1:0] ack_line_idx,
     input  wire                          lb_line_hit,
-    input  wire [         `CVH_LB_W-1:0] lb_line_idx,
+    input  wire [ $clog2(LINE_BUFS)-1:0] lb_line_idx,
     output wire                          alloc_lookup,
 
     // Release
-    input wire                       rel_valid,
-    input wire [     `CVH_TRK_W-1:0] rel_trk,
-    input wire [       TRACKERS-1:0] rel_mask,
-    input wire                       rel_hold,
-    input wire [$clog2(SF_SETS)-1:0] rel_set,
-    input wire                       rel_ack,
-    input wire [   $clog2(ACKS)-1:0] rel_ack_idx,
-    input wire                       rel_lb,
-    input wire [      `CVH_LB_W-1:0] rel_lb_idx,
+    input wire                         rel_valid,
+    input wire [ $clog2(TRACKERS)-1:0] rel_trk,
+    input wire [         TRACKERS-1:0] rel_mask,
+    input wire                         rel_hold,
+    input wire [  $clog2(SF_SETS)-1:0] rel_set,
+    input wire                         rel_ack,
+    input wire [     $clog2(ACKS)-1:0] rel_ack_idx,
+    input wire                         rel_lb,
+    input wire [$clog2(LINE_BUFS)-1:0] rel_lb_idx,
 
     // Lookup offers
     input wire                                               new_valid,
     input wire                                               new_ready,
-    input wire [                             `CVH_TRK_W-1:0] new_trk,
+    input wire [                       $clog2(TRACKERS)-1:0] new_trk,
     input wire                                               rep_load,
     input wire [((TRACKERS > 1) ? $clog2(TRACKERS) : 1)-1:0] rep_idx,
 
     // Lookup result
-    input wire                       res_valid,
-    input wire [     `CVH_TRK_W-1:0] res_trk,
-    input wire                       res_wait_way,
-    input wire                       res_wait_free,
-    input wire                       res_wait_recall,
-    input wire [     `CVH_VIC_W-1:0] res_wait_vic,
-    input wire                       res_wait_park,
-    input wire                       res_hold_way,
-    input wire [$clog2(SF_SETS)-1:0] res_set,
-    input wire [                3:0] res_way,
+    input wire                        res_valid,
+    input wire [$clog2(TRACKERS)-1:0] res_trk,
+    input wire                        res_wait_way,
+    input wire                        res_wait_free,
+    input wire                        res_wait_recall,
+    input wire [ $clog2(VICTIMS)-1:0] res_wait_vic,
+    input wire                        res_wait_park,
+    input wire                        res_hold_way,
+    input wire [ $clog2(SF_SETS)-1:0] res_set,
+    input wire [                 3:0] res_way,
 
     // Wake-ups
     input wire                                      rcv_wake,
@@ -72,12 +72,12 @@ module cvh_tracker_entry #(
     input wire [               $clog2(SF_SETS)-1:0] lb_free_set,
 
     // Busy-way query
-    input  wire [$clog2(SF_SETS)-1:0] bw_set,
-    input  wire [     `CVH_TRK_W-1:0] bw_trk,
-    input  wire [               11:0] ack_bw_ways,
-    input  wire [               11:0] lb_bw_ways,
-    output wire [               11:0] bw_ways,
-    output wire                       bw_full,
+    input  wire [ $clog2(SF_SETS)-1:0] bw_set,
+    input  wire [$clog2(TRACKERS)-1:0] bw_trk,
+    input  wire [                11:0] ack_bw_ways,
+    input  wire [                11:0] lb_bw_ways,
+    output wire [                11:0] bw_ways,
+    output wire                        bw_full,
 
     // Entry state
     output wire [                TRACKERS-1:0] valid,
@@ -90,14 +90,14 @@ module cvh_tracker_entry #(
     output wire [                TRACKERS-1:0] looked
 );
 
-  localparam TRK_W = `CVH_TRK_W;
-  localparam VIC_W = `CVH_VIC_W;
+  localparam TRK_W = $clog2(TRACKERS);
+  localparam VIC_W = $clog2(VICTIMS);
   localparam LA_W = `CVH_LA_W;
   localparam SET_W = $clog2(SF_SETS);
   localparam WAY_W = 4;
   localparam WAYS = 12;
   localparam ACK_W = $clog2(ACKS);
-  localparam LB_W = `CVH_LB_W;
+  localparam LB_W = $clog2(LINE_BUFS);
   localparam SLOTS = `CVH_RSP_SLOTS;
 
   // ==========================================================================

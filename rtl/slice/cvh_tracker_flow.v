@@ -11,47 +11,47 @@ module cvh_tracker_flow #(
     input wire rst_n,
 
     // Entry lifetime
-    input wire                  alloc_valid,
-    input wire [`CVH_TRK_W-1:0] alloc_trk,
-    input wire                  rel_valid,
-    input wire [`CVH_TRK_W-1:0] rel_trk,
+    input wire                        alloc_valid,
+    input wire [$clog2(TRACKERS)-1:0] alloc_trk,
+    input wire                        rel_valid,
+    input wire [$clog2(TRACKERS)-1:0] rel_trk,
 
     // Lookup result
-    input wire                     res_valid,
-    input wire [   `CVH_TRK_W-1:0] res_trk,
-    input wire                     res_wait,
-    input wire                     res_snp_valid,
-    input wire [`CVH_SNP_OP_W-1:0] res_snp_op,
-    input wire [   `CVH_CORES-1:0] res_snp_targets,
-    input wire                     res_fwd_valid,
-    input wire [  `CVH_CORE_W-1:0] res_fwd_core,
-    input wire [              1:0] res_grant,
-    input wire                     res_rd_now,
-    input wire                     res_rd_nofwd,
-    input wire [              1:0] res_reply,
-    input wire [`CVH_GSTATE_W-1:0] res_gstate,
-    input wire                     res_dirty,
-    input wire                     res_need_ack,
+    input wire                        res_valid,
+    input wire [$clog2(TRACKERS)-1:0] res_trk,
+    input wire                        res_wait,
+    input wire                        res_snp_valid,
+    input wire [   `CVH_SNP_OP_W-1:0] res_snp_op,
+    input wire [      `CVH_CORES-1:0] res_snp_targets,
+    input wire                        res_fwd_valid,
+    input wire [     `CVH_CORE_W-1:0] res_fwd_core,
+    input wire [                 1:0] res_grant,
+    input wire                        res_rd_now,
+    input wire                        res_rd_nofwd,
+    input wire [                 1:0] res_reply,
+    input wire [   `CVH_GSTATE_W-1:0] res_gstate,
+    input wire                        res_dirty,
+    input wire                        res_need_ack,
 
     // Service pulses
-    input wire                                 snp_sent_valid,
-    input wire [               `CVH_TRK_W-1:0] snp_sent_trk,
-    input wire [           `CVH_RSP_SLOTS-1:0] rsp_valid,
-    input wire [           `CVH_RSP_SLOTS-1:0] rsp_fwded,
-    input wire [           `CVH_RSP_SLOTS-1:0] ack_valid,
-    input wire [`CVH_RSP_SLOTS*`CVH_TRK_W-1:0] rsp_trk,
-    input wire                                 drsp_valid,
-    input wire [               `CVH_TRK_W-1:0] drsp_trk,
-    input wire                                 rd_issue_valid,
-    input wire [               `CVH_TRK_W-1:0] rd_issue_trk,
-    input wire                                 rd_done_valid,
-    input wire [               `CVH_TRK_W-1:0] rd_done_trk,
-    input wire                                 msg_sent_valid,
-    input wire [               `CVH_TRK_W-1:0] msg_sent_trk,
-    input wire                                 fg_sent_valid,
-    input wire [               `CVH_TRK_W-1:0] fg_sent_trk,
-    input wire                                 wdata_done_valid,
-    input wire [               `CVH_TRK_W-1:0] wdata_done_trk,
+    input wire                                       snp_sent_valid,
+    input wire [               $clog2(TRACKERS)-1:0] snp_sent_trk,
+    input wire [                 `CVH_RSP_SLOTS-1:0] rsp_valid,
+    input wire [                 `CVH_RSP_SLOTS-1:0] rsp_fwded,
+    input wire [                 `CVH_RSP_SLOTS-1:0] ack_valid,
+    input wire [`CVH_RSP_SLOTS*$clog2(TRACKERS)-1:0] rsp_trk,
+    input wire                                       drsp_valid,
+    input wire [               $clog2(TRACKERS)-1:0] drsp_trk,
+    input wire                                       rd_issue_valid,
+    input wire [               $clog2(TRACKERS)-1:0] rd_issue_trk,
+    input wire                                       rd_done_valid,
+    input wire [               $clog2(TRACKERS)-1:0] rd_done_trk,
+    input wire                                       msg_sent_valid,
+    input wire [               $clog2(TRACKERS)-1:0] msg_sent_trk,
+    input wire                                       fg_sent_valid,
+    input wire [               $clog2(TRACKERS)-1:0] fg_sent_trk,
+    input wire                                       wdata_done_valid,
+    input wire [               $clog2(TRACKERS)-1:0] wdata_done_trk,
 
     // Operations executed at the home
     input  wire [TRACKERS-1:0] home,
@@ -75,7 +75,7 @@ module cvh_tracker_flow #(
     output wire                               proto_err_valid
 );
 
-  localparam TRK_W = `CVH_TRK_W;
+  localparam TRK_W = $clog2(TRACKERS);
   localparam CORES = `CVH_CORES;
   localparam CORE_W = `CVH_CORE_W;
   localparam SOP_W = `CVH_SNP_OP_W;

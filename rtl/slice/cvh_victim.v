@@ -13,9 +13,9 @@ module cvh_victim #(
     input  wire                                 init_done,
     // Allocation
     output wire                                 vic_free_valid,
-    output wire [               `CVH_VIC_W-1:0] vic_free_idx,
+    output wire [          $clog2(VICTIMS)-1:0] vic_free_idx,
     input  wire                                 vic_alloc_valid,
-    input  wire [               `CVH_TRK_W-1:0] vic_alloc_trk,
+    input  wire [         $clog2(TRACKERS)-1:0] vic_alloc_trk,
     input  wire [                `CVH_LA_W-1:0] vic_alloc_la,
     // Recall entries
     input  wire                                 recall_take,
@@ -30,19 +30,19 @@ module cvh_victim #(
     output wire [                  VICTIMS-1:0] vic_recalling,
     input  wire [                `CVH_LA_W-1:0] rc_alloc_la,
     output wire                                 rc_alloc_hit,
-    output wire [               `CVH_VIC_W-1:0] rc_alloc_vic,
+    output wire [          $clog2(VICTIMS)-1:0] rc_alloc_vic,
     input  wire [                `CVH_LA_W-4:0] rc_query_line,
     output wire                                 rc_query_hit,
-    output wire [               `CVH_VIC_W-1:0] rc_query_vic,
+    output wire [          $clog2(VICTIMS)-1:0] rc_query_vic,
     // Recall snoops and responses
-    output wire [                  VICTIMS-1:0] vic_snp_req,
-    input  wire [               `CVH_VIC_W-1:0] vic_snp_rd_vic,
-    output wire [                `CVH_LA_W-1:0] vic_snp_rd_la,
-    output wire [               `CVH_CORES-1:0] vic_snp_rd_targets,
-    input  wire                                 vic_snp_sent_valid,
-    input  wire [               `CVH_VIC_W-1:0] vic_snp_sent_vic,
-    input  wire [           `CVH_RSP_SLOTS-1:0] vic_rsp_valid,
-    input  wire [`CVH_RSP_SLOTS*`CVH_VIC_W-1:0] vic_rsp_vic,
+    output wire [                       VICTIMS-1:0] vic_snp_req,
+    input  wire [               $clog2(VICTIMS)-1:0] vic_snp_rd_vic,
+    output wire [                     `CVH_LA_W-1:0] vic_snp_rd_la,
+    output wire [                    `CVH_CORES-1:0] vic_snp_rd_targets,
+    input  wire                                      vic_snp_sent_valid,
+    input  wire [               $clog2(VICTIMS)-1:0] vic_snp_sent_vic,
+    input  wire [                `CVH_RSP_SLOTS-1:0] vic_rsp_valid,
+    input  wire [`CVH_RSP_SLOTS*$clog2(VICTIMS)-1:0] vic_rsp_vic,
     // Inbound data channel
     input  wire                                 s_dat_valid,
     output wire                                 s_dat_ready,
@@ -57,23 +57,23 @@ module cvh_victim #(
     output wire                                 s_dat_crd,
     // Victim data write
     output wire                                 vd_wr_valid,
-    output wire [                 `CVH_VIC_W:0] vd_wr_row,
+    output wire [            $clog2(VICTIMS):0] vd_wr_row,
     output wire [              `CVH_DATA_W-1:0] vd_wr_data,
     output wire                                 vd_wr_poison,
     output wire                                 wdata_done_valid,
-    output wire [               `CVH_TRK_W-1:0] wdata_done_trk,
+    output wire [         $clog2(TRACKERS)-1:0] wdata_done_trk,
     // Memory writes
     output wire [                  VICTIMS-1:0] vic_wr_req,
     output wire [        VICTIMS*`CVH_LA_W-1:0] vic_la,
     input  wire                                 wr_issue_valid,
-    input  wire [               `CVH_VIC_W-1:0] wr_issue_vic,
+    input  wire [          $clog2(VICTIMS)-1:0] wr_issue_vic,
     input  wire                                 wr_done_valid,
-    input  wire [               `CVH_VIC_W-1:0] wr_done_vic,
+    input  wire [          $clog2(VICTIMS)-1:0] wr_done_vic,
     input  wire [                          1:0] wr_done_resp,
     input  wire                                 wr_done_retry,
     // Snoop data for trackers
     output wire                                 drsp_valid,
-    output wire [               `CVH_TRK_W-1:0] drsp_trk,
+    output wire [         $clog2(TRACKERS)-1:0] drsp_trk,
     output wire                                 drsp_dirty,
     output wire [                          1:0] proto_err_count,
     output wire [                          3:0] proto_err_code,
@@ -82,12 +82,12 @@ module cvh_victim #(
     input  wire [                `CVH_LA_W-1:0] hold_la,
     output wire                                 hold_hit,
     // A line copied into an entry taken through vic_alloc
-    input  wire                                 cp_done_valid,
-    input  wire [               `CVH_VIC_W-1:0] cp_done_vic,
+    input  wire                       cp_done_valid,
+    input  wire [$clog2(VICTIMS)-1:0] cp_done_vic,
     // Set recovery
     input  wire                                 rcv_rsv_req,
     output wire                                 rcv_rsv_done,
-    output wire [               `CVH_VIC_W-1:0] rcv_rsv_first,
+    output wire [          $clog2(VICTIMS)-1:0] rcv_rsv_first,
     input  wire                                 rcv_release,
     input  wire                                 rcv_snp_req,
     input  wire [                `CVH_LA_W-1:0] rcv_snp_la,
@@ -97,11 +97,13 @@ module cvh_victim #(
     output wire [                  VICTIMS-1:0] vic_collecting
 );
 
+  localparam VIC_W = $clog2(VICTIMS);
+  localparam TRK_W = $clog2(TRACKERS);
   localparam CRD_W = $clog2(`CVH_CRD_DAT + 1) + 1;
   localparam [VICTIMS-1:0] ONE = {{(VICTIMS - 1) {1'b0}}, 1'b1};
   localparam FREE_W = $clog2(VICTIMS + 1);
   localparam [FREE_W-1:0] KEPT = 4;
-  localparam [FREE_W-1:0] ALL_FREE = VICTIMS;
+  localparam [FREE_W-1:0] ALL_FREE = VICTIMS[FREE_W-1:0];
 
   // --------------------------------------------------------------------------
   // Entry state
@@ -112,8 +114,8 @@ module cvh_victim #(
   reg  [          VICTIMS-1:0] issued_reg;
   reg  [          VICTIMS-1:0] tail_reg;
   reg  [          VICTIMS-1:0] pred_valid_reg;
-  reg  [       `CVH_VIC_W-1:0] pred_idx_reg    [0:VICTIMS-1];
-  reg  [       `CVH_TRK_W-1:0] owner_reg       [0:VICTIMS-1];
+  reg  [            VIC_W-1:0] pred_idx_reg    [0:VICTIMS-1];
+  reg  [            TRK_W-1:0] owner_reg       [0:VICTIMS-1];
   reg  [VICTIMS*`CVH_LA_W-1:0] la_reg;
 
   // Recall state
@@ -125,9 +127,9 @@ module cvh_victim #(
   // Set recovery: reserved entries, and SnpRespData steered into them
   reg  [          VICTIMS-1:0] rsv_reg;
   reg  [           FREE_W-1:0] rsv_count_reg;
-  reg  [       `CVH_VIC_W-1:0] rsv_first_reg;
+  reg  [            VIC_W-1:0] rsv_first_reg;
   reg  [          VICTIMS-1:0] rsv_pick;
-  reg  [       `CVH_VIC_W-1:0] rsv_pick_idx;
+  reg  [            VIC_W-1:0] rsv_pick_idx;
   wire                         rsv_block;
   wire                         rsv_take;
   wire [          VICTIMS-1:0] rsv_take_mask;
@@ -135,11 +137,11 @@ module cvh_victim #(
   wire                         rcv_hit;
   wire                         rcv_store;
   wire                         rcv_proto;
-  wire [       `CVH_VIC_W-1:0] rcv_row_entry;
+  wire [            VIC_W-1:0] rcv_row_entry;
   wire [          VICTIMS-1:0] rcv_take_mask;
   wire [          VICTIMS-1:0] rcv_done_mask;
   wire [          VICTIMS-1:0] rcv_pred_vec;
-  reg  [       `CVH_VIC_W-1:0] rcv_pred_idx;
+  reg  [            VIC_W-1:0] rcv_pred_idx;
   wire [   `CVH_RSP_SLOTS-1:0] rcv_rsp_hit;
   wire [          VICTIMS-1:0] rc_snp_req;
 
@@ -151,9 +153,9 @@ module cvh_victim #(
   reg  [          VICTIMS-1:0] hold_match;
 
   // An allocation looks for its predecessor one cycle late, from registers
-  reg                  pend_valid_reg;
-  reg [`CVH_VIC_W-1:0] pend_idx_reg;
-  reg [ `CVH_LA_W-1:0] pend_la_reg;
+  reg                 pend_valid_reg;
+  reg [    VIC_W-1:0] pend_idx_reg;
+  reg [`CVH_LA_W-1:0] pend_la_reg;
 
   wire [VICTIMS-1:0] pend_mask = {VICTIMS{pend_valid_reg}} & (ONE << pend_idx_reg);
 
@@ -177,16 +179,16 @@ module cvh_victim #(
   // Two entries are offered, one for WriteDataGo and one for a recall. A recall
   // entry is taken in P4 and filled one cycle later from the lookup result, so
   // it stays pending for that cycle and is kept out of both offers.
-  reg                   free_valid_reg;
-  reg  [`CVH_VIC_W-1:0] free_idx_reg;
-  reg                   rc_offer_valid_reg;
-  reg  [`CVH_VIC_W-1:0] rc_offer_idx_reg;
-  reg                   rc_pend_valid_reg;
-  reg  [`CVH_VIC_W-1:0] rc_pend_idx_reg;
-  reg  [    FREE_W-1:0] free_count_reg;
-  reg  [`CVH_VIC_W-1:0] free_first_idx;
-  reg  [`CVH_VIC_W-1:0] free_last_idx;
-  reg  [    FREE_W-1:0] free_base;
+  reg              free_valid_reg;
+  reg [ VIC_W-1:0] free_idx_reg;
+  reg              rc_offer_valid_reg;
+  reg [ VIC_W-1:0] rc_offer_idx_reg;
+  reg              rc_pend_valid_reg;
+  reg [ VIC_W-1:0] rc_pend_idx_reg;
+  reg [FREE_W-1:0] free_count_reg;
+  reg [ VIC_W-1:0] free_first_idx;
+  reg [ VIC_W-1:0] free_last_idx;
+  reg [FREE_W-1:0] free_base;
 
   wire [   VICTIMS-1:0] offer_mask = {VICTIMS{free_valid_reg}} & (ONE << free_idx_reg);
   wire [   VICTIMS-1:0] rc_offer_mask = {VICTIMS{rc_offer_valid_reg}} & (ONE << rc_offer_idx_reg);
@@ -207,11 +209,11 @@ module cvh_victim #(
       free_rev[v] = free_vec[VICTIMS-1-v];
     end
     free_last_rev  = free_rev & (~free_rev + ONE);
-    free_first_idx = {`CVH_VIC_W{1'b0}};
-    free_last_idx  = {`CVH_VIC_W{1'b0}};
+    free_first_idx = {VIC_W{1'b0}};
+    free_last_idx  = {VIC_W{1'b0}};
     for (v = 0; v < VICTIMS; v = v + 1) begin
-      if (free_first[v]) free_first_idx = free_first_idx | v[`CVH_VIC_W-1:0];
-      if (free_last_rev[VICTIMS-1-v]) free_last_idx = free_last_idx | v[`CVH_VIC_W-1:0];
+      if (free_first[v]) free_first_idx = free_first_idx | v[VIC_W-1:0];
+      if (free_last_rev[VICTIMS-1-v]) free_last_idx = free_last_idx | v[VIC_W-1:0];
     end
   end
 
@@ -231,11 +233,11 @@ module cvh_victim #(
   always @(posedge clk) begin
     if (!rst_n) begin
       free_valid_reg     <= 1'b0;
-      free_idx_reg       <= {`CVH_VIC_W{1'b0}};
+      free_idx_reg       <= {VIC_W{1'b0}};
       rc_offer_valid_reg <= 1'b0;
-      rc_offer_idx_reg   <= {`CVH_VIC_W{1'b0}};
+      rc_offer_idx_reg   <= {VIC_W{1'b0}};
       rc_pend_valid_reg  <= 1'b0;
-      rc_pend_idx_reg    <= {`CVH_VIC_W{1'b0}};
+      rc_pend_idx_reg    <= {VIC_W{1'b0}};
     end else begin
       if (wdg_load) begin
         free_valid_reg <= |free_vec && free_open_next && !(rc_load && one_free);
@@ -278,8 +280,8 @@ module cvh_victim #(
     end
   end
 
-  reg  [`CVH_VIC_W-1:0] pred_first_idx;
-  reg  [`CVH_VIC_W-1:0] rc_pred_idx;
+  reg [VIC_W-1:0] pred_first_idx;
+  reg [VIC_W-1:0] rc_pred_idx;
 
   wire                  release_valid = wr_done_valid && issued_reg[wr_done_vic] && !wr_done_retry;
   wire [   VICTIMS-1:0] release_mask = release_valid ? (ONE << wr_done_vic) : {VICTIMS{1'b0}};
@@ -288,11 +290,11 @@ module cvh_victim #(
 
   always @* begin : b_pred_first
     integer v;
-    pred_first_idx = {`CVH_VIC_W{1'b0}};
-    rc_pred_idx    = {`CVH_VIC_W{1'b0}};
+    pred_first_idx = {VIC_W{1'b0}};
+    rc_pred_idx    = {VIC_W{1'b0}};
     for (v = 0; v < VICTIMS; v = v + 1) begin
-      if (pred_vec[v]) pred_first_idx = pred_first_idx | v[`CVH_VIC_W-1:0];
-      if (rc_pred_vec[v]) rc_pred_idx = rc_pred_idx | v[`CVH_VIC_W-1:0];
+      if (pred_vec[v]) pred_first_idx = pred_first_idx | v[VIC_W-1:0];
+      if (rc_pred_vec[v]) rc_pred_idx = rc_pred_idx | v[VIC_W-1:0];
     end
   end
 
@@ -334,20 +336,23 @@ module cvh_victim #(
   end
 
   // Classify
-  wire [`CVH_VIC_W-1:0] in_entry = in_htid_reg[`CVH_VIC_W-1:0];
-  wire in_to_victim = (in_htid_reg[`CVH_HTID_KIND] == `CVH_HTID_VIC);
-  wire in_to_trk = (in_htid_reg[`CVH_HTID_KIND] == `CVH_HTID_TRK);
-  wire in_is_write = (in_opcode_reg == `CVH_SDAT_WRITE_DATA);
-  wire in_is_snoop = (in_opcode_reg == `CVH_SDAT_SNP_DATA);
+  wire [VIC_W-1:0] in_entry = in_htid_reg[VIC_W-1:0];
+  wire             in_to_victim = (in_htid_reg[`CVH_HTID_KIND] == `CVH_HTID_VIC);
+  wire             in_to_trk = (in_htid_reg[`CVH_HTID_KIND] == `CVH_HTID_TRK);
+  wire             in_is_write = (in_opcode_reg == `CVH_SDAT_WRITE_DATA);
+  wire             in_is_snoop = (in_opcode_reg == `CVH_SDAT_SNP_DATA);
   // Data for a victim entry must name the entry's line. The compare is the
   // one made for every entry below, so only its result is selected here.
   reg  [VICTIMS-1:0] in_line_eq;
   wire in_line_ok = in_line_eq[in_entry];
   wire in_entry_open = occ_reg[in_entry] && !data_done_reg[in_entry] && !kind_recall_reg[in_entry];
-  wire in_trk_known = ({1'b0, in_htid_reg[`CVH_TRK_W-1:0]} < TRACKERS);
-  wire in_write_ok = in_is_write && in_to_victim && in_entry_open && in_line_ok;
+  // An htid past the last entry of a reduced slice names no entry
+  wire in_trk_known = ({1'b0, in_htid_reg[`CVH_TRK_W-1:0]} < TRACKERS[`CVH_TRK_W:0]);
+  wire in_entry_known = ({1'b0, in_htid_reg[`CVH_VIC_W-1:0]} < VICTIMS[`CVH_VIC_W:0]);
+  wire in_write_ok = in_is_write && in_to_victim && in_entry_known && in_entry_open && in_line_ok;
   wire in_snoop_ok = in_is_snoop && in_to_trk && in_trk_known;
-  wire in_recall_ok = in_is_snoop && in_to_victim && recalling[in_entry] && in_line_ok;
+  wire in_recall_ok = in_is_snoop && in_to_victim && in_entry_known && recalling[in_entry]
+                      && in_line_ok;
 
   wire in_proto_err = in_valid_reg && !in_write_ok && !in_snoop_ok && !in_recall_ok && !rcv_hit
                       && in_beat_reg;
@@ -355,16 +360,16 @@ module cvh_victim #(
   // Recall data is kept only when dirty
   wire in_store = in_write_ok || (in_recall_ok && in_dirty_reg) || rcv_store;
 
-  reg vd_wr_valid_reg;
-  reg vd_wr_write_reg;
-  reg [`CVH_VIC_W:0] vd_wr_row_reg;
+  reg                   vd_wr_valid_reg;
+  reg                   vd_wr_write_reg;
+  reg [        VIC_W:0] vd_wr_row_reg;
   reg [`CVH_DATA_W-1:0] vd_wr_data_reg;
-  reg vd_wr_poison_reg;
-  reg drsp_valid_reg;
-  reg [`CVH_TRK_W-1:0] drsp_trk_reg;
-  reg drsp_dirty_reg;
-  reg [1:0] proto_err_count_reg;
-  reg [3:0] proto_err_code_reg;
+  reg                   vd_wr_poison_reg;
+  reg                   drsp_valid_reg;
+  reg [      TRK_W-1:0] drsp_trk_reg;
+  reg                   drsp_dirty_reg;
+  reg [            1:0] proto_err_count_reg;
+  reg [            3:0] proto_err_code_reg;
   reg [`CVH_HTID_W-1:0] proto_err_htid_reg;
 
   always @(posedge clk) begin
@@ -391,7 +396,7 @@ module cvh_victim #(
     vd_wr_row_reg    <= {rcv_store ? rcv_row_entry : in_entry, in_beat_reg};
     vd_wr_data_reg   <= in_data_reg;
     vd_wr_poison_reg <= in_poison_reg;
-    drsp_trk_reg     <= in_htid_reg[`CVH_TRK_W-1:0];
+    drsp_trk_reg     <= in_htid_reg[TRK_W-1:0];
     drsp_dirty_reg   <= in_dirty_reg;
   end
 
@@ -408,12 +413,12 @@ module cvh_victim #(
   assign proto_err_htid  = proto_err_htid_reg;
 
   // WriteData complete
-  wire [`CVH_VIC_W-1:0] vd_wr_entry = vd_wr_row_reg[`CVH_VIC_W:1];
-  wire                  wdata_last = vd_wr_valid_reg && vd_wr_write_reg && vd_wr_row_reg[0];
-  wire [   VICTIMS-1:0] data_done_mask = wdata_last ? (ONE << vd_wr_entry) : {VICTIMS{1'b0}};
+  wire [  VIC_W-1:0] vd_wr_entry = vd_wr_row_reg[VIC_W:1];
+  wire               wdata_last = vd_wr_valid_reg && vd_wr_write_reg && vd_wr_row_reg[0];
+  wire [VICTIMS-1:0] data_done_mask = wdata_last ? (ONE << vd_wr_entry) : {VICTIMS{1'b0}};
 
-  reg                   wdata_done_valid_reg;
-  reg  [`CVH_TRK_W-1:0] wdata_done_trk_reg;
+  reg             wdata_done_valid_reg;
+  reg [TRK_W-1:0] wdata_done_trk_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -450,9 +455,9 @@ module cvh_victim #(
       free_last[v] = free_last_rev[VICTIMS-1-v];
     end
     rsv_pick     = free_second & ~free_last;
-    rsv_pick_idx = {`CVH_VIC_W{1'b0}};
+    rsv_pick_idx = {VIC_W{1'b0}};
     for (v = 0; v < VICTIMS; v = v + 1) begin
-      if (rsv_pick[v]) rsv_pick_idx = rsv_pick_idx | v[`CVH_VIC_W-1:0];
+      if (rsv_pick[v]) rsv_pick_idx = rsv_pick_idx | v[VIC_W-1:0];
     end
   end
 
@@ -469,28 +474,28 @@ module cvh_victim #(
   wire [VICTIMS-1:0] rcv_cand = rsv_reg & ~occ_reg & ~first_mask;
   wire [VICTIMS-1:0] rcv_low = rcv_cand & (~rcv_cand + ONE);
   wire [VICTIMS-1:0] rcv_pick = |rcv_cand ? rcv_low : (rsv_reg & ~occ_reg & first_mask);
-  reg  [`CVH_VIC_W-1:0] rcv_pick_idx;
-  reg                   rcv_cur_ok_reg;
-  reg  [`CVH_VIC_W-1:0] rcv_cur_reg;
-  reg                   vd_wr_rcv_reg;
-  reg  [   VICTIMS-1:0] rcv_match;
+  reg  [  VIC_W-1:0] rcv_pick_idx;
+  reg                rcv_cur_ok_reg;
+  reg  [  VIC_W-1:0] rcv_cur_reg;
+  reg                vd_wr_rcv_reg;
+  reg  [VICTIMS-1:0] rcv_match;
 
   always @* begin : b_rcv_pick
     integer v;
-    rcv_pick_idx = {`CVH_VIC_W{1'b0}};
+    rcv_pick_idx = {VIC_W{1'b0}};
     for (v = 0; v < VICTIMS; v = v + 1) begin
       in_line_eq[v] = (la_reg[v*`CVH_LA_W+:`CVH_LA_W] == in_la_reg);
       rcv_match[v]  = occ_reg[v] && in_line_eq[v];
-      if (rcv_pick[v]) rcv_pick_idx = rcv_pick_idx | v[`CVH_VIC_W-1:0];
+      if (rcv_pick[v]) rcv_pick_idx = rcv_pick_idx | v[VIC_W-1:0];
     end
   end
 
   // Kept apart from the block above, which feeds rcv_pred_vec
   always @* begin : b_rcv_pred
     integer v;
-    rcv_pred_idx = {`CVH_VIC_W{1'b0}};
+    rcv_pred_idx = {VIC_W{1'b0}};
     for (v = 0; v < VICTIMS; v = v + 1) begin
-      if (rcv_pred_vec[v]) rcv_pred_idx = rcv_pred_idx | v[`CVH_VIC_W-1:0];
+      if (rcv_pred_vec[v]) rcv_pred_idx = rcv_pred_idx | v[VIC_W-1:0];
     end
   end
 
@@ -512,7 +517,7 @@ module cvh_victim #(
     if (!rst_n) begin
       rsv_reg        <= {VICTIMS{1'b0}};
       rsv_count_reg  <= {FREE_W{1'b0}};
-      rsv_first_reg  <= {`CVH_VIC_W{1'b0}};
+      rsv_first_reg  <= {VIC_W{1'b0}};
       rcv_cur_ok_reg <= 1'b0;
       vd_wr_rcv_reg  <= 1'b0;
     end else begin
@@ -544,7 +549,7 @@ module cvh_victim #(
   genvar r;
   generate
     for (r = 0; r < `CVH_RSP_SLOTS; r = r + 1) begin : g_rcv_rsp
-      assign rcv_rsp_hit[r] = rcv_collect && (vic_rsp_vic[r*`CVH_VIC_W+:`CVH_VIC_W] == rsv_first_reg);
+      assign rcv_rsp_hit[r] = rcv_collect && (vic_rsp_vic[r*VIC_W+:VIC_W] == rsv_first_reg);
     end
   endgenerate
 

@@ -11,26 +11,26 @@ module cvh_victim_recall #(
     input wire rst_n,
 
     // Entry taken by a recall
-    input wire                  alloc_valid,
-    input wire [`CVH_VIC_W-1:0] alloc_vic,
-    input wire [ `CVH_LA_W-1:0] alloc_la,
-    input wire [`CVH_CORES-1:0] alloc_presence,
+    input wire                       alloc_valid,
+    input wire [$clog2(VICTIMS)-1:0] alloc_vic,
+    input wire [      `CVH_LA_W-1:0] alloc_la,
+    input wire [     `CVH_CORES-1:0] alloc_presence,
 
     // Entry lines
     input wire [VICTIMS*`CVH_LA_W-1:0] la,
 
     // SnpRecall sent
-    input wire                  snp_sent_valid,
-    input wire [`CVH_VIC_W-1:0] snp_sent_vic,
+    input wire                       snp_sent_valid,
+    input wire [$clog2(VICTIMS)-1:0] snp_sent_vic,
 
     // Responses on s_rsp, per slot
-    input wire [           `CVH_RSP_SLOTS-1:0] rsp_valid,
-    input wire [`CVH_RSP_SLOTS*`CVH_VIC_W-1:0] rsp_vic,
+    input wire [                `CVH_RSP_SLOTS-1:0] rsp_valid,
+    input wire [`CVH_RSP_SLOTS*$clog2(VICTIMS)-1:0] rsp_vic,
 
     // SnpRespData on s_dat, on its second beat
-    input wire                  drsp_valid,
-    input wire [`CVH_VIC_W-1:0] drsp_vic,
-    input wire                  drsp_dirty,
+    input wire                       drsp_valid,
+    input wire [$clog2(VICTIMS)-1:0] drsp_vic,
+    input wire                       drsp_dirty,
 
     // Entry state
     output wire [           VICTIMS-1:0] recalling,
@@ -39,24 +39,24 @@ module cvh_victim_recall #(
     output wire [           VICTIMS-1:0] snp_req,
 
     // Snoop line and targets, read every cycle and valid in the next
-    input  wire [`CVH_VIC_W-1:0] snp_rd_vic,
-    output wire [ `CVH_LA_W-1:0] snp_rd_la,
-    output wire [`CVH_CORES-1:0] snp_rd_targets,
+    input  wire [$clog2(VICTIMS)-1:0] snp_rd_vic,
+    output wire [      `CVH_LA_W-1:0] snp_rd_la,
+    output wire [     `CVH_CORES-1:0] snp_rd_targets,
 
     // Hazard on a newly allocated tracker, same cycle
-    input  wire [ `CVH_LA_W-1:0] trk_la,
-    output wire                  alloc_hit,
-    output reg  [`CVH_VIC_W-1:0] alloc_hit_vic,
+    input  wire [      `CVH_LA_W-1:0] trk_la,
+    output wire                       alloc_hit,
+    output reg  [$clog2(VICTIMS)-1:0] alloc_hit_vic,
 
     // Hazard on a lookup in P1, registered
-    input  wire [ `CVH_LA_W-4:0] query_line,
-    output wire                  query_hit,
-    output wire [`CVH_VIC_W-1:0] query_vic,
+    input  wire [      `CVH_LA_W-4:0] query_line,
+    output wire                       query_hit,
+    output wire [$clog2(VICTIMS)-1:0] query_vic,
 
     output wire proto_err_valid
 );
 
-  localparam VIC_W = `CVH_VIC_W;
+  localparam VIC_W = $clog2(VICTIMS);
   localparam LA_W = `CVH_LA_W;
   localparam CORES = `CVH_CORES;
   localparam SLOTS = `CVH_RSP_SLOTS;

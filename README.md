@@ -102,7 +102,7 @@ make test
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the design with its checkers |
+| `make lint` | Verilator `-Wall` and slang on the design with its checkers, at the release sizes and at both layout configurations (16 trackers, 16 victim entries and 12 reads, and 8, 16 and 8) |
 | `make test` | unit testbenches (snoop filter, tracker, far atomics and I/O at the slice, memory port, register block, I/O bridge) and the top-level suite, ending with "N passed, N failed" |
 | `make elab` | Yosys reads the whole design and one slice at 256 sets; fails on latches, loops, undriven or multiply driven nets |
 | `make mutants` | the rows of the mutant table `dv/mutants/table.tsv` (deliberate test bugs) whose catching test is a unit test, each applied to a copy and run against its test |
@@ -147,10 +147,10 @@ figures.
 | Snoop filter layout size | missed target | At the layout configuration the snoop filter maps to 43,494 cells, above the 40,000 that one layout run takes, so it needs a layout split of its own (for example the banks with the write queue apart from P0 to P4) or about 3,500 cells fewer. Every other unit fits. |
 | Reduced sizes | not simulated | The slices with 16 and 8 trackers are elaborated, synthesized and timed, but no test runs at those sizes. |
 | Eight-slice synthesis | partial | The eight-slice figure is composed from one slice and the top level synthesized without its slices; the paths between the slices and the top-level units are not timed together. The top level was last synthesized before the htid was widened. |
-| Repeated snoop-filter counts | weakness | A set found while both recovery slots are full is not marked, so the lookup that finds it again after the next release, or the scrub read that rereads it, counts its uncorrectable entry a second time. A corrected entry in a row that also holds an uncorrectable entry is counted by every pass over the row until the recovery, because the row is not written back. No test covers either case, and the snoop-filter testbench does not model the once-per-entry rule. |
 | Home operations one at a time | weakness | `cvh_homeop` serves one far atomic or I/O line operation at a time per slice, about 10 to 15 cycles each. No target covers their rate. |
 | Orders the reference model cannot tell | weakness | The reference model takes the order of transactions on a line from the ports. An I/O line operation and a request that has sent nothing yet both carry tracker htids, and a far atomic's memory read during an I/O burst is given to the I/O operation. No test reaches a request served ahead of an earlier request to its line, or a Grant's tracker freed early during an I/O burst, so those paths of the model have not run. |
 | Recovery timing at the ports | weakness | A recovery found by the scrubber is visible only by `irq_error`, whose delay after the detection the specification does not bound, so its measured time may be short by that delay. `recover_scrub_third` and `err_recovery` still read the design's own recovery counter. |
 | Delayed snoop answers in the core model | weakness | With `--snoop-delay` the core model skips the rule that makes its answer to SnpInvalidateSet wait for stores that already hold permission. |
 | Design review cases without a directed test | partial | Findings 23 and 24 need cycle-exact timing and are left to the tracker testbench, and findings 26 and 28 have no directed case. |
 | Protocol models | partial | The message model's recall size runs without the silent drop of a clean copy, the pipeline model's recovery size leaves out WriteBack, and the write-queue bound is checked with 6 sets in 2 banks. The message model names no tracker or line buffer, so the htid rules are checked only in the pipeline model. Neither covers atomics, I/O or credits. |
+| Snoop-filter report htid at reduced sizes | lint waiver | The snoop filter writes the tracker number into the 8-bit htid of its error reports without the padding, which the field zero-extends. The value is exact, and the one expansion is waived in the lint waivers until that report writes the padding out. |
