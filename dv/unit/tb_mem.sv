@@ -12,7 +12,9 @@ module tb_mem #(
   localparam TRACKERS = 4;
   localparam LINE_BUFS = 4;
   localparam VICTIMS = 4;
-  localparam LB_W = `CVH_LB_W;
+  localparam LB_W = $clog2(LINE_BUFS);
+  localparam TRK_W = $clog2(TRACKERS);
+  localparam VIC_W = $clog2(VICTIMS);
   localparam SF_SETS = 256;
   localparam SET_W = $clog2(SF_SETS);
   localparam LA_W = `CVH_LA_W;
@@ -39,14 +41,14 @@ module tb_mem #(
   logic [TRACKERS-1:0] trk_rd_req;
   logic [TRACKERS*LA_W-1:0] trk_la;
   wire rd_issue_valid;
-  wire [`CVH_TRK_W-1:0] rd_issue_trk;
+  wire [TRK_W-1:0] rd_issue_trk;
   wire rd_done_valid;
-  wire [`CVH_TRK_W-1:0] rd_done_trk;
+  wire [TRK_W-1:0] rd_done_trk;
   logic rel_valid;
-  logic [`CVH_TRK_W-1:0] rel_trk;
+  logic [TRK_W-1:0] rel_trk;
   wire [TRACKERS*LB_W-1:0] trk_buf;
   logic det_valid;
-  logic [`CVH_TRK_W-1:0] det_trk;
+  logic [TRK_W-1:0] det_trk;
   logic det_need_ack;
   logic det_hold;
   logic [SET_W-1:0] det_set;
@@ -79,13 +81,13 @@ module tb_mem #(
   logic [VICTIMS-1:0] vic_wr_req;
   logic [VICTIMS*LA_W-1:0] vic_la;
   wire wr_issue_valid;
-  wire [`CVH_VIC_W-1:0] wr_issue_vic;
+  wire [VIC_W-1:0] wr_issue_vic;
   wire wr_done_valid;
-  wire [`CVH_VIC_W-1:0] wr_done_vic;
+  wire [VIC_W-1:0] wr_done_vic;
   wire [1:0] wr_done_resp;
   wire wr_done_retry;
   wire vd_rd_valid;
-  wire [`CVH_VIC_W:0] vd_rd_row;
+  wire [VIC_W:0] vd_rd_row;
   logic [2:0] vd_pipe;
   wire [LA_W-1:0] vd_rd_la;
   wire [REP_W-1:0] rd_err_report;
@@ -346,7 +348,7 @@ module tb_mem #(
 
   task automatic release_trk(input int t);
     rel_valid = 1'b1;
-    rel_trk   = `CVH_TRK_W'(t);
+    rel_trk   = TRK_W'(t);
     @(negedge clk);
     rel_valid = 1'b0;
   endtask
