@@ -132,6 +132,18 @@ reservation. Eight trackers still cover the seven that the class minimums
 of section Ingress set aside. The reduced sizes are elaborated, mapped and
 timed, but not simulated.
 
+Tracker, victim entry and line buffer numbers inside a slice are as wide as
+``TRACKERS``, ``VICTIMS`` and ``LINE_BUFS`` need. The fields that carry them
+out of the slice keep their release widths: the htid of every message and
+error report, and the AXI IDs. A number is zero-extended into such a field.
+An htid that names an entry past the last one of a reduced slice is treated
+as naming a free entry, and a response whose AXI ID names no line buffer or
+victim entry is dropped. At the release sizes both checks always pass.
+``make lint`` runs Verilator and slang at the release sizes and at both
+reduced configurations. The snoop filter still builds its report htid from
+the tracker number without the padding, which the field zero-extends, so
+that one expansion is waived.
+
 The cells and flops by unit at the layout configuration are given in the
 following table, from ``make synth-layout``.
 
@@ -879,8 +891,11 @@ A pass or scrub read that finds an uncorrectable entry also pulses
 report, for the set recovery sequencer (section Set recovery). The row is left
 as found until the sequencer writes it, so a later pass over the set finds
 the entry again. Such a pass sees the mark in P3 and still pulses
-``recover_valid``, which the sequencer ignores, but it sends no SF_UNCORR
-report, because the pass that marked the set has already counted the entry.
+``recover_valid``, which the sequencer ignores, but it sends no SF_UNCORR or
+SF_CORR report, because the pass that marked the set has already counted the
+entries of the row. A pass or scrub read whose set the sequencer refuses
+(``rcv_drop``, section Set recovery) sends neither report either, because
+the read that later marks the set counts its entries.
 
 Scrubber
 --------
@@ -1198,11 +1213,12 @@ Set recovery
 pass and the scrubber share, and marks the set. The mark has two slots.
 Slot 0 holds the set in recovery and slot 1 a set found meanwhile, which is
 recovered next. A set found while both slots are full is not recorded, and
-the sequencer answers ``det_drop`` in the cycle of the report. A lookup that
-found it stays parked until the next release, is looked up again and reports
-the entry a second time. When the report came from the scrubber, the
-scrubber sets its counter back to that set, so the set is read again at the
-next scrub read.
+the sequencer answers ``det_drop`` in the cycle of the report, which
+suppresses both reports of that read. A lookup that found it stays parked
+until the next release and is looked up again. When the read came from the
+scrubber, the scrubber sets its counter back to that set, so the set is read
+again at the next scrub read. The read that finally marks the set counts its
+entries.
 
 P3 compares the set of each pass with both slots, and P4 turns a marked set
 or an uncorrectable entry into a pass that writes nothing and reports
@@ -1308,7 +1324,13 @@ lines read back afterwards were checked. In test ``recover_scrub_third`` the
 scrubber finds a third set while lookups hold both marks. The sequencer
 answered ``det_drop``, the scrubber read the set again at its next read, and
 the three sets were released after 58, 115 and 60 cycles, the third about
-1,000 cycles after the first read.
+1,000 cycles after the first read. In test ``review_sf_count_once`` three
+sets of one slice each hold an uncorrectable and a corrected entry, and six
+lookups of the third arrive while both slots are held. The counters read 3
+for SF_UNCORR and 3 for SF_CORR afterwards, against 9 for SF_UNCORR before
+the refused and parked reads stopped counting. The unit test
+``sf_count_once`` does the same with the slots modelled by the testbench and
+also covers the scrub reads of a refused set.
 
 Full sets
 =========
