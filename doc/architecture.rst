@@ -28,8 +28,10 @@ Module             Job
 ``cvh_tracker``    64 entries, hazard CAM and per-line chain, flow flags,
                    busy-way query, release, CompAck table, hand-off to the
                    line buffer, timeouts
-``cvh_sf``         snoop-filter pipeline P0 to P4, banks, shared write queue,
-                   initialization, scrubber, injection
+``cvh_sf``         snoop-filter pipeline P0 to P4, initialization,
+                   scrubber, injection
+``cvh_sf_store``   the four snoop-filter banks, their shared write queue and
+                   the choice of the row read in P2
 ``cvh_snoop``      ``m_snp`` sender, ``s_rsp`` decode
 ``cvh_egress``     ``m_rsp`` arbiter and output register with the fast Grant
 ``cvh_dsend``      CompData from the line buffers to ``m_dat``
@@ -91,7 +93,7 @@ entries, 12 reads). The results are given in the following table.
 Configuration                                         Cells    Worst slack  Run time
 ====================================================  =======  ===========  ==========
 one slice, 256 sets, release sizes                    356,076  +359 ps      33 min
-one slice, 256 sets, 16 trackers, 16 victim entries,  177,742  +629 ps      14 min
+one slice, 256 sets, 16 trackers, 16 victim entries,  176,054  +595 ps      8 min
 12 reads (layout configuration)
 one slice, 256 sets, 8 trackers, 16 victim entries,   156,117  +657 ps      5 min
 8 reads
@@ -99,12 +101,16 @@ top level without the slices                          140,771  +356 ps
 ====================================================  =======  ===========  ==========
 
 The slices were mapped with the line buffer table and before the tracker was
-split into two modules, which changes no logic. The reduced slices were
-mapped by ``make synth-layout`` and the release-size slice with the steps of
-``make synth`` for its first configuration. The 8,192-set slice and the top
-level were not mapped again, and the top level was mapped with FSM
-extraction still on and with 7-bit htids. Run times are synthesis and timing
-on a shared, loaded machine.
+split into two modules, which changes no logic. The slice at the layout
+configuration was mapped again by the steps of ``make synth-layout`` for that
+configuration after the snoop filter was divided into two units (section
+Layout). Its worst path runs from ``inj_interval`` to the write data of the
+victim data RAM, outside the snoop filter. The 8-tracker slice was mapped by
+``make synth-layout`` before that division, and the release-size slice with
+the steps of ``make synth`` for its first configuration. The 8,192-set slice
+and the top level were not mapped again, and the top level was mapped with
+FSM extraction still on and with 7-bit htids. Run times are synthesis and
+timing on a shared, loaded machine.
 
 The line buffer table added about 54,000 cells to the release-size slice
 (302,468 cells at +385 ps before it). At the layout configuration the memory
@@ -122,10 +128,12 @@ Layout
 ------
 
 No whole slice fits the 40,000 cells that one layout run takes, even with
-8 trackers, because the snoop filter alone is above that, and the home
-sequencer with its buffers and the I/O input add about 23,000 cells that do
-not scale with the trackers either. Layout therefore runs unit by unit at
-the layout configuration.
+8 trackers, because the snoop filter alone maps to about 42,000 cells, and
+the home sequencer with its buffers and the I/O input add about 23,000 cells
+that do not scale with the trackers either. Layout therefore runs unit by
+unit at the layout configuration. The snoop filter is built as two units for
+that reason, the pipeline (``cvh_sf``) and the banks with their write queue
+(``cvh_sf_store``), described in section `Banks and write queue`_.
 
 Both reduced slices keep 16 victim entries, because set recovery reserves
 12 entries (one per way) and 8 entries could never complete that
@@ -134,34 +142,38 @@ of section Ingress set aside. The reduced sizes are elaborated, mapped and
 timed, but not simulated.
 
 The cells and flops by unit at the layout configuration are given in the
-following table, from ``make synth-layout``.
+following table, from ``make synth-layout``, before and after the snoop
+filter was divided. The division changed no other unit.
 
-=====================  ======  ======  ==========
-Unit                   Cells   Flops   Fits
-=====================  ======  ======  ==========
-``cvh_sf``             43,494  5,544   no
-``cvh_tracker``        32,601  4,107   yes
-``cvh_mem``            25,648  4,069   yes
-``cvh_ingress``        21,161  3,337   yes
-``cvh_victim``         17,528  1,782   yes
-``cvh_homeop``         10,749  1,166   yes
-``cvh_databuf``        9,453   632     yes
-``cvh_dsend``          8,167   1,468   yes
-``cvh_io_in``          5,683   1,260   yes
-``cvh_hop_snpbuf``     4,305   549     yes
-``cvh_snoop``          3,854   173     yes
-``cvh_hop_payload``    2,053   280     yes
-``cvh_slice`` wiring   1,867   0       yes
-``cvh_recover``        1,560   85      yes
-``cvh_egress``         1,012   58      yes
-=====================  ======  ======  ==========
+=====================  ======  ======  ======  ======  ==========
+Unit                   Cells   Flops   Cells   Flops   Fits
+                       before  before  after   after
+=====================  ======  ======  ======  ======  ==========
+``cvh_sf``             43,494  5,544   19,362  2,700   yes
+``cvh_sf_store``                       22,575  2,846   yes
+``cvh_tracker``        32,601  4,107   32,783  4,107   yes
+``cvh_mem``            25,648  4,069   25,206  4,069   yes
+``cvh_ingress``        21,161  3,337   21,095  3,337   yes
+``cvh_victim``         17,528  1,782   18,449  1,782   yes
+``cvh_homeop``         10,749  1,166   11,059  1,166   yes
+``cvh_databuf``        9,453   632     9,453   632     yes
+``cvh_dsend``          8,167   1,468   8,167   1,468   yes
+``cvh_io_in``          5,683   1,260   5,683   1,260   yes
+``cvh_hop_snpbuf``     4,305   549     4,305   549     yes
+``cvh_snoop``          3,854   173     3,854   173     yes
+``cvh_hop_payload``    2,053   280     2,053   280     yes
+``cvh_slice`` wiring   1,867   0       1,872   0       yes
+``cvh_recover``        1,560   85      1,547   85      yes
+``cvh_egress``         1,012   58      1,019   58      yes
+=====================  ======  ======  ======  ======  ==========
 
-Every unit but the snoop filter fits one layout run. The snoop filter does
-not depend on the tracker or victim counts, and at 256 sets it needs about
-3,500 cells fewer, or a split of its own, for example the four banks with
-the shared write queue apart from the pipeline P0 to P4. Most of its cells
-are the row-wide paths of that queue and of P2 to P4 (12 ways of 78 bits),
-which section Area keeps.
+Every unit fits one layout run, the largest being the tracker at 32,783
+cells. The two snoop-filter units together map to 41,937 cells, 1,557 fewer
+than the single unit, which is within the spread between runs of section
+Area, and have two flops more, the copy of the P2 bank in
+``cvh_sf_store``. Neither depends on the tracker or victim counts. Most of
+their cells are the row-wide paths of the write queue and of P2 to P4 (12
+ways of 78 bits), which section Area keeps.
 
 Area
 ----
@@ -809,7 +821,8 @@ bits per slot orders them. P0 issues a pass to a bank only while that bank's
 queued rows and its passes in P1 to P4 are fewer than four. Because a bank
 that is not read always drains, this budget keeps at most two rows of one
 bank and three rows in all waiting, which is why three slots are enough. The
-bound checker asserts both bounds.
+bound checkers assert both bounds, the one per bank at ``cvh_sf`` and the
+total at ``cvh_sf_store``.
 
 A read whose set matches a queued row takes the newest such row, matched in
 P1 against the queue as it stands in that cycle. Only the slot number is
@@ -817,6 +830,42 @@ registered into P2, where the slot is read in place of the RAM output. The
 slot cannot drain in the P1 cycle, because its bank is being read, and it
 cannot be refilled before P2 has read it. The same-set interlock keeps a
 newer row of that set from being pushed in between.
+
+Banks and write queue
+---------------------
+
+The banks, the write queue and the choice of the row read in P2 form
+``cvh_sf_store``, a unit of the slice beside ``cvh_sf``, so that each of the
+two fits one layout run. ``cvh_sf`` keeps P0 to P4 with the decoder, the
+initialization engine, the scrubber and injection, and drives the reads, the
+row writes and the initialization of the banks. The store registers the
+bypass flag, the slot number and the bank of the P1 read itself, so that the
+select of the row multiplexer in P2 stays inside the store. The signals of
+``cvh_sf_store`` are given in the following table, with widths at 256 sets.
+The ports of ``cvh_sf`` that carry them are ``init_active``, ``init_row``,
+``row_rd_*``, ``row_wr_*`` and ``queue_count``.
+
+================  =====  =====  ==============================================
+Signal            Dir    Width  Meaning
+================  =====  =====  ==============================================
+``init_active``   in     1      initialization writes the zero row
+``init_row``      in     6      row written in every bank
+``rd_valid``      in     1      a pass in P1 reads its set
+``rd_set``        in     8      set of that pass
+``rd_data``       out    936    coded row in P2, from the RAM or from the
+                                newest queued row of the set
+``wr_valid``      in     1      P4 pushes a row
+``wr_set``        in     8      set of that row
+``wr_data``       in     936    coded row, after the injected flip
+``queue_count``   out    8      queued rows per bank, two bits each
+================  =====  =====  ==============================================
+
+Every signal keeps the cycle it had when the snoop filter was one unit.
+Three paths cross between the units without a register: the row from the
+RAM outputs and the queue slots into the decoder of P2, the row of P4 into a
+queue slot, and the queue counts into the bank budget of P0. They are timed
+in the flat synthesis of the slice, and a layout of the two units must
+budget them at the boundary.
 
 Entry code
 ----------
@@ -936,8 +985,10 @@ Signal                  Dir    Width  Meaning
 Area of the snoop filter
 ------------------------
 
-The synthesis of one slice at 256 sets before this release gave ``cvh_sf``
-55,470 cells and 10,660 flops. Two slots per bank held eight whole rows, P1
+The figures of this section are those of the snoop filter as one unit,
+before the banks and the write queue became ``cvh_sf_store``. The synthesis
+of one slice at 256 sets before this release gave ``cvh_sf`` 55,470 cells and
+10,660 flops. Two slots per bank held eight whole rows, P1
 registered a whole bypassed row for P2, and P3 held the decoded row only to
 encode all 12 entries again for P4. The changes and what each saves at 256
 sets, where a coded row is 936 bits, are given in the following table.
@@ -990,8 +1041,9 @@ the transition on the Grant path.
 Unit tests
 ----------
 
-The snoop-filter testbench runs the tests in the following table in
-``make test``, next to the transaction-table tests. Its reference keeps the
+The snoop-filter testbench connects ``cvh_sf`` and ``cvh_sf_store`` as the
+slice does and runs the tests in the following table in ``make test``, next
+to the transaction-table tests. Its reference keeps the
 flipped bits of every stored codeword and predicts each report from them
 with the code of section `Entry code`_.
 

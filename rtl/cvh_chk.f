@@ -12,6 +12,7 @@ rtl/chk/cvh_victim_recall_chk.sv
 rtl/chk/cvh_victim_chk.sv
 rtl/chk/cvh_dsend_chk.sv
 rtl/chk/cvh_sf_chk.sv
+rtl/chk/cvh_sf_store_chk.sv
 rtl/chk/cvh_ingress_chk.sv
 rtl/chk/cvh_tracker_chk.sv
 rtl/chk/cvh_snoop_chk.sv

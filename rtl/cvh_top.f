@@ -32,6 +32,7 @@ rtl/slice/cvh_sf_err_tally.v
 rtl/slice/cvh_sf_scrub.v
 rtl/slice/cvh_sf_dec.v
 rtl/slice/cvh_sf_bank.v
+rtl/slice/cvh_sf_store.v
 rtl/slice/cvh_sf_lookup.v
 rtl/slice/cvh_sf_xform.v
 rtl/slice/cvh_sf.v

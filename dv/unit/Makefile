@@ -12,7 +12,7 @@ COPT      ?= -O2
 INCLUDE   := $(ROOT)/rtl/include
 COMMON    := $(wildcard $(ROOT)/rtl/common/*.v)
 SF_RTL    := $(wildcard $(ROOT)/rtl/slice/cvh_sf*.v)
-SF_CHK    := $(wildcard $(ROOT)/rtl/chk/cvh_sf_chk.sv)
+SF_CHK    := $(wildcard $(ROOT)/rtl/chk/cvh_sf*_chk.sv)
 TRK_RTL   := $(wildcard $(ROOT)/rtl/slice/cvh_tracker*.v)
 TRK_CHK   := $(wildcard $(ROOT)/rtl/chk/cvh_tracker_chk.sv)
 

@@ -82,6 +82,15 @@ module tb_sf;
   wire  [      4*REP_W-1:0] err_reports;
   wire                      recover_valid;
   wire  [        SET_W-1:0] recover_set;
+  wire                      sf_init_active;
+  wire  [        SET_W-3:0] sf_init_row;
+  wire                      sf_rd_valid;
+  wire  [        SET_W-1:0] sf_rd_set;
+  wire  [        ROW_W-1:0] sf_rd_data;
+  wire                      sf_wr_valid;
+  wire  [        SET_W-1:0] sf_wr_set;
+  wire  [        ROW_W-1:0] sf_wr_data;
+  wire  [              7:0] sf_queue_count;
 
   always #5 clk = ~clk;
 
@@ -162,7 +171,32 @@ module tb_sf;
       .rcv_park_set    ('0),
       .rcv_row_req     (1'b0),
       .rcv_row_set     ('0),
-      .rcv_row_done    ()
+      .rcv_row_done    (),
+      .init_active     (sf_init_active),
+      .init_row        (sf_init_row),
+      .row_rd_valid    (sf_rd_valid),
+      .row_rd_set      (sf_rd_set),
+      .row_rd_data     (sf_rd_data),
+      .row_wr_valid    (sf_wr_valid),
+      .row_wr_set      (sf_wr_set),
+      .row_wr_data     (sf_wr_data),
+      .queue_count     (sf_queue_count)
+  );
+
+  cvh_sf_store #(
+      .SF_SETS(SF_SETS)
+  ) dut_store (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .init_active(sf_init_active),
+      .init_row   (sf_init_row),
+      .rd_valid   (sf_rd_valid),
+      .rd_set     (sf_rd_set),
+      .rd_data    (sf_rd_data),
+      .wr_valid   (sf_wr_valid),
+      .wr_set     (sf_wr_set),
+      .wr_data    (sf_wr_data),
+      .queue_count(sf_queue_count)
   );
 
   // ==========================================================================

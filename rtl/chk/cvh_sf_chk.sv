@@ -55,13 +55,8 @@ module cvh_sf_chk #(
     input logic p4_uncorr_reg,
     input logic p4_wait_way,
     input logic wq_push_any,
-    input logic [3:0] wq_drain,
     input logic [4*$clog2(QUEUE_SLOTS+1)-1:0] queue_count,
     input logic [12*CODE_W-1:0] p4_write_row,
-    input logic wq_match_hit,
-    input logic [$clog2(QUEUE_SLOTS)-1:0] wq_match_slot,
-    input logic [QUEUE_SLOTS-1:0] wq_slot_valid,
-    input logic [QUEUE_SLOTS-1:0] wq_fill,
     input logic fg_valid,
     input logic fg_ready,
     input logic [$clog2(TRACKERS)-1:0] fg_trk,
@@ -342,24 +337,7 @@ module cvh_sf_chk #(
   // Write queues
   // ==========================================================================
 
-  // Three slots hold every queued row, because a bank drains whenever it is
-  // not read and P0 keeps four rows of a bank queued or in flight at most.
-  wire [1:0] drains = 2'(wq_drain[0]) + 2'(wq_drain[1]) + 2'(wq_drain[2]) + 2'(wq_drain[3]);
-  wire [2:0] queued = 3'($countones(wq_slot_valid));
-
-  a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   wq_push_any |-> queued - 3'(drains) < 3'(QUEUE_SLOTS));
-
-  a_push_filled :
-  assert property (@(posedge clk) disable iff (!rst_n) wq_push_any |-> $onehot(wq_fill));
-
-  // The slot matched in P1 is read in P2, so it must not be refilled between
-  a_bypass_slot_kept :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   p1_valid_reg && wq_match_hit |-> wq_slot_valid[wq_match_slot] &&
-                   !wq_fill[wq_match_slot] && !wq_drain[p1_set_reg[1:0]]);
-
+  // Budget per bank. Slots and drains are checked by cvh_sf_store_chk.
   genvar g;
   generate
     for (g = 0; g < 4; g++) begin : g_queue
@@ -373,13 +351,6 @@ module cvh_sf_chk #(
 
       a_slots_reserved :
       assert property (@(posedge clk) disable iff (!rst_n) 4'(count) + 4'(in_flight) <= WRITE_BUDGET);
-
-      a_no_drain_during_init :
-      assert property (@(posedge clk) disable iff (!rst_n) init_active |-> !wq_drain[g]);
-
-      a_drain_not_read :
-      assert property (@(posedge clk) disable iff (!rst_n)
-                       wq_drain[g] |-> !(p1_valid_reg && p1_set_reg[1:0] == g));
     end
   endgenerate
 
@@ -465,8 +436,4 @@ bind cvh_sf cvh_sf_chk #(
     .CODE_W      (CODE_W),
     .QUEUE_SLOTS (QUEUE_SLOTS),
     .WRITE_BUDGET(WRITE_BUDGET)
-) u_cvh_sf_chk (
-    .*,
-    .wq_slot_valid(u_wqueue.valid_reg),
-    .wq_fill      (u_wqueue.fill)
-);
+) u_cvh_sf_chk (.*);

@@ -136,6 +136,14 @@
 `define CVH_SF_U            2'd3
 
 // ----------------------------------------------------------------------------
+// Snoop-filter rows: 12 entries of tag, state, presence and forwarder, each
+// with 8 check bits, in four banks with a write queue of three shared slots
+// ----------------------------------------------------------------------------
+`define CVH_SF_BANKS        4
+`define CVH_SF_SLOTS        3
+`define CVH_SF_ROW_W(sets)  (12 * (`CVH_LA_W - 3 - $clog2(sets) + `CVH_STATE_W + `CVH_CORES + `CVH_CORE_W + 8))
+
+// ----------------------------------------------------------------------------
 // AXI4 encodings
 // ----------------------------------------------------------------------------
 `define CVH_AXI_ID_W        7

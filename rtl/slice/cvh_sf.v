@@ -1,6 +1,6 @@
 // ============================================================================
 // cvh_sf.v
-// Snoop-filter lookup pipeline
+// Snoop-filter lookup pipeline P0 to P4
 // ============================================================================
 `include "cvh_defs.vh"
 `include "cvh_regs.vh"
@@ -104,7 +104,18 @@ module cvh_sf #(
     input  wire [2*$clog2(SF_SETS)-1:0] rcv_park_set,
     input  wire                         rcv_row_req,
     input  wire [  $clog2(SF_SETS)-1:0] rcv_row_set,
-    output wire                         rcv_row_done
+    output wire                         rcv_row_done,
+
+    // Banks and write queue
+    output wire                                             init_active,
+    output wire [        $clog2(SF_SETS/`CVH_SF_BANKS)-1:0] init_row,
+    output wire                                             row_rd_valid,
+    output wire [                      $clog2(SF_SETS)-1:0] row_rd_set,
+    input  wire [               `CVH_SF_ROW_W(SF_SETS)-1:0] row_rd_data,
+    output wire                                             row_wr_valid,
+    output wire [                      $clog2(SF_SETS)-1:0] row_wr_set,
+    output wire [               `CVH_SF_ROW_W(SF_SETS)-1:0] row_wr_data,
+    input  wire [`CVH_SF_BANKS*$clog2(`CVH_SF_SLOTS+1)-1:0] queue_count
 );
 
   // ==========================================================================
@@ -115,10 +126,9 @@ module cvh_sf #(
 
   localparam TRK_W = $clog2(TRACKERS);
   localparam SET_W = $clog2(SF_SETS);
-  localparam BANKS = 4;
+  localparam BANKS = `CVH_SF_BANKS;
   localparam BANK_W = 2;
   localparam ROWS = SF_SETS / BANKS;
-  localparam ROW_W = SET_W - BANK_W;
   localparam WAYS = 12;
   localparam WAY_W = 4;
   localparam CORES = `CVH_CORES;
@@ -144,8 +154,7 @@ module cvh_sf #(
   // read, so no more than two rows of one bank and three rows in all are ever
   // waiting at once. The banks share three queue slots.
   localparam WRITE_BUDGET = 4;
-  localparam QUEUE_SLOTS = 3;
-  localparam SLOT_W = $clog2(QUEUE_SLOTS);
+  localparam QUEUE_SLOTS = `CVH_SF_SLOTS;
   localparam CNT_W = $clog2(QUEUE_SLOTS + 1);
   localparam BUDGET_W = $clog2(QUEUE_SLOTS + 4 + 1);
 
@@ -156,9 +165,6 @@ module cvh_sf #(
   // ==========================================================================
   // Initialization
   // ==========================================================================
-
-  wire             init_active;
-  wire [ROW_W-1:0] init_row;
 
   cvh_sf_init #(
       .ROWS(ROWS)
@@ -218,8 +224,6 @@ module cvh_sf #(
   reg  [    CORE_W-1:0] p2_src_reg;
   reg  [     SET_W-1:0] p2_set_reg;
   reg  [     TAG_W-1:0] p2_tag_reg;
-  reg                   p2_byp_reg;
-  reg  [    SLOT_W-1:0] p2_byp_slot_reg;
 
   // Pass in P3
   reg                   p3_valid_reg;
@@ -294,10 +298,9 @@ module cvh_sf #(
   endfunction
 
   // Rows per bank that are queued or will be queued by a pass in P1 to P4
-  wire    [BANKS*CNT_W-1:0] queue_count;
-  reg     [   BUDGET_W-1:0] bank_writes;
-  reg     [      BANKS-1:0] bank_room;
-  integer                   b;
+  reg     [BUDGET_W-1:0] bank_writes;
+  reg     [   BANKS-1:0] bank_room;
+  integer                b;
   always @* begin
     bank_writes = {BUDGET_W{1'b0}};
     for (b = 0; b < BANKS; b = b + 1) begin
@@ -361,82 +364,25 @@ module cvh_sf #(
   // Banks
   // ==========================================================================
 
-  wire [          BANK_W-1:0] p1_bank = p1_set_reg[BANK_W-1:0];
-  wire [          BANK_W-1:0] p2_bank = p2_set_reg[BANK_W-1:0];
-  wire [          BANK_W-1:0] p4_bank = p4_set_reg[BANK_W-1:0];
+  // The banks and their write queue are a unit of their own (cvh_sf_store).
+  // A row read in P1 returns in P2, and P4 pushes the rows it writes.
+  wire [CODE_ROW_W-1:0] wq_data;
+  wire                  wq_push_any;
 
-  wire [      CODE_ROW_W-1:0] wq_data;
-  wire                        wq_push_any;
-  wire [           BANKS-1:0] bank_read;
-  wire [           BANKS-1:0] wq_drain;
-  wire [     BANKS*ROW_W-1:0] wq_drain_row;
-  wire [BANKS*CODE_ROW_W-1:0] wq_drain_data;
-  wire                        wq_match_hit;
-  wire [          SLOT_W-1:0] wq_match_slot;
-  wire [      CODE_ROW_W-1:0] wq_read_data;
-  wire [BANKS*CODE_ROW_W-1:0] bank_rd_data;
-
-  cvh_sf_wqueue #(
-      .BANKS(BANKS),
-      .ROWS (ROWS),
-      .WIDTH(CODE_ROW_W),
-      .SLOTS(QUEUE_SLOTS)
-  ) u_wqueue (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .init_active(init_active),
-      .bank_read  (bank_read),
-      .push       (wq_push_any),
-      .push_bank  (p4_bank),
-      .push_row   (p4_set_reg[SET_W-1:BANK_W]),
-      .push_data  (wq_data),
-      .match_bank (p1_bank),
-      .match_row  (p1_set_reg[SET_W-1:BANK_W]),
-      .match_hit  (wq_match_hit),
-      .match_slot (wq_match_slot),
-      .read_slot  (p2_byp_slot_reg),
-      .read_data  (wq_read_data),
-      .drain      (wq_drain),
-      .drain_row  (wq_drain_row),
-      .drain_data (wq_drain_data),
-      .count      (queue_count)
-  );
-
-  genvar k;
-  generate
-    for (k = 0; k < BANKS; k = k + 1) begin : g_bank
-      localparam [BANK_W-1:0] BANK = k;
-
-      assign bank_read[k] = p1_valid_reg && p1_bank == BANK;
-
-      cvh_sf_bank #(
-          .ROWS (ROWS),
-          .WIDTH(CODE_ROW_W)
-      ) u_bank (
-          .clk        (clk),
-          .init_active(init_active),
-          .init_row   (init_row),
-          .rd_en      (bank_read[k]),
-          .rd_row     (p1_set_reg[SET_W-1:BANK_W]),
-          .rd_data    (bank_rd_data[k*CODE_ROW_W+:CODE_ROW_W]),
-          .wr_en      (wq_drain[k]),
-          .wr_row     (wq_drain_row[k*ROW_W+:ROW_W]),
-          .wr_data    (wq_drain_data[k*CODE_ROW_W+:CODE_ROW_W])
-      );
-    end
-  endgenerate
+  assign row_rd_valid  = p1_valid_reg;
+  assign row_rd_set    = p1_set_reg;
+  assign row_wr_valid  = wq_push_any;
+  assign row_wr_set    = p4_set_reg;
+  assign row_wr_data   = wq_data;
 
   // ==========================================================================
-  // P1: RAM read or queued row
+  // P1: row read, busy-way and recall queries
   // ==========================================================================
 
   assign bw_set        = p1_set_reg;
   assign bw_trk        = p1_trk_reg;
   assign rc_query_line = {p1_tag_reg, p1_set_reg};
 
-  // Only the matching slot is carried to P2. That slot cannot drain in this
-  // cycle, because its bank is being read, and it cannot be refilled before P2
-  // has used it.
   always @(posedge clk) begin
     if (!rst_n) begin
       p2_valid_reg <= 1'b0;
@@ -446,32 +392,19 @@ module cvh_sf #(
   end
 
   always @(posedge clk) begin
-    p2_scrub_reg    <= p1_scrub_reg;
-    p2_rcv_reg      <= p1_rcv_reg;
-    p2_trk_reg      <= p1_trk_reg;
-    p2_op_reg       <= p1_op_reg;
-    p2_src_reg      <= p1_src_reg;
-    p2_set_reg      <= p1_set_reg;
-    p2_tag_reg      <= p1_tag_reg;
-    p2_byp_reg      <= wq_match_hit;
-    p2_byp_slot_reg <= wq_match_slot;
+    p2_scrub_reg <= p1_scrub_reg;
+    p2_rcv_reg   <= p1_rcv_reg;
+    p2_trk_reg   <= p1_trk_reg;
+    p2_op_reg    <= p1_op_reg;
+    p2_src_reg   <= p1_src_reg;
+    p2_set_reg   <= p1_set_reg;
+    p2_tag_reg   <= p1_tag_reg;
   end
 
   // ==========================================================================
   // P2: decode and correction
   // ==========================================================================
 
-  reg [CODE_ROW_W-1:0] p2_ram_row;
-  always @* begin
-    case (p2_bank)
-      2'd0:    p2_ram_row = bank_rd_data[0*CODE_ROW_W+:CODE_ROW_W];
-      2'd1:    p2_ram_row = bank_rd_data[1*CODE_ROW_W+:CODE_ROW_W];
-      2'd2:    p2_ram_row = bank_rd_data[2*CODE_ROW_W+:CODE_ROW_W];
-      default: p2_ram_row = bank_rd_data[3*CODE_ROW_W+:CODE_ROW_W];
-    endcase
-  end
-
-  wire [CODE_ROW_W-1:0] p2_code_row = p2_byp_reg ? wq_read_data : p2_ram_row;
   wire [CODE_ROW_W-1:0] p2_fixed_row;
   wire [      WAYS-1:0] p2_corr;
   wire [      WAYS-1:0] p2_uncorr;
@@ -482,7 +415,7 @@ module cvh_sf #(
       .DATA_W (ENTRY_W),
       .CHECK_W(CHECK_W)
   ) u_dec (
-      .code      (p2_code_row),
+      .code      (row_rd_data),
       .code_out  (p2_fixed_row),
       .err_corr  (p2_corr),
       .err_uncorr(p2_uncorr),

@@ -160,6 +160,9 @@ module cvh_slice #(
 );
 
   localparam SET_W = $clog2(SF_SETS);
+  localparam SF_ROW_ADDR_W = $clog2(SF_SETS / `CVH_SF_BANKS);
+  localparam SF_CODE_ROW_W = `CVH_SF_ROW_W(SF_SETS);
+  localparam SF_COUNT_W = `CVH_SF_BANKS * $clog2(`CVH_SF_SLOTS + 1);
   localparam LB_ROW_W = $clog2(2 * LINE_BUFS);
   localparam VD_ROW_W = $clog2(2 * VICTIMS);
   localparam ACKS = 16;
@@ -204,6 +207,17 @@ module cvh_slice #(
   wire [                    SET_W-1:0] sf_recover_set;
   wire                                 lb_inj_done;
   wire                                 vd_inj_done;
+
+  // Snoop-filter rows
+  wire                                 sf_init_active;
+  wire [            SF_ROW_ADDR_W-1:0] sf_init_row;
+  wire                                 sf_rd_valid;
+  wire [                    SET_W-1:0] sf_rd_set;
+  wire [            SF_CODE_ROW_W-1:0] sf_rd_data;
+  wire                                 sf_wr_valid;
+  wire [                    SET_W-1:0] sf_wr_set;
+  wire [            SF_CODE_ROW_W-1:0] sf_wr_data;
+  wire [               SF_COUNT_W-1:0] sf_queue_count;
 
   // Allocation and release
   wire                                 alloc_valid;
@@ -765,7 +779,32 @@ module cvh_slice #(
       .rcv_park_set       (rcv_park_set),
       .rcv_row_req        (rcv_row_req),
       .rcv_row_set        (rcv_row_set),
-      .rcv_row_done       (rcv_row_done)
+      .rcv_row_done       (rcv_row_done),
+      .init_active        (sf_init_active),
+      .init_row           (sf_init_row),
+      .row_rd_valid       (sf_rd_valid),
+      .row_rd_set         (sf_rd_set),
+      .row_rd_data        (sf_rd_data),
+      .row_wr_valid       (sf_wr_valid),
+      .row_wr_set         (sf_wr_set),
+      .row_wr_data        (sf_wr_data),
+      .queue_count        (sf_queue_count)
+  );
+
+  cvh_sf_store #(
+      .SF_SETS(SF_SETS)
+  ) u_sf_store (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .init_active(sf_init_active),
+      .init_row   (sf_init_row),
+      .rd_valid   (sf_rd_valid),
+      .rd_set     (sf_rd_set),
+      .rd_data    (sf_rd_data),
+      .wr_valid   (sf_wr_valid),
+      .wr_set     (sf_wr_set),
+      .wr_data    (sf_wr_data),
+      .queue_count(sf_queue_count)
   );
 
   // ==========================================================================

@@ -22,7 +22,7 @@ Coherence for Efficient Fences", sections 3.2 and 4.
    +-------------v------------v------------v--------------------------^------+
    | cvh_slice x 8                                                            |
    |  cvh_ingress --> cvh_tracker (64) --> cvh_sf  P0 P1 P2 P3 P4 ------+     |
-   |   credits,        hazard CAM,          4 banks, shared write queue |     |
+   |   credits,        hazard CAM,          cvh_sf_store (banks, queue) |     |
    |   retry and       chains, flags,       SECDED, scrubber            |     |
    |   reservations    CompAck table        cvh_recover (set recovery)  |     |
    |                       |  ^                                  fast Grant   |
@@ -127,9 +127,9 @@ Each figure names the target that measured it.
 | Single-bit injection into the snoop filter and the line buffer, errors counted against errors injected | every error counted, no corruption | 64 of 64 and 64 of 64, no corruption | `make test` (test `err_inject`) |
 | Initialization after reset | | 2,049 cycles at 8,192 sets | `make test` (test `smoke_full`) |
 | Standard cells and worst setup slack at 2604 ps, ASAP7 slow corner, before placement: one slice at 256 sets | slack 260 ps or more (10 % of the period, kept for placement) | 356,076 cells, +359 ps | `make synth` (first configuration) |
-| The same, one slice at 256 sets with 16 trackers, 16 victim entries and 12 reads | slack 260 ps or more | 177,742 cells, +629 ps | `make synth-layout` |
+| The same, one slice at 256 sets with 16 trackers, 16 victim entries and 12 reads | slack 260 ps or more | 176,054 cells, +595 ps | `make synth-layout` |
 | The same, one slice at 256 sets with 8 trackers, 16 victim entries and 8 reads | slack 260 ps or more | 156,117 cells, +657 ps | `make synth-layout` |
-| Largest unit at 16 trackers, 16 victim entries and 12 reads | 40,000 cells (one layout run) | snoop filter 43,494 cells, missed; every other unit 32,601 cells or fewer | `make synth-layout` |
+| Largest unit at 16 trackers, 16 victim entries and 12 reads | 40,000 cells (one layout run) | tracker 32,783 cells, met; the snoop filter as two units of 19,362 cells (`cvh_sf`) and 22,575 cells (`cvh_sf_store`) | `make synth-layout` |
 | The same, top level without its slices (bridge, register block, eight error units) | slack 0 ps or more | 140,771 cells, +356 ps (before FSM extraction was turned off) | `make synth` |
 
 ## Known issues
@@ -144,7 +144,7 @@ figures.
 | Mutant rows whose line is gone | stale | m30, m32, m33, m34, m35, m42 and m62 no longer find their text after the memory port split, the line buffer table and the area changes. They stay in the table and are reported as gone. |
 | CI time | missed aim | `.ci/run` on a clean clone took 15 minutes on 8 cores and 71 minutes on two cores of a loaded machine, against the ten-minute aim. Most of it is compiling the top-level model at both sizes and the unit and register benches, and running the top-level tests. |
 | Coverage, formal proofs, `make pnr` | not done | No line or branch coverage, no SymbiYosys proof and no layout have been run. |
-| Snoop filter layout size | missed target | At the layout configuration the snoop filter maps to 43,494 cells, above the 40,000 that one layout run takes, so it needs a layout split of its own (for example the banks with the write queue apart from P0 to P4) or about 3,500 cells fewer. Every other unit fits. |
+| Snoop filter layout size | met, not laid out | As one unit the snoop filter mapped to 43,494 cells at the layout configuration, above the 40,000 that one layout run takes. It is now two units of the slice, the pipeline `cvh_sf` (19,362 cells) and the banks with their write queue `cvh_sf_store` (22,575 cells), both measured by `make synth-layout`. Three paths cross between them without a register (the P2 row, the P4 row and the queue counts). They are timed only in the flat synthesis of the slice, and no layout of either unit has been run. |
 | Reduced sizes | not simulated | The slices with 16 and 8 trackers are elaborated, synthesized and timed, but no test runs at those sizes. |
 | Eight-slice synthesis | partial | The eight-slice figure is composed from one slice and the top level synthesized without its slices; the paths between the slices and the top-level units are not timed together. The top level was last synthesized before the htid was widened. |
 | Repeated snoop-filter counts | weakness | A set found while both recovery slots are full is not marked, so the lookup that finds it again after the next release, or the scrub read that rereads it, counts its uncorrectable entry a second time. A corrected entry in a row that also holds an uncorrectable entry is counted by every pass over the row until the recovery, because the row is not written back. No test covers either case, and the snoop-filter testbench does not model the once-per-entry rule. |
