@@ -95,22 +95,20 @@ Configuration                                         Cells    Worst slack  Run 
 one slice, 256 sets, release sizes                    356,076  +359 ps      33 min
 one slice, 256 sets, 16 trackers, 16 victim entries,  176,054  +595 ps      8 min
 12 reads (layout configuration)
-one slice, 256 sets, 8 trackers, 16 victim entries,   156,117  +657 ps      5 min
+one slice, 256 sets, 8 trackers, 16 victim entries,   156,368  +644 ps      4 min
 8 reads
 top level without the slices                          140,771  +356 ps
 ====================================================  =======  ===========  ==========
 
-The slices were mapped with the line buffer table and before the tracker was
-split into two modules, which changes no logic. The slice at the layout
-configuration was mapped again by the steps of ``make synth-layout`` for that
-configuration after the snoop filter was divided into two units (section
-Layout). Its worst path runs from ``inj_interval`` to the write data of the
-victim data RAM, outside the snoop filter. The 8-tracker slice was mapped by
-``make synth-layout`` before that division, and the release-size slice with
-the steps of ``make synth`` for its first configuration. The 8,192-set slice
-and the top level were not mapped again, and the top level was mapped with
-FSM extraction still on and with 7-bit htids. Run times are synthesis and
-timing on a shared, loaded machine.
+The release-size slice was mapped with the line buffer table, before the
+tracker was split into two modules, which changes no logic, by the steps of
+``make synth`` for its first configuration. Both reduced slices were mapped
+again by the steps of ``make synth-layout`` after the snoop filter was
+divided into two units (section Layout). In both the worst path runs from
+``inj_interval`` to the write data of the victim data RAM, outside the snoop
+filter. The 8,192-set slice and the top level were not mapped again, and the
+top level was mapped with FSM extraction still on and with 7-bit htids. Run
+times are synthesis and timing on a shared, loaded machine.
 
 The line buffer table added about 54,000 cells to the release-size slice
 (302,468 cells at +385 ps before it). At the layout configuration the memory
@@ -147,7 +145,7 @@ filter was divided. The division changed no other unit.
 
 =====================  ======  ======  ======  ======  ==========
 Unit                   Cells   Flops   Cells   Flops   Fits
-                       before  before  after   after
+                       before  before  after   after   after
 =====================  ======  ======  ======  ======  ==========
 ``cvh_sf``             43,494  5,544   19,362  2,700   yes
 ``cvh_sf_store``                       22,575  2,846   yes

@@ -128,7 +128,7 @@ Each figure names the target that measured it.
 | Initialization after reset | | 2,049 cycles at 8,192 sets | `make test` (test `smoke_full`) |
 | Standard cells and worst setup slack at 2604 ps, ASAP7 slow corner, before placement: one slice at 256 sets | slack 260 ps or more (10 % of the period, kept for placement) | 356,076 cells, +359 ps | `make synth` (first configuration) |
 | The same, one slice at 256 sets with 16 trackers, 16 victim entries and 12 reads | slack 260 ps or more | 176,054 cells, +595 ps | `make synth-layout` |
-| The same, one slice at 256 sets with 8 trackers, 16 victim entries and 8 reads | slack 260 ps or more | 156,117 cells, +657 ps | `make synth-layout` |
+| The same, one slice at 256 sets with 8 trackers, 16 victim entries and 8 reads | slack 260 ps or more | 156,368 cells, +644 ps | `make synth-layout` |
 | Largest unit at 16 trackers, 16 victim entries and 12 reads | 40,000 cells (one layout run) | tracker 32,783 cells, met; the snoop filter as two units of 19,362 cells (`cvh_sf`) and 22,575 cells (`cvh_sf_store`) | `make synth-layout` |
 | The same, top level without its slices (bridge, register block, eight error units) | slack 0 ps or more | 140,771 cells, +356 ps (before FSM extraction was turned off) | `make synth` |
 
