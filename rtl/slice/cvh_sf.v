@@ -878,7 +878,7 @@ module cvh_sf #(
       report[`CVH_ERR_REP_COUNT] = count;
       report[`CVH_ERR_REP_UNIT] = err_scrub_reg ? `CVH_ERR_UNIT_SCRUBBER : `CVH_ERR_UNIT_SF_PASS;
       report[`CVH_ERR_REP_SYNDROME] = syndrome;
-      report[`CVH_ERR_REP_HTID] = {`CVH_HTID_TRK, err_trk_reg};
+      report[`CVH_ERR_REP_HTID] = {`CVH_HTID_TRK, {(`CVH_TRK_W - TRK_W) {1'b0}}, err_trk_reg};
       report[`CVH_ERR_REP_HTID_VALID] = !err_scrub_reg;
       report[`CVH_ERR_REP_WAY] = way;
       report[`CVH_ERR_REP_LA] = {line, line_low(line)};

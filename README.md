@@ -153,4 +153,3 @@ figures.
 | Recovery timing at the ports | weakness | A recovery found by the scrubber is visible only by `irq_error`, whose delay after the detection the specification does not bound, so its measured time may be short by that delay. `recover_scrub_third` and `err_recovery` still read the design's own recovery counter. |
 | Design review cases without a directed test | partial | Finding 24 also covers waits for a recalling or a free victim entry. The tracker testbench ties those wait results low, so only the wait for a way has a directed test (`way_wait_release`). |
 | Protocol models | partial | The message model's recall size runs without the silent drop of a clean copy, the pipeline model's recovery size leaves out WriteBack, and the write-queue bound is checked with 6 sets in 2 banks. The message model names no tracker or line buffer, so the htid rules are checked only in the pipeline model. Neither covers atomics, I/O or credits. |
-| Snoop-filter report htid at reduced sizes | lint waiver | The snoop filter writes the tracker number into the 8-bit htid of its error reports without the padding, which the field zero-extends. The value is exact, and the one expansion is waived in the lint waivers until that report writes the padding out. |
