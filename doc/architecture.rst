@@ -147,9 +147,7 @@ An htid that names an entry past the last one of a reduced slice is treated
 as naming a free entry, and a response whose AXI ID names no line buffer or
 victim entry is dropped. At the release sizes both checks always pass.
 ``make lint`` runs Verilator and slang at the release sizes and at both
-reduced configurations. The snoop filter still builds its report htid from
-the tracker number without the padding, which the field zero-extends, so
-that one expansion is waived.
+reduced configurations, with no waiver.
 
 The cells and flops by unit at the layout configuration are given in the
 following table, from ``make synth-layout``, before and after the snoop
