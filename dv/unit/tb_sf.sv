@@ -324,9 +324,14 @@ module tb_sf;
   endfunction
 
   // A row is written back corrected unless it holds an uncorrectable entry
-  function automatic void row_read(input int set, input errsum_t es, input bit writes);
+  function automatic void row_read(input int set, input errsum_t es, input bit writes,
+                                   input bit counts = 1'b1);
     if (es.uncorr_count == 0 && (writes || es.corr_count > 0))
       for (int w = 0; w < WAYS; w++) flip_mask[set][w] = '0;
+    if (counts) mark_counted(set);
+  endfunction
+
+  function automatic void mark_counted(input int set);
     for (int w = 0; w < WAYS; w++) counted[set][w] = flip_mask[set][w] != '0;
   endfunction
 
@@ -345,6 +350,7 @@ module tb_sf;
   int scrub_reports = 0;
   int corr_reported = 0;
   int uncorr_reported = 0;
+  int uncorr_by_set[SF_SETS];
 
   function automatic void check_report(input int n, input errsum_t es, input int set, input int trk,
                                        input string id);
@@ -361,8 +367,10 @@ module tb_sf;
     way = uncorr ? es.uncorr_way : es.corr_way;
     syn = uncorr ? es.uncorr_syn : es.corr_syn;
     r = report_slot(n);
-    if (r[`CVH_ERR_REP_VALID] && uncorr) uncorr_reported += int'(r[`CVH_ERR_REP_COUNT]);
-    else if (r[`CVH_ERR_REP_VALID]) corr_reported += int'(r[`CVH_ERR_REP_COUNT]);
+    if (r[`CVH_ERR_REP_VALID] && uncorr) begin
+      uncorr_reported += int'(r[`CVH_ERR_REP_COUNT]);
+      uncorr_by_set[int'(r[`CVH_ERR_REP_LA][3+:SET_W])] += int'(r[`CVH_ERR_REP_COUNT]);
+    end else if (r[`CVH_ERR_REP_VALID]) corr_reported += int'(r[`CVH_ERR_REP_COUNT]);
     check(r[`CVH_ERR_REP_VALID] == (count > 0), $sformatf(
           "%s: report slot %0d valid %0d, expected %0d entries", id, n, r[`CVH_ERR_REP_VALID], count));
     if (count == 0 || !r[`CVH_ERR_REP_VALID]) return;
@@ -802,8 +810,9 @@ module tb_sf;
   // ==========================================================================
   // With seq_on the bench marks each set found with an uncorrectable entry
   // in one of two slots, answers rcv_drop for a set found while both are
-  // full, and releases slot 0 on request. Every find after the first, before
-  // the release, must then count nothing.
+  // full, and releases slot 0 on request. A refused read counts nothing, the
+  // read that marks the set counts its entries, and later reads of the set
+  // before its release count nothing.
   bit seq_on = 1'b0;
   bit mark_valid[2];
   int mark_set[2];
@@ -826,12 +835,34 @@ module tb_sf;
     for (int s = 0; s < SF_SETS; s++) begin
       found_by_pass[s]  = 0;
       found_by_scrub[s] = 0;
+      uncorr_by_set[s]  = 0;
     end
     row_req = 1'b0;
   endfunction
 
   function automatic bit marked(input int set);
     return (mark_valid[0] && mark_set[0] == set) || (mark_valid[1] && mark_set[1] == set);
+  endfunction
+
+  function automatic bit refused(input int set);
+    return seq_on && mark_valid[0] && mark_valid[1] && !marked(set);
+  endfunction
+
+  function automatic errsum_t nothing_found();
+    errsum_t es;
+    es = '{default: 0};
+    es.corr_way = -1;
+    es.uncorr_way = -1;
+    return es;
+  endfunction
+
+  // Entries a read of a set with an uncorrectable entry must report. Runs
+  // before sequencer() in the cycle of recover_valid, so the marks are those
+  // rcv_drop answers with.
+  function automatic errsum_t recovery_report(input int set, input errsum_t es_new);
+    if (refused(set)) return nothing_found();
+    mark_counted(set);
+    return es_new;
   endfunction
 
   // Row written as all invalid by the recovery pass
@@ -891,6 +922,7 @@ module tb_sf;
     bit new_fire;
     bit rep_fire;
     int p4;
+    int scrub_set;
 
     // Results
     if (res_valid) begin
@@ -949,7 +981,7 @@ module tb_sf;
       writes = passes[p4].es.uncorr_count == 0 && !dead_set[set] && !passes[p4].e.wait_way &&
           passes[p4].e.row != ROW_WB_STALE && passes[p4].e.row != ROW_EV_NOT_P;
       writes = writes || (passes[p4].es.uncorr_count == 0 && passes[p4].es.corr_count > 0);
-      row_read(set, passes[p4].es, writes);
+      row_read(set, passes[p4].es, writes, !(seq_on && passes[p4].es.uncorr_count > 0));
       if (writes) inject_write(set);
 
       if (passes[p4].e.grant) begin
@@ -974,23 +1006,34 @@ module tb_sf;
       check(!report_slot(0)[`CVH_ERR_REP_VALID] && !report_slot(1)[`CVH_ERR_REP_VALID],
             "pass error reported without a result");
     end
+
+    // Scrub reads seen through a report, or under the sequencer through a
+    // recover_valid with no pass behind it, because a refused read and a
+    // reread of a marked set report nothing
+    scrub_set = -1;
     if (report_slot(2)[`CVH_ERR_REP_VALID] || report_slot(3)[`CVH_ERR_REP_VALID]) begin
       logic [41:0] la;
-      int set;
-      errsum_t es;
       la = report_slot(2)[`CVH_ERR_REP_VALID] ? report_slot(2)[`CVH_ERR_REP_LA] :
           report_slot(3)[`CVH_ERR_REP_LA];
-      set = int'(la[3+:SET_W]);
-      es = err_summary(set);
+      scrub_set = int'(la[3+:SET_W]);
       scrub_reports++;
-      scrub_seen[set]++;
-      scrub_cycle[set] = cycle;
+    end else if (seq_on && recover_valid && int'(recover_set) != pass_found_set) begin
+      scrub_set = int'(recover_set);
+    end
+    if (scrub_set >= 0) begin
+      errsum_t es;
+      errsum_t report;
+      es = err_summary(scrub_set);
+      report = err_summary(scrub_set, seq_on);
+      scrub_seen[scrub_set]++;
+      scrub_cycle[scrub_set] = cycle;
       if (es.corr_count == 0 && es.uncorr_count == 0)
-        fail($sformatf("scrubber reported set %0d, which holds no flipped bit", set));
-      check_report(2, err_summary(set, seq_on), set, 0, $sformatf("scrub of set %0d", set));
-      check_report(3, err_summary(set, seq_on), set, 0, $sformatf("scrub of set %0d", set));
-      if (es.uncorr_count > 0) dead_set[set] = 1'b1;
-      row_read(set, es, 1'b0);
+        fail($sformatf("scrub read of set %0d, which holds no flipped bit", scrub_set));
+      if (seq_on && es.uncorr_count > 0) report = recovery_report(scrub_set, report);
+      check_report(2, report, scrub_set, 0, $sformatf("scrub of set %0d", scrub_set));
+      check_report(3, report, scrub_set, 0, $sformatf("scrub of set %0d", scrub_set));
+      if (es.uncorr_count > 0) dead_set[scrub_set] = 1'b1;
+      row_read(scrub_set, es, 1'b0, !(seq_on && es.uncorr_count > 0));
     end
     if (!seq_on) begin
       check(recover_valid == (report_slot(1)[`CVH_ERR_REP_VALID] ||
@@ -1048,6 +1091,7 @@ module tb_sf;
 
   function automatic void check_result(input pass_t p);
     expect_t e;
+    errsum_t report;
     string id;
     int set;
     int way;
@@ -1063,8 +1107,10 @@ module tb_sf;
     end
     e = p.e;
     passes_done++;
-    check_report(0, p.es_report, set, p.trk, id);
-    check_report(1, p.es_report, set, p.trk, id);
+    report = p.es_report;
+    if (seq_on && p.es.uncorr_count > 0) report = recovery_report(set, p.es_report);
+    check_report(0, report, set, p.trk, id);
+    check_report(1, report, set, p.trk, id);
     if (p.es.uncorr_count > 0) pass_found_set = set;
     if (p.es.uncorr_count > 0) begin
       check(res_wait_park && !res_wait_way && !res_hold_way && !res_snp_valid && !res_fwd_valid &&
@@ -1985,40 +2031,82 @@ module tb_sf;
   // Sets found while both marks are in use
   task automatic test_count_slots_full();
     int sets[4] = '{40, 81, 122, 163};
+    int refused_reads;
+    int finds;
     reset_and_init(1'b0);
     seq_on = 1'b1;
     release_max = 2;
     for (int k = 0; k < 4; k++) make_uncorrectable(sets[k], 3 + k, 1);
 
-    for (int k = 0; k < 3; k++) find(`CVH_REQ_READ_SHARED, sets[k], 2, 5'(10 + k));
+    // Two sets take both marks, the lookup of the third is refused
+    find(`CVH_REQ_READ_SHARED, sets[0], 2, 5'd10);
+    expect_reported(0, 1, "first set found");
+    find(`CVH_REQ_READ_SHARED, sets[1], 2, 5'd11);
+    expect_reported(0, 2, "second set found");
+    find(`CVH_REQ_READ_SHARED, sets[2], 2, 5'd12);
     check(marked(sets[0]) && marked(sets[1]) && !marked(sets[2]) && drops == 1, $sformatf(
           "marks %0d:%0d %0d:%0d and %0d drops after three sets were found", mark_valid[0],
           mark_set[0], mark_valid[1], mark_set[1], drops));
-    expect_reported(0, 3, "three sets found");
+    expect_reported(0, 2, "third set refused by its lookup");
 
-    // The dropped lookup goes again after the next release
+    // Scrub reads from set 0 with both marks in use. The marked sets are
+    // reread, and a refused set is read again at the next read, so the
+    // scrubber stays on the third set and never reaches the fourth.
+    scrub_until(sets[2], 3, 2);
+    check(found_by_scrub[sets[0]] == 1 && found_by_scrub[sets[1]] == 1 &&
+          found_by_scrub[sets[3]] == 0, $sformatf(
+          "scrub reads of sets %0d %0d %0d: %0d %0d %0d, expected 1 1 0", sets[0], sets[1],
+          sets[3], found_by_scrub[sets[0]], found_by_scrub[sets[1]], found_by_scrub[sets[3]]));
+    refused_reads = 1 + found_by_scrub[sets[2]];
+    check(drops == refused_reads && mark_set[0] == sets[0] && mark_set[1] == sets[1], $sformatf(
+          "%0d drops, expected %0d, marks %0d %0d", drops, refused_reads, mark_set[0],
+          mark_set[1]));
+    expect_reported(0, 2, "scrub reads with both marks in use");
+
+    // A release frees a mark, and the parked lookup marks the third set
     release_mark();
     find(`CVH_REQ_READ_SHARED, sets[2], 2, 5'd12, 1'b1);
     check(marked(sets[2]), $sformatf("set %0d not marked when found again", sets[2]));
-    expect_reported(0, 3, "dropped set found again by its lookup after a release");
+    expect_reported(0, 3, "third set marked by its lookup after a release");
 
-    // The scrubber finds the fourth set while both marks are in use
-    scrub_until(sets[3], 3, 2);
-    check(drops >= 2 && !marked(sets[3]), $sformatf("set %0d found by the scrubber with %0d drops",
-                                                     sets[3], drops));
-    expect_reported(0, 4, "fourth set found by repeated scrub reads with both marks in use");
+    // Scrub reads are refused on the fourth set while the second and third
+    // hold the marks
+    finds = found_by_scrub[sets[3]];
+    scrub_until(sets[3], finds + 2, 2);
+    refused_reads += found_by_scrub[sets[3]] - finds;
+    check(drops == refused_reads && !marked(sets[3]), $sformatf(
+          "set %0d found by the scrubber with %0d drops, expected %0d", sets[3], drops,
+          refused_reads));
+    expect_reported(0, 3, "fourth set refused by scrub reads");
 
-    // A release frees a mark and the next scrub read records the fourth set
+    // After the next release a scrub read marks the fourth set and counts it
     release_mark();
     scrub_until(sets[3], found_by_scrub[sets[3]] + 1, 2);
-    check(marked(sets[3]), $sformatf("set %0d not marked after a mark was freed", sets[3]));
-    expect_reported(0, 4, "fourth set found again after a release");
+    check(marked(sets[3]) && drops == refused_reads, $sformatf(
+          "set %0d not marked after a mark was freed, %0d drops", sets[3], drops));
+    expect_reported(0, 4, "fourth set marked by a scrub read after a release");
+
+    // Rereads of both marked sets before their release
+    finds = found_by_scrub[sets[2]];
+    scrub_until(sets[3], found_by_scrub[sets[3]] + 1, 2);
+    check(found_by_scrub[sets[2]] > finds, $sformatf("set %0d not reread by the scrubber",
+                                                      sets[2]));
+    find(`CVH_REQ_READ_UNIQUE, sets[2], 3, 5'd13);
+    find(`CVH_REQ_READ_UNIQUE, sets[3], 3, 5'd13);
+    expect_reported(0, 4, "marked sets read again before their release");
+
     release_mark();
     release_mark();
     check(!mark_valid[0] && !mark_valid[1] && releases == 4, $sformatf(
           "%0d releases, marks %0d %0d at the end", releases, mark_valid[0], mark_valid[1]));
     for (int k = 0; k < 4; k++) find(`CVH_REQ_READ_UNIQUE, sets[k], 5, 5'd14);
+
+    // Totals
     expect_reported(0, 4, "lookups after the releases");
+    for (int k = 0; k < 4; k++)
+      check(uncorr_by_set[sets[k]] == 1, $sformatf(
+            "set %0d counted %0d times", sets[k], uncorr_by_set[sets[k]]));
+    check(drops == refused_reads, $sformatf("%0d drops, expected %0d", drops, refused_reads));
     $display("INFO %0d drops, %0d releases, %0d uncorrectable entries reported for 4 entries", drops,
              releases, uncorr_reported);
   endtask
