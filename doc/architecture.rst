@@ -706,36 +706,36 @@ seed 65, plusarg ``+trk_probe``) gives the mean life per phase in the
 following table, as the sum of all eight slices over the whole run. A miss
 now leaves its tracker once its AR is out, and the CompData, the CompAck and
 most of the memory read fall outside the life. The release phase of a miss
-(125 cycles) is the wait for one of the 48 reads, which are almost all in
-flight (46.8 on average), so the memory read limit rather than the trackers
+(116 to 118 cycles) is the wait for one of the 48 reads, which are almost all
+in flight (46.6 on average), so the memory read limit rather than the trackers
 now sets the miss rate.
 
 ==========  ==  ======  =====  ======  =====  ====  =====  ====  =====  =====
 Opcode      SF  Count   Queue  Lookup  Snoop  Resp  Send   Ack   Rel    Life
 ==========  ==  ======  =====  ======  =====  ====  =====  ====  =====  =====
-ReadShared  I   18,897  11.7   8.2     0.0    0.0   0.0    0.0   124.6  132.8
-ReadShared  S   919     10.9   8.8     3.0    13.4  0.0    2.5   6.5    34.2
-ReadShared  O   2,161   10.9   8.6     3.0    13.4  0.0    2.5   6.4    34.0
-ReadShared  U   10,724  11.2   8.6     3.0    13.4  0.0    2.4   6.3    33.7
-ReadUnique  I   7,475   11.8   8.3     0.0    0.0   0.0    0.0   125.4  133.7
-ReadUnique  S   324     10.7   8.8     6.9    13.3  0.0    2.5   6.9    38.4
-ReadUnique  O   827     10.8   8.6     17.7   13.3  0.0    2.5   6.3    48.4
-ReadUnique  U   4,034   11.2   8.4     3.0    13.3  0.0    2.4   6.2    33.3
-MakeUnique  S   1,431   10.8   9.0     1.1    5.2   4.7    2.7   5.7    28.4
-MakeUnique  O   5,701   11.1   8.7     2.8    12.5  4.8    2.4   5.3    36.5
-WriteBack   O   1,824   3.9    8.5     0.0    0.0   24.8   0.0   7.8    41.1
-WriteBack   U   12,840  3.9    8.3     0.0    0.0   24.4   0.0   7.5    40.2
-Evict       S   1,056   3.8    8.6     0.0    0.0   3.7    0.0   8.3    20.5
-Evict       O   3,438   3.8    8.5     0.0    0.0   3.7    0.0   8.1    20.2
-Evict       U   6,775   3.8    8.2     0.0    0.0   3.6    0.0   7.6    19.5
-all             78,426  8.9    8.4     1.1    4.2   5.5    0.8   46.5   66.6
+ReadShared  I   19,051  11.5   9.2     0.0    0.0   0.0    0.0   115.8  125.0
+ReadShared  S   916     10.7   10.0    3.0    13.3  0.0    2.8   8.1    37.2
+ReadShared  O   2,189   10.8   10.0    3.0    13.4  0.0    2.7   7.8    36.8
+ReadShared  U   11,017  11.1   9.7     3.0    13.3  0.0    2.6   7.5    36.1
+ReadUnique  I   7,258   11.6   9.2     0.0    0.0   0.0    0.0   117.8  126.9
+ReadUnique  S   312     10.7   9.8     5.9    13.3  0.0    2.7   8.3    40.0
+ReadUnique  O   894     11.0   10.0    17.7   13.3  0.0    2.6   8.9    52.4
+ReadUnique  U   4,115   11.0   9.6     3.0    13.3  0.0    2.7   7.8    36.4
+MakeUnique  S   1,489   10.7   10.1    1.2    5.3   4.7    3.8   7.2    32.1
+MakeUnique  O   5,963   10.8   9.8     2.8    12.5  4.8    3.1   6.1    39.0
+WriteBack   O   1,790   3.8    9.6     0.0    0.0   25.5   0.0   9.4    44.5
+WriteBack   U   12,854  3.7    9.5     0.0    0.0   25.0   0.0   9.5    44.1
+Evict       S   987     3.7    10.0    0.0    0.0   3.8    0.0   11.9   25.7
+Evict       O   3,508   3.8    9.6     0.0    0.0   3.7    0.0   10.8   24.2
+Evict       U   6,980   3.7    9.2     0.0    0.0   3.7    0.0   10.4   23.3
+all             79,323  8.8    9.5     1.1    4.3   5.6    0.9   44.3   65.8
 ==========  ==  ======  =====  ======  =====  ====  =====  ====  =====  =====
 
-In the same run each slice holds 50.8 of its 64 line buffers on average
-(50.8 to 51.2 across the slices), 49.0 of them detached, close to the
+In the same run each slice holds 50.9 of its 64 line buffers on average
+(50.6 to 51.1 across the slices), 48.3 of them detached, close to the
 0.27 x 190 = 51 expected for 0.9 requests per cycle. About 56 trackers are
 valid, most of them misses waiting for a read. The slowest slice accepts
-0.941 requests per cycle and the mean of the eight is 0.959, against the
+0.959 requests per cycle and the mean of the eight is 0.972, against the
 target of 0.9.
 
 Area

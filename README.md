@@ -121,9 +121,9 @@ Each figure names the target that measured it.
 |---|---|---|---|
 | Permission latency, idle slice | 8 cycles | 8 cycles | `make test` (test `latency`) |
 | Data latency after the last R beat, idle slice | 6 cycles | 6 cycles | `make test` (test `latency`) |
-| Requests accepted per cycle per slice under the specification's throughput conditions, slowest slice and mean of eight | 0.9 | 0.941 and 0.959, met | `make test` (test `throughput`) |
+| Requests accepted per cycle per slice under the specification's throughput conditions, slowest slice and mean of eight | 0.9 | 0.959 and 0.972, met | `make test` (test `throughput`) |
 | Tracker life by opcode and phase in the throughput run | | printed by the test; summarized in the microarchitecture document | `make test` (test `throughput`) |
-| Set recovery, timed at the ports from the first sign of the detection to the first service of a parked request | 2,000 cycles | 308 cycles at most over 16 recoveries under random traffic, 61 to 284 cycles in the directed tests | `make test` (tests `recover_random`, `recover_set`, `recover_two_sets`, `recover_scrub`, `corner_recover_live`) |
+| Set recovery, timed at the ports from the first sign of the detection to the first service of a parked request | 2,000 cycles | 504 cycles at most over 15 recoveries under random traffic (`recover_random`), 61 to 284 cycles in the directed tests | `make test` (tests `recover_random`, `recover_set`, `recover_two_sets`, `recover_scrub`, `corner_recover_live`) |
 | Single-bit injection into the snoop filter and the line buffer, errors counted against errors injected | every error counted, no corruption | 64 of 64 and 64 of 64, no corruption | `make test` (test `err_inject`) |
 | Initialization after reset | | 2,049 cycles at 8,192 sets | `make test` (test `smoke_full`) |
 | Standard cells and worst setup slack at 2604 ps, ASAP7 slow corner, before placement: one slice at 256 sets | slack 260 ps or more (10 % of the period, kept for placement) | 356,076 cells, +359 ps | `make synth` (first configuration) |
