@@ -53,18 +53,25 @@ unit-build:
 top-build: check-files
 	$(MAKE) -C dv/top BUILD=$(BUILD_ABS)/top JOBS=$(JOBS)
 
-# The top-level build is the longest step, so it starts first and runs beside
-# the unit suites. A bench that does not build reports its tests as failed,
-# and a suite that prints no summary counts as one failure. The last line is
-# the sum.
+# The top-level build and its suite form the longest chain, so they run in the
+# background from the start while the unit, register and I/O bridge suites run
+# in the foreground. The top suite's output is shown when it ends. A bench that
+# does not build reports its tests as failed, and a suite that prints no
+# summary counts as one failure. The last line is the sum.
 test:
 	@mkdir -p $(BUILD_ABS)/logs
-	@rm -f $(BUILD_ABS)/logs/top-build.status
+	@rm -f $(BUILD_ABS)/logs/top.log $(BUILD_ABS)/logs/top.status $(BUILD_ABS)/logs/top-build.status
 	@{ rc=0; start=$$(date +%s); \
 	   $(MAKE) --no-print-directory top-build > $(BUILD_ABS)/logs/top-build.log 2>&1 || rc=$$?; \
 	   echo "time top-build: $$(( $$(date +%s) - start )) s"; \
-	   echo $$rc > $(BUILD_ABS)/logs/top-build.status; } & \
-	top_build=$$!; \
+	   echo $$rc > $(BUILD_ABS)/logs/top-build.status; \
+	   start=$$(date +%s); \
+	   if [ $$rc = 0 ]; then \
+	     python3 dv/top/run_tests.py --build $(BUILD_ABS)/top --jobs $(JOBS) || rc=$$?; \
+	     echo $$rc > $(BUILD_ABS)/logs/top.status; \
+	   fi; \
+	   echo "time top suite: $$(( $$(date +%s) - start )) s"; } > $(BUILD_ABS)/logs/top.log 2>&1 & \
+	top_chain=$$!; \
 	passed=0; failed=0; \
 	for suite in unit regs iobridge top; do \
 	  log=$(BUILD_ABS)/logs/$$suite.log; \
@@ -82,10 +89,9 @@ test:
 	    $(MAKE) --no-print-directory -C dv/unit/regs BUILD=$(BUILD_ABS)/regs JOBS=$(JOBS) test \
 	      2>&1 | tee $$log || rc=$$?; \
 	  else \
-	    wait $$top_build; \
-	    { [ "$$(cat $(BUILD_ABS)/logs/top-build.status 2> /dev/null)" = 0 ] \
-	      && python3 dv/top/run_tests.py --build $(BUILD_ABS)/top --jobs $(JOBS); } \
-	      2>&1 | tee $$log || rc=$$?; \
+	    wait $$top_chain || true; \
+	    cat $$log 2> /dev/null || true; \
+	    rc=$$(cat $(BUILD_ABS)/logs/top.status 2> /dev/null || echo 1); \
 	  fi; \
 	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $$log | tail -n 1 || true); \
 	  if [ -z "$$line" ]; then \
@@ -98,7 +104,7 @@ test:
 	    fi; \
 	    passed=$$((passed + p)); failed=$$((failed + f)); \
 	  fi; \
-	  echo "time $$suite suite: $$(( $$(date +%s) - start )) s"; \
+	  [ $$suite = top ] || echo "time $$suite suite: $$(( $$(date +%s) - start )) s"; \
 	done; \
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]

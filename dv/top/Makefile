@@ -7,6 +7,7 @@ BUILD     ?= $(ROOT)/build/top
 SIZES     ?= sf256 full
 JOBS      ?= 2
 COPT      ?= -O1
+COPT_full ?= -Og
 VERILATOR ?= verilator
 
 # ----------------------------------------------------------------------------
@@ -42,7 +43,12 @@ SETS_full  := 8192
 # runs once at start-up.
 VFLAGS := --cc --exe --build -j $(JOBS) --output-groups 0 --top-module cvh_top -Irtl/include \
           --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style --unroll-count 4 \
-          -CFLAGS "-std=c++17 -I$(TB_DIR)" -MAKEFLAGS "OPT_FAST=$(COPT) OPT_SLOW=-O0"
+          -CFLAGS "-std=c++17 -I$(TB_DIR)"
+
+# The full-size model runs only a few short tests, so it is built at -Og, which
+# compiles in a quarter less time than -O1 and runs those tests a fifth slower.
+# A level given on the command line applies to every size.
+copt = $(if $(filter command line,$(origin COPT)),$(COPT),$(or $(COPT_$(1)),$(COPT)))
 
 # ----------------------------------------------------------------------------
 # Targets
@@ -53,7 +59,7 @@ all: $(foreach size,$(SIZES),$(BUILD)/$(size)/Vcvh_top)
 
 $(BUILD)/%/Vcvh_top: $(TB_SOURCES) $(TB_HEADERS) $(TB_HOOKS) $(RTL_FILES) $(PROBES) $(TB_DIR)/Makefile
 	@mkdir -p $(BUILD)/$*
-	cd $(ROOT) && $(VERILATOR) $(VFLAGS) -GSF_SETS=$(SETS_$*) \
+	cd $(ROOT) && $(VERILATOR) $(VFLAGS) -MAKEFLAGS "OPT_FAST=$(call copt,$*) OPT_SLOW=-O0" -GSF_SETS=$(SETS_$*) \
 	  -CFLAGS "-DTB_SF_SETS=$(SETS_$*)" --Mdir $(BUILD)/$* -o Vcvh_top \
 	  $(DESIGN) $(CHECKERS) $(call REL,$(PROBES) $(TB_HOOKS) $(TB_SOURCES)) > $(BUILD)/$*/build.log 2>&1 \
 	  || (tail -40 $(BUILD)/$*/build.log; exit 1)

@@ -14,6 +14,15 @@ import time
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 CASES = ROOT / "dv" / "tests" / "cases"
 
+# Slowest tests first, from the last measured run, so that no long test starts
+# late and runs alone at the end. Tests not named keep the order of the list.
+SLOW_FIRST = (
+    "err_timeout_default", "random_recall_hot", "race_evict_recall", "err_inject_repeat",
+    "recall_writeback", "hot_set", "atomic_mix", "exhaustion_full_set", "err_inject",
+    "recover_random", "random_recall", "recover_random_bp", "random_recall_bp",
+    "retry_saturated", "recall_request", "reset_recall",
+)
+
 
 def read_list(path):
     entries = []
@@ -65,11 +74,14 @@ def main():
         if entry not in selected:
             print(f"SKIP  {entry[0]} seed={entry[2]} (long run, LONG=1 runs it)")
 
+    rank = {name: position for position, name in enumerate(SLOW_FIRST)}
+    order = sorted(selected, key=lambda entry: rank.get(entry[0], len(rank)))
+
     logs = pathlib.Path(arguments.build) / "logs"
     logs.mkdir(parents=True, exist_ok=True)
     passed = failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
-        futures = [pool.submit(run_one, arguments.build, entry, arguments.timeout, logs) for entry in selected]
+        futures = [pool.submit(run_one, arguments.build, entry, arguments.timeout, logs) for entry in order]
         for future in futures:
             name, seed, ok, seconds, output = future.result()
             if name in known:

@@ -7,7 +7,16 @@ ROOT      := $(abspath ../..)
 BUILD     ?= $(ROOT)/build/unit
 VERILATOR ?= verilator
 JOBS      ?= 2
-COPT      ?= -O2
+COPT      ?= -O0
+
+# Benches whose tests run ten to twenty times longer at -O0 are built at -O1.
+# These levels also hold when COPT is given (the mutant runner gives -O0),
+# because there the long test runs cost more than the compile saves. A level
+# for one bench is set with COPT_<bench>.
+COPT_sf_full ?= -O1
+COPT_tracker ?= -O1
+COPT_homeop  ?= -O1
+copt = $(or $(COPT_$(1)),$(COPT))
 
 INCLUDE   := $(ROOT)/rtl/include
 COMMON    := $(wildcard $(ROOT)/rtl/common/*.v)
@@ -20,7 +29,7 @@ TRK_CHK   := $(wildcard $(ROOT)/rtl/chk/cvh_tracker_chk.sv)
 VFLAGS    := --binary --timing --assert --x-assign unique --x-initial unique \
              -Wno-lint -Wno-style -Wno-MULTIDRIVEN --unroll-count 4 -Wwarn-PINMISSING -Werror-PINMISSING -I$(INCLUDE) \
              -y $(ROOT)/rtl/common -y $(ROOT)/rtl/slice +libext+.v \
-             --build-jobs $(JOBS) -CFLAGS $(COPT) -o sim
+             --build-jobs $(JOBS) -o sim
 
 .PHONY: all sf sf_full tracker homeop mem mem_pool2 clean
 
@@ -36,21 +45,21 @@ $(BUILD)/sf/sim: tb_sf.sv cvh_ram_upset.sv $(SF_RTL) $(SF_CHK) $(COMMON)
 	@rm -f $@
 	@mkdir -p $(dir $@)
 	@test -f $(ROOT)/rtl/slice/cvh_sf.v || { echo "missing rtl/slice/cvh_sf.v"; exit 1; }
-	$(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/sf --top-module tb_sf -GSF_SETS=256 \
+	$(VERILATOR) $(VFLAGS) -CFLAGS $(call copt,sf) --Mdir $(BUILD)/sf --top-module tb_sf -GSF_SETS=256 \
 	  tb_sf.sv cvh_ram_upset.sv $(SF_CHK)
 
 $(BUILD)/sf_full/sim: tb_sf.sv cvh_ram_upset.sv $(SF_RTL) $(SF_CHK) $(COMMON)
 	@rm -f $@
 	@mkdir -p $(dir $@)
 	@test -f $(ROOT)/rtl/slice/cvh_sf.v || { echo "missing rtl/slice/cvh_sf.v"; exit 1; }
-	$(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/sf_full --top-module tb_sf -GSF_SETS=8192 \
+	$(VERILATOR) $(VFLAGS) -CFLAGS $(call copt,sf_full) --Mdir $(BUILD)/sf_full --top-module tb_sf -GSF_SETS=8192 \
 	  tb_sf.sv cvh_ram_upset.sv $(SF_CHK)
 
 $(BUILD)/tracker/sim: tb_tracker.sv $(TRK_RTL) $(TRK_CHK) $(COMMON)
 	@rm -f $@
 	@mkdir -p $(dir $@)
 	@test -f $(ROOT)/rtl/slice/cvh_tracker.v || { echo "missing rtl/slice/cvh_tracker.v"; exit 1; }
-	$(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/tracker --top-module tb_tracker \
+	$(VERILATOR) $(VFLAGS) -CFLAGS $(call copt,tracker) --Mdir $(BUILD)/tracker --top-module tb_tracker \
 	  tb_tracker.sv $(TRK_CHK)
 
 # Far atomics and I/O line operations on a whole slice
@@ -63,7 +72,7 @@ $(BUILD)/homeop/sim: tb_homeop.sv $(SLICE_RTL) $(SLICE_CHK) $(COMMON)
 	@rm -f $@
 	@mkdir -p $(dir $@)
 	@test -f $(ROOT)/rtl/slice/cvh_homeop.v || { echo "missing rtl/slice/cvh_homeop.v"; exit 1; }
-	$(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/homeop --top-module tb_homeop tb_homeop.sv \
+	$(VERILATOR) $(VFLAGS) -CFLAGS $(call copt,homeop) --Mdir $(BUILD)/homeop --top-module tb_homeop tb_homeop.sv \
 	  $(SLICE_CHK)
 
 # Memory port
@@ -73,14 +82,14 @@ MEM_CHK   := $(wildcard $(ROOT)/rtl/chk/cvh_mem*_chk.sv) $(ROOT)/rtl/chk/cvh_fif
 $(BUILD)/mem/sim: tb_mem.sv $(MEM_RTL) $(MEM_CHK) $(COMMON)
 	@rm -f $@
 	@mkdir -p $(dir $@)
-	$(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/mem --top-module tb_mem \
+	$(VERILATOR) $(VFLAGS) -CFLAGS $(call copt,mem) --Mdir $(BUILD)/mem --top-module tb_mem \
 	  tb_mem.sv $(MEM_CHK)
 
 # Pool of two reads, to fill it with three trackers
 $(BUILD)/mem_pool2/sim: tb_mem.sv $(MEM_RTL) $(MEM_CHK) $(COMMON)
 	@rm -f $@
 	@mkdir -p $(dir $@)
-	$(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/mem_pool2 --top-module tb_mem -GMEM_READS=2 \
+	$(VERILATOR) $(VFLAGS) -CFLAGS $(call copt,mem_pool2) --Mdir $(BUILD)/mem_pool2 --top-module tb_mem -GMEM_READS=2 \
 	  tb_mem.sv $(MEM_CHK)
 
 clean:

@@ -7,7 +7,7 @@ ROOT      := $(abspath ../../..)
 BUILD     ?= $(ROOT)/build/iobridge
 VERILATOR ?= verilator
 JOBS      ?= 2
-COPT      ?= -O2
+COPT      ?= -O1
 
 RTL       := $(wildcard $(ROOT)/rtl/top/cvh_iobridge*.v) $(ROOT)/rtl/common/cvh_fifo.v \
              $(ROOT)/rtl/common/cvh_rr_arb.v $(ROOT)/rtl/common/cvh_ram_1r1w.v

@@ -8,7 +8,7 @@ BUILD     ?= $(ROOT)/build/regs
 VERILATOR ?= verilator
 JOBS      ?= 2
 SEED      ?= 1
-COPT      ?= -O1
+COPT      ?= -O0
 
 RTL       := $(ROOT)/rtl/top/cvh_regs.v $(ROOT)/rtl/slice/cvh_err.v
 CHK       := $(ROOT)/rtl/chk/cvh_regs_chk.sv
