@@ -142,7 +142,7 @@ figures.
 |---|---|---|
 | Top-level mutant rows | not run in CI | Each row caught by a top-level test needs its own Verilator build of the whole top level, 3 to 12 minutes on one core of a loaded machine, so the 23 rows run only with `make mutants-top`, against the rule that a unit's share joins CI. Every one has been run once on the tree of its time: 16 killed by their named test, 5 killed by tests written for them (m26, m27, m37, m40, m64) and 2 whose lines have since gone (m33, m34, with the memory port split). They have not all been run again on this tree. |
 | Mutant rows whose line is gone | stale | m30, m32, m33, m34, m35, m42 and m62 no longer find their text after the memory port split, the line buffer table and the area changes. They stay in the table and are reported as gone. |
-| CI time | missed aim | On a clean clone with an empty compiler cache, `.ci/run` used about 3,180 CPU-seconds (user plus system, summed from the times each step prints) with `JOBS=2`. The top-level tests took about 1,280 of them, the unit mutant rows 814, the two top-level builds about 560, the unit, register and I/O bridge benches about 300, and lint and elab 216. That is about 27 minutes on two idle cores, against the ten-minute aim. The same steps took about 3,900 CPU-seconds (about 33 minutes on two idle cores, 71 minutes measured on two loaded cores and 15 minutes on eight) before the benches were built at the optimization levels that cost least in build and run time together, the full-size top-level model at `-Og` and the top-level suite beside the unit suites. The eight-core time has not been measured again, because the machine was shared throughout. About half of the top-level test time is spent in one generated function per slice, made up mostly of the snoop filter SECDED encode and decode loops, which `--unroll-count 4` leaves rolled, so they are evaluated bit by bit every cycle. Unrolling them with `--unroll-count 72` tripled the generated model. |
+| CI time | missed aim | On a clean clone with an empty compiler cache, `.ci/run` used 3,130 and 3,185 CPU-seconds in two runs (user plus system, from the times each step prints) with `JOBS=2`. The top-level tests took about 1,200 to 1,300 of them, the unit mutant rows about 820, the two top-level builds about 560, the unit, register and I/O bridge benches about 300, and lint and elab about 220. That is about 26 minutes on two idle cores, against the ten-minute aim. The same steps took about 3,900 CPU-seconds (about 33 minutes on two idle cores, 71 minutes measured on two loaded cores and 15 minutes on eight) before the benches were built at the optimization levels that cost least in build and run time together, the full-size top-level model at `-Og` and the top-level suite beside the unit suites. The eight-core time has not been measured again, because the machine was shared throughout. About half of the top-level test time is spent in one generated function per slice, made up mostly of the snoop filter SECDED encode and decode loops, which `--unroll-count 4` leaves rolled, so they are evaluated bit by bit every cycle. Unrolling them with `--unroll-count 72` tripled the generated model. |
 | Coverage, formal proofs, `make pnr` | not done | No line or branch coverage, no SymbiYosys proof and no layout have been run. |
 | Snoop filter layout size | missed target | At the layout configuration the snoop filter maps to 43,494 cells, above the 40,000 that one layout run takes, so it needs a layout split of its own (for example the banks with the write queue apart from P0 to P4) or about 3,500 cells fewer. Every other unit fits. |
 | Reduced sizes | not simulated | The slices with 16 and 8 trackers are elaborated, synthesized and timed, but no test runs at those sizes. |
