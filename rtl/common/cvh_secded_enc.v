@@ -27,26 +27,27 @@ module cvh_secded_enc #(
     end
   endfunction
 
-  // Position-coded data bits
-  wire [HAM_W-1:0] coded[0:DATA_W-1];
-
-  genvar k;
-  generate
-    for (k = 0; k < DATA_W; k = k + 1) begin : g_pos
-      localparam integer POS = data_pos(k);
-      assign coded[k] = data[k] ? POS[HAM_W-1:0] : {HAM_W{1'b0}};
+  // Data bits whose position has one check bit set
+  function [DATA_W-1:0] check_mask(input integer check_bit);
+    integer index;
+    begin
+      check_mask = {DATA_W{1'b0}};
+      for (index = 0; index < DATA_W; index = index + 1) begin
+        check_mask[index] = ((data_pos(index) >> check_bit) & 1) != 0;
+      end
     end
-  endgenerate
+  endfunction
 
   // Hamming checks and overall parity
-  reg     [HAM_W-1:0] ham;
-  integer             i;
-  always @* begin
-    ham = {HAM_W{1'b0}};
-    for (i = 0; i < DATA_W; i = i + 1) begin
-      ham = ham ^ coded[i];
+  wire [HAM_W-1:0] ham;
+
+  genvar j;
+  generate
+    for (j = 0; j < HAM_W; j = j + 1) begin : g_check
+      localparam [DATA_W-1:0] MASK = check_mask(j);
+      assign ham[j] = ^(data & MASK);
     end
-  end
+  endgenerate
 
   assign check = {^{data, ham}, ham};
 
