@@ -16,7 +16,8 @@ trap 'rm -rf "$work"' EXIT
 # ----------------------------------------------------------------------------
 # The first group was the original draw over the units with their own
 # testbench. A group is drawn once; later draws only add groups, so rows are
-# never redrawn.
+# never redrawn. The redraw groups replace rows whose line has gone, with the
+# counts of control and data rows that were lost in each unit.
 groups=(
   "sf-tracker|rtl/slice/cvh_sf*.v rtl/slice/cvh_tracker*.v|unit|15|15"
   "ingress|rtl/slice/cvh_ingress*.v|exhaustion|2|1"
@@ -40,6 +41,11 @@ groups=(
   "bridge|rtl/top/cvh_iobridge*.v|io_random|2|2"
   "mem-rd|rtl/slice/cvh_mem_rd.v|mem_errors|2|1"
   "mem-wr|rtl/slice/cvh_mem_wr.v|mem_errors|1|1"
+  "snoop-redraw|rtl/slice/cvh_snoop.v|random_shared|0|1"
+  "egress-redraw|rtl/slice/cvh_egress.v|random_shared|0|1"
+  "mem-redraw|rtl/slice/cvh_mem.v|random_backpressure|2|1"
+  "dsend-redraw|rtl/slice/cvh_dsend.v|random_shared|0|1"
+  "atomic-redraw|rtl/slice/cvh_atomic.v|hop_atomic|1|0"
 )
 
 touch "$table"
@@ -72,6 +78,13 @@ for group in "${groups[@]}"; do
     | grep -vE ':[0-9]+:\s*(//|parameter|localparam|input|output|inout|integer|genvar|for \(|function|`)' \
     | grep -vE ':[0-9]+:\s*(reg|wire)\s[^=]*;\s*$' \
     > "$work/all" || true
+
+  # Lines that already carry a row are not drawn again
+  awk -F'\t' '!/^#/ { print $1 ":" $3 }' "$table" > "$work/taken"
+  awk -F: 'NR == FNR { taken[$0] = 1; next }
+    { text = $0; sub(/^[^:]*:[^:]*:/, "", text); if (!(($1 ":" text) in taken)) print }' \
+    "$work/taken" "$work/all" > "$work/free"
+  mv "$work/free" "$work/all"
 
   # Control logic: conditions, handshakes and state
   grep -E 'if \(|\?|valid|ready|state|_req|free|pend|hold|wait|busy|grant|init|full|empty|stall|_sel|match' \
