@@ -14,8 +14,11 @@ table=$root/dv/mutants/table.tsv
 # when JOINED names top (make mutants-top). Each needs its own Verilator build
 # of the whole top level, of which the compiler cache serves only the
 # testbench files, because a change in any unit renames code throughout the
-# generated slice model. That is about eight minutes a row on one core, which
-# does not fit the time of CI.
+# generated slice model. That is one to five minutes a row on one core, which
+# does not fit the time of CI. Hierarchical verilation does not shorten it,
+# because Verilator 5.052 builds the units marked as hier_block as blocks of
+# their own but still inlines them into the slice model, so a fault rebuilds
+# the whole model all the same.
 joined=${JOINED:-sf sf_full tracker homeop mem regs iobridge}
 
 # Rows to run, by index (m25 m28), else every row
@@ -53,7 +56,7 @@ rm -f "$out"/m*/nokill.txt
 # ----------------------------------------------------------------------------
 run_one_once() {
   local index=$1 file=$2 line=$3 old=$4 new=$5 test=$6
-  local dir=$out/m$index bench result
+  local dir=$out/m$index bench result started built cost
 
   if [ -n "$rows" ] && [[ " $rows " != *" m$index "* ]]; then
     return
@@ -109,17 +112,20 @@ EOF
     top)
       # One top-level test of the list, on the 256-set build. The build folder
       # sits where make test puts its own, so that relative paths match.
+      started=$SECONDS
       if ! make -C "$dir/dv/top" BUILD="$dir/build/top" SIZES=sf256 JOBS=1 COPT="$top_copt" > "$dir/build.log" 2>&1; then
         echo "NO KILL  m$index $file:$line (build error)"
         return
       fi
+      built=$SECONDS
       python3 "$dir/dv/top/run_tests.py" --build "$dir/build/top" --jobs 1 --timeout "$top_timeout" --only "$test" > "$dir/run.log" 2>&1
+      cost="(build $((built - started)) s, test $((SECONDS - built)) s)"
       if grep -q "TIMEOUT after" "$dir/build/top/logs/$test.log" 2> /dev/null; then
-        echo "NO KILL  m$index $file:$line (wall-clock time-out)"
+        echo "NO KILL  m$index $file:$line (wall-clock time-out) $cost"
       elif grep -qE "^PASS +$test " "$dir/run.log"; then
-        echo "SURVIVED m$index $file:$line $test"
+        echo "SURVIVED m$index $file:$line $test $cost"
       elif grep -qE "^FAIL +$test " "$dir/run.log"; then
-        echo "KILLED   m$index $file:$line $test"
+        echo "KILLED   m$index $file:$line $test $cost"
       else
         echo "NO KILL  m$index $file:$line (no result for $test)"
       fi

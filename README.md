@@ -106,12 +106,22 @@ make test
 | `make test` | unit testbenches (snoop filter, tracker, far atomics and I/O at the slice, memory port, register block, I/O bridge) and the top-level suite, ending with "N passed, N failed" |
 | `make elab` | Yosys reads the whole design and one slice at 256 sets; fails on latches, loops, undriven or multiply driven nets |
 | `make mutants` | the rows of the mutant table `dv/mutants/table.tsv` (deliberate test bugs) whose catching test is a unit test, each applied to a copy and run against its test |
-| `make mutants-top` | the rows whose catching test is a top-level test (outside CI, three to twelve minutes a row on one core of a loaded machine) |
+| `make mutants-top` | the rows whose catching test is a top-level test, each on its own build of the 256-set model (outside CI, one to five minutes a row on one core of a loaded machine) |
 | `make model` | both rumur models (outside CI, about five minutes) |
 | `make synth` | Yosys synthesis of one slice to ASAP7 with fake macros and OpenSTA timing at 2604 ps, at 256 and 8,192 sets and three reduced sizes, the top level without its slices, and a run by unit (outside CI) |
 | `make synth-layout` | the slices with 16 and 8 trackers and the run by unit at the layout configuration, 16 trackers, 16 victim entries and 12 reads (outside CI, about 25 minutes) |
 
 `.ci/run` installs what it needs, runs lint and elab beside `make test`, then the unit mutant rows. Lint, elab and the mutant run each count as one test in its last line.
+
+A top-level mutant row builds the whole top level again, because a fault in
+any unit renames the generated code of the slice model and only the testbench
+objects come from the compiler cache. Hierarchical verilation was tried with
+the slice units named as `hier_block` in a configuration file, and it saves
+nothing with Verilator 5.052. The marked units are built as blocks of their
+own, but the slice model still inlines them, so the blocks go unused and every
+fault still rebuilds the model. Note also that Verilator's output changes with
+the number of verilation threads (`-j`), so builds with different `JOBS` share
+no model objects in the cache.
 
 ## Measured results
 
@@ -131,6 +141,8 @@ Each figure names the target that measured it.
 | The same, one slice at 256 sets with 8 trackers, 16 victim entries and 8 reads | slack 260 ps or more | 156,117 cells, +657 ps | `make synth-layout` |
 | Largest unit at 16 trackers, 16 victim entries and 12 reads | 40,000 cells (one layout run) | snoop filter 43,494 cells, missed; every other unit 32,601 cells or fewer | `make synth-layout` |
 | The same, top level without its slices (bridge, register block, eight error units) | slack 0 ps or more | 140,771 cells, +356 ps (before FSM extraction was turned off) | `make synth` |
+| One top-level mutant row (m28, `random_shared`), two cores of a loaded machine | | 217 s build with the testbench objects from the compiler cache, then 19 s test | the build of `make mutants-top` on the mutated copy, with `JOBS=2` |
+| Top-level mutant rows of this tree, one core each, two rows at a time on a loaded machine | | build 61 to 295 s (mean 167 s over 17 rows), test 1 to 54 s for a killed row | `make mutants-top` |
 
 ## Known issues
 
@@ -140,8 +152,8 @@ figures.
 
 | Item | Kind | Reason |
 |---|---|---|
-| Top-level mutant rows | not run in CI | Each row caught by a top-level test needs its own Verilator build of the whole top level, 3 to 12 minutes on one core of a loaded machine, so the 23 rows run only with `make mutants-top`, against the rule that a unit's share joins CI. Every one has been run once on the tree of its time: 16 killed by their named test, 5 killed by tests written for them (m26, m27, m37, m40, m64) and 2 whose lines have since gone (m33, m34, with the memory port split). They have not all been run again on this tree. |
-| Mutant rows whose line is gone | stale | m30, m32, m33, m34, m35, m42 and m62 no longer find their text after the memory port split, the line buffer table and the area changes. They stay in the table and are reported as gone. |
+| Top-level mutant rows | not run in CI | Each row caught by a top-level test needs its own build of the whole top level, 61 to 295 s on one core of a loaded machine, so the rows run only with `make mutants-top`. From the mean of 167 s, the 22 rows that find their line would take about 9 minutes on 8 cores but about 33 minutes on two, which the two-core CI (71 minutes already) cannot take with a safe margin, and no full run of `make mutants` with them joined has been shown. On this tree every one of the 23 rows is killed or gone. 16 are killed by their named test and 6 are gone (m30, m32, m33, m34, m35, m42). m41 survived `random_shared`, because its text now occurs twice in `cvh_dsend.v` and the nearer line is the register that marks a far-atomic beat, so it now names `atomic_ops`, which kills it. |
+| Mutant rows whose line is gone | stale | m30, m32, m33, m34, m35, m42 and m62 no longer find their text after the memory port split, the line buffer table and the area changes. They stay in the table and are reported as gone. The redraw groups of `dv/mutants/draw.sh` replaced them with m76 to m81, six rows rather than seven because `cvh_mem.v` now holds a single control line. All six are killed. m79 (the FLT_USED status of the failed-line table) survived `random_backpressure` and now names `surv_write_retry`, which reads FLT_USED after a failed write. |
 | CI time | missed aim | `.ci/run` on a clean clone took 15 minutes on 8 cores and 71 minutes on two cores of a loaded machine, against the ten-minute aim. Most of it is compiling the top-level model at both sizes and the unit and register benches, and running the top-level tests. |
 | Coverage, formal proofs, `make pnr` | not done | No line or branch coverage, no SymbiYosys proof and no layout have been run. |
 | Snoop filter layout size | missed target | At the layout configuration the snoop filter maps to 43,494 cells, above the 40,000 that one layout run takes, so it needs a layout split of its own (for example the banks with the write queue apart from P0 to P4) or about 3,500 cells fewer. Every other unit fits. |
