@@ -106,12 +106,22 @@ make test
 | `make test` | unit testbenches (snoop filter, tracker, far atomics and I/O at the slice, memory port, register block, I/O bridge) and the top-level suite, ending with "N passed, N failed" |
 | `make elab` | Yosys reads the whole design and one slice at 256 sets; fails on latches, loops, undriven or multiply driven nets |
 | `make mutants` | the rows of the mutant table `dv/mutants/table.tsv` (deliberate test bugs) whose catching test is a unit test, each applied to a copy and run against its test |
-| `make mutants-top` | the rows whose catching test is a top-level test (outside CI, three to twelve minutes a row on one core of a loaded machine) |
+| `make mutants-top` | the rows whose catching test is a top-level test, each on its own build of the 256-set model (outside CI, one to five minutes a row on one core of a loaded machine) |
 | `make model` | both rumur models (outside CI, about five minutes) |
 | `make synth` | Yosys synthesis of one slice to ASAP7 with fake macros and OpenSTA timing at 2604 ps, at 256 and 8,192 sets and three reduced sizes, the top level without its slices, and a run by unit (outside CI) |
 | `make synth-layout` | the slices with 16 and 8 trackers and the run by unit at the layout configuration, 16 trackers, 16 victim entries and 12 reads (outside CI, about 25 minutes) |
 
 `.ci/run` installs what it needs and runs `make test`, lint and elab, and the unit mutant rows at the same time, with lint and elab at low priority. Lint, elab and the mutant run each count as one test in its last line, and each step prints its wall-clock and CPU time. `JOBS` sets the number of parallel jobs of `make test` and the mutant run and defaults to the number of cores.
+
+A top-level mutant row builds the whole top level again, because a fault in
+any unit renames the generated code of the slice model and only the testbench
+objects come from the compiler cache. Hierarchical verilation was tried with
+the slice units named as `hier_block` in a configuration file, and it saves
+nothing with Verilator 5.052. The marked units are built as blocks of their
+own, but the slice model still inlines them, so the blocks go unused and every
+fault still rebuilds the model. Note also that Verilator's output changes with
+the number of verilation threads (`-j`), so builds with different `JOBS` share
+no model objects in the cache.
 
 ## Measured results
 
@@ -131,6 +141,9 @@ Each figure names the target that measured it.
 | The same, one slice at 256 sets with 8 trackers, 16 victim entries and 8 reads | slack 260 ps or more | 156,368 cells, +644 ps | `make synth-layout` |
 | Largest unit at 16 trackers, 16 victim entries and 12 reads | 40,000 cells (one layout run) | tracker 32,783 cells, met; the snoop filter as two units of 19,362 cells (`cvh_sf`) and 22,575 cells (`cvh_sf_store`) | `make synth-layout` |
 | The same, top level without its slices (bridge, register block, eight error units) | slack 0 ps or more | 140,627 cells, +335 ps | `make synth` (top level step) |
+| One top-level mutant row (m28, `random_shared`), two cores of a loaded machine | | 217 s build with the testbench objects from the compiler cache, then 19 s test | `make -C dv/top SIZES=sf256 JOBS=2` on the copy that `make mutants-top` makes |
+| Top-level mutant rows of this tree, one core each, two rows at a time on a loaded machine | | build 61 to 295 s (mean 167 s over 17 rows), test 1 to 54 s for a killed row | `make mutants-top` |
+| The same, run again with every fault already in the compiler cache | | 22 killed and 6 gone in 8 minutes 9 s, build 31 to 43 s a row | `make mutants-top` |
 
 ## Known issues
 
@@ -140,8 +153,8 @@ figures.
 
 | Item | Kind | Reason |
 |---|---|---|
-| Top-level mutant rows | not run in CI | Each row caught by a top-level test needs its own Verilator build of the whole top level, 3 to 12 minutes on one core of a loaded machine, so the 23 rows run only with `make mutants-top`, against the rule that a unit's share joins CI. Every one has been run once on the tree of its time: 16 killed by their named test, 5 killed by tests written for them (m26, m27, m37, m40, m64) and 2 whose lines have since gone (m33, m34, with the memory port split). They have not all been run again on this tree. |
-| Mutant rows whose line is gone | stale | m30, m32, m33, m34, m35, m42 and m62 no longer find their text after the memory port split, the line buffer table and the area changes. They stay in the table and are reported as gone. |
+| Top-level mutant rows | not run in CI | Each row caught by a top-level test needs its own build of the whole top level, 61 to 295 s on one core of a loaded machine, so the rows run only with `make mutants-top`. From the mean of 167 s, the 22 rows that find their line would take about 9 minutes on 8 cores but about 33 minutes on two, more than the rest of CI together on two cores, and no full run of `make mutants` with them joined has been shown. CI starts from an empty compiler cache, so the faster repeat run in the measured results does not apply to it. On this tree every one of the 23 rows is killed or gone. 16 are killed by their named test and 6 are gone (m30, m32, m33, m34, m35, m42). m41 survived `random_shared`, because its text now occurs twice in `cvh_dsend.v` and the nearer line is the register that marks a far-atomic beat, so it now names `atomic_ops`, which kills it. |
+| Mutant rows whose line is gone | stale | m30, m32, m33, m34, m35, m42 and m62 no longer find their text after the memory port split, the line buffer table and the area changes. They stay in the table and are reported as gone. The redraw groups of `dv/mutants/draw.sh` replaced them with m76 to m81, six rows rather than seven because `cvh_mem.v` now holds a single control line. All six are killed. m79 (the FLT_USED status of the failed-line table) survived `random_backpressure` and now names `surv_write_retry`, which reads FLT_USED after a failed write. |
 | CI time | missed aim | On a clean clone with an empty compiler cache, `.ci/run` used 3,130 and 3,185 CPU-seconds in two runs (user plus system, from the times each step prints) with `JOBS=2`. The top-level tests took about 1,200 to 1,300 of them, the unit mutant rows about 820, the two top-level builds about 560, the unit, register and I/O bridge benches about 300, and lint and elab about 220. That is about 26 minutes on two idle cores, against the ten-minute aim. The same steps took about 3,900 CPU-seconds (about 33 minutes on two idle cores, 71 minutes measured on two loaded cores and 15 minutes on eight) before the benches were built at the optimization levels that cost least in build and run time together, the full-size top-level model at `-Og` and the top-level suite beside the unit suites. The eight-core time has not been measured again, because the machine was shared throughout. About half of the top-level test time is spent in one generated function per slice, made up mostly of the snoop filter SECDED encode and decode loops, which `--unroll-count 4` leaves rolled, so they are evaluated bit by bit every cycle. Unrolling them with `--unroll-count 72` tripled the generated model. |
 | Coverage, formal proofs, `make pnr` | not done | No line or branch coverage, no SymbiYosys proof and no layout have been run. |
 | Snoop filter layout size | met, not laid out | As one unit the snoop filter mapped to 43,494 cells at the layout configuration, above the 40,000 that one layout run takes. It is now two units of the slice, the pipeline `cvh_sf` (19,362 cells) and the banks with their write queue `cvh_sf_store` (22,575 cells), both measured by `make synth-layout`. Three paths cross between them without a register (the P2 row, the P4 row and the queue counts). They are timed only in the flat synthesis of the slice, and no layout of either unit has been run. |
