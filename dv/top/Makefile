@@ -4,7 +4,7 @@
 # ============================================================================
 ROOT      := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
 BUILD     ?= $(ROOT)/build/top
-SIZES     ?= sf256 full
+SIZES     ?= sf256 full l16$(if $(filter 1,$(LONG)), l8)
 JOBS      ?= 2
 COPT      ?= -O1
 VERILATOR ?= verilator
@@ -37,6 +37,15 @@ REL         = $(patsubst $(ROOT)/%,%,$(1))
 
 SETS_sf256 := 256
 SETS_full  := 8192
+SETS_l16   := 256
+SETS_l8    := 256
+
+# Reduced slices of the layout flow. The release sizes pass nothing, so their
+# command lines, and with them the compiler cache entries, stay as they were.
+PARAMS_l16 := -GTRACKERS=16 -GVICTIMS=16 -GMEM_READS=12
+PARAMS_l8  := -GTRACKERS=8 -GVICTIMS=16 -GMEM_READS=8
+DEFS_l16   := -DTB_TRACKERS=16 -DTB_VICTIMS=16 -DTB_MEM_READS=12
+DEFS_l8    := -DTB_TRACKERS=8 -DTB_VICTIMS=16 -DTB_MEM_READS=8
 
 # One object per generated file, so that the compiler cache serves every file
 # a copy of the tree leaves unchanged. The optimization level goes in OPT_FAST
@@ -55,8 +64,8 @@ all: $(foreach size,$(SIZES),$(BUILD)/$(size)/Vcvh_top)
 
 $(BUILD)/%/Vcvh_top: $(TB_SOURCES) $(TB_HEADERS) $(TB_HOOKS) $(RTL_FILES) $(PROBES) $(TB_DIR)/Makefile
 	@mkdir -p $(BUILD)/$*
-	cd $(ROOT) && $(VERILATOR) $(VFLAGS) -GSF_SETS=$(SETS_$*) \
-	  -CFLAGS "-DTB_SF_SETS=$(SETS_$*)" --Mdir $(BUILD)/$* -o Vcvh_top \
+	cd $(ROOT) && $(VERILATOR) $(VFLAGS) -GSF_SETS=$(SETS_$*) $(PARAMS_$*) \
+	  -CFLAGS "-DTB_SF_SETS=$(SETS_$*)$(if $(DEFS_$*), $(DEFS_$*))" --Mdir $(BUILD)/$* -o Vcvh_top \
 	  $(DESIGN) $(CHECKERS) $(call REL,$(PROBES) $(TB_HOOKS) $(TB_SOURCES)) > $(BUILD)/$*/build.log 2>&1 \
 	  || (tail -40 $(BUILD)/$*/build.log; exit 1)
 

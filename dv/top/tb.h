@@ -49,6 +49,20 @@ inline int htid_index(int htid) { return htid & ((1 << kHtidIndexBits) - 1); }
 #ifndef TB_MEM_READS
 #define TB_MEM_READS 48
 #endif
+#ifndef TB_TRACKERS
+#define TB_TRACKERS 64
+#endif
+#ifndef TB_VICTIMS
+#define TB_VICTIMS 64
+#endif
+
+// The slice keeps one line buffer per tracker
+#ifndef TB_LINE_BUFS
+#define TB_LINE_BUFS TB_TRACKERS
+#endif
+
+// Throughput and occupancy targets hold at the release sizes only
+constexpr bool kReleaseSizes = TB_TRACKERS == 64 && TB_VICTIMS == 64 && TB_MEM_READS == 48;
 
 // Request opcodes
 constexpr int kReadShared    = 0;

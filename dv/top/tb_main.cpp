@@ -153,6 +153,44 @@ static void check_quiet_ports(Vcvh_top* top) {
   }
 }
 
+// ----------------------------------------------------------------------------
+// Entry numbers at the build's sizes
+// ----------------------------------------------------------------------------
+static bool htid_exists(int htid) {
+  int index = htid_index(htid);
+  switch (htid_class(htid)) {
+    case kHtidTracker: return index < TB_TRACKERS;
+    case kHtidVictim:  return index < TB_VICTIMS;
+    case kHtidBuffer:  return index < TB_LINE_BUFS;
+    default:           return false;
+  }
+}
+
+// Every htid and AXI ID that leaves a slice must name an entry that exists
+static void check_entry_numbers(Vcvh_top* top) {
+  for (int slice = 0; slice < kSlices; slice++) {
+    if (PORT_GET(m_snp_valid, slice, 1)) {
+      int htid = static_cast<int>(PORT_GET(m_snp_htid, slice, kHtidBits));
+      if (!htid_exists(htid)) env->fail("slice %d: m_snp htid %d names no entry of this size", slice, htid);
+    }
+    int rsp_opcode = static_cast<int>(PORT_GET(m_rsp_opcode, slice, 3));
+    if (PORT_GET(m_rsp_valid, slice, 1) && (rsp_opcode == kGrant || rsp_opcode == kCompUpgrade || rsp_opcode == kWriteDataGo)) {
+      int htid = static_cast<int>(PORT_GET(m_rsp_htid, slice, kHtidBits));
+      if (!htid_exists(htid)) env->fail("slice %d: %s htid %d names no entry of this size", slice, out_response_name(rsp_opcode), htid);
+    }
+    if (PORT_GET(m_dat_valid, slice, 1) && PORT_GET(m_dat_opcode, slice, 1) == kCompData) {
+      int htid = static_cast<int>(PORT_GET(m_dat_htid, slice, kHtidBits));
+      if (!htid_exists(htid)) env->fail("slice %d: CompData htid %d names no entry of this size", slice, htid);
+    }
+    int awid = static_cast<int>(PORT_GET(m_axi_awid, slice, 7));
+    if (PORT_GET(m_axi_awvalid, slice, 1) && (awid & 63) >= TB_VICTIMS)
+      env->fail("slice %d: AWID %d names victim entry %d of %d", slice, awid, awid & 63, TB_VICTIMS);
+    int arid = static_cast<int>(PORT_GET(m_axi_arid, slice, 7));
+    if (PORT_GET(m_axi_arvalid, slice, 1) && (arid & 63) >= TB_LINE_BUFS)
+      env->fail("slice %d: ARID %d names line buffer %d of %d", slice, arid, arid & 63, TB_LINE_BUFS);
+  }
+}
+
 static void reset_models() {
   env->crossbar.reset();
   for (int slice = 0; slice < kSlices; slice++) {
@@ -183,6 +221,7 @@ static void clock_once() {
 
   check_quiet_ports(top);
   if (!env->in_reset) {
+    check_entry_numbers(top);
     env->crossbar.sample_outputs(top);
     for (Memory& memory : env->memory) memory.sample_outputs(top);
     env->crossbar.sample_inputs(top);
@@ -293,8 +332,8 @@ static void print_throughput() {
   }
   bool met = lowest >= 0.9;
   printf("FIGURE %-22s slowest slice %.3f  mean of eight %.3f  target >= 0.90  %s (make test, test throughput)\n", "requests per cycle",
-         lowest, total / kSlices, met ? "met" : "MISS");
-  if (!met) env->fail("throughput target missed");
+         lowest, total / kSlices, !kReleaseSizes ? "not judged below the release sizes" : met ? "met" : "MISS");
+  if (!met && kReleaseSizes) env->fail("throughput target missed");
 }
 
 // ----------------------------------------------------------------------------
@@ -374,8 +413,8 @@ int main(int argc, char** argv) {
   if (test->configure) test->configure(env->config);
   parse(argc, argv, env->config);
   env->random.seed(env->config.seed * 0x2545f4914f6cdd1dull + 7);
-  printf("TEST %s seed %llu sf_sets %d hop %d:%d ready snp %.2f rsp %.2f dat %.2f axi %.2f hold %.2f\n", test->name,
-         (unsigned long long)env->config.seed, TB_SF_SETS, env->config.hop_min, env->config.hop_max, env->config.snp_ready,
+  printf("TEST %s seed %llu sf_sets %d trackers %d victims %d reads %d hop %d:%d ready snp %.2f rsp %.2f dat %.2f axi %.2f hold %.2f\n",
+         test->name, (unsigned long long)env->config.seed, TB_SF_SETS, TB_TRACKERS, TB_VICTIMS, TB_MEM_READS, env->config.hop_min, env->config.hop_max, env->config.snp_ready,
          env->config.rsp_ready, env->config.dat_ready, env->config.axi_ready, env->config.hold_prob);
 
   Vcvh_top* top = new Vcvh_top;

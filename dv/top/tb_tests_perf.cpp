@@ -536,11 +536,11 @@ void check_full_set() {
 // Memory writes take long, so WriteBacks fill the entries open to posted
 // writes. Misses to full sets of dirty lines then need the four kept for
 // recall and, beyond those, wait for an entry to free.
-constexpr int kVictims     = 64;
+constexpr int kVictims     = TB_VICTIMS;
 constexpr int kVictimsKept = 4;
 enum VictimUse { kVictimFree, kVictimPosted, kVictimRecall };
-VictimUse victim_use[kSlices][kVictims];
-uint64_t  victim_line[kSlices][kVictims];
+VictimUse victim_use[kSlices][1 << kHtidIndexBits];
+uint64_t  victim_line[kSlices][1 << kHtidIndexBits];
 int       posted_peak = 0;
 int       recall_peak = 0;
 
@@ -564,7 +564,10 @@ void setup_victim_full() {
   for (int id : ready) gate.await(id);
   gate.signal(filled);
 
-  for (int core = 8; core < 31; core++) {
+  // A WriteBack waiting for an entry holds its tracker, so at reduced sizes
+  // fewer cores write, to leave trackers for the misses that recall
+  constexpr int kWriters = TB_TRACKERS / 2 < 23 ? TB_TRACKERS / 2 : 23;
+  for (int core = 8; core < 8 + kWriters; core++) {
     Program body = program(core);
     body.await(filled);
     for (int i = 0; i < 4; i++) {
