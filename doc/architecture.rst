@@ -137,7 +137,8 @@ Both reduced slices keep 16 victim entries, because set recovery reserves
 12 entries (one per way) and 8 entries could never complete that
 reservation. Eight trackers still cover the seven that the class minimums
 of section Ingress set aside. The reduced sizes are elaborated, mapped and
-timed, but not simulated.
+timed, and the top-level tests run at both (builds ``l16`` and ``l8`` of
+``make test``, the second only with ``LONG=1``).
 
 Tracker, victim entry and line buffer numbers inside a slice are as wide as
 ``TRACKERS``, ``VICTIMS`` and ``LINE_BUFS`` need. The fields that carry them

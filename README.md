@@ -158,7 +158,7 @@ figures.
 | CI time | missed aim | On a clean clone with an empty compiler cache, `.ci/run` used 3,130 and 3,185 CPU-seconds in two runs (user plus system, from the times each step prints) with `JOBS=2`. The top-level tests took about 1,200 to 1,300 of them, the unit mutant rows about 820, the two top-level builds about 560, the unit, register and I/O bridge benches about 300, and lint and elab about 220. That is about 26 minutes on two idle cores, against the ten-minute aim. The same steps took about 3,900 CPU-seconds (about 33 minutes on two idle cores, 71 minutes measured on two loaded cores and 15 minutes on eight) before the benches were built at the optimization levels that cost least in build and run time together, the full-size top-level model at `-Og` and the top-level suite beside the unit suites. The eight-core time has not been measured again, because the machine was shared throughout. About half of the top-level test time is spent in one generated function per slice, made up mostly of the snoop filter SECDED encode and decode loops, which `--unroll-count 4` leaves rolled, so they are evaluated bit by bit every cycle. Unrolling them with `--unroll-count 72` tripled the generated model. |
 | Coverage, formal proofs, `make pnr` | not done | No line or branch coverage, no SymbiYosys proof and no layout have been run. |
 | Snoop filter layout size | met, not laid out | As one unit the snoop filter mapped to 43,494 cells at the layout configuration, above the 40,000 that one layout run takes. It is now two units of the slice, the pipeline `cvh_sf` (19,362 cells) and the banks with their write queue `cvh_sf_store` (22,575 cells), both measured by `make synth-layout`. Three paths cross between them without a register (the P2 row, the P4 row and the queue counts). They are timed only in the flat synthesis of the slice, and no layout of either unit has been run. |
-| Reduced sizes | not simulated | The slices with 16 and 8 trackers are elaborated, synthesized and timed, but no test runs at those sizes. |
+| Reduced sizes | partial | The layout configuration (256 sets, 16 trackers, 16 victim entries and 12 reads, build `l16`) runs 22 top-level tests in `make test` and 16 more with `LONG=1`. The slice with 8 trackers and 8 reads (build `l8`) is built and run only with `LONG=1`, with the same 38 scenarios. Both sizes pass smoke, every transaction-table row, the races, the litmus tests, random traffic with and without recall, exhaustion, exhaustion_axi, retry_saturated, hot_set, full_set, victim_full, recover_random, reset_mid, err_inject, atomic_ops, dma_bursts and latency. The other error, recovery, reset, corner, order and review tests and throughput have not run below the release sizes. The `l16` build costs about 290 CPU seconds without the compiler cache, and its 22 tests about 530. |
 | Eight-slice synthesis | partial | The eight-slice figure is composed from one slice and the top level synthesized without its slices; the paths between the slices and the top-level units are not timed together. |
 | Home operations one at a time | weakness | `cvh_homeop` serves one far atomic or I/O line operation at a time per slice, about 10 to 15 cycles each. No target covers their rate. |
 | Orders the reference model cannot tell | weakness | The reference model takes the order of transactions on a line from the ports. A SnpUnique from a far atomic and one from a partial I/O write carry the same opcode, the same targets (P) and a tracker htid. During an I/O burst the model gives it to an atomic waiting at the head of the line, and otherwise to the I/O write. A wrong choice would show as a reference-model error at the atomic's AtomicData or memory read. No test runs an atomic and a partial I/O write on one held line together. An atomic on an unheld line reads memory before it sends any message, and AtomicData names its tracker rather than the line buffer of that read. When the I/O line operation also reads the line during the burst, the model cannot tell which read served the atomic and gives it the latest one since the atomic was accepted, which matters only for the retries and poison of a failed read. A request's SnpInvalidate is told from an I/O write's by its targets. `order_class_pass` and `order_io_grant` run the paths of a request served ahead of an earlier request to its line and of a Grant's tracker taken again during an I/O burst. |
