@@ -703,8 +703,9 @@ atomic          1         ``s_req``
 I/O             2         the I/O bridge
 ==============  ========  ==================================
 
-A line read from memory is held by one of 64 line buffers of the slice, and
-at most 48 reads are outstanding on ``m_axi`` at any time. The tracker of a
+A line read from memory is held by one of the slice's line buffers, as many
+as ``TRACKERS`` (64), and at most ``MEM_READS`` (48) reads are outstanding on
+``m_axi`` at any time. The tracker of a
 request that reads memory frees once the read has been issued, its Grant, if
 any, has been accepted and every snoop response has arrived. The line buffer
 then sends the CompData. The transaction still ends only as section
