@@ -31,8 +31,10 @@ rows=${ROWS:-}
 # (random_recall) on the unmutated tree.
 top_copt=${TOP_COPT:--O1}
 
-# Unit benches are the other way round: the snoop-filter bench compiles in
-# 12 s at -O0 against 151 s at -O1, and its tests take seconds at either level
+# Unit benches are mostly the other way round: the snoop-filter bench compiles
+# in 12 s at -O0 against 151 s at -O1, and its tests take seconds at either
+# level. The bench Makefile keeps -O1 for the benches whose tests run ten to
+# twenty times longer at -O0 (sf_full, tracker, homeop), whatever is given here.
 unit_copt=${UNIT_COPT:--O0}
 top_timeout=${TOP_TIMEOUT:-300}
 
