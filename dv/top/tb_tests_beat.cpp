@@ -19,23 +19,6 @@ namespace {
 uint64_t stamp = 1;
 uint64_t value_of(int core) { return (static_cast<uint64_t>(core + 0x50) << 48) | (stamp++ * 0x10001ull); }
 
-Operation load(uint64_t line, int word, int tag = -1) { return make_op(Operation::Load, line, word, 0, 0, tag); }
-Operation store(uint64_t line, int word, uint64_t value) { return make_op(Operation::Store, line, word, value); }
-Operation flush(uint64_t line) { return make_op(Operation::Flush, line, 0, 1); }
-Operation fence() { return make_op(Operation::Fence); }
-
-int run_after(int core, int after, const std::vector<Operation>& operations) {
-  if (after) push_op(core, make_op(Operation::Await, 0, 0, 0, after));
-  for (const Operation& operation : operations) push_op(core, operation);
-  int done = program_signal();
-  push_op(core, make_op(Operation::Signal, 0, 0, 0, done));
-  return done;
-}
-
-Steps::Step signalled(int id) {
-  return [id] { return env->signals.count(id) != 0; };
-}
-
 uint64_t loaded(int core, int tag) {
   for (const LoadResult& result : env->cores[core].loads)
     if (result.tag == tag) return result.value;

@@ -121,10 +121,21 @@ int program_signal() {
   return next++;
 }
 
-namespace {
+// ----------------------------------------------------------------------------
+// Operations and steps shared by the directed tests
+// ----------------------------------------------------------------------------
+Operation load(uint64_t line, int word, int tag) { return make_op(Operation::Load, line, word, 0, 0, tag); }
+Operation store(uint64_t line, int word, uint64_t value) { return make_op(Operation::Store, line, word, value); }
+Operation flush(uint64_t line, int mode) { return make_op(Operation::Flush, line, 0, static_cast<uint64_t>(mode)); }
+Operation fence() { return make_op(Operation::Fence); }
 
-uint64_t stamp = 1;
-uint64_t value_of(int core) { return (static_cast<uint64_t>(core + 0x40) << 48) | stamp++; }
+Operation atomic_add(uint64_t line, int word, uint64_t operand, int tag) {
+  Operation operation = make_op(Operation::Atomic, line, 0, operand, 0, tag);
+  operation.atop      = 1;
+  operation.atsize    = 1;
+  operation.offset    = word * 8;
+  return operation;
+}
 
 // Runs a list of operations on one core after a signal, then raises its own
 int run_after(int core, int after, const std::vector<Operation>& operations) {
@@ -135,15 +146,22 @@ int run_after(int core, int after, const std::vector<Operation>& operations) {
   return done;
 }
 
-Operation load(uint64_t line, int word = 0, int tag = -1) { return make_op(Operation::Load, line, word, 0, 0, tag); }
-Operation store(uint64_t line, int word, uint64_t value) { return make_op(Operation::Store, line, word, value); }
-Operation flush(uint64_t line, int mode = 1) { return make_op(Operation::Flush, line, 0, static_cast<uint64_t>(mode)); }
-Operation fence() { return make_op(Operation::Fence); }
-
-// A step that waits for a program signal
 Steps::Step signalled(int id) {
   return [id] { return env->signals.count(id) != 0; };
 }
+
+Steps::Step all_signalled(std::vector<int> ids) {
+  return [ids] {
+    for (int id : ids)
+      if (!env->signals.count(id)) return false;
+    return true;
+  };
+}
+
+namespace {
+
+uint64_t stamp = 1;
+uint64_t value_of(int core) { return (static_cast<uint64_t>(core + 0x40) << 48) | stamp++; }
 
 // Sum of one error counter over all slices, delivered to a callback
 void count_all(int error, std::function<void(uint32_t)> done) {

@@ -14,10 +14,6 @@ namespace {
 uint64_t stamp = 1;
 uint64_t value_of(int core) { return (static_cast<uint64_t>(core + 0x60) << 48) | (stamp++ * 0x10001ull); }
 
-Operation load(uint64_t line, int word = 0, int tag = -1) { return make_op(Operation::Load, line, word, 0, 0, tag); }
-Operation store(uint64_t line, int word, uint64_t value) { return make_op(Operation::Store, line, word, value); }
-Operation flush(uint64_t line, int mode = 1) { return make_op(Operation::Flush, line, 0, static_cast<uint64_t>(mode)); }
-Operation fence() { return make_op(Operation::Fence); }
 Operation pause(int cycles) { return make_op(Operation::Wait, 0, 0, 0, cycles); }
 
 Operation atomic(uint64_t line, int atop, int atsize, int offset, uint64_t operand, uint64_t compare = 0, int tag = -1) {
@@ -27,18 +23,6 @@ Operation atomic(uint64_t line, int atop, int atsize, int offset, uint64_t opera
   operation.offset    = offset;
   operation.compare   = compare;
   return operation;
-}
-
-int run_after(int core, int after, const std::vector<Operation>& operations) {
-  if (after) push_op(core, make_op(Operation::Await, 0, 0, 0, after));
-  for (const Operation& operation : operations) push_op(core, operation);
-  int done = program_signal();
-  push_op(core, make_op(Operation::Signal, 0, 0, 0, done));
-  return done;
-}
-
-Steps::Step signalled(int id) {
-  return [id] { return env->signals.count(id) != 0; };
 }
 
 uint64_t io_line(int slice, int index) {

@@ -19,11 +19,7 @@ namespace {
 uint64_t stamp = 1;
 uint64_t value_of(int core) { return (static_cast<uint64_t>(core + 0x70) << 48) | (stamp++ * 0x10003ull); }
 
-Operation load(uint64_t line, int word = 0) { return make_op(Operation::Load, line, word); }
 Operation prefetch(uint64_t line) { return make_op(Operation::LoadAhead, line); }
-Operation store(uint64_t line, int word, uint64_t value) { return make_op(Operation::Store, line, word, value); }
-Operation flush(uint64_t line, int mode) { return make_op(Operation::Flush, line, 0, static_cast<uint64_t>(mode)); }
-Operation fence() { return make_op(Operation::Fence); }
 Operation pause(int cycles) { return make_op(Operation::Wait, 0, 0, 0, cycles); }
 Operation until(uint64_t cycle) { return make_op(Operation::WaitUntil, 0, 0, cycle); }
 
@@ -33,18 +29,6 @@ Operation atomic(uint64_t line, int atop, int atsize, int offset, uint64_t opera
   operation.atsize    = atsize;
   operation.offset    = offset;
   return operation;
-}
-
-int run_after(int core, int after, const std::vector<Operation>& operations) {
-  if (after) push_op(core, make_op(Operation::Await, 0, 0, 0, after));
-  for (const Operation& operation : operations) push_op(core, operation);
-  int done = program_signal();
-  push_op(core, make_op(Operation::Signal, 0, 0, 0, done));
-  return done;
-}
-
-Steps::Step signalled(int id) {
-  return [id] { return env->signals.count(id) != 0; };
 }
 
 uint64_t total(const uint64_t (&counts)[kSlices]) {

@@ -20,40 +20,9 @@ namespace {
 uint64_t stamp = 1;
 uint64_t value_of(int core) { return (static_cast<uint64_t>(core + 0x90) << 48) | (stamp++ * 0x100000001ull); }
 
-Operation load(uint64_t line, int word, int tag = -1) { return make_op(Operation::Load, line, word, 0, 0, tag); }
 Operation load_ahead(uint64_t line) { return make_op(Operation::LoadAhead, line); }
-Operation store(uint64_t line, int word, uint64_t value) { return make_op(Operation::Store, line, word, value); }
 Operation write_back(uint64_t line) { return make_op(Operation::Flush, line, 0, 1); }
-Operation fence() { return make_op(Operation::Fence); }
 Operation pause(int cycles) { return make_op(Operation::Wait, 0, 0, 0, cycles); }
-
-Operation atomic_add(uint64_t line, int word, uint64_t operand) {
-  Operation operation = make_op(Operation::Atomic, line, 0, operand);
-  operation.atop      = 1;
-  operation.atsize    = 1;
-  operation.offset    = word * 8;
-  return operation;
-}
-
-int run_after(int core, int after, const std::vector<Operation>& operations) {
-  if (after) push_op(core, make_op(Operation::Await, 0, 0, 0, after));
-  for (const Operation& operation : operations) push_op(core, operation);
-  int done = program_signal();
-  push_op(core, make_op(Operation::Signal, 0, 0, 0, done));
-  return done;
-}
-
-Steps::Step signalled(int id) {
-  return [id] { return env->signals.count(id) != 0; };
-}
-
-Steps::Step all_signalled(std::vector<int> ids) {
-  return [ids] {
-    for (int id : ids)
-      if (!env->signals.count(id)) return false;
-    return true;
-  };
-}
 
 void wait_init() { steps.until([] { return env->crossbar.all_initialized(); }, 20000, "initialization"); }
 

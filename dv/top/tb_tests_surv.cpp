@@ -18,28 +18,13 @@ namespace {
 uint64_t stamp = 1;
 uint64_t value_of(int core) { return (static_cast<uint64_t>(core + 0x90) << 48) | (stamp++ * 0x100000001ull); }
 
-Operation load(uint64_t line, int word, int tag = -1) { return make_op(Operation::Load, line, word, 0, 0, tag); }
-Operation store(uint64_t line, int word, uint64_t value) { return make_op(Operation::Store, line, word, value); }
 Operation write_back(uint64_t line) { return make_op(Operation::Flush, line, 0, 1); }
-Operation fence() { return make_op(Operation::Fence); }
 Operation pause(int cycles) { return make_op(Operation::Wait, 0, 0, 0, cycles); }
-
-int run_after(int core, int after, const std::vector<Operation>& operations) {
-  if (after) push_op(core, make_op(Operation::Await, 0, 0, 0, after));
-  for (const Operation& operation : operations) push_op(core, operation);
-  int done = program_signal();
-  push_op(core, make_op(Operation::Signal, 0, 0, 0, done));
-  return done;
-}
 
 int start_signal() {
   int go = program_signal();
   steps.call([go] { env->signals.insert(go); });
   return go;
-}
-
-Steps::Step signalled(int id) {
-  return [id] { return env->signals.count(id) != 0; };
 }
 
 void wait_init() { steps.until([] { return env->crossbar.all_initialized(); }, 20000, "initialization"); }
