@@ -1059,22 +1059,27 @@ to the transaction-table tests. Its reference keeps the
 flipped bits of every stored codeword and predicts each report from them
 with the code of section `Entry code`_.
 
-=============  ===============================================================
-Test           Checks
-=============  ===============================================================
-``sf_ecc``     one to four corrected entries per pass, data and check bits,
-               counted per entry, each report's way, syndrome and address,
-               the write-back, and a corrected and an uncorrectable entry in
-               one pass
-``sf_scrub``   one read every RATE cycles in ascending set order, the
-               write-back of corrected rows, rate 0 and a cleared enable,
-               scrub reads among lookups, uncorrectable entries reported
-               again by the next pass
-``sf_inject``  a single flip on the next write with ``inj_done``, a check bit,
-               a bit past the codeword, two adjacent bits, and a flip on
-               every seventh write under traffic followed by a full scrub
-               pass
-=============  ===============================================================
+===============  ===============================================================
+Test             Checks
+===============  ===============================================================
+``sf_ecc``       one to four corrected entries per pass, data and check bits,
+                 counted per entry, each report's way, syndrome and address,
+                 the write-back, and a corrected and an uncorrectable entry in
+                 one pass
+``sf_scrub``     one read every RATE cycles in ascending set order, the
+                 write-back of corrected rows, rate 0 and a cleared enable,
+                 scrub reads among lookups, uncorrectable entries reported
+                 again by the next pass
+``sf_inject``    a single flip on the next write with ``inj_done``, a check bit,
+                 a bit past the codeword, two adjacent bits, and a flip on
+                 every seventh write under traffic followed by a full scrub
+                 pass
+``sf_count_*``   with the bench as the recovery sequencer, an uncorrectable
+                 entry counted once over two lookups and a scrub read, a set
+                 found while both marks are held counted by the read that
+                 marks it, and a corrected entry in a row with an
+                 uncorrectable one counted with it
+===============  ===============================================================
 
 Random positions (``INJ_CTRL.RANDOM``) are not tested at this level.
 

@@ -89,6 +89,9 @@ Coherence for Efficient Fences", sections 3.2 and 4.
 - The APB4 register block with per-slice error records and counters, the
   controls of the scrubber, retries, timeouts and injection, and the two
   interrupts.
+- Reduced slices for layout from the parameters `TRACKERS`, `VICTIMS` and
+  `MEM_READS` of `cvh_top`, linted and tested at 16 trackers, 16 victim
+  entries and 12 reads, and at 8, 16 and 8.
 
 ## Build and test
 
@@ -103,7 +106,7 @@ make test
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the design with its checkers, at the release sizes and at both layout configurations (16 trackers, 16 victim entries and 12 reads, and 8, 16 and 8) |
-| `make test` | unit testbenches (snoop filter, tracker, far atomics and I/O at the slice, memory port, register block, I/O bridge) and the top-level suite, ending with "N passed, N failed" |
+| `make test` | unit testbenches (snoop filter, tracker, far atomics and I/O at the slice, memory port, register block, I/O bridge) and the top-level suite at 256 sets, 8,192 sets and the layout configuration, ending with "N passed, N failed"; `LONG=1` adds the long entries and the 8-tracker build |
 | `make elab` | Yosys reads the whole design and one slice at 256 sets; fails on latches, loops, undriven or multiply driven nets |
 | `make mutants` | the rows of the mutant table `dv/mutants/table.tsv` (deliberate test bugs) whose catching test is a unit test, each applied to a copy and run against its test |
 | `make mutants-top` | the rows whose catching test is a top-level test, each on its own build of the 256-set model (outside CI, one to five minutes a row on one core of a loaded machine) |
@@ -155,7 +158,7 @@ figures.
 |---|---|---|
 | Top-level mutant rows | not run in CI | Each row caught by a top-level test needs its own build of the whole top level, 61 to 295 s on one core of a loaded machine, so the rows run only with `make mutants-top`. From the mean of 167 s, the 22 rows that find their line would take about 9 minutes on 8 cores but about 33 minutes on two, more than the rest of CI together on two cores, and no full run of `make mutants` with them joined has been shown. CI starts from an empty compiler cache, so the faster repeat run in the measured results does not apply to it. On this tree every one of the 23 rows is killed or gone. 16 are killed by their named test and 6 are gone (m30, m32, m33, m34, m35, m42). m41 survived `random_shared`, because its text now occurs twice in `cvh_dsend.v` and the nearer line is the register that marks a far-atomic beat, so it now names `atomic_ops`, which kills it. |
 | Mutant rows whose line is gone | stale | m30, m32, m33, m34, m35, m42 and m62 no longer find their text after the memory port split, the line buffer table and the area changes. They stay in the table and are reported as gone. The redraw groups of `dv/mutants/draw.sh` replaced them with m76 to m81, six rows rather than seven because `cvh_mem.v` now holds a single control line. All six are killed. m79 (the FLT_USED status of the failed-line table) survived `random_backpressure` and now names `surv_write_retry`, which reads FLT_USED after a failed write. |
-| CI time | missed aim | On a clean clone with an empty compiler cache, `.ci/run` used 3,130 and 3,185 CPU-seconds in two runs (user plus system, from the times each step prints) with `JOBS=2`. The top-level tests took about 1,200 to 1,300 of them, the unit mutant rows about 820, the two top-level builds about 560, the unit, register and I/O bridge benches about 300, and lint and elab about 220. That is about 26 minutes on two idle cores, against the ten-minute aim. The same steps took about 3,900 CPU-seconds (about 33 minutes on two idle cores, 71 minutes measured on two loaded cores and 15 minutes on eight) before the benches were built at the optimization levels that cost least in build and run time together, the full-size top-level model at `-Og` and the top-level suite beside the unit suites. The eight-core time has not been measured again, because the machine was shared throughout. About half of the top-level test time is spent in one generated function per slice, made up mostly of the snoop filter SECDED encode and decode loops, which `--unroll-count 4` leaves rolled, so they are evaluated bit by bit every cycle. Unrolling them with `--unroll-count 72` tripled the generated model. |
+| CI time | missed aim | `.ci/run` on a clean clone of this tree with an empty HOME and compiler cache took 651 s on 8 cores of an otherwise idle machine and ended "222 passed, 0 failed". From the times each step prints it used about 4,160 CPU-seconds: `make test` 2,690 (top-level builds at three sizes, the unit, register and I/O bridge benches and 139 top-level tests), the unit mutant rows 1,210, lint at three sizes 150 and elab 110. That is about 35 minutes on two idle cores, against the ten-minute aim. Two rounds of work went into it: the steps run side by side with a shared compiler cache, and the benches build at the optimization level that costs least in build and run time together, the full-size model at `-Og`, and the slowest top-level tests start first. The layout-configuration build and its 22 tests added about 800 CPU-seconds. About half of the top-level test time was found in one generated function per slice, mostly SECDED loops that `--unroll-count 4` leaves rolled; the encoder is now one parity mask per check bit, which took the sum of the 256-set top-level test times from 1,332 to 1,236 s on a loaded machine. |
 | Coverage, formal proofs, `make pnr` | not done | No line or branch coverage, no SymbiYosys proof and no layout have been run. |
 | Snoop filter layout size | met, not laid out | As one unit the snoop filter mapped to 43,494 cells at the layout configuration, above the 40,000 that one layout run takes. It is now two units of the slice, the pipeline `cvh_sf` (19,362 cells) and the banks with their write queue `cvh_sf_store` (22,575 cells), both measured by `make synth-layout`. Three paths cross between them without a register (the P2 row, the P4 row and the queue counts). They are timed only in the flat synthesis of the slice, and no layout of either unit has been run. |
 | Reduced sizes | partial | The layout configuration (256 sets, 16 trackers, 16 victim entries and 12 reads, build `l16`) runs 22 top-level tests in `make test` and 16 more with `LONG=1`. The slice with 8 trackers and 8 reads (build `l8`) is built and run only with `LONG=1`, with the same 38 scenarios. Both sizes pass smoke, every transaction-table row, the races, the litmus tests, random traffic with and without recall, exhaustion, exhaustion_axi, retry_saturated, hot_set, full_set, victim_full, recover_random, reset_mid, err_inject, atomic_ops, dma_bursts and latency. The other error, recovery, reset, corner, order and review tests and throughput have not run below the release sizes. The `l16` build costs about 290 CPU seconds without the compiler cache, and its 22 tests about 530. |
