@@ -92,21 +92,20 @@ entries, 12 reads). The results are given in the following table.
 ====================================================  =======  ===========  ==========
 Configuration                                         Cells    Worst slack  Run time
 ====================================================  =======  ===========  ==========
-one slice, 256 sets, release sizes                    356,076  +359 ps      33 min
-one slice, 256 sets, 16 trackers, 16 victim entries,  176,054  +595 ps      8 min
+one slice, 256 sets, release sizes                    356,645  +333 ps      16 min
+one slice, 256 sets, 16 trackers, 16 victim entries,  174,094  +607 ps      4 min
 12 reads (layout configuration)
-one slice, 256 sets, 8 trackers, 16 victim entries,   156,368  +644 ps      4 min
+one slice, 256 sets, 8 trackers, 16 victim entries,   154,257  +660 ps      4 min
 8 reads
 top level without the slices                          140,627  +335 ps      5 min
 ====================================================  =======  ===========  ==========
 
-The release-size slice was mapped with the line buffer table, before the
-tracker was split into two modules, which changes no logic, by the steps of
-``make synth`` for its first configuration. Both reduced slices were mapped
-again by the steps of ``make synth-layout`` after the snoop filter was
-divided into two units (section Layout). In both the worst path runs from
-``inj_interval`` to the write data of the victim data RAM, outside the snoop
-filter. The top level was mapped again with 8-bit htids by the top-level step of
+All three slices were mapped from this tree, with the snoop filter as two
+units (section Layout) and the entry numbers sized from the parameters, the
+release-size slice by the steps of ``make synth`` for its first
+configuration and the reduced slices by ``make synth-layout``. In the reduced
+slices the worst path runs from ``inj_interval`` to the write data of the
+victim data RAM, outside the snoop filter. The top level was mapped again with 8-bit htids by the top-level step of
 ``make synth``. The 8,192-set slice was not mapped again. Run times are
 synthesis and timing on a shared, loaded machine.
 
@@ -114,8 +113,8 @@ The line buffer table added about 54,000 cells to the release-size slice
 (302,468 cells at +385 ps before it). At the layout configuration the memory
 unit, which holds the table, grew from 14,354 to 25,648 cells and the
 tracker, which holds the compares against it, from 30,552 to 32,601. The worst path of the release-size slice runs from the
-victim unit's reservation count to the line register of an entry, 48 cells
-deep. Before the predecessor search was moved a cycle later (section Victim
+victim unit's reservation count through the egress and the home sequencer's
+copy pick to the line register of a victim entry, 44 cells deep. Before the predecessor search was moved a cycle later (section Victim
 entries) the victim unit's worst path had +103 ps. Every path has more than
 the 10 % of the period (260 ps) that placement is expected to take. The
 eight-slice design is eight slices and the top level, because every slice is
@@ -151,34 +150,35 @@ victim entry is dropped. At the release sizes both checks always pass.
 reduced configurations, with no waiver.
 
 The cells and flops by unit at the layout configuration are given in the
-following table, from ``make synth-layout``, before and after the snoop
-filter was divided. The division changed no other unit.
+following table, from ``make synth-layout``, before the snoop filter was
+divided and on this tree, on which the entry numbers are also sized from
+the parameters.
 
 =====================  ======  ======  ======  ======  ==========
 Unit                   Cells   Flops   Cells   Flops   Fits
                        before  before  after   after   after
 =====================  ======  ======  ======  ======  ==========
-``cvh_sf``             43,494  5,544   19,362  2,700   yes
-``cvh_sf_store``                       22,575  2,846   yes
-``cvh_tracker``        32,601  4,107   32,783  4,107   yes
-``cvh_mem``            25,648  4,069   25,206  4,069   yes
-``cvh_ingress``        21,161  3,337   21,095  3,337   yes
-``cvh_victim``         17,528  1,782   18,449  1,782   yes
-``cvh_homeop``         10,749  1,166   11,059  1,166   yes
-``cvh_databuf``        9,453   632     9,453   632     yes
-``cvh_dsend``          8,167   1,468   8,167   1,468   yes
+``cvh_sf``             43,494  5,544   19,040  2,700   yes
+``cvh_sf_store``                       22,516  2,846   yes
+``cvh_tracker``        32,601  4,107   31,200  4,057   yes
+``cvh_mem``            25,648  4,069   24,468  4,057   yes
+``cvh_ingress``        21,161  3,337   20,618  3,329   yes
+``cvh_victim``         17,528  1,782   17,925  1,744   yes
+``cvh_homeop``         10,749  1,166   10,705  1,164   yes
+``cvh_databuf``        9,453   632     9,552   632     yes
+``cvh_dsend``          8,167   1,468   8,147   1,464   yes
 ``cvh_io_in``          5,683   1,260   5,683   1,260   yes
-``cvh_hop_snpbuf``     4,305   549     4,305   549     yes
-``cvh_snoop``          3,854   173     3,854   173     yes
+``cvh_hop_snpbuf``     4,305   549     4,353   545     yes
+``cvh_snoop``          3,854   173     3,804   165     yes
 ``cvh_hop_payload``    2,053   280     2,053   280     yes
-``cvh_slice`` wiring   1,867   0       1,872   0       yes
-``cvh_recover``        1,560   85      1,547   85      yes
-``cvh_egress``         1,012   58      1,019   58      yes
+``cvh_slice`` wiring   1,867   0       2,133   0       yes
+``cvh_recover``        1,560   85      1,590   85      yes
+``cvh_egress``         1,012   58      1,000   54      yes
 =====================  ======  ======  ======  ======  ==========
 
-Every unit fits one layout run, the largest being the tracker at 32,783
-cells. The two snoop-filter units together map to 41,937 cells, 1,557 fewer
-than the single unit, which is within the spread between runs of section
+Every unit fits one layout run, the largest being the tracker at 31,200
+cells. The two snoop-filter units together map to 41,556 cells, 1,938 fewer
+than the single unit, which is close to the spread between runs of section
 Area, and have two flops more, the copy of the P2 bank in
 ``cvh_sf_store``. Neither depends on the tracker or victim counts. Most of
 their cells are the row-wide paths of the write queue and of P2 to P4 (12

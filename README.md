@@ -139,10 +139,10 @@ Each figure names the target that measured it.
 | Set recovery, timed at the ports from the first sign of the detection to the first service of a parked request | 2,000 cycles | 504 cycles at most over 15 recoveries under random traffic (`recover_random`), 61 to 284 cycles in the directed tests | `make test` (tests `recover_random`, `recover_set`, `recover_two_sets`, `recover_scrub`, `corner_recover_live`) |
 | Single-bit injection into the snoop filter and the line buffer, errors counted against errors injected | every error counted, no corruption | 64 of 64 and 64 of 64, no corruption | `make test` (test `err_inject`) |
 | Initialization after reset | | 2,049 cycles at 8,192 sets | `make test` (test `smoke_full`) |
-| Standard cells and worst setup slack at 2604 ps, ASAP7 slow corner, before placement: one slice at 256 sets | slack 260 ps or more (10 % of the period, kept for placement) | 356,076 cells, +359 ps | `make synth` (first configuration) |
-| The same, one slice at 256 sets with 16 trackers, 16 victim entries and 12 reads | slack 260 ps or more | 176,054 cells, +595 ps | `make synth-layout` |
-| The same, one slice at 256 sets with 8 trackers, 16 victim entries and 8 reads | slack 260 ps or more | 156,368 cells, +644 ps | `make synth-layout` |
-| Largest unit at 16 trackers, 16 victim entries and 12 reads | 40,000 cells (one layout run) | tracker 32,783 cells, met; the snoop filter as two units of 19,362 cells (`cvh_sf`) and 22,575 cells (`cvh_sf_store`) | `make synth-layout` |
+| Standard cells and worst setup slack at 2604 ps, ASAP7 slow corner, before placement: one slice at 256 sets | slack 260 ps or more (10 % of the period, kept for placement) | 356,645 cells, +333 ps | `make synth` (first configuration) |
+| The same, one slice at 256 sets with 16 trackers, 16 victim entries and 12 reads | slack 260 ps or more | 174,094 cells, +607 ps | `make synth-layout` |
+| The same, one slice at 256 sets with 8 trackers, 16 victim entries and 8 reads | slack 260 ps or more | 154,257 cells, +660 ps | `make synth-layout` |
+| Largest unit at 16 trackers, 16 victim entries and 12 reads | 40,000 cells (one layout run) | tracker 31,200 cells, met; the snoop filter as two units of 19,040 cells (`cvh_sf`) and 22,516 cells (`cvh_sf_store`) | `make synth-layout` |
 | The same, top level without its slices (bridge, register block, eight error units) | slack 0 ps or more | 140,627 cells, +335 ps | `make synth` (top level step) |
 | One top-level mutant row (m28, `random_shared`), two cores of a loaded machine | | 217 s build with the testbench objects from the compiler cache, then 19 s test | `make -C dv/top SIZES=sf256 JOBS=2` on the copy that `make mutants-top` makes |
 | Top-level mutant rows of this tree, one core each, two rows at a time on a loaded machine | | build 61 to 295 s (mean 167 s over 17 rows), test 1 to 54 s for a killed row | `make mutants-top` |
@@ -160,7 +160,7 @@ figures.
 | Mutant rows whose line is gone | stale | m30, m32, m33, m34, m35, m42 and m62 no longer find their text after the memory port split, the line buffer table and the area changes. They stay in the table and are reported as gone. The redraw groups of `dv/mutants/draw.sh` replaced them with m76 to m81, six rows rather than seven because `cvh_mem.v` now holds a single control line. All six are killed. m79 (the FLT_USED status of the failed-line table) survived `random_backpressure` and now names `surv_write_retry`, which reads FLT_USED after a failed write. |
 | CI time | missed aim | `.ci/run` on a clean clone of this tree with an empty HOME and compiler cache took 651 s on 8 cores of an otherwise idle machine and ended "222 passed, 0 failed". From the times each step prints it used about 4,160 CPU-seconds: `make test` 2,690 (top-level builds at three sizes, the unit, register and I/O bridge benches and 139 top-level tests), the unit mutant rows 1,210, lint at three sizes 150 and elab 110. That is about 35 minutes on two idle cores, against the ten-minute aim. Two rounds of work went into it: the steps run side by side with a shared compiler cache, and the benches build at the optimization level that costs least in build and run time together, the full-size model at `-Og`, and the slowest top-level tests start first. The layout-configuration build and its 22 tests added about 800 CPU-seconds. About half of the top-level test time was found in one generated function per slice, mostly SECDED loops that `--unroll-count 4` leaves rolled; the encoder is now one parity mask per check bit, which took the sum of the 256-set top-level test times from 1,332 to 1,236 s on a loaded machine. |
 | Coverage, formal proofs, `make pnr` | not done | No line or branch coverage, no SymbiYosys proof and no layout have been run. |
-| Snoop filter layout size | met, not laid out | As one unit the snoop filter mapped to 43,494 cells at the layout configuration, above the 40,000 that one layout run takes. It is now two units of the slice, the pipeline `cvh_sf` (19,362 cells) and the banks with their write queue `cvh_sf_store` (22,575 cells), both measured by `make synth-layout`. Three paths cross between them without a register (the P2 row, the P4 row and the queue counts). They are timed only in the flat synthesis of the slice, and no layout of either unit has been run. |
+| Snoop filter layout size | met, not laid out | As one unit the snoop filter mapped to 43,494 cells at the layout configuration, above the 40,000 that one layout run takes. It is now two units of the slice, the pipeline `cvh_sf` (19,040 cells) and the banks with their write queue `cvh_sf_store` (22,516 cells), both measured by `make synth-layout`. Three paths cross between them without a register (the P2 row, the P4 row and the queue counts). They are timed only in the flat synthesis of the slice, and no layout of either unit has been run. |
 | Reduced sizes | partial | The layout configuration (256 sets, 16 trackers, 16 victim entries and 12 reads, build `l16`) runs 22 top-level tests in `make test` and 16 more with `LONG=1`. The slice with 8 trackers and 8 reads (build `l8`) is built and run only with `LONG=1`, with the same 38 scenarios. Both sizes pass smoke, every transaction-table row, the races, the litmus tests, random traffic with and without recall, exhaustion, exhaustion_axi, retry_saturated, hot_set, full_set, victim_full, recover_random, reset_mid, err_inject, atomic_ops, dma_bursts and latency. The other error, recovery, reset, corner, order and review tests and throughput have not run below the release sizes. The `l16` build costs about 290 CPU seconds without the compiler cache, and its 22 tests about 530. |
 | Eight-slice synthesis | partial | The eight-slice figure is composed from one slice and the top level synthesized without its slices; the paths between the slices and the top-level units are not timed together. |
 | Home operations one at a time | weakness | `cvh_homeop` serves one far atomic or I/O line operation at a time per slice, about 10 to 15 cycles each. No target covers their rate. |
