@@ -20,7 +20,7 @@ BUILD_ABS := $(abspath $(BUILD))
 
 export TMPDIR ?= /tmp
 
-.PHONY: all lint lint-size test elab model mutants mutants-top synth synth-layout clean unit-build top-build check-files
+.PHONY: all lint lint-size test elab formal model mutants mutants-top synth synth-layout clean unit-build top-build check-files
 
 all: lint test elab
 
@@ -131,6 +131,29 @@ elab: check-files
 	@mkdir -p $(BUILD_ABS)/elab
 	$(YOSYS) -q -l $(BUILD_ABS)/elab/elab.log -s syn/elab.ys
 	@echo "elab: cvh_top and cvh_slice (SF_SETS=256) clean"
+
+# ----------------------------------------------------------------------------
+# Formal proofs
+# ----------------------------------------------------------------------------
+# Each .sby file runs its own tasks, and any status other than PASS (FAIL,
+# UNKNOWN, TIMEOUT or ERROR) fails the target
+SBY         ?= sby
+FORMAL_SBY  := $(notdir $(wildcard dv/formal/*.sby))
+
+formal:
+	@command -v $(SBY) > /dev/null || { echo "missing tool: $(SBY)"; exit 1; }
+	@mkdir -p $(BUILD_ABS)/formal
+	@failed=0; \
+	for job in $(FORMAL_SBY); do \
+	  name=$${job%.sby}; log=$(BUILD_ABS)/formal/$$name.log; \
+	  rc=0; start=$$(date +%s); \
+	  ( cd dv/formal && $(SBY) -f -j $(JOBS) --prefix $(BUILD_ABS)/formal/$$name $$job ) \
+	    > $$log 2>&1 || rc=$$?; \
+	  grep -E 'DONE \(' $$log | sed -E 's|^SBY +[0-9:]+ +\[.*/||; s|\]||' || true; \
+	  echo "time $$name: $$(( $$(date +%s) - start )) s"; \
+	  if [ $$rc -ne 0 ]; then echo "FAIL $$name, see $$log"; failed=$$((failed + 1)); fi; \
+	done; \
+	[ $$failed -eq 0 ] && echo "formal: every proof and cover passed"
 
 # ----------------------------------------------------------------------------
 # Protocol models and mutants
