@@ -141,7 +141,7 @@ run by `make formal`.
 | Unit | Size | Properties proved | Induction depth | Time |
 |---|---|---|---|---|
 | `cvh_fifo` | 4 bits wide, 4 and 3 entries | any two tagged entries leave exactly once, at the head, in order and after exactly the entries ahead of them; `full`, `empty` and `count` agree; a push while full and not popped is refused | 4 | under 1 s each |
-| `cvh_rr_arb` | N = 4 | the grant is one-hot, only to a requester and named by `grant_idx`; a request held asserted is granted within 4 grants (after at most 3 grants to others, a bound the proof shows to be tight) | 4 | under 1 s |
+| `cvh_rr_arb` | N = 4 | the grant is one-hot, only to a requester and named by `grant_idx`; a request held asserted is granted within 4 grants (after at most 3 grants to others, a bound that a cover shows is reached) | 4 | under 1 s |
 | `cvh_ingress_retry` | 4 cores | the waiting flag, the head core, the retry counts, the reservation counts and `resv_held` equal those of a reference queue of cores in age order, so no reservation or retry is lost, duplicated or handed out of order | 4 | 1 s |
 
 The tagged-entry FIFO proof is independent of the data width, so 4 bits cover
