@@ -20,7 +20,7 @@ BUILD_ABS := $(abspath $(BUILD))
 
 export TMPDIR ?= /tmp
 
-.PHONY: all lint lint-size test elab model mutants mutants-top synth synth-layout clean unit-build top-build check-files
+.PHONY: all lint lint-size test elab model mutants mutants-top synth synth-layout clean unit-build top-build check-files coverage
 
 all: lint test elab
 
@@ -123,6 +123,18 @@ test:
 	done; \
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
+
+# ----------------------------------------------------------------------------
+# Coverage
+# ----------------------------------------------------------------------------
+# Line and branch coverage of the 256-set entries of the top-level list that
+# are not marked long, on a build of its own. Fails on a failing test or a
+# missing data file, never on the figure.
+coverage:
+	@command -v verilator_coverage > /dev/null || { echo "missing tool: verilator_coverage"; exit 1; }
+	$(MAKE) -C dv/top BUILD=$(BUILD_ABS)/coverage/top SIZES=sf256 COVERAGE=1 JOBS=$(JOBS)
+	python3 dv/top/coverage.py --build $(BUILD_ABS)/coverage --jobs $(JOBS) \
+	  2>&1 | tee $(BUILD_ABS)/coverage/report.log
 
 # ----------------------------------------------------------------------------
 # Elaboration

@@ -56,6 +56,12 @@ VFLAGS := --cc --exe --build -j $(JOBS) --output-groups 0 --top-module cvh_top -
           --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style --unroll-count 4 \
           -CFLAGS "-std=c++17 -I$(TB_DIR)"
 
+# Coverage build (COVERAGE=1) with line, branch and cover-property points, and
+# a data file written at the end of each run. Used with its own BUILD folder.
+ifeq ($(COVERAGE),1)
+VFLAGS += --coverage-line --coverage-user -CFLAGS -DTB_COVERAGE
+endif
+
 # The full-size model runs only a few short tests, so it is built at -Og, which
 # compiles in a quarter less time than -O1 and runs those tests a fifth slower.
 # A level given on the command line applies to every size.

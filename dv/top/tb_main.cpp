@@ -12,6 +12,9 @@
 #include "tb_ports.h"
 #include "tb_tests.h"
 #include "verilated.h"
+#ifdef TB_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 Environment* env = nullptr;
 
@@ -477,6 +480,12 @@ int main(int argc, char** argv) {
   int errors = env->errors + env->soft_errors;
   printf("RESULT %s %s seed %llu (%d errors)\n", errors ? "FAIL" : "PASS", test->name, (unsigned long long)env->config.seed, errors);
   top->final();
+#ifdef TB_COVERAGE
+  // One data file a run, named by scenario and seed, in the folder TB_COVERAGE_DIR
+  const char* folder = getenv("TB_COVERAGE_DIR");
+  std::string path = std::string(folder ? folder : ".") + "/" + test->name + "_" + std::to_string(env->config.seed) + ".dat";
+  Verilated::threadContextp()->coveragep()->write(path.c_str());
+#endif
   delete top;
   return errors ? 1 : 0;
 }
