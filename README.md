@@ -110,11 +110,39 @@ make test
 | `make elab` | Yosys reads the whole design and one slice at 256 sets; fails on latches, loops, undriven or multiply driven nets |
 | `make mutants` | the rows of the mutant table `dv/mutants/table.tsv` (deliberate test bugs) whose catching test is a unit test, each applied to a copy and run against its test |
 | `make mutants-top` | the rows whose catching test is a top-level test, each on its own build of the 256-set model (outside CI, one to five minutes a row on one core of a loaded machine) |
+| `make coverage` | line and branch coverage of the RTL from the 256-set top-level tests not marked long, on a build of its own, printed by RTL file and in total against the 90 % target (outside CI, about ten minutes on three cores) |
 | `make model` | both rumur models (outside CI, about five minutes) |
 | `make synth` | Yosys synthesis of one slice to ASAP7 with fake macros and OpenSTA timing at 2604 ps, at 256 and 8,192 sets and three reduced sizes, the top level without its slices, and a run by unit (outside CI) |
 | `make synth-layout` | the slices with 16 and 8 trackers and the run by unit at the layout configuration, 16 trackers, 16 victim entries and 12 reads (outside CI, about 25 minutes) |
 
 `.ci/run` installs what it needs and runs `make test`, lint and elab, and the unit mutant rows at the same time, with lint and elab at low priority. Lint, elab and the mutant run each count as one test in its last line, and each step prints its wall-clock and CPU time. `JOBS` sets the number of parallel jobs of `make test` and the mutant run and defaults to the number of cores.
+
+`make coverage` verilates the 256-set model again with `--coverage-line` and
+`--coverage-user` into `build/coverage`, so the release builds and their
+compiler cache entries are unchanged. No toggle coverage is taken. In this
+build alone the testbench is compiled with `TB_COVERAGE`, and it then writes
+one data file per test into `build/coverage/data`, named by scenario and seed.
+The target runs the 114 entries of the top-level list at build `sf256` that
+are not marked long, merges their data with `verilator_coverage` and prints
+the table of `dv/top/coverage.py`. A line is reached when a procedural
+statement on it ran in any instance of its module, and a branch is one arm of
+an `if`, `case` or `?:`. A continuous assignment carries no line point, only
+the arms of its `?:`. The checkers in `rtl/chk` and the testbench files in
+`dv/` are left out of the figures, and the cover property of `cvh_recover_chk`
+is printed on its own. The target fails when a test fails or writes no data
+file, but not on the figure. The annotated sources, with unreached points
+marked `%000000`, are placed in `build/coverage/annotate`. The points below
+cannot be reached at 256 sets with the release tracker, victim and line buffer
+counts, and are excluded from the figures.
+
+| File | Point | Reason |
+|---|---|---|
+| `cvh_secded_enc.v` | functions `data_pos` and `check_mask` | constant functions, called only for parameters during elaboration |
+| `cvh_secded_dec.v` | function `code_pos` | constant function, as above |
+| `cvh_secded_w.vh` | function `cvh_secded_check_w` | constant function, as above |
+| `cvh_ingress.v` | function `depth_of` | constant function, as above |
+| `cvh_err.v` | function `class_slots` | constant function, as above |
+| `cvh_snoop.v` | the arm of a response whose htid is past the last tracker | every 6-bit index names one of the 64 trackers, so only a reduced slice takes it |
 
 A top-level mutant row builds the whole top level again, because a fault in
 any unit renames the generated code of the slice model and only the testbench
@@ -142,6 +170,7 @@ Each figure names the target that measured it.
 | Standard cells and worst setup slack at 2604 ps, ASAP7 slow corner, before placement: one slice at 256 sets | slack 260 ps or more (10 % of the period, kept for placement) | 356,076 cells, +359 ps | `make synth` (first configuration) |
 | The same, one slice at 256 sets with 16 trackers, 16 victim entries and 12 reads | slack 260 ps or more | 176,054 cells, +595 ps | `make synth-layout` |
 | The same, one slice at 256 sets with 8 trackers, 16 victim entries and 8 reads | slack 260 ps or more | 156,368 cells, +644 ps | `make synth-layout` |
+| Line and branch coverage of the RTL from the 114 top-level tests at 256 sets not marked long, checkers and testbench left out | 90 % of lines and of branches | 99.6 % of lines (3,028 of 3,039) and 98.8 % of branches (1,199 of 1,213), met | `make coverage` |
 | Largest unit at 16 trackers, 16 victim entries and 12 reads | 40,000 cells (one layout run) | tracker 32,783 cells, met; the snoop filter as two units of 19,362 cells (`cvh_sf`) and 22,575 cells (`cvh_sf_store`) | `make synth-layout` |
 | The same, top level without its slices (bridge, register block, eight error units) | slack 0 ps or more | 140,627 cells, +335 ps | `make synth` (top level step) |
 | One top-level mutant row (m28, `random_shared`), two cores of a loaded machine | | 217 s build with the testbench objects from the compiler cache, then 19 s test | `make -C dv/top SIZES=sf256 JOBS=2` on the copy that `make mutants-top` makes |
@@ -159,7 +188,8 @@ figures.
 | Top-level mutant rows | not run in CI | Each row caught by a top-level test needs its own build of the whole top level, 61 to 295 s on one core of a loaded machine, so the rows run only with `make mutants-top`. From the mean of 167 s, the 22 rows that find their line would take about 9 minutes on 8 cores but about 33 minutes on two, more than the rest of CI together on two cores, and no full run of `make mutants` with them joined has been shown. CI starts from an empty compiler cache, so the faster repeat run in the measured results does not apply to it. On this tree every one of the 23 rows is killed or gone. 16 are killed by their named test and 6 are gone (m30, m32, m33, m34, m35, m42). m41 survived `random_shared`, because its text now occurs twice in `cvh_dsend.v` and the nearer line is the register that marks a far-atomic beat, so it now names `atomic_ops`, which kills it. |
 | Mutant rows whose line is gone | stale | m30, m32, m33, m34, m35, m42 and m62 no longer find their text after the memory port split, the line buffer table and the area changes. They stay in the table and are reported as gone. The redraw groups of `dv/mutants/draw.sh` replaced them with m76 to m81, six rows rather than seven because `cvh_mem.v` now holds a single control line. All six are killed. m79 (the FLT_USED status of the failed-line table) survived `random_backpressure` and now names `surv_write_retry`, which reads FLT_USED after a failed write. |
 | CI time | missed aim | `.ci/run` on a clean clone of this tree with an empty HOME and compiler cache took 651 s on 8 cores of an otherwise idle machine and ended "222 passed, 0 failed". From the times each step prints it used about 4,160 CPU-seconds: `make test` 2,690 (top-level builds at three sizes, the unit, register and I/O bridge benches and 139 top-level tests), the unit mutant rows 1,210, lint at three sizes 150 and elab 110. That is about 35 minutes on two idle cores, against the ten-minute aim. Two rounds of work went into it: the steps run side by side with a shared compiler cache, and the benches build at the optimization level that costs least in build and run time together, the full-size model at `-Og`, and the slowest top-level tests start first. The layout-configuration build and its 22 tests added about 800 CPU-seconds. About half of the top-level test time was found in one generated function per slice, mostly SECDED loops that `--unroll-count 4` leaves rolled; the encoder is now one parity mask per check bit, which took the sum of the 256-set top-level test times from 1,332 to 1,236 s on a loaded machine. |
-| Coverage, formal proofs, `make pnr` | not done | No line or branch coverage, no SymbiYosys proof and no layout have been run. |
+| Coverage | partial | `make coverage` measures only the 256-set build at the release tracker, victim and read counts, with the 114 tests of the top-level list at that build that are not marked long. The two long entries, the 8,192-set build, the `l16` and `l8` builds and the unit benches are not measured, no toggle coverage is taken, and the target does not run in CI. The counts include the first reset, in which the registers hold random power-up values, so an arm can be reached there alone. A trial run of `make coverage` with the counts cleared after the first reset (a change to `tb_main.cpp` that was not kept) lost 10 arms, among them the `default` arm of the next-state case of `cvh_recover`, and gave 95.7 % of lines and 98.0 % of branches. Most of the lines it lost belong to combinational blocks that Verilator counts only while the model settles at time zero, such as the error report block of `cvh_slice`, so neither run is exact for such blocks. The unreached points left are error and corner paths. In `cvh_snoop` (9 lines, 11 branches) they are the protocol-error arms of the response decode: a SnpRespFwded or an unknown opcode to a victim entry, a SnpResp to a recalling victim entry whose SnpRecall has not gone out, a response to a line buffer other than its CompAck, and htid kind 3. In `cvh_err` (2 lines, 1 branch) it is the saturation of a 32-bit error counter, which needs 2^32 errors between clears. The last two are a RetryAck and a credit grant to one core in the same cycle (`cvh_ingress_retry`) and a dirty copy received while an older victim entry of its line is still held (`cvh_victim`). |
+| Formal proofs, `make pnr` | not done | No SymbiYosys proof and no layout have been run. |
 | Snoop filter layout size | met, not laid out | As one unit the snoop filter mapped to 43,494 cells at the layout configuration, above the 40,000 that one layout run takes. It is now two units of the slice, the pipeline `cvh_sf` (19,362 cells) and the banks with their write queue `cvh_sf_store` (22,575 cells), both measured by `make synth-layout`. Three paths cross between them without a register (the P2 row, the P4 row and the queue counts). They are timed only in the flat synthesis of the slice, and no layout of either unit has been run. |
 | Reduced sizes | partial | The layout configuration (256 sets, 16 trackers, 16 victim entries and 12 reads, build `l16`) runs 22 top-level tests in `make test` and 16 more with `LONG=1`. The slice with 8 trackers and 8 reads (build `l8`) is built and run only with `LONG=1`, with the same 38 scenarios. Both sizes pass smoke, every transaction-table row, the races, the litmus tests, random traffic with and without recall, exhaustion, exhaustion_axi, retry_saturated, hot_set, full_set, victim_full, recover_random, reset_mid, err_inject, atomic_ops, dma_bursts and latency. The other error, recovery, reset, corner, order and review tests and throughput have not run below the release sizes. The `l16` build costs about 290 CPU seconds without the compiler cache, and its 22 tests about 530. |
 | Eight-slice synthesis | partial | The eight-slice figure is composed from one slice and the top level synthesized without its slices; the paths between the slices and the top-level units are not timed together. |
