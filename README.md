@@ -225,7 +225,7 @@ figures.
 |---|---|---|
 | Top-level mutant rows | not run in CI | Each row caught by a top-level test needs its own build of the whole top level, 61 to 295 s on one core of a loaded machine, so the rows run only with `make mutants-top`. From the mean of 167 s, the 22 rows that find their line would take about 9 minutes on 8 cores but about 33 minutes on two, more than the rest of CI together on two cores, and no full run of `make mutants` with them joined has been shown. CI starts from an empty compiler cache, so the faster repeat run in the measured results does not apply to it. On this tree every one of the 23 rows is killed or gone. 16 are killed by their named test and 6 are gone (m30, m32, m33, m34, m35, m42). m41 survived `random_shared`, because its text now occurs twice in `cvh_dsend.v` and the nearer line is the register that marks a far-atomic beat, so it now names `atomic_ops`, which kills it. |
 | Mutant rows whose line is gone | stale | m30, m32, m33, m34, m35, m42 and m62 no longer find their text after the memory port split, the line buffer table and the area changes. They stay in the table and are reported as gone. The redraw groups of `dv/mutants/draw.sh` replaced them with m76 to m81, six rows rather than seven because `cvh_mem.v` now holds a single control line. All six are killed. m79 (the FLT_USED status of the failed-line table) survived `random_backpressure` and now names `surv_write_retry`, which reads FLT_USED after a failed write. |
-| CI time | missed aim | `.ci/run` on a clean clone of this tree with an empty HOME and compiler cache took 651 s on 8 cores of an otherwise idle machine and ended "222 passed, 0 failed". From the times each step prints it used about 4,160 CPU-seconds: `make test` 2,690 (top-level builds at three sizes, the unit, register and I/O bridge benches and 139 top-level tests), the unit mutant rows 1,210, lint at three sizes 150 and elab 110. That is about 35 minutes on two idle cores, against the ten-minute aim. Two rounds of work went into it: the steps run side by side with a shared compiler cache, and the benches build at the optimization level that costs least in build and run time together, the full-size model at `-Og`, and the slowest top-level tests start first. The layout-configuration build and its 22 tests added about 800 CPU-seconds. About half of the top-level test time was found in one generated function per slice, mostly SECDED loops that `--unroll-count 4` leaves rolled; the encoder is now one parity mask per check bit, which took the sum of the 256-set top-level test times from 1,332 to 1,236 s on a loaded machine. |
+| CI time | missed aim | `.ci/run` on a clean clone of this tree with an empty HOME and compiler cache took 659 s on 8 cores of an otherwise idle machine and ended "223 passed, 0 failed". From the times each step prints it used about 3,940 CPU-seconds: `make test` 2,510 (top-level builds at three sizes, the unit, register and I/O bridge benches and 139 top-level tests), the unit mutant rows 1,130, lint at three sizes 155, elab 133 and the formal proofs 5. That is about 33 minutes on two idle cores, against the ten-minute aim. Two rounds of work went into it: the steps run side by side with a shared compiler cache, and the benches build at the optimization level that costs least in build and run time together, the full-size model at `-Og`, and the slowest top-level tests start first. The layout-configuration build and its 22 tests added about 800 CPU-seconds. About half of the top-level test time was found in one generated function per slice, mostly SECDED loops that `--unroll-count 4` leaves rolled; the encoder is now one parity mask per check bit, which took the sum of the 256-set top-level test times from 1,332 to 1,236 s on a loaded machine. |
 | Coverage | partial | Verilator's line coverage gives a continuous assignment no line point of its own, only the arms of its `?:`, so the 3,039 lines measured are the procedural part of the RTL and no expression or toggle coverage stands behind the figure. `make coverage` measures only the 256-set build at the release tracker, victim and read counts, with the 114 tests of the top-level list at that build that are not marked long. The two long entries, the 8,192-set build, the `l16` and `l8` builds and the unit benches are not measured, no toggle coverage is taken, and the target does not run in CI. The counts include the first reset, in which the registers hold random power-up values, so an arm can be reached there alone. A trial run of `make coverage` with the counts cleared after the first reset (a change to `tb_main.cpp` that was not kept) lost 10 arms, among them the `default` arm of the next-state case of `cvh_recover`, and gave 95.7 % of lines and 98.0 % of branches. Most of the lines it lost belong to combinational blocks that Verilator counts only while the model settles at time zero, such as the error report block of `cvh_slice`, so neither run is exact for such blocks. The unreached points left are error and corner paths. In `cvh_snoop` (9 lines, 11 branches) they are the protocol-error arms of the response decode: a SnpRespFwded or an unknown opcode to a victim entry, a SnpResp to a recalling victim entry whose SnpRecall has not gone out, a response to a line buffer other than its CompAck, and htid kind 3. In `cvh_err` (2 lines, 1 branch) it is the saturation of a 32-bit error counter, which needs 2^32 errors between clears. The last two are a RetryAck and a credit grant to one core in the same cycle (`cvh_ingress_retry`) and a dirty copy received while an older victim entry of its line is still held (`cvh_victim`). |
 | `make pnr` | not done | No layout has been run. |
 | Formal proofs | partial | Only `cvh_fifo` (4 and 3 entries), `cvh_rr_arb` (N = 4) and `cvh_ingress_retry` (4 cores) are proved, at those sizes only. The retry queue at 8 cores did not finish within 4 minutes. Nothing at the slice level is proved, including the credit counters of `cvh_ingress` and the order of reservations across classes. The wrappers have not been run in a Verilator simulation. |
