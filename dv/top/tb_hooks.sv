@@ -1,6 +1,6 @@
 // ============================================================================
 // tb_hooks.sv
-// Testbench hooks into snoop-filter RAMs and set recovery
+// Testbench upsets of snoop-filter RAM rows
 // ============================================================================
 
 // Flips bits of a snoop-filter row when the testbench asks for it
@@ -42,31 +42,3 @@ bind cvh_ram_1rw tb_sf_upset #(
     .WIDTH(WIDTH),
     .DEPTH(DEPTH)
 ) u_tb_upset (.clk(clk));
-
-// Reports each release of a recovered set with its time, and each failing
-// set the sequencer could not record
-module tb_recover_watch (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        time_valid,
-    input logic [15:0] time_cycles,
-    input logic        det_drop
-);
-
-  import "DPI-C" function void tb_recover_released(input string path, input int cycles);
-  import "DPI-C" function void tb_recover_dropped(input string path);
-
-  always @(posedge clk) begin
-    if (rst_n && time_valid) tb_recover_released($sformatf("%m"), int'(time_cycles));
-    if (rst_n && det_drop) tb_recover_dropped($sformatf("%m"));
-  end
-
-endmodule
-
-bind cvh_recover tb_recover_watch u_tb_watch (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .time_valid (time_valid),
-    .time_cycles(time_cycles),
-    .det_drop   (det_drop)
-);

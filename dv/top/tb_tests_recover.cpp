@@ -2,6 +2,7 @@
 // tb_tests_recover.cpp
 // Set recovery and full-set retry scenarios
 // ============================================================================
+#include <algorithm>
 #include <cstdio>
 #include <cstring>
 #include <string>
@@ -67,15 +68,6 @@ struct Upset {
 
 std::vector<RamBank> banks;
 std::vector<Upset>   upsets;
-
-struct Release {
-  int      slice;
-  int      cycles;
-  uint64_t at;
-};
-
-std::vector<Release> releases;
-std::vector<uint64_t> drops;
 
 int index_after(const std::string& path, const char* key) {
   size_t at = path.find(key);
@@ -356,7 +348,6 @@ std::vector<uint64_t> recover_lines;
 // upset, requests to lines of the set wait for the recovery and then read the
 // dirty data back from memory, which the reference model checks.
 void setup_recover_set() {
-  releases.clear();
   upsets.clear();
   recover_lines.clear();
   start_watch();
@@ -420,7 +411,6 @@ void check_recover_two_sets() {
 constexpr int kRandomSets = 3;
 
 void setup_recover_random() {
-  releases.clear();
   upsets.clear();
   start_watch();
   std::vector<uint64_t> lines;
@@ -467,7 +457,6 @@ constexpr uint64_t kScrubUpsetCycle   = 3000;
 constexpr uint64_t kScrubRequestCycle = 12000;
 
 void setup_recover_scrub() {
-  releases.clear();
   upsets.clear();
   recover_lines.clear();
   start_watch();
@@ -502,17 +491,60 @@ void check_recover_scrub() {
 }
 
 // A third failing set is found by the scrubber while two others, found by
-// lookups, hold both marks. The sequencer cannot record it, and the scrubber
-// must read it again. Without that second read the set would wait a full
-// scrub round of 256 x 1,024 cycles.
-constexpr int      kThirdSet          = 7 % TB_SF_SETS;
-constexpr uint64_t kMarkUpsetCycle    = 8000;
-constexpr uint64_t kMarkRequestCycle  = 8210;
+// lookups, hold both marks. The sequencer cannot mark it, so that read counts
+// nothing, and the scrubber must read the set again at its next read. Without
+// that second read the set would wait a full scrub round of 256 x 1,024 cycles.
+// Core 28 holds every snoop answer until kSlowUntil, so the first recovery
+// still waits for its SnpResp when the scrubber reaches the third set.
+constexpr int      kThirdSet         = 7 % TB_SF_SETS;
+constexpr uint64_t kMarkUpsetCycle   = 8000;
+constexpr uint64_t kMarkRequestCycle = 8140;
+constexpr int      kSlowCore         = 28;
+constexpr uint64_t kSlowUntil        = 8800;
+constexpr uint64_t kScrubInterval    = 0x400;
+
+// The release follows the last SnpResp by a few cycles, a lookup follows the
+// s_req handshake of a request with nothing ahead of it on its line within
+// kLookupTime, and a count read starts kReadMargin after the scrub read it
+// looks for
+constexpr uint64_t kReleaseMargin = 64;
+constexpr uint64_t kLookupTime    = 100;
+constexpr uint64_t kReadMargin    = 150;
+
+struct CountRead {
+  uint64_t due    = 0;
+  uint64_t issued = 0;
+  uint64_t done   = 0;
+  uint32_t count  = 0;
+  bool     error  = false;
+};
+
+CountRead marks_held;
+CountRead read_again;
+uint64_t  first_answer = 0;
+
+// Scrub reads of one set are due at the end of initialization plus RATE
+// cycles, then every RATE cycles while the scrubber stays on that set
+uint64_t third_set_due() {
+  uint64_t init_end = env->reset_end + env->stats.init_cycles[kRecoverSlice];
+  return init_end + static_cast<uint64_t>(kThirdSet + 1) * kScrubInterval;
+}
+
+void issue_count_read(CountRead& read) {
+  read.issued = env->cycle;
+  apb.read(err_count(kRecoverSlice, kErrSfUncorr), [&read](uint32_t data, bool error, int) {
+    read.done  = env->cycle;
+    read.count = data;
+    read.error = error;
+  });
+}
 
 void setup_recover_scrub_third() {
-  releases.clear();
   upsets.clear();
-  drops.clear();
+  start_watch();
+  marks_held   = CountRead{};
+  read_again   = CountRead{};
+  first_answer = 0;
   const int sets[3] = {kRecoverSet, kSecondSet, kThirdSet};
   for (int set = 0; set < 3; set++) {
     uint64_t again = set < 2 ? kMarkRequestCycle + static_cast<uint64_t>(set) : kScrubRequestCycle;
@@ -529,19 +561,73 @@ void recover_scrub_third_cycle() {
   if (env->cycle == kMarkUpsetCycle) {
     arm_double_upset(kRecoverSlice, kRecoverSet, 0);
     arm_double_upset(kRecoverSlice, kSecondSet, 5);
+    env->cores[kSlowCore].snoops_held_until = kSlowUntil;
   }
+  if (env->in_reset || !env->crossbar.initialized(kRecoverSlice)) return;
+
+  // One count read while both marks are held, after the third set's read was due
+  uint64_t due = third_set_due();
+  if (!marks_held.issued && env->cycle == due + kReadMargin) {
+    marks_held.due = due;
+    issue_count_read(marks_held);
+  }
+
+  // The next read of the set that is due once the first release has been made
+  if (!first_answer)
+    for (const Sweep& sweep : sweeps)
+      if (sweep.slice == kRecoverSlice && sweep.answered_at) {
+        first_answer = sweep.answered_at;
+        break;
+      }
+  if (first_answer && !read_again.due) {
+    read_again.due = due;
+    while (read_again.due < first_answer + kReleaseMargin) read_again.due += kScrubInterval;
+  }
+  if (read_again.due && !read_again.issued && env->cycle == read_again.due + kReadMargin) issue_count_read(read_again);
 }
 
 void check_recover_scrub_third() {
-  for (uint64_t cycle : drops) printf("RECOVERY failing set not recorded at cycle %llu\n", static_cast<unsigned long long>(cycle));
-  for (const Release& release : releases)
-    printf("RECOVERY slice %d set released at cycle %llu, %d cycles after detection\n", release.slice,
-           static_cast<unsigned long long>(release.at), release.cycles);
-  if (drops.empty()) env->fail("the scrubber found no set while both marks were held");
-  if (releases.size() != 3) env->fail("%zu releases for three uncorrectable sets", releases.size());
-  for (const Release& release : releases)
-    if (release.at >= kScrubRequestCycle)
-      env->fail("release at cycle %llu, after the set was requested again", static_cast<unsigned long long>(release.at));
+  const int order[3] = {kRecoverSet, kSecondSet, kThirdSet};
+  for (const Sweep& sweep : sweeps) {
+    printf("RECOVERY slice %d set %d SnpInvalidateSet %llu last SnpResp %llu\n", sweep.slice, sweep.set, (unsigned long long)sweep.sent,
+           (unsigned long long)sweep.answered_at);
+    if (sweep.slice != kRecoverSlice) env->fail("slice %d sent SnpInvalidateSet for set %d, and no set of it was upset", sweep.slice, sweep.set);
+    if (!sweep.answered_at) env->fail("SnpInvalidateSet of set %d did not get 32 SnpResp", sweep.set);
+  }
+  if (sweeps.size() != 3) env->fail("%zu SnpInvalidateSet for three uncorrectable sets", sweeps.size());
+  printf("RECOVERY third set's scrub read due at %llu, SF_UNCORR %u read at %llu; next read due at %llu, SF_UNCORR %u read at %llu\n",
+         (unsigned long long)marks_held.due, marks_held.count, (unsigned long long)marks_held.done, (unsigned long long)read_again.due,
+         read_again.count, (unsigned long long)read_again.done);
+
+  // The two sets found by lookups first, in either order, then the third
+  if (sweeps.size() == 3) {
+    bool first_two = (sweeps[0].set == order[0] && sweeps[1].set == order[1]) || (sweeps[0].set == order[1] && sweeps[1].set == order[0]);
+    if (!first_two || sweeps[2].set != kThirdSet)
+      env->fail("sets recovered in the order %d, %d, %d, expected %d and %d, then %d", sweeps[0].set, sweeps[1].set, sweeps[2].set, order[0],
+                order[1], kThirdSet);
+  }
+  for (const Sweep& sweep : sweeps)
+    if (sweep.answered_at >= kScrubRequestCycle)
+      env->fail("set %d was released after cycle %llu, when its lines were requested again", sweep.set, (unsigned long long)kScrubRequestCycle);
+
+  // Both marks held at the third set's read: the first two sets were
+  // requested before it and no recovery had had all its SnpResp
+  uint64_t requested[2] = {};
+  for (const Accepted& request : accepted)
+    for (int set = 0; set < 2; set++)
+      if (request.slice == kRecoverSlice && line_set(request.line) == order[set] && request.cycle >= kMarkUpsetCycle && !requested[set])
+        requested[set] = request.cycle;
+  if (!requested[0] || !requested[1] || std::max(requested[0], requested[1]) + kLookupTime > marks_held.due)
+    env->fail("the first two sets were not both requested by cycle %llu, before the third set's scrub read", (unsigned long long)(marks_held.due - kLookupTime));
+  if (!first_answer || first_answer <= marks_held.done)
+    env->fail("the first recovery had all its SnpResp at cycle %llu, before the count read that ended at %llu", (unsigned long long)first_answer,
+              (unsigned long long)marks_held.done);
+
+  // That read counted nothing, and the next one due after the release did
+  if (!marks_held.done || marks_held.error) env->fail("the SF_UNCORR count read after the third set's scrub read did not complete");
+  else if (marks_held.count != 2) env->fail("SF_UNCORR %u after the scrubber found a third set while both marks were held, expected 2", marks_held.count);
+  if (!read_again.done || read_again.error) env->fail("the SF_UNCORR count read after the next scrub read of the third set did not complete");
+  else if (read_again.count != 3) env->fail("SF_UNCORR %u after the next scrub read of the third set, expected 3", read_again.count);
 }
 
 // ----------------------------------------------------------------------------
@@ -570,10 +656,23 @@ void configure_full_set(Config& config) {
 // Upsets for other scenarios
 // ----------------------------------------------------------------------------
 void recovery_log_clear() {
-  releases.clear();
   upsets.clear();
-  drops.clear();
   start_watch();
+}
+
+// An upset made through INJ_CTRL lands on the next write of the snoop filter,
+// so the write that arms it stands for the upset
+void recovery_note_injection(int slice, int set) {
+  bool live = false;
+  for (const Accepted& request : accepted)
+    if (request.slice == slice && line_set(request.line) == set && env->reference.line_active(request.line)) live = true;
+  applied.push_back({env->cycle, slice, set, live});
+}
+
+uint64_t recovery_check(int slice, size_t want) {
+  uint64_t longest = 0;
+  check_sweeps(slice, want, longest);
+  return longest;
 }
 
 void upset_sf_entry(int slice, int set, int way) { arm_double_upset(slice, set, way); }
@@ -589,8 +688,21 @@ void upset_sf_bit(int slice, int set, int way) {
   upsets.push_back(upset);
 }
 
-// Failing sets the sequencer could not record
-int recovery_drops() { return static_cast<int>(drops.size()); }
+// Sets of the slice's SnpInvalidateSet messages in order, with the cycle of
+// the last SnpResp, or zero while one is missing
+std::vector<std::pair<int, uint64_t>> recovery_sweeps(int slice) {
+  std::vector<std::pair<int, uint64_t>> list;
+  for (const Sweep& sweep : sweeps)
+    if (sweep.slice == slice) list.push_back({sweep.set, sweep.answered_at});
+  return list;
+}
+
+// First s_req handshake of a request to the set at or after a cycle, or zero
+uint64_t recovery_first_request(int slice, int set, uint64_t after) {
+  for (const Accepted& request : accepted)
+    if (request.slice == slice && line_set(request.line) == set && request.cycle >= after) return request.cycle;
+  return 0;
+}
 
 // Recoveries seen at the ports: SnpInvalidateSet answered by all 32 cores
 int recovery_releases(int slice) {
@@ -624,12 +736,6 @@ extern "C" int tb_upset_poll(int id, int* row, int* first, int* count) {
   }
   return 0;
 }
-
-extern "C" void tb_recover_released(const char* path, int cycles) {
-  releases.push_back({index_after(std::string(path), "g_slice["), cycles, env->cycle});
-}
-
-extern "C" void tb_recover_dropped(const char*) { drops.push_back(env->cycle); }
 
 // ----------------------------------------------------------------------------
 // Registration

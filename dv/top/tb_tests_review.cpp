@@ -460,11 +460,22 @@ constexpr int kCountSlice   = 5;
 constexpr int kCountSets[3] = {40 % TB_SF_SETS, 41 % TB_SF_SETS, 42 % TB_SF_SETS};
 constexpr int kCountLines   = 8;
 
+// Core 27 holds its snoop answers for kCountHold cycles from the start, so
+// the first recovery is still under way when SF_UNCORR is read at kCountRead.
+// The lookup of a request with nothing ahead of it on its line is taken to be
+// done kLookupTime cycles after its s_req handshake.
+constexpr int      kCountSlow  = 27;
+constexpr uint64_t kCountHold  = 600;
+constexpr uint64_t kCountRead  = 200;
+constexpr uint64_t kLookupTime = 100;
+
 // Three sets of one slice each hold an uncorrectable and a corrected entry.
 // Lookups to the first two take both recovery slots. Lookups to the third
 // arrive while both are held, so the sequencer refuses it until the first
 // release, and later lookups to the first two are parked on their marks.
-// Each of the six entries must be counted once.
+// Each of the six entries must be counted once. The refusal shows at the
+// ports as an SF_UNCORR count of two, read after the third set's lookups and
+// before the first release, and as the third set recovered last.
 void setup_sf_count_once() {
   std::vector<std::vector<uint64_t>> lines(3);
   for (int set = 0; set < 3; set++)
@@ -495,20 +506,42 @@ void setup_sf_count_once() {
 
   // The first two sets at once, then the third and more of the first two
   // spread over the first recovery
-  int go = program_signal();
-  steps.call([=] { env->signals.insert(go); });
+  int  go      = program_signal();
+  auto go_at   = std::make_shared<uint64_t>(0);
+  auto held    = std::make_shared<uint32_t>(0);
+  auto held_at = std::make_shared<uint64_t>(0);
+  auto read_at = std::make_shared<uint64_t>(0);
+  steps.call([=] {
+    *go_at = env->cycle;
+    env->cores[kCountSlow].snoops_held_until = env->cycle + kCountHold;
+    env->signals.insert(go);
+  });
   std::vector<int> loads;
   loads.push_back(run_after(8, go, {load(lines[0][2], 0)}));
   loads.push_back(run_after(9, go, {load(lines[1][2], 0)}));
   for (int k = 0; k < 6; k++) loads.push_back(run_after(10 + k, go, {pause(10 + 8 * k), load(lines[2][static_cast<size_t>(2 + k)], 0)}));
   for (int k = 0; k < 4; k++) loads.push_back(run_after(16 + k, go, {pause(20 + 10 * k), load(lines[static_cast<size_t>(k % 2)][static_cast<size_t>(3 + k)], 0)}));
+  steps.until([=] { return env->cycle >= *go_at + kCountRead; }, kCountRead + 10, "the count read time");
+  steps.call([=] { *read_at = env->cycle; });
+  steps.read(err_count(kCountSlice, kErrSfUncorr), [=](uint32_t data, bool error, int) {
+    *held    = error ? 0xffffffffu : data;
+    *held_at = env->cycle;
+  });
   steps.then(all_signalled(loads));
   steps.until([] { return recovery_releases(kCountSlice) >= 3; }, 20000, "release of the three sets");
   steps.wait(100);
-  steps.call([] {
-    printf("REVIEW %d lookups found a failing set while both slots were held, %d sets released\n", recovery_drops(), recovery_releases(kCountSlice));
-    if (recovery_drops() == 0) env->fail("no lookup found a failing set while both recovery slots were held");
+  steps.call([=] {
+    std::vector<std::pair<int, uint64_t>> sweeps = recovery_sweeps(kCountSlice);
+    uint64_t third = recovery_first_request(kCountSlice, kCountSets[2], *go_at);
+    printf("REVIEW SF_UNCORR %u read at %llu, third set first requested at %llu, first release at %llu, %d sets released\n", *held,
+           (unsigned long long)*held_at, (unsigned long long)third, (unsigned long long)(sweeps.empty() ? 0 : sweeps[0].second),
+           recovery_releases(kCountSlice));
     if (recovery_releases(kCountSlice) != 3) env->fail("%d releases for three failing sets", recovery_releases(kCountSlice));
+    if (!third || third + kLookupTime > *read_at) env->fail("the third set was not requested %llu cycles before the count read", (unsigned long long)kLookupTime);
+    if (sweeps.empty() || !sweeps[0].second || sweeps[0].second <= *held_at)
+      env->fail("the first recovery was released before the count read ended at %llu", (unsigned long long)*held_at);
+    if (*held != 2) env->fail("SF_UNCORR %u after lookups found the third set while both recovery slots were held, expected 2", *held);
+    if (sweeps.size() == 3 && sweeps[2].first != kCountSets[2]) env->fail("set %d recovered last, expected the third set %d", sweeps[2].first, kCountSets[2]);
   });
   expect_total(kErrSfUncorr, [] { return 3; }, "SF_UNCORR");
   expect_total(kErrSfCorr, [] { return 3; }, "SF_CORR");
