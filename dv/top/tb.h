@@ -709,11 +709,26 @@ class Reference {
   std::vector<std::pair<uint64_t, uint64_t>> lifetimes;
   std::vector<uint64_t> recovery_cycles;
 
+  // Lookups of retired requests: the pass lies between the s_req handshake
+  // and the first message that names the request
+  struct Pass {
+    int      slice    = 0;
+    uint64_t accepted = 0;
+    uint64_t named    = 0;
+    bool     changed  = false;
+  };
+  std::vector<Pass> passes;
+
   // Runs of the order paths that need the ports to decide
   uint64_t served_ahead       = 0;
   uint64_t grants_freed_by_io = 0;
   uint64_t atomic_reads_in_io = 0;
   uint64_t invalidates_in_io  = 0;
+
+  // SnpUnique sent while a far atomic and a partial I/O write both wait on
+  // its line, by the order the later messages showed
+  uint64_t meetings_atomic_first = 0;
+  uint64_t meetings_io_first     = 0;
   void on_mem_read_done(int slice, uint64_t line, int buffer, int slverr_beats, int decerr_beats);
   void on_mem_write_response(int slice, uint64_t line, int resp);
   void on_atomic_data(int slice, const OutData& beat);
@@ -770,6 +785,8 @@ class Reference {
     uint64_t grant_cycle  = 0;
     Directory next;
     bool     idle_slice   = false;
+    Directory found;
+    uint64_t named        = 0;
 
     // Memory read outcome, atomic progress and protocol-error requests
     int      read_slverr  = 0;
@@ -785,6 +802,7 @@ class Reference {
     bool     atomic_sent  = false;
     LineData atomic_line{};
     int      atomic_poison = 0;
+    bool     atomic_written = false;
   };
   using TransactionPtr = std::shared_ptr<Transaction>;
   struct PendingRead {
@@ -826,6 +844,26 @@ class Reference {
     uint64_t started = 0;
   };
   std::map<std::pair<int, int>, IoSnoop>  io_snoops_;
+
+  // A SnpUnique that the atomic or the I/O write may have sent, kept open by
+  // slice and htid until a later message fits one order only
+  struct Meeting {
+    uint64_t       line    = 0;
+    uint32_t       targets = 0;
+    uint32_t       wait    = 0;
+    bool           data    = false;
+    LineData       snooped{};
+    int            poison  = 0;
+    int            reads   = 0;
+    TransactionPtr atomic;
+  };
+  std::map<std::pair<int, int>, Meeting> meetings_;
+  bool open_meeting(const Snoop& snoop, LineState& state);
+  bool meeting_response(int slice, int htid, int source, int opcode, const InData* data);
+  std::map<std::pair<int, int>, Meeting>::iterator meeting_on(uint64_t line);
+  void atomic_first(std::map<std::pair<int, int>, Meeting>::iterator found, const char* why);
+  void io_first(std::map<std::pair<int, int>, Meeting>::iterator found, const char* why);
+  LineData atomic_line_of(const Transaction& t, const LineData& old, const bool poison[2]) const;
 
   // Memory reads during an I/O burst that may belong to a waiting request,
   // by slice and line buffer

@@ -20,9 +20,11 @@ void Reference::reset() {
   for (int& count : active_) count = 0;
   io_snoops_.clear();
   io_reads_.clear();
+  meetings_.clear();
   recoveries_.clear();
   lifetimes.clear();
   recovery_cycles.clear();
+  passes.clear();
   mem_retry = 1;
   for (int slice = 0; slice < kSlices; slice++) {
     failed_lines[slice].clear();
@@ -39,6 +41,8 @@ void Reference::reset() {
   grants_freed_by_io        = 0;
   atomic_reads_in_io        = 0;
   invalidates_in_io         = 0;
+  meetings_atomic_first     = 0;
+  meetings_io_first         = 0;
 }
 
 void Reference::resync_shadow() { reset(); }
@@ -54,7 +58,7 @@ Reference::Shadow& Reference::shadow_of(uint64_t line) {
 }
 
 bool Reference::idle() const {
-  if (!recalls_.empty() || !io_snoops_.empty() || !recoveries_.empty()) return false;
+  if (!recalls_.empty() || !io_snoops_.empty() || !recoveries_.empty() || !meetings_.empty()) return false;
   for (const auto& [line, state] : lines_)
     if (!state.queue.empty() || !state.pending_writes.empty() || !state.retrying.empty()) return false;
   return true;
@@ -105,6 +109,8 @@ void Reference::start(LineState& state, TransactionPtr transaction) {
   uint32_t         others   = dir.present & ~self;
   int              opcode   = t.request.opcode;
   t.head                    = true;
+  t.found                   = dir;
+  t.named                   = env->cycle;
   t.next                    = dir;
   t.reply                   = kReplyComp;
   t.memory_states           = 0;
@@ -244,6 +250,9 @@ void Reference::try_retire(uint64_t line) {
     write_directory(t->request.line, state, t->next);
     state.under_grant = false;
     lifetimes.push_back({t->accepted, env->cycle});
+    bool changed = t->next.state != t->found.state || t->next.present != t->found.present ||
+                   (t->next.state == kDirO && t->next.owner != t->found.owner);
+    passes.push_back({t->slice, t->accepted, t->named, changed});
     if (t->reply == kReplyAtomic) {
       Shadow& expected = shadow_of(t->request.line);
       expected.data    = t->atomic_line;
@@ -551,6 +560,7 @@ void Reference::on_in_response(int slice, const InResponse& response) {
     strays++;
     return;
   }
+  if (response.opcode != kCompAck && meeting_response(slice, response.htid, response.source, response.opcode, nullptr)) return;
   if (io_response(slice, response.htid, response.source, nullptr)) return;
   bool victim = htid_class(response.htid) == kHtidVictim;
   if (victim && recoveries_.count({slice, response.htid})) {
@@ -601,6 +611,7 @@ void Reference::on_in_response(int slice, const InResponse& response) {
 }
 
 void Reference::on_in_data(int slice, const InData& data) {
+  if (data.opcode == kSnpRespData && meeting_response(slice, data.htid, data.source, kSnpRespData, &data)) return;
   if (data.opcode == kSnpRespData && io_response(slice, data.htid, data.source, &data)) return;
   bool victim = htid_class(data.htid) == kHtidVictim;
   if (victim && data.opcode == kSnpRespData && recoveries_.count({slice, data.htid})) {
@@ -667,6 +678,7 @@ void Reference::on_snoop(const Snoop& snoop) {
     return;
   }
   LineState& state = lines_[snoop.line];
+  if (snoop.opcode == kSnpUnique && open_meeting(snoop, state)) return;
   bool atomic_head = !state.queue.empty() && (serving(state) ? state.queue.front()->reply == kReplyAtomic : state.queue.front()->request.opcode == kAtomic);
 
   // Only I/O reads send SnpCopy. A full I/O write invalidates every core in
@@ -877,6 +889,11 @@ void Reference::on_out_response(const OutResponse& response) {
       env->fail("reference: RetryAck for %s after it was served", describe(*t).c_str());
       return;
     }
+    for (auto meeting = meetings_.begin(); meeting != meetings_.end(); ++meeting)
+      if (meeting->second.atomic == t) {
+        io_first(meeting, "RetryAck of the atomic");
+        break;
+      }
     retries_[response.target][t->slice][request_class(t->request.opcode)]++;
     env->cover("RetryAck");
     env->stats.retried[t->slice]++;
@@ -1012,6 +1029,17 @@ void Reference::on_mem_read(int slice, uint64_t line, int buffer) {
   LineState& state = lines_[line];
   auto       key   = std::make_pair(slice, buffer);
   auto       open  = io_reads_.find(key);
+
+  // Whichever of an atomic and an I/O write sent the open SnpUnique reads
+  // memory only once every answer is in and none carried the line
+  auto meeting = meeting_on(line);
+  if (meeting != meetings_.end()) {
+    if (meeting->second.wait || meeting->second.data)
+      env->fail("reference: memory read of line %011llx %s", (unsigned long long)line,
+                meeting->second.wait ? "before every answer to its SnpUnique arrived" : "after an answer to its SnpUnique returned the line");
+    meeting->second.reads++;
+    return;
+  }
 
   // A retry after a read error keeps the ARID, so it joins the read it repeats
   if (open != io_reads_.end()) {
@@ -1171,6 +1199,38 @@ void Reference::on_mem_read_error(int slice, uint64_t line, int buffer) {
 
 void Reference::on_mem_write(int slice, uint64_t line, const LineData& data, int poison) {
   LineState& state = lines_[line];
+
+  // The first write after an open SnpUnique is the atomic's new line or the
+  // I/O write's merged line, and must fit exactly one of them
+  auto meeting = meeting_on(line);
+  if (meeting != meetings_.end()) {
+    Meeting&           open = meeting->second;
+    const Transaction& t    = *open.atomic;
+    LineData           old  = open.data ? open.snooped : shadow_of(line).data;
+    bool               marked[2];
+    for (int b = 0; b < 2; b++) marked[b] = open.data ? (open.poison >> b & 1) != 0 : expected_poison(t, b);
+    LineData atomic_line = atomic_line_of(t, old, marked);
+    int      marks       = (marked[0] ? 1 : 0) | (marked[1] ? 2 : 0);
+    bool     atomic_fits = beats_equal(data, atomic_line, poison) && poison == marks;
+    bool     io_fits     = false;
+    for (const auto& pending : state.io_pending) io_fits = io_fits || (pending.second.mask != ~0ull && beats_equal(data, merge(old, pending.second), poison));
+    if (atomic_fits == io_fits) {
+      env->fail("reference: write of line %011llx after its SnpUnique fits %s", (unsigned long long)line,
+                atomic_fits ? "both the atomic served first and the I/O write served first" : "neither the atomic served first nor the I/O write served first");
+      return;
+    }
+    if (atomic_fits) {
+      TransactionPtr atomic = open.atomic;
+      atomic_first(meeting, "memory write");
+      atomic->atomic_line    = atomic_line;
+      atomic->atomic_poison  = marks;
+      atomic->atomic_written = true;
+      state.pending_writes.push_back({atomic_line, marks});
+      state.writes_open++;
+    } else {
+      io_first(meeting, "memory write");
+    }
+  }
   if (!state.retrying.empty()) {
     if (state.retrying.front().first != data || state.retrying.front().second != poison)
       env->fail("reference: write of line %011llx at slice %d while an earlier write of it is unanswered, or a retry with other data",
@@ -1259,6 +1319,8 @@ void Reference::sample_occupancy() {
 }
 
 void Reference::final_check() {
+  for (const auto& [key, meeting] : meetings_)
+    env->fail("reference: nothing told whether the atomic or the I/O write sent the SnpUnique of line %011llx htid %d", (unsigned long long)meeting.line, key.second);
   for (const auto& [key, snoop] : io_snoops_)
     env->fail("reference: I/O snoop of line %011llx htid %d still waits for %08x at the end", (unsigned long long)snoop.line, key.second, snoop.wait);
   for (const auto& [key, recovery] : recoveries_)
@@ -1339,7 +1401,27 @@ uint64_t Reference::atomic_result(int atop, int atsize, uint64_t old_value, uint
   return old_value;
 }
 
+LineData Reference::atomic_line_of(const Transaction& t, const LineData& old, const bool poison[2]) const {
+  const Request& request = t.request;
+  int            word    = request.offset / 8;
+  int            shift   = (request.offset % 8) * 8;
+  uint64_t       mask    = request.atsize ? ~0ull : 0xffffffffull;
+  LineData       next    = old;
+  if (poison[request.offset / 32]) return next;
+  uint64_t result = atomic_result(request.atop, request.atsize, (old[word] >> shift) & mask, request.operand, request.compare);
+  next[word]      = (next[word] & ~(mask << shift)) | ((result & mask) << shift);
+  return next;
+}
+
 void Reference::on_atomic_data(int slice, const OutData& beat) {
+  // AtomicData before any write of the line shows that the atomic came first
+  auto waiting = by_txn_.find({beat.target, beat.txn});
+  if (waiting != by_txn_.end())
+    for (auto meeting = meetings_.begin(); meeting != meetings_.end(); ++meeting)
+      if (meeting->second.atomic == waiting->second) {
+        atomic_first(meeting, "AtomicData");
+        break;
+      }
   TransactionPtr t = by_txn(beat.target, beat.txn, "AtomicData");
   if (!t) return;
   if (t->protocol || t->reply != kReplyAtomic || t->atomic_sent) {
@@ -1390,19 +1472,19 @@ void Reference::on_atomic_data(int slice, const OutData& beat) {
     if (beat.data[other]) env->fail("reference: AtomicData word %d not zero for %s", other, describe(*t).c_str());
 
   // New line written to memory with the poison marks of the old one
-  LineData next = expected.data;
-  if (!poison[half]) {
-    uint64_t result = atomic_result(request.atop, request.atsize, old_value, request.operand, request.compare);
-    next[word]      = (next[word] & ~(mask << shift)) | ((result & mask) << shift);
-  } else {
-    env->cover("atomic on a poisoned operand");
-  }
+  LineData next = atomic_line_of(*t, expected.data, poison);
+  if (poison[half]) env->cover("atomic on a poisoned operand");
   int marks = (poison[0] ? 1 : 0) | (poison[1] ? 2 : 0);
   // Holders may still read the old line until their SnpUnique lands, so the
   // shadow takes the new line only when the tracker retires
   LineState& state = lines_[request.line];
-  state.pending_writes.push_back({next, marks});
-  state.writes_open++;
+  if (t->atomic_written) {
+    if (next != t->atomic_line || marks != t->atomic_poison)
+      env->fail("reference: AtomicData for %s does not fit the line written to memory before it", describe(*t).c_str());
+  } else {
+    state.pending_writes.push_back({next, marks});
+    state.writes_open++;
+  }
   t->atomic_line   = next;
   t->atomic_poison = marks;
   t->atomic_sent   = true;
@@ -1460,6 +1542,15 @@ void Reference::commit_io(uint64_t line, LineState& state, size_t index) {
 }
 
 void Reference::io_write_end(int tag) {
+  // The I/O write completes only after an atomic served ahead of it, so its
+  // completion while the order is open shows that it came first
+  for (auto meeting = meetings_.begin(); meeting != meetings_.end();) {
+    auto following = std::next(meeting);
+    bool mine      = false;
+    for (const auto& pending : lines_[meeting->second.line].io_pending) mine = mine || pending.first == tag;
+    if (mine) io_first(meeting, "I/O write completion");
+    meeting = following;
+  }
   for (auto& [line, state] : lines_) {
     bool mine = false;
     for (const auto& pending : state.io_pending) mine = mine || pending.first == tag;
@@ -1590,6 +1681,103 @@ bool Reference::io_response(int slice, int htid, int source, const InData* data)
   io_snoops_.erase(found);
   state.parked = false;
   return true;
+}
+
+// ----------------------------------------------------------------------------
+// Far atomic and partial I/O write on one held line
+// ----------------------------------------------------------------------------
+// Both send SnpUnique to P with a tracker htid, and the one served second
+// finds the line in I and sends no snoop. Either may be served first, so the
+// SnpUnique is kept open and its answers collected until a later message fits
+// one order only: AtomicData before any write of the line (atomic first), the
+// first write of the line (the atomic's new line or the merged I/O line), or
+// the I/O write's completion on s_axi (I/O first, because an atomic served
+// first ends before the I/O write is looked up).
+bool Reference::open_meeting(const Snoop& snoop, LineState& state) {
+  if (!state.io_bursts || (serving(state) && started(*state.queue.front()))) return false;
+  bool partial = false;
+  for (const auto& pending : state.io_pending) partial = partial || pending.second.mask != ~0ull;
+  if (!partial || snoop.targets != state.directory.present) return false;
+  TransactionPtr atomic = first_match(state, kClassAtomic, [&](const Transaction& t) { return t.unique_mask && snoop.targets == t.unique_mask; });
+  if (!atomic) return false;
+  if (htid_class(snoop.htid) != kHtidTracker)
+    env->fail("reference: SnpUnique of line %011llx carries htid %d, not a tracker", (unsigned long long)snoop.line, snoop.htid);
+  auto holder = by_htid_.find({snoop.slice, snoop.htid});
+  if (holder != by_htid_.end())
+    env->fail("reference: SnpUnique of line %011llx uses htid %d while %s still holds it", (unsigned long long)snoop.line, snoop.htid,
+              describe(*holder->second).c_str());
+  if (serving(state)) state.queue.front()->head = false;
+  state.parked = true;
+  write_directory(snoop.line, state, Directory{});
+  Meeting meeting;
+  meeting.line    = snoop.line;
+  meeting.targets = snoop.targets;
+  meeting.wait    = snoop.targets;
+  meeting.atomic  = atomic;
+  meetings_[{snoop.slice, snoop.htid}] = meeting;
+  env->cover("SnpUnique of an atomic or a partial I/O write");
+  return true;
+}
+
+bool Reference::meeting_response(int slice, int htid, int source, int opcode, const InData* data) {
+  auto found = meetings_.find({slice, htid});
+  if (found == meetings_.end()) return false;
+  Meeting& meeting = found->second;
+  if (!(meeting.wait >> source & 1)) {
+    env->fail("reference: answer from core %d to the SnpUnique of line %011llx, which does not wait for it", source, (unsigned long long)meeting.line);
+    return true;
+  }
+  if (opcode == kSnpRespFwded) env->fail("reference: SnpRespFwded to SnpUnique from core %d", source);
+  if (data) {
+    if (data->line != meeting.line) env->fail("reference: SnpRespData names line %011llx for the SnpUnique of line %011llx", (unsigned long long)data->line, (unsigned long long)meeting.line);
+    if ((data->poison & ~shadow_of(meeting.line).marks()) || !clean_beats_match(meeting.line, data->data, data->poison))
+      env->fail("reference: SnpRespData from core %d to SnpUnique differs from the last write of line %011llx", source, (unsigned long long)meeting.line);
+    if (!meeting.data) {
+      meeting.data    = true;
+      meeting.snooped = data->data;
+      meeting.poison  = data->poison;
+    }
+  }
+  meeting.wait &= ~(1u << source);
+  return true;
+}
+
+std::map<std::pair<int, int>, Reference::Meeting>::iterator Reference::meeting_on(uint64_t line) {
+  for (auto found = meetings_.begin(); found != meetings_.end(); ++found)
+    if (found->second.line == line) return found;
+  return meetings_.end();
+}
+
+void Reference::atomic_first(std::map<std::pair<int, int>, Meeting>::iterator found, const char* why) {
+  Meeting meeting = found->second;
+  int     htid    = found->first.second;
+  meetings_.erase(found);
+  lines_[meeting.line].parked = false;
+  TransactionPtr t = elect(meeting.atomic, "SnpUnique");
+  if (!t) return;
+  t->unique_mask    = meeting.targets;
+  t->unique_sent    = true;
+  t->unique_wait    = meeting.wait;
+  t->snoop_data     = meeting.data;
+  t->snooped        = meeting.snooped;
+  t->snooped_poison = meeting.poison;
+  t->memory_reads += meeting.reads;
+  bind_htid(t, htid, "SnpUnique");
+  meetings_atomic_first++;
+  if (env->config.verbose) env->note("reference: atomic served first on line %011llx, shown by %s", (unsigned long long)meeting.line, why);
+  env->cover("atomic served ahead of a partial I/O write on its line");
+}
+
+void Reference::io_first(std::map<std::pair<int, int>, Meeting>::iterator found, const char* why) {
+  Meeting    meeting = found->second;
+  auto       key     = found->first;
+  LineState& state   = lines_[meeting.line];
+  meetings_.erase(found);
+  state.parked = meeting.wait != 0;
+  if (meeting.wait) io_snoops_[key] = {meeting.line, kSnpUnique, meeting.wait};
+  meetings_io_first++;
+  if (env->config.verbose) env->note("reference: I/O write served first on line %011llx, shown by %s", (unsigned long long)meeting.line, why);
+  env->cover("partial I/O write served ahead of an atomic on its line");
 }
 
 // ----------------------------------------------------------------------------
