@@ -29,6 +29,8 @@ constexpr uint32_t kRegIrqStatus   = 0x0020;
 constexpr uint32_t kRegIrqEnable   = 0x0024;
 constexpr uint32_t kRegIrqRaw      = 0x0028;
 constexpr uint32_t kRegInitStatus  = 0x002C;
+constexpr uint32_t kRegId          = 0x0040;
+constexpr uint32_t kRegIdSizes     = 0x0044;
 constexpr uint32_t kRegSliceStatus = 0x00A0;
 
 constexpr int kErrSfCorr       = 0;

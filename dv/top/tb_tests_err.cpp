@@ -315,6 +315,79 @@ void setup_registers() {
 }
 
 // ----------------------------------------------------------------------------
+// Identification registers
+// ----------------------------------------------------------------------------
+// ID and ID_SIZES hold their values from reset on, answer with no wait state
+// and ignore writes. ID_SIZES is built here from the field layout and the
+// build's sizes, and at the sizes of the specification's table it must also
+// be the value given there.
+constexpr uint32_t kIdValue = 0x43560100;
+
+struct SizeRow {
+  int      sets;
+  int      trackers;
+  int      victims;
+  int      reads;
+  uint32_t value;
+};
+
+constexpr SizeRow kSizeRows[] = {
+    {8192, 64, 64, 48, 0x304040D8},
+    {256,  64, 64, 48, 0x30404088},
+    {256,  16, 16, 12, 0x0C101088},
+    {256,  8,  16, 8,  0x08100888},
+};
+
+uint32_t id_sizes_of(int sets, int trackers, int victims, int reads) {
+  uint32_t log2 = 0;
+  while ((1 << log2) < sets) log2++;
+  return static_cast<uint32_t>(kSlices) | log2 << 4 | static_cast<uint32_t>(trackers) << 8 | static_cast<uint32_t>(victims) << 16 |
+         static_cast<uint32_t>(reads) << 24;
+}
+
+void expect_id(uint32_t sizes, const char* when) {
+  steps.read(kRegId, [=](uint32_t data, bool error, int waits) {
+    printf("ID       %08x %s, expected %08x\n", data, when, kIdValue);
+    if (error || waits) env->fail("ID read %s: PSLVERR %d, %d wait states", when, error, waits);
+    else if (data != kIdValue) env->fail("ID reads %08x %s, expected %08x (block CV, version 1.0)", data, when, kIdValue);
+  });
+  steps.read(kRegIdSizes, [=](uint32_t data, bool error, int waits) {
+    printf("ID_SIZES %08x %s, expected %08x\n", data, when, sizes);
+    if (error || waits) env->fail("ID_SIZES read %s: PSLVERR %d, %d wait states", when, error, waits);
+    else if (data != sizes) env->fail("ID_SIZES reads %08x %s, expected %08x", data, when, sizes);
+  });
+}
+
+// A write that must complete without PSLVERR
+void write_no_error(uint32_t addr, uint32_t data, int strb) {
+  auto state = std::make_shared<int>(0);
+  steps.then([=] {
+    if (*state == 0) {
+      *state = 1;
+      apb.write(addr, data, strb, [=](uint32_t, bool error, int) {
+        if (error) env->fail("write of %08x to %04x completed with PSLVERR", data, addr);
+        *state = 2;
+      });
+    }
+    return *state == 2;
+  });
+}
+
+void setup_regs_id() {
+  uint32_t sizes = id_sizes_of(TB_SF_SETS, TB_TRACKERS, TB_VICTIMS, TB_MEM_READS);
+  for (const SizeRow& row : kSizeRows)
+    if (row.sets == TB_SF_SETS && row.trackers == TB_TRACKERS && row.victims == TB_VICTIMS && row.reads == TB_MEM_READS && row.value != sizes)
+      env->fail("ID_SIZES built from the fields is %08x, the specification's table gives %08x", sizes, row.value);
+  expect_id(sizes, "right after reset");
+  steps.until([] { return env->crossbar.all_initialized(); }, 20000, "initialization");
+  expect_id(sizes, "after initialization");
+  write_no_error(kRegId, 0, 15);
+  write_no_error(kRegIdSizes, 0xffffffff, 15);
+  write_no_error(kRegIdSizes, 0x5a5a5a5a, 0x5);
+  expect_id(sizes, "after writes");
+}
+
+// ----------------------------------------------------------------------------
 // Memory read errors
 // ----------------------------------------------------------------------------
 void check_record(int slice, int error, int unit, const char* name) {
@@ -761,11 +834,16 @@ void setup_injection() {
   expect_count(kErrDbUncorr, [] { return 0; }, "DB_UNCORR");
 }
 
-// One injection per 1,000 writes of each target in turn. The snoop-filter
-// writes are not visible, so that phase runs until every slice has accepted
-// more requests than the interval and then only asks for corrected entries. A
-// line-buffer row is written by each R beat a slice accepts, so the injections
-// made there follow from the beats counted while injection was armed.
+// One injection per 1,000 writes of each target in turn. A line-buffer row is
+// written by each R beat a slice accepts, so the injections made there follow
+// from the beats counted while injection was armed. Snoop-filter writes are
+// not visible, so they are bounded from the lookups the reference model places
+// at the ports. Every lookup pass writes its row at most once, and one whose
+// request changes the entry writes it exactly once. A pass lies between the
+// request's s_req handshake and the first message naming the request. The
+// only other writes while armed are scrubber write-backs of corrected rows,
+// at most one per injected error. The bound holds only without recall and set
+// recovery, which the test checks at the ports.
 constexpr int      kRepeatInterval = 1000;
 constexpr int      kRepeatWrites   = 1500;
 constexpr uint64_t kArmSlack       = 8;
@@ -775,6 +853,7 @@ using Totals = std::array<int, kSlices>;
 std::vector<std::pair<uint64_t, int>> read_beats;
 Totals beat_totals{};
 Totals request_totals{};
+int    recall_snoops = 0;
 
 void record_handshakes() {
   if (env->in_reset) return;
@@ -785,6 +864,8 @@ void record_handshakes() {
       beat_totals[slice]++;
     }
     if (PORT_GET(s_req_valid, slice, 1) && PORT_GET(s_req_ready, slice, 1)) request_totals[slice]++;
+    int snoop = static_cast<int>(PORT_GET(m_snp_opcode, slice, 3));
+    if (PORT_GET(m_snp_valid, slice, 1) && PORT_GET(m_snp_ready, slice, 1) && (snoop == kSnpRecall || snoop == kSnpInvSet)) recall_snoops++;
   }
 }
 
@@ -798,6 +879,20 @@ bool every_slice_reached(const Totals& now, const Totals& start) {
   for (int slice = 0; slice < kSlices; slice++)
     if (now[slice] - start[slice] < kRepeatWrites) return false;
   return true;
+}
+
+// Injections into one slice's snoop filter while armed from one cycle to another
+void sf_injections(int slice, uint64_t armed, uint64_t disarmed, int& fewest, int& most) {
+  int certain = 0, possible = 0;
+  for (const Reference::Pass& pass : env->reference.passes) {
+    if (pass.slice != slice) continue;
+    certain += pass.changed && pass.accepted >= armed + kArmSlack && pass.named + kArmSlack <= disarmed;
+    possible += pass.named + kArmSlack >= armed && pass.accepted <= disarmed + kArmSlack;
+  }
+  fewest = certain / kRepeatInterval;
+  most   = possible / kRepeatInterval;
+  while ((possible + most) / kRepeatInterval > most) most = (possible + most) / kRepeatInterval;
+  printf("INJECT slice %d snoop-filter passes while armed %d certain to %d possible, injections %d to %d\n", slice, certain, possible, fewest, most);
 }
 
 // Prefetches keep many reads in flight, so the line buffers take writes quickly
@@ -818,9 +913,12 @@ void setup_injection_repeat() {
   read_beats.clear();
   beat_totals.fill(0);
   request_totals.fill(0);
+  recall_snoops    = 0;
   env->sample_hook = record_handshakes;
   auto requests_at = std::make_shared<Totals>();
   auto beats_at    = std::make_shared<Totals>();
+  auto sf_armed    = std::make_shared<uint64_t>(0);
+  auto sf_disarmed = std::make_shared<uint64_t>(0);
   auto armed       = std::make_shared<uint64_t>(0);
   auto disarmed    = std::make_shared<uint64_t>(0);
   wait_init();
@@ -833,9 +931,13 @@ void setup_injection_repeat() {
   });
   steps.write(kRegInjInterval, kRepeatInterval);
   steps.write(kRegInjCtrl, 1u | 1u << 4 | 1u << 5 | 0xffu << 8);
-  steps.call([=] { *requests_at = request_totals; });
+  steps.call([=] {
+    *sf_armed    = env->cycle;
+    *requests_at = request_totals;
+  });
   steps.until([=] { return every_slice_reached(request_totals, *requests_at); }, 100000, "snoop-filter injection over enough requests");
   steps.write(kRegInjCtrl, 0);
+  steps.call([=] { *sf_disarmed = env->cycle; });
   steps.write(kRegInjCtrl, 1u | 1u << 1 | 1u << 4 | 1u << 5 | 0xffu << 8);
   steps.call([=] {
     *armed    = env->cycle;
@@ -849,9 +951,24 @@ void setup_injection_repeat() {
   steps.write(kRegScrubRate, 1);
   steps.wait(4 * TB_SF_SETS + 200);
   steps.write(kRegScrubRate, 0x400);
-  count_all(kErrSfCorr, [](uint32_t total) {
-    printf("COUNT %-14s %u\n", "SF_CORR", total);
-    if (!total) env->fail("SF_CORR counted nothing while injection repeated");
+
+  // Every error injected into the snoop filter is counted once
+  auto sf_fewest = std::make_shared<int>(0);
+  auto sf_most   = std::make_shared<int>(0);
+  steps.call([=] {
+    if (recall_snoops) env->fail("%d SnpRecall or SnpInvalidateSet seen, and the snoop-filter bound assumes neither", recall_snoops);
+    for (int slice = 0; slice < kSlices; slice++) {
+      int fewest = 0, most = 0;
+      sf_injections(slice, *sf_armed, *sf_disarmed, fewest, most);
+      *sf_fewest += fewest;
+      *sf_most += most;
+    }
+  });
+  count_all(kErrSfCorr, [=](uint32_t total) {
+    printf("COUNT %-14s %u, injected %d to %d\n", "SF_CORR", total, *sf_fewest, *sf_most);
+    if (*sf_most == 0) env->fail("no snoop-filter injection can have been made while armed");
+    if (static_cast<int>(total) < *sf_fewest || static_cast<int>(total) > *sf_most)
+      env->fail("SF_CORR count %u, %d to %d single-bit errors injected", total, *sf_fewest, *sf_most);
   });
 
   // Beats within a few cycles of either register write may fall on either side
@@ -883,6 +1000,7 @@ void setup_recovery() {
   std::vector<uint64_t> lines;
   for (int tag = 0; tag < 6; tag++) lines.push_back(make_line(slice, set, static_cast<uint64_t>(2500 + tag)));
   uint64_t held = lines[0], dirty = lines[1], shared = lines[2], granted = lines[4], probe = lines[5];
+  recovery_log_clear();
   wait_init();
   steps.write(kRegScrubRate, 0);
   int go       = program_signal();
@@ -913,6 +1031,7 @@ void setup_recovery() {
   });
   steps.until([=] { return env->cycle >= *grant_at + 45; }, 100, "the arming time");
   steps.write(kRegInjCtrl, 1u | 0u << 1 | 1u << 3 | (1u << slice) << 8);
+  steps.call([=] { recovery_note_injection(slice, set); });
   steps.then([=] {
     static uint64_t asked = 0;
     static bool     busy  = false;
@@ -938,10 +1057,8 @@ void setup_recovery() {
     return *fell != 0;
   });
   steps.call([=] {
-    uint64_t took = *fell - *rose;
-    printf("FIGURE %-22s %llu cycles from RECOVERING set to clear, target <= 2000 (make test)\n", "set recovery", (unsigned long long)took);
-    for (uint64_t cycles : env->reference.recovery_cycles) printf("RECOVERY SnpInvalidateSet to release %llu cycles\n", (unsigned long long)cycles);
-    if (took > 2000) env->fail("set recovery took %llu cycles, target 2000", (unsigned long long)took);
+    printf("RECOVERY RECOVERING seen set at %llu and clear at %llu\n", (unsigned long long)*rose, (unsigned long long)*fell);
+    for (uint64_t cycles : env->reference.recovery_cycles) printf("RECOVERY SnpInvalidateSet to release %llu cycles (reference model, printed only)\n", (unsigned long long)cycles);
     if (!*early) env->fail("the store to the granted line was not waiting for its data after a Grant when recovery started");
   });
   expect_count(kErrSfUncorr, [] { return 1; }, "SF_UNCORR");
@@ -959,6 +1076,12 @@ void setup_recovery() {
     int done = run_after(core, released, reads);
     steps.then(signalled(done));
   }
+
+  // Timed at the ports from the arming write, with a request to the set in flight
+  steps.call([=] {
+    uint64_t longest = recovery_check(slice, 1);
+    printf("FIGURE %-22s %llu cycles at the ports, target <= 2000 (make test)\n", "set recovery", (unsigned long long)longest);
+  });
 }
 
 void configure_recovery(Config& config) {
@@ -974,6 +1097,7 @@ void configure_recovery(Config& config) {
 // ----------------------------------------------------------------------------
 void add_error_tests(std::vector<TestCase>& tests) {
   tests.push_back(scenario("err_regs", setup_registers));
+  tests.push_back(scenario("regs_id", setup_regs_id));
   tests.push_back(scenario("err_decerr", [] { setup_decerr(false); }, {"poisoned CompData delivered"}));
   tests.push_back(scenario("err_decerr_records", [] { setup_decerr(true); }, {"poisoned CompData delivered"}));
   tests.push_back(scenario("err_poison_paths", setup_poison_paths, {"poisoned CompData delivered"}));
