@@ -3,10 +3,15 @@
 // Far atomic and I/O-coherent bridge scenarios
 // ============================================================================
 #include <algorithm>
+#include <array>
 #include <cstdio>
+#include <map>
+#include <memory>
+#include <string>
 
 #include "Vcvh_top.h"
 #include "tb_io.h"
+#include "tb_ports.h"
 #include "tb_tests.h"
 
 namespace {
@@ -248,6 +253,570 @@ void setup_atomic_protocol() {
   steps.read(rec_info(line_slice(line), kErrProto), [](uint32_t data, bool, int) {
     if ((data >> 6 & 255) != 2 || (data >> 2 & 15) != 7) env->fail("PROTO record %08x, expected unit 7 and syndrome 2", data);
   });
+}
+
+// ----------------------------------------------------------------------------
+// Far atomic and partial I/O write meeting on a held line
+// ----------------------------------------------------------------------------
+// The holder keeps the line dirty and then stores to an unheld line, whose
+// Grant leaves that store waiting for memory data, so the holder answers the
+// SnpUnique only once that data has arrived. While it waits, a far atomic and
+// an 8-byte DMA write reach the line a few cycles apart, in both orders. Either
+// may be served first. The atomic's old value and the line read back afterwards
+// must be those of one order, computed here from the stored value, the DMA
+// bytes and the operation.
+constexpr int kMeetRounds = 13;
+constexpr int kMeetLead   = 30;
+
+struct Outcome {
+  uint64_t old_value = 0;
+  LineData line{};
+};
+
+// First SnpUnique, atomic s_req and s_axi AW handshakes of each line
+struct Arrivals {
+  uint64_t snoop  = 0;
+  uint64_t atomic = 0;
+  uint64_t write  = 0;
+};
+
+std::map<uint64_t, Arrivals> arrivals;
+
+void watch_meet() {
+  if (env->in_reset) return;
+  Vcvh_top* top = env->top;
+  for (int slice = 0; slice < kSlices; slice++) {
+    if (PORT_GET(m_snp_valid, slice, 1) && PORT_GET(m_snp_ready, slice, 1) && PORT_GET(m_snp_opcode, slice, 3) == kSnpUnique) {
+      Arrivals& line = arrivals[PORT_GET(m_snp_addr, slice, 48) >> 6];
+      if (!line.snoop) line.snoop = env->cycle;
+    }
+    if (PORT_GET(s_req_valid, slice, 1) && PORT_GET(s_req_ready, slice, 1) && PORT_GET(s_req_opcode, slice, 4) == kAtomic) {
+      Arrivals& line = arrivals[PORT_GET(s_req_addr, slice, 48) >> 6];
+      if (!line.atomic) line.atomic = env->cycle;
+    }
+  }
+  if (top->s_axi_awvalid && top->s_axi_awready) {
+    Arrivals& line = arrivals[static_cast<uint64_t>(top->s_axi_awaddr) >> 6];
+    if (!line.write) line.write = env->cycle;
+  }
+}
+
+void setup_atomic_io_meet() {
+  arrivals.clear();
+  env->sample_hook = watch_meet;
+  wait_init();
+  auto orders = std::make_shared<std::array<int, 2>>();
+  for (int round = 0; round < kMeetRounds; round++) {
+    uint64_t line      = io_line(round % kSlices, 900 + round);
+    uint64_t granted   = io_line((round + 3) % kSlices, 950 + round);
+    int      holder    = 4 + round % 4;
+    int      requester = 20 + round % 4;
+    int      reader    = 8 + round % 4;
+    int      word      = round % kWords;
+    int      written   = round % 3 == 0 ? word : (word + 3) % kWords;
+    int      offset    = 2 * round - kMeetRounds + 1;
+    uint64_t value     = value_of(holder);
+    uint64_t operand   = 0x1000u + static_cast<uint64_t>(round);
+    auto     tag       = std::make_shared<int>(-1);
+
+    int go = program_signal();
+    steps.call([=] { env->signals.insert(go); });
+    steps.then(signalled(run_after(holder, go, {store(line, word, value), fence()})));
+    steps.call([=] {
+      uint64_t start = env->cycle + kMeetLead;
+      push_op(holder, store(granted, 0, value_of(holder)));
+      push_op(holder, fence());
+      push_op(requester, make_op(Operation::WaitUntil, 0, 0, start + static_cast<uint64_t>(std::max(0, -offset))));
+      push_op(requester, atomic(line, 1, 1, word * 8, operand, 0, round));
+      *tag = dma.write(round % 8, (line << 6) + static_cast<uint64_t>(written) * 8, 0, 3, kBurstIncr);
+      dma.bursts[static_cast<size_t>(*tag)].not_before = start + static_cast<uint64_t>(std::max(0, offset));
+    });
+    steps.until(
+        [=] {
+          bool answered = false;
+          for (const LoadResult& result : env->cores[requester].atomics) answered = answered || result.tag == round;
+          return answered && dma.bursts[static_cast<size_t>(*tag)].done;
+        },
+        5000, "the atomic and the DMA write of one round");
+    std::vector<Operation> reads;
+    for (int index = 0; index < kWords; index++) reads.push_back(load(line, index, 1000 * (round + 1) + index));
+    int served = program_signal();
+    steps.call([=] { env->signals.insert(served); });
+    steps.then(signalled(run_after(reader, served, reads)));
+
+    // The two outcomes the specification allows
+    steps.call([=] {
+      LineData before = initial_line(line);
+      before[word]    = value;
+      LineData io     = before;
+      const DmaBurst& burst = dma.bursts[static_cast<size_t>(*tag)];
+      uint64_t bytes = 0;
+      for (int lane = 0; lane < 8; lane++) bytes |= static_cast<uint64_t>(burst.data[0][(written * 8) % 32 + lane]) << (8 * lane);
+      io[written] = bytes;
+      Outcome atomic_first, io_first;
+      atomic_first.old_value    = before[word];
+      atomic_first.line         = before;
+      atomic_first.line[word]  += operand;
+      atomic_first.line[written] = bytes;
+      io_first.old_value        = io[word];
+      io_first.line             = io;
+      io_first.line[word]      += operand;
+
+      Outcome seen;
+      for (const LoadResult& result : env->cores[requester].atomics)
+        if (result.tag == round) seen.old_value = result.value;
+      int loaded = 0;
+      for (const LoadResult& result : env->cores[reader].loads)
+        if (result.tag >= 1000 * (round + 1) && result.tag < 1000 * (round + 1) + kWords) {
+          seen.line[static_cast<size_t>(result.tag % 1000)] = result.value;
+          loaded++;
+        }
+      bool first  = seen.old_value == atomic_first.old_value && seen.line == atomic_first.line;
+      bool second = seen.old_value == io_first.old_value && seen.line == io_first.line;
+
+      // One that reaches the slice after the other's SnpUnique is served second
+      const Arrivals& at = arrivals[line];
+      const char* rule   = "either order";
+      if (at.snoop && at.write > at.snoop && at.atomic < at.snoop) rule = "atomic first";
+      if (at.snoop && at.atomic > at.snoop && at.write < at.snoop) rule = "DMA write first";
+      printf("MEET round %2d line %011llx DMA %+d cycles, atomic word %d, DMA word %d, s_req %llu AW %llu SnpUnique %llu, allowed %s: %s\n", round,
+             (unsigned long long)line, offset, word, written, (unsigned long long)at.atomic, (unsigned long long)at.write, (unsigned long long)at.snoop,
+             rule, first && second ? "both orders alike" : first ? "atomic first" : second ? "DMA write first" : "neither order");
+      if (!at.snoop || !at.atomic || !at.write) env->fail("round %d: no SnpUnique, atomic or AW handshake seen for line %011llx", round, (unsigned long long)line);
+      if ((!first && std::string(rule) == "atomic first") || (!second && std::string(rule) == "DMA write first"))
+        env->fail("round %d: the result is not that of the order the arrivals fix (%s)", round, rule);
+      if (loaded != kWords) env->fail("round %d: %d of %d words of line %011llx read back", round, loaded, kWords, (unsigned long long)line);
+      else if (!first && !second) {
+        for (int index = 0; index < kWords; index++)
+          if (seen.line[index] != atomic_first.line[index] || seen.line[index] != io_first.line[index])
+            printf("MEET round %2d word %d read %016llx, atomic first %016llx, DMA write first %016llx\n", round, index, (unsigned long long)seen.line[index],
+                   (unsigned long long)atomic_first.line[index], (unsigned long long)io_first.line[index]);
+        env->fail("round %d: old value %016llx and line %011llx fit neither order (old value %016llx atomic first, %016llx DMA write first)", round,
+                  (unsigned long long)seen.old_value, (unsigned long long)line, (unsigned long long)atomic_first.old_value,
+                  (unsigned long long)io_first.old_value);
+      }
+      if (first != second) (*orders)[first ? 0 : 1]++;
+    });
+  }
+  steps.call([=] {
+    const Reference& model = env->reference;
+    printf("MEET %d rounds atomic first and %d DMA write first; the reference model kept %llu SnpUnique open and saw %llu atomic first, %llu I/O first\n",
+           (*orders)[0], (*orders)[1], (unsigned long long)(model.meetings_atomic_first + model.meetings_io_first),
+           (unsigned long long)model.meetings_atomic_first, (unsigned long long)model.meetings_io_first);
+    if (model.meetings_atomic_first + model.meetings_io_first < kMeetRounds / 2)
+      env->fail("only %llu SnpUnique were sent while both the atomic and the DMA write waited, expected %d or more",
+                (unsigned long long)(model.meetings_atomic_first + model.meetings_io_first), kMeetRounds / 2);
+  });
+}
+
+// ----------------------------------------------------------------------------
+// Home operations on a slice whose data channels are kept busy
+// ----------------------------------------------------------------------------
+// Far atomics and DMA accesses to unheld lines of one slice run one at a
+// time while other traffic keeps m_dat or s_dat busy. An atomic must send
+// AtomicData and a partial DMA write of one line must get its BRESP within
+// kHomeBound cycles of the last R beat of the line's memory read, as long as
+// the specification's conditions hold: m_dat_ready and bready high, no other
+// s_axi access in flight, no tracker htid of a completion waiting for its
+// CompAck, and at least five free victim entries. The test checks those
+// conditions at the ports and fails when one does not hold. m_dat counts as
+// busy in a cycle with a beat offered, s_dat in a cycle with a beat or with
+// a message waiting in the crossbar for a credit. TIMEOUT.LIMIT is
+// set to 4 ticks, so any tracker or line buffer alive 1,091 cycles is
+// recorded, and none may be. The specification gives no bound for a DMA read,
+// so its time is printed and only the timeout applies to it.
+constexpr int      kHomeBound     = 48;
+constexpr uint32_t kHomeLimit     = 4;
+constexpr int      kFreeVictims   = 5;
+constexpr int      kHomeGap       = 20;
+
+struct HomeOp {
+  const char* kind      = "";
+  uint64_t    line      = 0;
+  uint64_t    started   = 0;
+  uint64_t    last_r    = 0;
+  uint64_t    done      = 0;
+  int         fewest_free = TB_VICTIMS;
+  bool        bounded   = false;
+};
+
+// Victim entries are taken by WriteDataGo, SnpRecall and AW, and freed by an
+// OKAY BRESP, or for a recall that took no dirty data by its last answer
+struct VictimUse {
+  uint32_t waiting = 0;
+  bool     writes  = false;
+};
+
+struct HomeWatch {
+  int                              slice = 0;
+  std::map<int, VictimUse>         victims;
+  std::map<int, uint64_t>          reads;
+  std::map<uint64_t, uint64_t>     last_r;
+  std::map<int, uint64_t>          writes;
+  std::map<uint64_t, uint64_t>     last_b;
+  std::map<std::pair<int, int>, uint64_t> atomic_data;
+  std::map<std::pair<int, int>, int>      atomic_htid;
+  uint64_t tracker_acks   = 0;
+  uint64_t window_start   = 0;
+  uint64_t window_end     = 0;
+  uint64_t window_cycles  = 0;
+  uint64_t m_dat_beats    = 0;
+  uint64_t s_dat_beats    = 0;
+  uint64_t busy_cycles    = 0;
+  bool     watch_s_dat    = false;
+  bool     timeout_seen   = false;
+  std::vector<HomeOp> ops;
+  int      current = -1;
+};
+
+HomeWatch home;
+
+void free_victim(int entry) {
+  auto found = home.victims.find(entry);
+  if (found != home.victims.end() && !found->second.waiting) home.victims.erase(found);
+}
+
+void watch_home() {
+  if (env->in_reset) return;
+  Vcvh_top* top   = env->top;
+  int       slice = home.slice;
+  if (top->irq_timeout) home.timeout_seen = true;
+
+  // Victim entries
+  if (PORT_GET(m_rsp_valid, slice, 1) && PORT_GET(m_rsp_ready, slice, 1)) {
+    int opcode = static_cast<int>(PORT_GET(m_rsp_opcode, slice, 3));
+    int htid   = static_cast<int>(PORT_GET(m_rsp_htid, slice, kHtidBits));
+    if (opcode == kWriteDataGo && htid_class(htid) == kHtidVictim) home.victims[htid_index(htid)].writes = true;
+    if (opcode == kCompUpgrade) home.tracker_acks++;
+  }
+  if (PORT_GET(m_snp_valid, slice, 1) && PORT_GET(m_snp_ready, slice, 1)) {
+    int opcode = static_cast<int>(PORT_GET(m_snp_opcode, slice, 3));
+    int htid   = static_cast<int>(PORT_GET(m_snp_htid, slice, kHtidBits));
+    if ((opcode == kSnpRecall || opcode == kSnpInvSet) && htid_class(htid) == kHtidVictim)
+      home.victims[htid_index(htid)].waiting |= static_cast<uint32_t>(PORT_GET(m_snp_targets, slice, 32));
+    if (opcode == kSnpSharedFwd || opcode == kSnpUniqueFwd) home.tracker_acks++;
+  }
+  if (PORT_GET(s_rsp_valid, slice, 1) && PORT_GET(s_rsp_ready, slice, 1))
+    for (int slot = 0; slot < 2; slot++) {
+      int lane = slice * 2 + slot;
+      if (!get_field(top->s_rsp_slot_valid, lane, 1) || get_field(top->s_rsp_opcode, lane * 2, 2) == kCompAck) continue;
+      int htid = static_cast<int>(get_field(top->s_rsp_htid, lane * kHtidBits, kHtidBits));
+      int from = static_cast<int>(get_field(top->s_rsp_src, lane * 5, 5));
+      if (htid_class(htid) != kHtidVictim || !home.victims.count(htid_index(htid))) continue;
+      home.victims[htid_index(htid)].waiting &= ~(1u << from);
+      if (!home.victims[htid_index(htid)].writes) free_victim(htid_index(htid));
+    }
+  bool window = home.window_start && !home.window_end;
+  if (window) home.window_cycles++;
+  bool s_dat_busy = PORT_GET(s_dat_valid, slice, 1) || env->crossbar.queued_data(slice);
+  if (window && (home.watch_s_dat ? s_dat_busy : PORT_GET(m_dat_valid, slice, 1) != 0)) home.busy_cycles++;
+  if (PORT_GET(s_dat_valid, slice, 1) && PORT_GET(s_dat_ready, slice, 1)) {
+    home.s_dat_beats += window;
+    int htid = static_cast<int>(PORT_GET(s_dat_htid, slice, kHtidBits));
+    if (PORT_GET(s_dat_beat, slice, 1) && PORT_GET(s_dat_opcode, slice, 1) == kSnpRespData && htid_class(htid) == kHtidVictim &&
+        home.victims.count(htid_index(htid))) {
+      VictimUse& use = home.victims[htid_index(htid)];
+      use.waiting &= ~(1u << PORT_GET(s_dat_src, slice, 5));
+      if (PORT_GET(s_dat_dirty, slice, 1)) use.writes = true;
+      if (!use.writes) free_victim(htid_index(htid));
+    }
+  }
+  if (PORT_GET(m_axi_awvalid, slice, 1) && PORT_GET(m_axi_awready, slice, 1)) {
+    int entry           = static_cast<int>(PORT_GET(m_axi_awid, slice, 7)) & 63;
+    home.victims[entry].writes = true;
+    home.writes[entry]  = PORT_GET(m_axi_awaddr, slice, 48) >> 6;
+  }
+  if (PORT_GET(m_axi_bvalid, slice, 1) && PORT_GET(m_axi_bready, slice, 1) && PORT_GET(m_axi_bresp, slice, 2) == 0) {
+    int entry = static_cast<int>(PORT_GET(m_axi_bid, slice, 7)) & 63;
+    if (home.victims.count(entry)) home.victims[entry].writes = false;
+    free_victim(entry);
+    home.last_b[home.writes[entry]] = env->cycle;
+  }
+
+  // Memory reads and writes by line
+  if (PORT_GET(m_axi_arvalid, slice, 1) && PORT_GET(m_axi_arready, slice, 1))
+    home.reads[static_cast<int>(PORT_GET(m_axi_arid, slice, 7))] = PORT_GET(m_axi_araddr, slice, 48) >> 6;
+  if (PORT_GET(m_axi_rvalid, slice, 1) && PORT_GET(m_axi_rready, slice, 1) && PORT_GET(m_axi_rlast, slice, 1)) {
+    auto read = home.reads.find(static_cast<int>(PORT_GET(m_axi_rid, slice, 7)));
+    if (read != home.reads.end()) home.last_r[read->second] = env->cycle;
+  }
+
+  // Data channels
+  if (PORT_GET(m_dat_valid, slice, 1) && PORT_GET(m_dat_ready, slice, 1)) {
+    home.m_dat_beats += window;
+    int htid = static_cast<int>(PORT_GET(m_dat_htid, slice, kHtidBits));
+    std::pair<int, int> key{static_cast<int>(PORT_GET(m_dat_tgt, slice, 5)), static_cast<int>(PORT_GET(m_dat_txn, slice, 8))};
+    if (PORT_GET(m_dat_opcode, slice, 1) == kAtomicData) {
+      home.atomic_data[key] = env->cycle;
+      home.atomic_htid[key] = htid;
+    } else if (!PORT_GET(m_dat_beat, slice, 1) && htid_class(htid) == kHtidTracker) {
+      home.tracker_acks++;
+    }
+  }
+
+  // The operation in progress
+  if (home.current >= 0) {
+    HomeOp& op = home.ops[static_cast<size_t>(home.current)];
+    int     free_now = TB_VICTIMS - static_cast<int>(home.victims.size());
+    if (free_now < op.fewest_free) op.fewest_free = free_now;
+    auto read = home.last_r.find(op.line);
+    if (read != home.last_r.end() && read->second >= op.started) op.last_r = read->second;
+  }
+}
+
+// An operation still open kHomeGiveUp cycles after it started is reported
+// with the channel's load over that time, and the test ends there
+constexpr uint64_t kHomeGiveUp = 3000;
+
+long home_wait(const HomeOp& op) { return op.last_r && op.done ? static_cast<long>(op.done) - static_cast<long>(op.last_r) : -1; }
+
+void print_home(const HomeOp& op) {
+  printf("HOME %-18s line %011llx started %llu last R beat %llu done %llu wait %ld cycles, fewest free victim entries %d\n", op.kind,
+         (unsigned long long)op.line, (unsigned long long)op.started, (unsigned long long)op.last_r, (unsigned long long)op.done, home_wait(op),
+         op.fewest_free);
+}
+
+// The TIMEOUT record of the slice is read and printed before the failure
+bool home_waited(const HomeOp& op) {
+  static int asked = 0;
+  env->progress    = env->cycle;
+  if (env->cycle < op.started + kHomeGiveUp) {
+    asked = 0;
+    return false;
+  }
+  if (asked == 0) {
+    asked = 1;
+    uint64_t    accepted = 0;
+    std::string oldest   = env->reference.describe_oldest(accepted);
+    printf("HOME oldest open transaction: %s\n", oldest.c_str());
+    apb.read(rec_info(home.slice, kErrTimeout), [](uint32_t data, bool, int) {
+      printf("HOME TIMEOUT record of slice %d: VALID %u HTID %02x SYNDROME %02x\n", home.slice, data & 1, data >> 14 & 255, data >> 6 & 255);
+    });
+    apb.read(err_count(home.slice, kErrTimeout), [](uint32_t data, bool, int) {
+      printf("HOME TIMEOUT count of slice %d: %u\n", home.slice, data);
+      asked = 2;
+    });
+  }
+  if (asked != 2) return false;
+  double m_dat = static_cast<double>(home.m_dat_beats) / std::max<uint64_t>(home.window_cycles, 1);
+  double s_dat = static_cast<double>(home.s_dat_beats) / std::max<uint64_t>(home.window_cycles, 1);
+  double busy  = static_cast<double>(home.busy_cycles) / std::max<uint64_t>(home.window_cycles, 1);
+  env->fail("%s of line %011llx started at %llu, last R beat of its read at %llu, not done %llu cycles later; m_dat %.3f and s_dat %.3f beats per cycle, %s busy %.3f so far",
+            op.kind, (unsigned long long)op.line, (unsigned long long)op.started, (unsigned long long)op.last_r, (unsigned long long)kHomeGiveUp, m_dat,
+            s_dat, home.watch_s_dat ? "s_dat" : "m_dat", busy);
+  return true;
+}
+
+// One far atomic to an unheld line, from its s_req to its memory write
+void home_atomic(int core, uint64_t line, int index) {
+  auto op_index = std::make_shared<size_t>(0);
+  steps.call([=] {
+    HomeOp op;
+    op.kind    = "atomic";
+    op.line    = line;
+    op.started = env->cycle;
+    op.bounded = true;
+    home.ops.push_back(op);
+    *op_index    = home.ops.size() - 1;
+    home.current = static_cast<int>(*op_index);
+    push_op(core, atomic(line, 1, 1, 8 * (index % kWords), 0x100u + static_cast<uint64_t>(index), 0, 5000 + index));
+  });
+  steps.then([=] {
+    for (const LoadResult& result : env->cores[core].atomics)
+      if (result.tag == 5000 + index) return true;
+    return home_waited(home.ops[*op_index]);
+  });
+  steps.call([=] {
+    HomeOp& op = home.ops[*op_index];
+    for (const auto& [key, cycle] : home.atomic_data)
+      if (key.first == core && cycle >= op.started) op.done = cycle;
+    print_home(op);
+  });
+}
+
+// One DMA access to an unheld line, from its address handshake to its response
+void home_dma(bool write, uint64_t line, int index) {
+  auto op_index = std::make_shared<size_t>(0);
+  auto tag      = std::make_shared<int>(-1);
+  steps.call([=] {
+    HomeOp op;
+    op.kind    = write ? "partial DMA write" : "DMA read";
+    op.line    = line;
+    op.started = env->cycle;
+    op.bounded = write;
+    home.ops.push_back(op);
+    *op_index    = home.ops.size() - 1;
+    home.current = static_cast<int>(*op_index);
+    *tag = write ? dma.write(index % 8, (line << 6) + 8 * static_cast<uint64_t>(index % kWords), 0, 3, kBurstIncr) : dma.read(index % 8, line << 6, 1, 5, kBurstIncr);
+  });
+  steps.then([=] { return dma.bursts[static_cast<size_t>(*tag)].done || home_waited(home.ops[*op_index]); });
+  steps.call([=] {
+    home.ops[*op_index].done = dma.bursts[static_cast<size_t>(*tag)].done_at;
+    print_home(home.ops[*op_index]);
+  });
+}
+
+// The next operation starts once the last one's line has been written
+void home_settle(bool writes) {
+  steps.until(
+      [=] {
+        const HomeOp& op    = home.ops.back();
+        auto          found = home.last_b.find(op.line);
+        return !writes || (found != home.last_b.end() && found->second >= op.started);
+      },
+      20000, "the memory write of a home operation's line");
+  steps.wait(kHomeGap);
+  steps.call([] { home.current = -1; });
+}
+
+void start_home(int slice, bool s_dat) {
+  home = HomeWatch{};
+  home.slice       = slice;
+  home.watch_s_dat = s_dat;
+  env->sample_hook = watch_home;
+  steps.write(kRegTimeout, kHomeLimit);
+}
+
+void check_home(const char* busy, double least) {
+  steps.call([=] {
+    double cycles = static_cast<double>(std::max<uint64_t>(home.window_cycles, 1));
+    double busy_part = home.busy_cycles / cycles;
+    printf("HOME %s busy %.3f of %llu cycles (at least %.2f wanted), m_dat %.3f and s_dat %.3f beats per cycle\n", busy, busy_part,
+           (unsigned long long)home.window_cycles, least, home.m_dat_beats / cycles, home.s_dat_beats / cycles);
+    if (busy_part < least) env->fail("%s was busy in %.3f of the cycles, below the %.2f this test needs", busy, busy_part, least);
+    if (home.tracker_acks)
+      env->fail("%llu completions named a tracker for their CompAck, so the AtomicData bound's condition was not shown", (unsigned long long)home.tracker_acks);
+    int longest = 0;
+    for (const HomeOp& op : home.ops) {
+      long wait = home_wait(op);
+      if (!op.done) env->fail("%s of line %011llx did not complete", op.kind, (unsigned long long)op.line);
+      if (!op.last_r) env->fail("%s of line %011llx: no memory read of the line was seen", op.kind, (unsigned long long)op.line);
+      if (!op.bounded || wait < 0) continue;
+      if (op.fewest_free < kFreeVictims)
+        env->fail("%s of line %011llx ran with %d free victim entries, below the %d of the bound's condition", op.kind, (unsigned long long)op.line,
+                  op.fewest_free, kFreeVictims);
+      if (wait > longest) longest = static_cast<int>(wait);
+      if (wait > kHomeBound)
+        env->fail("%s of line %011llx finished %ld cycles after the last R beat of its memory read, bound %d", op.kind, (unsigned long long)op.line, wait,
+                  kHomeBound);
+    }
+    printf("FIGURE %-22s %d cycles at most from the last R beat, bound %d (make test, test %s)\n", "home operation wait", longest, kHomeBound,
+           std::string(busy) == "m_dat" ? "atomic_mdat_busy" : "io_sdat_busy");
+    if (home.timeout_seen) env->fail("irq_timeout rose while the data channel was busy");
+  });
+  auto timeouts = std::make_shared<uint32_t>(0);
+  for (int slice = 0; slice < kSlices; slice++)
+    steps.read(err_count(slice, kErrTimeout), [=](uint32_t data, bool error, int) {
+      *timeouts += error ? 1 : data;
+      if (slice == kSlices - 1) {
+        printf("COUNT %-14s %u, expected 0\n", "TIMEOUT", *timeouts);
+        if (*timeouts) env->fail("%u tracker or line buffer timeouts recorded while the data channel was busy", *timeouts);
+      }
+    });
+}
+
+// m_dat kept busy by reads: each core reads eight lines of its own from
+// memory and drops them silently, over and over, so the slice sends CompData
+// from memory without pause and no request waits for a way or sends Evict
+constexpr int kReadSlice   = 2;
+constexpr int kReaders     = 28;
+constexpr int kReaderLines = 8;
+constexpr int kHomeOps     = 8;
+bool          storm        = false;
+
+uint64_t reader_line(int core, int index) {
+  int spread = core * kReaderLines + index;
+  return make_line(kReadSlice, spread % TB_SF_SETS, static_cast<uint64_t>(40000 + spread / TB_SF_SETS));
+}
+
+void reader_refill(Core& core) {
+  if (!storm) return;
+  for (int index = 0; index < kReaderLines; index++) core.program.push_back(make_op(Operation::LoadAhead, reader_line(core.index, index)));
+  for (int index = 0; index < kReaderLines; index++) core.program.push_back(flush(reader_line(core.index, index), 2));
+}
+
+bool cores_quiet() {
+  for (int core = 0; core < 31; core++)
+    if (!env->cores[core].program_done() || !env->cores[core].quiet()) return false;
+  return true;
+}
+
+void end_storm() {
+  steps.call([] {
+    home.window_end = env->cycle;
+    storm           = false;
+  });
+  steps.until(cores_quiet, 40000, "the end of the traffic");
+}
+
+void setup_atomic_mdat_busy() {
+  wait_init();
+  start_home(kReadSlice, false);
+  steps.call([] {
+    storm = true;
+    for (int core = 0; core < kReaders; core++) env->cores[core].refill = reader_refill;
+  });
+  steps.wait(600);
+  steps.call([] { home.window_start = env->cycle; });
+  for (int index = 0; index < kHomeOps; index++) {
+    home_atomic(30, make_line(kReadSlice, (index * 13 + 5) % TB_SF_SETS, static_cast<uint64_t>(41000 + index)), index);
+    home_settle(true);
+    home_dma(false, make_line(kReadSlice, (index * 17 + 9) % TB_SF_SETS, static_cast<uint64_t>(42000 + index)), index);
+    home_settle(false);
+  }
+  end_storm();
+  check_home("m_dat", 0.9);
+}
+
+// s_dat kept busy by SnpRespData and WriteData. Every core stores to new
+// lines of a few sets of the slice, so each miss in a full set recalls a
+// dirty line, which returns SnpRespData, and the cores write back the lines
+// they evict. A recall costs no m_rsp message, so s_dat rather than m_rsp
+// limits the traffic.
+constexpr int kWriteSlice = 5;
+constexpr int kStorers    = 28;
+constexpr int kHotSets    = 32;
+int           storer_next[kCores] = {};
+
+void storer_refill(Core& core) {
+  if (!storm) return;
+  int& next = storer_next[core.index];
+  for (int index = 0; index < 8; index++, next++) {
+    uint64_t line = make_line(kWriteSlice, (next + core.index) % kHotSets, static_cast<uint64_t>(50000 + core.index * 4096 + next));
+    core.program.push_back(store(line, 2, value_of(core.index)));
+  }
+}
+
+void setup_io_sdat_busy() {
+  wait_init();
+  start_home(kWriteSlice, true);
+  steps.call([] {
+    storm = true;
+    for (int core = 0; core < kStorers; core++) {
+      storer_next[core]       = 0;
+      env->cores[core].refill = storer_refill;
+    }
+  });
+  steps.wait(600);
+  steps.call([] { home.window_start = env->cycle; });
+  for (int index = 0; index < kHomeOps; index++) {
+    home_atomic(30, make_line(kWriteSlice, kHotSets + (index * 13 + 5) % (TB_SF_SETS - kHotSets), static_cast<uint64_t>(47000 + index)), index);
+    home_settle(true);
+    home_dma(true, make_line(kWriteSlice, kHotSets + (index * 17 + 9) % (TB_SF_SETS - kHotSets), static_cast<uint64_t>(48000 + index)), index);
+    home_settle(true);
+  }
+  end_storm();
+  check_home("s_dat", 0.9);
+}
+
+void configure_home(Config& config) {
+  common_configure(config);
+  config.mem_latency   = 40;
+  config.mem_jitter    = 0;
+  config.write_latency = 20;
+  config.cache_lines   = 48;
+  config.wb_entries    = 8;
+  config.max_cycles    = 100000;
 }
 
 // ----------------------------------------------------------------------------
@@ -588,6 +1157,19 @@ void add_io_tests(std::vector<TestCase>& tests) {
   tests.push_back(late);
   tests.push_back(scenario("atomic_poison", setup_atomic_poison, {"atomic on a poisoned operand"}));
   tests.push_back(scenario("atomic_protocol", setup_atomic_protocol, {"malformed atomic"}));
+  TestCase meet = scenario("atomic_io_meet", setup_atomic_io_meet, {"AtomicData", "I/O write snoop", "SnpUnique of an atomic or a partial I/O write"});
+  meet.configure = [](Config& config) {
+    common_configure(config);
+    config.hold_prob  = 1.0;
+    config.mem_jitter = 0;
+  };
+  tests.push_back(meet);
+  TestCase busy  = scenario("atomic_mdat_busy", setup_atomic_mdat_busy, {"AtomicData"});
+  busy.configure = configure_home;
+  tests.push_back(busy);
+  busy           = scenario("io_sdat_busy", setup_io_sdat_busy, {"AtomicData", "SnpRespData dirty to SnpRecall", "WriteBack on U"});
+  busy.configure = configure_home;
+  tests.push_back(busy);
 
   TestCase test = scenario("dma_bursts", setup_dma_bursts);
   test.configure = configure_dma;
