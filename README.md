@@ -202,8 +202,9 @@ Each figure names the target that measured it.
 | Data latency after the last R beat, idle slice | 6 cycles | 6 cycles | `make test` (test `latency`) |
 | Requests accepted per cycle per slice under the specification's throughput conditions, slowest slice and mean of eight | 0.9 | 0.959 and 0.972, met | `make test` (test `throughput`) |
 | Tracker life by opcode and phase in the throughput run | | printed by the test; summarized in the microarchitecture document | `make test` (test `throughput`) |
-| Set recovery, timed at the ports from the first sign of the detection to the first service of a parked request | 2,000 cycles | 504 cycles at most over 15 recoveries under random traffic (`recover_random`), 61 to 284 cycles in the directed tests | `make test` (tests `recover_random`, `recover_set`, `recover_two_sets`, `recover_scrub`, `corner_recover_live`) |
+| Set recovery, timed at the ports from the first sign of the detection to the first service of a parked request | 2,000 cycles | 504 cycles at most over 15 recoveries under random traffic (`recover_random`), 61 to 284 cycles in the directed tests, 349 cycles in `err_recovery` from the register write that arms its upset | `make test` (tests `recover_random`, `recover_set`, `recover_two_sets`, `recover_scrub`, `corner_recover_live`, `err_recovery`) |
 | Single-bit injection into the snoop filter and the line buffer, errors counted against errors injected | every error counted, no corruption | 64 of 64 and 64 of 64, no corruption | `make test` (test `err_inject`) |
+| The same, one injection per 1,000 writes of every slice, injections bounded from the ports | every error counted | snoop filter 8 counted, 8 to 8 injected; line buffer 8 counted, 8 to 8 injected | `make test` (test `err_inject_repeat`) |
 | Initialization after reset | | 2,049 cycles at 8,192 sets | `make test` (test `smoke_full`) |
 | Standard cells and worst setup slack at 2604 ps, ASAP7 slow corner, before placement: one slice at 256 sets | slack 260 ps or more (10 % of the period, kept for placement) | 356,645 cells, +333 ps | `make synth` (first configuration) |
 | The same, one slice at 256 sets with 16 trackers, 16 victim entries and 12 reads | slack 260 ps or more | 174,094 cells, +607 ps | `make synth-layout` |
@@ -230,10 +231,14 @@ figures.
 | `make pnr` | not done | No layout has been run. |
 | Formal proofs | partial | Only `cvh_fifo` (4 and 3 entries), `cvh_rr_arb` (N = 4) and `cvh_ingress_retry` (4 cores) are proved, at those sizes only. The retry queue at 8 cores did not finish within 4 minutes. Nothing at the slice level is proved, including the credit counters of `cvh_ingress` and the order of reservations across classes. The wrappers have not been run in a Verilator simulation. |
 | Snoop filter layout size | met, not laid out | As one unit the snoop filter mapped to 43,494 cells at the layout configuration, above the 40,000 that one layout run takes. It is now two units of the slice, the pipeline `cvh_sf` (19,040 cells) and the banks with their write queue `cvh_sf_store` (22,516 cells), both measured by `make synth-layout`. Three paths cross between them without a register (the P2 row, the P4 row and the queue counts). They are timed only in the flat synthesis of the slice, and no layout of either unit has been run. |
-| Reduced sizes | partial | The layout configuration (256 sets, 16 trackers, 16 victim entries and 12 reads, build `l16`) runs 22 top-level tests in `make test` and 16 more with `LONG=1`. The slice with 8 trackers and 8 reads (build `l8`) is built and run only with `LONG=1`, with the same 38 scenarios. Both sizes pass smoke, every transaction-table row, the races, the litmus tests, random traffic with and without recall, exhaustion, exhaustion_axi, retry_saturated, hot_set, full_set, victim_full, recover_random, reset_mid, err_inject, atomic_ops, dma_bursts and latency. The other error, recovery, reset, corner, order and review tests and throughput have not run below the release sizes. The `l16` build costs about 290 CPU seconds without the compiler cache, and its 22 tests about 530. |
+| Reduced sizes | partial | The layout configuration (256 sets, 16 trackers, 16 victim entries and 12 reads, build `l16`) runs 23 top-level tests in `make test` and 16 more with `LONG=1`. The slice with 8 trackers and 8 reads (build `l8`) is built and run only with `LONG=1`, with the same 38 scenarios. Both sizes pass smoke, every transaction-table row, the races, the litmus tests, random traffic with and without recall, exhaustion, exhaustion_axi, retry_saturated, hot_set, full_set, victim_full, recover_random, reset_mid, err_inject, atomic_ops, dma_bursts and latency. The other error, recovery, reset, corner, order and review tests and throughput have not run below the release sizes. The `l16` build costs about 290 CPU seconds without the compiler cache, and its 22 tests about 530. |
 | Eight-slice synthesis | partial | The eight-slice figure is composed from one slice and the top level synthesized without its slices; the paths between the slices and the top-level units are not timed together. |
 | Home operations one at a time | weakness | `cvh_homeop` serves one far atomic or I/O line operation at a time per slice, about 10 to 15 cycles each. No target covers their rate. |
-| Orders the reference model cannot tell | weakness | The reference model takes the order of transactions on a line from the ports. A SnpUnique from a far atomic and one from a partial I/O write carry the same opcode, the same targets (P) and a tracker htid. During an I/O burst the model gives it to an atomic waiting at the head of the line, and otherwise to the I/O write. A wrong choice would show as a reference-model error at the atomic's AtomicData or memory read. No test runs an atomic and a partial I/O write on one held line together. An atomic on an unheld line reads memory before it sends any message, and AtomicData names its tracker rather than the line buffer of that read. When the I/O line operation also reads the line during the burst, the model cannot tell which read served the atomic and gives it the latest one since the atomic was accepted, which matters only for the retries and poison of a failed read. A request's SnpInvalidate is told from an I/O write's by its targets. `order_class_pass` and `order_io_grant` run the paths of a request served ahead of an earlier request to its line and of a Grant's tracker taken again during an I/O burst. |
-| Recovery timing at the ports | weakness | A recovery found by the scrubber is visible only by `irq_error`, whose delay after the detection the specification does not bound, so its measured time may be short by that delay. `recover_scrub_third` and `err_recovery` still read the design's own recovery counter. |
+| Orders the reference model cannot tell | weakness | The reference model takes the order of transactions on a line from the ports. A far atomic and a partial I/O write that both wait on a held line when its SnpUnique goes out may be served in either order, and one that arrives after that SnpUnique is served second. Both send SnpUnique to P with a tracker htid, so the model keeps that SnpUnique open, collects its answers and checks both orders until a message fits one of them only: AtomicData before any write of the line (atomic first), the first write of the line, whose data must be the atomic's new line or the merged I/O line, or the I/O write's BRESP on `s_axi` (I/O first). It fails a run in which that first write fits both orders, and it merges one pending I/O write of the line at a time, not several. `atomic_io_meet` runs 13 rounds with a held SnpRespData and checks each round's old value and line read back against the two outcomes of the specification, computed in the test, and the order that the arrivals fix. In its run the model kept 12 SnpUnique open, 7 resolved atomic first and 5 I/O first. An atomic on an unheld line reads memory before it sends any message, and AtomicData names its tracker rather than the line buffer of that read. When the I/O line operation also reads the line during the burst, the model cannot tell which read served the atomic and gives it the latest one since the atomic was accepted, which matters only for the retries and poison of a failed read. A request's SnpInvalidate is told from an I/O write's by its targets. `order_class_pass` and `order_io_grant` run the paths of a request served ahead of an earlier request to its line and of a Grant's tracker taken again during an I/O burst. |
+| Recovery timing at the ports | weakness | A recovery found by the scrubber is visible only by `irq_error`, whose delay after the detection the specification does not bound, so its measured time may be short by that delay. `err_recovery` arms its upset through INJ_CTRL while a request to the set is in flight, so its time starts at that register write. No recovery test reads the design's recovery counter. `recover_scrub_third` and `review_sf_count_once` show a set found while both marks were held by an SF_UNCORR count of two, read while the first recovery still waits for a SnpResp, and by the order of the SnpInvalidateSet messages. They take a lookup to follow its `s_req` handshake within 100 cycles and a release to follow the last SnpResp within 64 cycles, which the specification does not bound. To keep the first recovery open they hold one core's snoop answers for 800 and 600 cycles, longer than requester obligation 2 lets a core hold them. |
+| `atomic_mdat_busy` | test fails | On this tree the test ends at its sixth far atomic, whose memory read is not issued within 3,000 cycles while reads keep `m_dat` busy in 0.994 of the cycles. The first five atomics sent AtomicData 18 cycles after the last R beat of their read, within the 48-cycle bound. Slice 2 had recorded 33 TIMEOUT errors by then, the first on tracker 30 with wait flags 0x24 (memory read and CompAck), and the oldest open request was a ReadShared accepted 3,134 cycles earlier with no message sent. Reads of a slice whose line buffers all wait for `m_dat` are thus served out of order without bound, against reason 1 of the specification's progress rules, and this failure stays when the bound of the AtomicData wait is built. The specification gives no bound for an I/O read, so the test holds DMA reads only to the absence of a tracker timeout. |
+| `io_sdat_busy` | test fails | On this tree the first partial DMA write gets no BRESP within 3,000 cycles of the last R beat of its line's read, while recalls and writebacks keep a beat on `s_dat` or a message waiting for its credit in 0.917 of the cycles (0.654 beats per cycle), and slice 5 records 5 TIMEOUT errors by then, the first on tracker 63 with wait flag 0x08 (data to send). The specification bounds that wait at 48 cycles, and the bound is not built yet. The test does not check the `s_dat` credit hold of at most 13 cycles. |
+| Identification registers | test fails | `regs_id` and `regs_id_l16` read ID and ID_SIZES, which this tree does not have, so both reads end with PSLVERR. |
+| Snoop-filter injection count | weakness | `err_inject_repeat` cannot see snoop-filter writes, so it bounds them from the lookups the reference model places at the ports, taking every pass to write its row at most once and a pass whose request changes the entry to write it. The specification does not say whether a pass that leaves its entry unchanged writes the row. The bound is exact in the run, but it covers one injection per slice. |
 | Design review cases without a directed test | partial | Finding 24 also covers waits for a recalling or a free victim entry. The tracker testbench ties those wait results low, so only the wait for a way has a directed test (`way_wait_release`). |
 | Protocol models | partial | The message model's recall size runs without the silent drop of a clean copy, the pipeline model's recovery size leaves out WriteBack, and the write-queue bound is checked with 6 sets in 2 banks. The message model names no tracker or line buffer, so the htid rules are checked only in the pipeline model. Neither covers atomics, I/O or credits. |
