@@ -419,25 +419,27 @@ void setup_atomic_io_meet() {
 // the specification's conditions hold: m_dat_ready and bready high, no other
 // s_axi access in flight, no tracker htid of a completion waiting for its
 // CompAck, and at least five free victim entries. The test checks those
-// conditions at the ports and fails when one does not hold. m_dat counts as
+// conditions at the ports and fails when one does not hold. It asks for the
+// third one more than the specification does: no completion of the slice
+// may name a tracker for its CompAck at all. m_dat counts as
 // busy in a cycle with a beat offered, s_dat in a cycle with a beat or with
 // a message waiting in the crossbar for a credit. TIMEOUT.LIMIT is
 // set to 4 ticks, so any tracker or line buffer alive 1,091 cycles is
 // recorded, and none may be. The specification gives no bound for a DMA read,
 // so its time is printed and only the timeout applies to it.
-constexpr int      kHomeBound     = 48;
-constexpr uint32_t kHomeLimit     = 4;
-constexpr int      kFreeVictims   = 5;
-constexpr int      kHomeGap       = 20;
+constexpr int      kHomeBound   = 48;
+constexpr uint32_t kHomeLimit   = 4;
+constexpr int      kFreeVictims = 5;
+constexpr int      kHomeGap     = 20;
 
 struct HomeOp {
-  const char* kind      = "";
-  uint64_t    line      = 0;
-  uint64_t    started   = 0;
-  uint64_t    last_r    = 0;
-  uint64_t    done      = 0;
+  const char* kind        = "";
+  uint64_t    line        = 0;
+  uint64_t    started     = 0;
+  uint64_t    last_r      = 0;
+  uint64_t    done        = 0;
   int         fewest_free = TB_VICTIMS;
-  bool        bounded   = false;
+  bool        bounded     = false;
 };
 
 // Victim entries are taken by WriteDataGo, SnpRecall and AW, and freed by an
@@ -448,25 +450,24 @@ struct VictimUse {
 };
 
 struct HomeWatch {
-  int                              slice = 0;
-  std::map<int, VictimUse>         victims;
-  std::map<int, uint64_t>          reads;
-  std::map<uint64_t, uint64_t>     last_r;
-  std::map<int, uint64_t>          writes;
-  std::map<uint64_t, uint64_t>     last_b;
+  int                                     slice = 0;
+  std::map<int, VictimUse>                victims;
+  std::map<int, uint64_t>                 reads;
+  std::map<uint64_t, uint64_t>            last_r;
+  std::map<int, uint64_t>                 writes;
+  std::map<uint64_t, uint64_t>            last_b;
   std::map<std::pair<int, int>, uint64_t> atomic_data;
-  std::map<std::pair<int, int>, int>      atomic_htid;
-  uint64_t tracker_acks   = 0;
-  uint64_t window_start   = 0;
-  uint64_t window_end     = 0;
-  uint64_t window_cycles  = 0;
-  uint64_t m_dat_beats    = 0;
-  uint64_t s_dat_beats    = 0;
-  uint64_t busy_cycles    = 0;
-  bool     watch_s_dat    = false;
-  bool     timeout_seen   = false;
-  std::vector<HomeOp> ops;
-  int      current = -1;
+  std::vector<HomeOp>                     ops;
+  int                                     current       = -1;
+  uint64_t                                tracker_acks  = 0;
+  uint64_t                                window_start  = 0;
+  uint64_t                                window_end    = 0;
+  uint64_t                                window_cycles = 0;
+  uint64_t                                m_dat_beats   = 0;
+  uint64_t                                s_dat_beats   = 0;
+  uint64_t                                busy_cycles   = 0;
+  bool                                    watch_s_dat   = false;
+  bool                                    timeout_seen  = false;
 };
 
 HomeWatch home;
@@ -522,9 +523,9 @@ void watch_home() {
     }
   }
   if (PORT_GET(m_axi_awvalid, slice, 1) && PORT_GET(m_axi_awready, slice, 1)) {
-    int entry           = static_cast<int>(PORT_GET(m_axi_awid, slice, 7)) & 63;
+    int entry                  = static_cast<int>(PORT_GET(m_axi_awid, slice, 7)) & 63;
     home.victims[entry].writes = true;
-    home.writes[entry]  = PORT_GET(m_axi_awaddr, slice, 48) >> 6;
+    home.writes[entry]         = PORT_GET(m_axi_awaddr, slice, 48) >> 6;
   }
   if (PORT_GET(m_axi_bvalid, slice, 1) && PORT_GET(m_axi_bready, slice, 1) && PORT_GET(m_axi_bresp, slice, 2) == 0) {
     int entry = static_cast<int>(PORT_GET(m_axi_bid, slice, 7)) & 63;
@@ -548,7 +549,6 @@ void watch_home() {
     std::pair<int, int> key{static_cast<int>(PORT_GET(m_dat_tgt, slice, 5)), static_cast<int>(PORT_GET(m_dat_txn, slice, 8))};
     if (PORT_GET(m_dat_opcode, slice, 1) == kAtomicData) {
       home.atomic_data[key] = env->cycle;
-      home.atomic_htid[key] = htid;
     } else if (!PORT_GET(m_dat_beat, slice, 1) && htid_class(htid) == kHtidTracker) {
       home.tracker_acks++;
     }
