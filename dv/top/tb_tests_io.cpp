@@ -421,12 +421,15 @@ void setup_atomic_io_meet() {
 // CompAck, and at least five free victim entries. The test checks those
 // conditions at the ports and fails when one does not hold. It asks for the
 // third one more than the specification does: no completion of the slice
-// may name a tracker for its CompAck at all. m_dat counts as
-// busy in a cycle with a beat offered, s_dat in a cycle with a beat or with
-// a message waiting in the crossbar for a credit. TIMEOUT.LIMIT is
-// set to 4 ticks, so any tracker or line buffer alive 1,091 cycles is
-// recorded, and none may be. The specification gives no bound for a DMA read,
-// so its time is printed and only the timeout applies to it.
+// may name a tracker for its CompAck at all.
+//
+// m_dat counts as busy in a cycle with a beat offered, s_dat in a cycle with
+// a beat or with a message waiting in the crossbar for a credit. The test
+// asks for either busy in 0.9 of the cycles, its own figure for a loaded
+// channel and not the specification's. TIMEOUT.LIMIT is set to
+// 4 ticks, so any tracker or line buffer alive 1,091 cycles is recorded, and
+// none may be. The specification gives no bound for a DMA read, so its time
+// is printed and only the timeout applies to it.
 constexpr int      kHomeBound   = 48;
 constexpr uint32_t kHomeLimit   = 4;
 constexpr int      kFreeVictims = 5;
@@ -601,9 +604,10 @@ bool home_waited(const HomeOp& op) {
   double m_dat = static_cast<double>(home.m_dat_beats) / std::max<uint64_t>(home.window_cycles, 1);
   double s_dat = static_cast<double>(home.s_dat_beats) / std::max<uint64_t>(home.window_cycles, 1);
   double busy  = static_cast<double>(home.busy_cycles) / std::max<uint64_t>(home.window_cycles, 1);
-  env->fail("%s of line %011llx started at %llu, last R beat of its read at %llu, not done %llu cycles later; m_dat %.3f and s_dat %.3f beats per cycle, %s busy %.3f so far",
-            op.kind, (unsigned long long)op.line, (unsigned long long)op.started, (unsigned long long)op.last_r, (unsigned long long)kHomeGiveUp, m_dat,
-            s_dat, home.watch_s_dat ? "s_dat" : "m_dat", busy);
+  env->fail("%s of line %011llx started at %llu, last R beat of its read at %llu, not done %llu cycles later, %d victim entries free at the fewest; "
+            "m_dat %.3f and s_dat %.3f beats per cycle, %s busy %.3f so far",
+            op.kind, (unsigned long long)op.line, (unsigned long long)op.started, (unsigned long long)op.last_r, (unsigned long long)kHomeGiveUp,
+            op.fewest_free, m_dat, s_dat, home.watch_s_dat ? "s_dat" : "m_dat", busy);
   return true;
 }
 
@@ -768,23 +772,33 @@ void setup_atomic_mdat_busy() {
   check_home("m_dat", 0.9);
 }
 
-// s_dat kept busy by SnpRespData and WriteData. Every core stores to new
+// s_dat kept busy by SnpRespData and WriteData. Storing cores write new
 // lines of a few sets of the slice, so each miss in a full set recalls a
 // dirty line, which returns SnpRespData, and the cores write back the lines
 // they evict. A recall costs no m_rsp message, so s_dat rather than m_rsp
-// limits the traffic.
+// limits the traffic. Every message waiting for s_dat holds a victim entry,
+// and each request of a storing core can take one more, so a core sends a new
+// store only while the entries seen taken at the ports, the requests in
+// flight and one store a core leave the five free entries of the bound's
+// condition. Memory answers writes after 4 cycles, so an entry is held mostly
+// while its message waits for s_dat.
 constexpr int kWriteSlice = 5;
-constexpr int kStorers    = 28;
-constexpr int kHotSets    = 32;
+constexpr int kStorers    = 12;
+constexpr int kHotSets    = 16;
 int           storer_next[kCores] = {};
 
 void storer_refill(Core& core) {
   if (!storm) return;
-  int& next = storer_next[core.index];
-  for (int index = 0; index < 8; index++, next++) {
-    uint64_t line = make_line(kWriteSlice, (next + core.index) % kHotSets, static_cast<uint64_t>(50000 + core.index * 4096 + next));
-    core.program.push_back(store(line, 2, value_of(core.index)));
+  int taken = static_cast<int>(home.victims.size()) + kStorers;
+  for (int storer = 0; storer < kStorers; storer++) taken += env->cores[storer].outstanding_count();
+  if (taken > TB_VICTIMS - kFreeVictims) {
+    core.program.push_back(make_op(Operation::Wait, 0, 0, 0, 2));
+    return;
   }
+  int&     next = storer_next[core.index];
+  uint64_t line = make_line(kWriteSlice, (next + core.index) % kHotSets, static_cast<uint64_t>(50000 + core.index * 4096 + next));
+  core.program.push_back(store(line, 2, value_of(core.index)));
+  next++;
 }
 
 void setup_io_sdat_busy() {
@@ -817,6 +831,14 @@ void configure_home(Config& config) {
   config.cache_lines   = 48;
   config.wb_entries    = 8;
   config.max_cycles    = 100000;
+}
+
+void configure_sdat(Config& config) {
+  configure_home(config);
+  config.write_latency = 4;
+  config.cache_lines   = 8;
+  config.sb_entries    = 4;
+  config.outstanding   = 4;
 }
 
 // ----------------------------------------------------------------------------
@@ -1168,7 +1190,7 @@ void add_io_tests(std::vector<TestCase>& tests) {
   busy.configure = configure_home;
   tests.push_back(busy);
   busy           = scenario("io_sdat_busy", setup_io_sdat_busy, {"AtomicData", "SnpRespData dirty to SnpRecall", "WriteBack on U"});
-  busy.configure = configure_home;
+  busy.configure = configure_sdat;
   tests.push_back(busy);
 
   TestCase test = scenario("dma_bursts", setup_dma_bursts);
