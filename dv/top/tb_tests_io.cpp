@@ -719,14 +719,19 @@ void check_home(const char* busy, double least) {
     });
 }
 
-// m_dat kept busy by reads: each core reads eight lines of its own from
-// memory and drops them silently, over and over, so the slice sends CompData
-// from memory without pause and no request waits for a way or sends Evict
+// m_dat kept busy by reads: each core keeps eight lines of its own in flight,
+// reading each from memory again as soon as it has dropped it silently, so
+// the slice sends CompData from memory without pause and no request waits
+// for a way or sends Evict. In atomic_mdat_busy seven readers hold at most
+// 56 requests, fewer than the trackers and line buffers of the slice. In
+// atomic_read_storm 28 readers hold 224, so requests also wait for trackers
+// and line buffers, and every one of them must still be served before a
+// tracker times out.
 constexpr int kReadSlice   = 2;
-constexpr int kReaders     = 28;
 constexpr int kReaderLines = 8;
 constexpr int kHomeOps     = 8;
 bool          storm        = false;
+int           reader_next[kCores] = {};
 
 uint64_t reader_line(int core, int index) {
   int spread = core * kReaderLines + index;
@@ -735,8 +740,12 @@ uint64_t reader_line(int core, int index) {
 
 void reader_refill(Core& core) {
   if (!storm) return;
-  for (int index = 0; index < kReaderLines; index++) core.program.push_back(make_op(Operation::LoadAhead, reader_line(core.index, index)));
-  for (int index = 0; index < kReaderLines; index++) core.program.push_back(flush(reader_line(core.index, index), 2));
+  int& next = reader_next[core.index];
+  for (int index = 0; index < kReaderLines; index++, next++) {
+    uint64_t line = reader_line(core.index, index);
+    if (next >= kReaderLines) core.program.push_back(flush(line, 2));
+    core.program.push_back(make_op(Operation::LoadAhead, line));
+  }
 }
 
 bool cores_quiet() {
@@ -753,12 +762,15 @@ void end_storm() {
   steps.until(cores_quiet, 40000, "the end of the traffic");
 }
 
-void setup_atomic_mdat_busy() {
+void setup_atomic_mdat_busy(int readers) {
   wait_init();
   start_home(kReadSlice, false);
-  steps.call([] {
+  steps.call([=] {
     storm = true;
-    for (int core = 0; core < kReaders; core++) env->cores[core].refill = reader_refill;
+    for (int core = 0; core < readers; core++) {
+      reader_next[core]       = 0;
+      env->cores[core].refill = reader_refill;
+    }
   });
   steps.wait(600);
   steps.call([] { home.window_start = env->cycle; });
@@ -1186,7 +1198,10 @@ void add_io_tests(std::vector<TestCase>& tests) {
     config.mem_jitter = 0;
   };
   tests.push_back(meet);
-  TestCase busy  = scenario("atomic_mdat_busy", setup_atomic_mdat_busy, {"AtomicData"});
+  TestCase busy  = scenario("atomic_mdat_busy", [] { setup_atomic_mdat_busy(7); }, {"AtomicData"});
+  busy.configure = configure_home;
+  tests.push_back(busy);
+  busy           = scenario("atomic_read_storm", [] { setup_atomic_mdat_busy(28); }, {"AtomicData"});
   busy.configure = configure_home;
   tests.push_back(busy);
   busy           = scenario("io_sdat_busy", setup_io_sdat_busy, {"AtomicData", "SnpRespData dirty to SnpRecall", "WriteBack on U"});

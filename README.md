@@ -204,6 +204,7 @@ Each figure names the target that measured it.
 | Tracker life by opcode and phase in the throughput run | | printed by the test; summarized in the microarchitecture document | `make test` (test `throughput`) |
 | Set recovery, timed at the ports from the first sign of the detection to the first service of a parked request | 2,000 cycles | 504 cycles at most over 15 recoveries under random traffic (`recover_random`), 61 to 284 cycles in the directed tests, 349 cycles in `err_recovery` from the register write that arms its upset | `make test` (tests `recover_random`, `recover_set`, `recover_two_sets`, `recover_scrub`, `corner_recover_live`, `err_recovery`) |
 | Single-bit injection into the snoop filter and the line buffer, errors counted against errors injected | every error counted, no corruption | 64 of 64 and 64 of 64, no corruption | `make test` (test `err_inject`) |
+| AtomicData after the last R beat of a far atomic's read, `m_dat` busy in 0.972 of the cycles | 48 cycles | 18 cycles at most over 8 atomics, no tracker timeout | `make test` (test `atomic_mdat_busy`) |
 | The same, one injection per 1,000 writes of every slice, injections bounded from the ports | every error counted | snoop filter 8 counted, 8 to 8 injected; line buffer 8 counted, 8 to 8 injected | `make test` (test `err_inject_repeat`) |
 | Initialization after reset | | 2,049 cycles at 8,192 sets | `make test` (test `smoke_full`) |
 | Standard cells and worst setup slack at 2604 ps, ASAP7 slow corner, before placement: one slice at 256 sets | slack 260 ps or more (10 % of the period, kept for placement) | 356,645 cells, +333 ps | `make synth` (first configuration) |
@@ -236,7 +237,7 @@ figures.
 | Home operations one at a time | weakness | `cvh_homeop` serves one far atomic or I/O line operation at a time per slice, about 10 to 15 cycles each. No target covers their rate. |
 | Orders the reference model cannot tell | weakness | The reference model takes the order of transactions on a line from the ports. A far atomic and a partial I/O write that both wait on a held line when its SnpUnique goes out may be served in either order, and one that arrives after that SnpUnique is served second. Both send SnpUnique to P with a tracker htid, so the model keeps that SnpUnique open, collects its answers and checks both orders until a message fits one of them only: AtomicData before any write of the line (atomic first), the first write of the line, whose data must be the atomic's new line or the merged I/O line, or the I/O write's BRESP on `s_axi` (I/O first). It fails a run in which that first write fits both orders, and it merges one pending I/O write of the line at a time, not several. `atomic_io_meet` runs 13 rounds with a held SnpRespData and checks each round's old value and line read back against the two outcomes of the specification, computed in the test, and the order that the arrivals fix. In its run the model kept 12 SnpUnique open, 7 resolved atomic first and 5 I/O first. An atomic on an unheld line reads memory before it sends any message, and AtomicData names its tracker rather than the line buffer of that read. When the I/O line operation also reads the line during the burst, the model cannot tell which read served the atomic and gives it the latest one since the atomic was accepted, which matters only for the retries and poison of a failed read. A request's SnpInvalidate is told from an I/O write's by its targets. `order_class_pass` and `order_io_grant` run the paths of a request served ahead of an earlier request to its line and of a Grant's tracker taken again during an I/O burst. |
 | Recovery timing at the ports | weakness | A recovery found by the scrubber is visible only by `irq_error`, whose delay after the detection the specification does not bound, so its measured time may be short by that delay. `err_recovery` arms its upset through INJ_CTRL while a request to the set is in flight, so its time starts at that register write. No recovery test reads the design's recovery counter. `recover_scrub_third` and `review_sf_count_once` show a set found while both marks were held by an SF_UNCORR count of two, read while the first recovery still waits for a SnpResp, and by the order of the SnpInvalidateSet messages. They take a lookup to follow its `s_req` handshake within 100 cycles and a release to follow the last SnpResp within 64 cycles, which the specification does not bound. To keep the first recovery open they hold one core's snoop answers for 800 and 600 cycles, longer than requester obligation 2 lets a core hold them. |
-| `atomic_mdat_busy` | test fails | On this tree the test ends at its sixth far atomic, whose memory read is not issued within 3,000 cycles while reads keep `m_dat` busy in 0.994 of the cycles. The first five atomics sent AtomicData 18 cycles after the last R beat of their read, within the 48-cycle bound. Slice 2 had recorded 33 TIMEOUT errors by then, the first on tracker 30 with wait flags 0x24 (memory read and CompAck), and the oldest open request was a ReadShared accepted 3,134 cycles earlier with no message sent. In those 3,134 cycles `m_dat` carried CompData for later requests, so a read of a slice under this traffic can wait without bound, against reason 1 of the specification's progress rules. This failure is not the one the bound of the AtomicData wait removes. The specification gives no bound for an I/O read, so the test holds DMA reads only to the absence of a tracker timeout. |
+| `atomic_read_storm` | test fails | The test runs `atomic_mdat_busy` with 28 reading cores and 224 reads in flight to slice 2 instead of 7 and 56. On this tree its sixth far atomic, sent by its core at cycle 3,496, has no memory read issued 3,000 cycles later while reads keep `m_dat` busy in 0.994 of the cycles. Slice 2 has recorded 34 TIMEOUT errors by then, the first on tracker 40 with wait flags 0x24 (memory read and CompAck), and the oldest open request is a ReadShared accepted at cycle 3,168 with no message sent. In that time `m_dat` carried CompData for later requests, so a read of a slice under this traffic can wait without bound, against reason 1 of the specification's progress rules. The bound of the AtomicData wait does not cover the wait for the memory read. |
 | `io_sdat_busy` | test fails | On this tree a far atomic to line 5bcd9e1 of slice 5 sends AtomicData 60 cycles after the last R beat of its memory read (cycles 1,505 and 1,565), above the 48-cycle bound, while recalls and writebacks keep a beat on `s_dat` or a message waiting for its credit in 0.927 of the cycles and at least 43 victim entries are free. The other 15 operations take 16 to 34 cycles. The bound is not built yet. Every message waiting for `s_dat` holds a victim entry, so the storing cores send a store only while the entries seen taken at the ports and the requests in flight leave the five free entries of the bound's condition. The test does not check the `s_dat` credit hold of at most 13 cycles. |
 | Identification registers | test fails | `regs_id` and `regs_id_l16` read ID and ID_SIZES, which this tree does not have, so both reads end with PSLVERR. |
 | Snoop-filter injection count | weakness | `err_inject_repeat` cannot see snoop-filter writes, so it bounds them from the lookups the reference model places at the ports, taking every pass to write its row at most once and a pass whose request changes the entry to write it. The specification does not say whether a pass that leaves its entry unchanged writes the row. The bound is exact in the run, but it covers one injection per slice. |
