@@ -267,17 +267,20 @@ void setup_atomic_protocol() {
 // bytes and the operation.
 constexpr int kMeetRounds = 13;
 constexpr int kMeetLead   = 30;
+constexpr int kMeetHeld   = 60;
 
 struct Outcome {
   uint64_t old_value = 0;
   LineData line{};
 };
 
-// First SnpUnique, atomic s_req and s_axi AW handshakes of each line
+// First SnpUnique, atomic s_req and s_axi AW handshakes of each line, and
+// the first SnpRespData after the SnpUnique
 struct Arrivals {
   uint64_t snoop  = 0;
   uint64_t atomic = 0;
   uint64_t write  = 0;
+  uint64_t answer = 0;
 };
 
 std::map<uint64_t, Arrivals> arrivals;
@@ -293,6 +296,10 @@ void watch_meet() {
     if (PORT_GET(s_req_valid, slice, 1) && PORT_GET(s_req_ready, slice, 1) && PORT_GET(s_req_opcode, slice, 4) == kAtomic) {
       Arrivals& line = arrivals[PORT_GET(s_req_addr, slice, 48) >> 6];
       if (!line.atomic) line.atomic = env->cycle;
+    }
+    if (PORT_GET(s_dat_valid, slice, 1) && PORT_GET(s_dat_ready, slice, 1) && PORT_GET(s_dat_opcode, slice, 1) == kSnpRespData) {
+      Arrivals& line = arrivals[PORT_GET(s_dat_addr, slice, 48) >> 6];
+      if (line.snoop && !line.answer) line.answer = env->cycle;
     }
   }
   if (top->s_axi_awvalid && top->s_axi_awready) {
@@ -319,9 +326,15 @@ void setup_atomic_io_meet() {
     uint64_t operand   = 0x1000u + static_cast<uint64_t>(round);
     auto     tag       = std::make_shared<int>(-1);
 
-    int go = program_signal();
-    steps.call([=] { env->signals.insert(go); });
-    steps.then(signalled(run_after(holder, go, {store(line, word, value), fence()})));
+    // Operations go to the cores only when their round starts, since a core
+    // serves four rounds
+    int held = program_signal();
+    steps.call([=] {
+      push_op(holder, store(line, word, value));
+      push_op(holder, fence());
+      push_op(holder, make_op(Operation::Signal, 0, 0, 0, held));
+    });
+    steps.then(signalled(held));
     steps.call([=] {
       uint64_t start = env->cycle + kMeetLead;
       push_op(holder, store(granted, 0, value_of(holder)));
@@ -340,9 +353,12 @@ void setup_atomic_io_meet() {
         5000, "the atomic and the DMA write of one round");
     std::vector<Operation> reads;
     for (int index = 0; index < kWords; index++) reads.push_back(load(line, index, 1000 * (round + 1) + index));
-    int served = program_signal();
-    steps.call([=] { env->signals.insert(served); });
-    steps.then(signalled(run_after(reader, served, reads)));
+    int read = program_signal();
+    steps.call([=] {
+      for (const Operation& operation : reads) push_op(reader, operation);
+      push_op(reader, make_op(Operation::Signal, 0, 0, 0, read));
+    });
+    steps.then(signalled(read));
 
     // The two outcomes the specification allows
     steps.call([=] {
@@ -379,10 +395,15 @@ void setup_atomic_io_meet() {
       const char* rule   = "either order";
       if (at.snoop && at.write > at.snoop && at.atomic < at.snoop) rule = "atomic first";
       if (at.snoop && at.atomic > at.snoop && at.write < at.snoop) rule = "DMA write first";
-      printf("MEET round %2d line %011llx DMA %+d cycles, atomic word %d, DMA word %d, s_req %llu AW %llu SnpUnique %llu, allowed %s: %s\n", round,
-             (unsigned long long)line, offset, word, written, (unsigned long long)at.atomic, (unsigned long long)at.write, (unsigned long long)at.snoop,
-             rule, first && second ? "both orders alike" : first ? "atomic first" : second ? "DMA write first" : "neither order");
-      if (!at.snoop || !at.atomic || !at.write) env->fail("round %d: no SnpUnique, atomic or AW handshake seen for line %011llx", round, (unsigned long long)line);
+      printf("MEET round %2d line %011llx DMA %+d cycles, atomic word %d, DMA word %d, s_req %llu AW %llu SnpUnique %llu SnpRespData %llu, allowed %s: %s\n",
+             round, (unsigned long long)line, offset, word, written, (unsigned long long)at.atomic, (unsigned long long)at.write,
+             (unsigned long long)at.snoop, (unsigned long long)at.answer, rule,
+             first && second ? "both orders alike" : first ? "atomic first" : second ? "DMA write first" : "neither order");
+      if (!at.snoop || !at.atomic || !at.write || !at.answer)
+        env->fail("round %d: no SnpUnique, atomic, AW or SnpRespData handshake seen for line %011llx", round, (unsigned long long)line);
+      else if (at.answer < at.snoop + kMeetHeld)
+        env->fail("round %d: SnpRespData %llu cycles after the SnpUnique, the holder was to keep it %d or more", round,
+                  (unsigned long long)(at.answer - at.snoop), kMeetHeld);
       if ((!first && std::string(rule) == "atomic first") || (!second && std::string(rule) == "DMA write first"))
         env->fail("round %d: the result is not that of the order the arrivals fix (%s)", round, rule);
       if (loaded != kWords) env->fail("round %d: %d of %d words of line %011llx read back", round, loaded, kWords, (unsigned long long)line);
