@@ -119,7 +119,9 @@ table.
 Port                 Dir    Width  Description
 ===================  =====  =====  =========================================
 ``s_dat_valid``      in     1      beat valid
-``s_dat_ready``      out    1      high once the slice has initialized
+``s_dat_ready``      out    1      high once the slice has initialized,
+                                   except for the short holds of section
+                                   `Data channel waits of home operations`_
 ``s_dat_opcode``     in     1      0: WriteData, 1: SnpRespData
 ``s_dat_htid``       in     8      home transaction ID being answered
 ``s_dat_src``        in     5      sending core
@@ -176,8 +178,10 @@ Port                   Dir    Width  Description
 Data channel ``m_dat`` (home to crossbar)
 -----------------------------------------
 
-CompData is two beats. An atomic result is one beat. The fields per slice
-are listed in the following table.
+CompData is two beats. An atomic result is one beat. CompData and AtomicData
+share the channel, and the wait of AtomicData for it is bounded as given in
+section `Data channel waits of home operations`_. The fields per slice are
+listed in the following table.
 
 =====================  =====  =====  ======================================
 Port                   Dir    Width  Description
@@ -299,8 +303,11 @@ is low and no credit is returned. When initialization ends, each slice
 pulses every credit line once per cycle until all initial credits have been
 returned. A sender may use a credit in the cycle after its pulse. The
 initialization time is ``SF_SETS`` / 4 cycles plus a few cycles.
-``s_req_ready``, ``s_rsp_ready`` and ``s_dat_ready`` stay high from then on,
-so a credited transfer is never stalled.
+``s_req_ready`` and ``s_rsp_ready`` stay high from then on, so a credited
+transfer on them is never stalled. ``s_dat_ready`` also stays high, except
+that the slice may hold it low for up to three cycles at a time while it
+writes the line of a far atomic or an I/O write into a victim entry (section
+`Data channel waits of home operations`_).
 
 Protocol
 ========
@@ -896,6 +903,10 @@ AtomicData is poisoned, and the line is written back with its poison marks, so
 it stays poisoned. A poisoned beat that does not hold the operand is written
 back poisoned and does not poison the result.
 
+The waits of the new line for its victim entry and of AtomicData for
+``m_dat`` are bounded as given in section `Data channel waits of home
+operations`_.
+
 I/O-coherent bridge
 ===================
 
@@ -974,7 +985,7 @@ carries the whole 32-byte half line that holds its address, on all byte lanes.
 Races of atomics and I/O accesses
 =================================
 
-The outcome of each race is given in the following table. Both follow from
+The outcome of each race is given in the following table. All follow from
 serving the requests to one line in order of acceptance.
 
 ==============================  ====================================================
@@ -994,7 +1005,93 @@ Queued victim write             An I/O read, a partial I/O write or an atomic ne
                                 its BRESP, so it returns the written data. A
                                 full-line I/O write is queued behind the older write
                                 of the line in the same way.
+Atomic and partial I/O write    A far atomic and a partial I/O write to a line that
+on one held line                a core holds are served one after the other, in the
+                                order the slice accepts them. The first sends
+                                SnpUnique to P, writes the entry as I and holds the
+                                line until every snoop response has arrived, however
+                                long the core delays its SnpRespData. The second
+                                then finds the line in I, sends no snoop and reads
+                                memory once the first one's write has its BRESP, so
+                                exactly one SnpUnique goes out for the pair. The
+                                order is fixed when one of them reaches the slice
+                                after the other's SnpUnique has been sent: the one
+                                whose accepted ``s_req`` handshake (the atomic) or
+                                whose AW handshake on ``s_axi`` (the I/O write)
+                                comes later is served second. When both have
+                                arrived before the SnpUnique, either order may
+                                occur, and the results of both are allowed.
 ==============================  ====================================================
+
+The results of the two orders are given in the following table, for a
+holder's line *H* (taken from the first SnpRespData, or from memory if no
+response carries data), the atomic's operation *op* on its word and the
+write's bytes *W* under its strobes.
+
+==================  ========================================  ========================================
+Order               Old value returned in AtomicData          Line written to memory last
+==================  ========================================  ========================================
+atomic first        the operand's word of *H*                 *op* applied to *H*, then *W* merged
+                                                              over it
+I/O write first     the operand's word of *H* with *W*        *W* merged over *H*, then *op* applied
+                    merged over it                            to it
+==================  ========================================  ========================================
+
+The two orders give the same old value when *W* sets no strobe in the
+operand's word, and the same memory image when in addition *W* sets no strobe
+in the word that *op* writes. Poison marks follow the same rules in either
+order: the write clears the mark of a beat whose 32 strobes it sets, and a
+poisoned operand beat leaves the word unchanged and poisons AtomicData.
+
+Data channel waits of home operations
+=====================================
+
+A slice executes its far atomics and I/O line operations one at a time. Each
+one that writes memory (an atomic, a partial or a full I/O write) first copies
+its two new beats into its victim entry, through the write port that also
+takes WriteData and recall data from ``s_dat``. An atomic then sends its
+AtomicData on ``m_dat``, which it shares with CompData. Both waits are bounded
+as follows.
+
+* Victim entry write. Beats taken from ``s_dat`` have the port first. Once
+  the write of an operation has waited 4 cycles, the slice holds
+  ``s_dat_ready`` low until the write is done, so the write waits at most 7
+  cycles in all. A hold keeps ``s_dat_ready`` low for at most three
+  consecutive cycles and is followed by at least ten cycles with it high
+  before the next hold. A beat offered during a hold waits, and its credit
+  has been spent as usual.
+* AtomicData. No CompData is started once AtomicData is ready, and AtomicData
+  is sent after the CompData beats already started, which are at most five.
+  It therefore waits at most 8 cycles in which ``m_dat_ready`` is high. It
+  also waits while the previous transaction of its tracker still expects a
+  CompAck, because both quote the same htid (section `Completions and
+  acknowledgements`_).
+
+A hold of ``s_dat_ready`` waits only for beats that the slice has already
+taken from ``s_dat``. It never waits on the request channel, on tracker
+allocation, on a snoop response or on memory, so no cycle of waits can
+include it, and a SnpRespData, including one to a recall or to set recovery,
+is delayed by it by at most three cycles.
+
+At the ports these give the bounds in the following table. Each holds for an
+operation on a line that no core holds (snoop-filter entry I or absent), so
+that it reads memory and sends no snoop, while no other far atomic or I/O line
+operation is in progress in its slice and at least five of the slice's
+victim entries are free (section `Victim entries and memory order`_). Each
+holds whatever CompData traffic ``m_dat`` carries and whatever WriteData,
+SnpRespData and recall traffic ``s_dat`` carries.
+
+=====================  ========  ==============================  ======================================
+Operation              Bound     From                            To
+=====================  ========  ==============================  ======================================
+Far atomic             40        handshake of the last R beat    AtomicData handshake on ``m_dat``, with
+                       cycles    of its memory read              ``m_dat_ready`` held high and no
+                                                                 completion whose htid names a tracker
+                                                                 waiting for its CompAck
+Partial I/O write of   40        handshake of the last R beat    BRESP handshake on ``s_axi``, with
+one line               cycles    of the line's memory read       ``bready`` held high and no other
+                                                                 ``s_axi`` access in flight
+=====================  ========  ==============================  ======================================
 
 Errors and poison
 =================
