@@ -119,9 +119,7 @@ table.
 Port                 Dir    Width  Description
 ===================  =====  =====  =========================================
 ``s_dat_valid``      in     1      beat valid
-``s_dat_ready``      out    1      high once the slice has initialized,
-                                   except for the short holds of section
-                                   `Data channel waits of home operations`_
+``s_dat_ready``      out    1      high once the slice has initialized
 ``s_dat_opcode``     in     1      0: WriteData, 1: SnpRespData
 ``s_dat_htid``       in     8      home transaction ID being answered
 ``s_dat_src``        in     5      sending core
@@ -303,11 +301,11 @@ is low and no credit is returned. When initialization ends, each slice
 pulses every credit line once per cycle until all initial credits have been
 returned. A sender may use a credit in the cycle after its pulse. The
 initialization time is ``SF_SETS`` / 4 cycles plus a few cycles.
-``s_req_ready`` and ``s_rsp_ready`` stay high from then on, so a credited
-transfer on them is never stalled. ``s_dat_ready`` also stays high, except
-that the slice may hold it low for up to three cycles at a time while it
-writes the line of a far atomic or an I/O write into a victim entry (section
-`Data channel waits of home operations`_).
+``s_req_ready``, ``s_rsp_ready`` and ``s_dat_ready`` stay high from then on,
+so a credited transfer is never stalled. The return of ``s_dat`` credits may
+be held back for a few cycles while the slice writes the line of a far atomic
+or an I/O write into a victim entry (section `Data channel waits of home
+operations`_).
 
 Protocol
 ========
@@ -1054,12 +1052,13 @@ AtomicData on ``m_dat``, which it shares with CompData. Both waits are bounded
 as follows.
 
 * Victim entry write. Beats taken from ``s_dat`` have the port first. Once
-  the write of an operation has waited 4 cycles, the slice holds
-  ``s_dat_ready`` low until the write is done, so the write waits at most 7
-  cycles in all. A hold keeps ``s_dat_ready`` low for at most three
-  consecutive cycles and is followed by at least ten cycles with it high
-  before the next hold. A beat offered during a hold waits, and its credit
-  has been spent as usual.
+  the write of an operation has waited 4 cycles, the slice returns no
+  ``s_dat`` credit until the write is done. The crossbar then holds at most
+  four credited messages, so the write waits at most 15 cycles in all, and
+  the hold lasts at most 13 cycles. The credits held back are returned after
+  it, one a cycle, and at least ten cycles of normal credit return pass
+  before the next hold. ``s_dat_ready`` stays high throughout, so no credited
+  beat is stalled.
 * AtomicData. No CompData is started once AtomicData is ready, and AtomicData
   is sent after the CompData beats already started, which are at most five.
   It therefore waits at most 8 cycles in which ``m_dat_ready`` is high. It
@@ -1067,11 +1066,12 @@ as follows.
   CompAck, because both quote the same htid (section `Completions and
   acknowledgements`_).
 
-A hold of ``s_dat_ready`` waits only for beats that the slice has already
-taken from ``s_dat``. It never waits on the request channel, on tracker
+A credit hold waits only for the ``s_dat`` messages that the crossbar already
+holds credits for. It never waits on the request channel, on tracker
 allocation, on a snoop response or on memory, so no cycle of waits can
-include it, and a SnpRespData, including one to a recall or to set recovery,
-is delayed by it by at most three cycles.
+include it. A SnpRespData, including one to a recall or to set recovery, can
+be delayed by it only while the sender lacks an ``s_dat`` credit, for at most
+the 13 cycles of the hold and the return of the credits held back.
 
 At the ports these give the bounds in the following table. Each holds for an
 operation on a line that no core holds (snoop-filter entry I or absent), so
@@ -1084,11 +1084,11 @@ SnpRespData and recall traffic ``s_dat`` carries.
 =====================  ========  ==============================  ======================================
 Operation              Bound     From                            To
 =====================  ========  ==============================  ======================================
-Far atomic             40        handshake of the last R beat    AtomicData handshake on ``m_dat``, with
+Far atomic             48        handshake of the last R beat    AtomicData handshake on ``m_dat``, with
                        cycles    of its memory read              ``m_dat_ready`` held high and no
                                                                  completion whose htid names a tracker
                                                                  waiting for its CompAck
-Partial I/O write of   40        handshake of the last R beat    BRESP handshake on ``s_axi``, with
+Partial I/O write of   48        handshake of the last R beat    BRESP handshake on ``s_axi``, with
 one line               cycles    of the line's memory read       ``bready`` held high and no other
                                                                  ``s_axi`` access in flight
 =====================  ========  ==============================  ======================================
