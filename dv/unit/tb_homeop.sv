@@ -280,6 +280,15 @@ module tb_homeop;
     return la;
   endfunction
 
+  // Busy-channel tests: CompData kept apart from AtomicData, and the cycles
+  // of each line's last R beat and of the last home operation's completion
+  bit split_comp_data = 1'b0;
+  integer comp_beats = 0;
+  logic [`CVH_HTID_W-1:0] ack_todo[$];
+  longint unsigned atomic_data_cycle = 0;
+  longint unsigned write_cpl_cycle = 0;
+  longint unsigned r_last_cycle[logic [LA_W-1:0]];
+
   // ==========================================================================
   // Memory model, with poison per beat
   // ==========================================================================
@@ -320,6 +329,7 @@ module tb_homeop;
       end
       if (m_axi_rvalid && m_axi_rready) begin
         if (r_beat == 1) begin
+          r_last_cycle[rd_queue[0].la] = cycle;
           void'(rd_queue.pop_front());
           r_beat = 0;
         end else begin
@@ -481,12 +491,17 @@ module tb_homeop;
   always @(posedge clk) begin
     if (rst_n) begin
       if (m_rsp_valid && m_rsp_ready) rsp_log.push_back('{m_rsp_opcode, m_rsp_tgt, m_rsp_txn, m_rsp_htid});
-      if (m_dat_valid) begin
+      if (m_dat_valid && split_comp_data && m_dat_opcode == `CVH_MDAT_COMP_DATA) begin
+        comp_beats = comp_beats + 1;
+        if (m_dat_beat) ack_todo.push_back(m_dat_htid);
+      end else if (m_dat_valid) begin
         dat_log.push_back('{m_dat_opcode, m_dat_tgt, m_dat_txn, m_dat_htid, m_dat_beat,
                             m_dat_data, m_dat_poison});
+        if (m_dat_opcode == `CVH_MDAT_ATOMIC) atomic_data_cycle = cycle;
       end
       if (io_cpl_valid && io_cpl_ready) begin
         cpl_log.push_back('{io_cpl_tag, io_cpl_write, io_cpl_beat, io_cpl_data, io_cpl_poison});
+        if (io_cpl_write) write_cpl_cycle = cycle;
       end
     end
   end
@@ -850,6 +865,342 @@ module tb_homeop;
   endtask
 
   // ==========================================================================
+  // Busy data channels
+  // ==========================================================================
+  // The specification's bound on a home operation on an unheld line, from the
+  // last R beat of its read to AtomicData, applied here also to the I/O write
+  // completion
+  localparam HOP_BOUND = 48;
+  localparam WB_LINES = 48;
+
+  typedef struct {
+    logic [`CVH_HTID_W-1:0] htid;
+    logic [`CVH_TXN_W-1:0]  txn;
+  } wdgo_t;
+  wdgo_t wdgo_todo[$];
+  bit collect_wdgo = 1'b0;
+  logic [LA_W-1:0] wb_line[WB_LINES];
+  longint unsigned burst_first = 0;
+  longint unsigned burst_last = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && collect_wdgo && m_rsp_valid && m_rsp_ready
+        && m_rsp_opcode == `CVH_MRSP_WDATA_GO) begin
+      wdgo_todo.push_back('{m_rsp_htid, m_rsp_txn});
+    end
+  end
+
+  // WriteBacks of every line in wb_line, one a cycle while credits last
+  task automatic send_writebacks();
+    integer i;
+    i = 0;
+    @(negedge clk);
+    while (i < WB_LINES) begin
+      if (req_crd[1] > 0) begin
+        req_crd[1]    = req_crd[1] - 1;
+        s_req_valid   = 1'b1;
+        s_req_opcode  = `CVH_REQ_WRITE_BACK;
+        s_req_addr    = {wb_line[i], 6'd0};
+        s_req_src     = HOLDER;
+        s_req_txn     = 8'(i);
+        s_req_atop    = '0;
+        s_req_atsize  = 1'b0;
+        s_req_operand = '0;
+        s_req_compare = '0;
+        i++;
+      end else begin
+        s_req_valid = 1'b0;
+      end
+      @(negedge clk);
+    end
+    s_req_valid = 1'b0;
+  endtask
+
+  // WriteData of every collected WriteDataGo, back to back while credits last
+  task automatic pump_write_data();
+    dat_lane.get(1);
+    burst_first = 0;
+    @(negedge clk);
+    while (wdgo_todo.size() > 0) begin
+      if (dat_crd > 0) begin
+        wdgo_t go;
+        logic [LA_W-1:0] la;
+        go = wdgo_todo.pop_front();
+        la = wb_line[int'(go.txn)];
+        dat_crd = dat_crd - 1;
+        if (burst_first == 0) burst_first = cycle;
+        for (int b = 0; b < 2; b++) begin
+          s_dat_valid  = 1'b1;
+          s_dat_opcode = `CVH_SDAT_WRITE_DATA;
+          s_dat_htid   = go.htid;
+          s_dat_src    = HOLDER;
+          s_dat_addr   = {la, 6'd0};
+          s_dat_dirty  = 1'b1;
+          s_dat_beat   = b[0];
+          s_dat_data   = held_line[la][b*256+:256];
+          s_dat_poison = held_poison[la][b];
+          @(negedge clk);
+        end
+        ref_line[la] = held_line[la];
+        ref_poison[la] = held_poison[la];
+        held_line.delete(la);
+        held_poison.delete(la);
+      end else begin
+        s_dat_valid = 1'b0;
+        @(negedge clk);
+      end
+    end
+    s_dat_valid = 1'b0;
+    burst_last = cycle;
+    dat_lane.put(1);
+  endtask
+
+  // Lines held dirty by the holder are written back, and their WriteData is
+  // sent as one burst while an atomic or a partial I/O write to an unheld
+  // line copies its result into a victim entry. The operation must complete
+  // within the bound while the burst still runs.
+  task automatic sdat_round(input integer kind, input integer round);
+    logic [LA_W-1:0] la;
+    longint unsigned done;
+    integer wait_cycles;
+    for (int i = 0; i < WB_LINES; i++) begin
+      wb_line[i] = line_of(42'h100_0000 + 42'(round * 32'h1_0000) + 42'(i * 8));
+      take_unique(wb_line[i], 2'($urandom_range(0, 3) == 0 ? 1 : 0));
+    end
+
+    // WriteDataGo of every WriteBack, held back
+    wdgo_todo.delete();
+    collect_wdgo = 1'b1;
+    send_writebacks();
+    wait_cycles = 0;
+    while (wdgo_todo.size() < WB_LINES && wait_cycles < 2000) begin
+      @(posedge clk);
+      wait_cycles++;
+    end
+    collect_wdgo = 1'b0;
+    check(wdgo_todo.size() == WB_LINES, $sformatf("%0d of %0d WriteDataGo", wdgo_todo.size(),
+                                                  WB_LINES));
+
+    // Line without a clean memory image picked
+    la = line_of(42'h300_0000 + 42'(round * 8));
+    while (mem_pois(la) != 2'b00) la = line_of(la + 42'd64);
+    fork
+      begin
+        if (kind == 0) begin
+          do_atomic(la, `CVH_ATOP_ADD, 1'b1, 6'd8, 64'd7, 64'd0);
+        end else begin
+          logic [`CVH_LINE_W-1:0] data;
+          for (int w = 0; w < 16; w++) data[w*32+:32] = $urandom;
+          do_io(1'b1, la, {32'hffff_0000, 32'h0000_ffff}, data, 6'(round));
+        end
+      end
+      begin
+        repeat (15) @(posedge clk);
+        pump_write_data();
+      end
+    join
+
+    done = (kind == 0) ? atomic_data_cycle : write_cpl_cycle;
+    if (!r_last_cycle.exists(la)) begin
+      fail($sformatf("round %0d: no memory read of line %h", round, la));
+    end else begin
+      $display("round %0d: %s to line %h done %0d cycles after its last R beat (WriteData burst cycles %0d to %0d, R beat at %0d)",
+               round, (kind == 0) ? "atomic" : "partial I/O write", la,
+               done - r_last_cycle[la], burst_first, burst_last, r_last_cycle[la]);
+      // The burst must still run when the copy is written, 13 cycles after the
+      // R beat on an idle slice
+      check(burst_first <= r_last_cycle[la] && burst_last > r_last_cycle[la] + 20,
+            $sformatf("round %0d: the WriteData burst did not cover the operation", round));
+      check(done - r_last_cycle[la] <= HOP_BOUND,
+            $sformatf("round %0d: %0d cycles from the last R beat, bound %0d", round,
+                      done - r_last_cycle[la], HOP_BOUND));
+    end
+    repeat (100) @(posedge clk);
+  endtask
+
+  task automatic run_sdat_busy();
+    sdat_round(0, 0);
+    sdat_round(1, 1);
+    sdat_round(0, 2);
+    sdat_round(1, 3);
+  endtask
+
+  // CompAcks of the busy-m_dat test, two a transfer
+  typedef struct {
+    logic [`CVH_HTID_W-1:0] htid;
+    logic [`CVH_CORE_W-1:0] src;
+  } ack_t;
+  ack_t acks_due[$];
+
+  logic [`CVH_CORE_W-1:0] reader_of[logic [`CVH_HTID_W-1:0]];
+
+  always @(posedge clk) begin
+    if (rst_n && split_comp_data && m_dat_valid && m_dat_opcode == `CVH_MDAT_COMP_DATA
+        && !m_dat_beat) begin
+      reader_of[m_dat_htid] = m_dat_tgt;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      while (ack_todo.size() > 0) begin
+        logic [`CVH_HTID_W-1:0] htid;
+        htid = ack_todo.pop_front();
+        acks_due.push_back('{htid, reader_of[htid]});
+      end
+    end
+  end
+
+  task automatic send_acks(input integer total);
+    integer sent;
+    sent = 0;
+    rsp_lane.get(1);
+    @(negedge clk);
+    while (sent < total) begin
+      if (acks_due.size() > 0 && rsp_crd > 0) begin
+        ack_t first;
+        rsp_crd = rsp_crd - 1;
+        first = acks_due.pop_front();
+        s_rsp_valid      = 1'b1;
+        s_rsp_slot_valid = 2'b01;
+        s_rsp_opcode     = {2{`CVH_RSP_COMP_ACK}};
+        s_rsp_htid       = {2{first.htid}};
+        s_rsp_src        = {2{first.src}};
+        sent++;
+        if (acks_due.size() > 0) begin
+          ack_t second;
+          second = acks_due.pop_front();
+          s_rsp_slot_valid = 2'b11;
+          s_rsp_htid[`CVH_HTID_W+:`CVH_HTID_W] = second.htid;
+          s_rsp_src[`CVH_CORE_W+:`CVH_CORE_W]  = second.src;
+          sent++;
+        end
+      end else begin
+        s_rsp_valid = 1'b0;
+      end
+      @(negedge clk);
+    end
+    s_rsp_valid = 1'b0;
+    rsp_lane.put(1);
+  endtask
+
+  // ReadShared from cores 8 to 31 to unheld lines, one a cycle while credits
+  // last, with a far atomic to an unheld line in place of every 64th read
+  typedef struct {
+    logic [LA_W-1:0] la;
+    logic [63:0] old;
+    longint unsigned comp_at_r_last;
+  } busy_atomic_t;
+  busy_atomic_t busy_atomics[$];
+
+  task automatic send_reads(input integer count);
+    integer i;
+    integer atomics;
+    i = 0;
+    atomics = 0;
+    @(negedge clk);
+    while (i < count) begin
+      if (i % 64 == 32 && atomics == i / 64 && req_crd[2] > 0) begin
+        logic [LA_W-1:0] la;
+        logic [`CVH_LINE_W-1:0] line;
+        logic [63:0] old;
+        la = line_of(42'h500_0000 + 42'(atomics * 8));
+        while (mem_pois(la) != 2'b00) la = line_of(la + 42'd64);
+        line = line_now(la);
+        old = line[64+:64];
+        line[64+:64] = old + 64'd7;
+        ref_line[la] = line;
+        ref_poison[la] = 2'b00;
+        busy_atomics.push_back('{la, old, 0});
+        req_crd[2]    = req_crd[2] - 1;
+        s_req_valid   = 1'b1;
+        s_req_opcode  = `CVH_REQ_ATOMIC;
+        s_req_addr    = {la, 6'd8};
+        s_req_src     = ASKER;
+        s_req_txn     = 8'(atomics);
+        s_req_atop    = `CVH_ATOP_ADD;
+        s_req_atsize  = 1'b1;
+        s_req_operand = 64'd7;
+        s_req_compare = '0;
+        atomics++;
+      end else if (req_crd[0] > 0) begin
+        req_crd[0]    = req_crd[0] - 1;
+        s_req_valid   = 1'b1;
+        s_req_opcode  = `CVH_REQ_READ_SHARED;
+        s_req_addr    = {line_of(42'h400_0000 + 42'(i * 8)), 6'd0};
+        s_req_src     = 5'(8 + i % 24);
+        s_req_txn     = 8'(i / 24);
+        s_req_atop    = '0;
+        s_req_atsize  = 1'b0;
+        s_req_operand = '0;
+        s_req_compare = '0;
+        i++;
+      end else begin
+        s_req_valid = 1'b0;
+      end
+      @(negedge clk);
+    end
+    s_req_valid = 1'b0;
+  endtask
+
+  // AtomicData checked for value and for the bound from the atomic's last R
+  // beat, which must fall while CompData still streams
+  task automatic check_busy_atomics(input integer count, input integer reads);
+    integer seen;
+    integer wait_cycles;
+    seen = 0;
+    wait_cycles = 0;
+    while (seen < count && wait_cycles < 20000) begin
+      @(posedge clk);
+      wait_cycles++;
+      foreach (busy_atomics[k]) begin
+        if (busy_atomics[k].comp_at_r_last == 0 && r_last_cycle.exists(busy_atomics[k].la)) begin
+          busy_atomics[k].comp_at_r_last = comp_beats;
+        end
+      end
+      if (dat_log.size() > 0) begin
+        dat_t d;
+        integer k;
+        d = dat_log.pop_front();
+        k = int'(d.txn);
+        if (d.op != `CVH_MDAT_ATOMIC || k >= busy_atomics.size()) begin
+          fail($sformatf("unexpected m_dat beat op %0d txn %0d", d.op, d.txn));
+        end else begin
+          longint unsigned latency;
+          latency = atomic_data_cycle - r_last_cycle[busy_atomics[k].la];
+          $display("atomic %0d: AtomicData %0d cycles after its last R beat, %0d CompData beats sent by then, %0d at the R beat",
+                   k, latency, comp_beats, busy_atomics[k].comp_at_r_last);
+          check(d.tgt == ASKER && !d.poison && d.data == {192'd0, busy_atomics[k].old},
+                $sformatf("atomic %0d: old value %h, expected %h", k, d.data[63:0],
+                          busy_atomics[k].old));
+          check(comp_beats < 2 * reads,
+                $sformatf("atomic %0d: CompData stream ended before its AtomicData", k));
+          check(latency <= HOP_BOUND, $sformatf("atomic %0d: %0d cycles from the last R beat, bound %0d",
+                                                k, latency, HOP_BOUND));
+          seen++;
+        end
+      end
+    end
+    check(seen == count, $sformatf("%0d of %0d AtomicData", seen, count));
+  endtask
+
+  task automatic run_mdat_busy(input integer reads);
+    integer wait_cycles;
+    split_comp_data = 1'b1;
+    fork
+      send_reads(reads);
+      send_acks(reads);
+      check_busy_atomics(reads / 64, reads);
+    join
+    wait_cycles = 0;
+    while (comp_beats < 2 * reads && wait_cycles < 5000) begin
+      @(posedge clk);
+      wait_cycles++;
+    end
+    check(comp_beats == 2 * reads, $sformatf("%0d of %0d CompData beats", comp_beats, 2 * reads));
+  endtask
+
+  // ==========================================================================
   // Tests
   // ==========================================================================
   string test_name;
@@ -1119,6 +1470,8 @@ module tb_homeop;
       "hop_snoop": run_snooped(length / 4);
       "hop_mix": run_mix(length);
       "hop_wdgo_copy": run_wdgo_copy();
+      "hop_sdat_busy": run_sdat_busy();
+      "hop_mdat_busy": run_mdat_busy(length);
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     drain_and_compare();

@@ -18,7 +18,9 @@ module cvh_dsend_chk (
     input logic                    m_dat_beat,
     input logic [ `CVH_DATA_W-1:0] m_dat_data,
     input logic                    m_dat_poison,
-    input logic                    m_dat_opcode
+    input logic                    m_dat_opcode,
+    input logic                    at_valid,
+    input logic                    at_ready
 );
 
   default clocking cb @(posedge clk);
@@ -63,6 +65,23 @@ module cvh_dsend_chk (
   assert property (m_dat_valid |-> (m_dat_beat == open) && (!open || m_dat_htid == open_htid))
   else $error("%m: beat %0d of htid %h out of order", m_dat_beat, m_dat_htid);
 
+  // AtomicData waits at most 8 cycles with m_dat_ready high: at most five
+  // beats started ahead of it and three cycles of the read pipeline
+  localparam int AT_WAIT_MAX = 8;
+  int at_wait;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !at_valid || at_ready) begin
+      at_wait <= 0;
+    end else if (m_dat_ready) begin
+      at_wait <= at_wait + 1;
+    end
+  end
+
+  a_atomic_turn :
+  assert property (at_valid && !at_ready && m_dat_ready |-> at_wait < AT_WAIT_MAX)
+  else $error("%m: AtomicData waited %0d cycles with m_dat_ready high", at_wait + 1);
+
 endmodule
 
 bind cvh_dsend cvh_dsend_chk u_dsend_chk (
@@ -79,5 +98,7 @@ bind cvh_dsend cvh_dsend_chk u_dsend_chk (
     .m_dat_beat      (m_dat_beat),
     .m_dat_data      (m_dat_data),
     .m_dat_poison    (m_dat_poison),
-    .m_dat_opcode    (m_dat_opcode)
+    .m_dat_opcode    (m_dat_opcode),
+    .at_valid        (at_valid),
+    .at_ready        (at_ready)
 );

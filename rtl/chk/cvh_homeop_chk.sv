@@ -31,7 +31,10 @@ module cvh_homeop_chk #(
     input logic                        io_cpl_write,
     input logic                        io_cpl_beat,
     input logic [     `CVH_DATA_W-1:0] io_cpl_data,
-    input logic                        io_cpl_poison
+    input logic                        io_cpl_poison,
+    input logic                        cp_writing,
+    input logic                        hop_vd_hold,
+    input logic                        s_dat_crd
 );
 
   default clocking cb @(posedge clk);
@@ -57,6 +60,40 @@ module cvh_homeop_chk #(
   a_hold_home :
   assert property ((hop_hold & ~hop_home) == '0)
   else $error("%m: release held for an entry that is not a home operation");
+
+  // The copy yields the victim data port at most 15 cycles: 4 before the
+  // credit hold, then the 3 beats already taken and the 8 beats of the four
+  // messages the crossbar may still hold credits for. The hold itself lasts
+  // those 11 cycles and the 2 of the write.
+  localparam int COPY_WAIT_MAX = 15;
+  localparam int CRD_HOLD_MAX = 13;
+  int copy_wait;
+  int crd_hold_run;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !cp_writing) begin
+      copy_wait <= 0;
+    end else if (vd_wr_valid) begin
+      copy_wait <= copy_wait + 1;
+    end
+    if (!rst_n || !hop_vd_hold) begin
+      crd_hold_run <= 0;
+    end else begin
+      crd_hold_run <= crd_hold_run + 1;
+    end
+  end
+
+  a_copy_turn :
+  assert property (cp_writing && vd_wr_valid |-> copy_wait < COPY_WAIT_MAX)
+  else $error("%m: victim write of a copy waited %0d cycles", copy_wait + 1);
+
+  a_crd_hold_length :
+  assert property (hop_vd_hold |-> crd_hold_run < CRD_HOLD_MAX)
+  else $error("%m: s_dat credits held back for %0d cycles", crd_hold_run + 1);
+
+  a_crd_hold :
+  assert property (hop_vd_hold |=> !s_dat_crd)
+  else $error("%m: s_dat credit returned during a hold");
 
   // ==========================================================================
   // Handshakes
@@ -123,5 +160,8 @@ bind cvh_slice cvh_homeop_chk #(
     .io_cpl_write       (io_cpl_write),
     .io_cpl_beat        (io_cpl_beat),
     .io_cpl_data        (io_cpl_data),
-    .io_cpl_poison      (io_cpl_poison)
+    .io_cpl_poison      (io_cpl_poison),
+    .cp_writing         (u_homeop.writing),
+    .hop_vd_hold        (hop_vd_hold),
+    .s_dat_crd          (s_dat_crd)
 );

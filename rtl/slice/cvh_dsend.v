@@ -81,7 +81,9 @@ module cvh_dsend #(
   wire [SKID_CNT_W-1:0] pipe_beats = ram_beat + dec_beat + out_beat;
   wire [  SKID_CNT_W:0] committed = {1'b0, skid_count} + {1'b0, pipe_beats};
   wire                  room = (committed <= SKID_DEPTH - 1);
-  wire                  pick = grant_valid && room && !second_reg && !pick_hold;
+
+  // No new pick while AtomicData waits, so the beats ahead of it drain
+  wire                  pick = grant_valid && room && !second_reg && !pick_hold && !at_valid;
 
   cvh_rr_arb #(
       .N(LINE_BUFS)

@@ -56,8 +56,9 @@ module cvh_homeop #(
     output wire                        vic_done_valid,
     output wire [ $clog2(VICTIMS)-1:0] vic_done_idx,
 
-    // Victim data write, yielding to the WriteData intake
+    // Victim data write, yielding to the WriteData intake for a bounded time
     input  wire                     vd_busy,
+    output wire                     vd_hold,
     output wire                     vd_wr_valid,
     output wire [$clog2(VICTIMS):0] vd_wr_row,
     output wire [  `CVH_DATA_W-1:0] vd_wr_data,
@@ -87,6 +88,8 @@ module cvh_homeop #(
   localparam STRB_W = `CVH_LINE_STRB_W;
   localparam BEAT_STRB = STRB_W / 2;
   localparam [TRACKERS-1:0] ONE = {{(TRACKERS - 1) {1'b0}}, 1'b1};
+  localparam WR_PATIENCE = 4;
+  localparam WAIT_W = $clog2(WR_PATIENCE + 1);
 
   // Operation kinds
   localparam [1:0] K_ATOMIC = 2'd0;
@@ -271,9 +274,27 @@ module cvh_homeop #(
     end
   end
 
+  wire writing = (state_reg == S_WR0) || (state_reg == S_WR1);
   wire wr_go = !vd_busy;
   wire at_go = at_ready;
   wire cpl_go = io_cpl_ready;
+
+  // Victim write turn. Once the copy has lost WR_PATIENCE cycles to the
+  // intake, s_dat credits are held back until both beats are written. The
+  // crossbar can then send only the four messages it holds credits for, so
+  // the intake runs dry and the copy waits at most 15 cycles in all.
+  reg  [WAIT_W-1:0] wr_wait_reg;
+  wire              wr_patience_out = (wr_wait_reg == WR_PATIENCE[WAIT_W-1:0]);
+
+  always @(posedge clk) begin
+    if (!rst_n || !writing) begin
+      wr_wait_reg <= {WAIT_W{1'b0}};
+    end else if (vd_busy && !wr_patience_out) begin
+      wr_wait_reg <= wr_wait_reg + 1'b1;
+    end
+  end
+
+  assign vd_hold = writing && wr_patience_out;
 
   reg  [3:0] state_next;
 
@@ -423,7 +444,6 @@ module cvh_homeop #(
   assign pay_rd_valid = (state_reg == S_CAP1);
   assign pay_rd_trk   = op_trk_reg;
 
-  wire   writing = (state_reg == S_WR0) || (state_reg == S_WR1);
   wire   wr_beat = (state_reg == S_WR1);
 
   assign vd_wr_valid    = writing && wr_go;

@@ -452,6 +452,7 @@ module cvh_slice #(
   wire [                             TRK_W-1:0] hop_pay_rd_trk;
   wire [      `CVH_LINE_STRB_W+`CVH_LINE_W-1:0] hop_pay_rd_data;
   wire                                          hop_lb_hold;
+  wire                                          hop_vd_hold;
   wire                                          cp_rd_valid;
   wire [                          LB_ROW_W-1:0] cp_rd_row;
   wire [                               TRK_W:0] hop_lb_rd_row;
@@ -996,7 +997,7 @@ module cvh_slice #(
       .m_dat_poison    (m_dat_poison),
       .data_sent_valid (data_sent_valid),
       .data_sent_buf   (data_sent_buf),
-      .pick_hold       (hop_lb_hold || at_send),
+      .pick_hold       (hop_lb_hold),
       .at_valid        (at_send),
       .at_ready        (at_ready),
       .at_trk          (at_trk),
@@ -1165,6 +1166,7 @@ module cvh_slice #(
       .s_dat_data         (s_dat_data),
       .s_dat_poison       (s_dat_poison),
       .s_dat_crd          (s_dat_crd),
+      .crd_hold           (hop_vd_hold),
       .vd_wr_valid        (vd_wr_valid),
       .vd_wr_row          (vd_wr_row),
       .vd_wr_data         (vd_wr_data),
@@ -1376,6 +1378,7 @@ module cvh_slice #(
       .vic_done_valid (cp_done_valid),
       .vic_done_idx   (cp_done_vic),
       .vd_busy        (vd_wr_valid),
+      .vd_hold        (hop_vd_hold),
       .vd_wr_valid    (cp_wr_valid),
       .vd_wr_row      (cp_wr_row),
       .vd_wr_data     (cp_wr_data),
