@@ -619,9 +619,6 @@ module cvh_victim #(
   wire [CRD_W-1:0] crd_new = init_rise ? `CVH_CRD_DAT : {{(CRD_W - 1) {1'b0}}, msg_done};
   wire [CRD_W-1:0] crd_avail = crd_count_reg + crd_new;
 
-  // Credits are kept back while the home sequencer's victim write waits
-  wire             crd_give = (crd_avail != {CRD_W{1'b0}}) && !crd_hold;
-
   always @(posedge clk) begin
     if (!rst_n) begin
       init_seen_reg <= 1'b0;
@@ -631,8 +628,14 @@ module cvh_victim #(
     end else begin
       init_seen_reg <= init_seen_reg || init_done;
       ready_reg     <= init_seen_reg || init_done;
-      crd_reg       <= crd_give;
-      crd_count_reg <= crd_give ? crd_avail - 1'b1 : crd_avail;
+      crd_reg       <= (crd_avail != {CRD_W{1'b0}});
+      crd_count_reg <= (crd_avail != {CRD_W{1'b0}}) ? crd_avail - 1'b1 : crd_avail;
+
+      // Credits are kept back while the home sequencer's victim write waits
+      if (crd_hold) begin
+        crd_reg       <= 1'b0;
+        crd_count_reg <= crd_avail;
+      end
     end
   end
 
