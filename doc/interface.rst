@@ -903,7 +903,9 @@ back poisoned and does not poison the result.
 
 The waits of the new line for its victim entry and of AtomicData for
 ``m_dat`` are bounded as given in section `Data channel waits of home
-operations`_.
+operations`_. The order of an atomic and a partial I/O write that meet on a
+held line, and the results of each order, are given in section `Races of
+atomics and I/O accesses`_.
 
 I/O-coherent bridge
 ===================
