@@ -1765,6 +1765,26 @@ egress therefore never allocate in the same cycle. The steps are as follows.
    ``trk_rsp_done`` and then sends its one-beat completion. A read sends its
    two beats with their poison marks instead of steps 2 and 3.
 
+The intake has the victim data port first, but only for a bounded time. Once
+the copy has lost 4 cycles to it, ``vd_hold`` stops ``cvh_victim`` from
+returning ``s_dat`` credits until both beats are written. The crossbar can
+then send only the messages it already holds credits for, at most four, so
+the copy loses at most 15 cycles in all and the credits stay held for at most
+13. The credits held back are returned afterwards one a cycle. Holding the
+credits rather than ``s_dat_ready`` keeps the rule that a credited beat is
+never stalled.
+
+AtomicData has a bounded turn on ``m_dat`` in the same way. While it is
+offered, ``cvh_dsend`` picks no new line buffer, so only the beats already
+started are ahead of it: at most five, since a pick needs room for its two
+beats in the four-entry skid queue with the output register. The read
+pipeline empties three cycles after the last pick, and AtomicData is taken
+after at most 8 cycles with ``m_dat_ready`` high. Under a CompData stream an
+atomic sends AtomicData 16 to 18 cycles after the last R beat of its read
+(unit test ``hop_mdat_busy`` of ``make test``). Against a WriteData burst on
+``s_dat`` an atomic sends it after 29 cycles, and a partial I/O write
+completes on ``io_cpl`` after 27 (``hop_sdat_busy``, same target).
+
 The tracker releases once the operation is done and its own flags allow it,
 so an atomic frees after AtomicData, the copy and all snoop responses, and a
 write completes only when its line is in the victim entry and all responses
@@ -1798,15 +1818,20 @@ Port                              Unit             Rule
                                                    waits in the output register
                                                    the copier sees none
 ``cp_done_valid``, ``_vic``       ``cvh_victim``   data of a copied entry complete
+``vd_hold``                       ``cvh_victim``   no ``s_dat`` credit returned
+                                                   while high (as ``crd_hold``)
 ``pick_hold``                     ``cvh_dsend``    no new CompData pick this cycle
 ``at_valid``, ``at_ready``,       ``cvh_dsend``    AtomicData beat, taken when no
 ``at_trk``, ``at_data``,                           CompData beat is queued or on its
-``at_poison``                                      way from the line buffer
+``at_poison``                                      way from the line buffer; no new
+                                                   CompData pick while offered
 ================================  ===============  ==================================
 
 The bound checker ``cvh_homeop_chk`` asserts the exclusive use of the shared
-ports, the victim offer, and the ``io_cpl`` and AtomicData handshakes and beat
-order.
+ports, the victim offer, the ``io_cpl`` and AtomicData handshakes and beat
+order, the bound of 15 cycles on the copy's wait, and the credit hold of at
+most 13 cycles with no credit pulse in it. ``cvh_dsend_chk`` asserts the bound
+of 8 cycles with ``m_dat_ready`` high on the wait of AtomicData.
 
 Verification and limits
 -----------------------
@@ -1815,11 +1840,14 @@ The unit testbench ``tb_homeop`` drives one slice with a memory model, a
 holding core and the bridge port. Its tests ``hop_atomic``, ``hop_io``,
 ``hop_snoop`` and ``hop_mix`` check every AtomicData value and poison mark,
 every I/O completion and the memory image against a reference, with several
-operations per line in flight in ``hop_mix``. The top-level testbench does
-not yet issue atomics or drive ``io_req``.
+operations per line in flight in ``hop_mix``. ``hop_sdat_busy`` sends the
+WriteData of 48 WriteBacks as one burst while an atomic or a partial I/O write
+copies its line, and ``hop_mdat_busy`` streams CompData of 640 ReadShared
+while ten atomics run. Both check the results and the bound of 48 cycles from
+the last R beat of the operation's read. The top-level tests of atomics and
+I/O are the ``atomic_`` and ``dma_`` entries of the top-level list.
 
 The sequencer serves one operation at a time per slice, so a burst of atomics
 or line operations is limited by its step count rather than by the trackers.
-A copy yields the victim data port to the WriteData intake without a bound,
-and a line-buffer error found in a copy read in the same cycle as one in a
+A line-buffer error found in a copy read in the same cycle as one in a
 snoop-buffer read is counted once.

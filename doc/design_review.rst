@@ -292,3 +292,42 @@ No.   Failing case                                  Severity  Fix               
       until the recovery, because the row is not
       written back.
 ====  ============================================  ========  ========================================  ==================================
+
+Review of the home operations' data waits
+=========================================
+
+The waits of the home sequencer for the two data ports it shares were
+reviewed against the landed RTL. The findings are given in the following
+table. Finding 36 did not reproduce at the slice, because the slice already
+held the CompData picks while AtomicData was offered, but nothing specified
+or asserted the bound. The top-level tests ``atomic_mdat_busy`` and
+``io_sdat_busy`` are written from the specification's bounds, and each
+assertion named was seen to fail on a copy of the RTL broken on purpose in the
+build folder (deliberate test bugs: the credit hold removed, credits returned
+during the hold, the hold kept until the next operation, and CompData picks
+left running while AtomicData waits).
+
+====  ============================================  ========  ========================================  ==================================
+No.   Failing case                                  Severity  Fix                                       Covering test or run
+====  ============================================  ========  ========================================  ==================================
+36    AtomicData is taken only when the CompData    low       ``cvh_dsend`` itself starts no CompData   atomic_mdat_busy,
+      pipeline of ``cvh_dsend`` is empty, which               while AtomicData is offered, so it waits  hop_mdat_busy (unit), and the
+      sustained CompData on ``m_dat`` could                   at most 8 cycles with ``m_dat_ready``     assertion that AtomicData waits at
+      prevent for good. Every far atomic and I/O              high. The specification bounds a far      most 8 cycles with ``m_dat_ready``
+      line operation of the slice would then                  atomic on an unheld line at 48 cycles     high
+      stall behind it until the tracker timeout.              from its last R beat to AtomicData.
+      On the landed RTL AtomicData followed its
+      last R beat by 16 to 18 cycles under a
+      CompData stream (``hop_mdat_busy``).
+37    The sequencer's victim data write yields to   medium    Once the write has lost 4 cycles, the     io_sdat_busy, hop_sdat_busy
+      the WriteData intake for as long as the                 victim unit returns no ``s_dat`` credit   (unit), and the assertions that the
+      intake writes. The WriteData of 48                      until both beats are written, so the      write waits at most 15 cycles and
+      WriteBacks sent as one burst keeps the port             crossbar runs dry within four messages    the credit hold lasts at most 13
+      busy for 96 cycles, and an atomic and a                 and the write waits at most 15 cycles.    cycles
+      partial I/O write copied inside it                      Credits are held rather than
+      completed 83 cycles after their last R beat             ``s_dat_ready``, because a credited beat
+      on the landed RTL (``hop_sdat_busy``).                  is never stalled. The specification
+      Under sustained WriteData the wait has no               bounds the atomic and a one-line
+      bound.                                                  partial I/O write at 48 cycles from the
+                                                              last R beat.
+====  ============================================  ========  ========================================  ==================================

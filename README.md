@@ -203,6 +203,8 @@ Each figure names the target that measured it.
 | Requests accepted per cycle per slice under the specification's throughput conditions, slowest slice and mean of eight | 0.9 | 0.959 and 0.972, met | `make test` (test `throughput`) |
 | Tracker life by opcode and phase in the throughput run | | printed by the test; summarized in the microarchitecture document | `make test` (test `throughput`) |
 | Set recovery, timed at the ports from the first sign of the detection to the first service of a parked request | 2,000 cycles | 504 cycles at most over 15 recoveries under random traffic (`recover_random`), 61 to 284 cycles in the directed tests | `make test` (tests `recover_random`, `recover_set`, `recover_two_sets`, `recover_scrub`, `corner_recover_live`) |
+| Far atomic on an unheld line, last R beat to AtomicData, with CompData streaming on `m_dat` | 48 cycles | 16 to 18 cycles over 10 atomics | `make test` (unit test `hop_mdat_busy`) |
+| Far atomic and one-line partial I/O write on an unheld line, last R beat to AtomicData or to the `io_cpl` completion, against a burst of 96 WriteData beats on `s_dat` | 48 cycles (to BRESP for the write) | 29 and 27 cycles | `make test` (unit test `hop_sdat_busy`) |
 | Single-bit injection into the snoop filter and the line buffer, errors counted against errors injected | every error counted, no corruption | 64 of 64 and 64 of 64, no corruption | `make test` (test `err_inject`) |
 | Initialization after reset | | 2,049 cycles at 8,192 sets | `make test` (test `smoke_full`) |
 | Standard cells and worst setup slack at 2604 ps, ASAP7 slow corner, before placement: one slice at 256 sets | slack 260 ps or more (10 % of the period, kept for placement) | 356,645 cells, +333 ps | `make synth` (first configuration) |
@@ -233,6 +235,8 @@ figures.
 | Reduced sizes | partial | The layout configuration (256 sets, 16 trackers, 16 victim entries and 12 reads, build `l16`) runs 22 top-level tests in `make test` and 16 more with `LONG=1`. The slice with 8 trackers and 8 reads (build `l8`) is built and run only with `LONG=1`, with the same 38 scenarios. Both sizes pass smoke, every transaction-table row, the races, the litmus tests, random traffic with and without recall, exhaustion, exhaustion_axi, retry_saturated, hot_set, full_set, victim_full, recover_random, reset_mid, err_inject, atomic_ops, dma_bursts and latency. The other error, recovery, reset, corner, order and review tests and throughput have not run below the release sizes. The `l16` build costs about 290 CPU seconds without the compiler cache, and its 22 tests about 530. |
 | Eight-slice synthesis | partial | The eight-slice figure is composed from one slice and the top level synthesized without its slices; the paths between the slices and the top-level units are not timed together. |
 | Home operations one at a time | weakness | `cvh_homeop` serves one far atomic or I/O line operation at a time per slice, about 10 to 15 cycles each. No target covers their rate. |
+| Home operation bounds at the ports | partial | The specification bounds a far atomic and a one-line partial I/O write to a line held by no core at 48 cycles from the last R beat of the read to AtomicData or to BRESP on `s_axi`. Only the slice's part has been measured, by `hop_sdat_busy` and `hop_mdat_busy` in `tb_homeop`, up to AtomicData and up to the `io_cpl` completion. The bridge's part up to BRESP has not. The bounds hold only while no other far atomic or I/O line operation is in progress in the slice, at least five victim entries are free and no completion naming a tracker waits for its CompAck. |
+| `s_dat` credit hold | weakness | Once the victim write of a home operation has waited 4 cycles, the slice returns no `s_dat` credit for up to 13 cycles, so a SnpRespData or WriteData of any core can wait that long, and then for the credits held back to be returned one a cycle. No target covers snoop round trips under that load. |
 | Orders the reference model cannot tell | weakness | The reference model takes the order of transactions on a line from the ports. A SnpUnique from a far atomic and one from a partial I/O write carry the same opcode, the same targets (P) and a tracker htid. During an I/O burst the model gives it to an atomic waiting at the head of the line, and otherwise to the I/O write. A wrong choice would show as a reference-model error at the atomic's AtomicData or memory read. No test runs an atomic and a partial I/O write on one held line together. An atomic on an unheld line reads memory before it sends any message, and AtomicData names its tracker rather than the line buffer of that read. When the I/O line operation also reads the line during the burst, the model cannot tell which read served the atomic and gives it the latest one since the atomic was accepted, which matters only for the retries and poison of a failed read. A request's SnpInvalidate is told from an I/O write's by its targets. `order_class_pass` and `order_io_grant` run the paths of a request served ahead of an earlier request to its line and of a Grant's tracker taken again during an I/O burst. |
 | Recovery timing at the ports | weakness | A recovery found by the scrubber is visible only by `irq_error`, whose delay after the detection the specification does not bound, so its measured time may be short by that delay. `recover_scrub_third` and `err_recovery` still read the design's own recovery counter. |
 | Design review cases without a directed test | partial | Finding 24 also covers waits for a recalling or a free victim entry. The tracker testbench ties those wait results low, so only the wait for a way has a directed test (`way_wait_release`). |
