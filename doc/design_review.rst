@@ -171,10 +171,10 @@ No.   Failing case                                  Severity  Fix               
       release wakes nobody.
 24    A miss finds its set full while the last      high      A tracker that receives a wait result     cex_wait_recheck (model run),
       tracker holding a way of the set releases               goes on at once when nothing it could     way_wait_release (unit) for the
-      between the busy-way query and the result.              wait for is left, counting an entry that  wait for a way. No directed test
-      The miss starts to wait after the release               frees in that cycle as gone.              covers the victim entry waits
-      pulse and never replays. Waits for a
-      recalling or a free victim entry have the
+      between the busy-way query and the result.              wait for is left, counting an entry that  wait for a way,
+      The miss starts to wait after the release               frees in that cycle as gone.              victim_recall_wait_release and
+      pulse and never replays. Waits for a                                                              victim_free_wait_release (unit)
+      recalling or a free victim entry have the                                                         for the victim entry waits
       same window.
 25    Passes to three sets of one bank are issued   high      P0 issues a pass only while the queued    cex_queue_credits (model run),
       with the write queue empty. One pass reads              writes and the passes in P1 to P4 of the  sf_wqueue (unit) and the queue

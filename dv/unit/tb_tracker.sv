@@ -7,6 +7,8 @@
 module tb_tracker;
 
   localparam TRACKERS = 64;
+  localparam VICTIMS = 64;
+  localparam VIC_W = $clog2(VICTIMS);
   localparam LINE_BUFS = 64;
   localparam SF_SETS = 256;
   localparam SET_W = $clog2(SF_SETS);
@@ -115,6 +117,13 @@ module tb_tracker;
   logic                                 lb_set_held;
   logic                                 lb_free_hold;
   logic [                    SET_W-1:0] lb_free_set;
+  logic                                 rc_alloc_hit;
+  logic [                    VIC_W-1:0] rc_alloc_vic;
+  logic [                  VICTIMS-1:0] vic_recalling;
+  logic                                 rc_entry_ok;
+  logic                                 res_wait_free;
+  logic                                 res_wait_recall;
+  logic [                    VIC_W-1:0] res_wait_vic;
 
   always #5 clk = ~clk;
 
@@ -133,10 +142,10 @@ module tb_tracker;
       .alloc_la        (alloc_la),
       .alloc_src       (alloc_src),
       .alloc_txn       (alloc_txn),
-      .rc_alloc_hit    (1'b0),
-      .rc_alloc_vic    ('0),
-      .vic_recalling   ('0),
-      .rc_entry_ok     (1'b1),
+      .rc_alloc_hit    (rc_alloc_hit),
+      .rc_alloc_vic    (rc_alloc_vic),
+      .vic_recalling   (vic_recalling),
+      .rc_entry_ok     (rc_entry_ok),
       .trk_free        (trk_free),
       .rel_valid       (rel_valid),
       .rel_trk         (rel_trk),
@@ -158,9 +167,9 @@ module tb_tracker;
       .res_valid       (res_valid),
       .res_trk         (res_trk),
       .res_wait_way    (res_wait_way),
-      .res_wait_free   (1'b0),
-      .res_wait_recall (1'b0),
-      .res_wait_vic    ('0),
+      .res_wait_free   (res_wait_free),
+      .res_wait_recall (res_wait_recall),
+      .res_wait_vic    (res_wait_vic),
       .res_hold_way    (res_hold_way),
       .res_set         (res_set),
       .res_way         (res_way),
@@ -284,6 +293,8 @@ module tb_tracker;
     bit has_result;
     bit waiting;
     int wait_set;
+    int wait_kind;
+    int wait_vic;
     bit woken;
     longint eligible_since;
     longint woken_at;
@@ -392,6 +403,10 @@ module tb_tracker;
   localparam C_COMP = 10;
   localparam C_WAIT = 11;
   localparam COMBOS = 12;
+  // Victim waits, given only by the directed cases
+  localparam C_WAIT_RECALL = 12;
+  localparam C_WAIT_FREE = 13;
+  localparam ALL_COMBOS = 14;
   string combo_name[COMBOS] = '{
       "ReadShared from memory",
       "ReadShared forwarded or memory",
@@ -406,7 +421,15 @@ module tb_tracker;
       "Comp",
       "wait for a way"
   };
-  int combo_count[COMBOS];
+  int combo_count[ALL_COMBOS];
+
+  // Kinds of wait, and the victim entries the directed cases hold
+  localparam W_WAY = 0;
+  localparam W_RECALL = 1;
+  localparam W_FREE = 2;
+  int recall_vic = 0;
+  longint recall_end_at = -1;
+  longint free_at = -1;
 
   // Coverage of events the unit must take in one cycle
   int two_slots_one_entry = 0;
@@ -478,6 +501,7 @@ module tb_tracker;
     int then;
     int hold;
     longint serve_from;
+    int alloc_vic;
   } order_t;
   order_t orders[$];
   int ordered[$];
@@ -496,6 +520,7 @@ module tb_tracker;
   event_t result_log[$];
   event_t free_log[$];
   bit alloc_fixed;
+  int alloc_next_vic;
   logic [41:0] alloc_next_la;
   logic [3:0] alloc_next_op;
   localparam FREE_TRACKER = 0;
@@ -808,6 +833,18 @@ module tb_tracker;
     if (proto_expect.size() > 0 && proto_expect[0] < cycle) begin
       fail("no proto_err_valid for a stray message");
       void'(proto_expect.pop_front());
+    end
+
+    // Victim waits end once their entry is no longer recalling, or once an
+    // entry is free, whether that happened before or after the wait result
+    for (int k = 0; k < TRACKERS; k++) begin
+      if (!ent[k].live || !ent[k].waiting || ent[k].woken || ent[k].wait_kind == W_WAY) continue;
+      if ((ent[k].wait_kind == W_RECALL && !vic_recalling[ent[k].wait_vic]) ||
+          (ent[k].wait_kind == W_FREE && rc_entry_ok)) begin
+        ent[k].woken = 1'b1;
+        ent[k].woken_at = cycle;
+        ent[k].eligible_since = cycle + 1;
+      end
     end
 
     // Lookups taken this cycle and results due
@@ -1255,6 +1292,16 @@ module tb_tracker;
       if (!ackrec[k].on && ackrec[k].freed == cycle && ackrec[k].la == la) ent[t].fresh = 1'b0;
     for (int b = 0; b < LINE_BUFS; b++)
       if (!lbrec[b].on && lbrec[b].freed == cycle && lbrec[b].la == la) ent[t].fresh = 1'b0;
+    // A line still being recalled makes a request with no older entry wait
+    // for that victim entry before its first lookup
+    if (rc_alloc_hit && !ent[t].chained) begin
+      ent[t].fresh          = 1'b0;
+      ent[t].waiting        = 1'b1;
+      ent[t].woken          = 1'b0;
+      ent[t].wait_kind      = W_RECALL;
+      ent[t].wait_vic       = int'(rc_alloc_vic);
+      ent[t].eligible_since = -1;
+    end
     line_chain[la].push_back(t);
     alloc_log.push_back('{t, la, cycle, 0});
   endfunction
@@ -1338,6 +1385,9 @@ module tb_tracker;
     res_trk <= 6'(t);
     res_set <= SET_W'(p.set);
     res_wait_way <= 1'b0;
+    res_wait_recall <= 1'b0;
+    res_wait_free <= 1'b0;
+    res_wait_vic <= VIC_W'($urandom);
     res_hold_way <= 1'b0;
     res_way <= 4'($urandom % WAYS);
     res_snp_valid <= 1'b0;
@@ -1357,12 +1407,25 @@ module tb_tracker;
     ent[t].combo   = combo;
     combo_count[combo]++;
     result_log.push_back('{t, ent[t].la, cycle, combo});
+    if (combo == C_WAIT_RECALL || combo == C_WAIT_FREE) begin
+      res_wait_recall <= combo == C_WAIT_RECALL;
+      res_wait_free <= combo == C_WAIT_FREE;
+      res_wait_vic <= VIC_W'(recall_vic);
+      ent[t].has_result = 1'b1;
+      ent[t].waiting = 1'b1;
+      ent[t].woken = 1'b0;
+      ent[t].wait_set = -1;
+      ent[t].wait_kind = (combo == C_WAIT_RECALL) ? W_RECALL : W_FREE;
+      ent[t].wait_vic = recall_vic;
+      return;
+    end
     if (combo == C_WAIT) begin
       res_wait_way <= 1'b1;
       ent[t].has_result = 1'b1;
       ent[t].waiting = 1'b1;
       ent[t].woken = 1'b0;
       ent[t].wait_set = p.set;
+      ent[t].wait_kind = W_WAY;
       // With no holder of the set left the tracker must go on at once
       if (holds_of(p.set, t) == '0) begin
         ent[t].woken = 1'b1;
@@ -1521,6 +1584,7 @@ module tb_tracker;
           alloc_next_trk   = 6'(c);
           alloc_next_la    = o.la;
           alloc_next_op    = o.op;
+          alloc_next_vic   = o.alloc_vic;
           forced[c].delete();
           if (o.first >= 0) forced[c].push_back(o.first);
           if (o.then >= 0) forced[c].push_back(o.then);
@@ -1750,6 +1814,12 @@ module tb_tracker;
       alloc_src <= 5'($urandom);
       alloc_txn <= 8'($urandom);
     end
+    rc_alloc_hit <= alloc_next && alloc_fixed && alloc_next_vic >= 0;
+    rc_alloc_vic <= VIC_W'(alloc_next_vic);
+
+    // Scripted end of a recall and first free victim entry, held from then on
+    if (recall_end_at >= 0 && cycle >= recall_end_at) vic_recalling[recall_vic] <= 1'b0;
+    if (free_at >= 0 && cycle >= free_at) rc_entry_ok <= 1'b1;
     new_ready <= new_ready_next;
     rep_ready <= rep_ready_next;
     bw_set <= SET_W'(bw_set_next);
@@ -1919,8 +1989,8 @@ module tb_tracker;
   endtask
 
   task automatic place(input longint due, input logic [41:0] la, input logic [3:0] op, input int first,
-                       input int then, input int hold, input longint serve);
-    orders.push_back('{due, la, op, first, then, hold, serve});
+                       input int then, input int hold, input longint serve, input int alloc_vic = -1);
+    orders.push_back('{due, la, op, first, then, hold, serve, alloc_vic});
   endtask
 
   function automatic longint nth_event(ref event_t log[$], input logic [41:0] la, input int trk, input int n,
@@ -2094,6 +2164,105 @@ module tb_tracker;
     end
   endtask
 
+  // A miss told to wait for a victim entry while that wait ends, swept from
+  // before its lookup to after its result. The recall case also sweeps an
+  // allocation that finds its line recalling. The wait ends by a level that
+  // stays, as a recall that has ended or an entry that is free stays so until
+  // the waiter's replay in this bench.
+  task automatic victim_wait_release(input int wait_kind);
+    int kinds;
+    int between[2];
+    int same[2];
+    string kind_name[2];
+    kinds = (wait_kind == W_RECALL) ? 2 : 1;
+    kind_name[0] = (wait_kind == W_RECALL) ? "recall wait result" : "free entry wait result";
+    kind_name[1] = "allocation while recalling";
+    for (int kind = 0; kind < kinds; kind++) begin
+      between[kind] = 0;
+      same[kind]    = 0;
+      for (int d = 0; d <= 30; d++) begin
+        longint base;
+        longint alloc_m;
+        longint lookup;
+        longint result;
+        longint ends;
+        longint replay;
+        longint done_m;
+        logic [41:0] la;
+        int miss;
+        settle();
+        clear_logs();
+        base = cycle + 3;
+        la   = make_la(40 + kind, 200 + d);
+
+        // The victim entry recalls, or none is free, from now until the end
+        recall_vic = 1 + d;
+        if (wait_kind == W_RECALL) begin
+          vic_recalling[recall_vic] <= 1'b1;
+          recall_end_at = base + d;
+          ends = recall_end_at;
+        end else begin
+          rc_entry_ok <= 1'b0;
+          free_at = base + d;
+          ends = free_at;
+        end
+
+        // The miss waits, then is served from memory on its replay
+        if (kind == 0) begin
+          place(base + 10, la, `CVH_REQ_READ_SHARED, (wait_kind == W_RECALL) ? C_WAIT_RECALL : C_WAIT_FREE,
+                C_RS_MEM, -1, 0);
+        end else begin
+          place(base + 10, la, `CVH_REQ_READ_SHARED, C_RS_MEM, -1, -1, 0, recall_vic);
+        end
+        settle();
+        recall_end_at = -1;
+        free_at = -1;
+        check(!vic_recalling[recall_vic] && rc_entry_ok, "victim wait still driven after the case");
+
+        miss    = ordered.size() == 1 ? ordered[0] : -1;
+        alloc_m = nth_event(alloc_log, la, miss, 0);
+        lookup  = nth_event(lookup_log, la, miss, 0);
+        result  = nth_event(result_log, la, miss, 0);
+        replay  = nth_event(lookup_log, la, miss, 1);
+        done_m  = nth_event(free_log, la, -1, 0);
+        if (kind == 1) begin
+          // No lookup before the recall ends, and the first one is the replay
+          replay = lookup;
+          result = alloc_m;
+        end
+        if (alloc_m < 0 || result < 0 || replay < 0 || done_m < 0) begin
+          fail($sformatf("%s offset %0d: allocation %0d, wait from %0d, wait ended %0d, replay %0d, done %0d",
+                         kind_name[kind], d, alloc_m, result, ends, replay, done_m));
+          continue;
+        end
+        check(nth_kind(result_log, la, 0) == ((kind == 1) ? C_RS_MEM : (wait_kind == W_RECALL) ? C_WAIT_RECALL :
+              C_WAIT_FREE), $sformatf("%s offset %0d: first result %0d", kind_name[kind], d,
+              nth_kind(result_log, la, 0)));
+
+        // Order: no lookup while the wait holds
+        check(replay > ends, $sformatf("%s offset %0d: looked up in cycle %0d, wait ended in %0d",
+              kind_name[kind], d, replay, ends));
+
+        // Progress: looked up soon after the later of the wait and its end, then done
+        check(replay - (result > ends ? result : ends) <= LOOKUP_BOUND, $sformatf(
+              "%s offset %0d: wait from cycle %0d, ended in %0d, replay only in %0d", kind_name[kind], d,
+              result, ends, replay));
+        check(done_m - replay <= DONE_BOUND, $sformatf("%s offset %0d: replayed in cycle %0d, done only in %0d",
+              kind_name[kind], d, replay, done_m));
+        if (kind == 0 && ends > lookup && ends <= result) between[kind]++;
+        if (ends == result) same[kind]++;
+      end
+      if (kind == 0) begin
+        $display("INFO %-26s ends between the lookup and the wait result %0d, in the result cycle %0d",
+                 kind_name[kind], between[kind], same[kind]);
+        check(between[kind] > 0, $sformatf("%s: no end between the lookup and the wait result", kind_name[kind]));
+      end else begin
+        $display("INFO %-26s recalls ending in the allocation cycle %0d", kind_name[kind], same[kind]);
+      end
+      check(same[kind] > 0, $sformatf("%s: no end in the cycle the wait began", kind_name[kind]));
+    end
+  endtask
+
   // ==========================================================================
   // Tests
   // ==========================================================================
@@ -2138,10 +2307,17 @@ module tb_tracker;
     lb_set_held = 1'b0;
     lb_free_hold = 1'b0;
     lb_free_set = '0;
+    rc_alloc_hit = 1'b0;
+    rc_alloc_vic = '0;
+    vic_recalling = '0;
+    rc_entry_ok = 1'b1;
+    res_wait_free = 1'b0;
+    res_wait_recall = 1'b0;
+    res_wait_vic = '0;
     msg_sent_trk = '0;
     wdata_done_trk = '0;
     fg_sent_trk = '0;
-    for (int c = 0; c < COMBOS; c++) combo_count[c] = 0;
+    for (int c = 0; c < ALL_COMBOS; c++) combo_count[c] = 0;
     idle_inputs();
     if (!$value$plusargs("test=%s", test_name)) test_name = "trk_random";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -2193,6 +2369,14 @@ module tb_tracker;
       "way_wait_release": begin
         directed_mode();
         way_wait_release();
+      end
+      "victim_recall_wait_release": begin
+        directed_mode();
+        victim_wait_release(W_RECALL);
+      end
+      "victim_free_wait_release": begin
+        directed_mode();
+        victim_wait_release(W_FREE);
       end
       default: fail({"unknown test ", test_name});
     endcase
