@@ -1258,8 +1258,9 @@ Registers
 
 Software reaches the block through ``s_apb``, with a 16-bit byte address and
 32-bit registers on 4-byte boundaries. The global registers control the
-scrubber, memory retries, timeouts, injection and interrupts. Each slice has a
-window holding its error records and counters.
+scrubber, memory retries, timeouts, injection and interrupts, and identify the
+block and its build. Each slice has a window holding its error records and
+counters.
 
 Register map
 ------------
@@ -1280,6 +1281,8 @@ Address                 Register        Access    Contents
 0x0024                  IRQ_ENABLE      RW        interrupt enables
 0x0028                  IRQ_RAW         RO        raw interrupt status
 0x002C                  INIT_STATUS     RO        initialization status
+0x0040                  ID              RO        block identifier and version
+0x0044                  ID_SIZES        RO        sizes of the build
 0x1000 + *k* x 0x100    slice *k*                 window of slice *k*, *k* = 0 to 7
 ======================  ==============  ========  ========================================
 
@@ -1339,10 +1342,32 @@ IRQ_RAW         RAW             9:0      RO      0         bit *c* set when any 
                                                            error of class *c*
 INIT_STATUS     SLICE_DONE      7:0      RO      0         slice *k* has initialized
 INIT_STATUS     DONE            8        RO      0         all slices have initialized
+ID              MINOR           7:0      RO      0         minor version
+ID              MAJOR           15:8     RO      1         major version
+ID              BLOCK           31:16    RO      0x4356    block identifier (ASCII "CV")
+ID_SIZES        SLICES          3:0      RO      8         slices
+ID_SIZES        SETS_LOG2       7:4      RO      build     log2 of ``SF_SETS``
+ID_SIZES        TRACKERS        15:8     RO      build     ``TRACKERS``
+ID_SIZES        VICTIMS         23:16    RO      build     ``VICTIMS``
+ID_SIZES        MEM_READS       31:24    RO      build     ``MEM_READS``
 ==============  ==============  =======  ======  ========  ========================================
 
 ``irq_error`` is high while any of bits 8:0 of IRQ_STATUS is set, and
 ``irq_timeout`` while bit 9 is set.
+
+ID reads 0x43560100 in this release (version 1.0). The fields of ID_SIZES
+marked build hold the parameters of ``cvh_top`` (section `Parameters`_) from
+reset on, so ID_SIZES reads as in the following table at the built sizes.
+Writes to ID and ID_SIZES complete without PSLVERR and change no register.
+
+=======  ========  =======  =========  ===========
+SF_SETS  TRACKERS  VICTIMS  MEM_READS  ID_SIZES
+=======  ========  =======  =========  ===========
+8192     64        64       48         0x304040D8
+256      64        64       48         0x30404088
+256      16        16       12         0x0C101088
+256      8         16       8          0x08100888
+=======  ========  =======  =========  ===========
 
 The scrubber of each slice reads one snoop-filter set every RATE cycles while
 SCRUB_EN is set and RATE is not zero, in ascending order of set. After reset it

@@ -118,6 +118,33 @@
 #define CVH_INIT_STATUS_DONE_MASK           0x00000100u
 
 // ----------------------------------------------------------------------------
+// ID (RO)
+// ----------------------------------------------------------------------------
+#define CVH_REG_ID                          0x0040u
+#define CVH_ID_RESET                        0x43560100u
+#define CVH_ID_MINOR_SHIFT                  0u
+#define CVH_ID_MINOR_MASK                   0x000000FFu
+#define CVH_ID_MAJOR_SHIFT                  8u
+#define CVH_ID_MAJOR_MASK                   0x0000FF00u
+#define CVH_ID_BLOCK_SHIFT                  16u
+#define CVH_ID_BLOCK_MASK                   0xFFFF0000u
+
+// ----------------------------------------------------------------------------
+// ID_SIZES (RO)
+// ----------------------------------------------------------------------------
+#define CVH_REG_ID_SIZES                    0x0044u
+#define CVH_ID_SIZES_SLICES_SHIFT           0u
+#define CVH_ID_SIZES_SLICES_MASK            0x0000000Fu
+#define CVH_ID_SIZES_SETS_LOG2_SHIFT        4u
+#define CVH_ID_SIZES_SETS_LOG2_MASK         0x000000F0u
+#define CVH_ID_SIZES_TRACKERS_SHIFT         8u
+#define CVH_ID_SIZES_TRACKERS_MASK          0x0000FF00u
+#define CVH_ID_SIZES_VICTIMS_SHIFT          16u
+#define CVH_ID_SIZES_VICTIMS_MASK           0x00FF0000u
+#define CVH_ID_SIZES_MEM_READS_SHIFT        24u
+#define CVH_ID_SIZES_MEM_READS_MASK         0xFF000000u
+
+// ----------------------------------------------------------------------------
 // REC_INFO (RO, W1C)
 // ----------------------------------------------------------------------------
 #define CVH_REG_REC_INFO(c)                 (0x0000u + (c) * 0x10u)

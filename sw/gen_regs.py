@@ -6,6 +6,7 @@
 """Register headers for C and Verilog, written from the register table."""
 
 import argparse
+import re
 import sys
 from pathlib import Path
 
@@ -15,6 +16,8 @@ C_HEADER = "sw/cvh_regs.h"
 VERILOG = "rtl/include/cvh_regs.vh"
 
 ACCESS = ("RW", "RO", "W1C", "WC")
+PARAMETERS = ("SF_SETS", "TRACKERS", "VICTIMS", "MEM_READS")
+BUILD_VALUE = re.compile(r"(log2\()?([A-Z_]+)(?(1)\))$")
 RULE = "=" * 76
 THIN = "-" * 76
 
@@ -23,13 +26,14 @@ THIN = "-" * 76
 # Table
 # ----------------------------------------------------------------------------
 class Field:
-    def __init__(self, name, msb, lsb, access, reset, meaning):
+    def __init__(self, name, msb, lsb, access, reset, meaning, build=None):
         self.name = name
         self.msb = msb
         self.lsb = lsb
         self.access = access
         self.reset = reset
         self.meaning = meaning
+        self.build = build
 
     @property
     def width(self):
@@ -62,6 +66,10 @@ class Register:
         for field in self.fields:
             value |= field.reset << field.lsb
         return value
+
+    @property
+    def from_build(self):
+        return any(field.build for field in self.fields)
 
 
 def fail(line_number, message):
@@ -117,8 +125,19 @@ def read_table(path):
             registers[key] = register
         register = registers[key]
 
-        reset = number(value, line_number)
-        new = Field(field, msb, lsb, access, reset, meaning)
+        # Build values are the parameters of cvh_top, fixed only at elaboration
+        build = BUILD_VALUE.match(value)
+        if build:
+            if build.group(2) not in PARAMETERS:
+                fail(line_number, f"unknown parameter {build.group(2)}")
+            if access != "RO":
+                fail(line_number, f"build value of {field} is not read only")
+            reset = 0
+            build = value
+        else:
+            reset = number(value, line_number)
+            build = None
+        new = Field(field, msb, lsb, access, reset, meaning, build)
         if reset >> new.width:
             fail(line_number, f"reset value of {field} does not fit")
         if register.mask() & new.mask:
@@ -195,8 +214,12 @@ def verilog_header(window, registers, enums):
                                 f"{address_width}'h{register.stride:0{digits}X}"))
             lines.append(define("`define ", f"CVH_REG_{register.name}_COUNT",
                                 f"{register.count}"))
-        lines.append(define("`define ", f"CVH_{register.name}_RESET",
-                            f"32'h{register.reset:08X}"))
+        if register.from_build:
+            lines.append(define("`define ", f"CVH_{register.name}_FIXED",
+                                f"32'h{register.reset:08X}"))
+        else:
+            lines.append(define("`define ", f"CVH_{register.name}_RESET",
+                                f"32'h{register.reset:08X}"))
         lines.append(define("`define ", f"CVH_{register.name}_MASK",
                             f"32'h{register.mask():08X}"))
         for access in ACCESS:
@@ -254,8 +277,9 @@ def c_header(window, registers, enums):
         else:
             lines.append(define("#define ", f"CVH_REG_{register.name}",
                                 f"0x{register.offset:04X}u"))
-        lines.append(define("#define ", f"CVH_{register.name}_RESET",
-                            f"0x{register.reset:08X}u"))
+        if not register.from_build:
+            lines.append(define("#define ", f"CVH_{register.name}_RESET",
+                                f"0x{register.reset:08X}u"))
         for field in register.fields:
             name = f"CVH_{register.name}_{field.name}"
             lines.append(define("#define ", f"{name}_SHIFT", f"{field.lsb}u"))

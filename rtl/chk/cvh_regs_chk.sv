@@ -1,11 +1,16 @@
 // ============================================================================
 // cvh_regs_chk.sv
-// APB4 protocol and interrupt checks
+// APB4 protocol, identification and interrupt checks
 // ============================================================================
 `include "cvh_defs.vh"
 `include "cvh_regs.vh"
 
-module cvh_regs_chk (
+module cvh_regs_chk #(
+    parameter SF_SETS   = 8192,
+    parameter MEM_READS = 48,
+    parameter TRACKERS  = 64,
+    parameter VICTIMS   = 64
+) (
     input logic                        clk,
     input logic                        rst_n,
     input logic                        s_apb_psel,
@@ -17,8 +22,17 @@ module cvh_regs_chk (
     input logic [                 2:0] s_apb_pprot,
     input logic                        s_apb_pready,
     input logic                        s_apb_pslverr,
+    input logic [ `CVH_APB_DATA_W-1:0] s_apb_prdata,
     input logic                        window_start,
     input logic [     `CVH_SLICES-1:0] win_valid,
+    input logic [ `CVH_APB_DATA_W-1:0] ctrl,
+    input logic [ `CVH_APB_DATA_W-1:0] scrub_rate,
+    input logic [ `CVH_APB_DATA_W-1:0] mem_retry,
+    input logic [ `CVH_APB_DATA_W-1:0] timeout,
+    input logic [ `CVH_APB_DATA_W-1:0] inj_ctrl,
+    input logic [ `CVH_APB_DATA_W-1:0] inj_interval,
+    input logic [ `CVH_APB_DATA_W-1:0] inj_pos,
+    input logic [ `CVH_APB_DATA_W-1:0] irq_enable_word,
     input logic [`CVH_ERR_CLASSES-1:0] irq_raw_reg,
     input logic [`CVH_ERR_CLASSES-1:0] irq_enable,
     input logic                        irq_error,
@@ -28,7 +42,23 @@ module cvh_regs_chk (
   localparam CLASSES = `CVH_ERR_CLASSES;
   localparam [CLASSES-1:0] TIMEOUT_CLASSES = 1 << `CVH_ERR_CLASS_TIMEOUT;
 
+  // Identification words from the parameters, field positions as in the table
+  localparam [31:0] ID_EXPECTED = `CVH_ID_RESET;
+  localparam SETS_LOG2 = $clog2(SF_SETS);
+  localparam [31:0] ID_SIZES_EXPECTED = (MEM_READS << 24) | (VICTIMS << 16) | (TRACKERS << 8) |
+      (SETS_LOG2 << 4) | `CVH_SLICES;
+
   wire [CLASSES-1:0] status = irq_raw_reg & irq_enable;
+
+  wire id_access = s_apb_psel && s_apb_penable &&
+      (s_apb_paddr == `CVH_REG_ID || s_apb_paddr == `CVH_REG_ID_SIZES);
+  wire id_write = id_access && s_apb_pwrite;
+
+  // The block clears ARM on its own, so ARM is left out
+  wire [`CVH_APB_DATA_W-1:0] inj_ctrl_kept = inj_ctrl & ~(32'd1 << `CVH_INJ_CTRL_ARM);
+  wire [`CVH_APB_DATA_W*8-1:0] settings = {
+    ctrl, scrub_rate, mem_retry, timeout, inj_ctrl_kept, inj_interval, inj_pos, irq_enable_word
+  };
 
   default clocking cb @(posedge clk);
   endclocking
@@ -89,6 +119,29 @@ module cvh_regs_chk (
   else $error("%m: more than one slice window selected");
 
   // ==========================================================================
+  // Identification
+  // ==========================================================================
+
+  a_id_ready :
+  assert property (id_access |-> s_apb_pready && !s_apb_pslverr)
+  else $error("%m: identification access waited or failed");
+
+  a_id_value :
+  assert property (id_access && !s_apb_pwrite && s_apb_paddr == `CVH_REG_ID |->
+      s_apb_prdata == ID_EXPECTED)
+  else $error("%m: ID read %h", s_apb_prdata);
+
+  a_id_sizes_value :
+  assert property (id_access && !s_apb_pwrite && s_apb_paddr == `CVH_REG_ID_SIZES |->
+      s_apb_prdata == ID_SIZES_EXPECTED)
+  else $error("%m: ID_SIZES read %h", s_apb_prdata);
+
+  // An error event may still set an IRQ_RAW bit in the same cycle
+  a_id_write_ignored :
+  assert property (id_write |=> $stable(settings) && ($past(irq_raw_reg) & ~irq_raw_reg) == '0)
+  else $error("%m: write to an identification register changed a register");
+
+  // ==========================================================================
   // Interrupts
   // ==========================================================================
 
@@ -102,22 +155,36 @@ module cvh_regs_chk (
 
 endmodule
 
-bind cvh_regs cvh_regs_chk u_regs_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .s_apb_psel   (s_apb_psel),
-    .s_apb_penable(s_apb_penable),
-    .s_apb_pwrite (s_apb_pwrite),
-    .s_apb_paddr  (s_apb_paddr),
-    .s_apb_pwdata (s_apb_pwdata),
-    .s_apb_pstrb  (s_apb_pstrb),
-    .s_apb_pprot  (s_apb_pprot),
-    .s_apb_pready (s_apb_pready),
-    .s_apb_pslverr(s_apb_pslverr),
-    .window_start (window_start),
-    .win_valid    (win_valid),
-    .irq_raw_reg  (irq_raw_reg),
-    .irq_enable   (irq_enable_reg[`CVH_ERR_CLASSES-1:0]),
-    .irq_error    (irq_error),
-    .irq_timeout  (irq_timeout)
+bind cvh_regs cvh_regs_chk #(
+    .SF_SETS  (SF_SETS),
+    .MEM_READS(MEM_READS),
+    .TRACKERS (TRACKERS),
+    .VICTIMS  (VICTIMS)
+) u_regs_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .s_apb_psel     (s_apb_psel),
+    .s_apb_penable  (s_apb_penable),
+    .s_apb_pwrite   (s_apb_pwrite),
+    .s_apb_paddr    (s_apb_paddr),
+    .s_apb_pwdata   (s_apb_pwdata),
+    .s_apb_pstrb    (s_apb_pstrb),
+    .s_apb_pprot    (s_apb_pprot),
+    .s_apb_pready   (s_apb_pready),
+    .s_apb_pslverr  (s_apb_pslverr),
+    .s_apb_prdata   (s_apb_prdata),
+    .window_start   (window_start),
+    .win_valid      (win_valid),
+    .ctrl           (ctrl_reg),
+    .scrub_rate     (scrub_rate_reg),
+    .mem_retry      (mem_retry_reg),
+    .timeout        (timeout_reg),
+    .inj_ctrl       (inj_ctrl_reg),
+    .inj_interval   (inj_interval_reg),
+    .inj_pos        (inj_pos_reg),
+    .irq_enable_word(irq_enable_reg),
+    .irq_raw_reg    (irq_raw_reg),
+    .irq_enable     (irq_enable_reg[`CVH_ERR_CLASSES-1:0]),
+    .irq_error      (irq_error),
+    .irq_timeout    (irq_timeout)
 );

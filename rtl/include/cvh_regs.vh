@@ -159,6 +159,46 @@
 `define CVH_INIT_STATUS_DONE_W              1
 
 // ----------------------------------------------------------------------------
+// ID
+// ----------------------------------------------------------------------------
+`define CVH_REG_ID                          16'h0040
+`define CVH_ID_RESET                        32'h43560100
+`define CVH_ID_MASK                         32'hFFFFFFFF
+`define CVH_ID_RO                           32'hFFFFFFFF
+`define CVH_ID_MINOR                        7:0
+`define CVH_ID_MINOR_LSB                    0
+`define CVH_ID_MINOR_W                      8
+`define CVH_ID_MAJOR                        15:8
+`define CVH_ID_MAJOR_LSB                    8
+`define CVH_ID_MAJOR_W                      8
+`define CVH_ID_BLOCK                        31:16
+`define CVH_ID_BLOCK_LSB                    16
+`define CVH_ID_BLOCK_W                      16
+
+// ----------------------------------------------------------------------------
+// ID_SIZES
+// ----------------------------------------------------------------------------
+`define CVH_REG_ID_SIZES                    16'h0044
+`define CVH_ID_SIZES_FIXED                  32'h00000008
+`define CVH_ID_SIZES_MASK                   32'hFFFFFFFF
+`define CVH_ID_SIZES_RO                     32'hFFFFFFFF
+`define CVH_ID_SIZES_SLICES                 3:0
+`define CVH_ID_SIZES_SLICES_LSB             0
+`define CVH_ID_SIZES_SLICES_W               4
+`define CVH_ID_SIZES_SETS_LOG2              7:4
+`define CVH_ID_SIZES_SETS_LOG2_LSB          4
+`define CVH_ID_SIZES_SETS_LOG2_W            4
+`define CVH_ID_SIZES_TRACKERS               15:8
+`define CVH_ID_SIZES_TRACKERS_LSB           8
+`define CVH_ID_SIZES_TRACKERS_W             8
+`define CVH_ID_SIZES_VICTIMS                23:16
+`define CVH_ID_SIZES_VICTIMS_LSB            16
+`define CVH_ID_SIZES_VICTIMS_W              8
+`define CVH_ID_SIZES_MEM_READS              31:24
+`define CVH_ID_SIZES_MEM_READS_LSB          24
+`define CVH_ID_SIZES_MEM_READS_W            8
+
+// ----------------------------------------------------------------------------
 // REC_INFO
 // ----------------------------------------------------------------------------
 `define CVH_REG_REC_INFO                    8'h00

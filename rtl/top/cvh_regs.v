@@ -5,7 +5,12 @@
 `include "cvh_defs.vh"
 `include "cvh_regs.vh"
 
-module cvh_regs (
+module cvh_regs #(
+    parameter SF_SETS   = 8192,
+    parameter MEM_READS = 48,
+    parameter TRACKERS  = 64,
+    parameter VICTIMS   = 64
+) (
     input wire clk,
     input wire rst_n,
 
@@ -76,6 +81,15 @@ module cvh_regs (
   localparam [DATA_W-1:0] INJ_INTERVAL_RW = `CVH_INJ_INTERVAL_RW;
   localparam [DATA_W-1:0] INJ_POS_RW = `CVH_INJ_POS_RW;
   localparam [DATA_W-1:0] IRQ_ENABLE_RW = `CVH_IRQ_ENABLE_RW;
+
+  // Identification
+  localparam SETS_LOG2 = $clog2(SF_SETS);
+  localparam [DATA_W-1:0] ID_WORD = `CVH_ID_RESET;
+  localparam [DATA_W-1:0] ID_SIZES_WORD = `CVH_ID_SIZES_FIXED |
+      (SETS_LOG2 << `CVH_ID_SIZES_SETS_LOG2_LSB) |
+      (TRACKERS << `CVH_ID_SIZES_TRACKERS_LSB) |
+      (VICTIMS << `CVH_ID_SIZES_VICTIMS_LSB) |
+      (MEM_READS << `CVH_ID_SIZES_MEM_READS_LSB);
 
   // ==========================================================================
   // Address decode
@@ -231,6 +245,8 @@ module cvh_regs (
       `CVH_REG_IRQ_ENABLE:   global_rdata = irq_enable_reg;
       `CVH_REG_IRQ_RAW:      global_rdata = irq_raw;
       `CVH_REG_INIT_STATUS:  global_rdata = init_status;
+      `CVH_REG_ID:           global_rdata = ID_WORD;
+      `CVH_REG_ID_SIZES:     global_rdata = ID_SIZES_WORD;
       default: begin
         global_hit   = 1'b0;
         global_rdata = {DATA_W{1'b0}};

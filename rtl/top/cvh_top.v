@@ -388,7 +388,12 @@ module cvh_top #(
 
 
   // A slice has initialized once its s_req_ready is high.
-  cvh_regs u_regs (
+  cvh_regs #(
+      .SF_SETS  (SF_SETS),
+      .MEM_READS(MEM_READS),
+      .TRACKERS (TRACKERS),
+      .VICTIMS  (VICTIMS)
+  ) u_regs (
       .clk            (clk),
       .rst_n          (rst_n),
       .s_apb_psel     (s_apb_psel),

@@ -20,7 +20,7 @@ VFLAGS    := --binary --timing --assert --x-assign unique --x-initial unique \
 
 .PHONY: all test clean
 
-all: $(BUILD)/sf256/sim $(BUILD)/full/sim
+all: $(BUILD)/sf256/sim $(BUILD)/full/sim $(BUILD)/l8/sim
 
 $(BUILD)/sf256/sim: tb_regs.sv $(RTL) $(CHK) $(INCLUDES)
 	@rm -f $@
@@ -33,6 +33,13 @@ $(BUILD)/full/sim: tb_regs.sv $(RTL) $(CHK) $(INCLUDES)
 	@mkdir -p $(dir $@)
 	$(VERILATOR) $(VFLAGS) --Mdir $(dir $@) --top-module tb_regs -GSF_SETS=8192 \
 	  tb_regs.sv $(RTL) $(CHK)
+
+# The identification register at a reduced size
+$(BUILD)/l8/sim: tb_regs.sv $(RTL) $(CHK) $(INCLUDES)
+	@rm -f $@
+	@mkdir -p $(dir $@)
+	$(VERILATOR) $(VFLAGS) --Mdir $(dir $@) --top-module tb_regs -GSF_SETS=256 \
+	  -GTRACKERS=8 -GVICTIMS=16 -GMEM_READS=8 tb_regs.sv $(RTL) $(CHK)
 
 test: all
 	./run.sh $(BUILD) $(SEED)

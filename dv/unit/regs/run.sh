@@ -24,9 +24,9 @@ result() {
 }
 
 # ----------------------------------------------------------------------------
-# Simulation at both snoop-filter sizes
+# Simulation at both snoop-filter sizes and at a reduced size
 # ----------------------------------------------------------------------------
-for size in sf256 full; do
+for size in sf256 full l8; do
   sim="$build/$size/sim"
   log="$build/logs/$size-$seed.log"
   if [ ! -x "$sim" ]; then

@@ -6,7 +6,10 @@
 `include "cvh_regs.vh"
 
 module tb_regs #(
-    parameter SF_SETS = 256
+    parameter SF_SETS   = 256,
+    parameter MEM_READS = 48,
+    parameter TRACKERS  = 64,
+    parameter VICTIMS   = 64
 );
 
   localparam SET_W = $clog2(SF_SETS);
@@ -32,6 +35,9 @@ module tb_regs #(
   localparam [15:0] A_IRQ_ENABLE = 16'h0024;
   localparam [15:0] A_IRQ_RAW = 16'h0028;
   localparam [15:0] A_INIT_STATUS = 16'h002C;
+  localparam [15:0] A_ID = 16'h0040;
+  localparam [15:0] A_ID_SIZES = 16'h0044;
+  localparam [15:0] A_ID_PAIR[2] = '{A_ID, A_ID_SIZES};
 
   localparam [7:0] O_REC_INFO = 8'h00;
   localparam [7:0] O_REC_ADDR_LO = 8'h04;
@@ -57,6 +63,15 @@ module tb_regs #(
   localparam U_DAT_INTAKE = 9;
 
   localparam [31:0] IRQ_ENABLE_RESET = 32'h3EA;
+
+  // Identification: block 0x4356, version 1.0, then the build's sizes
+  localparam [31:0] ID_VALUE = 32'h4356_0100;
+
+  function automatic logic [31:0] id_sizes_value();
+    int sets_log2 = 0;
+    while ((1 << sets_log2) < SF_SETS) sets_log2++;
+    return {8'(MEM_READS), 8'(VICTIMS), 8'(TRACKERS), 4'(sets_log2), 4'd8};
+  endfunction
 
   typedef struct {
     logic [15:0] addr;
@@ -163,7 +178,12 @@ module tb_regs #(
 
   always #HALF clk = ~clk;
 
-  cvh_regs u_regs (
+  cvh_regs #(
+      .SF_SETS  (SF_SETS),
+      .MEM_READS(MEM_READS),
+      .TRACKERS (TRACKERS),
+      .VICTIMS  (VICTIMS)
+  ) u_regs (
       .clk            (clk),
       .rst_n          (rst_n),
       .s_apb_psel     (psel),
@@ -429,6 +449,8 @@ module tb_regs #(
     expect_rd(A_IRQ_STATUS, 32'h0, "IRQ_STATUS");
     expect_rd(A_IRQ_RAW, 32'h0, "IRQ_RAW");
     expect_rd(A_INIT_STATUS, 32'h1FF, "INIT_STATUS");
+    expect_rd(A_ID, ID_VALUE, "ID");
+    expect_rd(A_ID_SIZES, id_sizes_value(), "ID_SIZES");
     for (int s = 0; s < SLICES; s++) begin
       for (int c = 0; c < CLASSES; c++) begin
         expect_rd(rec_addr(s, c, O_REC_INFO), 32'h0, "REC_INFO");
@@ -556,6 +578,8 @@ module tb_regs #(
         16'h001C,
         16'h0030,
         16'h0034,
+        16'h003C,
+        16'h0048,
         16'h0100,
         16'h0800,
         16'h0FFC,
@@ -606,6 +630,44 @@ module tb_regs #(
     foreach (initial_values[i]) begin
       check(initial_values[i] === final_values[i], $sformatf(
             "register %0d changed by a failed transfer", i));
+    end
+  endtask
+
+  // The identification words hold through writes of every pattern and strobe
+  task automatic test_id;
+    logic [31:0] data;
+    logic [31:0] initial_values[$];
+    logic [31:0] final_values[$];
+    logic [31:0] patterns[$] = '{32'h0, 32'hFFFF_FFFF, ~ID_VALUE, 32'h5A5A_A5A5};
+    bit          slverr;
+    int          waits;
+
+    $display("INFO ID %h, ID_SIZES %h at %0d sets, %0d trackers, %0d victim entries, %0d reads",
+             ID_VALUE, id_sizes_value(), SF_SETS, TRACKERS, VICTIMS, MEM_READS);
+    foreach (rw_regs[i]) wr(rw_regs[i].addr, 32'hA5A5_5A5A);
+    pulse_and_settle(4, 12'h0F0, 8'h33, 6'h0C);
+    snapshot(initial_values);
+
+    repeat (4) patterns.push_back($urandom);
+    foreach (patterns[i]) begin
+      foreach (A_ID_PAIR[j]) begin
+        apb(1'b1, A_ID_PAIR[j], patterns[i], 4'hF, data, slverr, waits);
+        check(!slverr && waits == 0, $sformatf("write of %h: PSLVERR %0d, %0d waits",
+                                               A_ID_PAIR[j], slverr, waits));
+        apb(1'b1, A_ID_PAIR[j], ~patterns[i], 4'($urandom), data, slverr, waits);
+        check(!slverr && waits == 0, $sformatf("strobed write of %h", A_ID_PAIR[j]));
+        apb(1'b0, A_ID_PAIR[j], 32'h0, 4'h0, data, slverr, waits);
+        check(!slverr && waits == 0, $sformatf("read of %h: PSLVERR %0d, %0d waits",
+                                               A_ID_PAIR[j], slverr, waits));
+        check(data === (j == 0 ? ID_VALUE : id_sizes_value()), $sformatf(
+              "%h read %h after writing %h", A_ID_PAIR[j], data, patterns[i]));
+      end
+    end
+
+    snapshot(final_values);
+    foreach (initial_values[i]) begin
+      check(initial_values[i] === final_values[i], $sformatf(
+            "register %0d changed by a write to an identification register", i));
     end
   endtask
 
@@ -1163,7 +1225,7 @@ module tb_regs #(
     model_raw = '0;
 
     repeat (1500) begin
-      pick = $urandom_range(0, 9);
+      pick = $urandom_range(0, 10);
       case (pick)
         0, 1: begin
           int i = $urandom_range(0, 7);
@@ -1206,6 +1268,11 @@ module tb_regs #(
           wr(A_IRQ_STATUS, value);
           model_raw &= ~value[9:0];
         end
+        9: begin
+          wr(A_ID_PAIR[$urandom_range(0, 1)], $urandom, 4'($urandom));
+          expect_rd(A_ID, ID_VALUE, "random ID");
+          expect_rd(A_ID_SIZES, id_sizes_value(), "random ID_SIZES");
+        end
         default: begin
           idle(1);
           expect_rd(A_IRQ_RAW, 32'(model_raw), "random IRQ_RAW");
@@ -1229,6 +1296,7 @@ module tb_regs #(
       "reset_values":  test_reset_values();
       "access_types":  test_access_types();
       "slverr":        test_slverr();
+      "id":            test_id();
       "wait_states":   test_wait_states();
       "init_hold":     test_init_hold();
       "first_cycle":   test_first_cycle();
@@ -1259,6 +1327,7 @@ module tb_regs #(
         "reset_values",
         "access_types",
         "slverr",
+        "id",
         "wait_states",
         "init_hold",
         "first_cycle",

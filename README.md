@@ -87,8 +87,9 @@ Coherence for Efficient Fences", sections 3.2 and 4.
   transfers, writes ordered per AWID, reads in order per ARID through a
   reorder buffer, full-line writes to unheld lines without a memory read.
 - The APB4 register block with per-slice error records and counters, the
-  controls of the scrubber, retries, timeouts and injection, and the two
-  interrupts.
+  controls of the scrubber, retries, timeouts and injection, the two
+  interrupts, and the identification registers ID and ID_SIZES (version 1.0
+  and the sizes of the build).
 - Reduced slices for layout from the parameters `TRACKERS`, `VICTIMS` and
   `MEM_READS` of `cvh_top`, linted and tested at 16 trackers, 16 victim
   entries and 12 reads, and at 8, 16 and 8.
