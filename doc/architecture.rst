@@ -646,9 +646,9 @@ the lookup result, the last snoop sent, the last snoop response, the last
 completion or CompData beat sent, CompAck, and release. The queue column is
 the time from ``s_req`` to allocation and is not part of the life.
 
-The figures below were taken by ``make test`` (test ``throughput_hop4``,
-the throughput scenario at 4-cycle hops with no held snoop responses), as
-the sum of all eight slices over the whole run. Before the CompAck table the
+The figures below were taken by the test ``throughput_hop4`` (the
+throughput scenario at 4-cycle hops with no held snoop responses, no longer
+in the test list), as the sum of all eight slices over the whole run. Before the CompAck table the
 mean life per phase was as given in the following table.
 
 ==========  ==  ======  =====  ======  =====  ====  =====  ====  ===  =====
@@ -914,7 +914,7 @@ P2 registers the correctable and uncorrectable flags and the syndrome of
 each entry. P3 counts the flagged entries of each kind and picks the first,
 the one in the lowest way. P4 writes the corrected row back unless the row
 holds an uncorrectable entry, in which case nothing is written and a lookup
-pass waits as for a full set (``res_wait_way``). The reports are registered
+pass parks its tracker (``res_wait_park``, section Set recovery). The reports are registered
 with the result and fill the slots given in the following table.
 
 =====  ===================  ==========  =======================================
@@ -1115,8 +1115,7 @@ The waits for a recalling entry and for a free entry are levels, so a wait
 that starts after its event ends at once.
 
 I/O bridge
-===
-
+==========
 
 ``cvh_iobridge`` serves ``s_axi``. It cuts every burst into line operations,
 gives each a tag from one pool of 64 shared by reads and writes, and keeps it
@@ -1257,9 +1256,10 @@ Line operations in flight, at most       64           ``io_tags``
 =======================================  ===========  ==========================
 
 R carries one beat per cycle, so full-line reads return at most one line every
-two cycles, and W limits full-line writes in the same way. The bridge has not
-been synthesized and has not been run against the slices.
-=======
+two cycles, and W limits full-line writes in the same way. The bridge is
+synthesized in the top-level step of ``make synth``, and the top-level tests
+``dma_*`` run it against the slices.
+
 Set recovery
 ============
 
@@ -1815,8 +1815,9 @@ The unit testbench ``tb_homeop`` drives one slice with a memory model, a
 holding core and the bridge port. Its tests ``hop_atomic``, ``hop_io``,
 ``hop_snoop`` and ``hop_mix`` check every AtomicData value and poison mark,
 every I/O completion and the memory image against a reference, with several
-operations per line in flight in ``hop_mix``. The top-level testbench does
-not yet issue atomics or drive ``io_req``.
+operations per line in flight in ``hop_mix``. At the top level the tests
+``atomic_*`` issue atomics and the tests ``dma_*`` drive ``io_req`` through
+the I/O bridge.
 
 The sequencer serves one operation at a time per slice, so a burst of atomics
 or line operations is limited by its step count rather than by the trackers.

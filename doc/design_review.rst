@@ -77,10 +77,10 @@ No.   Failing case                                  Severity  Fix               
       full set. Each time a way frees, a new miss             way of a set, other misses to that set    exhaustion_full_set (every tracker
       already in the pipeline takes it.                       without a reservation are retried.        in use) and hot_set, which bounds
                                                                                                         the wait of each requester
-11    Victim entries live about 170 cycles, and     high      ``VICTIMS`` = 64.                         throughput and victim_full. The
-      writebacks, atomics and I/O writes reach 0.3                                                      testbench does not report victim
-                                                                                                        entries in use
-      lines per cycle, needing about 51 entries.
+11    Victim entries live about 170 cycles, and     high      ``VICTIMS`` = 64.                         throughput and victim_full, which
+      writebacks, atomics and I/O writes reach 0.3                                                      prints the most victim entries
+                                                                                                        held by writes and by recalls in
+      lines per cycle, needing about 51 entries.                                                        one slice
       With 32, writebacks and replacement stall.
 12    Misses use 0.27 of the 0.3 lines per cycle    high      Atomic and I/O snoops return data from    throughput, which reports tracker
       that 48 reads at 160 cycles allow. Atomic               any holder. The specification fixes the   occupancy and reads in flight,
@@ -241,8 +241,8 @@ if the property fails.
 No.   Failing case                                  Severity  Fix                                       Covering test or run
 ====  ============================================  ========  ========================================  ==================================
 32    ReadUnique to a line held by no core. The     high      The drain of set recovery also waits      cex_recover_buffers (model run),
-      Grant is accepted and the read issued, so               until no line buffer holds a line of the  pipe_recover, corner_recover_live
-      the tracker frees and the line buffer holds             set.
+      Grant is accepted and the read issued, so               until no line buffer holds a line of the  pipe_recover (model run),
+      the tracker frees and the line buffer holds             set.                                      corner_recover_live
       the line. An uncorrectable entry in the set             The recovery sequence of the interface
       then starts recovery. The drain, as the                 specification (step 2) and the DRAIN
       recovery sequence states it, sees no                    state of the microarchitecture name only

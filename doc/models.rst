@@ -427,9 +427,9 @@ to a granted core". Core 0 would answer SnpResp, the row would be written
 as all invalid, and the CompData from the line buffer would then give
 core 0 the line in E with no filter entry.
 
-The drain must also wait for the line buffers of the set, which the
-recovery sequence of the interface specification does not yet say (row 32
-of the Corcovado-HN Design Review).
+The drain must also wait for the line buffers of the set, as step 2 of the
+recovery sequence of the interface specification now says (row 32 of the
+Corcovado-HN Design Review).
 
 Line buffer without its way (cex_buffer_way)
 --------------------------------------------
@@ -466,8 +466,11 @@ each is reproduced under the name given.
 Directed tests
 ==============
 
-The following directed tests follow from section 5. Each expected outcome is
-the one after the suggested fix.
+The following directed tests were planned from section 5. Each expected
+outcome is the one after the suggested fix. Only ``chain_at_release`` and
+``way_wait_release`` are in a test list under these names, as tracker unit
+tests with scripted lookup results, and the tests built for the other cases
+are named in the covering column of the Corcovado-HN Design Review.
 
 ====================  ============================================  ==========================================
 Test                  Stimulus                                      Expected outcome

@@ -117,7 +117,7 @@ make test
 | `make synth-layout` | the slices with 16 and 8 trackers and the run by unit at the layout configuration, 16 trackers, 16 victim entries and 12 reads (outside CI, about 25 minutes) |
 | `make formal` | the SymbiYosys proofs and reachability covers of `dv/formal/`, failing on any status other than a pass (about 5 s, in CI) |
 
-`.ci/run` installs what it needs and runs `make test`, lint, elab and the formal proofs, and the unit mutant rows at the same time, with lint, elab and the proofs at low priority. Lint, elab, the proofs and the mutant run each count as one test in its last line, and each step prints its wall-clock and CPU time. `JOBS` sets the number of parallel jobs of `make test` and the mutant run and defaults to the number of cores.
+`.ci/run` installs what it needs and runs `make test`, lint, elab and the formal proofs, and the unit mutant rows at the same time, with lint, elab and the proofs at low priority. Lint, elab, the proofs and the mutant run each count as one test in its last line, and each step prints its wall-clock and CPU time. `JOBS` sets the number of parallel jobs of `make test` and the mutant run. It defaults to 2 in the Makefile, and `.ci/run` passes the number of cores.
 
 `make coverage` verilates the 256-set model again with `--coverage-line` and
 `--coverage-user` into `build/coverage`, so the release builds and their
