@@ -1387,7 +1387,9 @@ module tb_tracker;
     res_wait_way <= 1'b0;
     res_wait_recall <= 1'b0;
     res_wait_free <= 1'b0;
-    res_wait_vic <= VIC_W'($urandom);
+    // Taken from the cycle rather than $urandom, so that the random tests keep
+    // the stimulus their seeds gave before the victim waits were driven.
+    res_wait_vic <= VIC_W'(cycle);
     res_hold_way <= 1'b0;
     res_way <= 4'($urandom % WAYS);
     res_snp_valid <= 1'b0;
