@@ -341,7 +341,8 @@ Signal             Width  Meaning
 A ``new`` candidate that is not taken in its cycle becomes a pending lookup.
 The busy-way query is ``bw_set`` (set index, driven in P1) and
 ``bw_ways`` (12 bits, registered, valid one cycle later): the ways of that
-set recorded by live tracker entries.
+set recorded by live tracker entries, CompAck table entries and detached
+line buffers.
 
 Snoop filter result
 -------------------
@@ -446,7 +447,7 @@ reports ``wdata_done`` for the owning tracker, and offers the entry to the
 memory port. An entry issues its write only after every older entry of the
 same line has completed its write, retries included (``wr_done`` without
 ``wr_done_retry``). A memory read is held while
-``vic_hold`` reports any occupied entry of the line.
+``hold_hit`` reports an occupied entry of its line (``hold_la``).
 
 An entry taken through ``vic_alloc_valid`` is occupied, given its line and
 made the tail of that line on the allocation edge. Its predecessor, the

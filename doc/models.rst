@@ -346,12 +346,13 @@ request outstanding. If core 0 had meanwhile lost X and sent a new
 ReadUnique, it would take the old Grant as permission for the new request.
 
 ``m_dat`` and ``m_rsp`` are separate channels, and a Grant that finds
-``m_rsp`` busy waits on ``trk_msg_req`` while ``trk_data_req`` is served on
-its own. The fix is that the home sends the CompData of an early-granted
+``m_rsp`` busy waits on ``trk_msg_req`` while the CompData request is served
+on its own. The fix is that the home sends the CompData of an early-granted
 request only after the Grant has been accepted on ``m_rsp``, and that the
 crossbar delivers the two to the core in that order (requester obligation
-11). The tracker must therefore hold ``trk_data_req`` until the Grant's
-``msg_sent_valid``.
+11). The tracker therefore hands the transaction to its line buffer, whose
+``lb_data_req`` asks for the CompData, only once the Grant has been accepted
+(``msg_sent_valid`` or ``fg_sent_valid``).
 
 Lost chain wakeup at release (cex_cam_release)
 ----------------------------------------------
