@@ -346,12 +346,13 @@ request outstanding. If core 0 had meanwhile lost X and sent a new
 ReadUnique, it would take the old Grant as permission for the new request.
 
 ``m_dat`` and ``m_rsp`` are separate channels, and a Grant that finds
-``m_rsp`` busy waits on ``trk_msg_req`` while ``trk_data_req`` is served on
-its own. The fix is that the home sends the CompData of an early-granted
+``m_rsp`` busy waits on ``trk_msg_req`` while the CompData request is served
+on its own. The fix is that the home sends the CompData of an early-granted
 request only after the Grant has been accepted on ``m_rsp``, and that the
 crossbar delivers the two to the core in that order (requester obligation
-11). The tracker must therefore hold ``trk_data_req`` until the Grant's
-``msg_sent_valid``.
+11). The tracker therefore hands the transaction to its line buffer, whose
+``lb_data_req`` asks for the CompData, only once the Grant has been accepted
+(``msg_sent_valid`` or ``fg_sent_valid``).
 
 Lost chain wakeup at release (cex_cam_release)
 ----------------------------------------------
@@ -427,9 +428,9 @@ to a granted core". Core 0 would answer SnpResp, the row would be written
 as all invalid, and the CompData from the line buffer would then give
 core 0 the line in E with no filter entry.
 
-The drain must also wait for the line buffers of the set, which the
-recovery sequence of the interface specification does not yet say (row 32
-of the Corcovado-HN Design Review).
+The drain must also wait for the line buffers of the set, as step 2 of the
+recovery sequence of the interface specification now says (row 32 of the
+Corcovado-HN Design Review).
 
 Line buffer without its way (cex_buffer_way)
 --------------------------------------------
@@ -466,8 +467,11 @@ each is reproduced under the name given.
 Directed tests
 ==============
 
-The following directed tests follow from section 5. Each expected outcome is
-the one after the suggested fix.
+The following directed tests were planned from section 5. Each expected
+outcome is the one after the suggested fix. Only ``chain_at_release`` and
+``way_wait_release`` are in a test list under these names, as tracker unit
+tests with scripted lookup results, and the tests built for the other cases
+are named in the covering column of the Corcovado-HN Design Review.
 
 ====================  ============================================  ==========================================
 Test                  Stimulus                                      Expected outcome
