@@ -87,8 +87,9 @@ Coherence for Efficient Fences", sections 3.2 and 4.
   transfers, writes ordered per AWID, reads in order per ARID through a
   reorder buffer, full-line writes to unheld lines without a memory read.
 - The APB4 register block with per-slice error records and counters, the
-  controls of the scrubber, retries, timeouts and injection, and the two
-  interrupts.
+  controls of the scrubber, retries, timeouts and injection, the two
+  interrupts, and the identification registers ID and ID_SIZES (version 1.0
+  and the sizes of the build).
 - Reduced slices for layout from the parameters `TRACKERS`, `VICTIMS` and
   `MEM_READS` of `cvh_top`, linted and tested at 16 trackers, 16 victim
   entries and 12 reads, and at 8, 16 and 8.
@@ -116,7 +117,7 @@ make test
 | `make synth-layout` | the slices with 16 and 8 trackers and the run by unit at the layout configuration, 16 trackers, 16 victim entries and 12 reads (outside CI, about 25 minutes) |
 | `make formal` | the SymbiYosys proofs and reachability covers of `dv/formal/`, failing on any status other than a pass (about 5 s, in CI) |
 
-`.ci/run` installs what it needs and runs `make test`, lint, elab and the formal proofs, and the unit mutant rows at the same time, with lint, elab and the proofs at low priority. Lint, elab, the proofs and the mutant run each count as one test in its last line, and each step prints its wall-clock and CPU time. `JOBS` sets the number of parallel jobs of `make test` and the mutant run and defaults to the number of cores.
+`.ci/run` installs what it needs and runs `make test`, lint, elab and the formal proofs, and the unit mutant rows at the same time, with lint, elab and the proofs at low priority. Lint, elab, the proofs and the mutant run each count as one test in its last line, and each step prints its wall-clock and CPU time. `JOBS` sets the number of parallel jobs of `make test` and the mutant run. It defaults to 2 in the Makefile, and `.ci/run` passes the number of cores.
 
 `make coverage` verilates the 256-set model again with `--coverage-line` and
 `--coverage-user` into `build/coverage`, so the release builds and their
@@ -239,5 +240,4 @@ figures.
 | `s_dat` credit hold | weakness | Once the victim write of a home operation has waited 4 cycles, the slice returns no `s_dat` credit for up to 13 cycles, so a SnpRespData or WriteData of any core can wait that long, and then for the credits held back to be returned one a cycle. No target covers snoop round trips under that load. |
 | Orders the reference model cannot tell | weakness | The reference model takes the order of transactions on a line from the ports. A SnpUnique from a far atomic and one from a partial I/O write carry the same opcode, the same targets (P) and a tracker htid. During an I/O burst the model gives it to an atomic waiting at the head of the line, and otherwise to the I/O write. A wrong choice would show as a reference-model error at the atomic's AtomicData or memory read. No test runs an atomic and a partial I/O write on one held line together. An atomic on an unheld line reads memory before it sends any message, and AtomicData names its tracker rather than the line buffer of that read. When the I/O line operation also reads the line during the burst, the model cannot tell which read served the atomic and gives it the latest one since the atomic was accepted, which matters only for the retries and poison of a failed read. A request's SnpInvalidate is told from an I/O write's by its targets. `order_class_pass` and `order_io_grant` run the paths of a request served ahead of an earlier request to its line and of a Grant's tracker taken again during an I/O burst. |
 | Recovery timing at the ports | weakness | A recovery found by the scrubber is visible only by `irq_error`, whose delay after the detection the specification does not bound, so its measured time may be short by that delay. `recover_scrub_third` and `err_recovery` still read the design's own recovery counter. |
-| Design review cases without a directed test | partial | Finding 24 also covers waits for a recalling or a free victim entry. The tracker testbench ties those wait results low, so only the wait for a way has a directed test (`way_wait_release`). |
 | Protocol models | partial | The message model's recall size runs without the silent drop of a clean copy, the pipeline model's recovery size leaves out WriteBack, and the write-queue bound is checked with 6 sets in 2 banks. The message model names no tracker or line buffer, so the htid rules are checked only in the pipeline model. Neither covers atomics, I/O or credits. |
