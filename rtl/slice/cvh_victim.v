@@ -55,6 +55,7 @@ module cvh_victim #(
     input  wire [              `CVH_DATA_W-1:0] s_dat_data,
     input  wire                                 s_dat_poison,
     output wire                                 s_dat_crd,
+    input  wire                                 crd_hold,
     // Victim data write
     output wire                                 vd_wr_valid,
     output wire [            $clog2(VICTIMS):0] vd_wr_row,
@@ -629,6 +630,12 @@ module cvh_victim #(
       ready_reg     <= init_seen_reg || init_done;
       crd_reg       <= (crd_avail != {CRD_W{1'b0}});
       crd_count_reg <= (crd_avail != {CRD_W{1'b0}}) ? crd_avail - 1'b1 : crd_avail;
+
+      // Credits are kept back while the home sequencer's victim write waits
+      if (crd_hold) begin
+        crd_reg       <= 1'b0;
+        crd_count_reg <= crd_avail;
+      end
     end
   end
 
