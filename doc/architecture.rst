@@ -357,6 +357,14 @@ Signal                  Width  Meaning
 ``res_trk``             6      tracker
 ``res_wait_way``        1      set full: nothing written, replay when an
                                entry holding a way of ``res_set`` releases
+``res_wait_free``       1      no recall entry free: nothing written, replay
+                               when a victim entry frees
+``res_wait_recall``     1      line still recalling in entry
+                               ``res_wait_vic``: nothing written, replay
+                               when that entry ends its recall
+``res_wait_vic``        6      victim entry of ``res_wait_recall``
+``res_wait_park``       1      set recovering: the lookup is parked until
+                               the set has been rewritten
 ``res_hold_way``        1      entry now holds ``res_set`` / ``res_way``
 ``res_set``             13     set index (width from ``SF_SETS``)
 ``res_way``             4      way
@@ -377,6 +385,10 @@ Signal                  Width  Meaning
 ``res_gstate``          2      granted state of home CompData
 ``res_dirty``           1      CompUpgrade dirty
 ``res_need_ack``        1      CompAck expected
+``res_recall_valid``    1      a recall of the victim below starts
+``res_recall_la``       42     victim line address
+``res_recall_state``    2      victim state as recorded
+``res_recall_presence`` 32     victim presence vector
 ======================  =====  ===========================================
 
 A CompData reply is sent only if memory was read. When the data was
