@@ -341,7 +341,8 @@ Signal             Width  Meaning
 A ``new`` candidate that is not taken in its cycle becomes a pending lookup.
 The busy-way query is ``bw_set`` (set index, driven in P1) and
 ``bw_ways`` (12 bits, registered, valid one cycle later): the ways of that
-set recorded by live tracker entries.
+set recorded by live tracker entries, CompAck table entries and detached
+line buffers.
 
 Snoop filter result
 -------------------
@@ -356,6 +357,14 @@ Signal                  Width  Meaning
 ``res_trk``             6      tracker
 ``res_wait_way``        1      set full: nothing written, replay when an
                                entry holding a way of ``res_set`` releases
+``res_wait_free``       1      no recall entry free: nothing written, replay
+                               when a victim entry frees
+``res_wait_recall``     1      line still recalling in entry
+                               ``res_wait_vic``: nothing written, replay
+                               when that entry ends its recall
+``res_wait_vic``        6      victim entry of ``res_wait_recall``
+``res_wait_park``       1      set recovering: the lookup is parked until
+                               the set has been rewritten
 ``res_hold_way``        1      entry now holds ``res_set`` / ``res_way``
 ``res_set``             13     set index (width from ``SF_SETS``)
 ``res_way``             4      way
@@ -376,6 +385,10 @@ Signal                  Width  Meaning
 ``res_gstate``          2      granted state of home CompData
 ``res_dirty``           1      CompUpgrade dirty
 ``res_need_ack``        1      CompAck expected
+``res_recall_valid``    1      a recall of the victim below starts
+``res_recall_la``       42     victim line address
+``res_recall_state``    2      victim state as recorded
+``res_recall_presence`` 32     victim presence vector
 ======================  =====  ===========================================
 
 A CompData reply is sent only if memory was read. When the data was
@@ -446,7 +459,7 @@ reports ``wdata_done`` for the owning tracker, and offers the entry to the
 memory port. An entry issues its write only after every older entry of the
 same line has completed its write, retries included (``wr_done`` without
 ``wr_done_retry``). A memory read is held while
-``vic_hold`` reports any occupied entry of the line.
+``hold_hit`` reports an occupied entry of its line (``hold_la``).
 
 An entry taken through ``vic_alloc_valid`` is occupied, given its line and
 made the tail of that line on the allocation edge. Its predecessor, the
@@ -646,9 +659,9 @@ the lookup result, the last snoop sent, the last snoop response, the last
 completion or CompData beat sent, CompAck, and release. The queue column is
 the time from ``s_req`` to allocation and is not part of the life.
 
-The figures below were taken by ``make test`` (test ``throughput_hop4``,
-the throughput scenario at 4-cycle hops with no held snoop responses), as
-the sum of all eight slices over the whole run. Before the CompAck table the
+The figures below were taken by the test ``throughput_hop4`` (the
+throughput scenario at 4-cycle hops with no held snoop responses, no longer
+in the test list), as the sum of all eight slices over the whole run. Before the CompAck table the
 mean life per phase was as given in the following table.
 
 ==========  ==  ======  =====  ======  =====  ====  =====  ====  ===  =====
@@ -914,7 +927,7 @@ P2 registers the correctable and uncorrectable flags and the syndrome of
 each entry. P3 counts the flagged entries of each kind and picks the first,
 the one in the lowest way. P4 writes the corrected row back unless the row
 holds an uncorrectable entry, in which case nothing is written and a lookup
-pass waits as for a full set (``res_wait_way``). The reports are registered
+pass parks its tracker (``res_wait_park``, section Set recovery). The reports are registered
 with the result and fill the slots given in the following table.
 
 =====  ===================  ==========  =======================================
@@ -1115,8 +1128,7 @@ The waits for a recalling entry and for a free entry are levels, so a wait
 that starts after its event ends at once.
 
 I/O bridge
-===
-
+==========
 
 ``cvh_iobridge`` serves ``s_axi``. It cuts every burst into line operations,
 gives each a tag from one pool of 64 shared by reads and writes, and keeps it
@@ -1257,9 +1269,10 @@ Line operations in flight, at most       64           ``io_tags``
 =======================================  ===========  ==========================
 
 R carries one beat per cycle, so full-line reads return at most one line every
-two cycles, and W limits full-line writes in the same way. The bridge has not
-been synthesized and has not been run against the slices.
-=======
+two cycles, and W limits full-line writes in the same way. The bridge is
+synthesized in the top-level step of ``make synth``, and the top-level tests
+``dma_*`` run it against the slices.
+
 Set recovery
 ============
 
@@ -1765,6 +1778,26 @@ egress therefore never allocate in the same cycle. The steps are as follows.
    ``trk_rsp_done`` and then sends its one-beat completion. A read sends its
    two beats with their poison marks instead of steps 2 and 3.
 
+The intake has the victim data port first, but only for a bounded time. Once
+the copy has lost 4 cycles to it, ``vd_hold`` stops ``cvh_victim`` from
+returning ``s_dat`` credits until both beats are written. The crossbar can
+then send only the messages it already holds credits for, at most four, so
+the copy loses at most 15 cycles in all and the credits stay held for at most
+13. The credits held back are returned afterwards one a cycle. Holding the
+credits rather than ``s_dat_ready`` keeps the rule that a credited beat is
+never stalled.
+
+AtomicData has a bounded turn on ``m_dat`` in the same way. While it is
+offered, ``cvh_dsend`` picks no new line buffer, so only the beats already
+started are ahead of it: at most five, since a pick needs room for its two
+beats in the four-entry skid queue with the output register. The read
+pipeline empties three cycles after the last pick, and AtomicData is taken
+after at most 8 cycles with ``m_dat_ready`` high. Under a CompData stream an
+atomic sends AtomicData 16 to 18 cycles after the last R beat of its read
+(unit test ``hop_mdat_busy`` of ``make test``). Against a WriteData burst on
+``s_dat`` an atomic sends it after 29 cycles, and a partial I/O write
+completes on ``io_cpl`` after 27 (``hop_sdat_busy``, same target).
+
 The tracker releases once the operation is done and its own flags allow it,
 so an atomic frees after AtomicData, the copy and all snoop responses, and a
 write completes only when its line is in the victim entry and all responses
@@ -1798,15 +1831,20 @@ Port                              Unit             Rule
                                                    waits in the output register
                                                    the copier sees none
 ``cp_done_valid``, ``_vic``       ``cvh_victim``   data of a copied entry complete
+``vd_hold``                       ``cvh_victim``   no ``s_dat`` credit returned
+                                                   while high (as ``crd_hold``)
 ``pick_hold``                     ``cvh_dsend``    no new CompData pick this cycle
 ``at_valid``, ``at_ready``,       ``cvh_dsend``    AtomicData beat, taken when no
 ``at_trk``, ``at_data``,                           CompData beat is queued or on its
-``at_poison``                                      way from the line buffer
+``at_poison``                                      way from the line buffer; no new
+                                                   CompData pick while offered
 ================================  ===============  ==================================
 
 The bound checker ``cvh_homeop_chk`` asserts the exclusive use of the shared
-ports, the victim offer, and the ``io_cpl`` and AtomicData handshakes and beat
-order.
+ports, the victim offer, the ``io_cpl`` and AtomicData handshakes and beat
+order, the bound of 15 cycles on the copy's wait, and the credit hold of at
+most 13 cycles with no credit pulse in it. ``cvh_dsend_chk`` asserts the bound
+of 8 cycles with ``m_dat_ready`` high on the wait of AtomicData.
 
 Verification and limits
 -----------------------
@@ -1815,11 +1853,15 @@ The unit testbench ``tb_homeop`` drives one slice with a memory model, a
 holding core and the bridge port. Its tests ``hop_atomic``, ``hop_io``,
 ``hop_snoop`` and ``hop_mix`` check every AtomicData value and poison mark,
 every I/O completion and the memory image against a reference, with several
-operations per line in flight in ``hop_mix``. The top-level testbench does
-not yet issue atomics or drive ``io_req``.
+operations per line in flight in ``hop_mix``. ``hop_sdat_busy`` sends the
+WriteData of 48 WriteBacks as one burst while an atomic or a partial I/O write
+copies its line, and ``hop_mdat_busy`` streams CompData of 640 ReadShared
+while ten atomics run. Both check the results and the bound of 48 cycles from
+the last R beat of the operation's read. At the top level the tests
+``atomic_*`` issue atomics and the tests ``dma_*`` drive ``io_req`` through
+the I/O bridge.
 
 The sequencer serves one operation at a time per slice, so a burst of atomics
 or line operations is limited by its step count rather than by the trackers.
-A copy yields the victim data port to the WriteData intake without a bound,
-and a line-buffer error found in a copy read in the same cycle as one in a
+A line-buffer error found in a copy read in the same cycle as one in a
 snoop-buffer read is counted once.

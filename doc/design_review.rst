@@ -77,10 +77,10 @@ No.   Failing case                                  Severity  Fix               
       full set. Each time a way frees, a new miss             way of a set, other misses to that set    exhaustion_full_set (every tracker
       already in the pipeline takes it.                       without a reservation are retried.        in use) and hot_set, which bounds
                                                                                                         the wait of each requester
-11    Victim entries live about 170 cycles, and     high      ``VICTIMS`` = 64.                         throughput and victim_full. The
-      writebacks, atomics and I/O writes reach 0.3                                                      testbench does not report victim
-                                                                                                        entries in use
-      lines per cycle, needing about 51 entries.
+11    Victim entries live about 170 cycles, and     high      ``VICTIMS`` = 64.                         throughput and victim_full, which
+      writebacks, atomics and I/O writes reach 0.3                                                      prints the most victim entries
+                                                                                                        held by writes and by recalls in
+      lines per cycle, needing about 51 entries.                                                        one slice
       With 32, writebacks and replacement stall.
 12    Misses use 0.27 of the 0.3 lines per cycle    high      Atomic and I/O snoops return data from    throughput, which reports tracker
       that 48 reads at 160 cycles allow. Atomic               any holder. The specification fixes the   occupancy and reads in flight,
@@ -171,10 +171,10 @@ No.   Failing case                                  Severity  Fix               
       release wakes nobody.
 24    A miss finds its set full while the last      high      A tracker that receives a wait result     cex_wait_recheck (model run),
       tracker holding a way of the set releases               goes on at once when nothing it could     way_wait_release (unit) for the
-      between the busy-way query and the result.              wait for is left, counting an entry that  wait for a way. No directed test
-      The miss starts to wait after the release               frees in that cycle as gone.              covers the victim entry waits
-      pulse and never replays. Waits for a
-      recalling or a free victim entry have the
+      between the busy-way query and the result.              wait for is left, counting an entry that  wait for a way,
+      The miss starts to wait after the release               frees in that cycle as gone.              victim_recall_wait_release and
+      pulse and never replays. Waits for a                                                              victim_free_wait_release (unit)
+      recalling or a free victim entry have the                                                         for the victim entry waits
       same window.
 25    Passes to three sets of one bank are issued   high      P0 issues a pass only while the queued    cex_queue_credits (model run),
       with the write queue empty. One pass reads              writes and the passes in P1 to P4 of the  sf_wqueue (unit) and the queue
@@ -241,8 +241,8 @@ if the property fails.
 No.   Failing case                                  Severity  Fix                                       Covering test or run
 ====  ============================================  ========  ========================================  ==================================
 32    ReadUnique to a line held by no core. The     high      The drain of set recovery also waits      cex_recover_buffers (model run),
-      Grant is accepted and the read issued, so               until no line buffer holds a line of the  pipe_recover, corner_recover_live
-      the tracker frees and the line buffer holds             set.
+      Grant is accepted and the read issued, so               until no line buffer holds a line of the  pipe_recover (model run),
+      the tracker frees and the line buffer holds             set.                                      corner_recover_live
       the line. An uncorrectable entry in the set             The recovery sequence of the interface
       then starts recovery. The drain, as the                 specification (step 2) and the DRAIN
       recovery sequence states it, sees no                    state of the microarchitecture name only
@@ -291,4 +291,43 @@ No.   Failing case                                  Severity  Fix               
       one is counted by every pass over the row
       until the recovery, because the row is not
       written back.
+====  ============================================  ========  ========================================  ==================================
+
+Review of the home operations' data waits
+=========================================
+
+The waits of the home sequencer for the two data ports it shares were
+reviewed against the landed RTL. The findings are given in the following
+table. Finding 36 did not reproduce at the slice, because the slice already
+held the CompData picks while AtomicData was offered, but nothing specified
+or asserted the bound. The top-level tests ``atomic_mdat_busy`` and
+``io_sdat_busy`` are written from the specification's bounds, and each
+assertion named was seen to fail on a copy of the RTL broken on purpose in the
+build folder (deliberate test bugs: the credit hold removed, credits returned
+during the hold, the hold kept until the next operation, and CompData picks
+left running while AtomicData waits).
+
+====  ============================================  ========  ========================================  ==================================
+No.   Failing case                                  Severity  Fix                                       Covering test or run
+====  ============================================  ========  ========================================  ==================================
+36    AtomicData is taken only when the CompData    low       ``cvh_dsend`` itself starts no CompData   atomic_mdat_busy,
+      pipeline of ``cvh_dsend`` is empty, which               while AtomicData is offered, so it waits  hop_mdat_busy (unit), and the
+      sustained CompData on ``m_dat`` could                   at most 8 cycles with ``m_dat_ready``     assertion that AtomicData waits at
+      prevent for good. Every far atomic and I/O              high. The specification bounds a far      most 8 cycles with ``m_dat_ready``
+      line operation of the slice would then                  atomic on an unheld line at 48 cycles     high
+      stall behind it until the tracker timeout.              from its last R beat to AtomicData.
+      On the landed RTL AtomicData followed its
+      last R beat by 16 to 18 cycles under a
+      CompData stream (``hop_mdat_busy``).
+37    The sequencer's victim data write yields to   medium    Once the write has lost 4 cycles, the     io_sdat_busy, hop_sdat_busy
+      the WriteData intake for as long as the                 victim unit returns no ``s_dat`` credit   (unit), and the assertions that the
+      intake writes. The WriteData of 48                      until both beats are written, so the      write waits at most 15 cycles and
+      WriteBacks sent as one burst keeps the port             crossbar runs dry within four messages    the credit hold lasts at most 13
+      busy for 96 cycles, and an atomic and a                 and the write waits at most 15 cycles.    cycles
+      partial I/O write copied inside it                      Credits are held rather than
+      completed 83 cycles after their last R beat             ``s_dat_ready``, because a credited beat
+      on the landed RTL (``hop_sdat_busy``).                  is never stalled. The specification
+      Under sustained WriteData the wait has no               bounds the atomic and a one-line
+      bound.                                                  partial I/O write at 48 cycles from the
+                                                              last R beat.
 ====  ============================================  ========  ========================================  ==================================
