@@ -650,6 +650,7 @@ class Reference {
   void on_mem_read_error(int slice, uint64_t line, int buffer);
   void on_mem_write(int slice, uint64_t line, const LineData& data, int poison);
   void on_mem_write_done(int slice, uint64_t line);
+  void on_sf_upset(int slice, int set);
 
   // Cores
   void on_store_written(int core, uint64_t line, int word, uint64_t value);

@@ -69,5 +69,25 @@ void Apb::sample(Vcvh_top* top) {
   if (env->config.verbose)
     env->note("apb %s %04x data %08x%s waits %d", access.write ? "write" : "read", access.addr, access.write ? access.data : data,
               error ? " PSLVERR" : "", waits_);
+  if (!access.write && !error) cover_record(access.addr, data);
   if (access.done) access.done(data, error, waits_);
+}
+
+// ----------------------------------------------------------------------------
+// Error counts and records read back
+// ----------------------------------------------------------------------------
+void Apb::cover_record(uint32_t addr, uint32_t data) {
+  static const char* const kCounted[] = {"SF_CORR counted", "SF_UNCORR counted", "DB_CORR counted", "DB_UNCORR counted",
+                                         "MEM_RECOVERED counted", "MEM_RD_FAIL counted", "MEM_WR_FAIL counted", "FLT_FULL counted",
+                                         "PROTO counted", "TIMEOUT counted"};
+  static const char* const kProtocol[] = {"PROTO code 0 recorded", "PROTO code 1 recorded", "PROTO code 2 recorded",
+                                          "PROTO code 3 recorded", "PROTO code 4 recorded", "PROTO code 5 recorded",
+                                          "PROTO code 6 recorded", "PROTO code 7 recorded"};
+  if (addr < slice_reg(0, 0) || addr >= slice_reg(kSlices, 0)) return;
+  uint32_t offset = (addr - slice_reg(0, 0)) % 0x100;
+  uint32_t error  = offset / 0x10;
+  if (error > kErrTimeout) return;
+  if (offset % 0x10 == 0xC && data) env->cover(kCounted[error]);
+  uint32_t syndrome = data >> 6 & 255;
+  if (offset % 0x10 == 0 && error == kErrProto && (data & 1) && syndrome < 8) env->cover(kProtocol[syndrome]);
 }

@@ -333,6 +333,8 @@ void Dma::sample(Vcvh_top* top) {
         }
         if (!good)
           env->fail("s_axi: read of %012llx beat %d (ID %d): %s", (unsigned long long)addr, beat, id, resp == 3 ? "DECERR" : why.c_str());
+        else if (resp == 2)
+          env->cover("I/O read of a poisoned beat answered SLVERR");
       }
       if (last || beat >= burst.len) {
         for (uint64_t line : lines_touched(burst)) env->reference.io_close(line);

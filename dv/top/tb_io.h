@@ -70,6 +70,7 @@ class Apb {
   };
   void drive(Vcvh_top* top);
   void sample(Vcvh_top* top);
+  void cover_record(uint32_t addr, uint32_t data);
   std::deque<Access> queue_;
   int phase_ = 0;
   int waits_ = 0;

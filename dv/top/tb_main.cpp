@@ -240,6 +240,14 @@ static void clock_once() {
 }
 
 static void hold_reset(int cycles) {
+  // Reset cases of the test plan
+  if (env->cycle) {
+    bool memory_busy = false;
+    for (const Memory& memory : env->memory) memory_busy = memory_busy || !memory.idle();
+    if (!env->crossbar.all_initialized()) env->cover("reset during initialization");
+    if (!env->reference.idle()) env->cover("reset with transactions in flight");
+    if (memory_busy) env->cover("reset with memory transfers in flight");
+  }
   env->in_reset = true;
   reset_cycles  = 0;
   reset_models();
@@ -481,9 +489,12 @@ int main(int argc, char** argv) {
   printf("RESULT %s %s seed %llu (%d errors)\n", errors ? "FAIL" : "PASS", test->name, (unsigned long long)env->config.seed, errors);
   top->final();
 #ifdef TB_COVERAGE
-  // One data file a run, named by scenario and seed, in the folder TB_COVERAGE_DIR
+  // One data file a run, TB_COVERAGE_FILE as the runner names it, or by
+  // scenario and seed in the folder TB_COVERAGE_DIR
+  const char* file   = getenv("TB_COVERAGE_FILE");
   const char* folder = getenv("TB_COVERAGE_DIR");
-  std::string path = std::string(folder ? folder : ".") + "/" + test->name + "_" + std::to_string(env->config.seed) + ".dat";
+  std::string path   = file ? std::string(file)
+                            : std::string(folder ? folder : ".") + "/" + test->name + "_" + std::to_string(env->config.seed) + ".dat";
   Verilated::threadContextp()->coveragep()->write(path.c_str());
 #endif
   delete top;

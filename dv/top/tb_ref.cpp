@@ -6,6 +6,14 @@
 
 #include "tb.h"
 
+// Last release of each recovering set, by slice and set
+static std::map<std::pair<int, int>, uint64_t> recovery_released;
+
+static bool released_since(int slice, uint64_t line, uint64_t accepted) {
+  auto found = recovery_released.find({slice, line_set(line)});
+  return found != recovery_released.end() && found->second >= accepted;
+}
+
 void Reference::reset() {
   shadow.clear();
   lines_.clear();
@@ -190,12 +198,14 @@ void Reference::start(LineState& state, TransactionPtr transaction) {
           t.next = {kDirS, others, dir.owner};
       } else {
         env->cover("WriteBack stale");
+        if (released_since(t.slice, t.request.line, t.accepted)) env->cover("WriteBack stale after set recovery");
         t.reply = kReplyComp;
       }
       break;
     case kEvict:
       t.reply = kReplyComp;
       env->cover(!(dir.present & self) ? "Evict R not in P" : (dir.state == kDirO && dir.owner == source ? "Evict R = F in O" : "Evict R in P"));
+      if (!(dir.present & self) && released_since(t.slice, t.request.line, t.accepted)) env->cover("Evict after set recovery");
       if (dir.present & self) {
         t.next.present = others;
         if (others == 0)
@@ -543,6 +553,8 @@ void Reference::on_accept(int slice, const Request& request) {
   if (request.opcode == kAtomic && snoop_outstanding(request.line)) env->cover("atomic behind an outstanding snoop response");
   if (state.under_grant) env->cover("request to a line under a permission-only grant");
   if (state.recalling) env->cover("request to a line in recall");
+  for (const auto& [key, recovery] : recoveries_)
+    if (key.first == slice && recovery.set == line_set(request.line)) env->cover("request to a set in recovery");
   state.queue.push_back(t);
 }
 
@@ -1089,6 +1101,9 @@ void Reference::on_mem_read(int slice, uint64_t line, int buffer) {
 
 void Reference::on_mem_write_done(int slice, uint64_t line) {
   LineState& state = lines_[line];
+  if (serving(state) && state.queue.front()->reply == kReplyAtomic && !state.queue.front()->memory_reads)
+    env->cover("atomic waits for a queued victim write of its line");
+  if (state.io_bursts) env->cover("I/O access waits for a queued victim write of its line");
   if (state.writes_open > 0)
     state.writes_open--;
   else
@@ -1107,6 +1122,7 @@ void Reference::on_mem_write_response(int slice, uint64_t line, int resp) {
     state.retrying.pop_front();
     state.retry_attempts.pop_front();
     if (attempts > 1) expected_write_recoveries++;
+    if (attempts > 1) env->cover("memory write error cleared by a retry");
     if (failed_lines[slice].erase(line)) env->cover("failed line written again");
     on_mem_write_done(slice, line);
     return;
@@ -1121,7 +1137,9 @@ void Reference::on_mem_write_response(int slice, uint64_t line, int resp) {
   if (static_cast<int>(failed_lines[slice].size()) < 8 || failed_lines[slice].count(line)) {
     failed_lines[slice].insert(line);
     expected_write_failures++;
+    env->cover("memory write failed into the failed-line table");
   } else {
+    env->cover("memory write failed with the failed-line table full");
     if (!poison_all[slice]) poison_all_at[slice] = env->cycle;
     poison_all[slice] = true;
     expected_table_full++;
@@ -1154,6 +1172,9 @@ void Reference::on_mem_read_done(int slice, uint64_t line, int buffer, int slver
   }
   bool final = !error || decerr_beats || attempts > mem_retry;
   if (!final) return;
+  if (decerr_beats) env->cover("memory read DECERR delivered poisoned");
+  else if (error) env->cover("memory read SLVERR delivered poisoned after its retries");
+  else if (attempts > 1) env->cover("memory read SLVERR cleared by a retry");
   if (error) expected_read_failures++;
   else if (attempts > 1) expected_read_recoveries++;
 }
@@ -1171,6 +1192,7 @@ void Reference::on_mem_read_error(int slice, uint64_t line, int buffer) {
 
 void Reference::on_mem_write(int slice, uint64_t line, const LineData& data, int poison) {
   LineState& state = lines_[line];
+  if (poison) env->cover("poisoned beat written to memory");
   if (!state.retrying.empty()) {
     if (state.retrying.front().first != data || state.retrying.front().second != poison)
       env->fail("reference: write of line %011llx at slice %d while an earlier write of it is unanswered, or a retry with other data",
@@ -1617,6 +1639,15 @@ void Reference::on_invalidate_set(const Snoop& snoop) {
   recoveries_[{snoop.slice, snoop.htid}] = {set, snoop.targets, env->cycle};
 }
 
+// An entry made uncorrectable by the testbench, at the write that upsets it
+void Reference::on_sf_upset(int slice, int set) {
+  for (const auto& [line, state] : lines_) {
+    if (line_slice(line) != slice || line_set(line) != set) continue;
+    if (!state.queue.empty()) env->cover("uncorrectable entry in a set with live trackers");
+    if (state.under_grant) env->cover("uncorrectable entry in a set under a Grant");
+  }
+}
+
 void Reference::recovery_response(int slice, int htid, int source, const InData* data) {
   Recovery& recovery = recoveries_[{slice, htid}];
   if (!(recovery.wait >> source & 1)) {
@@ -1637,6 +1668,7 @@ void Reference::recovery_response(int slice, int htid, int source, const InData*
   if (recovery.wait) return;
   recovery_cycles.push_back(env->cycle - recovery.started);
   int set = recovery.set;
+  recovery_released[{slice, set}] = env->cycle;
   recoveries_.erase({slice, htid});
   for (auto& [line, state] : lines_) {
     if (line_slice(line) != slice || line_set(line) != set) continue;

@@ -499,6 +499,7 @@ void check_message_passing() {
     }
     if (flag == kFlag) {
       seen++;
+      env->cover("MP flag seen set after the fence");
       if (data != kFlag) env->fail("litmus round %zu: flag seen set but data is old (%016llx)", i, (unsigned long long)data);
     }
   }
@@ -531,6 +532,10 @@ void check_store_buffering() {
     }
     if (second == rounds[i].second_old && first == rounds[i].first_old)
       env->fail("litmus round %zu: both threads read the old values after their fences", i);
+    else if (second != rounds[i].second_old && first != rounds[i].first_old)
+      env->cover("SB both loads saw the other store");
+    else
+      env->cover("SB one load saw the other store");
   }
   printf("LITMUS store buffering rounds %zu checked\n", rounds.size());
 }
@@ -699,6 +704,7 @@ std::vector<TestCase> build_tests() {
   add_review_tests(tests);
   add_order_tests(tests);
   add_finding_tests(tests);
+  add_cover_tests(tests);
   return tests;
 }
 

@@ -786,15 +786,18 @@ int      phases_cut     = 0;
 void check_first_uses() {
   Crossbar& crossbar = env->crossbar;
   for (int slice = 0; slice < kSlices; slice++) {
-    auto expect_next = [&](const char* port, uint64_t credit, uint64_t use) {
+    auto expect_next = [&](const char* port, uint64_t credit, uint64_t use, const char* cover) {
       if (!credit) env->fail("slice %d: no %s credit after reset", slice, port);
       else if (use != credit + 1)
         env->fail("slice %d: first %s transfer taken at cycle %llu, the first credit came at %llu", slice, port, (unsigned long long)use,
                   (unsigned long long)credit);
+      else
+        env->cover(cover);
     };
-    expect_next("s_req read-class", crossbar.first_credit_class[slice][kClassRead], crossbar.first_use_class[slice][kClassRead]);
-    expect_next("s_rsp", crossbar.first_rsp_credit[slice], crossbar.first_rsp_use[slice]);
-    expect_next("s_dat", crossbar.first_dat_credit[slice], crossbar.first_dat_use[slice]);
+    expect_next("s_req read-class", crossbar.first_credit_class[slice][kClassRead], crossbar.first_use_class[slice][kClassRead],
+                "first s_req transfer after reset");
+    expect_next("s_rsp", crossbar.first_rsp_credit[slice], crossbar.first_rsp_use[slice], "first s_rsp transfer after reset");
+    expect_next("s_dat", crossbar.first_dat_credit[slice], crossbar.first_dat_use[slice], "first s_dat transfer after reset");
   }
 }
 
@@ -865,6 +868,8 @@ void sample_first_access() {
     if (window_done + kReadyLead < credit || window_done > credit + kSliceWaits + 1)
       env->fail("APB window of slice %d completed at cycle %llu, initialization ended with the credit pulse at %llu", kProbeSlice,
                 (unsigned long long)window_done, (unsigned long long)credit);
+    else
+      env->cover("first s_apb slice window access after reset");
   }
   if (env->traffic_on && apb_queue.empty() && window_checked && env->cycle >= phase_end) {
     check_first_uses();
@@ -964,6 +969,7 @@ void io_sample() {
         env->fail("s_axi R beat %d word %d differs from memory", io_beats, word);
     if (++io_beats == 2) {
       io_done = true;
+      env->cover("first s_axi read after reset");
       env->reference.io_close(io_line);
     }
   }

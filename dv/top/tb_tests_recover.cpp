@@ -617,6 +617,7 @@ extern "C" int tb_upset_poll(int id, int* row, int* first, int* count) {
     for (const Accepted& request : accepted)
       if (request.slice == upset.slice && line_set(request.line) == upset.set && env->reference.line_active(request.line)) live = true;
     applied.push_back({env->cycle, upset.slice, upset.set, live});
+    env->reference.on_sf_upset(upset.slice, upset.set);
     *row        = upset.set >> 2;
     *first      = upset.first;
     *count      = upset.count;

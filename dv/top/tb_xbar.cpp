@@ -448,6 +448,7 @@ void Crossbar::sample_inputs(Vcvh_top* top) {
           const InData& data = lane.dat_current.data;
           if (env->config.verbose)
             env->note("s_dat slice %d op %d htid %d core %d", slice, data.opcode, data.htid, data.source);
+          if (data.poison) env->cover("poisoned beat sent by a core");
           env->reference.on_in_data(slice, data);
           lane.dat_active = false;
         }
