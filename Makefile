@@ -20,7 +20,7 @@ BUILD_ABS := $(abspath $(BUILD))
 
 export TMPDIR ?= /tmp
 
-.PHONY: all lint lint-size test elab formal model mutants mutants-top synth synth-layout clean unit-build top-build check-files coverage
+.PHONY: all lint lint-size test elab formal model mutants mutants-top synth synth-layout clean unit-build top-build top-suite check-files coverage coverage-report
 
 all: lint test elab
 
@@ -65,8 +65,15 @@ lint-size: check-files
 unit-build:
 	$(MAKE) -k -C dv/unit BUILD=$(BUILD_ABS)/unit JOBS=$(JOBS)
 
+# The 256-set model is built with coverage points, and the suite run on it
+# gives the RTL figures
+COVER_SIZES := sf256
+
 top-build: check-files
-	$(MAKE) -C dv/top BUILD=$(BUILD_ABS)/top JOBS=$(JOBS)
+	$(MAKE) -C dv/top BUILD=$(BUILD_ABS)/top JOBS=$(JOBS) COVERAGE="$(COVER_SIZES)"
+
+top-suite:
+	python3 dv/top/run_tests.py --build $(BUILD_ABS)/top --jobs $(JOBS) --coverage $(COVER_SIZES)
 
 # The top-level build and its suite form the longest chain, so they run in the
 # background from the start while the unit, register and I/O bridge suites run
@@ -82,7 +89,7 @@ test:
 	   echo $$rc > $(BUILD_ABS)/logs/top-build.status; \
 	   start=$$(date +%s); \
 	   if [ $$rc = 0 ]; then \
-	     python3 dv/top/run_tests.py --build $(BUILD_ABS)/top --jobs $(JOBS) || rc=$$?; \
+	     $(MAKE) --no-print-directory top-suite || rc=$$?; \
 	     echo $$rc > $(BUILD_ABS)/logs/top.status; \
 	   fi; \
 	   echo "time top suite: $$(( $$(date +%s) - start )) s"; } > $(BUILD_ABS)/logs/top.log 2>&1 & \
@@ -127,14 +134,14 @@ test:
 # ----------------------------------------------------------------------------
 # Coverage
 # ----------------------------------------------------------------------------
-# Line and branch coverage of the 256-set entries of the top-level list that
-# are not marked long, on a build of its own. Fails on a failing test or a
-# missing data file, never on the figure.
-coverage:
-	@command -v verilator_coverage > /dev/null || { echo "missing tool: verilator_coverage"; exit 1; }
-	$(MAKE) -C dv/top BUILD=$(BUILD_ABS)/coverage/top SIZES=sf256 COVERAGE=1 JOBS=$(JOBS)
-	python3 dv/top/coverage.py --build $(BUILD_ABS)/coverage --jobs $(JOBS) \
-	  2>&1 | tee $(BUILD_ABS)/coverage/report.log
+# The top-level part of make test: its builds and suite, the test plan and the
+# RTL figures of the 256-set build. coverage-report prints both again from the
+# logs and data of the last run.
+coverage: top-build
+	@$(MAKE) --no-print-directory top-suite
+
+coverage-report:
+	python3 dv/top/coverage.py --build $(BUILD_ABS)/top
 
 # ----------------------------------------------------------------------------
 # Elaboration

@@ -22,6 +22,7 @@ TB_SOURCES += $(TB_DIR)/tb_tests_dpath.cpp $(TB_DIR)/tb_tests_corner.cpp $(TB_DI
 TB_SOURCES += $(TB_DIR)/tb_tests_beat.cpp $(TB_DIR)/tb_tests_surv.cpp $(TB_DIR)/tb_tests_review.cpp
 TB_SOURCES += $(TB_DIR)/tb_tests_order.cpp
 TB_SOURCES += $(TB_DIR)/tb_tests_finding.cpp
+TB_SOURCES += $(TB_DIR)/tb_tests_cover.cpp
 TB_HOOKS   := $(TB_DIR)/tb_hooks.sv
 TB_HEADERS := $(wildcard $(TB_DIR)/*.h)
 RTL_FILES  := $(wildcard $(ROOT)/rtl/*.f $(ROOT)/rtl/*/*.v $(ROOT)/rtl/*/*.sv $(ROOT)/rtl/include/*.vh)
@@ -56,11 +57,11 @@ VFLAGS := --cc --exe --build -j $(JOBS) --output-groups 0 --top-module cvh_top -
           --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style --unroll-count 4 \
           -CFLAGS "-std=c++17 -I$(TB_DIR)"
 
-# Coverage build (COVERAGE=1) with line, branch and cover-property points, and
-# a data file written at the end of each run. Used with its own BUILD folder.
-ifeq ($(COVERAGE),1)
-VFLAGS += --coverage-line --coverage-user -CFLAGS -DTB_COVERAGE
-endif
+# Sizes named in COVERAGE are built with line, branch, expression and
+# cover-property points, and each run of them writes a data file at its end.
+# make test names sf256. The mutant copies name none.
+COVERAGE    ?=
+COVER_FLAGS := --coverage-line --coverage-expr --coverage-user -CFLAGS -DTB_COVERAGE
 
 # The full-size model runs only a few short tests, so it is built at -Og, which
 # compiles in a quarter less time than -O1 and runs those tests a fifth slower.
@@ -70,14 +71,20 @@ copt = $(if $(filter command line,$(origin COPT)),$(COPT),$(or $(COPT_$(1)),$(CO
 # ----------------------------------------------------------------------------
 # Targets
 # ----------------------------------------------------------------------------
-.PHONY: all test clean
+.PHONY: all test clean FORCE
+.PRECIOUS: $(BUILD)/%/options
 
 all: $(foreach size,$(SIZES),$(BUILD)/$(size)/Vcvh_top)
 
-$(BUILD)/%/Vcvh_top: $(TB_SOURCES) $(TB_HEADERS) $(TB_HOOKS) $(RTL_FILES) $(PROBES) $(TB_DIR)/Makefile
+# A size that changes between a plain and a coverage build is built again
+$(BUILD)/%/options: FORCE
+	@mkdir -p $(@D)
+	@echo "$(if $(filter $*,$(COVERAGE)),$(COVER_FLAGS))" | cmp -s - $@ || echo "$(if $(filter $*,$(COVERAGE)),$(COVER_FLAGS))" > $@
+
+$(BUILD)/%/Vcvh_top: $(TB_SOURCES) $(TB_HEADERS) $(TB_HOOKS) $(RTL_FILES) $(PROBES) $(TB_DIR)/Makefile $(BUILD)/%/options
 	@mkdir -p $(BUILD)/$*
 	cd $(ROOT) && $(VERILATOR) $(VFLAGS) -MAKEFLAGS "OPT_FAST=$(call copt,$*) OPT_SLOW=-O0" -GSF_SETS=$(SETS_$*) $(PARAMS_$*) \
-	  -CFLAGS "-DTB_SF_SETS=$(SETS_$*)$(if $(DEFS_$*), $(DEFS_$*))" --Mdir $(BUILD)/$* -o Vcvh_top \
+	  $(if $(filter $*,$(COVERAGE)),$(COVER_FLAGS)) -CFLAGS "-DTB_SF_SETS=$(SETS_$*)$(if $(DEFS_$*), $(DEFS_$*))" --Mdir $(BUILD)/$* -o Vcvh_top \
 	  $(DESIGN) $(CHECKERS) $(call REL,$(PROBES) $(TB_HOOKS) $(TB_SOURCES)) > $(BUILD)/$*/build.log 2>&1 \
 	  || (tail -40 $(BUILD)/$*/build.log; exit 1)
 

@@ -33,15 +33,35 @@ def read_list(path):
     return entries
 
 
+# A build with coverage points runs a test several times slower than a plain
+# one, so its tests get this many times the wall-clock time-out
+COVERAGE_SLOWDOWN = 5
+
+
+def covered_build(build, size):
+    """True if the size was built with coverage points (dv/top/Makefile COVERAGE)."""
+    options = pathlib.Path(build) / size / "options"
+    return options.is_file() and "--coverage" in options.read_text()
+
+
+def data_file(build, name):
+    return pathlib.Path(build) / "coverage" / "data" / f"{name}.dat"
+
+
 def run_one(build, entry, timeout, logs):
     name, scenario, seed, size, *options = entry
     binary = pathlib.Path(build) / size / "Vcvh_top"
     command = [str(binary), "--test", scenario, "--seed", seed, *[o for o in options if o != "long"],
                "+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
     log = logs / f"{name}.log"
+    environment = dict(os.environ)
+    if covered_build(build, size):
+        environment["TB_COVERAGE_FILE"] = str(data_file(build, name))
+        timeout *= COVERAGE_SLOWDOWN
     started = time.time()
     try:
-        result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, timeout=timeout, cwd=ROOT)
+        result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, timeout=timeout, cwd=ROOT,
+                                env=environment)
         output = result.stdout.decode(errors="replace")
         passed = result.returncode == 0 and "RESULT PASS" in output
     except subprocess.TimeoutExpired as error:
@@ -54,19 +74,93 @@ def run_one(build, entry, timeout, logs):
     return name, seed, passed, time.time() - started, output
 
 
+def known_failing():
+    return {fields[0]: " ".join(fields[1:]) for fields in read_list(CASES / "known_failing.txt")}
+
+
+# ----------------------------------------------------------------------------
+# Coverage checks of a whole run
+# ----------------------------------------------------------------------------
+def coverage_checks(build, runs, sizes=()):
+    """runs: (entry, passed) of every test of the run. The test plan is checked
+    against the COVER lines of the passed tests, and the RTL coverage of each
+    size in sizes against its data files. Each check counts as one test."""
+    import coverage
+
+    passed = failed = 0
+    known = known_failing()
+    logs = build / "logs"
+    started = time.time()
+
+    # The seeded testbench fault of a self-check run is no design behaviour
+    counted = [(entry[0], logs / f"{entry[0]}.log") for entry, ok in runs
+               if ok and entry[0] not in known and not any(option.startswith("--tb-fault") for option in entry[4:])]
+    try:
+        missed = coverage.plan_check(counted)
+    except (OSError, ValueError) as error:
+        missed = [str(error)]
+    if missed:
+        print(f"FAIL  coverage_plan {len(missed)} points never reached ({time.time() - started:.0f} s)")
+        failed += 1
+    else:
+        print(f"PASS  coverage_plan ({time.time() - started:.0f} s)")
+        passed += 1
+
+    for size in sizes:
+        started = time.time()
+        entries = [entry for entry, ok in runs if entry[3] == size and ok and entry[0] not in known]
+        problems = []
+        if not covered_build(build, size):
+            problems.append(f"build {size} has no coverage points")
+        files = []
+        for entry in entries:
+            path = data_file(build, entry[0])
+            if path.is_file():
+                files.append(path)
+            else:
+                problems.append(f"{entry[0]} wrote no coverage data")
+        if files and not problems:
+            try:
+                problems += coverage.rtl_check(build / "coverage", files)
+            except (OSError, ValueError, subprocess.CalledProcessError) as error:
+                problems.append(f"merge failed: {error}")
+        if not entries:
+            problems.append(f"no test of build {size} passed")
+        if problems:
+            print(f"FAIL  coverage_rtl_{size} {'; '.join(problems[:5])} ({time.time() - started:.0f} s)")
+            failed += 1
+        else:
+            print(f"PASS  coverage_rtl_{size} {len(files)} data files ({time.time() - started:.0f} s)")
+            passed += 1
+    return passed, failed
+
+
+def last_run(build):
+    """(entry, passed) of the tests of the list whose log the last run left."""
+    runs = []
+    for entry in read_list(CASES / "top_tests.txt"):
+        log = build / "logs" / f"{entry[0]}.log"
+        if log.is_file():
+            runs.append((entry, "RESULT PASS" in log.read_text(errors="replace")))
+    return runs
+
+
+# ----------------------------------------------------------------------------
+# Main
+# ----------------------------------------------------------------------------
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default=str(ROOT / "build" / "top"))
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=600)
     parser.add_argument("--only", nargs="*")
+    parser.add_argument("--coverage", nargs="*", default=[], metavar="SIZE",
+                        help="sizes whose RTL coverage is merged and checked after a run of the whole list")
     arguments = parser.parse_args()
 
     long_runs = os.environ.get("LONG", "0") == "1"
     entries = read_list(CASES / "top_tests.txt")
-    known = {}
-    for fields in read_list(CASES / "known_failing.txt"):
-        known[fields[0]] = " ".join(fields[1:])
+    known = known_failing()
     if arguments.only:
         entries = [entry for entry in entries if entry[0] in arguments.only]
     selected = [entry for entry in entries if long_runs or "long" not in entry[4:]]
@@ -77,13 +171,23 @@ def main():
     rank = {name: position for position, name in enumerate(SLOW_FIRST)}
     order = sorted(selected, key=lambda entry: rank.get(entry[0], len(rank)))
 
-    logs = pathlib.Path(arguments.build) / "logs"
+    build = pathlib.Path(arguments.build)
+    logs = build / "logs"
     logs.mkdir(parents=True, exist_ok=True)
+    data = build / "coverage" / "data"
+    data.mkdir(parents=True, exist_ok=True)
+    if not arguments.only:
+        for stale in list(data.glob("*.dat")) + list(logs.glob("*.log")):
+            stale.unlink()
+    for entry in order:
+        data_file(build, entry[0]).unlink(missing_ok=True)
     passed = failed = 0
+    runs = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
         futures = [pool.submit(run_one, arguments.build, entry, arguments.timeout, logs) for entry in order]
-        for future in futures:
+        for entry, future in zip(order, futures):
             name, seed, ok, seconds, output = future.result()
+            runs.append((entry, ok))
             if name in known:
                 if ok:
                     print(f"XPASS {name} seed={seed} ({seconds:.0f} s) listed as failing: {known[name]}")
@@ -98,6 +202,14 @@ def main():
                 first_error = next((line for line in output.splitlines() if line.startswith(("ERROR", "TIMEOUT", "cannot"))), "")
                 print(f"FAIL  {name} seed={seed} ({seconds:.0f} s) {first_error}")
                 failed += 1
+
+    # The plan and the RTL figures stand only for a run of the whole list
+    if arguments.only:
+        print("coverage: not checked for a run of part of the list")
+    else:
+        more_passed, more_failed = coverage_checks(build, runs, arguments.coverage)
+        passed += more_passed
+        failed += more_failed
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 
