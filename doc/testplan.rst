@@ -31,17 +31,19 @@ After a run of the whole list, ``make test`` merges the ``COVER`` lines of
 every test that passed and prints each point of the plan with its hits and
 the number of tests that reached it. The self-check run with a seeded memory
 fault and the tests of the known-failing list are not counted. The plan check
-fails when a point below has no hits, unless the point is excluded from the
-gate by name in section 4. It also names a point that was reached only by
-tests other than those planned for it, without failing. ``make coverage``
+fails when a point below has fewer hits than its count, unless the point is
+excluded from the gate by name in section 4. ``make coverage``
 runs the same builds and suite without the unit testbenches, and ``make
 coverage-report`` prints the plan and the RTL figures again from the logs of
 the last run.
 
-The Hits column below gives the merged count of one run of ``make test`` on
-this tree (sizes 256 sets, 8,192 sets and the layout configuration, entries
-not marked long). A count above one for a directed case means it was reached
-again by random traffic or by several rounds of the test.
+The Count column gives the hits that the check requires of each point, one
+for every point today. The Tests column names the tests planned to reach each
+point: the directed test that lists the point among those it must reach where
+there is one, and otherwise the tests whose scenario is expected to reach it.
+The check prints each point with its hits, its count and the number of tests
+that reached it, and names a point that was reached only by tests other than
+its planned ones, without failing.
 
 Plan
 ====
@@ -55,28 +57,28 @@ that differ in their snoop targets or in the state they write are split, as
 given in the following table.
 
 =====  ==============================================  ======================================  ======
-Point  Cover name                                      Tests                                   Hits
+Point  Cover name                                      Tests                                   Count
 =====  ==============================================  ======================================  ======
-T1     ReadShared on I or P-R empty                    row_rs_i                                0
-T2     ReadShared on S                                 row_rs_s                                0
-T3     ReadShared on U                                 row_rs_u                                0
-T4     ReadShared on O, F not R                        row_rs_o                                0
-T5     ReadShared on O, F = R                          row_rs_o_fr                             0
-T6     ReadUnique on I or P-R empty                    row_ru_i                                0
-T7     ReadUnique with one other holder                row_ru_one                              0
-T8     ReadUnique with two or more other holders       row_ru_many                             0
-T9     MakeUnique R in P                               row_mu                                  0
-T10    MakeUnique R in P, state O                                                              0
-T11    MakeUnique served as ReadUnique                 race_make_unique                        0
-T12    WriteBack on U                                  row_wb                                  0
-T13    WriteBack on O                                                                          0
-T14    WriteBack stale                                 race_writeback                          0
-T15    Evict R in P                                    row_evict                               0
-T16    Evict R = F in O                                                                        0
-T17    Evict R not in P                                race_evict                              0
-T18    Atomic on an unheld line                        atomic_ops                              0
-T19    Atomic on a held line                           atomic_ops, dropped_holders             0
-T20    AtomicData                                      atomic_ops                              0
+T1     ReadShared on I or P-R empty                    row_rs_i                                1
+T2     ReadShared on S                                 row_rs_s                                1
+T3     ReadShared on U                                 row_rs_u                                1
+T4     ReadShared on O, F not R                        row_rs_o                                1
+T5     ReadShared on O, F = R                          row_rs_o_fr                             1
+T6     ReadUnique on I or P-R empty                    row_ru_i                                1
+T7     ReadUnique with one other holder                row_ru_one                              1
+T8     ReadUnique with two or more other holders       row_ru_many                             1
+T9     MakeUnique R in P                               row_mu                                  1
+T10    MakeUnique R in P, state O                      row_mu                                  1
+T11    MakeUnique served as ReadUnique                 race_make_unique                        1
+T12    WriteBack on U                                  row_wb                                  1
+T13    WriteBack on O                                  row_wb, race_writeback                  1
+T14    WriteBack stale                                 race_writeback                          1
+T15    Evict R in P                                    row_evict                               1
+T16    Evict R = F in O                                row_rs_s                                1
+T17    Evict R not in P                                race_evict                              1
+T18    Atomic on an unheld line                        atomic_ops                              1
+T19    Atomic on a held line                           atomic_ops, dropped_holders             1
+T20    AtomicData                                      atomic_ops                              1
 =====  ==============================================  ======================================  ======
 
 Ordering races
@@ -88,17 +90,17 @@ request, as given in the following table. A request served ahead of an
 earlier one to its line is one of another class accepted first.
 
 =====  ==============================================  ======================================  ======
-Point  Cover name                                      Tests                                   Hits
+Point  Cover name                                      Tests                                   Count
 =====  ==============================================  ======================================  ======
-O1     snoop invalidates a writeback buffer entry      race_writeback                          0
-O2     SnpSharedFwd answered from the writeback        race_writeback                          0
+O1     snoop invalidates a writeback buffer entry      race_writeback                          1
+O2     SnpSharedFwd answered from the writeback        race_writeback                          1
        buffer
-O3     snoop crosses an Evict                          race_evict                              0
-O4     request to a line under a permission-only       race_grant, litmus_zfence               0
+O3     snoop crosses an Evict                          race_evict                              1
+O4     request to a line under a permission-only       race_grant, litmus_zfence               1
        grant
-O5     request served ahead of an earlier request to   order_class_pass                        0
+O5     request served ahead of an earlier request to   order_class_pass                        1
        its line
-O6     request passed by a later one of its class                                              0
+O6     request passed by a later one of its class      order_class_pass                        1
 =====  ==============================================  ======================================  ======
 
 Recall races
@@ -111,17 +113,17 @@ in a set whose Grant still waits for its data, which shows that the granted
 way was not chosen.
 
 =====  ==============================================  ======================================  ======
-Point  Cover name                                      Tests                                   Hits
+Point  Cover name                                      Tests                                   Count
 =====  ==============================================  ======================================  ======
-C1     SnpRecall                                       recall_request                          0
-C2     SnpRecall of an O or U line                                                             0
-C3     SnpRecall of an S line                                                                  0
-C4     request to a line in recall                     recall_request                          0
-C5     request accepted ahead of a recall of its line                                          0
-C6     SnpRecall answered from the writeback buffer    recall_writeback                        0
-C7     SnpRespData dirty to SnpRecall                  recall_writeback                        0
-C8     SnpRecall crosses an Evict                      race_evict_recall                       0
-C9     recall in a set whose Grant waits for data      recall_grant                            0
+C1     SnpRecall                                       recall_request                          1
+C2     SnpRecall of an O or U line                     random_recall, recall_grant, hot_set    1
+C3     SnpRecall of an S line                          random_recall                           1
+C4     request to a line in recall                     recall_request                          1
+C5     request accepted ahead of a recall of its line  random_recall_hot                       1
+C6     SnpRecall answered from the writeback buffer    recall_writeback                        1
+C7     SnpRespData dirty to SnpRecall                  recall_writeback                        1
+C8     SnpRecall crosses an Evict                      race_evict_recall                       1
+C9     recall in a set whose Grant waits for data      recall_grant                            1
 =====  ==============================================  ======================================  ======
 
 Races of atomics and I/O accesses
@@ -134,13 +136,13 @@ I/O access of the same line waits for. The points are given in the following
 table.
 
 =====  ==============================================  ======================================  ======
-Point  Cover name                                      Tests                                   Hits
+Point  Cover name                                      Tests                                   Count
 =====  ==============================================  ======================================  ======
-A1     atomic behind an outstanding snoop response     atomic_late_snoop                       0
-A2     I/O write behind an outstanding snoop response  dma_late_snoop                          0
-A3     atomic waits for a queued victim write of its   race_queued_write                       0
+A1     atomic behind an outstanding snoop response     atomic_late_snoop                       1
+A2     I/O write behind an outstanding snoop response  dma_late_snoop                          1
+A3     atomic waits for a queued victim write of its   race_queued_write                       1
        line
-A4     I/O access waits for a queued victim write of   race_queued_write                       0
+A4     I/O access waits for a queued victim write of   race_queued_write                       1
        its line
 =====  ==============================================  ======================================  ======
 
@@ -155,16 +157,16 @@ looked up after the release of a recovery that began after its acceptance.
 The points are given in the following table.
 
 =====  ==============================================  ======================================  ======
-Point  Cover name                                      Tests                                   Hits
+Point  Cover name                                      Tests                                   Count
 =====  ==============================================  ======================================  ======
-V1     SnpInvalidateSet                                recover_set                             0
-V2     request to a set in recovery                    recover_races                           0
-V3     uncorrectable entry in a set under a Grant      recover_races                           0
-V4     SnpInvalidateSet answered from the writeback    recover_races                           0
+V1     SnpInvalidateSet                                recover_set                             1
+V2     request to a set in recovery                    recover_random, recover_races           1
+V3     uncorrectable entry in a set under a Grant      recover_races                           1
+V4     SnpInvalidateSet answered from the writeback    recover_races                           1
        buffer
-V5     WriteBack stale after set recovery              recover_races                           0
-V6     Evict after set recovery                        recover_races                           0
-V7     dirty line returned by set recovery             recover_races, corner_recover_live      0
+V5     WriteBack stale after set recovery              recover_races                           1
+V6     Evict after set recovery                        recover_races                           1
+V7     dirty line returned by set recovery             recover_races, corner_recover_live      1
 =====  ==============================================  ======================================  ======
 
 Errors and poison
@@ -177,33 +179,34 @@ is counted where it crosses a port. The points are given in the following
 table, in the order of the error response table of the specification.
 
 =====  ==============================================  ======================================  ======
-Point  Cover name                                      Tests                                   Hits
+Point  Cover name                                      Tests                                   Count
 =====  ==============================================  ======================================  ======
-E1     SF_CORR counted                                 err_inject                              0
-E2     SF_UNCORR counted                               review_sf_count_once                    0
-E3     DB_CORR counted                                 err_inject, inject_poison_bit           0
-E4     DB_UNCORR counted                                                                       0
-E5     poisoned CompData delivered                     inject_poison_bit                       0
-E6     CompData poisoned on one beat                   beat_poison                             0
-E7     memory read SLVERR cleared by a retry           err_transient                           0
-E8     MEM_RECOVERED counted                           err_transient                           0
-E9     memory read SLVERR delivered poisoned after                                             0
+E1     SF_CORR counted                                 err_inject                              1
+E2     SF_UNCORR counted                               review_sf_count_once,                   1
+                                                       corner_uncorr_count
+E3     DB_CORR counted                                 err_inject, inject_poison_bit           1
+E4     DB_UNCORR counted                                                                       1
+E5     poisoned CompData delivered                     inject_poison_bit                       1
+E6     CompData poisoned on one beat                   beat_poison                             1
+E7     memory read SLVERR cleared by a retry           err_transient                           1
+E8     MEM_RECOVERED counted                           err_transient                           1
+E9     memory read SLVERR delivered poisoned after     err_slverr_grant, mem_read_retry        1
        its retries
-E10    memory read DECERR delivered poisoned           err_decerr                              0
-E11    MEM_RD_FAIL counted                             err_decerr                              0
-E12    memory write retried                            surv_write_retry                        0
-E13    memory write error cleared by a retry           surv_write_retry                        0
-E14    memory write failed into the failed-line table  err_write_fail                          0
-E15    MEM_WR_FAIL counted                             err_write_fail                          0
-E16    failed line written again                                                               0
-E17    memory write failed with the failed-line table  err_table_full                          0
+E10    memory read DECERR delivered poisoned           err_decerr                              1
+E11    MEM_RD_FAIL counted                             err_decerr                              1
+E12    memory write retried                            surv_write_retry                        1
+E13    memory write error cleared by a retry           surv_write_retry                        1
+E14    memory write failed into the failed-line table  err_write_fail                          1
+E15    MEM_WR_FAIL counted                             err_write_fail                          1
+E16    failed line written again                       err_write_fail, surv_write_retry        1
+E17    memory write failed with the failed-line table  err_table_full                          1
        full
-E18    FLT_FULL counted                                err_table_full                          0
-E19    poisoned beat sent by a core                    beat_poison                             0
-E20    poisoned beat written to memory                                                         0
-E21    I/O read of a poisoned beat answered SLVERR     dma_poison                              0
-E22    atomic on a poisoned operand                    atomic_poison                           0
-E23    TIMEOUT counted                                 err_timeout                             0
+E18    FLT_FULL counted                                err_table_full                          1
+E19    poisoned beat sent by a core                    beat_poison                             1
+E20    poisoned beat written to memory                 err_poison_paths                        1
+E21    I/O read of a poisoned beat answered SLVERR     dma_poison                              1
+E22    atomic on a poisoned operand                    atomic_poison                           1
+E23    TIMEOUT counted                                 err_timeout                             1
 =====  ==============================================  ======================================  ======
 
 Protocol errors
@@ -215,20 +218,20 @@ a read of the PROTO record through ``s_apb`` returns it valid. The points are
 given in the following table.
 
 =====  ==============================================  ======================================  ======
-Point  Cover name                                      Tests                                   Hits
+Point  Cover name                                      Tests                                   Count
 =====  ==============================================  ======================================  ======
-P1     request to another slice                        err_protocol                            0
-P2     unknown request opcode                          err_protocol                            0
-P3     malformed atomic                                atomic_protocol                         0
-P4     PROTO counted                                   err_protocol                            0
-P5     PROTO code 0 recorded                           err_protocol_records                    0
-P6     PROTO code 1 recorded                           err_protocol_records                    0
-P7     PROTO code 2 recorded                           atomic_protocol                         0
-P8     PROTO code 3 recorded                           err_protocol_records                    0
-P9     PROTO code 4 recorded                           err_protocol_records                    0
-P10    PROTO code 5 recorded                           proto_stray_buffer                      0
-P11    PROTO code 6 recorded                           proto_stray_buffer                      0
-P12    PROTO code 7 recorded                                                                   0
+P1     request to another slice                        err_protocol                            1
+P2     unknown request opcode                          err_protocol                            1
+P3     malformed atomic                                atomic_protocol                         1
+P4     PROTO counted                                   err_protocol                            1
+P5     PROTO code 0 recorded                           err_protocol_records                    1
+P6     PROTO code 1 recorded                           err_protocol_records                    1
+P7     PROTO code 2 recorded                           atomic_protocol                         1
+P8     PROTO code 3 recorded                           err_protocol_records                    1
+P9     PROTO code 4 recorded                           err_protocol_records                    1
+P10    PROTO code 5 recorded                           proto_stray_buffer                      1
+P11    PROTO code 6 recorded                           proto_stray_buffer                      1
+P12    PROTO code 7 recorded                                                                   1
 =====  ==============================================  ======================================  ======
 
 Corner cases
@@ -242,17 +245,17 @@ taken while the memory port is saturated. The memory port counts as saturated
 when every one of the 48 reads of the slice is in flight.
 
 =====  ==============================================  ======================================  ======
-Point  Cover name                                      Tests                                   Hits
+Point  Cover name                                      Tests                                   Count
 =====  ==============================================  ======================================  ======
-K1     recall in a set whose Grant waits for data      recall_grant                            0
-K2     poisoned CompData after Grant                   err_slverr_grant                        0
-K3     atomic behind an outstanding snoop response     atomic_late_snoop                       0
-K4     I/O write behind an outstanding snoop response  dma_late_snoop                          0
-K5     uncorrectable entry in a set with live          corner_recover_live                     0
+K1     recall in a set whose Grant waits for data      recall_grant                            1
+K2     poisoned CompData after Grant                   err_slverr_grant                        1
+K3     atomic behind an outstanding snoop response     atomic_late_snoop                       1
+K4     I/O write behind an outstanding snoop response  dma_late_snoop                          1
+K5     uncorrectable entry in a set with live          recover_races, recover_random           1
        trackers
-K6     PCrdGrant while the memory port has every read                                          0
+K6     PCrdGrant while the memory port has every read  retry_saturated                         1
        in flight
-K7     reservation used while the memory port has                                              0
+K7     reservation used while the memory port has      retry_saturated                         1
        every read in flight
 =====  ==============================================  ======================================  ======
 
@@ -264,17 +267,17 @@ access to each port after a reset by the test that checks its timing, as
 given in the following table.
 
 =====  ==============================================  ======================================  ======
-Point  Cover name                                      Tests                                   Hits
+Point  Cover name                                      Tests                                   Count
 =====  ==============================================  ======================================  ======
-S1     reset during initialization                     reset_init                              0
-S2     reset with transactions in flight               reset_mid, reset_early, reset_late,     0
+S1     reset during initialization                     reset_init                              1
+S2     reset with transactions in flight               reset_mid, reset_early, reset_late,     1
                                                        reset_recall
-S3     reset with memory transfers in flight           reset_mid, reset_late                   0
-S4     first s_req transfer after reset                reset_first_access, reset_first_full    0
-S5     first s_rsp transfer after reset                reset_first_access                      0
-S6     first s_dat transfer after reset                reset_first_access                      0
-S7     first s_axi read after reset                    reset_first_io                          0
-S8     first s_apb slice window access after reset     reset_first_access                      0
+S3     reset with memory transfers in flight           reset_mid, reset_late                   1
+S4     first s_req transfer after reset                reset_first_access, reset_first_full    1
+S5     first s_rsp transfer after reset                reset_first_access                      1
+S6     first s_dat transfer after reset                reset_first_access                      1
+S7     first s_axi read after reset                    reset_first_io                          1
+S8     first s_apb slice window access after reset     reset_first_access                      1
 =====  ==============================================  ======================================  ======
 
 Litmus tests
@@ -284,12 +287,12 @@ Each litmus round is counted by the outcome that its check found allowed, as
 given in the following table. The forbidden outcomes fail the test.
 
 =====  ==============================================  ======================================  ======
-Point  Cover name                                      Tests                                   Hits
+Point  Cover name                                      Tests                                   Count
 =====  ==============================================  ======================================  ======
-L1     MP flag seen set after the fence                litmus_mp, litmus_zfence,               0
+L1     MP flag seen set after the fence                litmus_mp, litmus_zfence,               1
                                                        litmus_zfence_hold
-L2     SB one load saw the other store                 litmus_sb                               0
-L3     SB both loads saw the other store               litmus_sb                               0
+L2     SB one load saw the other store                 litmus_sb                               1
+L3     SB both loads saw the other store               litmus_sb                               1
 =====  ==============================================  ======================================  ======
 
 Other behaviour
@@ -300,64 +303,71 @@ I/O bridge and the cases of the design review, as given in the following
 table.
 
 =====  ==============================================  ======================================  ======
-Point  Cover name                                      Tests                                   Hits
+Point  Cover name                                      Tests                                   Count
 =====  ==============================================  ======================================  ======
-F1     RetryAck                                        full_set_retry, exhaustion_full_set     0
-F2     PCrdGrant                                       exhaustion_full_set                     0
-F3     request resent with a reservation               exhaustion_full_set                     0
-F4     two responses to one tracker in one transfer    rsp_pair                                0
-F5     tracker free before the CompAck                                                         0
-F6     every victim entry in use                       victim_full                             0
-F7     posted writes hold all entries open to them                                             0
-F8     recall while posted writes hold all open                                                0
+F1     RetryAck                                        full_set_retry, exhaustion_full_set     1
+F2     PCrdGrant                                       exhaustion_full_set                     1
+F3     request resent with a reservation               exhaustion_full_set                     1
+F4     two responses to one tracker in one transfer    rsp_pair                                1
+F5     tracker free before the CompAck                 random_recall_hot, review_ack_drain     1
+F6     every victim entry in use                       victim_full                             1
+F7     posted writes hold all entries open to them     victim_full                             1
+F8     recall while posted writes hold all open        victim_full                             1
        entries
-F9     memory read claimed by the completion that                                              0
+F9     memory read claimed by the completion that      order_class_pass                        1
        followed it
-F10    memory read before the request it serves is                                             0
+F10    memory read before the request it serves is     order_class_pass                        1
        known
-F11    read failed with the read limit full and a      review_read_retry_full                  0
+F11    read failed with the read limit full and a      review_read_retry_full                  1
        miss waiting
-F12    SnpInvalidateSet held for a store with                                                  0
+F12    SnpInvalidateSet held for a store with          recover_random                          1
        permission
-F13    SnpInvalidateSet held by a delayed core for a   snoop_delay_invset                      0
+F13    SnpInvalidateSet held by a delayed core for a   snoop_delay_invset                      1
        store with permission
-F14    WriteDataGo held while an atomic or I/O write   review_wdgo_copy                        0
+F14    WriteDataGo held while an atomic or I/O write   review_wdgo_copy                        1
        took a victim entry
-F15    atomic on a tracker whose CompAck was due       review_atomic_ack                       0
-F16    SnpRespData to SnpUnique of an atomic                                                   0
-F17    SnpCopy of an I/O read                                                                  0
-F18    I/O write snoop                                 dropped_holders                         0
-F19    CompData after an I/O write                                                             0
-F20    I/O read of contents replaced before its data                                           0
+F15    atomic on a tracker whose CompAck was due       review_atomic_ack                       1
+F16    SnpRespData to SnpUnique of an atomic           atomic_ops                              1
+F17    SnpCopy of an I/O read                          dma_states, dma_cross                   1
+F18    I/O write snoop                                 dropped_holders                         1
+F19    CompData after an I/O write                     dma_producer                            1
+F20    I/O read of contents replaced before its data   dma_cross                               1
        returned
-F21    I/O write observed before its BRESP                                                     0
-F22    part of a burst seen on a line it reaches                                               0
+F21    I/O write observed before its BRESP             dma_producer                            1
+F22    part of a burst seen on a line it reaches       dma_bursts                              1
        twice
-F23    request queued behind an I/O access                                                     0
-F24    SnpInvalidate of a request during an I/O burst                                          0
-F25    memory read during an I/O burst claimed by an                                           0
+F23    request queued behind an I/O access             order_io_grant, dma_cross               1
+F24    SnpInvalidate of a request during an I/O burst  order_io_grant                          1
+F25    memory read during an I/O burst claimed by an   order_io_grant                          1
        atomic
-F26    memory read during an I/O burst claimed by its                                          0
+F26    memory read during an I/O burst claimed by its  dma_late_snoop                          1
        CompData
-F27    tracker of a Grant freed by a read during an    order_io_grant                          0
+F27    tracker of a Grant freed by a read during an    order_io_grant                          1
        I/O burst
 =====  ==============================================  ======================================  ======
 
 Points outside the gate
 =======================
 
-One point is excluded from the gate by name in ``dv/top/coverage.py``, with
-the reason given in the following table. The gate prints it with its reason
-whenever it has no hits.
+Two points are excluded from the gate by name in ``dv/top/coverage.py``,
+with the reasons given in the following table. The gate prints each of them
+with its reason on every run.
 
 =====  ===========================  ===================================================
 Point  Cover                        Reason
 =====  ===========================  ===================================================
+E4     DB_UNCORR counted            No top-level test makes a line buffer or victim
+                                    data word uncorrectable. The injection tests flip
+                                    one bit of the data buffers and two bits only of
+                                    the snoop filter, so the poisoned beat that a
+                                    double-bit data error must produce is checked only
+                                    through the register block's unit testbench, which
+                                    drives the error report directly.
 P12    PROTO code 7 recorded        No test sends a second dirty SnpRespData for one
                                     recall. Only one core can hold a line dirty, and
                                     the core model answers each SnpRecall once, so the
-                                    case needs a response forged at the exact time of
-                                    the first, which no test does yet.
+                                    case needs a response forged at the time of the
+                                    first, which no test does yet.
 =====  ===========================  ===================================================
 
 The testbench also counts the point "run kept going for a refill", which

@@ -35,6 +35,7 @@ EXCLUDED = (
 
 # Plan points that the suite cannot reach today, left out of the plan gate
 PLAN_EXCLUDED = {
+    "DB_UNCORR counted": "no top-level test makes a data buffer word uncorrectable",
     "PROTO code 7 recorded": "no test sends a second dirty SnpRespData for one recall",
 }
 
@@ -44,7 +45,7 @@ PLAN_EXCLUDED = {
 # ----------------------------------------------------------------------------
 def read_plan(path=PLAN):
     """Rows of every plan table, a table whose header starts with Point and
-    Cover name: point, cover name and expected tests."""
+    Cover name: point, cover name, expected tests and the hits it needs."""
     lines = path.read_text().splitlines()
     plan = []
     for header, text in enumerate(lines):
@@ -69,7 +70,9 @@ def read_plan(path=PLAN):
             raise ValueError(f"{path}:{header + 1}: plan table without its closing border")
         for cells in rows:
             tests = [name.strip() for name in cells[2].split(",") if name.strip()]
-            plan.append({"point": cells[0], "cover": cells[1], "tests": tests})
+            if len(cells) < 4 or not cells[3].isdigit() or int(cells[3]) < 1:
+                raise ValueError(f"{path}: point {cells[0]} has no count of one or more")
+            plan.append({"point": cells[0], "cover": cells[1], "tests": tests, "count": int(cells[3])})
     if not plan:
         raise ValueError(f"{path}: no plan table with a Point and a Cover name column")
     points = [row["point"] for row in plan]
@@ -89,7 +92,7 @@ def read_covers(log):
 
 def plan_check(runs, plan=None):
     """runs: (name, log path) of every passed test. Prints the plan with its
-    counts and returns the points never hit that are not excluded."""
+    counts and returns the points below their count that are not excluded."""
     plan = plan or read_plan()
     totals = collections.Counter()
     reached_by = collections.defaultdict(list)
@@ -99,16 +102,16 @@ def plan_check(runs, plan=None):
                 totals[cover] += count
                 reached_by[cover].append(name)
     print(f"TEST PLAN {len(plan)} points, COVER lines of {len(runs)} passed tests merged")
-    print(f"{'point':<6} {'hits':>9} {'tests':>5}  cover name")
+    print(f"{'point':<6} {'hits':>9} {'needed':>6} {'tests':>5}  cover name")
     missed = []
     for row in plan:
         cover = row["cover"]
         hits = totals[cover]
         named = [test for test in row["tests"] if test in reached_by[cover]]
-        print(f"{row['point']:<6} {hits:>9} {len(reached_by[cover]):>5}  {cover}")
+        print(f"{row['point']:<6} {hits:>9} {row['count']:>6} {len(reached_by[cover]):>5}  {cover}")
         if cover in PLAN_EXCLUDED:
             print(f"       excluded from the gate: {PLAN_EXCLUDED[cover]}")
-        elif not hits:
+        elif hits < row["count"]:
             missed.append(row)
         elif row["tests"] and not named:
             print(f"       not reached by its planned tests ({', '.join(row['tests'])})")
@@ -116,7 +119,8 @@ def plan_check(runs, plan=None):
     if unplanned:
         print("covers outside the plan: " + "; ".join(unplanned))
     for row in missed:
-        print(f"MISS   {row['point']} {row['cover']} (planned in {', '.join(row['tests']) or 'no test'})")
+        print(f"MISS   {row['point']} {row['cover']}: {totals[row['cover']]} of {row['count']} hits "
+              f"(planned in {', '.join(row['tests']) or 'no test'})")
     return missed
 
 

@@ -100,7 +100,7 @@ def coverage_checks(build, runs, sizes=()):
     except (OSError, ValueError) as error:
         missed = [str(error)]
     if missed:
-        print(f"FAIL  coverage_plan {len(missed)} points never reached ({time.time() - started:.0f} s)")
+        print(f"FAIL  coverage_plan {len(missed)} points below their count ({time.time() - started:.0f} s)")
         failed += 1
     else:
         print(f"PASS  coverage_plan ({time.time() - started:.0f} s)")
