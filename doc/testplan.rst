@@ -40,7 +40,10 @@ the last run.
 The Count column gives the hits that the check requires of each point, one
 for every point today. The Tests column names the tests planned to reach each
 point: the directed test that lists the point among those it must reach where
-there is one, and otherwise the tests whose scenario is expected to reach it.
+there is one, the tests whose scenario is expected to reach it, and a test
+that reached it in the partial run given in the README's measured results.
+A point with no test named has none known to reach it, because its expected
+test ran in that partial run and passed without reaching it.
 The check prints each point with its hits, its count and the number of tests
 that reached it, and names a point that was reached only by tests other than
 its planned ones, without failing.
@@ -59,23 +62,24 @@ given in the following table.
 =====  ==============================================  ======================================  ======
 Point  Cover name                                      Tests                                   Count
 =====  ==============================================  ======================================  ======
-T1     ReadShared on I or P-R empty                    row_rs_i                                1
-T2     ReadShared on S                                 row_rs_s                                1
-T3     ReadShared on U                                 row_rs_u                                1
-T4     ReadShared on O, F not R                        row_rs_o                                1
-T5     ReadShared on O, F = R                          row_rs_o_fr                             1
-T6     ReadUnique on I or P-R empty                    row_ru_i                                1
-T7     ReadUnique with one other holder                row_ru_one                              1
-T8     ReadUnique with two or more other holders       row_ru_many                             1
-T9     MakeUnique R in P                               row_mu                                  1
-T10    MakeUnique R in P, state O                      row_mu                                  1
-T11    MakeUnique served as ReadUnique                 race_make_unique                        1
-T12    WriteBack on U                                  row_wb                                  1
-T13    WriteBack on O                                  row_wb, race_writeback                  1
-T14    WriteBack stale                                 race_writeback                          1
-T15    Evict R in P                                    row_evict                               1
-T16    Evict R = F in O                                row_rs_s                                1
-T17    Evict R not in P                                race_evict                              1
+T1     ReadShared on I or P-R empty                    row_rs_i, err_inject_repeat             1
+T2     ReadShared on S                                 row_rs_s, err_inject_repeat             1
+T3     ReadShared on U                                 row_rs_u, err_inject_repeat             1
+T4     ReadShared on O, F not R                        row_rs_o, err_inject_repeat             1
+T5     ReadShared on O, F = R                          row_rs_o_fr, err_inject_repeat          1
+T6     ReadUnique on I or P-R empty                    row_ru_i, err_inject_repeat             1
+T7     ReadUnique with one other holder                row_ru_one, err_inject_repeat           1
+T8     ReadUnique with two or more other holders       row_ru_many, random_shared              1
+T9     MakeUnique R in P                               row_mu, random_shared                   1
+T10    MakeUnique R in P, state O                      row_mu, random_shared                   1
+T11    MakeUnique served as ReadUnique                 race_make_unique, random_shared         1
+T12    WriteBack on U                                  row_wb, err_inject_repeat               1
+T13    WriteBack on O                                  row_wb, race_writeback,                 1
+                                                       err_inject_repeat
+T14    WriteBack stale                                 race_writeback, random_shared           1
+T15    Evict R in P                                    row_evict, err_inject_repeat            1
+T16    Evict R = F in O                                row_rs_s, err_inject_repeat             1
+T17    Evict R not in P                                race_evict, err_inject_repeat           1
 T18    Atomic on an unheld line                        atomic_ops                              1
 T19    Atomic on a held line                           atomic_ops, dropped_holders             1
 T20    AtomicData                                      atomic_ops                              1
@@ -92,15 +96,15 @@ earlier one to its line is one of another class accepted first.
 =====  ==============================================  ======================================  ======
 Point  Cover name                                      Tests                                   Count
 =====  ==============================================  ======================================  ======
-O1     snoop invalidates a writeback buffer entry      race_writeback                          1
-O2     SnpSharedFwd answered from the writeback        race_writeback                          1
+O1     snoop invalidates a writeback buffer entry      race_writeback, random_shared           1
+O2     SnpSharedFwd answered from the writeback        race_writeback, random_shared           1
        buffer
-O3     snoop crosses an Evict                          race_evict                              1
-O4     request to a line under a permission-only       race_grant, litmus_zfence               1
+O3     snoop crosses an Evict                          race_evict, err_inject_repeat           1
+O4     request to a line under a permission-only       race_grant, litmus_zfence, hot_set      1
        grant
 O5     request served ahead of an earlier request to   order_class_pass                        1
        its line
-O6     request passed by a later one of its class      order_class_pass                        1
+O6     request passed by a later one of its class                                              1
 =====  ==============================================  ======================================  ======
 
 Recall races
@@ -115,13 +119,13 @@ way was not chosen.
 =====  ==============================================  ======================================  ======
 Point  Cover name                                      Tests                                   Count
 =====  ==============================================  ======================================  ======
-C1     SnpRecall                                       recall_request                          1
+C1     SnpRecall                                       recall_request, hot_set                 1
 C2     SnpRecall of an O or U line                     random_recall, recall_grant, hot_set    1
 C3     SnpRecall of an S line                          random_recall                           1
-C4     request to a line in recall                     recall_request                          1
-C5     request accepted ahead of a recall of its line  random_recall_hot                       1
-C6     SnpRecall answered from the writeback buffer    recall_writeback                        1
-C7     SnpRespData dirty to SnpRecall                  recall_writeback                        1
+C4     request to a line in recall                     recall_request, hot_set                 1
+C5     request accepted ahead of a recall of its line  random_recall_hot, hot_set              1
+C6     SnpRecall answered from the writeback buffer    recall_writeback, hot_set               1
+C7     SnpRespData dirty to SnpRecall                  recall_writeback, hot_set               1
 C8     SnpRecall crosses an Evict                      race_evict_recall                       1
 C9     recall in a set whose Grant waits for data      recall_grant                            1
 =====  ==============================================  ======================================  ======
@@ -140,7 +144,7 @@ Point  Cover name                                      Tests                    
 =====  ==============================================  ======================================  ======
 A1     atomic behind an outstanding snoop response     atomic_late_snoop                       1
 A2     I/O write behind an outstanding snoop response  dma_late_snoop                          1
-A3     atomic waits for a queued victim write of its   race_queued_write                       1
+A3     atomic waits for a queued victim write of its                                           1
        line
 A4     I/O access waits for a queued victim write of   race_queued_write                       1
        its line
@@ -159,8 +163,8 @@ The points are given in the following table.
 =====  ==============================================  ======================================  ======
 Point  Cover name                                      Tests                                   Count
 =====  ==============================================  ======================================  ======
-V1     SnpInvalidateSet                                recover_set                             1
-V2     request to a set in recovery                    recover_random, recover_races           1
+V1     SnpInvalidateSet                                recover_set, review_sf_count_once       1
+V2     request to a set in recovery                    recover_random, review_sf_count_once    1
 V3     uncorrectable entry in a set under a Grant      recover_races                           1
 V4     SnpInvalidateSet answered from the writeback    recover_races                           1
        buffer
@@ -181,7 +185,7 @@ table, in the order of the error response table of the specification.
 =====  ==============================================  ======================================  ======
 Point  Cover name                                      Tests                                   Count
 =====  ==============================================  ======================================  ======
-E1     SF_CORR counted                                 err_inject                              1
+E1     SF_CORR counted                                 err_inject, err_inject_repeat           1
 E2     SF_UNCORR counted                               review_sf_count_once,                   1
                                                        corner_uncorr_count
 E3     DB_CORR counted                                 err_inject, inject_poison_bit           1
@@ -194,15 +198,15 @@ E9     memory read SLVERR delivered poisoned after     err_slverr_grant, mem_rea
        its retries
 E10    memory read DECERR delivered poisoned           err_decerr                              1
 E11    MEM_RD_FAIL counted                             err_decerr                              1
-E12    memory write retried                            surv_write_retry                        1
-E13    memory write error cleared by a retry           surv_write_retry                        1
+E12    memory write retried                            surv_write_retry, err_table_full        1
+E13    memory write error cleared by a retry           surv_write_retry, err_transient         1
 E14    memory write failed into the failed-line table  err_write_fail                          1
 E15    MEM_WR_FAIL counted                             err_write_fail                          1
 E16    failed line written again                       err_write_fail, surv_write_retry        1
 E17    memory write failed with the failed-line table  err_table_full                          1
        full
 E18    FLT_FULL counted                                err_table_full                          1
-E19    poisoned beat sent by a core                    beat_poison                             1
+E19    poisoned beat sent by a core                    beat_poison, err_poison_paths           1
 E20    poisoned beat written to memory                 err_poison_paths                        1
 E21    I/O read of a poisoned beat answered SLVERR     dma_poison                              1
 E22    atomic on a poisoned operand                    atomic_poison                           1
@@ -220,10 +224,10 @@ given in the following table.
 =====  ==============================================  ======================================  ======
 Point  Cover name                                      Tests                                   Count
 =====  ==============================================  ======================================  ======
-P1     request to another slice                        err_protocol                            1
-P2     unknown request opcode                          err_protocol                            1
+P1     request to another slice                        err_protocol, err_protocol_records      1
+P2     unknown request opcode                          err_protocol, err_protocol_records      1
 P3     malformed atomic                                atomic_protocol                         1
-P4     PROTO counted                                   err_protocol                            1
+P4     PROTO counted                                   err_protocol, err_protocol_records      1
 P5     PROTO code 0 recorded                           err_protocol_records                    1
 P6     PROTO code 1 recorded                           err_protocol_records                    1
 P7     PROTO code 2 recorded                           atomic_protocol                         1
@@ -304,18 +308,20 @@ table.
 =====  ==============================================  ======================================  ======
 Point  Cover name                                      Tests                                   Count
 =====  ==============================================  ======================================  ======
-F1     RetryAck                                        full_set_retry, exhaustion_full_set     1
-F2     PCrdGrant                                       exhaustion_full_set                     1
-F3     request resent with a reservation               exhaustion_full_set                     1
-F4     two responses to one tracker in one transfer    rsp_pair                                1
-F5     tracker free before the CompAck                 random_recall_hot, review_ack_drain     1
+F1     RetryAck                                        full_set_retry, exhaustion_full_set,    1
+                                                       hot_set
+F2     PCrdGrant                                       exhaustion_full_set, hot_set            1
+F3     request resent with a reservation               exhaustion_full_set, hot_set            1
+F4     two responses to one tracker in one transfer    rsp_pair, random_shared                 1
+F5     tracker free before the CompAck                 random_recall_hot, review_ack_drain,    1
+                                                       err_inject_repeat
 F6     every victim entry in use                       victim_full                             1
 F7     posted writes hold all entries open to them     victim_full                             1
 F8     recall while posted writes hold all open        victim_full                             1
        entries
-F9     memory read claimed by the completion that      order_class_pass                        1
+F9     memory read claimed by the completion that                                              1
        followed it
-F10    memory read before the request it serves is     order_class_pass                        1
+F10    memory read before the request it serves is                                             1
        known
 F11    read failed with the read limit full and a      review_read_retry_full                  1
        miss waiting
@@ -328,14 +334,14 @@ F14    WriteDataGo held while an atomic or I/O write   review_wdgo_copy         
 F15    atomic on a tracker whose CompAck was due       review_atomic_ack                       1
 F16    SnpRespData to SnpUnique of an atomic           atomic_ops                              1
 F17    SnpCopy of an I/O read                          dma_states, dma_cross                   1
-F18    I/O write snoop                                 dropped_holders                         1
-F19    CompData after an I/O write                     dma_producer                            1
+F18    I/O write snoop                                 dropped_holders, dma_producer           1
+F19    CompData after an I/O write                                                             1
 F20    I/O read of contents replaced before its data   dma_cross                               1
        returned
 F21    I/O write observed before its BRESP             dma_producer                            1
 F22    part of a burst seen on a line it reaches       dma_bursts                              1
        twice
-F23    request queued behind an I/O access             order_io_grant, dma_cross               1
+F23    request queued behind an I/O access             dma_late_snoop                          1
 F24    SnpInvalidate of a request during an I/O burst  order_io_grant                          1
 F25    memory read during an I/O burst claimed by an   order_io_grant                          1
        atomic

@@ -165,7 +165,7 @@ the figures.
 | `cvh_snoop.v` | the arm of a response whose htid is past the last tracker | every 6-bit index names one of the 64 trackers, so only a reduced slice takes it |
 
 The first twenty unreached expression points of the partial run in the
-measured results (28 of the 115 tests at 256 sets), in the order of the
+measured results (35 of the 115 tests at 256 sets), in the order of the
 design file list and then by line, are given in the following table with the
 reason each was not reached. Each point is one set of term values with the
 result of its expression. None has a directed test. Six of them belong to
@@ -247,8 +247,8 @@ Each figure names the target that measured it.
 | The same, one slice at 256 sets with 8 trackers, 16 victim entries and 8 reads | slack 260 ps or more | 154,257 cells, +660 ps | `make synth-layout` |
 | Largest unit at 16 trackers, 16 victim entries and 12 reads | 40,000 cells (one layout run) | tracker 31,200 cells, met; the snoop filter as two units of 19,040 cells (`cvh_sf`) and 22,516 cells (`cvh_sf_store`) | `make synth-layout` |
 | The same, top level without its slices (bridge, register block, eight error units) | slack 0 ps or more | 140,627 cells, +335 ps | `make synth` (top level step) |
-| Line, branch and expression coverage of the RTL at 256 sets, checkers and testbench left out | 90 % of lines, of branches and of expression points | not measured on the whole list, whose run did not finish (see the known issues); 28 of the 115 tests gave 98.8 % of lines (3,010 of 3,046), 97.1 % of branches (1,178 of 1,213) and 96.5 % of expression points (3,915 of 4,058) | `dv/top/run_tests.py --only` on those 28 entries of the coverage build, merged with `dv/top/coverage.py` |
-| Test plan points reached by the passed top-level tests | every point of `doc/testplan.rst` not excluded by name | not measured on the whole list; the same 28 tests reached 95 of the 125 points, and 3 are excluded | the same run, checked with `dv/top/coverage.py` |
+| Line, branch and expression coverage of the RTL at 256 sets, checkers and testbench left out | 90 % of lines, of branches and of expression points | not measured on the whole list, whose run did not finish (see the known issues); 35 of the 115 tests gave 99.4 % of lines (3,029 of 3,046), 97.7 % of branches (1,185 of 1,213) and 97.2 % of expression points (3,945 of 4,058) | `dv/top/run_tests.py --only` on those 35 entries of the coverage build, merged with `dv/top/coverage.py` |
+| Test plan points reached by the passed top-level tests | every point of `doc/testplan.rst` not excluded by name | not measured on the whole list; the same 35 tests reached 103 of the 125 points, and 3 are excluded | the same run, checked with `dv/top/coverage.py` |
 | Build of the 256-set model with coverage points against the plain build, `JOBS=2`, no compiler cache, load average 19 to 26 on 8 cores | | 1,552 s and 1,438 CPU-seconds against 644 s and 532 CPU-seconds, the plain build timed up to its final link | `make -C dv/top SIZES=sf256 JOBS=2` with `COVERAGE=sf256` and without |
 | CPU time of single 256-set tests on the coverage build against the plain build, run one at a time beside the suites | | `row_ru_many` 8.97 against 2.18 CPU-seconds and `race_grant` 23.42 against 6.07 | the test binaries of both builds |
 | One top-level mutant row (m28, `random_shared`), two cores of a loaded machine | | 217 s build with the testbench objects from the compiler cache, then 19 s test | `make -C dv/top SIZES=sf256 JOBS=2` on the copy that `make mutants-top` makes |
@@ -269,7 +269,7 @@ figures.
 | Coverage | partial | The RTL figures are measured only on the 256-set build at the release tracker, victim and read counts, with the top-level tests at that build that are not marked long and pass. The 8,192-set, `l16` and `l8` builds, the long entries and the unit benches are not measured, and no toggle coverage is taken. Of the unreached expression points of the partial run in the measured results, the first twenty in the order of the design file list are given with their reasons below the exclusions, and none of them has a directed test yet. That list must be drawn again from a run of the whole list, which will reach some of them. The counts include the first reset, in which the registers hold random power-up values, so an arm or a term can be reached there alone. A trial run with the counts cleared after the first reset, on the tree before expression coverage, lost 10 arms and gave 95.7 % of lines and 98.0 % of branches. In the last full run, of the former `make coverage` on the tree before, the line and branch points left were error and corner paths. In `cvh_snoop` they were the protocol-error arms of the response decode (a SnpRespFwded or an unknown opcode to a victim entry, a SnpResp to a recalling victim entry whose SnpRecall has not gone out, and htid kind 3), in `cvh_err` the saturation of a 32-bit error counter, which needs 2^32 errors between clears, and a RetryAck and a credit grant to one core in one cycle (`cvh_ingress_retry`) and a dirty copy received while an older victim entry of its line is still held (`cvh_victim`). A response to a line buffer other than its CompAck, also left then, is now sent by `proto_stray_buffer`. Three plan points are excluded from the plan check by name in `dv/top/coverage.py`, with their reasons in the test plan document: A3 (an atomic waiting for a queued victim write, not reached by `race_queued_write` for a cause not found), E4 (DB_UNCORR counted, see the next rows) and P12 (PROTO code 7, a second dirty SnpRespData for one recall, which no test sends). |
 | Cost of the coverage build | missed aim | The 256-set model of `make test` now carries line, branch, expression and cover-property points. Measured at `JOBS=2` without the compiler cache on a machine shared with other builds, synthesis and layout runs (load average 19 to 36 on 8 cores), its build took 1,552 s and 1,438 CPU-seconds against 644 s and 532 CPU-seconds for the plain build up to its final link, and its tests ran about four times slower in CPU time (`row_ru_many` 8.97 against 2.18 CPU-seconds and `race_grant` 23.42 against 6.07). The 256-set tests were about half of the CPU time of CI before, so CI now costs roughly twice its former CPU time, further from the ten-minute aim. How much of the cost is expression coverage was not measured, because no build without `--coverage-expr` was made. The mutant copies and the other sizes stay plain, but `make mutants-top` no longer finds the 256-set testbench objects of `make test` in the compiler cache, because those are compiled with `TB_COVERAGE`. |
 | Double-bit data buffer error at the top level | weakness | No top-level test makes a line buffer or victim data word uncorrectable, because the injection tests flip one bit of the data buffers and two bits only of the snoop filter. The poisoned beat and the DB_UNCORR count of that error are checked only in the register block's unit testbench, which drives the error report directly. The plan point DB_UNCORR counted is excluded from the plan check by name for this reason. |
-| Coverage checks not yet run to the end | not run | The test plan check and the RTL coverage check were built and run on single tests, but no run of the whole list finished in this tree's session on a machine shared with other builds and layout runs, so it is not known whether every plan point is reached or what the full-suite figures are. The points named by a scenario among those it must reach are reached whenever that scenario passes. A run of 28 of the 115 tests at 256 sets on the coverage build reached 95 of the 125 plan points. Of the 27 it missed, 18 are named by a scenario that was not run among the points it must reach, or are required by the check of such a scenario, so they are reached when that scenario passes. The other nine are not confirmed: O6 (request passed by a later one of its class), V2 (request to a set in recovery, which `recover_races` does not reach because its requests arrive before the SnpInvalidateSet), F9 and F10 (memory reads claimed late), F12 (SnpInvalidateSet held for a store with permission), F19 and F20 (CompData after an I/O write, I/O read of replaced contents), and F24 and F25 (reads and snoops during an I/O burst). If any of them is never reached, the plan check of `make test` fails. |
+| Coverage checks not yet run to the end | not run | The test plan check and the RTL coverage check were built and run on single tests, but no run of the whole list finished in this tree's session on a machine shared with other builds and layout runs, so it is not known whether every plan point is reached or what the full-suite figures are. The points named by a scenario among those it must reach are reached whenever that scenario passes. A run of 35 of the 115 tests at 256 sets on the coverage build reached 103 of the 125 plan points, and 3 points are excluded. Of the 19 it missed, 14 are named by a scenario that was not run among the points it must reach, so they are reached when that scenario passes. The other five are not confirmed: O6 (request passed by a later one of its class) and F9 and F10 (memory reads claimed late), which `order_class_pass` did not reach although it passed, F19 (CompData after an I/O write), which `dma_producer` did not reach, and F12 (SnpInvalidateSet held for a store with permission), whose planned test `recover_random` was not run. If any of them is never reached, the plan check of `make test` fails. |
 | `make pnr` | not done | No layout has been run. |
 | Formal proofs | partial | Only `cvh_fifo` (4 and 3 entries), `cvh_rr_arb` (N = 4) and `cvh_ingress_retry` (4 cores) are proved, at those sizes only. The retry queue at 8 cores did not finish within 4 minutes. Nothing at the slice level is proved, including the credit counters of `cvh_ingress` and the order of reservations across classes. The wrappers have not been run in a Verilator simulation. |
 | Snoop filter layout size | met, not laid out | As one unit the snoop filter mapped to 43,494 cells at the layout configuration, above the 40,000 that one layout run takes. It is now two units of the slice, the pipeline `cvh_sf` (19,040 cells) and the banks with their write queue `cvh_sf_store` (22,516 cells), both measured by `make synth-layout`. Three paths cross between them without a register (the P2 row, the P4 row and the queue counts). They are timed only in the flat synthesis of the slice, and no layout of either unit has been run. |
