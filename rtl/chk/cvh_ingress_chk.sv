@@ -124,6 +124,11 @@ module cvh_ingress_chk #(
   ) == spare_reg + reserved)
   else $error("free trackers differ from spare plus reserved");
 
+  a_inflight_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      inflight == (alloc_valid ? (TRACKERS'(1) << alloc_trk) : '0))
+  else $error("in-flight mask differs from the allocation register");
+
   a_alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> trk_free[alloc_trk])
   else $error("allocation of an entry that is not free");
@@ -160,7 +165,7 @@ bind cvh_ingress cvh_ingress_chk #(
     .ing_msg_tgt  (ing_msg_tgt),
     .ing_msg_txn  (ing_msg_txn),
     .ing_msg_class(ing_msg_class),
-    .inflight     (inflight),
+    .inflight     (inflight_reg),
     .spare_reg    (spare_reg),
     .held_wrevict (held_reg[`CVH_CLASS_WREVICT]),
     .held_atomic  (held_reg[`CVH_CLASS_ATOMIC]),

@@ -399,28 +399,26 @@ module cvh_ingress #(
   reg  [   TRK_W-1:0] alloc_trk_reg;
   reg  [ CLASS_W-1:0] alloc_class_reg;
   reg  [  E_RESV-1:0] alloc_entry_reg;
-  wire [TRACKERS-1:0] inflight;
+  reg  [TRACKERS-1:0] inflight_reg;
   wire                pick_valid;
+  wire [TRACKERS-1:0] pick_grant;
   wire [  PICK_W-1:0] pick_idx;
   wire                alloc_now;
 
-  // Free tracker pick, skipping the entry already in the allocation register
-  assign inflight = alloc_valid_reg ? ({{(TRACKERS - 1) {1'b0}}, 1'b1} << alloc_trk_reg)
-                                    : {TRACKERS{1'b0}};
-
-  /* verilator lint_off PINCONNECTEMPTY */
+  // Free tracker pick, skipping the entry already in the allocation register.
+  // That entry is held one-hot beside alloc_trk_reg, because decoding the
+  // register in front of the pick made the longest path of the slice.
   cvh_rr_arb #(
       .N(TRACKERS)
   ) u_pick_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .req        (trk_free & ~inflight),
+      .req        (trk_free & ~inflight_reg),
       .advance    (alloc_now),
       .grant_valid(pick_valid),
-      .grant      (),
+      .grant      (pick_grant),
       .grant_idx  (pick_idx)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   reg [CLASSES-1:0] use_resv;
   reg [CLASSES-1:0] alloc_ok;
@@ -533,8 +531,10 @@ module cvh_ingress #(
   always @(posedge clk) begin
     if (!rst_n) begin
       alloc_valid_reg <= 1'b0;
+      inflight_reg    <= {TRACKERS{1'b0}};
     end else begin
       alloc_valid_reg <= take_alloc;
+      inflight_reg    <= take_alloc ? pick_grant : {TRACKERS{1'b0}};
     end
   end
 
