@@ -20,7 +20,7 @@ BUILD_ABS := $(abspath $(BUILD))
 
 export TMPDIR ?= /tmp
 
-.PHONY: all lint lint-size test elab formal model mutants mutants-top synth synth-layout clean unit-build top-build check-files coverage
+.PHONY: all lint lint-size test elab formal model mutants mutants-top synth synth-layout gl clean unit-build top-build check-files coverage
 
 all: lint test elab
 
@@ -173,6 +173,17 @@ formal:
 model:
 	$(MAKE) -C model
 
+mutants: check-files
+	JOBS=$(JOBS) dv/mutants/run.sh $(BUILD_ABS)/mutants
+
+mutants-top: check-files
+	JOINED=top JOBS=$(JOBS) dv/mutants/run.sh $(BUILD_ABS)/mutants-top
+
+# ----------------------------------------------------------------------------
+# Synthesis and gate level
+# ----------------------------------------------------------------------------
+# The 8,192-set slice, the 256-set slice, the top level timed whole with eight
+# 8,192-set slices, and the report by unit at 256 sets
 synth: check-files
 	syn/run_synth.sh $(BUILD_ABS)/syn
 
@@ -184,11 +195,16 @@ synth-layout: check-files
 	GLUE=0 UNITS=$(LAYOUT_CONFIG) syn/run_synth.sh $(BUILD_ABS)/syn-layout \
 	  $(LAYOUT_CONFIG) $(REDUCED_CONFIG)
 
-mutants: check-files
-	JOBS=$(JOBS) dv/mutants/run.sh $(BUILD_ABS)/mutants
+# The layout-configuration slice netlist of synth-layout, mapped again when
+# the RTL or the mapping script is newer
+GL_NETLIST := $(BUILD_ABS)/syn-layout/sets_256_TRACKERS-16_VICTIMS-16_MEM_READS-12/cvh_slice.v
+GL_INPUTS  := $(wildcard rtl/*.f rtl/*/*.v rtl/include/*.vh) syn/synth.tcl syn/run_synth.sh
 
-mutants-top: check-files
-	JOINED=top JOBS=$(JOBS) dv/mutants/run.sh $(BUILD_ABS)/mutants-top
+$(GL_NETLIST): $(GL_INPUTS)
+	GLUE=0 BY_UNIT=0 syn/run_synth.sh $(BUILD_ABS)/syn-layout $(LAYOUT_CONFIG)
+
+gl: check-files $(GL_NETLIST)
+	JOBS=$(JOBS) dv/gl/run_gl.sh $(BUILD_ABS)/gl $(GL_NETLIST)
 
 clean:
 	rm -rf $(BUILD)

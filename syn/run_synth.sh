@@ -1,15 +1,16 @@
 #!/usr/bin/env bash
 # ============================================================================
 # run_synth.sh
-# Slice synthesis and timing at each snoop-filter size
+# Slice and top-level synthesis and timing
 # ============================================================================
 set -euo pipefail
 
 if [ $# -lt 1 ]; then
   echo "usage: $0 <build-dir> [config ...]" >&2
   echo "  config: SF_SETS, or SF_SETS:NAME=VALUE,... for other slice parameters" >&2
-  echo "  UNITS=config runs the report by unit at that configuration (default the first)" >&2
-  echo "  GLUE=0 leaves out the top level without its slices" >&2
+  echo "  UNITS=config runs the report by unit at that configuration (default 256)" >&2
+  echo "  GLUE=0 leaves out the top level, which needs the 8192 configuration" >&2
+  echo "  BY_UNIT=0 leaves out the report by unit" >&2
   exit 2
 fi
 
@@ -19,17 +20,19 @@ shift
 if [ $# -gt 0 ]; then
   sizes=("$@")
 else
-  sizes=(256 8192 256:TRACKERS=32,VICTIMS=32,MEM_READS=24 256:TRACKERS=16,VICTIMS=16,MEM_READS=12
-    256:TRACKERS=8,VICTIMS=16,MEM_READS=8)
+  sizes=(8192 256)
 fi
-units_config=${UNITS:-${sizes[0]}}
+units_config=${UNITS:-256}
 glue=${GLUE:-1}
+by_unit=${BY_UNIT:-1}
+period=2604
+placement_margin=260
 
 export TMPDIR=${TMPDIR:-/tmp}
 export CVH_ROOT=$root
-export CVH_PERIOD=2604
+export CVH_PERIOD=$period
 
-for tool in yosys sta; do
+for tool in yosys sta /usr/bin/time; do
   if ! command -v "$tool" > /dev/null; then
     echo "error: $tool is not on PATH" >&2
     exit 1
@@ -71,7 +74,55 @@ export CVH_SEQ_LIB=$seq_lib
 export CVH_RAM_LIBS="${ram_libs[*]}"
 
 # ----------------------------------------------------------------------------
-# Runs
+# Helpers
+# ----------------------------------------------------------------------------
+times=$build/run_times.txt
+printf '%-34s %10s %10s\n' "step" "wall s" "peak MB" > "$times"
+
+# Runs a step under /usr/bin/time and records its wall time and peak memory
+timed() {
+  local step=$1 record=$2
+  shift 2
+  local rc=0
+  /usr/bin/time -v -o "$record" "$@" || rc=$?
+  local wall peak
+  wall=$(awk -F': ' '/Elapsed \(wall clock\)/ {
+    n = split($2, t, ":"); s = 0; for (i = 1; i <= n; i++) s = s * 60 + t[i]; printf "%.0f", s }' "$record")
+  peak=$(awk -F': ' '/Maximum resident set size/ { printf "%.0f", $2 / 1024 }' "$record")
+  printf '%-34s %10s %10s\n' "$step" "${wall:-?}" "${peak:-?}" >> "$times"
+  return $rc
+}
+
+# The large steps wait until the machine has the memory they need, because a
+# layout may be running beside them
+wait_for_memory() {
+  local need_gb=$1 step=$2 tries=0 free_gb
+  while :; do
+    free_gb=$(awk '/^MemAvailable:/ { printf "%d", $2 / 1048576 }' /proc/meminfo)
+    if [ "$free_gb" -ge "$need_gb" ]; then
+      echo "$step: $free_gb GB available"
+      return 0
+    fi
+    tries=$((tries + 1))
+    if [ $tries -gt 60 ]; then
+      echo "FAIL $step: $free_gb GB available after an hour, $need_gb GB needed"
+      return 1
+    fi
+    echo "$step: waiting, $free_gb GB available, $need_gb GB needed"
+    sleep 60
+  done
+}
+
+stat_cells() {
+  awk '/ cells$/ { print $1; exit }' "$1"
+}
+
+stat_area() {
+  awk '/Chip area/ { printf "%.0f", $NF; exit }' "$1"
+}
+
+# ----------------------------------------------------------------------------
+# Slices
 # ----------------------------------------------------------------------------
 status=0
 for config in "${sizes[@]}"; do
@@ -84,55 +135,72 @@ for config in "${sizes[@]}"; do
   fi
   out=$build/$name
   mkdir -p "$out"
+  rm -f "$out/cvh_slice.v" "$out/sta.log"
   export CVH_OUT=$out
   export CVH_SF_SETS=$sets
   export CVH_PARAMS="${params//,/ }"
 
-  start=$(date +%s)
-  if ! yosys -q -l "$out/yosys.log" -c "$root/syn/synth.tcl" > /dev/null 2>&1; then
+  if [ "$sets" -gt 256 ] && ! wait_for_memory 6 "$name synthesis"; then
+    status=1
+    continue
+  fi
+  if ! timed "$name.synthesis" "$out/time_synth.txt" \
+    yosys -q -l "$out/yosys.log" -c "$root/syn/synth.tcl" > /dev/null 2>&1; then
     grep -m 5 ERROR "$out/yosys.log" || true
-    echo "FAIL synthesis at SF_SETS=$sets, see $out/yosys.log"
+    echo "FAIL synthesis at $config, see $out/yosys.log"
     status=1
     continue
   fi
-  middle=$(date +%s)
-  if ! sta -no_init -no_splash -exit "$root/syn/sta.tcl" > "$out/sta.log" 2>&1; then
-    echo "FAIL timing at SF_SETS=$sets, see $out/sta.log"
+  if ! timed "$name.timing" "$out/time_sta.txt" \
+    sta -no_init -no_splash -exit "$root/syn/sta.tcl" > "$out/sta.log" 2>&1; then
+    echo "FAIL timing at $config, see $out/sta.log"
     status=1
     continue
   fi
-  end=$(date +%s)
 
-  std_cells=$(awk '/ cells$/ { print $1; exit }' "$out/stat_std.txt")
-  std_area=$(awk '/Chip area/ { printf "%.0f", $NF; exit }' "$out/stat_std.txt")
-  macros=$(awk '/ cells$/ { print $1; exit }' "$out/stat_macro.txt")
-  macro_area=$(awk '/Chip area/ { printf "%.0f", $NF; exit }' "$out/stat_macro.txt")
+  std_cells=$(stat_cells "$out/stat_std.txt")
+  std_area=$(stat_area "$out/stat_std.txt")
+  macros=$(stat_cells "$out/stat_macro.txt")
+  macro_area=$(stat_area "$out/stat_macro.txt")
   wns=$(awk '/^worst slack/ { print $NF; exit }' "$out/sta.log")
   failing=$(awk '/^failing endpoints/ { print $NF; exit }' "$out/sta.log")
-  printf '%s\n' "$config" > "$out/summary.txt"
-  printf '%-14s %-9s %-9s\n' "" "cells" "um2" >> "$out/summary.txt"
-  printf '%-14s %-9s %-9s\n' "standard" "$std_cells" "$std_area" >> "$out/summary.txt"
-  printf '%-14s %-9s %-9s\n' "macros" "$macros" "$macro_area" >> "$out/summary.txt"
-  printf '%-14s %s ps, %s failing endpoints\n' "worst slack" "$wns" "$failing" >> "$out/summary.txt"
-  printf '%-14s synthesis %s s, timing %s s\n' "run time" $((middle - start)) $((end - middle)) >> "$out/summary.txt"
+  {
+    printf '%s\n' "$config"
+    printf '%-14s %-9s %-9s\n' "" "cells" "um2"
+    printf '%-14s %-9s %-9s\n' "standard" "$std_cells" "$std_area"
+    printf '%-14s %-9s %-9s\n' "macros" "$macros" "$macro_area"
+    printf '%-14s %s ps, %s failing endpoints\n' "worst slack" "$wns" "$failing"
+    awk -v n="$name." 'index($1, n) == 1 { printf "%-14s %s %s s, %s MB\n", "run", $1, $2, $3 }' "$times"
+    echo "worst paths by start and end unit:"
+    sed -n '2,12p' "$out/paths_by_unit.txt"
+  } > "$out/summary.txt"
 
   cat "$out/summary.txt"
-  if [ -z "$wns" ] || [ -z "$std_cells" ]; then
-    echo "FAIL no result at SF_SETS=$sets"
+  if [ -z "$wns" ] || [ -z "$std_cells" ] || [ -z "$macros" ] || [ ! -s "$out/paths_by_unit.txt" ]; then
+    echo "FAIL no result at $config"
     status=1
+  elif awk -v w="$wns" -v m=$placement_margin 'BEGIN { exit !(w < m) }'; then
+    echo "MISSED $config: worst slack $wns ps, below the $placement_margin ps kept for placement"
   fi
 done
 
 # ----------------------------------------------------------------------------
-# Top level without the slices, at the release sizes
+# Top level at the release sizes
 # ----------------------------------------------------------------------------
+# The top level is mapped with its slices as one black box, timed alone, and
+# then timed whole with the 8,192-set slice netlist under each of the eight
+# slice instances.
 if [ "$glue" != 0 ]; then
   out=$build/top_glue
   mkdir -p "$out"
+  rm -f "$out/cvh_top.v" "$out/sta.log"
   export CVH_OUT=$out CVH_SF_SETS=8192 CVH_PARAMS="" CVH_TOP_GLUE=1
-  if yosys -q -l "$out/yosys.log" -c "$root/syn/synth.tcl" > /dev/null 2>&1 \
-    && sta -no_init -no_splash -exit "$root/syn/sta.tcl" > "$out/sta.log" 2>&1; then
-    glue_cells=$(awk '/ cells$/ { print $1; exit }' "$out/stat_std.txt")
+  if timed "top_glue.synthesis" "$out/time_synth.txt" \
+    yosys -q -l "$out/yosys.log" -c "$root/syn/synth.tcl" > /dev/null 2>&1 \
+    && timed "top_glue.timing" "$out/time_sta.txt" \
+      sta -no_init -no_splash -exit "$root/syn/sta.tcl" > "$out/sta.log" 2>&1; then
+    glue_cells=$(stat_cells "$out/stat_std.txt")
+    glue_area=$(stat_area "$out/stat_std.txt")
     glue_wns=$(awk '/^worst slack/ { print $NF; exit }' "$out/sta.log")
     echo "top level without slices: $glue_cells cells, worst slack $glue_wns ps (paths into the slices untimed)"
     if [ -z "$glue_cells" ] || [ -z "$glue_wns" ]; then
@@ -144,11 +212,64 @@ if [ "$glue" != 0 ]; then
     status=1
   fi
   unset CVH_TOP_GLUE
+
+  slice_out=$build/sets_8192
+  out=$build/top
+  mkdir -p "$out"
+  rm -f "$out/sta.log"
+  export CVH_OUT=$out CVH_WHOLE_TOP=1 CVH_SLICE_NETLIST=$slice_out/cvh_slice.v
+  export CVH_TOP_NETLIST=$build/top_glue/cvh_top.v
+  if [ ! -s "$CVH_SLICE_NETLIST" ] || [ ! -s "$CVH_TOP_NETLIST" ]; then
+    echo "FAIL whole top level: the 8192 slice or the top level netlist is missing"
+    status=1
+  elif ! wait_for_memory 10 "whole top level timing"; then
+    status=1
+  elif timed "top.timing" "$out/time_sta.txt" \
+    sta -no_init -no_splash -exit "$root/syn/sta.tcl" > "$out/sta.log" 2>&1; then
+    slice_cells=$(stat_cells "$slice_out/stat_std.txt")
+    slice_area=$(stat_area "$slice_out/stat_std.txt")
+    slice_macros=$(stat_cells "$slice_out/stat_macro.txt")
+    slice_macro_area=$(stat_area "$slice_out/stat_macro.txt")
+    wns=$(awk '/^worst slack/ { print $NF; exit }' "$out/sta.log")
+    failing=$(awk '/^failing endpoints/ { print $NF; exit }' "$out/sta.log")
+    instances=$(awk '/^instances/ { print $NF; exit }' "$out/sta.log")
+    {
+      echo "whole top level, eight 8192-set slices"
+      printf '%-14s %-9s %-9s\n' "" "cells" "um2"
+      printf '%-14s %-9s %-9s\n' "standard" $((8 * slice_cells + glue_cells)) \
+        $((8 * slice_area + glue_area))
+      printf '%-14s %-9s %-9s\n' "macros" $((8 * slice_macros)) $((8 * slice_macro_area))
+      printf '%-14s %s ps, %s failing endpoints, %s instances linked\n' "worst slack" \
+        "$wns" "$failing" "$instances"
+      awk '$1 == "top.timing" { printf "%-14s %s %s s, %s MB\n", "run", $1, $2, $3 }' "$times"
+      echo "worst paths by start and end unit:"
+      sed -n '2,16p' "$out/paths_by_unit.txt"
+      echo "worst path through the ports of each slice, by direction:"
+      awk 'NR == 1 || !seen[$1 " " $2]++' "$out/slice_boundary.txt" | cut -c1-72
+    } > "$out/summary.txt"
+    cat "$out/summary.txt"
+    if [ -z "$wns" ] || [ -z "$slice_cells" ] || [ ! -s "$out/slice_boundary.txt" ]; then
+      echo "FAIL no result for the whole top level"
+      status=1
+    elif awk -v w="$wns" -v m=$placement_margin 'BEGIN { exit !(w < m) }'; then
+      echo "MISSED whole top level: worst slack $wns ps, below the $placement_margin ps kept for placement"
+    fi
+  else
+    echo "FAIL timing of the whole top level, see $out/sta.log"
+    status=1
+  fi
+  unset CVH_WHOLE_TOP CVH_SLICE_NETLIST CVH_TOP_NETLIST
 fi
 
 # ----------------------------------------------------------------------------
-# Cells and flops by unit, first configuration unless UNITS names one
+# Cells and flops by unit
 # ----------------------------------------------------------------------------
+if [ "$by_unit" = 0 ]; then
+  echo "run time and peak memory by step"
+  cat "$times"
+  exit $status
+fi
+
 config=$units_config
 sets=${config%%:*}
 params=""
@@ -157,13 +278,15 @@ if [ "$config" != "$sets" ]; then
 fi
 out=$build/by_unit
 mkdir -p "$out"
+rm -f "$out/stat_units.txt"
 export CVH_OUT=$out CVH_SF_SETS=$sets CVH_PARAMS="${params//,/ }" CVH_BY_UNIT=1
-start=$(date +%s)
-if ! yosys -q -l "$out/yosys.log" -c "$root/syn/synth.tcl" > /dev/null 2>&1 || [ ! -s "$out/stat_units.txt" ]; then
+if ! timed "by_unit.synthesis" "$out/time_synth.txt" \
+  yosys -q -l "$out/yosys.log" -c "$root/syn/synth.tcl" > /dev/null 2>&1 \
+  || [ ! -s "$out/stat_units.txt" ]; then
   echo "FAIL synthesis by unit, see $out/yosys.log"
+  cat "$times"
   exit 1
 fi
-end=$(date +%s)
 awk '
   /^=== / { name = $2; sub(/\$cvh_slice\.u_.*/, "", name); next }
   / cells$/ && !(name in cells) { cells[name] = $1 + 0; order[++n] = name; next }
@@ -174,6 +297,8 @@ awk '
   }' "$out/stat_units.txt" > "$out/units.txt"
 echo "by unit, $config (no optimization across units, so the sum exceeds the slice above)"
 cat "$out/units.txt"
-echo "run time by unit: synthesis $((end - start)) s"
+
+echo "run time and peak memory by step"
+cat "$times"
 
 exit $status

@@ -46,10 +46,19 @@ if {[info exists ::env(CVH_PARAMS)]} {
 read_slang -j 2 --keep-hierarchy -D CVH_ASAP7 -f rtl/cvh_top.f --top $top {*}$params
 hierarchy -check -top $top
 
-# The top level without its slices: each slice is the same module as the one
-# synthesized alone, so the eight-slice figure is eight slices plus this glue.
+# The top level without its slices. The front end names each slice instance
+# its own module, so the eight black boxes are merged into one cvh_slice, to
+# which the netlist of the slice synthesized alone is linked for timing.
 if {$glue} {
   blackbox {cvh_slice$*}
+  yosys rename {cvh_slice$cvh_top.g_slice[0].u_slice} cvh_slice
+  for {set k 0} {$k < 8} {incr k} {
+    chtype -map "cvh_slice\$cvh_top.g_slice\[$k\].u_slice" cvh_slice $top
+    if {$k > 0} {
+      yosys delete "=cvh_slice\$cvh_top.g_slice?$k?.u_slice"
+    }
+  }
+  select -assert-count 8 $top/t:cvh_slice
 }
 
 # For the report by unit, each unit instantiated by the slice stays a module
@@ -115,7 +124,7 @@ tee -o $out/stat_std.txt stat {*}$lib_args t:*_ASAP7_75t_R
 tee -o $out/stat_macro.txt stat {*}$lib_args t:fake*
 write_verilog -noattr -noexpr -nohex -nodec $out/$top.v
 if {$glue} {
-  select {cvh_slice$*}
+  select =cvh_slice
   write_verilog -selected -blackboxes -noattr $out/slices.v
   select -clear
 }
