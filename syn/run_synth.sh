@@ -188,8 +188,8 @@ done
 # Top level at the release sizes
 # ----------------------------------------------------------------------------
 # The top level is mapped with its slices as one black box, timed alone, and
-# then timed whole with the 8,192-set slice netlist under each of the eight
-# slice instances.
+# then timed whole with the 8,192-set slice under each of the eight slice
+# instances.
 if [ "$glue" != 0 ]; then
   out=$build/top_glue
   mkdir -p "$out"
@@ -201,6 +201,8 @@ if [ "$glue" != 0 ]; then
       sta -no_init -no_splash -exit "$root/syn/sta.tcl" > "$out/sta.log" 2>&1; then
     glue_cells=$(stat_cells "$out/stat_std.txt")
     glue_area=$(stat_area "$out/stat_std.txt")
+    glue_macros=$(stat_cells "$out/stat_macro.txt")
+    glue_macro_area=$(stat_area "$out/stat_macro.txt")
     glue_wns=$(awk '/^worst slack/ { print $NF; exit }' "$out/sta.log")
     echo "top level without slices: $glue_cells cells, worst slack $glue_wns ps (paths into the slices untimed)"
     if [ -z "$glue_cells" ] || [ -z "$glue_wns" ]; then
@@ -213,16 +215,34 @@ if [ "$glue" != 0 ]; then
   fi
   unset CVH_TOP_GLUE
 
+  # Each slice instance takes the interface logic of the 8,192-set slice, or
+  # the whole slice netlist with FULL_SLICES=1, which needs several times the
+  # memory
   slice_out=$build/sets_8192
   out=$build/top
   mkdir -p "$out"
-  rm -f "$out/sta.log"
-  export CVH_OUT=$out CVH_WHOLE_TOP=1 CVH_SLICE_NETLIST=$slice_out/cvh_slice.v
-  export CVH_TOP_NETLIST=$build/top_glue/cvh_top.v
-  if [ ! -s "$CVH_SLICE_NETLIST" ] || [ ! -s "$CVH_TOP_NETLIST" ]; then
-    echo "FAIL whole top level: the 8192 slice or the top level netlist is missing"
+  rm -f "$out/sta.log" "$out/cvh_slice_interface.v"
+  slice_netlist=$slice_out/cvh_slice.v
+  if [ ! -s "$slice_netlist" ] || [ -z "${glue_cells:-}" ] || [ -z "${glue_macros:-}" ]; then
+    echo "FAIL whole top level: the 8192 slice or the top level result is missing"
     status=1
-  elif ! wait_for_memory 10 "whole top level timing"; then
+  elif [ "${FULL_SLICES:-0}" != 1 ]; then
+    stops=$(grep -o '^ *\(fake[a-z0-9_]*\|DFF[A-Za-z0-9_]*\) ' "$slice_netlist" | sort -u | tr -d ' ' | tr '\n' ' ')
+    if CVH_OUT=$out CVH_SLICE_NETLIST=$slice_netlist CVH_STOP_CELLS=$stops \
+      timed "top.interface" "$out/time_interface.txt" \
+      yosys -q -l "$out/interface.log" -c "$root/syn/interface.tcl" > /dev/null 2>&1; then
+      slice_netlist=$out/cvh_slice_interface.v
+    else
+      echo "FAIL interface logic of the slice, see $out/interface.log"
+      status=1
+      slice_netlist=""
+    fi
+  fi
+  export CVH_OUT=$out CVH_WHOLE_TOP=1 CVH_SLICE_NETLIST=$slice_netlist
+  export CVH_TOP_NETLIST=$build/top_glue/cvh_top.v
+  if [ -z "$slice_netlist" ] || [ ! -s "$slice_netlist" ]; then
+    status=1
+  elif ! wait_for_memory 4 "whole top level timing"; then
     status=1
   elif timed "top.timing" "$out/time_sta.txt" \
     sta -no_init -no_splash -exit "$root/syn/sta.tcl" > "$out/sta.log" 2>&1; then
@@ -238,10 +258,11 @@ if [ "$glue" != 0 ]; then
       printf '%-14s %-9s %-9s\n' "" "cells" "um2"
       printf '%-14s %-9s %-9s\n' "standard" $((8 * slice_cells + glue_cells)) \
         $((8 * slice_area + glue_area))
-      printf '%-14s %-9s %-9s\n' "macros" $((8 * slice_macros)) $((8 * slice_macro_area))
-      printf '%-14s %s ps, %s failing endpoints, %s instances linked\n' "worst slack" \
+      printf '%-14s %-9s %-9s\n' "macros" $((8 * slice_macros + glue_macros)) \
+        $((8 * slice_macro_area + glue_macro_area))
+      printf '%-14s %s ps, %s failing endpoints, %s instances timed\n' "worst slack" \
         "$wns" "$failing" "$instances"
-      awk '$1 == "top.timing" { printf "%-14s %s %s s, %s MB\n", "run", $1, $2, $3 }' "$times"
+      awk '$1 ~ /^top\./ { printf "%-14s %s %s s, %s MB\n", "run", $1, $2, $3 }' "$times"
       echo "worst paths by start and end unit:"
       sed -n '2,16p' "$out/paths_by_unit.txt"
       echo "worst path through the ports of each slice, by direction:"
