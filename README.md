@@ -112,7 +112,8 @@ make test
 | `make mutants-top` | the rows whose catching test is a top-level test, each on its own build of the 256-set model (outside CI, one to five minutes a row on one core of a loaded machine) |
 | `make coverage` | line and branch coverage of the RTL from the 256-set top-level tests not marked long, on a build of its own, printed by RTL file and in total against the 90 % target (outside CI, about ten minutes on three cores) |
 | `make model` | both rumur models (outside CI, about five minutes) |
-| `make synth` | Yosys synthesis of one slice to ASAP7 with fake macros and OpenSTA timing at 2604 ps, at 256 and 8,192 sets and three reduced sizes, the top level without its slices, and a run by unit (outside CI) |
+| `make synth` | Yosys synthesis to ASAP7 with fake macros and OpenSTA timing at 2604 ps of one slice at 8,192 and 256 sets, of the top level with its slices as one black box, and of the whole top level with the 8,192-set slice under all eight slice instances, then the run by unit at 256 sets (outside CI, about three hours on a loaded machine) |
+| `make gl` | the layout-configuration slice netlist of `make synth-layout` in the top-level testbench, and its reset from X in Icarus (outside CI) |
 | `make synth-layout` | the slices with 16 and 8 trackers and the run by unit at the layout configuration, 16 trackers, 16 victim entries and 12 reads (outside CI, about 25 minutes) |
 | `make formal` | the SymbiYosys proofs and reachability covers of `dv/formal/`, failing on any status other than a pass (about 5 s, in CI) |
 
@@ -192,6 +193,200 @@ they were shown to fail on a copy of the wrapper with one assumption or model
 rule removed. The wrappers pass Verilator lint but have not run in a
 Verilator simulation.
 
+## Synthesis
+
+`make synth` maps the slice with Yosys to ASAP7 RVT cells of the slow corner,
+with the snoop-filter arrays, data buffers and register files on the ASAP7
+fake macros (the RAM wrappers under `-D CVH_ASAP7`), and times it with OpenSTA
+at 2604 ps before placement. Input and output delays are 30 % of the period,
+and paths from `rst_n` are left untimed, because the reset tree is built at
+placement. The steps are run one at a time in the following order.
+
+1. The slice at 8,192 sets, the release size, and at 256 sets.
+2. The top level at the release sizes with its eight slices as one black box
+   `cvh_slice`, mapped once and timed alone.
+3. The interface logic of the 8,192-set slice (`syn/interface.tcl`): the cells
+   from the data inputs to the first flop or macro and from the last flop or
+   macro to the outputs, with those flops and macros, and every other cell on
+   a net of the output side as a load.
+4. The whole top level, with the top-level netlist linked to the interface
+   logic under each of the eight slice instances, so that the paths between
+   the slices and the I/O bridge, the register block and the error units are
+   timed together.
+5. The run by unit at 256 sets.
+
+Every slice is the same module, so the slice is mapped once. A path that
+crosses a slice boundary runs only through the interface logic, so the whole
+top level times it as the complete netlist would, and the paths inside a slice
+are those of the slice run. With `FULL_SLICES=1` the complete slice netlist is
+linked under every instance instead. That run was stopped on this machine at
+6 GB resident with 0.4 GB left free, beside a layout, before it had linked.
+The reduced sizes are no longer in the default list of `make synth`. The
+slices with 16 and 8 trackers are mapped by `make synth-layout`, and the slice
+with 32 trackers, 32 victim entries and 24 reads is no longer mapped.
+
+Each timing step writes `worst_paths.txt`, `worst_endpoints.txt` and
+`paths_by_unit.txt`, which groups the worst 20,000 endpoints (one path each)
+by the unit of their start and end point, taken from the instance path of the
+cell (`u_tracker`, `u_regs`, the error units as `u_err`). The whole top level
+also writes `slice_boundary.txt`, the ten worst paths through the input ports
+and through the output ports of each slice instance.
+
+The results are given in the following table. The 8,192-set slice and the
+top level were mapped from this tree before the ingress change described
+below, and the whole top level was timed with that slice. Each step was run
+by itself with the scripts of `make synth`, on a machine with a load average
+of about 32 on 8 cores beside a layout, and `make synth` has not been run
+from start to end on this tree.
+
+| Run | Standard cells | Area (µm²) | Macros | Macro area (µm²) | Worst slack | Make target |
+|---|---|---|---|---|---|---|
+| One slice at 8,192 sets | 365,194 | 47,975 | 120 | 315,664 | +235.0 ps, 0 failing endpoints | `make synth` (slice step) |
+| One slice at 8,192 sets after the ingress change | 364,217 | 47,871 | 120 | 315,664 | +343.3 ps, 0 failing endpoints | `make synth` (slice step) |
+| Top level without its slices | 140,627 | 21,763 | 19 | 4,357 | +334.7 ps, 0 failing endpoints | `make synth` (top level step) |
+| Whole top level, eight 8,192-set slices | 3,062,179 | 405,563 | 979 | 2,529,669 | +334.7 ps, 0 failing endpoints | `make synth` (whole top level step) |
+
+The whole-top counts are eight slices and the top level. The whole-top timing
+linked 1,078,646 instances, the top level and eight copies of the interface
+logic (117,249 of the 365,194 slice cells, most of the flops being kept only
+as loads of the clock net).
+
+The worst paths of the one slice at 8,192 sets after the ingress change,
+grouped by the units of their start and end points, are given in the
+following table (`make synth`, slice step, `paths_by_unit.txt`). A port is a
+slice port. Before the change the first row was `u_ingress` to `u_ingress` at
+235.0 ps.
+
+| Start unit | End unit | Worst slack (ps) | Endpoints among the worst 20,000 |
+|---|---|---|---|
+| `u_victim` | `u_victim` | 343.3 | 4,346 |
+| `u_tracker` | `u_tracker` | 402.5 | 1,558 |
+| `u_tracker` | `u_mem` | 437.1 | 2,304 |
+| `u_sf` | port | 553.5 | 266 |
+| `u_snoop` | `u_snoop` | 564.7 | 83 |
+| `u_tracker` | `u_ingress` | 587.1 | 2,257 |
+| port | `u_databuf` | 592.9 | 614 |
+| `u_victim` | `u_egress` | 633.8 | 71 |
+| port | `u_sf_store` | 676.7 | 2,628 |
+| `u_victim` | `u_homeop` | 728.2 | 116 |
+
+The worst paths of the whole top level, by the same grouping, are given in
+the following table (`make synth`, whole top level step). A slice unit is
+named with `slice`, a top-level unit with `top`, and a port is a top-level
+port. Each endpoint counts only its own worst path, so a path from a slice
+into the I/O bridge is hidden behind a worse path inside the bridge to the
+same flop. The worst path through the ports of each slice instance is
+therefore listed after it.
+
+| Start unit | End unit | Worst slack (ps) | Endpoints among the worst 20,000 |
+|---|---|---|---|
+| top `u_iobridge` | top port | 334.7 | 1 |
+| slice `u_mem` | top `u_iobridge` | 400.3 | 179 |
+| top port | top port | 573.6 | 34 |
+| top `u_iobridge` | top `u_iobridge` | 676.1 | 5,006 |
+| top `u_err` | top `u_err` | 711.6 | 480 |
+| top `u_regs` | top `u_err` | 936.1 | 2,068 |
+| top port | top `u_regs` | 1,073.3 | 39 |
+| top port | slice `u_snoop` | 1,091.9 | 104 |
+| top `u_regs` | slice `u_sf_store` | 1,158.6 | 10,776 |
+| top port | slice `u_mem` | 1,201.4 | 48 |
+| top `u_regs` | slice `u_databuf` | 1,204.4 | 1,238 |
+
+The worst path out of every slice runs from the read-ready register of the
+memory read unit (`u_mem.u_rd.rready_reg`) into the I/O bridge's issue
+register, with 400.3 to 447.4 ps over the eight slices. The worst path into
+every slice runs from the `s_rsp_htid` port to the protocol error register of
+the snoop unit, with 1,091.9 ps. The worst path from a top-level unit into a
+slice is from the register block to the snoop-filter banks, with 1,158.6 ps.
+Every path of the whole top level has more than 260 ps. The worst, +334.7 ps,
+runs from the write-order FIFO of the I/O bridge to the `s_axi_wready` port.
+
+The 8,192-set slice missed the 260 ps kept for placement by 25 ps, on a path
+of 44 cells inside the ingress. It runs from the tracker number in the
+allocation register through the decode of the tracker in flight, the free
+tracker pick, the class checks and the class arbiter to the retry queue of a
+class. The tracker in flight is now also held one-hot (`inflight_reg`, 64
+flops), loaded from the one-hot grant of the pick at the same edge as
+`alloc_trk_reg`, which takes the decode off the path and changes neither the
+protocol nor the latency. The ingress checker asserts that the register
+equals the decode of the allocation register. After the change the 256-set
+top-level model (`make -C dv/top SIZES=sf256`) measured 8 and 6 cycles in
+`latency`, and `smoke`, `retry_saturated`, `exhaustion`, `exhaustion_axi`,
+`exhaustion_full_set`, `order_class_pass`, `random_shared`,
+`random_backpressure` and `throughput` passed. The ingress has no unit
+testbench. Mapped again after the change, the 8,192-set slice has +343.3 ps,
+and its worst path runs from the reservation count of the victim unit to the
+line register of a victim entry, 45 cells deep (`make synth`, slice step, run
+with `GLUE=0 BY_UNIT=0`).
+
+The run time and peak memory of each step are given in the following table,
+measured with `/usr/bin/time -v` on the loaded machine. `make synth` writes
+the same table to `run_times.txt` in its build folder.
+
+| Step | Wall time | Peak memory |
+|---|---|---|
+| Slice at 8,192 sets, synthesis | 70 min 46 s | 1,508 MB |
+| Slice at 8,192 sets, timing | 2 min 25 s | 1,600 MB |
+| Slice at 8,192 sets after the ingress change, synthesis | 56 min 31 s | 1,504 MB |
+| Slice at 8,192 sets after the ingress change, timing | 1 min 30 s | 1,599 MB |
+| Top level, synthesis | 40 min 39 s | 1,360 MB |
+| Top level without its slices, timing | 5 min 8 s | 716 MB |
+| Interface logic of the slice | 6 min 51 s | 4,050 MB |
+| Whole top level, timing | 10 min 8 s | 4,259 MB |
+| Whole top level with the complete slice netlist (`FULL_SLICES=1`) | stopped after about 3 minutes, before linking | over 6,000 MB |
+
+The slice at 256 sets and the run by unit were not run on this tree, and
+their figures in the measured results are from before the ingress change.
+
+## Gate level
+
+`make gl` takes the slice netlist of the layout configuration (256 sets, 16
+trackers, 16 victim entries and 12 reads), as mapped by `make synth-layout`,
+and maps it again first when the RTL or the mapping scripts are newer. The
+cell models are the ASAP7 RVT models and `empty.v` of the platform. The fake
+macros are modelled by `dv/gl/cvh_gl_fakeram.v` and `dv/gl/cvh_gl_fakeregfile.v`,
+whose read output is unknown after a cycle without a read, as the macros do
+not hold it. `dv/gl/prep_netlist.py` renames the netlist module to
+`cvh_slice_gl`, declares the slice parameters again with the values it was
+mapped at (any other value stops the simulation at time zero), writes the
+macro names of the netlist and writes a copy of `cvh_top` whose slices named
+in `GL_SLICES` (default all eight) take the netlist.
+
+Two checks run. The top-level testbench is built at the `l16` sizes with the
+netlist slices and runs `smoke` and `random_shared` (300 operations on 48
+lines, seed 52). A bound counter prints the requests, responses and data
+beats of each netlist slice, and a test passes only when the netlist slices
+accepted requests. The second check, `dv/gl/tb_reset_x.v` in Icarus, starts
+the netlist slice from X, holds `rst_n` low for 32 cycles with every input
+valid low, every sink ready, the control inputs at their register reset
+values and every payload input X, then runs 1,000 cycles out of reset. The
+control outputs are every handshake, credit and status output and the valid
+bit of each of the 15 error reports: `s_req_ready`, `s_req_crd`,
+`s_rsp_ready`, `s_rsp_crd`, `s_dat_ready`, `s_dat_crd`, `m_snp_valid`,
+`m_rsp_valid`, `m_dat_valid`, `m_axi_awvalid`, `m_axi_wvalid`, `m_axi_bready`,
+`m_axi_arvalid`, `m_axi_rready`, `io_req_ready`, `io_cpl_valid`, `inj_done`,
+`status_recovering`, `status_poison_all` and `status_flt_used`. The slice has
+no interrupt output, since the interrupts are raised by the register block from
+these. Each bit must be 0 or 1 at the end of reset and in every cycle after
+it, and at least one request credit must be released. Payload outputs are
+only counted. A missing tool or file, a failed build or a result line that is
+not found fails the target.
+
+The results are given in the following table. Both checks used the
+layout-configuration netlist mapped before the ingress change (174,094 cells,
+54 macros), and `make gl` has not been run from start to end on this tree.
+
+| Check | Result | Run time and peak memory | Make target |
+|---|---|---|---|
+| Reset from X in Icarus | passed: 40,040 control bit checks, none X or Z, 8 cycles with request credits released; 675 payload output bits X at the end of reset and still after 1,000 cycles | compile 91 s and 1,777 MB, run 323 s and 719 MB | `make gl` (`tb_reset_x`) |
+| Top-level testbench with eight netlist slices | not run: Verilator had not finished verilating after 19 minutes at 6,300 MB, with 4 GB left on the machine, and was stopped | | `make gl` |
+| Top-level testbench with the netlist in slice 3 only (`GL_SLICES=3`), Verilator `-O0` | not run: Verilator had not finished verilating after 55 minutes (874 s of CPU time) at 2,700 MB, and was stopped | | `make gl` |
+
+Verilator 5.052 accepts the ASAP7 models, including the sequential UDPs, and
+a single flop of them simulates correctly. Which Verilator pass takes the time
+on the 174,094 cell instances was not found. Neither `smoke` nor the random
+run has run on a netlist slice.
+
 ## Measured results
 
 Each figure names the target that measured it.
@@ -205,12 +400,14 @@ Each figure names the target that measured it.
 | Set recovery, timed at the ports from the first sign of the detection to the first service of a parked request | 2,000 cycles | 504 cycles at most over 15 recoveries under random traffic (`recover_random`), 61 to 284 cycles in the directed tests | `make test` (tests `recover_random`, `recover_set`, `recover_two_sets`, `recover_scrub`, `corner_recover_live`) |
 | Single-bit injection into the snoop filter and the line buffer, errors counted against errors injected | every error counted, no corruption | 64 of 64 and 64 of 64, no corruption | `make test` (test `err_inject`) |
 | Initialization after reset | | 2,049 cycles at 8,192 sets | `make test` (test `smoke_full`) |
-| Standard cells and worst setup slack at 2604 ps, ASAP7 slow corner, before placement: one slice at 256 sets | slack 260 ps or more (10 % of the period, kept for placement) | 356,645 cells, +333 ps | `make synth` (first configuration) |
+| Standard cells and worst setup slack at 2604 ps, ASAP7 slow corner, before placement: one slice at 256 sets | slack 260 ps or more (10 % of the period, kept for placement) | 356,645 cells, +333 ps, before the ingress change | `make synth` (256-set configuration) |
+| The same, one slice at 8,192 sets | slack 260 ps or more | 365,194 cells and 120 macros, +235.0 ps, missed, before the ingress change; 364,217 cells and 120 macros, +343.3 ps, met, after it | `make synth` (slice step) |
+| The same, whole top level with eight 8,192-set slices, timed with the interface logic of each slice | slack 260 ps or more | 3,062,179 cells and 979 macros, +334.7 ps, met, with the slice before the ingress change | `make synth` (whole top level step) |
 | The same, one slice at 256 sets with 16 trackers, 16 victim entries and 12 reads | slack 260 ps or more | 174,094 cells, +607 ps | `make synth-layout` |
 | The same, one slice at 256 sets with 8 trackers, 16 victim entries and 8 reads | slack 260 ps or more | 154,257 cells, +660 ps | `make synth-layout` |
 | Largest unit at 16 trackers, 16 victim entries and 12 reads | 40,000 cells (one layout run) | tracker 31,200 cells, met; the snoop filter as two units of 19,040 cells (`cvh_sf`) and 22,516 cells (`cvh_sf_store`) | `make synth-layout` |
 | Line and branch coverage of the RTL from the 114 top-level tests at 256 sets not marked long, checkers and testbench left out | 90 % of lines and of branches | 99.6 % of lines (3,028 of 3,039) and 98.8 % of branches (1,199 of 1,213), met | `make coverage` |
-| The same, top level without its slices (bridge, register block, eight error units) | slack 0 ps or more | 140,627 cells, +335 ps | `make synth` (top level step) |
+| The same, top level without its slices (bridge, register block, eight error units) | slack 0 ps or more | 140,627 cells, +334.7 ps | `make synth` (top level step) |
 | One top-level mutant row (m28, `random_shared`), two cores of a loaded machine | | 217 s build with the testbench objects from the compiler cache, then 19 s test | `make -C dv/top SIZES=sf256 JOBS=2` on the copy that `make mutants-top` makes |
 | Top-level mutant rows of this tree, one core each, two rows at a time on a loaded machine | | build 61 to 295 s (mean 167 s over 17 rows), test 1 to 54 s for a killed row | `make mutants-top` |
 | The same, run again with every fault already in the compiler cache | | 22 killed and 6 gone in 8 minutes 9 s, build 31 to 43 s a row | `make mutants-top` |
@@ -231,7 +428,8 @@ figures.
 | Formal proofs | partial | Only `cvh_fifo` (4 and 3 entries), `cvh_rr_arb` (N = 4) and `cvh_ingress_retry` (4 cores) are proved, at those sizes only. The retry queue at 8 cores did not finish within 4 minutes. Nothing at the slice level is proved, including the credit counters of `cvh_ingress` and the order of reservations across classes. The wrappers have not been run in a Verilator simulation. |
 | Snoop filter layout size | met, not laid out | As one unit the snoop filter mapped to 43,494 cells at the layout configuration, above the 40,000 that one layout run takes. It is now two units of the slice, the pipeline `cvh_sf` (19,040 cells) and the banks with their write queue `cvh_sf_store` (22,516 cells), both measured by `make synth-layout`. Three paths cross between them without a register (the P2 row, the P4 row and the queue counts). They are timed only in the flat synthesis of the slice, and no layout of either unit has been run. |
 | Reduced sizes | partial | The layout configuration (256 sets, 16 trackers, 16 victim entries and 12 reads, build `l16`) runs 22 top-level tests in `make test` and 16 more with `LONG=1`. The slice with 8 trackers and 8 reads (build `l8`) is built and run only with `LONG=1`, with the same 38 scenarios. Both sizes pass smoke, every transaction-table row, the races, the litmus tests, random traffic with and without recall, exhaustion, exhaustion_axi, retry_saturated, hot_set, full_set, victim_full, recover_random, reset_mid, err_inject, atomic_ops, dma_bursts and latency. The other error, recovery, reset, corner, order and review tests and throughput have not run below the release sizes. The `l16` build costs about 290 CPU seconds without the compiler cache, and its 22 tests about 530. |
-| Eight-slice synthesis | partial | The eight-slice figure is composed from one slice and the top level synthesized without its slices; the paths between the slices and the top-level units are not timed together. |
+| Eight-slice synthesis | partial | `make synth` times the whole top level, so the paths between the slices and the I/O bridge, register block and error units are timed together, but each slice instance carries only the interface logic of the 8,192-set slice. The complete slice netlist under all eight instances (`FULL_SLICES=1`) passed 6 GB before linking, with 0.4 GB left on the machine beside a layout, and was stopped. The whole-top figures are of the slice mapped before the ingress change, and the slice after the change has not been timed in the whole top level. `make synth` has not been run from start to end on this tree; its steps were run one at a time, about two hours of synthesis on the loaded machine, and the 256-set slice and the run by unit were not run again. |
+| Gate-level top-level run | not done | `make gl` builds the top-level testbench with netlist slices, but Verilator 5.052 did not finish verilating it, neither with eight netlist slices (stopped after 19 minutes at 6.3 GB) nor with one (`GL_SLICES=3`, `-O0`, stopped after 55 minutes at 2.7 GB), so `smoke` and the random run have not run on a netlist slice. The reset from X in Icarus passes. Both used the layout netlist mapped before the ingress change. |
 | Home operations one at a time | weakness | `cvh_homeop` serves one far atomic or I/O line operation at a time per slice, about 10 to 15 cycles each. No target covers their rate. |
 | Orders the reference model cannot tell | weakness | The reference model takes the order of transactions on a line from the ports. A SnpUnique from a far atomic and one from a partial I/O write carry the same opcode, the same targets (P) and a tracker htid. During an I/O burst the model gives it to an atomic waiting at the head of the line, and otherwise to the I/O write. A wrong choice would show as a reference-model error at the atomic's AtomicData or memory read. No test runs an atomic and a partial I/O write on one held line together. An atomic on an unheld line reads memory before it sends any message, and AtomicData names its tracker rather than the line buffer of that read. When the I/O line operation also reads the line during the burst, the model cannot tell which read served the atomic and gives it the latest one since the atomic was accepted, which matters only for the retries and poison of a failed read. A request's SnpInvalidate is told from an I/O write's by its targets. `order_class_pass` and `order_io_grant` run the paths of a request served ahead of an earlier request to its line and of a Grant's tracker taken again during an I/O burst. |
 | Recovery timing at the ports | weakness | A recovery found by the scrubber is visible only by `irq_error`, whose delay after the detection the specification does not bound, so its measured time may be short by that delay. `recover_scrub_third` and `err_recovery` still read the design's own recovery counter. |
