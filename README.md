@@ -112,7 +112,7 @@ make test
 | `make mutants-top` | the rows whose catching test is a top-level test, each on its own build of the 256-set model (outside CI, one to five minutes a row on one core of a loaded machine) |
 | `make coverage` | line and branch coverage of the RTL from the 256-set top-level tests not marked long, on a build of its own, printed by RTL file and in total against the 90 % target (outside CI, about ten minutes on three cores) |
 | `make model` | both rumur models (outside CI, about five minutes) |
-| `make synth` | Yosys synthesis to ASAP7 with fake macros and OpenSTA timing at 2604 ps of one slice at 8,192 and 256 sets, of the top level with its slices as one black box, and of the whole top level with the 8,192-set slice under all eight slice instances, then the run by unit at 256 sets (outside CI, about three hours on a loaded machine) |
+| `make synth` | Yosys synthesis to ASAP7 with fake macros and OpenSTA timing at 2604 ps of one slice at 8,192 and 256 sets, of the top level with its slices as one black box, and of the whole top level with the 8,192-set slice under all eight slice instances, then the run by unit at 256 sets (outside CI; the 8,192-set and top-level steps alone took about two hours on a loaded machine) |
 | `make gl` | the layout-configuration slice netlist of `make synth-layout` in the top-level testbench, and its reset from X in Icarus (outside CI) |
 | `make synth-layout` | the slices with 16 and 8 trackers and the run by unit at the layout configuration, 16 trackers, 16 victim entries and 12 reads (outside CI, about 25 minutes) |
 | `make formal` | the SymbiYosys proofs and reachability covers of `dv/formal/`, failing on any status other than a pass (about 5 s, in CI) |
