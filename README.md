@@ -232,9 +232,9 @@ cell (`u_tracker`, `u_regs`, the error units as `u_err`). The whole top level
 also writes `slice_boundary.txt`, the ten worst paths through the input ports
 and through the output ports of each slice instance.
 
-The results are given in the following table. The 8,192-set slice and the
-top level were mapped from this tree before the ingress change described
-below, and the whole top level was timed with that slice. Each step was run
+The results are given in the following table. The 8,192-set slice was mapped
+before and after the ingress change described below, and the whole top level
+was timed with the slice after it. Each step was run
 by itself with the scripts of `make synth`, on a machine with a load average
 of about 32 on 8 cores beside a layout, and `make synth` has not been run
 from start to end on this tree.
@@ -244,11 +244,11 @@ from start to end on this tree.
 | One slice at 8,192 sets | 365,194 | 47,975 | 120 | 315,664 | +235.0 ps, 0 failing endpoints | `make synth` (slice step) |
 | One slice at 8,192 sets after the ingress change | 364,217 | 47,871 | 120 | 315,664 | +343.3 ps, 0 failing endpoints | `make synth` (slice step) |
 | Top level without its slices | 140,627 | 21,763 | 19 | 4,357 | +334.7 ps, 0 failing endpoints | `make synth` (top level step) |
-| Whole top level, eight 8,192-set slices | 3,062,179 | 405,563 | 979 | 2,529,669 | +334.7 ps, 0 failing endpoints | `make synth` (whole top level step) |
+| Whole top level, eight 8,192-set slices | 3,054,363 | 404,731 | 979 | 2,529,669 | +334.7 ps, 0 failing endpoints | `make synth` (whole top level step) |
 
 The whole-top counts are eight slices and the top level. The whole-top timing
-linked 1,078,646 instances, the top level and eight copies of the interface
-logic (117,249 of the 365,194 slice cells, most of the flops being kept only
+linked 1,080,742 instances, the top level and eight copies of the interface
+logic (117,511 of the 364,217 slice cells, most of the flops being kept only
 as loads of the clock net).
 
 The worst paths of the one slice at 8,192 sets after the ingress change,
@@ -282,22 +282,22 @@ therefore listed after it.
 |---|---|---|---|
 | top `u_iobridge` | top port | 334.7 | 1 |
 | slice `u_mem` | top `u_iobridge` | 400.3 | 179 |
-| top port | top port | 573.6 | 34 |
-| top `u_iobridge` | top `u_iobridge` | 676.1 | 5,006 |
+| top port | top port | 573.7 | 34 |
+| top `u_iobridge` | top `u_iobridge` | 676.1 | 5,049 |
 | top `u_err` | top `u_err` | 711.6 | 480 |
-| top `u_regs` | top `u_err` | 936.1 | 2,068 |
-| top port | top `u_regs` | 1,073.3 | 39 |
-| top port | slice `u_snoop` | 1,091.9 | 104 |
-| top `u_regs` | slice `u_sf_store` | 1,158.6 | 10,776 |
-| top port | slice `u_mem` | 1,201.4 | 48 |
-| top `u_regs` | slice `u_databuf` | 1,204.4 | 1,238 |
+| top `u_regs` | top `u_err` | 936.1 | 2,079 |
+| top port | slice `u_snoop` | 984.1 | 104 |
+| top port | top `u_regs` | 1,073.3 | 96 |
+| top port | slice `u_mem` | 1,117.6 | 184 |
+| top port | slice `u_egress` | 1,160.4 | 176 |
+| top `u_regs` | slice `u_databuf` | 1,187.1 | 4,520 |
 
 The worst path out of every slice runs from the read-ready register of the
 memory read unit (`u_mem.u_rd.rready_reg`) into the I/O bridge's issue
 register, with 400.3 to 447.4 ps over the eight slices. The worst path into
 every slice runs from the `s_rsp_htid` port to the protocol error register of
-the snoop unit, with 1,091.9 ps. The worst path from a top-level unit into a
-slice is from the register block to the snoop-filter banks, with 1,158.6 ps.
+the snoop unit, with 984.1 ps. The worst path from a top-level unit into a
+slice is from the register block to the data buffers, with 1,187.1 ps.
 Every path of the whole top level has more than 260 ps. The worst, +334.7 ps,
 runs from the write-order FIFO of the I/O bridge to the `s_axi_wready` port.
 
@@ -331,9 +331,9 @@ the same table to `run_times.txt` in its build folder.
 | Slice at 8,192 sets after the ingress change, timing | 1 min 30 s | 1,599 MB |
 | Top level, synthesis | 40 min 39 s | 1,360 MB |
 | Top level without its slices, timing | 5 min 8 s | 716 MB |
-| Interface logic of the slice | 6 min 51 s | 4,050 MB |
-| Whole top level, timing | 10 min 8 s | 4,259 MB |
-| Whole top level with the complete slice netlist (`FULL_SLICES=1`) | stopped after about 3 minutes, before linking | over 6,000 MB |
+| Interface logic of the slice | 3 min 24 s | 4,058 MB |
+| Whole top level, timing | 8 min 29 s | 4,264 MB |
+| Whole top level with the complete slice netlist (`FULL_SLICES=1`), slice before the ingress change | stopped after about 3 minutes, before linking | over 6,000 MB |
 
 The slice at 256 sets and the run by unit were not run on this tree, and
 their figures in the measured results are from before the ingress change.
@@ -402,7 +402,7 @@ Each figure names the target that measured it.
 | Initialization after reset | | 2,049 cycles at 8,192 sets | `make test` (test `smoke_full`) |
 | Standard cells and worst setup slack at 2604 ps, ASAP7 slow corner, before placement: one slice at 256 sets | slack 260 ps or more (10 % of the period, kept for placement) | 356,645 cells, +333 ps, before the ingress change | `make synth` (256-set configuration) |
 | The same, one slice at 8,192 sets | slack 260 ps or more | 365,194 cells and 120 macros, +235.0 ps, missed, before the ingress change; 364,217 cells and 120 macros, +343.3 ps, met, after it | `make synth` (slice step) |
-| The same, whole top level with eight 8,192-set slices, timed with the interface logic of each slice | slack 260 ps or more | 3,062,179 cells and 979 macros, +334.7 ps, met, with the slice before the ingress change | `make synth` (whole top level step) |
+| The same, whole top level with eight 8,192-set slices, timed with the interface logic of each slice | slack 260 ps or more | 3,054,363 cells and 979 macros, +334.7 ps, met | `make synth` (whole top level step) |
 | The same, one slice at 256 sets with 16 trackers, 16 victim entries and 12 reads | slack 260 ps or more | 174,094 cells, +607 ps | `make synth-layout` |
 | The same, one slice at 256 sets with 8 trackers, 16 victim entries and 8 reads | slack 260 ps or more | 154,257 cells, +660 ps | `make synth-layout` |
 | Largest unit at 16 trackers, 16 victim entries and 12 reads | 40,000 cells (one layout run) | tracker 31,200 cells, met; the snoop filter as two units of 19,040 cells (`cvh_sf`) and 22,516 cells (`cvh_sf_store`) | `make synth-layout` |
@@ -428,7 +428,7 @@ figures.
 | Formal proofs | partial | Only `cvh_fifo` (4 and 3 entries), `cvh_rr_arb` (N = 4) and `cvh_ingress_retry` (4 cores) are proved, at those sizes only. The retry queue at 8 cores did not finish within 4 minutes. Nothing at the slice level is proved, including the credit counters of `cvh_ingress` and the order of reservations across classes. The wrappers have not been run in a Verilator simulation. |
 | Snoop filter layout size | met, not laid out | As one unit the snoop filter mapped to 43,494 cells at the layout configuration, above the 40,000 that one layout run takes. It is now two units of the slice, the pipeline `cvh_sf` (19,040 cells) and the banks with their write queue `cvh_sf_store` (22,516 cells), both measured by `make synth-layout`. Three paths cross between them without a register (the P2 row, the P4 row and the queue counts). They are timed only in the flat synthesis of the slice, and no layout of either unit has been run. |
 | Reduced sizes | partial | The layout configuration (256 sets, 16 trackers, 16 victim entries and 12 reads, build `l16`) runs 22 top-level tests in `make test` and 16 more with `LONG=1`. The slice with 8 trackers and 8 reads (build `l8`) is built and run only with `LONG=1`, with the same 38 scenarios. Both sizes pass smoke, every transaction-table row, the races, the litmus tests, random traffic with and without recall, exhaustion, exhaustion_axi, retry_saturated, hot_set, full_set, victim_full, recover_random, reset_mid, err_inject, atomic_ops, dma_bursts and latency. The other error, recovery, reset, corner, order and review tests and throughput have not run below the release sizes. The `l16` build costs about 290 CPU seconds without the compiler cache, and its 22 tests about 530. |
-| Eight-slice synthesis | partial | `make synth` times the whole top level, so the paths between the slices and the I/O bridge, register block and error units are timed together, but each slice instance carries only the interface logic of the 8,192-set slice. The complete slice netlist under all eight instances (`FULL_SLICES=1`) passed 6 GB before linking, with 0.4 GB left on the machine beside a layout, and was stopped. The whole-top figures are of the slice mapped before the ingress change, and the slice after the change has not been timed in the whole top level. `make synth` has not been run from start to end on this tree; its steps were run one at a time, about two hours of synthesis on the loaded machine, and the 256-set slice and the run by unit were not run again. |
+| Eight-slice synthesis | partial | `make synth` times the whole top level, so the paths between the slices and the I/O bridge, register block and error units are timed together, but each slice instance carries only the interface logic of the 8,192-set slice. The complete slice netlist under all eight instances (`FULL_SLICES=1`) passed 6 GB before linking, with 0.4 GB left on the machine beside a layout, and was stopped. `make synth` has not been run from start to end on this tree; its steps were run one at a time, about two hours of synthesis on the loaded machine, and the 256-set slice and the run by unit were not run again. |
 | Gate-level top-level run | not done | `make gl` builds the top-level testbench with netlist slices, but Verilator 5.052 did not finish verilating it, neither with eight netlist slices (stopped after 19 minutes at 6.3 GB) nor with one (`GL_SLICES=3`, `-O0`, stopped after 55 minutes at 2.7 GB), so `smoke` and the random run have not run on a netlist slice. The reset from X in Icarus passes. Both used the layout netlist mapped before the ingress change. |
 | Home operations one at a time | weakness | `cvh_homeop` serves one far atomic or I/O line operation at a time per slice, about 10 to 15 cycles each. No target covers their rate. |
 | Orders the reference model cannot tell | weakness | The reference model takes the order of transactions on a line from the ports. A SnpUnique from a far atomic and one from a partial I/O write carry the same opcode, the same targets (P) and a tracker htid. During an I/O burst the model gives it to an atomic waiting at the head of the line, and otherwise to the I/O write. A wrong choice would show as a reference-model error at the atomic's AtomicData or memory read. No test runs an atomic and a partial I/O write on one held line together. An atomic on an unheld line reads memory before it sends any message, and AtomicData names its tracker rather than the line buffer of that read. When the I/O line operation also reads the line during the burst, the model cannot tell which read served the atomic and gives it the latest one since the atomic was accepted, which matters only for the retries and poison of a failed read. A request's SnpInvalidate is told from an I/O write's by its targets. `order_class_pass` and `order_io_grant` run the paths of a request served ahead of an earlier request to its line and of a Grant's tracker taken again during an I/O burst. |
