@@ -242,7 +242,7 @@ if [ "$glue" != 0 ]; then
   export CVH_TOP_NETLIST=$build/top_glue/cvh_top.v
   if [ -z "$slice_netlist" ] || [ ! -s "$slice_netlist" ]; then
     status=1
-  elif ! wait_for_memory 4 "whole top level timing"; then
+  elif ! wait_for_memory 5 "whole top level timing"; then
     status=1
   elif timed "top.timing" "$out/time_sta.txt" \
     sta -no_init -no_splash -exit "$root/syn/sta.tcl" > "$out/sta.log" 2>&1; then
