@@ -69,11 +69,14 @@ unit-build:
 # gives the RTL figures
 COVER_SIZES := sf256
 
+TOP_BUILD  ?= $(BUILD_ABS)/top
+COVER_EXPR ?= 0
+
 top-build: check-files
-	$(MAKE) -C dv/top BUILD=$(BUILD_ABS)/top JOBS=$(JOBS) COVERAGE="$(COVER_SIZES)"
+	$(MAKE) -C dv/top BUILD=$(TOP_BUILD) JOBS=$(JOBS) COVERAGE="$(COVER_SIZES)" COVER_EXPR=$(COVER_EXPR)
 
 top-suite:
-	python3 dv/top/run_tests.py --build $(BUILD_ABS)/top --jobs $(JOBS) --coverage $(COVER_SIZES)
+	python3 dv/top/run_tests.py --build $(TOP_BUILD) --jobs $(JOBS) --coverage $(COVER_SIZES)
 
 # The top-level build and its suite form the longest chain, so they run in the
 # background from the start while the unit, register and I/O bridge suites run
@@ -134,14 +137,15 @@ test:
 # ----------------------------------------------------------------------------
 # Coverage
 # ----------------------------------------------------------------------------
-# The top-level part of make test: its builds and suite, the test plan and the
-# RTL figures of the 256-set build. coverage-report prints both again from the
-# logs and data of the last run.
-coverage: top-build
-	@$(MAKE) --no-print-directory top-suite
+# The top-level part of make test in a folder of its own, with expression
+# points added to the 256-set build: its builds and suite, the test plan and
+# the line, branch and expression figures. coverage-report prints both again
+# from the logs and data of the last run of make test.
+coverage:
+	@$(MAKE) --no-print-directory top-build top-suite TOP_BUILD=$(BUILD_ABS)/coverage COVER_EXPR=1
 
 coverage-report:
-	python3 dv/top/coverage.py --build $(BUILD_ABS)/top
+	python3 dv/top/coverage.py --build $(TOP_BUILD)
 
 # ----------------------------------------------------------------------------
 # Elaboration

@@ -57,11 +57,13 @@ VFLAGS := --cc --exe --build -j $(JOBS) --output-groups 0 --top-module cvh_top -
           --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style --unroll-count 4 \
           -CFLAGS "-std=c++17 -I$(TB_DIR)"
 
-# Sizes named in COVERAGE are built with line, branch, expression and
-# cover-property points, and each run of them writes a data file at its end.
-# make test names sf256. The mutant copies name none.
+# Sizes named in COVERAGE are built with line, branch and cover-property
+# points, and each run of them writes a data file at its end. make test names
+# sf256. The mutant copies name none. Expression points (COVER_EXPR=1) make a
+# test about three times slower again, so only make coverage adds them.
 COVERAGE    ?=
-COVER_FLAGS := --coverage-line --coverage-expr --coverage-user -CFLAGS -DTB_COVERAGE
+COVER_EXPR  ?= 0
+COVER_FLAGS := --coverage-line --coverage-user $(if $(filter 1,$(COVER_EXPR)),--coverage-expr) -CFLAGS -DTB_COVERAGE
 
 # The full-size model runs only a few short tests, so it is built at -Og, which
 # compiles in a quarter less time than -O1 and runs those tests a fifth slower.

@@ -188,7 +188,7 @@ def percent(hit, total):
     return f"{100.0 * hit / total:6.1f} %" if total else "     -  "
 
 
-def rtl_report(lines, arms, terms, rtl_files):
+def rtl_report(lines, arms, terms, rtl_files, expressions):
     """Prints the table by file and returns the failed gates."""
     rows = []
     for name in rtl_files:
@@ -204,9 +204,12 @@ def rtl_report(lines, arms, terms, rtl_files):
     failed = []
     for kind, label in enumerate(("line", "branch", "expression")):
         hit, size = totals[kind], sizes[kind]
+        if kind == 2 and not expressions:
+            print("FIGURE expression coverage not measured: this build has no expression points (make coverage)")
+            continue
         met = size and 100.0 * hit / size >= TARGET
         print(f"FIGURE {label} coverage {percent(hit, size).strip()} ({hit} of {size})  target >= {TARGET:.0f} %  "
-              f"{'met' if met else 'MISS'} (make test)")
+              f"{'met' if met else 'MISS'}")
         if not met:
             failed.append(f"{label} coverage below {TARGET:.0f} %")
     for name, text, reason in EXCLUDED:
@@ -217,6 +220,8 @@ def rtl_report(lines, arms, terms, rtl_files):
 
     # Unreached expression terms in the order of the design list, then line and column
     order = {name: position for position, name in enumerate(rtl_files)}
+    if not expressions:
+        return failed
     misses = sorted(((order[name], key) for name in terms for key, count in terms[name].items() if not count))
     print(f"first {min(FIRST_MISSES, len(misses))} of {len(misses)} unreached expression terms, in design-list and line order:")
     for position, (line, column, text) in misses[:FIRST_MISSES]:
@@ -237,7 +242,8 @@ def rtl_check(build, data_files):
     rtl_files += sorted({point["f"] for point in points if point["f"].startswith("rtl/")
                          and not point["f"].startswith("rtl/chk/")} - set(rtl_files))
     print(f"RTL COVERAGE of {len(data_files)} data files merged; rtl/chk and dv/ left out of the figures")
-    failed = rtl_report(*tally(points, set(rtl_files)), rtl_files)
+    expressions = any(point["page"].startswith("v_expr/") for point in points)
+    failed = rtl_report(*tally(points, set(rtl_files)), rtl_files, expressions)
     for point in points:
         if point["page"].startswith("v_user/"):
             print(f"cover property {point['f']}:{point['l']} {point['o']} reached {point['count']} times")

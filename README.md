@@ -112,7 +112,7 @@ make test
 | `make elab` | Yosys reads the whole design and one slice at 256 sets; fails on latches, loops, undriven or multiply driven nets |
 | `make mutants` | the rows of the mutant table `dv/mutants/table.tsv` (deliberate test bugs) whose catching test is a unit test, each applied to a copy and run against its test |
 | `make mutants-top` | the rows whose catching test is a top-level test, each on its own build of the 256-set model (outside CI, one to five minutes a row on one core of a loaded machine) |
-| `make coverage` | the top-level part of `make test`: its three builds, its suite, the test plan check and the RTL coverage check |
+| `make coverage` | the top-level part of `make test` in `build/coverage`, with expression points added to the 256-set build: its three builds, its suite, the test plan check and the line, branch and expression checks (outside CI) |
 | `make coverage-report` | the test plan and the RTL figures again, from the logs and data files of the last top-level run |
 | `make model` | both rumur models (outside CI, about five minutes) |
 | `make synth` | Yosys synthesis to ASAP7 with fake macros and OpenSTA timing at 2604 ps of one slice at 8,192 and 256 sets, of the top level with its slices as one black box, and of the whole top level with the 8,192-set slice under all eight slice instances, then the run by unit at 256 sets (outside CI; the 8,192-set and top-level steps alone took about two hours on a loaded machine) |
@@ -120,21 +120,25 @@ make test
 | `make synth-layout` | the slices with 16 and 8 trackers and the run by unit at the layout configuration, 16 trackers, 16 victim entries and 12 reads (outside CI, about 25 minutes) |
 | `make formal` | the SymbiYosys proofs and reachability covers of `dv/formal/`, failing on any status other than a pass (about 5 s, in CI) |
 
-`.ci/run` installs what it needs and runs `make test`, lint, elab and the formal proofs, and the unit mutant rows at the same time, with lint, elab and the proofs at low priority. Lint, elab, the proofs and the mutant run each count as one test in its last line, and each step prints its wall-clock and CPU time. `JOBS` sets the number of parallel jobs of `make test` and the mutant run It defaults to 2 in the Makefile, and `.ci/run` passes the number of cores. At its end it prints again, from the log of `make test`, the coverage figures and the verdicts of the test plan and RTL coverage checks, which `make test` has already counted in its summary line.
+`.ci/run` installs what it needs and runs `make test`, lint, elab and the formal proofs, and the unit mutant rows at the same time, with lint, elab and the proofs at low priority. Lint, elab, the proofs and the mutant run each count as one test in its last line, and each step prints its wall-clock and CPU time. `JOBS` sets the number of parallel jobs of `make test` and the mutant run. It defaults to 2 in the Makefile, and `.ci/run` passes the number of cores. At its end it prints again, from the log of `make test`, the coverage figures and the verdicts of the test plan and RTL coverage checks, which `make test` has already counted in its summary line.
 
 The 256-set model of `make test` is built with coverage points: build
 `sf256` is named in `COVERAGE` of `dv/top/Makefile`, which verilates it with
-`--coverage-line`, `--coverage-expr` and `--coverage-user` and compiles its
-testbench with `TB_COVERAGE`. The 8,192-set and layout builds, and the copies
+`--coverage-line` and `--coverage-user` and compiles its testbench with
+`TB_COVERAGE`. `make coverage` builds the same into a folder of its own with
+`--coverage-expr` as well. Expression points make a test about three times
+slower than line points alone, so they stay out of CI (see the measured
+results). The 8,192-set and layout builds, and the copies
 of the mutant runner, are built without them. No toggle coverage is taken.
 Each test of the coverage build writes one data file into
 `build/top/coverage/data`, named by its entry in the test list, and is given
 five times the wall-clock time-out of the other builds. After a run of the
 whole list, `dv/top/run_tests.py` merges the data files of the tests that
 passed with `verilator_coverage`, prints the figures by RTL file and in total
-with `dv/top/coverage.py`, and checks them. Lines, branches and expression
-points must each reach 90 %. Expressions are checked as well because six
-tests of the suite alone reach 92.7 % of their points. The check also fails when a passed test wrote no data file or the merge
+with `dv/top/coverage.py`, and checks them. Lines and branches must each
+reach 90 %, and so must expression points in the build of `make coverage`,
+because six tests of the suite alone reach 92.7 % of them. A build without
+expression points prints that the figure is not measured. The check also fails when a passed test wrote no data file or the merge
 fails, and it counts as one test in the summary line of the top-level suite.
 The test plan check of `doc/testplan.rst` is counted in the same way. Neither
 runs for a run of part of the list (`--only`), such as a mutant row's.
