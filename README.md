@@ -460,7 +460,8 @@ Each figure names the target that measured it.
 | Line, branch and expression coverage of the RTL at 256 sets, checkers and testbench left out | 90 % of lines, of branches and of expression points | not measured on the whole list, whose run did not finish (see the known issues); 35 of the 115 tests gave 99.4 % of lines (3,029 of 3,046), 97.7 % of branches (1,185 of 1,213) and 97.2 % of expression points (3,945 of 4,058) | `dv/top/run_tests.py --only` on those 35 entries of the coverage build, merged with `dv/top/coverage.py` |
 | Test plan points reached by the passed top-level tests | every point of `doc/testplan.rst` not excluded by name | not measured on the whole list; the same 35 tests reached 103 of the 125 points, and 3 are excluded | the same run, checked with `dv/top/coverage.py` |
 | Build of the 256-set model with coverage points against the plain build, `JOBS=2`, no compiler cache, load average 19 to 26 on 8 cores | | 1,552 s and 1,438 CPU-seconds against 644 s and 532 CPU-seconds, the plain build timed up to its final link | `make -C dv/top SIZES=sf256 JOBS=2` with `COVERAGE=sf256` and without |
-| CPU time of single 256-set tests on the coverage build against the plain build, run one at a time beside the suites | | `row_ru_many` 8.97 against 2.18 CPU-seconds and `race_grant` 23.42 against 6.07 | the test binaries of both builds |
+| CPU time of single 256-set tests on the plain build, with line and cover-property points (as in `make test`) and with expression points as well (as in `make coverage`), run one after the other on a machine at load average 10 | | `row_ru_many` 2.70, 3.60 and 11.28 CPU-seconds, `race_grant` 10.09, 11.66 and 27.84 | the test binaries of the three builds, from `make -C dv/top SIZES=sf256` with `COVERAGE=sf256` and `COVER_EXPR=1` or without |
+| Build of the 256-set model with line and cover-property points only, `JOBS=3`, load average 10 to 19, testbench objects partly from the compiler cache | | 741 s and 618 CPU-seconds | `make -C dv/top SIZES=sf256 COVERAGE=sf256 JOBS=3` |
 | One top-level mutant row (m28, `random_shared`), two cores of a loaded machine | | 217 s build with the testbench objects from the compiler cache, then 19 s test | `make -C dv/top SIZES=sf256 JOBS=2` on the copy that `make mutants-top` makes |
 | Top-level mutant rows of this tree, one core each, two rows at a time on a loaded machine | | build 61 to 295 s (mean 167 s over 17 rows), test 1 to 54 s for a killed row | `make mutants-top` |
 | The same, run again with every fault already in the compiler cache | | 22 killed and 6 gone in 8 minutes 9 s, build 31 to 43 s a row | `make mutants-top` |
@@ -477,7 +478,7 @@ figures.
 | Mutant rows whose line is gone | stale | m30, m32, m33, m34, m35, m42 and m62 no longer find their text after the memory port split, the line buffer table and the area changes. They stay in the table and are reported as gone. The redraw groups of `dv/mutants/draw.sh` replaced them with m76 to m81, six rows rather than seven because `cvh_mem.v` now holds a single control line. All six are killed. m79 (the FLT_USED status of the failed-line table) survived `random_backpressure` and now names `surv_write_retry`, which reads FLT_USED after a failed write. |
 | CI time | missed aim | `.ci/run` on a clean clone of this tree with an empty HOME and compiler cache took 659 s on 8 cores of an otherwise idle machine and ended "223 passed, 0 failed". From the times each step prints it used about 3,940 CPU-seconds: `make test` 2,510 (top-level builds at three sizes, the unit, register and I/O bridge benches and 139 top-level tests), the unit mutant rows 1,130, lint at three sizes 155, elab 133 and the formal proofs 5. That is about 33 minutes on two idle cores, against the ten-minute aim. Two rounds of work went into it: the steps run side by side with a shared compiler cache, and the benches build at the optimization level that costs least in build and run time together, the full-size model at `-Og`, and the slowest top-level tests start first. The layout-configuration build and its 22 tests added about 800 CPU-seconds. About half of the top-level test time was found in one generated function per slice, mostly SECDED loops that `--unroll-count 4` leaves rolled; the encoder is now one parity mask per check bit, which took the sum of the 256-set top-level test times from 1,332 to 1,236 s on a loaded machine. |
 | Coverage | partial | The RTL figures are measured only on the 256-set build at the release tracker, victim and read counts, with the top-level tests at that build that are not marked long and pass. The 8,192-set, `l16` and `l8` builds, the long entries and the unit benches are not measured, and no toggle coverage is taken. Of the unreached expression points of the partial run in the measured results, the first twenty in the order of the design file list are given with their reasons below the exclusions, and none of them has a directed test yet. That list must be drawn again from a run of the whole list, which will reach some of them. The counts include the first reset, in which the registers hold random power-up values, so an arm or a term can be reached there alone. A trial run with the counts cleared after the first reset, on the tree before expression coverage, lost 10 arms and gave 95.7 % of lines and 98.0 % of branches. In the last full run, of the former `make coverage` on the tree before, the line and branch points left were error and corner paths. In `cvh_snoop` they were the protocol-error arms of the response decode (a SnpRespFwded or an unknown opcode to a victim entry, a SnpResp to a recalling victim entry whose SnpRecall has not gone out, and htid kind 3), in `cvh_err` the saturation of a 32-bit error counter, which needs 2^32 errors between clears, and a RetryAck and a credit grant to one core in one cycle (`cvh_ingress_retry`) and a dirty copy received while an older victim entry of its line is still held (`cvh_victim`). A response to a line buffer other than its CompAck, also left then, is now sent by `proto_stray_buffer`. Three plan points are excluded from the plan check by name in `dv/top/coverage.py`, with their reasons in the test plan document: A3 (an atomic waiting for a queued victim write, not reached by `race_queued_write` for a cause not found), E4 (DB_UNCORR counted, see the next rows) and P12 (PROTO code 7, a second dirty SnpRespData for one recall, which no test sends). |
-| Cost of the coverage build | missed aim | The 256-set model of `make test` now carries line, branch, expression and cover-property points. Measured at `JOBS=2` without the compiler cache on a machine shared with other builds, synthesis and layout runs (load average 19 to 36 on 8 cores), its build took 1,552 s and 1,438 CPU-seconds against 644 s and 532 CPU-seconds for the plain build up to its final link, and its tests ran about four times slower in CPU time (`row_ru_many` 8.97 against 2.18 CPU-seconds and `race_grant` 23.42 against 6.07). The 256-set tests were about half of the CPU time of CI before, so CI now costs roughly twice its former CPU time, further from the ten-minute aim. How much of the cost is expression coverage was not measured, because no build without `--coverage-expr` was made. The mutant copies and the other sizes stay plain, but `make mutants-top` no longer finds the 256-set testbench objects of `make test` in the compiler cache, because those are compiled with `TB_COVERAGE`. |
+| Cost of the coverage build | partial | The 256-set model of `make test` carries line, branch and cover-property points. Its tests ran 1.2 to 1.3 times the CPU time of the plain build in the measurement above, and with expression points added 3 to 4 times, so expression points are taken only by `make coverage`, outside CI. Measured at `JOBS=2` without the compiler cache on a machine shared with other builds, synthesis and layout runs (load average 19 to 36 on 8 cores), the build with expression points took 1,552 s and 1,438 CPU-seconds against 644 s and 532 CPU-seconds for the plain build up to its final link. `make mutants-top` no longer finds the 256-set testbench objects of `make test` in the compiler cache, because those are compiled with `TB_COVERAGE`. |
 | Double-bit data buffer error at the top level | weakness | No top-level test makes a line buffer or victim data word uncorrectable, because the injection tests flip one bit of the data buffers and two bits only of the snoop filter. The poisoned beat and the DB_UNCORR count of that error are checked only in the register block's unit testbench, which drives the error report directly. The plan point DB_UNCORR counted is excluded from the plan check by name for this reason. |
 | Coverage checks not yet run to the end | not run | The test plan check and the RTL coverage check were built and run on single tests, but no run of the whole list finished in this tree's session on a machine shared with other builds and layout runs, so it is not known whether every plan point is reached or what the full-suite figures are. The points named by a scenario among those it must reach are reached whenever that scenario passes. A run of 35 of the 115 tests at 256 sets on the coverage build reached 103 of the 125 plan points, and 3 points are excluded. Of the 19 it missed, 14 are named by a scenario that was not run among the points it must reach, so they are reached when that scenario passes. The other five are not confirmed: O6 (request passed by a later one of its class) and F9 and F10 (memory reads claimed late), which `order_class_pass` did not reach although it passed, F19 (CompData after an I/O write), which `dma_producer` did not reach, and F12 (SnpInvalidateSet held for a store with permission), whose planned test `recover_random` was not run. If any of them is never reached, the plan check of `make test` fails. |
 | `make pnr` | not done | No layout has been run. |
