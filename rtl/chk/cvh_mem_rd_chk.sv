@@ -19,6 +19,12 @@ module cvh_mem_rd_chk #(
     input logic                                        m_axi_rready,
     input logic                                        m_axi_rid_rd,
     input logic                                        m_axi_rlast,
+    input logic [                        TRACKERS-1:0] trk_rd_req,
+    input logic                                        chk_valid_reg,
+    input logic                                        chk_again_reg,
+    input logic [                $clog2(TRACKERS)-1:0] chk_trk_reg,
+    input logic                                        hold_hit,
+    input logic [           $clog2(MEM_READS + 1)-1:0] reads_reg,
     input logic                                        chk_new,
     input logic                                        pick_again,
     input logic [               $clog2(LINE_BUFS)-1:0] lb_free_idx,
@@ -99,6 +105,56 @@ module cvh_mem_rd_chk #(
   else $error("%m: a read retry has waited %0d cycles for the check stage", retry_wait);
 
   // ==========================================================================
+  // Read wait
+  // ==========================================================================
+
+  // A new read reaches the check stage only with room in the pool
+  a_pool_room :
+  assert property (chk_valid_reg && !chk_again_reg |->
+                   int'(reads_reg) < MEM_READS && lb_valid_reg != '1)
+  else $error("%m: read of tracker %0d in the check stage with the pool full", chk_trk_reg);
+
+  // New reads issued for other trackers while a tracker's read waits, counted
+  // from its request or its last hold-hit drop. Round-robin picks, each with
+  // pool room, give one per other tracker plus the read already in the check
+  // stage when the request rose.
+  localparam READ_WAIT_MAX = TRACKERS;
+
+  logic [TRACKERS-1:0] hold_drop;
+  logic [TRACKERS-1:0] issued;
+  int                  read_wait[TRACKERS];
+
+  always_comb begin
+    hold_drop = '0;
+    issued = '0;
+    hold_drop[chk_trk_reg] = chk_valid_reg && !chk_again_reg && hold_hit;
+    issued[chk_trk_reg] = chk_new;
+  end
+
+  always_ff @(posedge clk) begin
+    for (int t = 0; t < TRACKERS; t++) begin
+      if (!rst_n || !trk_rd_req[t] || hold_drop[t] || issued[t]) begin
+        read_wait[t] <= 0;
+      end else if (chk_new) begin
+        read_wait[t] <= read_wait[t] + 1;
+      end
+    end
+  end
+
+  logic read_wait_over;
+
+  always_comb begin
+    read_wait_over = 1'b0;
+    for (int t = 0; t < TRACKERS; t++) begin
+      if (read_wait[t] > READ_WAIT_MAX) read_wait_over = 1'b1;
+    end
+  end
+
+  a_read_wait :
+  assert property (!read_wait_over)
+  else $error("%m: a tracker's read has waited past %0d reads of other trackers", READ_WAIT_MAX);
+
+  // ==========================================================================
   // Buffer life
   // ==========================================================================
   a_alloc_free :
@@ -177,6 +233,12 @@ bind cvh_mem_rd cvh_mem_rd_chk #(
     .m_axi_rready     (m_axi_rready),
     .m_axi_rid_rd     (m_axi_rid[`CVH_AXI_ID_W-1] == `CVH_AXI_ID_RD),
     .m_axi_rlast      (m_axi_rlast),
+    .trk_rd_req       (trk_rd_req),
+    .chk_valid_reg    (chk_valid_reg),
+    .chk_again_reg    (chk_again_reg),
+    .chk_trk_reg      (chk_trk_reg),
+    .hold_hit         (hold_hit),
+    .reads_reg        (reads_reg),
     .chk_new          (chk_new),
     .pick_again       (pick_again),
     .lb_free_idx      (lb_free_idx),

@@ -146,6 +146,10 @@ module cvh_mem_rd #(
     end
   end
 
+  // A second free buffer besides the lowest
+  wire [LINE_BUFS-1:0] lb_free = ~lb_valid_reg;
+  wire                 lb_free_two = |(lb_free & (lb_free - LB_ONE));
+
   genvar g;
   generate
     for (g = 0; g < TRACKERS; g = g + 1) begin : g_trk_buf
@@ -166,8 +170,9 @@ module cvh_mem_rd #(
   wire [     LB_W-1:0] again_grant_idx;
   wire                 again_grant_valid;
   wire                 chk_free;
+  wire                 pool_next;
   wire                 pick_again = again_grant_valid && chk_free;
-  wire                 pick_new = new_grant_valid && chk_free && !again_grant_valid;
+  wire                 pick_new = new_grant_valid && chk_free && !again_grant_valid && pool_next;
   reg  [     LA_W-1:0] new_grant_la;
 
   cvh_rr_arb #(
@@ -216,14 +221,12 @@ module cvh_mem_rd #(
   reg  [`CVH_AXI_ID_W-1:0] arid_reg;
   reg  [    `CVH_PA_W-1:0] araddr_reg;
 
-  // A retry has passed the hold check before. A new read that finds the
-  // pool full is dropped like a hold hit, because a retry can only enter the
-  // check stage once it is empty. The tracker's request stays up.
+  // A retry has passed the hold check before. A new read enters the check
+  // stage only with room in the pool (pool_next), and a hold hit drops it
+  // with its tracker's request left up.
   wire                     ar_free = !arvalid_reg || m_axi_arready;
-  wire                     pool_free = (reads_reg < MEM_READS[READS_W-1:0]) && lb_free_any;
-  wire                     chk_drop = chk_valid_reg && !chk_again_reg && (hold_hit || !pool_free);
-  wire                     chk_issue = chk_valid_reg && ar_free &&
-                                       (chk_again_reg || (!hold_hit && pool_free));
+  wire                     chk_drop = chk_valid_reg && !chk_again_reg && hold_hit;
+  wire                     chk_issue = chk_valid_reg && ar_free && (chk_again_reg || !hold_hit);
   wire                     chk_new = chk_issue && !chk_again_reg;
   wire [         LB_W-1:0] chk_buf = chk_again_reg ? chk_buf_reg : lb_free_idx;
 
@@ -604,6 +607,18 @@ module cvh_mem_rd #(
                                    | ({LINE_BUFS{fin_any}} & (LB_ONE << fin_idx));
   wire [ TRACKERS-1:0] det_mask = {TRACKERS{det_valid}} & (TRK_ONE << det_trk);
   wire                 read_ends = rd_done_valid_reg;
+
+  // Pick a new read only when the pool will have room for it in the check
+  // stage, counting a new read already there as issued. A pick into a full
+  // pool is dropped after moving the round-robin pointer, and with buffers
+  // freeing at a steady rate a tracker can then reach the check stage in a
+  // cycle without a free buffer every time.
+  wire                 chk_holds_new = chk_valid_reg && !chk_again_reg;
+  wire [  READS_W-1:0] reads_held = reads_reg + {{(READS_W - 1) {1'b0}}, chk_holds_new};
+  wire                 reads_next = read_ends || (reads_held < MEM_READS[READS_W-1:0]);
+  wire                 bufs_next = fin_any || lb_free_two || (lb_free_any && !chk_holds_new);
+
+  assign pool_next = reads_next && bufs_next;
 
   // The tracker keeps its request up until it hears of the issue
   always @(posedge clk) begin
