@@ -557,8 +557,27 @@ trackers. The read unit takes the lowest free buffer in the check stage,
 when it commits a tracker's read to the AR register, so a read dropped by the
 hold check takes none. ARID is the buffer with bit 6 clear. At most
 ``MEM_READS`` (48) reads are outstanding, counted from the first AR to the
-completion of the last attempt, however long the buffers stay taken. The
-fields of a buffer are given in the following table.
+completion of the last attempt, however long the buffers stay taken.
+
+New reads are picked round-robin over the trackers, and only in a cycle
+after which the pool will still have a free buffer and a free read for the
+pick, counting a new read already in the check stage as issued
+(``pool_next``). The prediction uses a second free buffer, a buffer freeing
+in the cycle and a read completing in the cycle. It may hold a pick back for
+one cycle when the read in the check stage is dropped on a hold hit or a
+buffer frees with its tracker's release, and is otherwise exact. A new
+read therefore never finds the pool full in the check stage, and every pick
+that moves the round-robin pointer issues unless it hits a victim hold. A
+tracker's read issues after at most 64 new reads of other trackers, counted
+from its request or from its own last drop on a hold hit, and
+``cvh_mem_rd_chk`` asserts both the pool room and that bound.
+Before, a new read was picked into a full pool and dropped, which moved the
+pointer on. With buffers freeing every second cycle behind a busy ``m_dat``
+some trackers always reached the check stage in a cycle without a free
+buffer, and under 224 reads in flight to one slice a read waited over 3,000
+cycles (top-level test ``atomic_read_storm``).
+
+The fields of a buffer are given in the following table.
 
 =================  ==========  ================================================
 Field              Written     Meaning
@@ -715,42 +734,44 @@ without jitter, the slowest slice reaches 0.863 (0.846 before), and
 average in both runs, close to the 57 that the class minimums leave to the
 read class while the write-evict class holds none.
 
-With the hand-off to the line buffer the test ``throughput`` (``make test``,
-seed 65, plusarg ``+trk_probe``) gives the mean life per phase in the
-following table, as the sum of all eight slices over the whole run. A miss
-now leaves its tracker once its AR is out, and the CompData, the CompAck and
-most of the memory read fall outside the life. The release phase of a miss
-(116 to 118 cycles) is the wait for one of the 48 reads, which are almost all
-in flight (46.6 on average), so the memory read limit rather than the trackers
-now sets the miss rate.
+With the hand-off to the line buffer and the read pick of section `Line
+buffer table`_, the test ``throughput`` (``make test``, seed 65, plusarg
+``+trk_probe``) gives the mean life per phase in the following table, as the
+sum of all eight slices over the whole run. A miss now leaves its tracker
+once its AR is out, and the CompData, the CompAck and most of the memory
+read fall outside the life. The release phase of a miss (123 to 124 cycles)
+is the wait for one of the 48 reads, which are almost all in flight (46.8 on
+average), so the memory read limit rather than the trackers now sets the
+miss rate.
 
 ==========  ==  ======  =====  ======  =====  ====  =====  ====  =====  =====
 Opcode      SF  Count   Queue  Lookup  Snoop  Resp  Send   Ack   Rel    Life
 ==========  ==  ======  =====  ======  =====  ====  =====  ====  =====  =====
-ReadShared  I   19,051  11.5   9.2     0.0    0.0   0.0    0.0   115.8  125.0
-ReadShared  S   916     10.7   10.0    3.0    13.3  0.0    2.8   8.1    37.2
-ReadShared  O   2,189   10.8   10.0    3.0    13.4  0.0    2.7   7.8    36.8
-ReadShared  U   11,017  11.1   9.7     3.0    13.3  0.0    2.6   7.5    36.1
-ReadUnique  I   7,258   11.6   9.2     0.0    0.0   0.0    0.0   117.8  126.9
-ReadUnique  S   312     10.7   9.8     5.9    13.3  0.0    2.7   8.3    40.0
-ReadUnique  O   894     11.0   10.0    17.7   13.3  0.0    2.6   8.9    52.4
-ReadUnique  U   4,115   11.0   9.6     3.0    13.3  0.0    2.7   7.8    36.4
-MakeUnique  S   1,489   10.7   10.1    1.2    5.3   4.7    3.8   7.2    32.1
-MakeUnique  O   5,963   10.8   9.8     2.8    12.5  4.8    3.1   6.1    39.0
-WriteBack   O   1,790   3.8    9.6     0.0    0.0   25.5   0.0   9.4    44.5
-WriteBack   U   12,854  3.7    9.5     0.0    0.0   25.0   0.0   9.5    44.1
-Evict       S   987     3.7    10.0    0.0    0.0   3.8    0.0   11.9   25.7
-Evict       O   3,508   3.8    9.6     0.0    0.0   3.7    0.0   10.8   24.2
-Evict       U   6,980   3.7    9.2     0.0    0.0   3.7    0.0   10.4   23.3
-all             79,323  8.8    9.5     1.1    4.3   5.6    0.9   44.3   65.8
+ReadShared  I   19,097  11.7   8.4     0.0    0.0   0.0    0.0   123.3  131.7
+ReadShared  S   925     10.9   9.2     3.0    13.4  0.0    2.6   6.8    35.0
+ReadShared  O   2,122   11.1   9.0     3.0    13.3  0.0    2.6   6.7    34.5
+ReadShared  U   10,524  11.3   8.8     3.0    13.3  0.0    2.5   6.5    34.1
+ReadUnique  I   7,231   11.8   8.4     0.0    0.0   0.0    0.0   124.0  132.4
+ReadUnique  S   378     10.8   9.2     6.3    13.5  0.0    2.7   7.5    39.2
+ReadUnique  O   798     11.0   9.0     17.2   13.5  0.0    2.6   7.1    49.4
+ReadUnique  U   4,123   11.3   8.7     3.0    13.3  0.0    2.5   6.5    33.9
+MakeUnique  S   1,476   10.9   9.1     1.2    5.2   4.7    2.6   5.9    28.6
+MakeUnique  O   5,619   11.0   8.8     2.8    12.5  4.8    2.3   5.2    36.4
+WriteBack   O   1,729   3.9    8.8     0.0    0.0   24.9   0.0   8.3    41.9
+WriteBack   U   13,024  4.0    8.6     0.0    0.0   24.7   0.0   8.0    41.2
+Evict       S   1,022   4.0    8.8     0.0    0.0   3.7    0.0   8.8    21.4
+Evict       O   3,469   3.9    8.8     0.0    0.0   3.6    0.0   8.3    20.8
+Evict       U   6,842   3.9    8.4     0.0    0.0   3.6    0.0   7.9    19.9
+all             78,379  9.0    8.6     1.1    4.2   5.6    0.8   46.2   66.6
 ==========  ==  ======  =====  ======  =====  ====  =====  ====  =====  =====
 
 In the same run each slice holds 50.9 of its 64 line buffers on average
-(50.6 to 51.1 across the slices), 48.3 of them detached, close to the
+(50.6 to 51.2 across the slices), 48.9 of them detached, close to the
 0.27 x 190 = 51 expected for 0.9 requests per cycle. About 56 trackers are
 valid, most of them misses waiting for a read. The slowest slice accepts
-0.959 requests per cycle and the mean of the eight is 0.972, against the
-target of 0.9.
+0.944 requests per cycle and the mean of the eight is 0.960, against the
+target of 0.9. Before the read pick waited for pool room the same run gave
+0.959 and 0.972, with a release phase of 116 to 118 cycles for a miss.
 
 Area
 ----
@@ -1449,10 +1470,10 @@ the buffers, which goes ahead of the tracker arbiter. The picked retry takes
 its line from the buffer, skips the hold check and the pool check, because
 it already holds its place in the pool and no victim entry of its line can
 appear while the buffer holds the line, and its AR is not reported on
-``rd_issue``. A new read that finds the pool full in the check stage is
-dropped there, as on a hold hit, and its tracker's request stays raised.
-Otherwise the new read would keep the check stage occupied, and no retry of
-a read in the pool could enter it. The retry keeps its buffer and ARID, so a tracker that has
+``rd_issue``. A new read enters the check stage only when the pool has room
+for it, so it never occupies the stage waiting for a buffer or a read, and a
+retry of a read in the pool always finds the stage free within two cycles.
+The retry keeps its buffer and ARID, so a tracker that has
 handed off is not involved. An early Grant is untouched, and the CompData
 beats carry the poison of the last attempt.
 

@@ -331,3 +331,28 @@ No.   Failing case                                  Severity  Fix               
       bound.                                                  partial I/O write at 48 cycles from the
                                                               last R beat.
 ====  ============================================  ========  ========================================  ==================================
+
+Read unit under a read storm
+============================
+
+The top-level test ``atomic_read_storm`` found the case given in the
+following table on the landed RTL. The assertions named were seen to fail on
+a copy of the RTL with the old pick in the build folder (a deliberate test
+bug).
+
+====  ============================================  ========  ========================================  ==================================
+No.   Failing case                                  Severity  Fix                                       Covering test or run
+====  ============================================  ========  ========================================  ==================================
+38    28 cores keep 224 ReadShared in flight to     high      A new read is picked only when the pool   atomic_read_storm,
+      one slice, so its 64 line buffers stay                  will have a free buffer and a free read   atomic_mdat_busy, and the
+      taken and one frees every second cycle                  for it in the check stage, so no pick is  assertions that a new read in the
+      behind a busy ``m_dat``. The read unit                  dropped for a full pool and the           check stage finds the pool free
+      picked new reads round-robin into the full              round-robin pointer moves only with a     and that a tracker's read issues
+      pool and dropped them, moving the pointer               read that issues or hits a victim hold.   after at most 64 new reads of other
+      on, so some trackers always reached the                 A tracker's read then issues after at     trackers
+      check stage in a cycle without a free                   most 64 reads of other trackers.
+      buffer. A far atomic had no AR for 3,000
+      cycles and slice 2 recorded 34 TIMEOUT
+      errors, against reason 1 of the
+      specification's progress rules.
+====  ============================================  ========  ========================================  ==================================

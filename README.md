@@ -201,12 +201,13 @@ Each figure names the target that measured it.
 |---|---|---|---|
 | Permission latency, idle slice | 8 cycles | 8 cycles | `make test` (test `latency`) |
 | Data latency after the last R beat, idle slice | 6 cycles | 6 cycles | `make test` (test `latency`) |
-| Requests accepted per cycle per slice under the specification's throughput conditions, slowest slice and mean of eight | 0.9 | 0.959 and 0.972, met | `make test` (test `throughput`) |
+| Requests accepted per cycle per slice under the specification's throughput conditions, slowest slice and mean of eight | 0.9 | 0.944 and 0.960, met | `make test` (test `throughput`) |
 | Tracker life by opcode and phase in the throughput run | | printed by the test; summarized in the microarchitecture document | `make test` (test `throughput`) |
 | Set recovery, timed at the ports from the first sign of the detection to the first service of a parked request | 2,000 cycles | 504 cycles at most over 15 recoveries under random traffic (`recover_random`), 61 to 284 cycles in the directed tests, 349 cycles in `err_recovery` from the register write that arms its upset | `make test` (tests `recover_random`, `recover_set`, `recover_two_sets`, `recover_scrub`, `corner_recover_live`, `err_recovery`) |
 | Far atomic on an unheld line, last R beat to AtomicData, with CompData streaming on `m_dat` | 48 cycles | 16 to 18 cycles over 10 atomics | `make test` (unit test `hop_mdat_busy`) |
 | Far atomic and one-line partial I/O write on an unheld line, last R beat to AtomicData or to the `io_cpl` completion, against a burst of 96 WriteData beats on `s_dat` | 48 cycles (to BRESP for the write) | 29 and 27 cycles | `make test` (unit test `hop_sdat_busy`) |
-| AtomicData after the last R beat of a far atomic's read, `m_dat` busy in 0.972 of the cycles | 48 cycles | 18 cycles at most over 8 atomics, no tracker timeout | `make test` (test `atomic_mdat_busy`) |
+| AtomicData after the last R beat of a far atomic's read, `m_dat` busy in 0.954 of the cycles | 48 cycles | 18 cycles at most over 8 atomics, no tracker timeout | `make test` (test `atomic_mdat_busy`) |
+| AtomicData after the last R beat of a far atomic's read, 224 reads in flight to the slice from 28 cores, `m_dat` busy in 0.984 of the cycles | 48 cycles, and no tracker timeout at `TIMEOUT.LIMIT` 4 | 18 cycles at most over 8 atomics, no tracker timeout | `make test` (test `atomic_read_storm`) |
 | Far atomic and one-line partial DMA write on an unheld line, last R beat to AtomicData or to BRESP on `s_axi`, `s_dat` busy in 0.926 of the cycles | 48 cycles | 31 cycles at most over 16 operations, no tracker timeout | `make test` (test `io_sdat_busy`) |
 | Single-bit injection into the snoop filter and the line buffer, errors counted against errors injected | every error counted, no corruption | 64 of 64 and 64 of 64, no corruption | `make test` (test `err_inject`) |
 | The same, one injection per 1,000 writes of every slice, injections bounded from the ports | every error counted | snoop filter 8 counted, 8 to 8 injected; line buffer 8 counted, 8 to 8 injected | `make test` (test `err_inject_repeat`) |
@@ -243,6 +244,5 @@ figures.
 | `s_dat` credit hold | weakness | Once the victim write of a home operation has waited 4 cycles, the slice returns no `s_dat` credit for up to 13 cycles, so a SnpRespData or WriteData of any core can wait that long, and then for the credits held back to be returned one a cycle. No target covers snoop round trips under that load. |
 | Orders the reference model cannot tell | weakness | The reference model takes the order of transactions on a line from the ports. A far atomic and a partial I/O write that both wait on a held line when its SnpUnique goes out may be served in either order, and one that arrives after that SnpUnique is served second. Both send SnpUnique to P with a tracker htid, so the model keeps that SnpUnique open, collects its answers and checks both orders until a message fits one of them only: AtomicData before any write of the line (atomic first), the first write of the line, whose data must be the atomic's new line or the merged I/O line, or the I/O write's BRESP on `s_axi` (I/O first). It fails a run in which that first write fits both orders, and it merges one pending I/O write of the line at a time, not several. `atomic_io_meet` runs 13 rounds in which the holder keeps its SnpRespData about 150 cycles under requester obligation 2, and checks each round's old value and line read back against the two outcomes of the specification, computed in the test, and the order that the arrivals fix. In its run the model kept 12 SnpUnique open, 7 resolved atomic first and 5 I/O first. An atomic on an unheld line reads memory before it sends any message, and AtomicData names its tracker rather than the line buffer of that read. When the I/O line operation also reads the line during the burst, the model cannot tell which read served the atomic and gives it the latest one since the atomic was accepted, which matters only for the retries and poison of a failed read. A request's SnpInvalidate is told from an I/O write's by its targets. `order_class_pass` and `order_io_grant` run the paths of a request served ahead of an earlier request to its line and of a Grant's tracker taken again during an I/O burst. |
 | Recovery timing at the ports | weakness | A recovery found by the scrubber is visible only by `irq_error`, whose delay after the detection the specification does not bound, so its measured time may be short by that delay. `err_recovery` arms its upset through INJ_CTRL while a request to the set is in flight, so its time starts at that register write. No recovery test reads the design's recovery counter. `recover_scrub_third` and `review_sf_count_once` show a set found while both marks were held by an SF_UNCORR count of two, read while the first recovery still waits for a SnpResp, and by the order of the SnpInvalidateSet messages. They take a lookup to follow its `s_req` handshake within 100 cycles and a release to follow the last SnpResp within 64 cycles, which the specification does not bound. To keep the first recovery open they hold one core's snoop answers for 800 and 600 cycles, longer than requester obligation 2 lets a core hold them. |
-| `atomic_read_storm` | test fails | The test runs `atomic_mdat_busy` with 28 reading cores and 224 reads in flight to slice 2 instead of 7 and 56. On this tree its sixth far atomic, sent by its core at cycle 3,496, has no memory read issued 3,000 cycles later while reads keep `m_dat` busy in 0.994 of the cycles. Slice 2 has recorded 34 TIMEOUT errors by then, the first on tracker 40 with wait flags 0x24 (memory read and CompAck), and the oldest open request is a ReadShared accepted at cycle 3,168 with no message sent. In that time `m_dat` carried CompData for later requests, so a read of a slice under this traffic can wait without bound, against reason 1 of the specification's progress rules. The bound of the AtomicData wait does not cover the wait for the memory read. |
 | Snoop-filter injection count | weakness | `err_inject_repeat` cannot see snoop-filter writes, so it bounds them from the lookups the reference model places at the ports, taking every pass to write its row at most once and a pass whose request changes the entry to write it. The specification does not say whether a pass that leaves its entry unchanged writes the row. The bound is exact in the run, but it covers one injection per slice. |
 | Protocol models | partial | The message model's recall size runs without the silent drop of a clean copy, the pipeline model's recovery size leaves out WriteBack, and the write-queue bound is checked with 6 sets in 2 banks. The message model names no tracker or line buffer, so the htid rules are checked only in the pipeline model. Neither covers atomics, I/O or credits. |
