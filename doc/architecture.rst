@@ -350,46 +350,46 @@ Snoop filter result
 P4 reports one result per pass, registered, with the fields in the following
 table.
 
-======================  =====  ===========================================
-Signal                  Width  Meaning
-======================  =====  ===========================================
-``res_valid``           1      result for ``res_trk``
-``res_trk``             6      tracker
-``res_wait_way``        1      set full: nothing written, replay when an
-                               entry holding a way of ``res_set`` releases
-``res_wait_free``       1      no recall entry free: nothing written, replay
-                               when a victim entry frees
-``res_wait_recall``     1      line still recalling in entry
-                               ``res_wait_vic``: nothing written, replay
-                               when that entry ends its recall
-``res_wait_vic``        6      victim entry of ``res_wait_recall``
-``res_wait_park``       1      set recovering: the lookup is parked until
-                               the set has been rewritten
-``res_hold_way``        1      entry now holds ``res_set`` / ``res_way``
-``res_set``             13     set index (width from ``SF_SETS``)
-``res_way``             4      way
-``res_snp_valid``       1      send snoop ``res_snp_op`` to ``res_snp_targets``
-``res_snp_op``          3      snoop opcode
-``res_snp_targets``     32     target cores
-``res_fwd_valid``       1      after every response of the first snoop has
-                               arrived (or at once if there is none), send
-                               SnpUniqueFwd to ``res_fwd_core``
-``res_fwd_core``        5      that core
-``res_grant``           2      0 none, 1 Grant already loaded by P4,
-                               2 Grant still to send
-``res_rd_now``          1      read memory now
-``res_rd_nofwd``        1      read memory if no response was SnpRespFwded
-``res_reply``           2      0 CompData from the line buffer once read,
-                               1 CompUpgrade after all responses,
-                               2 Comp, 3 WriteDataGo then Comp after data
-``res_gstate``          2      granted state of home CompData
-``res_dirty``           1      CompUpgrade dirty
-``res_need_ack``        1      CompAck expected
-``res_recall_valid``    1      a recall of the victim below starts
-``res_recall_la``       42     victim line address
-``res_recall_state``    2      victim state as recorded
-``res_recall_presence`` 32     victim presence vector
-======================  =====  ===========================================
+=======================  =====  ===========================================
+Signal                   Width  Meaning
+=======================  =====  ===========================================
+``res_valid``            1      result for ``res_trk``
+``res_trk``              6      tracker
+``res_wait_way``         1      set full: nothing written, replay when an
+                                entry holding a way of ``res_set`` releases
+``res_wait_free``        1      no recall entry free: nothing written, replay
+                                when a victim entry frees
+``res_wait_recall``      1      line still recalling in entry
+                                ``res_wait_vic``: nothing written, replay
+                                when that entry ends its recall
+``res_wait_vic``         6      victim entry of ``res_wait_recall``
+``res_wait_park``        1      set recovering: the lookup is parked until
+                                the set has been rewritten
+``res_hold_way``         1      entry now holds ``res_set`` / ``res_way``
+``res_set``              13     set index (width from ``SF_SETS``)
+``res_way``              4      way
+``res_snp_valid``        1      send snoop ``res_snp_op`` to ``res_snp_targets``
+``res_snp_op``           3      snoop opcode
+``res_snp_targets``      32     target cores
+``res_fwd_valid``        1      after every response of the first snoop has
+                                arrived (or at once if there is none), send
+                                SnpUniqueFwd to ``res_fwd_core``
+``res_fwd_core``         5      that core
+``res_grant``            2      0 none, 1 Grant already loaded by P4,
+                                2 Grant still to send
+``res_rd_now``           1      read memory now
+``res_rd_nofwd``         1      read memory if no response was SnpRespFwded
+``res_reply``            2      0 CompData from the line buffer once read,
+                                1 CompUpgrade after all responses,
+                                2 Comp, 3 WriteDataGo then Comp after data
+``res_gstate``           2      granted state of home CompData
+``res_dirty``            1      CompUpgrade dirty
+``res_need_ack``         1      CompAck expected
+``res_recall_valid``     1      a recall of the victim below starts
+``res_recall_la``        42     victim line address
+``res_recall_state``     2      victim state as recorded
+``res_recall_presence``  32     victim presence vector
+=======================  =====  ===========================================
 
 A CompData reply is sent only if memory was read. When the data was
 forwarded, the tracker only waits for the CompAck.
