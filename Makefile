@@ -20,7 +20,7 @@ BUILD_ABS := $(abspath $(BUILD))
 
 export TMPDIR ?= /tmp
 
-.PHONY: all lint lint-size test elab formal model mutants mutants-top synth synth-layout clean unit-build top-build check-files coverage
+.PHONY: all lint lint-size test elab formal formal-sim formal-slice formal-slice-faults model mutants mutants-top synth synth-layout clean unit-build top-build check-files coverage
 
 all: lint test elab
 
@@ -148,24 +148,60 @@ elab: check-files
 # Formal proofs
 # ----------------------------------------------------------------------------
 # Each .sby file runs its own tasks, and any status other than PASS (FAIL,
-# UNKNOWN, TIMEOUT or ERROR) fails the target
+# UNKNOWN, TIMEOUT or ERROR) fails the target. The slice proof is too slow for
+# CI and runs from formal-slice.
 SBY         ?= sby
-FORMAL_SBY  := $(notdir $(wildcard dv/formal/*.sby))
+SLICE_SBY   := cvh_slice.sby
+FORMAL_SBY  := $(filter-out $(SLICE_SBY),$(notdir $(wildcard dv/formal/*.sby)))
+PROP_SIM    := rtl/common/cvh_fifo.v rtl/common/cvh_rr_arb.v rtl/slice/cvh_ingress_retry.v \
+               dv/formal/cvh_fifo_prop.sv dv/formal/cvh_rr_arb_prop.sv \
+               dv/formal/cvh_ingress_retry_prop.sv dv/formal/cvh_prop_sim.sv
 
-formal:
+define run_sby
+  name=$${job%.sby}; log=$(BUILD_ABS)/formal/$$name$(2).log; \
+  rc=0; start=$$(date +%s); \
+  ( cd dv/formal && $(SBY) -f -j $(JOBS) --prefix $(BUILD_ABS)/formal/$$name$(2) $$job $(1) ) \
+    > $$log 2>&1 || rc=$$?; \
+  grep -E 'DONE \(' $$log | sed -E 's|^SBY +[0-9:]+ +\[.*/||; s|\]||' || true; \
+  echo "time $$name$(2): $$(( $$(date +%s) - start )) s"; \
+  if [ $$rc -ne 0 ]; then echo "FAIL $$name$(2), see $$log"; failed=$$((failed + 1)); fi
+endef
+
+formal: formal-sim
 	@command -v $(SBY) > /dev/null || { echo "missing tool: $(SBY)"; exit 1; }
 	@mkdir -p $(BUILD_ABS)/formal
 	@failed=0; \
 	for job in $(FORMAL_SBY); do \
-	  name=$${job%.sby}; log=$(BUILD_ABS)/formal/$$name.log; \
-	  rc=0; start=$$(date +%s); \
-	  ( cd dv/formal && $(SBY) -f -j $(JOBS) --prefix $(BUILD_ABS)/formal/$$name $$job ) \
-	    > $$log 2>&1 || rc=$$?; \
-	  grep -E 'DONE \(' $$log | sed -E 's|^SBY +[0-9:]+ +\[.*/||; s|\]||' || true; \
-	  echo "time $$name: $$(( $$(date +%s) - start )) s"; \
-	  if [ $$rc -ne 0 ]; then echo "FAIL $$name, see $$log"; failed=$$((failed + 1)); fi; \
+	  $(call run_sby,,); \
 	done; \
 	[ $$failed -eq 0 ] && echo "formal: every proof and cover passed"
+
+# The unit wrappers in a random Verilator run that keeps their assumptions
+formal-sim:
+	@mkdir -p $(BUILD_ABS)/formal/sim
+	@start=$$(date +%s); \
+	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl/include \
+	  -Idv/formal --top-module cvh_prop_sim --Mdir $(BUILD_ABS)/formal/sim -o Vcvh_prop_sim \
+	  -j $(JOBS) $(PROP_SIM) > $(BUILD_ABS)/formal/sim/build.log 2>&1 \
+	  || { tail -20 $(BUILD_ABS)/formal/sim/build.log; echo "FAIL formal-sim build"; exit 1; }; \
+	$(BUILD_ABS)/formal/sim/Vcvh_prop_sim > $(BUILD_ABS)/formal/sim/run.log 2>&1 || true; \
+	cat $(BUILD_ABS)/formal/sim/run.log | grep -v '^- ' ; \
+	echo "time formal-sim: $$(( $$(date +%s) - start )) s"; \
+	grep -q '^PASS' $(BUILD_ABS)/formal/sim/run.log || { echo "FAIL formal-sim"; exit 1; }
+
+# Slice hazard and ownership: a bounded proof and its covers (outside CI)
+formal-slice:
+	@command -v $(SBY) > /dev/null || { echo "missing tool: $(SBY)"; exit 1; }
+	@mkdir -p $(BUILD_ABS)/formal
+	@failed=0; job=$(SLICE_SBY); \
+	for task in bmc cover; do \
+	  $(call run_sby,$$task,_$$task); \
+	done; \
+	[ $$failed -eq 0 ] && echo "formal-slice: bounded proof and covers passed"
+
+# Slice properties against their broken copies (outside CI)
+formal-slice-faults:
+	python3 dv/formal/run_slice_faults.py --build $(BUILD_ABS)/formal/faults
 
 # ----------------------------------------------------------------------------
 # Protocol models and mutants

@@ -57,7 +57,7 @@ module cvh_fifo_prop #(
   // The two tags are fixed for the run and each is written at most once, the
   // first ahead of the second. Every other value is unconstrained.
   m_tags_stable :
-  assume property (@(posedge clk)
+  assume property (@(posedge clk) disable iff (!rst_n)
                    first_tag == $past(first_tag) && second_tag == $past(second_tag));
 
   m_tags_differ :

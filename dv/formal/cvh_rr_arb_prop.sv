@@ -44,7 +44,7 @@ module cvh_rr_arb_prop #(
 
   // The watched requester is fixed for the run, every other input is free
   m_watch_stable :
-  assume property (@(posedge clk) watch == $past(watch));
+  assume property (@(posedge clk) disable iff (!rst_n) watch == $past(watch));
 
   // ==========================================================================
   // Grant
