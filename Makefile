@@ -158,13 +158,13 @@ PROP_SIM    := rtl/common/cvh_fifo.v rtl/common/cvh_rr_arb.v rtl/slice/cvh_ingre
                dv/formal/cvh_ingress_retry_prop.sv dv/formal/cvh_prop_sim.sv
 
 define run_sby
-  name=$${job%.sby}; log=$(BUILD_ABS)/formal/$$name$(2).log; \
+  name=$${job%.sby}; log=$(BUILD_ABS)/formal/$${name}$(2).log; \
   rc=0; start=$$(date +%s); \
-  ( cd dv/formal && $(SBY) -f -j $(JOBS) --prefix $(BUILD_ABS)/formal/$$name$(2) $$job $(1) ) \
+  ( cd dv/formal && $(SBY) -f -j $(JOBS) --prefix $(BUILD_ABS)/formal/$$name $$job $(1) ) \
     > $$log 2>&1 || rc=$$?; \
   grep -E 'DONE \(' $$log | sed -E 's|^SBY +[0-9:]+ +\[.*/||; s|\]||' || true; \
-  echo "time $$name$(2): $$(( $$(date +%s) - start )) s"; \
-  if [ $$rc -ne 0 ]; then echo "FAIL $$name$(2), see $$log"; failed=$$((failed + 1)); fi
+  echo "time $${name}$(2): $$(( $$(date +%s) - start )) s"; \
+  if [ $$rc -ne 0 ]; then echo "FAIL $${name}$(2), see $$log"; failed=$$((failed + 1)); fi
 endef
 
 formal: formal-sim
