@@ -20,7 +20,7 @@ BUILD_ABS := $(abspath $(BUILD))
 
 export TMPDIR ?= /tmp
 
-.PHONY: all lint lint-size test elab formal formal-sim formal-slice formal-slice-faults model mutants mutants-top synth synth-layout clean unit-build top-build check-files coverage
+.PHONY: all lint lint-size test elab formal formal-sim formal-slice formal-slice-induction formal-slice-sim formal-slice-faults model mutants mutants-top synth synth-layout clean unit-build top-build check-files coverage
 
 all: lint test elab
 
@@ -198,6 +198,30 @@ formal-slice:
 	  $(call run_sby,$$task,_$$task); \
 	done; \
 	[ $$failed -eq 0 ] && echo "formal-slice: bounded proof and covers passed"
+
+# The two k-induction attempts of the slice proof, both open (outside CI)
+formal-slice-induction:
+	@command -v $(SBY) > /dev/null || { echo "missing tool: $(SBY)"; exit 1; }
+	@mkdir -p $(BUILD_ABS)/formal
+	@failed=0; job=$(SLICE_SBY); \
+	for task in prove prove_inv; do \
+	  $(call run_sby,$$task,_$$task); \
+	done; \
+	[ $$failed -eq 0 ] && echo "formal-slice-induction: both attempts closed"
+
+# The slice wrapper in a random Verilator run with the slice's checkers
+SLICE_CHK  := $(addprefix rtl/chk/cvh_,$(addsuffix _chk.sv,fifo rr_arb mem mem_rd victim_recall \
+              victim dsend sf sf_store ingress tracker snoop recover egress slice homeop owner))
+
+formal-slice-sim:
+	@mkdir -p $(BUILD_ABS)/formal/slice_sim
+	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl/include \
+	  --top-module cvh_slice_sim --Mdir $(BUILD_ABS)/formal/slice_sim -o Vcvh_slice_sim -j $(JOBS) \
+	  $(filter-out rtl/slice/cvh_err.v,$(wildcard rtl/common/*.v rtl/slice/*.v)) $(SLICE_CHK) \
+	  dv/formal/cvh_slice_prop.sv dv/formal/cvh_slice_sim.sv > $(BUILD_ABS)/formal/slice_sim/build.log 2>&1 \
+	  || { tail -20 $(BUILD_ABS)/formal/slice_sim/build.log; echo "FAIL formal-slice-sim build"; exit 1; }
+	$(BUILD_ABS)/formal/slice_sim/Vcvh_slice_sim 2>&1 | tee $(BUILD_ABS)/formal/slice_sim/run.log | grep -v '^- '
+	@grep -q '^PASS' $(BUILD_ABS)/formal/slice_sim/run.log || { echo "FAIL formal-slice-sim"; exit 1; }
 
 # Slice properties against their broken copies (outside CI)
 formal-slice-faults:

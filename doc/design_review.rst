@@ -292,3 +292,27 @@ No.   Failing case                                  Severity  Fix               
       until the recovery, because the row is not
       written back.
 ====  ============================================  ========  ========================================  ==================================
+
+Formal harness
+==============
+
+The model of the cores in the slice proof needs two rules that the
+specification does not state. They are given in the following table.
+
+====  ============================================  ========  ========================================  ==================================
+No.   Failing case                                  Severity  Fix                                       Covering test or run
+====  ============================================  ========  ========================================  ==================================
+36    A core holds two transactions with one        low       Open. The specification should require    cvh_owner_chk and the slice proof
+      ``txn``. A Grant, CompData or Comp then                 a core's outstanding transactions to      assume it; no test sends a
+      cannot be matched to its request, and a                 carry distinct ``txn`` values. The        repeated ``txn``
+      checker that follows a Grant to its                     checker's Grant table and the proof's
+      CompAck by ``tgt`` and ``txn`` follows                  model of the cores rely on it.
+      the wrong one.
+37    A core sends a second request to a line       low       Open. The specification should say        the slice proof excludes it; the
+      while it still owes the CompAck of the                  whether this is allowed. The slice        top-level testbench was not read
+      first. Nothing in the requester                         proof's core model allows one             for it
+      obligations forbids it, and the hazard                  transaction per core and line, from the
+      chain then orders the two requests of one               request to its CompAck.
+      core.
+====  ============================================  ========  ========================================  ==================================
+
