@@ -448,6 +448,12 @@ module cvh_slice_prop #(
            || (op == `CVH_SNP_RECALL && dirty(st, wb));
   endfunction
 
+  // Snoop answers and data messages of this cycle
+  logic [1:0]             slot_ok;
+  logic [1:0]             slot_c;
+  logic [1:0][LINE_W-1:0] slot_l;
+  logic                   sd_start;
+
   // ==========================================================================
   // Request channel
   // ==========================================================================
@@ -468,8 +474,14 @@ module cvh_slice_prop #(
       default: req_legal = 1'b0;
     endcase
 
-    // A retried request goes again as it was
-    if (rq_reg[req_core][req_line]) begin
+    // A retried request goes again as it was. A core answers a snoop and
+    // sends a request of the same line in different cycles, so that the
+    // model applies the two in order.
+    if ((slot_ok[0] && !ans_ack[0] && slot_c[0] == req_core && slot_l[0] == req_line)
+        || (slot_ok[1] && !ans_ack[1] && slot_c[1] == req_core && slot_l[1] == req_line)
+        || (sd_start && !dat_wdata && dat_core == req_core && dat_line == req_line)) begin
+      req_legal = 1'b0;
+    end else if (rq_reg[req_core][req_line]) begin
       req_legal = !rq_sent_reg[req_core][req_line] && rq_op_reg[req_core][req_line] == req_op;
     end else if (ack_reg[req_core][req_line] || wd_reg[req_core][req_line]
                  || wb_copy_reg[req_core][req_line]) begin
@@ -491,9 +503,6 @@ module cvh_slice_prop #(
   // ==========================================================================
 
   // Slot j answers a snoop or sends a CompAck of one core and line
-  logic [1:0]       slot_ok;
-  logic [1:0]       slot_c;
-  logic [1:0][LINE_W-1:0] slot_l;
   logic [1:0][1:0]  slot_op;
   logic [1:0][HTID_W-1:0] slot_htid;
 
@@ -543,7 +552,6 @@ module cvh_slice_prop #(
   logic              sd_dirty_reg;
   logic [HTID_W-1:0] sd_htid_reg;
 
-  logic              sd_start;
   always_comb begin
     if (dat_wdata) begin
       sd_start = wd_reg[dat_core][dat_line];
@@ -631,7 +639,7 @@ module cvh_slice_prop #(
       sd_htid_reg  <= '0;
     end else begin
       // Silent drop of a clean copy and a store into an exclusive one
-      if (drop_go && !rq_reg[side_core][side_line]
+      if (drop_go && !rq_reg[side_core][side_line] && !snp_reg[side_core][side_line]
           && (st_reg[side_core][side_line] == ST_S || st_reg[side_core][side_line] == ST_E)) begin
         st_reg[side_core][side_line] <= ST_I;
       end else if (store_go && st_reg[side_core][side_line] == ST_E) begin
