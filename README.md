@@ -114,7 +114,11 @@ make test
 | `make model` | both rumur models (outside CI, about five minutes) |
 | `make synth` | Yosys synthesis of one slice to ASAP7 with fake macros and OpenSTA timing at 2604 ps, at 256 and 8,192 sets and three reduced sizes, the top level without its slices, and a run by unit (outside CI) |
 | `make synth-layout` | the slices with 16 and 8 trackers and the run by unit at the layout configuration, 16 trackers, 16 victim entries and 12 reads (outside CI, about 25 minutes) |
-| `make formal` | the SymbiYosys proofs and reachability covers of `dv/formal/`, failing on any status other than a pass (about 5 s, in CI) |
+| `make formal` | the SymbiYosys proofs and reachability covers of the three unit wrappers in `dv/formal/` and their Verilator simulation (`formal-sim`), failing on any status other than a pass (about a minute, in CI) |
+| `make formal-slice` | the bounded proof and the covers of one slice (`dv/formal/cvh_slice.sby`), failing on any status other than a pass (outside CI, see section Slice proof for its time) |
+| `make formal-slice-induction` | the two k-induction attempts of the slice proof (`prove` and `prove_inv` tasks), which fail (outside CI) |
+| `make formal-slice-sim` | the slice proof wrapper in a random Verilator run of 20,000 cycles with the slice's checkers, failing on any assertion or when no Grant, snoop or completed Grant sequence is seen (outside CI) |
+| `make formal-slice-faults` | the slice proof against each broken copy of `dv/formal/slice_faults.tsv` (deliberate test bugs), failing unless every copy is caught (outside CI) |
 
 `.ci/run` installs what it needs and runs `make test`, lint, elab and the formal proofs, and the unit mutant rows at the same time, with lint, elab and the proofs at low priority. Lint, elab, the proofs and the mutant run each count as one test in its last line, and each step prints its wall-clock and CPU time. `JOBS` sets the number of parallel jobs of `make test` and the mutant run and defaults to the number of cores.
 
@@ -189,8 +193,162 @@ a retry queue that puts a new core ahead of the granted one. Three assertions
 are lemmas about the wrappers' own bookkeeping (`a_tag_order`,
 `a_queued_once`, `a_slot_range`). No broken unit can make them fail first, so
 they were shown to fail on a copy of the wrapper with one assumption or model
-rule removed. The wrappers pass Verilator lint but have not run in a
-Verilator simulation.
+rule removed.
+
+`make formal` also runs the three wrappers in a Verilator simulation
+(`dv/formal/cvh_prop_sim.sv`, target `formal-sim`). The testbench drives them
+with random inputs that keep their assumptions, which Verilator checks as
+assertions, for 4,000 cycles from a fixed seed, with a reset every 200 cycles
+and new FIFO tags and a new watched requester in each reset. It fails on any
+assertion and when a tagged FIFO entry, an arbiter grant, a reservation use
+or a requeue of the retry queue is never seen. The assumptions that hold the
+tags and the watched requester stable are disabled in reset, because the
+first `$past` sample of a simulation is zero, and the three proofs pass with
+that change.
+
+### Slice proof
+
+The hazard and ownership properties of one slice are checked by a bounded
+proof of `cvh_slice` (`dv/formal/cvh_slice_prop.sv`, `make formal-slice`,
+outside CI). The slice runs at 8 snoop-filter sets with 8 trackers, 8 line
+buffers, 16 victim entries, 8 reads and the 16-entry CompAck table. Eight
+sets is the smallest count that the banking allows: at 4 sets each of the
+four banks has one row, the row address is zero bits wide, and
+`cvh_sf_init`, `cvh_sf_wqueue` and `cvh_sf_store` do not elaborate. The
+specification's range starts at 256 sets, and the slice has not been
+simulated at 8 sets by the top-level suite, only by `make formal-slice-sim`. The wrapper reads the RTL with
+`read_slang`, and `memory_map` turns the behavioural RAMs and register
+arrays into flip-flops, because a first run with the memories kept as SMT
+arrays spent more than five minutes in its fifth step and was stopped.
+
+The wrapper plays cores 0 and 1 and the memory controller as a model whose
+choices are free inputs, and it drives the slice only with what the
+specification allows a core or the memory to send: requests within the
+returned credits, a CompAck after the data or CompUpgrade, one answer per
+snoop as the snoop table prescribes (forwarded CompData included), WriteData
+after WriteDataGo, the two beats of an `s_dat` message with the header held,
+a reserved request for each PCrdGrant (the next request of that core and
+class carries `s_req_resv`), a retried request sent again with its opcode,
+AXI read beats in order per ID with `rvalid` held until taken, write
+responses after the AW and the last W beat, any latency down to one cycle,
+and OKAY, SLVERR and DECERR read responses. Both lines used sit in set 0
+(tags 0 and 1), so they share one bank and one row. The following limits of
+the model narrow the proof and are not stated by the specification.
+
+| Limit | Reason |
+|---|---|
+| One transaction per core and line, from the request to its CompAck | keeps the model at one state per core and line; the specification does not say whether a core may send a second request to a line while it still owes the CompAck of the first |
+| `txn` is the line number | the wrapper finds the line of a message from `tgt` and `txn`; a core's outstanding `txn` values must then be distinct, which the specification does not state |
+| No atomics, no I/O line operations, data and poison zero | far atomics and the I/O bridge are not modelled; data values do not reach the properties |
+| Scrubber, injection and timeouts off, one memory retry | no snoop-filter error can start a set recovery, so recovery is not reached |
+| Write responses in AW order | AXI allows responses to different IDs out of order |
+| A snoop is held back while its target still has one waiting for the same line | the model keeps one waiting snoop per core and line |
+| Two lines in one set | no recall is reached, which needs 13 lines in a set |
+
+At 8 trackers the class minimums of the other classes (write-evict 4, atomic
+1, I/O 2) leave one tracker to the read class, so at most one read request
+holds a tracker at a time. A second read of a line is accepted once the first
+has handed its transaction to its line buffer or moved to the CompAck table,
+which is the case the Grant hazard is about. A first version of the model
+that ignored PCrdGrant sent one Grant and two CompData in a 20,000-cycle
+random simulation of the wrapper and then nothing, so the reserved requests
+of obligation 7 were added to it.
+
+The random simulation of the wrapper (`make formal-slice-sim`, seed 7, 20,000
+cycles, with the checkers of every slice unit) then failed `a_excl_port` in
+cycle 19,512. The fault was in the model: a core that sent a WriteBack and
+answered a SnpSharedFwd of the same line in one cycle was left holding the
+line in O after the WriteBack completed, so a later CompUpgrade to the other
+core looked early. The model now keeps a snoop answer apart from a request or
+a silent drop of the same line by one cycle. A copy of the testbench with
+tracing, built at `-O0` in the build folder, then ran the 20,000 cycles with
+no assertion failing and saw 59 Grants, 144 snoops and 288 data beats, and
+both lines completed a Grant, its data and its CompAck. The target itself, built at `-Os` from the same sources, was not run to its end after the change. The `bmc`
+and `cover` runs below used the model before this change. The change only
+forbids input sequences, and on every sequence that remains the two models
+agree, so the bounded result holds for the current model as well.
+
+The properties are the assertions of the checker `rtl/chk/cvh_owner_chk.sv`,
+which the wrapper instantiates with the same connections as its `bind` (the
+`FORMAL` macro selects immediate assertions for SymbiYosys and concurrent ones
+for Verilator), and four port assertions of the wrapper that use its model of
+the cores. They are given in the following table.
+
+| Assertion | Where | Property |
+|---|---|---|
+| `a_line_one_owner` | checker | no two of the following hold one line: a tracker with no hazard wait left, a CompAck table entry, a detached line buffer; against a recalling victim entry or a set past the drain of its recovery, a looked-up tracker |
+| `a_grant_line_unsnooped`, `a_grant_line_no_msg`, `a_grant_line_no_data` | checker | from the acceptance of a Grant to the CompAck of its CompData, no snoop names the line (or its set, for SnpInvalidateSet) and no `m_rsp` or `m_dat` message of another transaction of the line is accepted |
+| `a_grant_table_room` | checker | the checker's table of Grants waiting for CompAck never overflows (a lemma about the checker) |
+| `a_excl_after_inval` | checker | no Grant, CompUpgrade or CompData in E or M is accepted for a line while a core other than the target has not answered an invalidating snoop of that line |
+| `a_sf_unique_owner` | checker | a lookup by a ReadShared, ReadUnique or MakeUnique that writes a U entry writes the requester's presence bit alone |
+| `a_excl_port` | wrapper | no exclusive grant reaches a core while the model's other core holds the line (a clean copy dropped silently included) or owes the answer to an invalidating snoop |
+| `a_grant_port_unsnooped`, `a_grant_port_no_rsp`, `a_grant_port_no_data` | wrapper | the Grant hazard at the ports, with the line and the CompAck taken from the model |
+
+The wrapper also asserts that every `m_rsp`, `m_dat` and `m_snp` message is
+one the model expects (`e_rsp_expected`, `e_dat_expected`, `e_snp_expected`)
+and that no ID has more than three reads open (`e_read_bound`). Its covers are
+a Grant (`c_grant`), a ReadUnique Grant whose CompData came from a line buffer
+and whose CompAck was sent (`c_grant_data_ack`), and after that a message of
+the other core's transaction on the same line (`c_other_after_ack`).
+
+The checker is bound to every slice in `rtl/cvh_chk.f`, so it runs in every
+top-level test. Its line compares run once per clock edge into flags that are
+checked one cycle later, which keeps them out of the combinational evaluation
+of the top-level model. The 256-set model was built with it (`make -C dv/top
+SIZES=sf256`) and 19 top-level tests were run with `dv/top/run_tests.py
+--only`: smoke, random_shared, random_recall, random_recall_bp, race_grant,
+race_writeback, litmus_zfence, hot_set, full_set, victim_full, reset_mid,
+recover_set, recover_two_sets, recover_random, recover_scrub, atomic_ops,
+atomic_mix, dma_bursts and err_inject. All passed and no assertion of the
+checker fired. The rest of the suite was not run with it.
+
+The results are given in the following table.
+
+| Run | Kind | Engine | Depth | Result | Time |
+|---|---|---|---|---|---|
+| `bmc` task (`make formal-slice`) | bounded proof of every assertion from reset | smtbmc with yices | 40 steps set | no assertion fails in steps 0 to 22; the run was stopped in step 23 | 64 min to the stop |
+| `cover` task (`make formal-slice`) | reachability of the three covers | smtbmc with yices | 40 steps set | `c_grant` reached in step 15, `c_grant_data_ack` in step 29; `c_other_after_ack` not reached by step 29; the run was stopped in step 30 | 68 min to the stop; `c_grant` after 8 min, `c_grant_data_ack` after 30 min |
+| `prove` task, first induction attempt (`make formal-slice-induction`) | k-induction | smtbmc with yices | 3 | base case passed; the induction step fails `a_line_one_owner` from an unreachable state in which three trackers of one line have left their CompAck waits and are heads together; UNKNOWN | 9 min 15 s |
+| `prove_inv` task, second induction attempt (`make formal-slice-induction`) | k-induction with the invariants of `dv/formal/cvh_slice_inv.sv` | smtbmc with yices | 3 | base case passed; the induction step fails `a_line_one_owner` from an unreachable state with two CompAck table entries of one line; UNKNOWN | 11 min 21 s |
+
+A bounded proof shows only that no assertion fails within its depth from
+reset. It says nothing about later cycles, about the other 7 sets, about more
+than two lines or two cores, or about the limits in the table above.
+
+The second attempt adds three invariants, reached by hierarchical reference:
+the owner compare among trackers, CompAck table and line buffers in the same
+cycle (the checker's compare is registered), one tail entry per line, and a
+chained entry whose predecessor is valid, on its line and not itself. Each
+induction counterexample starts from a state that reset cannot reach, and
+closing the proof would need invariants for the CompAck table, the line
+buffers, the snoop-filter rows and the model of the cores that were not
+written. The bounded proof does not reach the depth that the requirement
+asks for, a ReadUnique miss from its Grant through the memory data and the
+CompAck followed by the other core's request to the line: its cover
+(`c_other_after_ack`) was not reached, and each step past 20 takes the
+solver many minutes on the shared machine. The times were taken on that
+machine under a load of about 30 on 8 cores, with other slice runs beside
+them, and the largest solver process, that of the cover run, peaked at 2.7 GB.
+
+The broken copies of `dv/formal/slice_faults.tsv` are deliberate test bugs,
+each applied to a copy of the tree in the build folder, never to the tree.
+`make formal-slice-faults` reruns them with only the listed assertions kept
+and reports each copy as caught or missed. They are given in the following
+table.
+
+| Copy | Fault | Assertions expected to fail | Result |
+|---|---|---|---|
+| `unique_two_bits` | a ReadUnique writes U with the next core's presence bit set as well | `a_sf_unique_owner` | caught in step 14 (10 min 26 s) |
+| `lb_wait_dropped` | a request to a line held by a detached line buffer neither waits nor looks up | `a_line_one_owner` | not caught: no failure in steps 0 to 23 when the run was stopped after 55 min |
+| `lb_hazard_skipped` | a request to a line held by a detached line buffer is looked up at once | the six Grant hazard assertions | not caught: no failure in steps 0 to 23 when the run was stopped after 40 min |
+| `lb_free_before_ack` | a detached line buffer frees after its CompData without waiting for the CompAck | the six Grant hazard assertions | not run |
+| `rsp_count_ignored` | a tracker counts its snoop responses as in once the snoop is sent | `a_excl_after_inval`, `a_excl_port` | not run |
+| `grant_table_full` | the checker's Grant table never finds a free slot (a copy of the checker) | `a_grant_table_room` | not run |
+
+Only one copy was caught. The other two runs were stopped before any
+failure, and three copies were not run, so
+`make formal-slice-faults` has not passed. Apart from `a_sf_unique_owner`, no
+slice assertion has been seen to fail on a broken copy.
 
 ## Measured results
 
@@ -228,7 +386,7 @@ figures.
 | CI time | missed aim | `.ci/run` on a clean clone of this tree with an empty HOME and compiler cache took 659 s on 8 cores of an otherwise idle machine and ended "223 passed, 0 failed". From the times each step prints it used about 3,940 CPU-seconds: `make test` 2,510 (top-level builds at three sizes, the unit, register and I/O bridge benches and 139 top-level tests), the unit mutant rows 1,130, lint at three sizes 155, elab 133 and the formal proofs 5. That is about 33 minutes on two idle cores, against the ten-minute aim. Two rounds of work went into it: the steps run side by side with a shared compiler cache, and the benches build at the optimization level that costs least in build and run time together, the full-size model at `-Og`, and the slowest top-level tests start first. The layout-configuration build and its 22 tests added about 800 CPU-seconds. About half of the top-level test time was found in one generated function per slice, mostly SECDED loops that `--unroll-count 4` leaves rolled; the encoder is now one parity mask per check bit, which took the sum of the 256-set top-level test times from 1,332 to 1,236 s on a loaded machine. |
 | Coverage | partial | Verilator's line coverage gives a continuous assignment no line point of its own, only the arms of its `?:`, so the 3,039 lines measured are the procedural part of the RTL and no expression or toggle coverage stands behind the figure. `make coverage` measures only the 256-set build at the release tracker, victim and read counts, with the 114 tests of the top-level list at that build that are not marked long. The two long entries, the 8,192-set build, the `l16` and `l8` builds and the unit benches are not measured, no toggle coverage is taken, and the target does not run in CI. The counts include the first reset, in which the registers hold random power-up values, so an arm can be reached there alone. A trial run of `make coverage` with the counts cleared after the first reset (a change to `tb_main.cpp` that was not kept) lost 10 arms, among them the `default` arm of the next-state case of `cvh_recover`, and gave 95.7 % of lines and 98.0 % of branches. Most of the lines it lost belong to combinational blocks that Verilator counts only while the model settles at time zero, such as the error report block of `cvh_slice`, so neither run is exact for such blocks. The unreached points left are error and corner paths. In `cvh_snoop` (9 lines, 11 branches) they are the protocol-error arms of the response decode: a SnpRespFwded or an unknown opcode to a victim entry, a SnpResp to a recalling victim entry whose SnpRecall has not gone out, a response to a line buffer other than its CompAck, and htid kind 3. In `cvh_err` (2 lines, 1 branch) it is the saturation of a 32-bit error counter, which needs 2^32 errors between clears. The last two are a RetryAck and a credit grant to one core in the same cycle (`cvh_ingress_retry`) and a dirty copy received while an older victim entry of its line is still held (`cvh_victim`). |
 | `make pnr` | not done | No layout has been run. |
-| Formal proofs | partial | Only `cvh_fifo` (4 and 3 entries), `cvh_rr_arb` (N = 4) and `cvh_ingress_retry` (4 cores) are proved, at those sizes only. The retry queue at 8 cores did not finish within 4 minutes. Nothing at the slice level is proved, including the credit counters of `cvh_ingress` and the order of reservations across classes. The wrappers have not been run in a Verilator simulation. |
+| Formal proofs | partial | `cvh_fifo` (4 and 3 entries), `cvh_rr_arb` (N = 4) and `cvh_ingress_retry` (4 cores) are proved at those sizes only; the retry queue at 8 cores did not finish within 4 minutes. The slice properties of section Slice proof have only a bounded proof, with no failure in steps 0 to 22 from reset, at 8 sets (below the specification's 256), two lines of one set, cores 0 and 1, no atomics, no I/O and no set recovery or recall, under the model limits listed there. It does not reach the required depth: the cover of a ReadUnique Grant followed by its data, its CompAck and the other core's request to the line (`c_other_after_ack`) was not reached by step 29, and `make formal-slice` was stopped after about an hour in each task without passing. Two k-induction attempts (`prove` and `prove_inv` tasks, depth 3) fail in the induction step on unreachable states. Recall and recovery owners and the SnpInvalidateSet case are checked only in the top-level tests. Of the six broken copies of the slice properties only `unique_two_bits` (`a_sf_unique_owner`) was caught; two runs were stopped before a failure and three were not run, so the other slice assertions have not been seen to fail. Nothing of `cvh_ingress` itself, such as its credit counters or the order of reservations across classes, is proved. |
 | Snoop filter layout size | met, not laid out | As one unit the snoop filter mapped to 43,494 cells at the layout configuration, above the 40,000 that one layout run takes. It is now two units of the slice, the pipeline `cvh_sf` (19,040 cells) and the banks with their write queue `cvh_sf_store` (22,516 cells), both measured by `make synth-layout`. Three paths cross between them without a register (the P2 row, the P4 row and the queue counts). They are timed only in the flat synthesis of the slice, and no layout of either unit has been run. |
 | Reduced sizes | partial | The layout configuration (256 sets, 16 trackers, 16 victim entries and 12 reads, build `l16`) runs 22 top-level tests in `make test` and 16 more with `LONG=1`. The slice with 8 trackers and 8 reads (build `l8`) is built and run only with `LONG=1`, with the same 38 scenarios. Both sizes pass smoke, every transaction-table row, the races, the litmus tests, random traffic with and without recall, exhaustion, exhaustion_axi, retry_saturated, hot_set, full_set, victim_full, recover_random, reset_mid, err_inject, atomic_ops, dma_bursts and latency. The other error, recovery, reset, corner, order and review tests and throughput have not run below the release sizes. The `l16` build costs about 290 CPU seconds without the compiler cache, and its 22 tests about 530. |
 | Eight-slice synthesis | partial | The eight-slice figure is composed from one slice and the top level synthesized without its slices; the paths between the slices and the top-level units are not timed together. |
