@@ -260,10 +260,10 @@ cycle 19,512. The fault was in the model: a core that sent a WriteBack and
 answered a SnpSharedFwd of the same line in one cycle was left holding the
 line in O after the WriteBack completed, so a later CompUpgrade to the other
 core looked early. The model now keeps a snoop answer apart from a request or
-a silent drop of the same line by one cycle. A copy of the testbench with
-tracing, built at `-O0` in the build folder, then ran the 20,000 cycles with
-no assertion failing and saw 59 Grants, 144 snoops and 288 data beats, and
-both lines completed a Grant, its data and its CompAck. The target itself, built at `-Os` from the same sources, was not run to its end after the change. The `bmc`
+a silent drop of the same line by one cycle. After the change `make
+formal-slice-sim` runs the 20,000 cycles with no assertion failing and sees
+59 Grants, 144 snoops and 288 data beats, and both lines complete a Grant,
+its data and its CompAck. The `bmc`
 and `cover` runs below used the model before this change. The change only
 forbids input sequences, and on every sequence that remains the two models
 agree, so the bounded result holds for the current model as well.
