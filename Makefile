@@ -188,7 +188,7 @@ mutants: check-files
 	JOBS=$(JOBS) dv/mutants/run.sh $(BUILD_ABS)/mutants
 
 mutants-top: check-files
-	JOINED=top JOBS=$(JOBS) dv/mutants/run.sh $(BUILD_ABS)/mutants-top
+	TOP_MODE=single JOINED=top JOBS=$(JOBS) dv/mutants/run.sh $(BUILD_ABS)/mutants-top
 
 clean:
 	rm -rf $(BUILD)

@@ -10,25 +10,30 @@ out=${1:-$root/build/mutants}
 jobs=${JOBS:-2}
 table=$root/dv/mutants/table.tsv
 
-# Benches whose rows are run. Rows caught by a top-level test are run only
-# when JOINED names top (make mutants-top). Each needs its own Verilator build
-# of the whole top level, of which the compiler cache serves only the
-# testbench files, because a change in any unit renames code throughout the
-# generated slice model. That is one to five minutes a row on one core, which
-# does not fit the time of CI. Hierarchical verilation does not shorten it,
-# because Verilator 5.052 builds the units marked as hier_block as blocks of
-# their own but still inlines them into the slice model, so a fault rebuilds
-# the whole model all the same.
-joined=${JOINED:-sf sf_full tracker homeop mem regs iobridge}
+# Benches whose rows are run; make mutants-top names top alone
+joined=${JOINED:-sf sf_full tracker homeop mem regs iobridge top}
 
 # Rows to run, by index (m25 m28), else every row
 rows=${ROWS:-}
 
+# Top-level rows. A change in any unit renames code throughout the generated
+# slice model, so the compiler cache serves only the testbench files of a
+# mutated copy, and one build of the whole top level costs one to five minutes
+# of a core. Hierarchical verilation does not shorten that, because Verilator
+# 5.052 still inlines the units marked as hier_block. The rows therefore share
+# one build of a combined copy (dv/mutants/combine.py), in which each row's
+# line is written behind a selector set from +mutant_select, and each row runs
+# its test with its own index. A row whose line has a form that combine.py
+# does not handle gets a build of its own. TOP_MODE=single gives every
+# top-level row its own build, as make mutants-top does to check the
+# combined copy against single-row copies.
+top_mode=${TOP_MODE:-combined}
+
 # Top-level rows build the 256-set model with the flags of make test, so that
 # the compiler cache filled by that build serves the testbench files. At -O0
 # the catching tests run some thirty times slower, which costs more than the
-# compile saves. The time-out is about four times the slowest catching test
-# (random_recall) on the unmutated tree.
+# compile saves. A wall-clock time-out is no kill, so it is set well above
+# the slowest row seen, 344 s for m27 on a loaded machine.
 top_copt=${TOP_COPT:--O1}
 
 # Unit benches are mostly the other way round: the snoop-filter bench compiles
@@ -36,7 +41,8 @@ top_copt=${TOP_COPT:--O1}
 # level. The bench Makefile keeps -O1 for the benches whose tests run ten to
 # twenty times longer at -O0 (sf_full, tracker, homeop), whatever is given here.
 unit_copt=${UNIT_COPT:--O0}
-top_timeout=${TOP_TIMEOUT:-300}
+top_timeout=${TOP_TIMEOUT:-900}
+top_after=${TOP_AFTER:-}
 
 # Compiler cache shared by all copies; paths under the root are made relative
 if [ -z "${OBJCACHE+set}" ] && command -v ccache > /dev/null; then
@@ -56,15 +62,8 @@ rm -f "$out"/m*/nokill.txt
 # ----------------------------------------------------------------------------
 # One mutant: copy, apply, build, run; prints one result line
 # ----------------------------------------------------------------------------
-run_one_once() {
-  local index=$1 file=$2 line=$3 old=$4 new=$5 test=$6
-  local dir=$out/m$index bench result started built cost
-
-  if [ -n "$rows" ] && [[ " $rows " != *" m$index "* ]]; then
-    return
-  fi
-
-  # The bench is the one whose list holds the catching test
+bench_of() {
+  local test=$1 bench
   bench=$(awk -v t="$test" '$2 == t { print $1; exit }' \
     "$root/dv/unit/tests.txt" "$root/dv/unit/iobridge/tests.txt")
   if [ -z "$bench" ]; then
@@ -75,8 +74,26 @@ run_one_once() {
       bench=top
     fi
   fi
+  echo "$bench"
+}
+
+run_one_once() {
+  local index=$1 file=$2 line=$3 old=$4 new=$5 test=$6
+  local dir=$out/m$index bench result started built cost
+
+  if [ -n "$rows" ] && [[ " $rows " != *" m$index "* ]]; then
+    return
+  fi
+
+  # The bench is the one whose list holds the catching test
+  bench=$(bench_of "$test")
   if [[ " $joined " != *" $bench "* ]]; then
     echo "NOT RUN  m$index $file:$line ($bench not joined)"
+    return
+  fi
+
+  # Rows of the combined copy run after its build
+  if [ "$bench" = top ] && grep -q "^$index combined" "$out/top/rows.txt" 2> /dev/null; then
     return
   fi
 
@@ -192,16 +209,162 @@ run_one() {
   rm -rf "$dir/build" "$dir/rtl" "$dir/dv" 2> /dev/null
   [ -n "$result" ] && echo "$result"
 }
-export -f run_one run_one_once
-export out joined root rows top_copt unit_copt top_timeout
+# ----------------------------------------------------------------------------
+# Combined copy of the top-level rows
+# ----------------------------------------------------------------------------
+# Copies the tree to $out/top and writes every top-level row into it; fails
+# when there is no row to combine
+combined_prepare() {
+  local top=$out/top indices
+  indices=$(grep -v '^#' "$table" | awk -F'\t' '{ printf "%d\t%s\n", NR, $5 }' \
+    | while IFS=$'\t' read -r index test; do
+      if [ -n "$rows" ] && [[ " $rows " != *" m$index "* ]]; then
+        continue
+      fi
+      [ "$(bench_of "$test")" = top ] && echo "$index"
+    done)
+  [ -n "$indices" ] || return 1
+
+  mkdir -p "$top/dv"
+  cp -r "$root/rtl" "$top/rtl"
+  cp -r "$root/dv/top" "$top/dv/top"
+  cp -r "$root/dv/tests" "$top/dv/tests"
+  if ! python3 "$root/dv/mutants/combine.py" --table "$table" --copy "$top" \
+    --rows "$(echo $indices)" > "$top/rows.txt"; then
+    echo "error: combine.py failed, every top-level row gets its own build" >&2
+    rm -rf "$top"
+    return 1
+  fi
+  cp "$root/dv/mutants/cvh_mutant_select.v" "$top/rtl/common/"
+  echo rtl/common/cvh_mutant_select.v >> "$top/rtl/cvh_top.f"
+  grep -q ' combined ' "$top/rows.txt"
+}
+
+# A failed build is tried once more, as for a single-row copy. The build
+# waits for the first of the files named in TOP_AFTER (at most half an hour),
+# so that a 256-set build of make test running beside it has put the
+# testbench objects in the compiler cache before they are compiled here.
+combined_build() {
+  local top=$out/top rc=0 started=$SECONDS waited=0 file
+  while [ -n "$top_after" ] && [ $waited -lt 1800 ]; do
+    for file in $top_after; do
+      [ -e "$file" ] && break 2
+    done
+    sleep 10
+    waited=$((waited + 10))
+  done
+  echo "$waited" > "$top/build.waited"
+  started=$SECONDS
+  make -C "$top/dv/top" BUILD="$top/build/top" SIZES=sf256 JOBS="$jobs" COPT="$top_copt" \
+    > "$top/build.log" 2>&1 || rc=$?
+  if [ $rc -ne 0 ]; then
+    rc=0
+    make -C "$top/dv/top" BUILD="$top/build/top" SIZES=sf256 JOBS="$jobs" COPT="$top_copt" \
+      >> "$top/build.log" 2>&1 || rc=$?
+  fi
+  echo "$rc $((SECONDS - started))" > "$top/build.status"
+}
+
+# One row's test on the combined build; index 0 selects no row. Each run has
+# its own list of one entry and its own log folder, and shares the model.
+run_selected() {
+  local index=$1 file=$2 line=$3 test=$4 top=$out/top dir name entry started cost
+  name=m$index
+  [ "$index" = 0 ] && name=none-$test
+  dir=$top/run/$name
+  mkdir -p "$dir/dv/top" "$dir/dv/tests/cases" "$dir/build"
+  cp "$top/dv/top/run_tests.py" "$dir/dv/top/"
+  cp "$top/dv/tests/cases/known_failing.txt" "$dir/dv/tests/cases/"
+  ln -s "$top/build/top/sf256" "$dir/build/sf256"
+  entry=$(awk -v t="$test" '{ sub(/#.*/, "") } $1 == t' "$top/dv/tests/cases/top_tests.txt")
+  if [ -z "$entry" ] || [ "$(echo "$entry" | awk '{ print $4 }')" != sf256 ]; then
+    echo "NO KILL  m$index $file:$line ($test is not a 256-set entry of the list)"
+    return
+  fi
+  echo "$entry +mutant_select=$index" > "$dir/dv/tests/cases/top_tests.txt"
+
+  started=$SECONDS
+  LONG=1 python3 "$dir/dv/top/run_tests.py" --build "$dir/build" --jobs 1 --timeout "$top_timeout" \
+    --only "$test" > "$dir/run.log" 2>&1
+  cost="(test $((SECONDS - started)) s, combined copy)"
+  cp "$dir/build/logs/$test.log" "$dir/test.log" 2> /dev/null
+  if [ "$index" = 0 ]; then
+    if grep -qE "^PASS +$test " "$dir/run.log"; then
+      echo "NONE     $test passes with no row selected $cost"
+    else
+      echo "NONE     $test FAILS with no row selected $cost"
+    fi
+  elif grep -q "TIMEOUT after" "$dir/test.log" 2> /dev/null; then
+    echo "NO KILL  m$index $file:$line (wall-clock time-out) $cost"
+  elif grep -qE "^PASS +$test " "$dir/run.log"; then
+    echo "SURVIVED m$index $file:$line $test $cost"
+  elif grep -qE "^FAIL +$test " "$dir/run.log"; then
+    echo "KILLED   m$index $file:$line $test $cost"
+  else
+    echo "NO KILL  m$index $file:$line (no result for $test) $cost"
+  fi
+}
+
+export -f bench_of run_one run_one_once run_selected
+export out joined root rows table top_copt unit_copt top_timeout top_after jobs
 
 # ----------------------------------------------------------------------------
 # All rows, in parallel
 # ----------------------------------------------------------------------------
+# The combined build starts first, beside the single-row copies
+rm -rf "$out/top" "$out/results.txt"
+build_pid=
+if [[ " $joined " == *" top "* ]] && [ "$top_mode" = combined ] && combined_prepare; then
+  combined_build &
+  build_pid=$!
+fi
+
 grep -v '^#' "$table" | awk -F'\t' '{ printf "%d\t%s\n", NR, $0 }' \
   | tr '\n' '\0' \
   | xargs -0 -P "$jobs" -I{} bash -c 'IFS=$'"'"'\t'"'"' read -r i f l o n t <<< "$1"; run_one "$i" "$f" "$l" "$o" "$n" "$t"' _ {} \
-  | sort -k2,2V | tee "$out/results.txt"
+  > "$out/results.single"
+
+# The combined rows, each named test first with no row selected
+: > "$out/results.combined"
+if [ -n "$build_pid" ]; then
+  wait "$build_pid"
+  read -r build_rc build_time < "$out/top/build.status"
+  grep -v '^#' "$table" | awk -F'\t' '{ printf "%d\t%s\t%s\n", NR, $1, $5 }' \
+    | awk -F'\t' 'NR == FNR { if ($2 == "combined") line[$1] = $3; next }
+      ($1 in line) { printf "%s\t%s\t%s\t%s\n", $1, $2, line[$1], $3 }' \
+      FS=' ' "$out/top/rows.txt" FS='\t' - > "$out/top/queue.txt"
+  echo "combined copy: $(wc -l < "$out/top/queue.txt") rows, build $build_time s after waiting $(cat "$out/top/build.waited") s, status $build_rc"
+  if [ "$build_rc" = 0 ]; then
+    {
+      cut -f4 "$out/top/queue.txt" | sort -u | awk '{ printf "0\t-\t-\t%s\n", $1 }'
+      cat "$out/top/queue.txt"
+    } | tr '\n' '\0' \
+      | xargs -0 -P "$jobs" -I{} bash -c 'IFS=$'"'"'\t'"'"' read -r i f l t <<< "$1"; run_selected "$i" "$f" "$l" "$t"' _ {} \
+      > "$out/results.combined"
+  fi
+  while IFS=$'\t' read -r index file line test; do
+    if [ "$build_rc" != 0 ]; then
+      echo "NO KILL  m$index $file:$line (combined copy build error, built twice)"
+    elif ! grep -q "^NONE     $test passes" "$out/results.combined"; then
+      echo "NO KILL  m$index $file:$line ($test fails on the combined copy with no row selected)"
+    else
+      grep -E "^[A-Z ]{9}m$index " "$out/results.combined"
+    fi
+  done < "$out/top/queue.txt" > "$out/results.rows"
+  grep '^NONE' "$out/results.combined"
+  if [ "$build_rc" != 0 ]; then
+    tail -n 30 "$out/top/build.log" > "$out/top/nokill.txt"
+  fi
+  while read -r _ _ index _; do
+    tail -n 15 "$out/top/run/$index/test.log" > "$out/top/run/$index/nokill.txt" 2> /dev/null
+  done < <(grep '^NO KILL' "$out/results.rows")
+  while read -r _ test _; do
+    tail -n 15 "$out/top/run/none-$test/test.log" > "$out/top/run/none-$test/nokill.txt" 2> /dev/null
+  done < <(grep '^NONE .* FAILS ' "$out/results.combined")
+  rm -rf "$out/top/build/top/sf256"
+  cat "$out/results.rows" >> "$out/results.single"
+fi
+sort -k2,2V "$out/results.single" | tee "$out/results.txt"
 
 # Survivors listed in survivors.txt are known issues and do not fail the run;
 # any other survivor, and any mutant that neither builds nor runs, does
@@ -215,7 +378,7 @@ while read -r _ index _; do
 done < <(grep '^SURVIVED' "$out/results.txt")
 
 # The end of each unkilled mutant's logs, so that CI output shows why
-for file in "$out"/m*/nokill.txt; do
+for file in "$out"/m*/nokill.txt "$out"/top/nokill.txt "$out"/top/run/*/nokill.txt; do
   [ -f "$file" ] && cat "$file"
 done
 
@@ -225,5 +388,5 @@ nokill=$(grep -c '^NO KILL' "$out/results.txt")
 # A row whose line has gone from the RTL leaves the table's count
 gone=$(grep -c '^STALE' "$out/results.txt")
 notrun=$(grep -c '^NOT RUN' "$out/results.txt")
-echo "mutants: $killed killed, $survived survived ($unlisted not listed), $nokill no kill, $gone line gone, $notrun not run (joined: $joined)"
+echo "mutants: $killed killed, $survived survived ($unlisted not listed), $nokill no kill, $gone line gone, $notrun not run (joined: $joined, top-level rows $top_mode)"
 [ "$unlisted" -eq 0 ] && [ "$nokill" -eq 0 ]
