@@ -108,15 +108,15 @@ make test
 | `make lint` | Verilator `-Wall` and slang on the design with its checkers, at the release sizes and at both layout configurations (16 trackers, 16 victim entries and 12 reads, and 8, 16 and 8) |
 | `make test` | unit testbenches (snoop filter, tracker, far atomics and I/O at the slice, memory port, register block, I/O bridge) and the top-level suite at 256 sets, 8,192 sets and the layout configuration, ending with "N passed, N failed"; `LONG=1` adds the long entries and the 8-tracker build |
 | `make elab` | Yosys reads the whole design and one slice at 256 sets; fails on latches, loops, undriven or multiply driven nets |
-| `make mutants` | the rows of the mutant table `dv/mutants/table.tsv` (deliberate test bugs) whose catching test is a unit test, each applied to a copy and run against its test |
-| `make mutants-top` | the rows whose catching test is a top-level test, each on its own build of the 256-set model (outside CI, one to five minutes a row on one core of a loaded machine) |
+| `make mutants` | every row of the mutant table `dv/mutants/table.tsv` (deliberate test bugs), each applied to a copy and run against its test, the top-level rows on one combined copy with a row selector |
+| `make mutants-top` | the top-level rows, each on its own build of the 256-set model, to check the combined copy against single-row copies (outside CI, one to five minutes a row on one core of a loaded machine; `ROWS` picks rows) |
 | `make coverage` | line and branch coverage of the RTL from the 256-set top-level tests not marked long, on a build of its own, printed by RTL file and in total against the 90 % target (outside CI, about ten minutes on three cores) |
 | `make model` | both rumur models (outside CI, about five minutes) |
 | `make synth` | Yosys synthesis of one slice to ASAP7 with fake macros and OpenSTA timing at 2604 ps, at 256 and 8,192 sets and three reduced sizes, the top level without its slices, and a run by unit (outside CI) |
 | `make synth-layout` | the slices with 16 and 8 trackers and the run by unit at the layout configuration, 16 trackers, 16 victim entries and 12 reads (outside CI, about 25 minutes) |
 | `make formal` | the SymbiYosys proofs and reachability covers of `dv/formal/`, failing on any status other than a pass (about 5 s, in CI) |
 
-`.ci/run` installs what it needs and runs `make test`, lint, elab and the formal proofs, and the unit mutant rows at the same time, with lint, elab and the proofs at low priority. Lint, elab, the proofs and the mutant run each count as one test in its last line, and each step prints its wall-clock and CPU time. `JOBS` sets the number of parallel jobs of `make test` and the mutant run and defaults to the number of cores.
+`.ci/run` installs what it needs and runs `make test`, lint, elab and the formal proofs, and every mutant row at the same time, with lint, elab and the proofs at low priority. Lint, elab, the proofs and the mutant run each count as one test in its last line, and each step prints its wall-clock and CPU time. `JOBS` sets the number of parallel jobs of `make test` and the mutant run and defaults to the number of cores.
 
 `make coverage` verilates the 256-set model again with `--coverage-line` and
 `--coverage-user` into `build/coverage`, so the release builds and their
@@ -145,15 +145,47 @@ counts, and are excluded from the figures.
 | `cvh_err.v` | function `class_slots` | constant function, as above |
 | `cvh_snoop.v` | the arm of a response whose htid is past the last tracker | every 6-bit index names one of the 64 trackers, so only a reduced slice takes it |
 
-A top-level mutant row builds the whole top level again, because a fault in
-any unit renames the generated code of the slice model and only the testbench
-objects come from the compiler cache. Hierarchical verilation was tried with
-the slice units named as `hier_block` in a configuration file, and it saves
-nothing with Verilator 5.052. The marked units are built as blocks of their
-own, but the slice model still inlines them, so the blocks go unused and every
-fault still rebuilds the model. Note also that Verilator's output changes with
-the number of verilation threads (`-j`), so builds with different `JOBS` share
-no model objects in the cache.
+## Mutant rows
+
+Each row of `dv/mutants/table.tsv` is one deliberate test bug: a line of the
+RTL, its original and its faulty text, and the test that must fail on it.
+`dv/mutants/draw.sh` draws the lines by unit group and `dv/mutants/faults.py`
+picks the fault, and later draws only add rows. The row's text is looked for
+at its line, else at the nearest line that holds exactly the same text. A row
+whose text is found nowhere is reported as gone and stays in the table. A row
+is killed only when its test fails on the faulty copy, where the testbench's
+cycle watchdog counts as a failure. A build error, a wall-clock time-out or a
+missing result is reported as no kill and fails the run, as does a survivor
+not listed with its reason in `dv/mutants/survivors.txt`.
+
+A row whose test is a unit test is applied to a copy of the tree, whose bench
+is built and run alone. A fault in any unit renames code throughout the
+generated slice model, so a top-level copy of one row rebuilds the whole
+model, and only the testbench objects come from the compiler cache.
+Hierarchical verilation with the slice units named as `hier_block` saves
+nothing with Verilator 5.052, because the slice model still inlines the
+marked units. The top-level rows therefore share one build of a combined copy
+at 256 sets. `dv/mutants/combine.py` rewrites each row's line in the copy so
+that the faulty text applies only when the selector equals the row's index,
+and adds `dv/mutants/cvh_mutant_select.v`, which reads the selector from the
+plusarg `+mutant_select` at time zero, to each module it changes. The
+following table shows the forms it rewrites.
+
+| Line | Rewritten as |
+|---|---|
+| `x = old;`, `x <= old;`, `assign x = old;`, `wire ... x = old;` | `x = (mutant_select == K) ? (new) : (old);`, and so on |
+| `if (old) begin`, `end else if (old) begin` | `if (((mutant_select == K) && (new)) \|\| ((mutant_select != K) && (old))) begin` |
+
+A row whose line has another form, such as a statement over several lines,
+gets a build of its own. Each test named by a combined row first runs on the
+combined copy with no row selected, and a row whose test fails there is
+reported as no kill. Every row then runs its test with its own index, from a
+list of one entry in a folder of its own that shares the model. The copy and
+the selector exist only in the build folder. The combined build waits for the
+files named in `TOP_AFTER`, which `.ci/run` sets to the 256-set model of `make
+test`, so that the testbench objects come from the compiler cache. Note also
+that Verilator's output changes with the number of verilation threads (`-j`),
+so builds with different `JOBS` share no model objects in the cache.
 
 ## Formal proofs
 
@@ -214,6 +246,8 @@ Each figure names the target that measured it.
 | One top-level mutant row (m28, `random_shared`), two cores of a loaded machine | | 217 s build with the testbench objects from the compiler cache, then 19 s test | `make -C dv/top SIZES=sf256 JOBS=2` on the copy that `make mutants-top` makes |
 | Top-level mutant rows of this tree, one core each, two rows at a time on a loaded machine | | build 61 to 295 s (mean 167 s over 17 rows), test 1 to 54 s for a killed row | `make mutants-top` |
 | The same, run again with every fault already in the compiler cache | | 22 killed and 6 gone in 8 minutes 9 s, build 31 to 43 s a row | `make mutants-top` |
+| The 28 top-level rows on one combined copy, two jobs on a machine at a load of 21 to 24 on 8 cores | | 22 killed and 6 gone in 24 minutes 19 s and 1,282 CPU-seconds: build 425 s, the 11 named tests with no row selected 20 to 241 s each, the rows 1 to 344 s each | `dv/mutants/run.sh` as `make mutants` runs it, with `JOINED=top JOBS=2` |
+| Combined copy against single-row copies, rows m26, m36, m46 and m76 | the same result | killed on both, with test logs identical past the command line | `make mutants-top ROWS="m26 m36 m46 m76"` and the combined run above |
 
 ## Known issues
 
@@ -223,7 +257,7 @@ figures.
 
 | Item | Kind | Reason |
 |---|---|---|
-| Top-level mutant rows | not run in CI | Each row caught by a top-level test needs its own build of the whole top level, 61 to 295 s on one core of a loaded machine, so the rows run only with `make mutants-top`. From the mean of 167 s, the 22 rows that find their line would take about 9 minutes on 8 cores but about 33 minutes on two, more than the rest of CI together on two cores, and no full run of `make mutants` with them joined has been shown. CI starts from an empty compiler cache, so the faster repeat run in the measured results does not apply to it. On this tree every one of the 23 rows is killed or gone. 16 are killed by their named test and 6 are gone (m30, m32, m33, m34, m35, m42). m41 survived `random_shared`, because its text now occurs twice in `cvh_dsend.v` and the nearer line is the register that marks a far-atomic beat, so it now names `atomic_ops`, which kills it. |
+| Top-level mutant rows | weakness | In CI the 22 top-level rows that find their line run on one combined copy, not on a copy of their own. The combined copy differs from a single-row copy in that every changed line carries its selector comparison, so Verilator can order and optimize it differently. The two were compared on four rows only (m26, m36, m46 and m76, which cover both rewritten forms, a module instantiated many times and two rows in one block), and each was killed on both with the same test log. No top-level row survives on this tree, so no survivor has been compared. The single-row run stays available as `make mutants-top`. CI starts from an empty compiler cache, so the combined build costs a full 256-set build, and the 11 tests named by the rows run once more with no row selected. Six top-level rows (m30, m32, m33, m34, m35, m42) are gone. m41 survived `random_shared` on an earlier tree, because its text occurs twice in `cvh_dsend.v` and the nearer line is the register that marks a far-atomic beat, so it now names `atomic_ops`, which kills it. |
 | Mutant rows whose line is gone | stale | m30, m32, m33, m34, m35, m42 and m62 no longer find their text after the memory port split, the line buffer table and the area changes. They stay in the table and are reported as gone. The redraw groups of `dv/mutants/draw.sh` replaced them with m76 to m81, six rows rather than seven because `cvh_mem.v` now holds a single control line. All six are killed. m79 (the FLT_USED status of the failed-line table) survived `random_backpressure` and now names `surv_write_retry`, which reads FLT_USED after a failed write. |
 | CI time | missed aim | `.ci/run` on a clean clone of this tree with an empty HOME and compiler cache took 659 s on 8 cores of an otherwise idle machine and ended "223 passed, 0 failed". From the times each step prints it used about 3,940 CPU-seconds: `make test` 2,510 (top-level builds at three sizes, the unit, register and I/O bridge benches and 139 top-level tests), the unit mutant rows 1,130, lint at three sizes 155, elab 133 and the formal proofs 5. That is about 33 minutes on two idle cores, against the ten-minute aim. Two rounds of work went into it: the steps run side by side with a shared compiler cache, and the benches build at the optimization level that costs least in build and run time together, the full-size model at `-Og`, and the slowest top-level tests start first. The layout-configuration build and its 22 tests added about 800 CPU-seconds. About half of the top-level test time was found in one generated function per slice, mostly SECDED loops that `--unroll-count 4` leaves rolled; the encoder is now one parity mask per check bit, which took the sum of the 256-set top-level test times from 1,332 to 1,236 s on a loaded machine. |
 | Coverage | partial | Verilator's line coverage gives a continuous assignment no line point of its own, only the arms of its `?:`, so the 3,039 lines measured are the procedural part of the RTL and no expression or toggle coverage stands behind the figure. `make coverage` measures only the 256-set build at the release tracker, victim and read counts, with the 114 tests of the top-level list at that build that are not marked long. The two long entries, the 8,192-set build, the `l16` and `l8` builds and the unit benches are not measured, no toggle coverage is taken, and the target does not run in CI. The counts include the first reset, in which the registers hold random power-up values, so an arm can be reached there alone. A trial run of `make coverage` with the counts cleared after the first reset (a change to `tb_main.cpp` that was not kept) lost 10 arms, among them the `default` arm of the next-state case of `cvh_recover`, and gave 95.7 % of lines and 98.0 % of branches. Most of the lines it lost belong to combinational blocks that Verilator counts only while the model settles at time zero, such as the error report block of `cvh_slice`, so neither run is exact for such blocks. The unreached points left are error and corner paths. In `cvh_snoop` (9 lines, 11 branches) they are the protocol-error arms of the response decode: a SnpRespFwded or an unknown opcode to a victim entry, a SnpResp to a recalling victim entry whose SnpRecall has not gone out, a response to a line buffer other than its CompAck, and htid kind 3. In `cvh_err` (2 lines, 1 branch) it is the saturation of a 32-bit error counter, which needs 2^32 errors between clears. The last two are a RetryAck and a credit grant to one core in the same cycle (`cvh_ingress_retry`) and a dirty copy received while an older victim entry of its line is still held (`cvh_victim`). |
