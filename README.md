@@ -247,6 +247,7 @@ Each figure names the target that measured it.
 | Top-level mutant rows of this tree, one core each, two rows at a time on a loaded machine | | build 61 to 295 s (mean 167 s over 17 rows), test 1 to 54 s for a killed row | `make mutants-top` |
 | The same, run again with every fault already in the compiler cache | | 22 killed and 6 gone in 8 minutes 9 s, build 31 to 43 s a row | `make mutants-top` |
 | The 28 top-level rows on one combined copy, two jobs on a machine at a load of 21 to 24 on 8 cores | | 22 killed and 6 gone in 24 minutes 19 s and 1,282 CPU-seconds: build 425 s, the 11 named tests with no row selected 20 to 241 s each, the rows 1 to 344 s each | `dv/mutants/run.sh` as `make mutants` runs it, with `JOINED=top JOBS=2` |
+| Every mutant row in `.ci/run` on two cores shared with a load of 18 to 36 on 8 cores | | 73 killed, 1 survived (m59, listed), 7 gone, in 6,577 s and 2,996 CPU-seconds | `.ci/run` (mutant step, `make mutants JOBS=2`) |
 | Combined copy against single-row copies, rows m26, m36, m46 and m76 | the same result | killed on both, with test logs identical past the command line | `make mutants-top ROWS="m26 m36 m46 m76"` and the combined run above |
 
 ## Known issues
@@ -259,7 +260,7 @@ figures.
 |---|---|---|
 | Top-level mutant rows | weakness | In CI the 22 top-level rows that find their line run on one combined copy, not on a copy of their own. The combined copy differs from a single-row copy in that every changed line carries its selector comparison, so Verilator can order and optimize it differently. The two were compared on four rows only (m26, m36, m46 and m76, which cover both rewritten forms, a module instantiated many times and two rows in one block), and each was killed on both with the same test log. No top-level row survives on this tree, so no survivor has been compared. The single-row run stays available as `make mutants-top`. CI starts from an empty compiler cache, so the combined build costs a full 256-set build, and the 11 tests named by the rows run once more with no row selected. Six top-level rows (m30, m32, m33, m34, m35, m42) are gone. m41 survived `random_shared` on an earlier tree, because its text occurs twice in `cvh_dsend.v` and the nearer line is the register that marks a far-atomic beat, so it now names `atomic_ops`, which kills it. |
 | Mutant rows whose line is gone | stale | m30, m32, m33, m34, m35, m42 and m62 no longer find their text after the memory port split, the line buffer table and the area changes. They stay in the table and are reported as gone. The redraw groups of `dv/mutants/draw.sh` replaced them with m76 to m81, six rows rather than seven because `cvh_mem.v` now holds a single control line. All six are killed. m79 (the FLT_USED status of the failed-line table) survived `random_backpressure` and now names `surv_write_retry`, which reads FLT_USED after a failed write. |
-| CI time | missed aim | `.ci/run` on a clean clone of this tree with an empty HOME and compiler cache took 659 s on 8 cores of an otherwise idle machine and ended "223 passed, 0 failed". From the times each step prints it used about 3,940 CPU-seconds: `make test` 2,510 (top-level builds at three sizes, the unit, register and I/O bridge benches and 139 top-level tests), the unit mutant rows 1,130, lint at three sizes 155, elab 133 and the formal proofs 5. That is about 33 minutes on two idle cores, against the ten-minute aim. Two rounds of work went into it: the steps run side by side with a shared compiler cache, and the benches build at the optimization level that costs least in build and run time together, the full-size model at `-Og`, and the slowest top-level tests start first. The layout-configuration build and its 22 tests added about 800 CPU-seconds. About half of the top-level test time was found in one generated function per slice, mostly SECDED loops that `--unroll-count 4` leaves rolled; the encoder is now one parity mask per check bit, which took the sum of the 256-set top-level test times from 1,332 to 1,236 s on a loaded machine. |
+| CI time | missed aim | The aims are half an hour on 8 cores and well inside two hours on two. `.ci/run` on a clean clone of this tree with an empty HOME and compiler cache, pinned to two cores (`JOBS=2 taskset -c 6,7 bash .ci/run`), took 8,254 s and 9,143 CPU-seconds and ended "220 passed, 3 failed". Throughout most of the run the machine carried a load of 18 to 36 on its 8 cores from other Verilator builds and tests, synthesis, formal proofs and a layout run, which also ran on those two cores, so the run had only about half of them. The three failures are the slowest top-level tests (`err_timeout_default`, `random_recall_hot`, `race_evict_recall`), stopped by the 600 s wall-clock time-out of `dv/top/run_tests.py` while the load was highest. The steps printed these times: `make test` 8,036 s and 5,610 CPU-seconds (unit suite 1,692 s, register suite 1,221 s, I/O bridge suite 285 s, top-level builds 4,831 s, top-level suite 3,205 s), the mutant run 6,577 s and 2,996 CPU-seconds (all 81 rows, "73 killed, 1 survived (0 not listed), 0 no kill, 7 line gone, 0 not run"), lint 7,522 s and 260 CPU-seconds at low priority, elab 713 s and 259, and the proofs 13 s and 11. The combined mutant build waited the full 1,800 s for the 256-set model of `make test` and then took 1,754 s. No 8-core run was made, because the machine was never quiet. Before the top-level rows joined, `.ci/run` took 659 s on 8 cores of an otherwise idle machine and about 3,940 CPU-seconds (`make test` 2,510, the unit mutant rows 1,130, lint 155, elab 133 and the proofs 5), so the CPU-seconds of this run are inflated by the load as well. The next cost to cut is the unit rows, which still build one copy per row and could share one combined copy per bench in the same way. Earlier work on CI time ran the steps side by side with a shared compiler cache, built each bench at the optimization level that costs least in build and run time together, started the slowest top-level tests first and wrote the SECDED encoder as one parity mask per check bit. |
 | Coverage | partial | Verilator's line coverage gives a continuous assignment no line point of its own, only the arms of its `?:`, so the 3,039 lines measured are the procedural part of the RTL and no expression or toggle coverage stands behind the figure. `make coverage` measures only the 256-set build at the release tracker, victim and read counts, with the 114 tests of the top-level list at that build that are not marked long. The two long entries, the 8,192-set build, the `l16` and `l8` builds and the unit benches are not measured, no toggle coverage is taken, and the target does not run in CI. The counts include the first reset, in which the registers hold random power-up values, so an arm can be reached there alone. A trial run of `make coverage` with the counts cleared after the first reset (a change to `tb_main.cpp` that was not kept) lost 10 arms, among them the `default` arm of the next-state case of `cvh_recover`, and gave 95.7 % of lines and 98.0 % of branches. Most of the lines it lost belong to combinational blocks that Verilator counts only while the model settles at time zero, such as the error report block of `cvh_slice`, so neither run is exact for such blocks. The unreached points left are error and corner paths. In `cvh_snoop` (9 lines, 11 branches) they are the protocol-error arms of the response decode: a SnpRespFwded or an unknown opcode to a victim entry, a SnpResp to a recalling victim entry whose SnpRecall has not gone out, a response to a line buffer other than its CompAck, and htid kind 3. In `cvh_err` (2 lines, 1 branch) it is the saturation of a 32-bit error counter, which needs 2^32 errors between clears. The last two are a RetryAck and a credit grant to one core in the same cycle (`cvh_ingress_retry`) and a dirty copy received while an older victim entry of its line is still held (`cvh_victim`). |
 | `make pnr` | not done | No layout has been run. |
 | Formal proofs | partial | Only `cvh_fifo` (4 and 3 entries), `cvh_rr_arb` (N = 4) and `cvh_ingress_retry` (4 cores) are proved, at those sizes only. The retry queue at 8 cores did not finish within 4 minutes. Nothing at the slice level is proved, including the credit counters of `cvh_ingress` and the order of reservations across classes. The wrappers have not been run in a Verilator simulation. |
