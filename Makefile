@@ -247,9 +247,6 @@ model:
 mutants: check-files
 	JOBS=$(JOBS) dv/mutants/run.sh $(BUILD_ABS)/mutants
 
-mutants-top: check-files
-	JOINED=top JOBS=$(JOBS) dv/mutants/run.sh $(BUILD_ABS)/mutants-top
-
 # ----------------------------------------------------------------------------
 # Synthesis and gate level
 # ----------------------------------------------------------------------------
@@ -276,6 +273,9 @@ $(GL_NETLIST): $(GL_INPUTS)
 
 gl: check-files $(GL_NETLIST)
 	JOBS=$(JOBS) dv/gl/run_gl.sh $(BUILD_ABS)/gl $(GL_NETLIST)
+
+mutants-top: check-files
+	TOP_MODE=single JOINED=top JOBS=$(JOBS) dv/mutants/run.sh $(BUILD_ABS)/mutants-top
 
 clean:
 	rm -rf $(BUILD)

@@ -110,8 +110,8 @@ make test
 | `make lint` | Verilator `-Wall` and slang on the design with its checkers, at the release sizes and at both layout configurations (16 trackers, 16 victim entries and 12 reads, and 8, 16 and 8) |
 | `make test` | unit testbenches (snoop filter, tracker, far atomics and I/O at the slice, memory port, register block, I/O bridge) and the top-level suite at 256 sets, 8,192 sets and the layout configuration, then the test plan check and the RTL coverage check of the 256-set build, ending with "N passed, N failed"; `LONG=1` adds the long entries and the 8-tracker build |
 | `make elab` | Yosys reads the whole design and one slice at 256 sets; fails on latches, loops, undriven or multiply driven nets |
-| `make mutants` | the rows of the mutant table `dv/mutants/table.tsv` (deliberate test bugs) whose catching test is a unit test, each applied to a copy and run against its test |
-| `make mutants-top` | the rows whose catching test is a top-level test, each on its own build of the 256-set model (outside CI, one to five minutes a row on one core of a loaded machine) |
+| `make mutants` | every row of the mutant table `dv/mutants/table.tsv` (deliberate test bugs), each applied to a copy and run against its test, the top-level rows on one combined copy with a row selector |
+| `make mutants-top` | the top-level rows, each on its own build of the 256-set model, to check the combined copy against single-row copies (outside CI, one to five minutes a row on one core of a loaded machine; `ROWS` picks rows) |
 | `make coverage` | the top-level part of `make test` in `build/coverage`, with expression points added to the 256-set build: its three builds, its suite, the test plan check and the line, branch and expression checks (outside CI) |
 | `make coverage-report` | the test plan and the RTL figures again, from the logs and data files of the last top-level run |
 | `make model` | both rumur models (outside CI, about five minutes) |
@@ -124,7 +124,7 @@ make test
 | `make formal-slice-sim` | the slice proof wrapper in a random Verilator run of 20,000 cycles with the slice's checkers, failing on any assertion or when no Grant, snoop or completed Grant sequence is seen (outside CI) |
 | `make formal-slice-faults` | the slice proof against each broken copy of `dv/formal/slice_faults.tsv` (deliberate test bugs), failing unless every copy is caught (outside CI) |
 
-`.ci/run` installs what it needs and runs `make test`, lint, elab and the formal proofs, and the unit mutant rows at the same time, with lint, elab and the proofs at low priority. Lint, elab, the proofs and the mutant run each count as one test in its last line, and each step prints its wall-clock and CPU time. `JOBS` sets the number of parallel jobs of `make test` and the mutant run. It defaults to 2 in the Makefile, and `.ci/run` passes the number of cores. At its end it prints again, from the log of `make test`, the coverage figures and the verdicts of the test plan and RTL coverage checks, which `make test` has already counted in its summary line.
+`.ci/run` installs what it needs and runs `make test`, lint, elab and the formal proofs, and every mutant row at the same time, with lint, elab and the proofs at low priority. Lint, elab, the proofs and the mutant run each count as one test in its last line, and each step prints its wall-clock and CPU time. `JOBS` sets the number of parallel jobs of `make test` and the mutant run. It defaults to 2 in the Makefile, and `.ci/run` passes the number of cores. At its end it prints again, from the log of `make test`, the coverage figures and the verdicts of the test plan and RTL coverage checks, which `make test` has already counted in its summary line.
 
 The 256-set model of `make test` is built with coverage points: build
 `sf256` is named in `COVERAGE` of `dv/top/Makefile`, which verilates it with
@@ -192,15 +192,48 @@ again from a run of the whole list.
 | `cvh_mem_rd.v:223` | `lb_free_any` false | every line buffer of the slice taken; the exhaustion tests were not run |
 | `cvh_mem_rd.v:225` | `ar_free` false | the AR held by the memory; same reason as line 222 |
 
-A top-level mutant row builds the whole top level again, because a fault in
-any unit renames the generated code of the slice model and only the testbench
-objects come from the compiler cache. Hierarchical verilation was tried with
-the slice units named as `hier_block` in a configuration file, and it saves
-nothing with Verilator 5.052. The marked units are built as blocks of their
-own, but the slice model still inlines them, so the blocks go unused and every
-fault still rebuilds the model. Note also that Verilator's output changes with
-the number of verilation threads (`-j`), so builds with different `JOBS` share
-no model objects in the cache.
+## Mutant rows
+
+Each row of `dv/mutants/table.tsv` is one deliberate test bug: a line of the
+RTL, its original and its faulty text, and the test that must fail on it.
+`dv/mutants/draw.sh` draws the lines by unit group and `dv/mutants/faults.py`
+picks the fault, and later draws only add rows. The row's text is looked for
+at its line, else at the nearest line that holds exactly the same text. A row
+whose text is found nowhere is reported as gone and stays in the table. A row
+is killed only when its test fails on the faulty copy, where the testbench's
+cycle watchdog counts as a failure. A build error, a wall-clock time-out or a
+missing result is reported as no kill and fails the run, as does a survivor
+not listed with its reason in `dv/mutants/survivors.txt`.
+
+A row whose test is a unit test is applied to a copy of the tree, whose bench
+is built and run alone. A fault in any unit renames code throughout the
+generated slice model, so a top-level copy of one row rebuilds the whole
+model, and only the testbench objects come from the compiler cache.
+Hierarchical verilation with the slice units named as `hier_block` saves
+nothing with Verilator 5.052, because the slice model still inlines the
+marked units. The top-level rows therefore share one build of a combined copy
+at 256 sets. `dv/mutants/combine.py` rewrites each row's line in the copy so
+that the faulty text applies only when the selector equals the row's index,
+and adds `dv/mutants/cvh_mutant_select.v`, which reads the selector from the
+plusarg `+mutant_select` at time zero, to each module it changes. The
+following table shows the forms it rewrites.
+
+| Line | Rewritten as |
+|---|---|
+| `x = old;`, `x <= old;`, `assign x = old;`, `wire ... x = old;` | `x = (mutant_select == K) ? (new) : (old);`, and so on |
+| `if (old) begin`, `end else if (old) begin` | `if (((mutant_select == K) && (new)) \|\| ((mutant_select != K) && (old))) begin` |
+
+A row whose line has another form, such as a statement over several lines,
+gets a build of its own. Each test named by a combined row first runs on the
+combined copy with no row selected, and a row whose test fails there is
+reported as no kill. Every row then runs its test with its own index, from a
+list of one entry in a folder of its own that shares the model. The copy and
+the selector exist only in the build folder. The combined build can wait for
+the files named in `TOP_AFTER` to take testbench objects from the compiler
+cache. `.ci/run` does not set it, because the 256-set model of `make test`
+is compiled with coverage points and shares no objects with it. Note also
+that Verilator's output changes with the number of verilation threads (`-j`),
+so builds with different `JOBS` share no model objects in the cache.
 
 ## Formal proofs
 
@@ -624,6 +657,9 @@ Each figure names the target that measured it.
 | One top-level mutant row (m28, `random_shared`), two cores of a loaded machine | | 217 s build with the testbench objects from the compiler cache, then 19 s test | `make -C dv/top SIZES=sf256 JOBS=2` on the copy that `make mutants-top` makes |
 | Top-level mutant rows of this tree, one core each, two rows at a time on a loaded machine | | build 61 to 295 s (mean 167 s over 17 rows), test 1 to 54 s for a killed row | `make mutants-top` |
 | The same, run again with every fault already in the compiler cache | | 22 killed and 6 gone in 8 minutes 9 s, build 31 to 43 s a row | `make mutants-top` |
+| The 28 top-level rows on one combined copy, two jobs on a machine at a load of 21 to 24 on 8 cores | | 22 killed and 6 gone in 24 minutes 19 s and 1,282 CPU-seconds: build 425 s, the 11 named tests with no row selected 20 to 241 s each, the rows 1 to 344 s each | `dv/mutants/run.sh` as `make mutants` runs it, with `JOINED=top JOBS=2` |
+| Every mutant row in `.ci/run` on two cores shared with a load of 18 to 36 on 8 cores | | 73 killed, 1 survived (m59, listed), 7 gone, in 6,577 s and 2,996 CPU-seconds | `.ci/run` (mutant step, `make mutants JOBS=2`) |
+| Combined copy against single-row copies, rows m26, m36, m46 and m76 | the same result | killed on both, with test logs identical past the command line | `make mutants-top ROWS="m26 m36 m46 m76"` and the combined run above |
 
 ## Known issues
 
@@ -633,9 +669,9 @@ figures.
 
 | Item | Kind | Reason |
 |---|---|---|
-| Top-level mutant rows | not run in CI | Each row caught by a top-level test needs its own build of the whole top level, 61 to 295 s on one core of a loaded machine, so the rows run only with `make mutants-top`. From the mean of 167 s, the 22 rows that find their line would take about 9 minutes on 8 cores but about 33 minutes on two, more than the rest of CI together on two cores, and no full run of `make mutants` with them joined has been shown. CI starts from an empty compiler cache, so the faster repeat run in the measured results does not apply to it. On this tree every one of the 23 rows is killed or gone. 16 are killed by their named test and 6 are gone (m30, m32, m33, m34, m35, m42). m41 survived `random_shared`, because its text now occurs twice in `cvh_dsend.v` and the nearer line is the register that marks a far-atomic beat, so it now names `atomic_ops`, which kills it. |
+| Top-level mutant rows | weakness | In CI the 22 top-level rows that find their line run on one combined copy, not on a copy of their own. The combined copy differs from a single-row copy in that every changed line carries its selector comparison, so Verilator can order and optimize it differently. The two were compared on four rows only (m26, m36, m46 and m76, which cover both rewritten forms, a module instantiated many times and two rows in one block), and each was killed on both with the same test log. No top-level row survives on this tree, so no survivor has been compared. The single-row run stays available as `make mutants-top`. CI starts from an empty compiler cache, so the combined build costs a full 256-set build, and the 11 tests named by the rows run once more with no row selected. Six top-level rows (m30, m32, m33, m34, m35, m42) are gone. m41 survived `random_shared` on an earlier tree, because its text occurs twice in `cvh_dsend.v` and the nearer line is the register that marks a far-atomic beat, so it now names `atomic_ops`, which kills it. |
 | Mutant rows whose line is gone | stale | m30, m32, m33, m34, m35, m42 and m62 no longer find their text after the memory port split, the line buffer table and the area changes. They stay in the table and are reported as gone. The redraw groups of `dv/mutants/draw.sh` replaced them with m76 to m81, six rows rather than seven because `cvh_mem.v` now holds a single control line. All six are killed. m79 (the FLT_USED status of the failed-line table) survived `random_backpressure` and now names `surv_write_retry`, which reads FLT_USED after a failed write. |
-| CI time | missed aim | `.ci/run` on a clean clone of this tree with an empty HOME and compiler cache took 659 s on 8 cores of an otherwise idle machine and ended "223 passed, 0 failed". From the times each step prints it used about 3,940 CPU-seconds: `make test` 2,510 (top-level builds at three sizes, the unit, register and I/O bridge benches and 139 top-level tests), the unit mutant rows 1,130, lint at three sizes 155, elab 133 and the formal proofs 5. That is about 33 minutes on two idle cores, against the ten-minute aim. Two rounds of work went into it: the steps run side by side with a shared compiler cache, and the benches build at the optimization level that costs least in build and run time together, the full-size model at `-Og`, and the slowest top-level tests start first. The layout-configuration build and its 22 tests added about 800 CPU-seconds. About half of the top-level test time was found in one generated function per slice, mostly SECDED loops that `--unroll-count 4` leaves rolled; the encoder is now one parity mask per check bit, which took the sum of the 256-set top-level test times from 1,332 to 1,236 s on a loaded machine. |
+| CI time | missed aim | The aims are half an hour on 8 cores and well inside two hours on two. `.ci/run` on a clean clone of this tree with an empty HOME and compiler cache, pinned to two cores (`JOBS=2 taskset -c 6,7 bash .ci/run`), took 8,254 s and 9,143 CPU-seconds and ended "220 passed, 3 failed". Throughout most of the run the machine carried a load of 18 to 36 on its 8 cores from other Verilator builds and tests, synthesis, formal proofs and a layout run, which also ran on those two cores, so the run had only about half of them. The three failures are the slowest top-level tests (`err_timeout_default`, `random_recall_hot`, `race_evict_recall`), stopped by the 600 s wall-clock time-out of `dv/top/run_tests.py` while the load was highest. The steps printed these times: `make test` 8,036 s and 5,610 CPU-seconds (unit suite 1,692 s, register suite 1,221 s, I/O bridge suite 285 s, top-level builds 4,831 s, top-level suite 3,205 s), the mutant run 6,577 s and 2,996 CPU-seconds (all 81 rows, "73 killed, 1 survived (0 not listed), 0 no kill, 7 line gone, 0 not run"), lint 7,522 s and 260 CPU-seconds at low priority, elab 713 s and 259, and the proofs 13 s and 11. The combined mutant build waited the full 1,800 s for the 256-set model of `make test` and then took 1,754 s. No 8-core run was made, because the machine was never quiet. Before the top-level rows joined, `.ci/run` took 659 s on 8 cores of an otherwise idle machine and about 3,940 CPU-seconds (`make test` 2,510, the unit mutant rows 1,130, lint 155, elab 133 and the proofs 5), so the CPU-seconds of this run are inflated by the load as well. The next cost to cut is the unit rows, which still build one copy per row and could share one combined copy per bench in the same way. Earlier work on CI time ran the steps side by side with a shared compiler cache, built each bench at the optimization level that costs least in build and run time together, started the slowest top-level tests first and wrote the SECDED encoder as one parity mask per check bit. |
 | Coverage | partial | The RTL figures are measured only on the 256-set build at the release tracker, victim and read counts, with the top-level tests at that build that are not marked long and pass. The 8,192-set, `l16` and `l8` builds, the long entries and the unit benches are not measured, and no toggle coverage is taken. Of the unreached expression points of the partial run in the measured results, the first twenty in the order of the design file list are given with their reasons below the exclusions, and none of them has a directed test yet. That list must be drawn again from a run of the whole list, which will reach some of them. The counts include the first reset, in which the registers hold random power-up values, so an arm or a term can be reached there alone. A trial run with the counts cleared after the first reset, on the tree before expression coverage, lost 10 arms and gave 95.7 % of lines and 98.0 % of branches. In the last full run, of the former `make coverage` on the tree before, the line and branch points left were error and corner paths. In `cvh_snoop` they were the protocol-error arms of the response decode (a SnpRespFwded or an unknown opcode to a victim entry, a SnpResp to a recalling victim entry whose SnpRecall has not gone out, and htid kind 3), in `cvh_err` the saturation of a 32-bit error counter, which needs 2^32 errors between clears, and a RetryAck and a credit grant to one core in one cycle (`cvh_ingress_retry`) and a dirty copy received while an older victim entry of its line is still held (`cvh_victim`). A response to a line buffer other than its CompAck, also left then, is now sent by `proto_stray_buffer`. Three plan points are excluded from the plan check by name in `dv/top/coverage.py`, with their reasons in the test plan document: A3 (an atomic waiting for a queued victim write, not reached by `race_queued_write` for a cause not found), E4 (DB_UNCORR counted, see the next rows) and P12 (PROTO code 7, a second dirty SnpRespData for one recall, which no test sends). |
 | Cost of the coverage build | partial | The 256-set model of `make test` carries line, branch and cover-property points. Its tests ran 1.2 to 1.3 times the CPU time of the plain build in the measurement above, and with expression points added 3 to 4 times, so expression points are taken only by `make coverage`, outside CI. Measured at `JOBS=2` without the compiler cache on a machine shared with other builds, synthesis and layout runs (load average 19 to 36 on 8 cores), the build with expression points took 1,552 s and 1,438 CPU-seconds against 644 s and 532 CPU-seconds for the plain build up to its final link. `make mutants-top` no longer finds the 256-set testbench objects of `make test` in the compiler cache, because those are compiled with `TB_COVERAGE`. |
 | Double-bit data buffer error at the top level | weakness | No top-level test makes a line buffer or victim data word uncorrectable, because the injection tests flip one bit of the data buffers and two bits only of the snoop filter. The poisoned beat and the DB_UNCORR count of that error are checked only in the register block's unit testbench, which drives the error report directly. The plan point DB_UNCORR counted is excluded from the plan check by name for this reason. |
