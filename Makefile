@@ -20,7 +20,7 @@ BUILD_ABS := $(abspath $(BUILD))
 
 export TMPDIR ?= /tmp
 
-.PHONY: all lint lint-size test elab formal model mutants mutants-top synth synth-layout clean unit-build top-build check-files coverage
+.PHONY: all lint lint-size test elab formal model mutants mutants-top synth synth-layout pnr clean unit-build top-build check-files coverage
 
 all: lint test elab
 
@@ -183,6 +183,35 @@ REDUCED_CONFIG := 256:TRACKERS=8,VICTIMS=16,MEM_READS=8
 synth-layout: check-files
 	GLUE=0 UNITS=$(LAYOUT_CONFIG) syn/run_synth.sh $(BUILD_ABS)/syn-layout \
 	  $(LAYOUT_CONFIG) $(REDUCED_CONFIG)
+
+# ----------------------------------------------------------------------------
+# Layout of one slice unit by unit
+# ----------------------------------------------------------------------------
+# OpenROAD-flow-scripts at $(FLOW_HOME) on ASAP7, one unit of cvh_slice at a
+# time at the layout configuration, largest first, into build/pnr/<unit>.
+# UNITS=... names some of them; NUM_CORES comes from the environment. Every
+# unit runs even when one fails, then the report script judges them all.
+PNR_ALL_UNITS := cvh_tracker cvh_mem cvh_sf_store cvh_ingress cvh_sf \
+                 cvh_victim cvh_homeop cvh_databuf cvh_dsend cvh_io_in \
+                 cvh_hop_snpbuf cvh_snoop cvh_hop_payload cvh_recover cvh_egress
+PNR_UNITS     := $(or $(filter cvh_%,$(UNITS)),$(PNR_ALL_UNITS))
+PNR_DIR       := $(BUILD_ABS)/pnr
+
+pnr:
+	@if [ -z "$${FLOW_HOME:-}" ] || [ ! -f "$$FLOW_HOME/Makefile" ]; then \
+	  echo "error: FLOW_HOME does not hold OpenROAD-flow-scripts"; exit 1; fi
+	@mkdir -p $(PNR_DIR)
+	@status=0; for unit in $(PNR_UNITS); do \
+	  echo "pnr: $$unit (NUM_CORES=$${NUM_CORES:-all}), log $(PNR_DIR)/$$unit.log"; \
+	  start=$$(date +%s); \
+	  if ! $(MAKE) --no-print-directory -f $$FLOW_HOME/Makefile \
+	      DESIGN_CONFIG=$(abspath syn/pnr/config.mk) UNIT=$$unit \
+	      WORK_HOME=$(PNR_DIR)/$$unit > $(PNR_DIR)/$$unit.log 2>&1; then \
+	    echo "pnr: $$unit flow failed, see $(PNR_DIR)/$$unit.log"; status=1; fi; \
+	  echo "pnr: $$unit took $$(( $$(date +%s) - start )) s"; \
+	done; \
+	python3 syn/pnr/report.py $(PNR_DIR) $(PNR_UNITS) || status=1; \
+	exit $$status
 
 mutants: check-files
 	JOBS=$(JOBS) dv/mutants/run.sh $(BUILD_ABS)/mutants

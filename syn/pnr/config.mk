@@ -1,0 +1,94 @@
+# ============================================================================
+# config.mk
+# Layout flow settings for one slice unit
+# ============================================================================
+
+CVH_PNR_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+CVH_ROOT    := $(abspath $(CVH_PNR_DIR)/../..)
+
+ifeq ($(UNIT),)
+  $(error UNIT is not set, for example UNIT=cvh_tracker)
+endif
+
+# ----------------------------------------------------------------------------
+# Units
+# ----------------------------------------------------------------------------
+# Each unit is synthesized with the parameters that cvh_slice passes it at
+# the layout configuration (256 sets, 16 trackers, line buffers and victim
+# entries, 12 reads, 16 acknowledgement slots in the slice).
+UNIT_PARAMS_cvh_ingress     := TRACKERS 16
+UNIT_PARAMS_cvh_tracker     := TRACKERS 16 VICTIMS 16 SF_SETS 256 ACKS 16 LINE_BUFS 16
+UNIT_PARAMS_cvh_sf          := SF_SETS 256 TRACKERS 16
+UNIT_PARAMS_cvh_sf_store    := SF_SETS 256
+UNIT_PARAMS_cvh_recover     := SF_SETS 256 TRACKERS 16 VICTIMS 16 ACKS 32
+UNIT_PARAMS_cvh_snoop       := TRACKERS 16 VICTIMS 16 LINE_BUFS 16
+UNIT_PARAMS_cvh_egress      := TRACKERS 16 VICTIMS 16
+UNIT_PARAMS_cvh_dsend       := TRACKERS 16 LINE_BUFS 16
+UNIT_PARAMS_cvh_mem         := MEM_READS 12 TRACKERS 16 LINE_BUFS 16 VICTIMS 16 SF_SETS 256
+UNIT_PARAMS_cvh_victim      := VICTIMS 16 TRACKERS 16
+UNIT_PARAMS_cvh_databuf     := LINE_BUFS 16 VICTIMS 16
+UNIT_PARAMS_cvh_io_in       :=
+UNIT_PARAMS_cvh_hop_payload := TRACKERS 16
+UNIT_PARAMS_cvh_hop_snpbuf  := TRACKERS 16
+UNIT_PARAMS_cvh_homeop      := TRACKERS 16 VICTIMS 16
+
+# Core utilization in percent of the core, macros included; units not listed
+# take UNIT_UTIL_DEFAULT. cvh_sf_store holds 16 fakeram7_64x256 banks (about
+# 24,900 um2 of its 28,000), which pack denser than standard cells.
+UNIT_UTIL_DEFAULT        := 40
+UNIT_UTIL_cvh_sf_store   := 45
+
+ifeq ($(origin UNIT_PARAMS_$(UNIT)),undefined)
+  $(error unknown UNIT $(UNIT): not a unit of cvh_slice)
+endif
+
+export PLATFORM           = asap7
+export DESIGN_NAME        = $(UNIT)
+export DESIGN_NICKNAME    = $(UNIT)
+
+# ----------------------------------------------------------------------------
+# Sources
+# ----------------------------------------------------------------------------
+export VERILOG_FILES      = $(sort $(wildcard $(CVH_ROOT)/rtl/common/*.v)) \
+                            $(filter-out %/cvh_slice.v,$(sort $(wildcard $(CVH_ROOT)/rtl/slice/*.v)))
+export VERILOG_INCLUDE_DIRS = $(CVH_ROOT)/rtl/include
+export VERILOG_DEFINES    = -D CVH_ASAP7
+export VERILOG_TOP_PARAMS = $(UNIT_PARAMS_$(UNIT))
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export ADDER_MAP_FILE     =
+
+export SDC_FILE           = $(CVH_PNR_DIR)/cvh_unit.sdc
+
+# ----------------------------------------------------------------------------
+# RAM macros: the wrappers map arrays over 4,096 bits to these under CVH_ASAP7
+# ----------------------------------------------------------------------------
+CVH_MACROS = fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_64x256 \
+             fakeram7_128x64 fakeram7_256x32 fakeram7_256x34 fakeram7_256x256 \
+             fakeram7_2048x39 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS    = $(foreach m,$(CVH_MACROS),$(FLOW_HOME)/platforms/asap7/lef/$(m).lef)
+export ADDITIONAL_LIBS    = $(foreach m,$(CVH_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(m).lib)
+export GDS_ALLOW_EMPTY    = fake.*
+export MACRO_PLACE_HALO   = 2 2
+
+# ----------------------------------------------------------------------------
+# Corners: timing at the slow (WC) and fast (BC) corner
+# ----------------------------------------------------------------------------
+export CORNER             = WC
+export CORNERS            = WC BC
+export WC_LIB_FILES       = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES       = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# ----------------------------------------------------------------------------
+# Floorplan and placement
+# ----------------------------------------------------------------------------
+export CORE_UTILIZATION   = $(or $(UNIT_UTIL_$(UNIT)),$(UNIT_UTIL_DEFAULT))
+export CORE_ASPECT_RATIO  = 1
+export CORE_MARGIN        = 2
+export PLACE_DENSITY      = $(or $(UNIT_DENSITY_$(UNIT)),0.60)
+
+# ----------------------------------------------------------------------------
+# Reports
+# ----------------------------------------------------------------------------
+# Worst slack at WC and BC and unrouted nets into reports/.../6_unit_checks.rpt
+export POST_FINAL_REPORT_TCL = $(CVH_PNR_DIR)/unit_checks.tcl

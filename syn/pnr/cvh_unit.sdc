@@ -1,0 +1,65 @@
+# ============================================================================
+# cvh_unit.sdc
+# Clock and port budgets of one slice unit
+# ============================================================================
+# Every port of a unit meets a neighbouring unit of the same slice. An input
+# delay is the part of the period that the neighbour uses before the port, an
+# output delay the part it uses after it.
+
+set period 2604
+set clk_port [get_ports clk]
+create_clock -name clk -period $period $clk_port
+
+set inputs [delete_from_list [all_inputs] $clk_port]
+set outputs [all_outputs]
+
+# Max input: the neighbour's clock-to-q and output logic take up to 30% of the
+#   period (781 ps); the unit keeps 70% for its own part of a crossing path.
+set_input_delay -max [expr {0.30 * $period}] -clock clk $inputs
+# Min input: 0 ps, a neighbour's flop may drive the port through wire only;
+#   its clock-to-q and clock-tree delay are left as margin for skew.
+set_input_delay -min 0 -clock clk $inputs
+# Max output: the neighbour's input logic and setup take up to 30% of the
+#   period (781 ps), the same split as the inputs.
+set_output_delay -max [expr {0.30 * $period}] -clock clk $outputs
+# Min output: 0 ps, the neighbour may capture the port in a flop through wire
+#   only; its hold time is covered by this unit's clock-tree delay.
+set_output_delay -min 0 -clock clk $outputs
+
+# Input transition and load as a neighbour's cell and pin in the same slice
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
+set_load 2.0 $outputs
+
+# ----------------------------------------------------------------------------
+# Crossings between cvh_sf and cvh_sf_store without a register
+# ----------------------------------------------------------------------------
+# Three paths run from one unit into the other with no register between: the
+# P2 row (store rd_data into the pipeline's decode and correction), the P4
+# row (the pipeline's row_wr_valid and row_wr_data into the store's write
+# queue) and the queue counts (store queue_count into the pipeline's P0). Each
+# budget is the time the side used in the worst such path of the flat slice
+# at the layout configuration (make synth-layout, read with
+# syn/pnr/crossing.tcl) plus half of that path's slack, so the two sides of a
+# crossing add up to the period. See README "Layout".
+#   path        flat use  slack   store side        pipeline side
+#   P2 row      1384.4    1219.6  626.1 -> 1236    758.3 -> 1368
+#   P4 row      1413.6    1190.4   59.9 ->  655   1353.7 -> 1949
+#   queue count  861.6    1742.4  108.1 ->  979    753.5 -> 1625
+set unit [expr {[info exists ::env(DESIGN_NAME)] ? $::env(DESIGN_NAME) : ""}]
+if { $unit eq "cvh_sf_store" } {
+  # Max output: the pipeline's decode and correction of the P2 row, 1368 ps
+  set_output_delay -max 1368 -clock clk [get_ports {rd_data[*]}]
+  # Max output: the pipeline's P0 admission from the queue counts, 1625 ps
+  set_output_delay -max 1625 -clock clk [get_ports {queue_count[*]}]
+  # Max input: the pipeline's P4 computes the pushed row and its valid, 1949 ps
+  set_input_delay -max 1949 -clock clk [get_ports {wr_valid wr_data[*]}]
+} elseif { $unit eq "cvh_sf" } {
+  # Max input: the store's bank and bypass selection of the P2 row, 1236 ps
+  set_input_delay -max 1236 -clock clk [get_ports {row_rd_data[*]}]
+  # Max input: the store's count of queued rows per bank, 979 ps
+  set_input_delay -max 979 -clock clk [get_ports {queue_count[*]}]
+  # Max output: the store's write-queue data select and setup, 655 ps
+  set_output_delay -max 655 -clock clk [get_ports {row_wr_valid row_wr_data[*]}]
+}
+# The minimum delays of these ports stay at 0 ps as above: both sides of each
+# crossing may be as short as a wire in the fast corner.

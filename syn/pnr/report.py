@@ -1,0 +1,159 @@
+#!/usr/bin/env python3
+# ============================================================================
+# report.py
+# Layout figures and verdict of each unit
+# ============================================================================
+# usage: report.py <pnr-dir> <unit> ...
+# A unit passes when every net is routed, the router leaves no DRC violation
+# and no setup or hold slack is negative at WC or at BC. A missing report,
+# section or value fails the run like a miss does.
+
+import json
+import os
+import re
+import sys
+
+PLATFORM = "asap7"
+VARIANT = "base"
+
+
+class ReportError(Exception):
+    pass
+
+
+def read_text(path):
+    if not os.path.isfile(path):
+        raise ReportError(f"missing report {path}")
+    with open(path, encoding="utf-8", errors="replace") as handle:
+        return handle.read()
+
+
+def read_json(path):
+    try:
+        return json.loads(read_text(path))
+    except json.JSONDecodeError as err:
+        raise ReportError(f"unparsed JSON {path}: {err}") from err
+
+
+def number(metrics, key, path):
+    if key not in metrics:
+        raise ReportError(f"missing value {key} in {path}")
+    try:
+        return float(metrics[key])
+    except (TypeError, ValueError) as err:
+        raise ReportError(f"unparsed value {key}={metrics[key]!r} in {path}") from err
+
+
+def unit_figures(pnr_dir, unit):
+    base = os.path.join(pnr_dir, unit)
+    logs = os.path.join(base, "logs", PLATFORM, unit, VARIANT)
+    reports = os.path.join(base, "reports", PLATFORM, unit, VARIANT)
+    fig = {}
+
+    # Cells, area and utilization after the final stage
+    path = os.path.join(logs, "6_report.json")
+    final = read_json(path)
+    fig["cells"] = int(number(final, "finish__design__instance__count__stdcell", path))
+    fig["macros"] = int(number(final, "finish__design__instance__count__macros", path))
+    fig["area"] = number(final, "finish__design__instance__area", path)
+    fig["util"] = 100.0 * number(final, "finish__design__instance__utilization", path)
+
+    # Slack by corner and unrouted nets
+    path = os.path.join(reports, "6_unit_checks.rpt")
+    text = read_text(path)
+    for corner in ("WC", "BC"):
+        match = re.search(rf"^corner {corner} (\S+) (\S+) \S+ \S+$", text, re.M)
+        if not match:
+            raise ReportError(f"missing section corner {corner} in {path}")
+        try:
+            fig[f"{corner}_setup"] = float(match.group(1))
+            fig[f"{corner}_hold"] = float(match.group(2))
+        except ValueError as err:
+            raise ReportError(f"unparsed slack at {corner} in {path}") from err
+    match = re.search(r"^nets signal (\d+) unrouted (\d+)$", text, re.M)
+    if not match:
+        raise ReportError(f"missing section nets in {path}")
+    fig["nets"] = int(match.group(1))
+    fig["unrouted"] = int(match.group(2))
+
+    # Global route finished
+    path = os.path.join(logs, "5_1_grt.log")
+    text = read_text(path)
+    if not re.search(r"^Elapsed time:", text, re.M):
+        raise ReportError(f"missing section end of run in {path}")
+
+    # Detailed-route DRC: the metric, the router's last count and the report
+    path = os.path.join(logs, "5_2_route.json")
+    route = read_json(path)
+    drc_metric = int(number(route, "detailedroute__route__drc_errors", path))
+    path = os.path.join(logs, "5_2_route.log")
+    counts = re.findall(r"Number of violations = (\d+)", read_text(path))
+    if not counts:
+        raise ReportError(f"missing section violation count in {path}")
+    drc_log = int(counts[-1])
+    path = os.path.join(reports, "5_route_drc.rpt")
+    drc_rpt = len(re.findall(r"^\s*violation type:", read_text(path), re.M))
+    if not drc_metric == drc_log == drc_rpt:
+        raise ReportError(
+            f"router DRC counts disagree for {unit}: metric {drc_metric}, "
+            f"log {drc_log}, report {drc_rpt}"
+        )
+    fig["drc"] = drc_metric
+    return fig
+
+
+def misses(fig):
+    out = []
+    if fig["unrouted"]:
+        out.append(f"{fig['unrouted']} unrouted")
+    if fig["drc"]:
+        out.append(f"{fig['drc']} DRC")
+    for corner in ("WC", "BC"):
+        for kind in ("setup", "hold"):
+            if fig[f"{corner}_{kind}"] < 0:
+                out.append(f"{kind} at {corner}")
+    return out
+
+
+def main(argv):
+    if len(argv) < 3:
+        print("usage: report.py <pnr-dir> <unit> ...", file=sys.stderr)
+        return 2
+    pnr_dir, units = argv[1], argv[2:]
+    head = (
+        f"{'unit':<16} {'cells':>7} {'macros':>6} {'area um2':>9} {'util%':>6} "
+        f"{'WC setup':>9} {'WC hold':>8} {'BC setup':>9} {'BC hold':>8} "
+        f"{'DRC':>5} {'unrouted':>8}  verdict"
+    )
+    lines = [head]
+    status = 0
+    passed = 0
+    for unit in units:
+        try:
+            fig = unit_figures(pnr_dir, unit)
+        except ReportError as err:
+            lines.append(f"{unit:<16} ERROR {err}")
+            status = 1
+            continue
+        miss = misses(fig)
+        verdict = "pass" if not miss else "MISS " + ", ".join(miss)
+        if miss:
+            status = 1
+        else:
+            passed += 1
+        lines.append(
+            f"{unit:<16} {fig['cells']:>7} {fig['macros']:>6} {fig['area']:>9.1f} "
+            f"{fig['util']:>6.1f} {fig['WC_setup']:>9.1f} {fig['WC_hold']:>8.1f} "
+            f"{fig['BC_setup']:>9.1f} {fig['BC_hold']:>8.1f} {fig['drc']:>5} "
+            f"{fig['unrouted']:>8}  {verdict}"
+        )
+    lines.append(f"slack in ps at 2604 ps; {passed} of {len(units)} units pass")
+    text = "\n".join(lines) + "\n"
+    sys.stdout.write(text)
+    with open(os.path.join(pnr_dir, "report.txt"), "w", encoding="utf-8") as handle:
+        handle.write(text)
+    return status
+
+
+if __name__ == "__main__":
+    sys.exit(main(sys.argv))
