@@ -6,25 +6,30 @@
 # delay is the part of the period that the neighbour uses before the port, an
 # output delay the part it uses after it.
 
-set period 2604
+set clk_period 2604
 set clk_port [get_ports clk]
-create_clock -name clk -period $period $clk_port
+create_clock -name clk -period $clk_period $clk_port
 
 set inputs [delete_from_list [all_inputs] $clk_port]
 set outputs [all_outputs]
 
+# Every delay is taken from the clock at one of the unit's own flops
+# (-reference_pin) rather than from the ideal clock, because the neighbour's
+# flops sit on the same slice clock tree. Without it, hold at every input
+# would have to cover this unit's whole insertion delay.
+set reference [lindex [all_registers -edge_triggered -clock_pins] 0]
+
 # Max input: the neighbour's clock-to-q and output logic take up to 30% of the
-#   period (781 ps); the unit keeps 70% for its own part of a crossing path.
-set_input_delay -max [expr {0.30 * $period}] -clock clk $inputs
-# Min input: 0 ps, a neighbour's flop may drive the port through wire only;
-#   its clock-to-q and clock-tree delay are left as margin for skew.
-set_input_delay -min 0 -clock clk $inputs
-# Max output: the neighbour's input logic and setup take up to 30% of the
-#   period (781 ps), the same split as the inputs.
-set_output_delay -max [expr {0.30 * $period}] -clock clk $outputs
+#   period (781 ps), the split that make synth uses at the slice ports.
+set_input_delay -max [expr {0.30 * $clk_period}] -clock clk -reference_pin $reference $inputs
+# Min input: 0 ps, a neighbour's flop may drive the port through wire only,
+#   and its clock-to-q is left as margin for skew between the two units.
+set_input_delay -min 0 -clock clk -reference_pin $reference $inputs
+# Max output: the neighbour's input logic and setup take up to 30% (781 ps).
+set_output_delay -max [expr {0.30 * $clk_period}] -clock clk -reference_pin $reference $outputs
 # Min output: 0 ps, the neighbour may capture the port in a flop through wire
-#   only; its hold time is covered by this unit's clock-tree delay.
-set_output_delay -min 0 -clock clk $outputs
+#   only, with its hold time covered by this unit's clock-to-q.
+set_output_delay -min 0 -clock clk -reference_pin $reference $outputs
 
 # Input transition and load as a neighbour's cell and pin in the same slice
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
@@ -48,18 +53,18 @@ set_load 2.0 $outputs
 set unit [expr {[info exists ::env(DESIGN_NAME)] ? $::env(DESIGN_NAME) : ""}]
 if { $unit eq "cvh_sf_store" } {
   # Max output: the pipeline's decode and correction of the P2 row, 1368 ps
-  set_output_delay -max 1368 -clock clk [get_ports {rd_data[*]}]
+  set_output_delay -max 1368 -clock clk -reference_pin $reference [get_ports {rd_data[*]}]
   # Max output: the pipeline's P0 admission from the queue counts, 1625 ps
-  set_output_delay -max 1625 -clock clk [get_ports {queue_count[*]}]
+  set_output_delay -max 1625 -clock clk -reference_pin $reference [get_ports {queue_count[*]}]
   # Max input: the pipeline's P4 computes the pushed row and its valid, 1949 ps
-  set_input_delay -max 1949 -clock clk [get_ports {wr_valid wr_data[*]}]
+  set_input_delay -max 1949 -clock clk -reference_pin $reference [get_ports {wr_valid wr_data[*]}]
 } elseif { $unit eq "cvh_sf" } {
   # Max input: the store's bank and bypass selection of the P2 row, 1236 ps
-  set_input_delay -max 1236 -clock clk [get_ports {row_rd_data[*]}]
+  set_input_delay -max 1236 -clock clk -reference_pin $reference [get_ports {row_rd_data[*]}]
   # Max input: the store's count of queued rows per bank, 979 ps
-  set_input_delay -max 979 -clock clk [get_ports {queue_count[*]}]
+  set_input_delay -max 979 -clock clk -reference_pin $reference [get_ports {queue_count[*]}]
   # Max output: the store's write-queue data select and setup, 655 ps
-  set_output_delay -max 655 -clock clk [get_ports {row_wr_valid row_wr_data[*]}]
+  set_output_delay -max 655 -clock clk -reference_pin $reference [get_ports {row_wr_valid row_wr_data[*]}]
 }
 # The minimum delays of these ports stay at 0 ps as above: both sides of each
 # crossing may be as short as a wire in the fast corner.
