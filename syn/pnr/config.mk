@@ -92,3 +92,7 @@ export PLACE_DENSITY      = $(or $(UNIT_DENSITY_$(UNIT)),0.60)
 # ----------------------------------------------------------------------------
 # Worst slack at WC and BC and unrouted nets into reports/.../6_unit_checks.rpt
 export POST_FINAL_REPORT_TCL = $(CVH_PNR_DIR)/unit_checks.tcl
+
+# No IR-drop analysis in the final report, which is no criterion here
+export PWR_NETS_VOLTAGES  =
+export GND_NETS_VOLTAGES  =
