@@ -36,11 +36,11 @@ UNIT_PARAMS_cvh_homeop      := TRACKERS 16 VICTIMS 16
 # take UNIT_UTIL_DEFAULT. cvh_sf_store holds 16 fakeram7_64x256 banks (about
 # 24,900 um2 of its 28,000), which pack denser than standard cells.
 # cvh_snoop (1,869 ports) and cvh_recover (2,922 ports) are sized by their
-# pins, which need die perimeters of 180 um and 281 um at the flow's spacing.
+# pins (die perimeters of about 190 um and 290 um at the flow's spacing).
 UNIT_UTIL_DEFAULT        := 40
 UNIT_UTIL_cvh_sf_store   := 45
-UNIT_UTIL_cvh_snoop      := 25
-UNIT_UTIL_cvh_recover    := 5
+UNIT_UTIL_cvh_snoop      := 20
+UNIT_UTIL_cvh_recover    := 4
 
 ifeq ($(origin UNIT_PARAMS_$(UNIT)),undefined)
   $(error unknown UNIT $(UNIT): not a unit of cvh_slice)

@@ -114,6 +114,7 @@ make test
 | `make model` | both rumur models (outside CI, about five minutes) |
 | `make synth` | Yosys synthesis of one slice to ASAP7 with fake macros and OpenSTA timing at 2604 ps, at 256 and 8,192 sets and three reduced sizes, the top level without its slices, and a run by unit (outside CI) |
 | `make synth-layout` | the slices with 16 and 8 trackers and the run by unit at the layout configuration, 16 trackers, 16 victim entries and 12 reads (outside CI, about 25 minutes) |
+| `make pnr` | the OpenROAD flow on ASAP7 for each unit of one slice at the layout configuration, largest first, then the table of figures by unit; `UNITS=...` names some units and `NUM_CORES` sets the flow's threads (outside CI, hours) |
 | `make formal` | the SymbiYosys proofs and reachability covers of `dv/formal/`, failing on any status other than a pass (about 5 s, in CI) |
 
 `.ci/run` installs what it needs and runs `make test`, lint, elab and the formal proofs, and the unit mutant rows at the same time, with lint, elab and the proofs at low priority. Lint, elab, the proofs and the mutant run each count as one test in its last line, and each step prints its wall-clock and CPU time. `JOBS` sets the number of parallel jobs of `make test` and the mutant run and defaults to the number of cores.
@@ -192,6 +193,115 @@ they were shown to fail on a copy of the wrapper with one assumption or model
 rule removed. The wrappers pass Verilator lint but have not run in a
 Verilator simulation.
 
+## Layout
+
+The slice at the layout configuration maps to 174,094 cells, more than one
+layout run takes, so `make pnr` lays it out unit by unit. Each unit that
+`cvh_slice` instantiates is a run of its own of the stock OpenROAD flow at
+`$FLOW_HOME` (`make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/pnr/config.mk
+UNIT=<unit>`), from synthesis to the final report, in `build/pnr/<unit>`. The
+runs follow each other, largest first, and `syn/pnr/report.py` then reads the
+flow's reports into one table. A unit passes when every net is routed, the
+detailed router leaves no DRC violation and neither setup nor hold slack is
+negative at the slow (WC) or the fast (BC) corner at 2604 ps. `make pnr` fails
+when a unit misses, when its flow stops, or when a report, section or value is
+missing. The slice's own logic outside its units (2,133 cells) is not laid
+out.
+
+The flow synthesizes each unit itself, with the slang frontend, `-noabc` and
+`CVH_ASAP7` defined, so that every array over 4,096 bits becomes fakeram7 or
+fakeregfile macros. The parameters are those that `cvh_slice` passes the unit
+at 256 sets, 16 trackers, 16 victim entries and 12 reads, given to the flow as
+`VERILOG_TOP_PARAMS`. Placement and routing run at WC, and timing is repaired
+and reported at both corners. The following table lists the units with their
+size from `make synth-layout` and the core utilization of their floorplan.
+
+| Unit | Parameters | Cells (`make synth-layout`) | Macros | Utilization |
+|---|---|---|---|---|
+| `cvh_tracker` | TRACKERS 16, VICTIMS 16, SF_SETS 256, ACKS 16, LINE_BUFS 16 | 31,200 | 2 fakeregfile_32x46 | 40 % |
+| `cvh_mem` | MEM_READS 12, TRACKERS 16, LINE_BUFS 16, VICTIMS 16, SF_SETS 256 | 24,468 | none | 40 % |
+| `cvh_sf_store` | SF_SETS 256 | 22,516 | 16 fakeram7_64x256 | 45 % |
+| `cvh_ingress` | TRACKERS 16 | 20,618 | none | 40 % |
+| `cvh_sf` | SF_SETS 256, TRACKERS 16 | 19,040 | none | 40 % |
+| `cvh_victim` | VICTIMS 16, TRACKERS 16 | 17,925 | 2 fakeregfile_32x46 | 40 % |
+| `cvh_homeop` | TRACKERS 16, VICTIMS 16 | 10,705 | none | 40 % |
+| `cvh_databuf` | LINE_BUFS 16, VICTIMS 16 | 9,552 | 14 fakeregfile_32x46 | 40 % |
+| `cvh_dsend` | TRACKERS 16, LINE_BUFS 16 | 8,147 | none | 40 % |
+| `cvh_io_in` | none | 5,683 | none | 40 % |
+| `cvh_hop_snpbuf` | TRACKERS 16 | 4,353 | 7 fakeregfile_32x46 | 40 % |
+| `cvh_snoop` | TRACKERS 16, VICTIMS 16, LINE_BUFS 16 | 3,804 | none | 40 % |
+| `cvh_hop_payload` | TRACKERS 16 | 2,053 | 13 fakeregfile_32x46 | 40 % |
+| `cvh_recover` | SF_SETS 256, TRACKERS 16, VICTIMS 16, ACKS 32 | 1,590 | none | 40 % |
+| `cvh_egress` | TRACKERS 16, VICTIMS 16 | 1,000 | none | 40 % |
+
+Every unit has the constraints of `syn/pnr/cvh_unit.sdc`. Each port meets a
+neighbouring unit, so its delays are the neighbour's share of the 2604 ps
+period. An input may use up to 781 ps before the port (30 %, the split that
+`make synth` uses at the slice ports) and an output leaves 781 ps to the
+neighbour after it. The minimum delays are 0 ps, because a neighbour's flop
+may drive or capture a port through a wire alone. The delays are taken from
+the clock at one of the unit's own flops (`-reference_pin`), because the
+neighbours hang on the same clock tree of the slice. Without it, the hold
+check at every input would have to cover the unit's whole insertion delay,
+and the first tracker run spent its clock-tree step inserting hold buffers
+at 3,087 endpoints.
+
+Three paths run between `cvh_sf` and `cvh_sf_store` with no register: the
+P2 row (the store's `rd_data` into the pipeline's decode and correction), the
+P4 row (the pipeline's `row_wr_valid` and `row_wr_data` into the store's
+write queue) and the queue counts (the store's `queue_count` into the
+pipeline's P0). Their budgets come from the timing of the flat slice at the
+layout configuration in `make synth-layout`, read with
+`syn/pnr/crossing.tcl`, which reports the worst path to every endpoint of one
+unit that starts in the other. Each side gets the time it used in the worst
+path plus half of that path's slack, so the two sides of a crossing add up to
+the period. Synthesis flattens the slice before mapping, so gates at the
+boundary can be named after either unit. The P4 row splits cleanly at the
+store's write-queue data select. For the P2 row the boundary was read from the
+path report at the output of the store's bypass select, where the syndrome
+tree of the pipeline begins. For the queue counts the comparison and count
+of the store merge into the pipeline's P0 logic, so the store side is the
+clock-to-q of its queue registers only, and the store's 979 ps budget covers
+its count logic with room to spare.
+
+| Crossing | Worst path in the flat slice | Slack | Store side used, budget | Pipeline side used, budget |
+|---|---|---|---|---|
+| P2 row, store to pipeline | `p2_set_reg` to `p3_row_reg`, 1,384 ps | 1,220 ps | 626 ps, 1,236 ps | 758 ps, 1,368 ps |
+| P4 row, pipeline to store | `p4_op_reg` to the write-queue data, 1,414 ps | 1,190 ps | 60 ps, 655 ps | 1,354 ps, 1,949 ps |
+| Queue counts, store to pipeline | write-queue `bank_reg` to the scrub set, 862 ps | 1,742 ps | 108 ps, 979 ps | 754 ps, 1,625 ps |
+
+The figures below were measured by `make pnr` on a machine shared with other
+jobs (a load of 20 to 35 on 8 cores), one or two units at a time. The table
+gives the figures of `syn/pnr/report.py` for every unit whose flow finished,
+with slack in picoseconds at 2604 ps.
+
+| Unit | Cells | Area | Utilization | WC setup | WC hold | BC setup | BC hold | Router DRC | Unrouted nets | Verdict |
+|---|---|---|---|---|---|---|---|---|---|---|
+| `cvh_egress` | 1,622 | 150.8 um2 | 49.6 % | +735.5 | +51.4 | +903.5 | +25.0 | 0 | 0 | pass |
+| `cvh_hop_payload` | | | | | | | | | | miss, flow stopped in the clock-tree step (see Known issues) |
+
+Two more units were run but did not finish. Their best figures are the flow's
+own after global routing, worst over both corners, so a corner is not given.
+
+| Unit | Cells | Area | Utilization | Worst setup slack | Worst hold slack | Where it stopped |
+|---|---|---|---|---|---|---|
+| `cvh_tracker` | 31,666 | 4,451 um2 | 43.1 % | +2.5 ps (`rty_room` to `det_txn[2]`, WC) | +2.8 ps | stopped in the first pass of detailed routing (10 % after 9 minutes), which could not end before the deadline |
+| `cvh_sf` | 21,544 | 3,027 um2 | 43.6 % | +19.4 ps (`rc_entry_ok` to `row_wr_data[701]`, WC) | +3.1 ps | killed by the kernel for want of memory in the first pass of detailed routing, at 6 GB |
+
+The worst setup paths of both units run from an input to an output through
+the unit, so they use the two 781 ps budgets of the neighbours on top of the
+unit's own logic. In the tracker the path from the home-operation hold
+(`trk_home_hold`, from `cvh_homeop`) and the retry room (`rty_room`) to the
+detection toward the memory port (`det_valid`, `det_txn`, to `cvh_mem`)
+crosses three units without a register. In `cvh_sf` the victim table's
+`rc_entry_ok` reaches the P4 row that goes to `cvh_sf_store`.
+
+`make pnr` resumes the flow of each unit where its files stop, so a change of
+the floorplan settings in `syn/pnr/config.mk` takes effect only after
+`build/pnr/<unit>` is removed. A change of the constraints starts the unit
+again from synthesis.
+
+
 ## Measured results
 
 Each figure names the target that measured it.
@@ -227,9 +337,9 @@ figures.
 | Mutant rows whose line is gone | stale | m30, m32, m33, m34, m35, m42 and m62 no longer find their text after the memory port split, the line buffer table and the area changes. They stay in the table and are reported as gone. The redraw groups of `dv/mutants/draw.sh` replaced them with m76 to m81, six rows rather than seven because `cvh_mem.v` now holds a single control line. All six are killed. m79 (the FLT_USED status of the failed-line table) survived `random_backpressure` and now names `surv_write_retry`, which reads FLT_USED after a failed write. |
 | CI time | missed aim | `.ci/run` on a clean clone of this tree with an empty HOME and compiler cache took 659 s on 8 cores of an otherwise idle machine and ended "223 passed, 0 failed". From the times each step prints it used about 3,940 CPU-seconds: `make test` 2,510 (top-level builds at three sizes, the unit, register and I/O bridge benches and 139 top-level tests), the unit mutant rows 1,130, lint at three sizes 155, elab 133 and the formal proofs 5. That is about 33 minutes on two idle cores, against the ten-minute aim. Two rounds of work went into it: the steps run side by side with a shared compiler cache, and the benches build at the optimization level that costs least in build and run time together, the full-size model at `-Og`, and the slowest top-level tests start first. The layout-configuration build and its 22 tests added about 800 CPU-seconds. About half of the top-level test time was found in one generated function per slice, mostly SECDED loops that `--unroll-count 4` leaves rolled; the encoder is now one parity mask per check bit, which took the sum of the 256-set top-level test times from 1,332 to 1,236 s on a loaded machine. |
 | Coverage | partial | Verilator's line coverage gives a continuous assignment no line point of its own, only the arms of its `?:`, so the 3,039 lines measured are the procedural part of the RTL and no expression or toggle coverage stands behind the figure. `make coverage` measures only the 256-set build at the release tracker, victim and read counts, with the 114 tests of the top-level list at that build that are not marked long. The two long entries, the 8,192-set build, the `l16` and `l8` builds and the unit benches are not measured, no toggle coverage is taken, and the target does not run in CI. The counts include the first reset, in which the registers hold random power-up values, so an arm can be reached there alone. A trial run of `make coverage` with the counts cleared after the first reset (a change to `tb_main.cpp` that was not kept) lost 10 arms, among them the `default` arm of the next-state case of `cvh_recover`, and gave 95.7 % of lines and 98.0 % of branches. Most of the lines it lost belong to combinational blocks that Verilator counts only while the model settles at time zero, such as the error report block of `cvh_slice`, so neither run is exact for such blocks. The unreached points left are error and corner paths. In `cvh_snoop` (9 lines, 11 branches) they are the protocol-error arms of the response decode: a SnpRespFwded or an unknown opcode to a victim entry, a SnpResp to a recalling victim entry whose SnpRecall has not gone out, a response to a line buffer other than its CompAck, and htid kind 3. In `cvh_err` (2 lines, 1 branch) it is the saturation of a 32-bit error counter, which needs 2^32 errors between clears. The last two are a RetryAck and a credit grant to one core in the same cycle (`cvh_ingress_retry`) and a dirty copy received while an older victim entry of its line is still held (`cvh_victim`). |
-| `make pnr` | not done | No layout has been run. |
+| `make pnr` | partial | `make pnr` was run for 6 of the 15 units of the slice at the layout configuration on a machine shared with other jobs: `cvh_tracker`, `cvh_sf`, `cvh_egress`, `cvh_hop_payload`, `cvh_snoop` and `cvh_recover`. `cvh_egress` passed with +735.5 ps setup and +25.0 ps hold slack at its worst corner, no DRC violation and every net routed. `cvh_snoop` and `cvh_recover` stopped at pin placement because their dies were too small for their 1,869 and 2,922 ports. Their floorplans were enlarged twice, and the third runs were still in progress at the time of writing, so they have no figures here. `cvh_hop_payload` missed: its clock-tree step stopped on the flow's maximum buffer count (RSZ-0060) after 883 hold buffers, with -16.1 ps of hold slack left at the data inputs of its 13 fakeregfile_32x46 macros, whose liberty asks 50 ps of hold at both corners. It had no second attempt. `cvh_tracker` was stopped in the first pass of detailed routing, which could not end before the deadline. After global routing it had 31,666 cells, +2.5 ps setup slack (an input-to-output path through the unit) and +2.8 ps hold slack, worst over both corners. An earlier tracker run, with delays taken from the ideal clock, was stopped in its clock-tree step while it inserted hold buffers at 3,087 endpoints. The detailed router of `cvh_sf` was killed by the kernel at 6 GB when the machine ran out of memory. After global routing it had 21,544 cells, +19.4 ps setup slack and +3.1 ps hold slack. Not run: `cvh_mem`, `cvh_sf_store`, `cvh_ingress`, `cvh_homeop`, `cvh_databuf`, `cvh_dsend`, `cvh_io_in` and `cvh_hop_snpbuf`, and `cvh_victim`, which was stopped during synthesis to leave the memory to the tracker. The slice's logic outside its units is not laid out. |
 | Formal proofs | partial | Only `cvh_fifo` (4 and 3 entries), `cvh_rr_arb` (N = 4) and `cvh_ingress_retry` (4 cores) are proved, at those sizes only. The retry queue at 8 cores did not finish within 4 minutes. Nothing at the slice level is proved, including the credit counters of `cvh_ingress` and the order of reservations across classes. The wrappers have not been run in a Verilator simulation. |
-| Snoop filter layout size | met, not laid out | As one unit the snoop filter mapped to 43,494 cells at the layout configuration, above the 40,000 that one layout run takes. It is now two units of the slice, the pipeline `cvh_sf` (19,040 cells) and the banks with their write queue `cvh_sf_store` (22,516 cells), both measured by `make synth-layout`. Three paths cross between them without a register (the P2 row, the P4 row and the queue counts). They are timed only in the flat synthesis of the slice, and no layout of either unit has been run. |
+| Snoop filter layout size | met, not laid out | As one unit the snoop filter mapped to 43,494 cells at the layout configuration, above the 40,000 that one layout run takes. It is now two units of the slice, the pipeline `cvh_sf` (19,040 cells) and the banks with their write queue `cvh_sf_store` (22,516 cells), both measured by `make synth-layout`. Three paths cross between them without a register (the P2 row, the P4 row and the queue counts). The unit constraints give each side a budget taken from the flat timing of the slice in `make synth-layout` (see Layout). `cvh_sf` reached global routing with +19.4 ps of setup slack before its detailed router ran out of memory, and `cvh_sf_store` has not been laid out, so neither side of the budgets has been checked on a routed unit. |
 | Reduced sizes | partial | The layout configuration (256 sets, 16 trackers, 16 victim entries and 12 reads, build `l16`) runs 22 top-level tests in `make test` and 16 more with `LONG=1`. The slice with 8 trackers and 8 reads (build `l8`) is built and run only with `LONG=1`, with the same 38 scenarios. Both sizes pass smoke, every transaction-table row, the races, the litmus tests, random traffic with and without recall, exhaustion, exhaustion_axi, retry_saturated, hot_set, full_set, victim_full, recover_random, reset_mid, err_inject, atomic_ops, dma_bursts and latency. The other error, recovery, reset, corner, order and review tests and throughput have not run below the release sizes. The `l16` build costs about 290 CPU seconds without the compiler cache, and its 22 tests about 530. |
 | Eight-slice synthesis | partial | The eight-slice figure is composed from one slice and the top level synthesized without its slices; the paths between the slices and the top-level units are not timed together. |
 | Home operations one at a time | weakness | `cvh_homeop` serves one far atomic or I/O line operation at a time per slice, about 10 to 15 cycles each. No target covers their rate. |
