@@ -229,9 +229,9 @@ size from `make synth-layout` and the core utilization of their floorplan.
 | `cvh_dsend` | TRACKERS 16, LINE_BUFS 16 | 8,147 | none | 40 % |
 | `cvh_io_in` | none | 5,683 | none | 40 % |
 | `cvh_hop_snpbuf` | TRACKERS 16 | 4,353 | 7 fakeregfile_32x46 | 40 % |
-| `cvh_snoop` | TRACKERS 16, VICTIMS 16, LINE_BUFS 16 | 3,804 | none | 40 % |
+| `cvh_snoop` | TRACKERS 16, VICTIMS 16, LINE_BUFS 16 | 3,804 | none | 20 %, set by its 1,869 ports |
 | `cvh_hop_payload` | TRACKERS 16 | 2,053 | 13 fakeregfile_32x46 | 40 % |
-| `cvh_recover` | SF_SETS 256, TRACKERS 16, VICTIMS 16, ACKS 32 | 1,590 | none | 40 % |
+| `cvh_recover` | SF_SETS 256, TRACKERS 16, VICTIMS 16, ACKS 32 | 1,590 | none | 4 %, set by its 2,922 ports |
 | `cvh_egress` | TRACKERS 16, VICTIMS 16 | 1,000 | none | 40 % |
 
 Every unit has the constraints of `syn/pnr/cvh_unit.sdc`. Each port meets a
@@ -285,8 +285,8 @@ own after global routing, worst over both corners, so a corner is not given.
 
 | Unit | Cells | Area | Utilization | Worst setup slack | Worst hold slack | Where it stopped |
 |---|---|---|---|---|---|---|
-| `cvh_tracker` | 31,666 | 4,451 um2 | 43.1 % | +2.5 ps (`rty_room` to `det_txn[2]`, WC) | +2.8 ps | stopped in the first pass of detailed routing (10 % after 9 minutes), which could not end before the deadline |
-| `cvh_sf` | 21,544 | 3,027 um2 | 43.6 % | +19.4 ps (`rc_entry_ok` to `row_wr_data[701]`, WC) | +3.1 ps | killed by the kernel for want of memory in the first pass of detailed routing, at 6 GB |
+| `cvh_tracker` | 31,666 | 4,451 um2 | 43.1 % | +2.5 ps (`rty_room` to `det_txn[2]`, WC) | +2.8 ps | stopped in the first pass of detailed routing, 10 % done after 9 minutes, because the run could not end in the time available |
+| `cvh_sf` | 21,544 | 3,027 um2 | 43.6 % | +19.4 ps (`rc_entry_ok` to `row_wr_data[701]`, WC) | +3.1 ps | killed by the kernel at 6 GB when the machine ran out of memory, in the first pass of detailed routing |
 
 The worst setup paths of both units run from an input to an output through
 the unit, so they use the two 781 ps budgets of the neighbours on top of the
@@ -300,7 +300,6 @@ crosses three units without a register. In `cvh_sf` the victim table's
 the floorplan settings in `syn/pnr/config.mk` takes effect only after
 `build/pnr/<unit>` is removed. A change of the constraints starts the unit
 again from synthesis.
-
 
 ## Measured results
 
@@ -337,7 +336,7 @@ figures.
 | Mutant rows whose line is gone | stale | m30, m32, m33, m34, m35, m42 and m62 no longer find their text after the memory port split, the line buffer table and the area changes. They stay in the table and are reported as gone. The redraw groups of `dv/mutants/draw.sh` replaced them with m76 to m81, six rows rather than seven because `cvh_mem.v` now holds a single control line. All six are killed. m79 (the FLT_USED status of the failed-line table) survived `random_backpressure` and now names `surv_write_retry`, which reads FLT_USED after a failed write. |
 | CI time | missed aim | `.ci/run` on a clean clone of this tree with an empty HOME and compiler cache took 659 s on 8 cores of an otherwise idle machine and ended "223 passed, 0 failed". From the times each step prints it used about 3,940 CPU-seconds: `make test` 2,510 (top-level builds at three sizes, the unit, register and I/O bridge benches and 139 top-level tests), the unit mutant rows 1,130, lint at three sizes 155, elab 133 and the formal proofs 5. That is about 33 minutes on two idle cores, against the ten-minute aim. Two rounds of work went into it: the steps run side by side with a shared compiler cache, and the benches build at the optimization level that costs least in build and run time together, the full-size model at `-Og`, and the slowest top-level tests start first. The layout-configuration build and its 22 tests added about 800 CPU-seconds. About half of the top-level test time was found in one generated function per slice, mostly SECDED loops that `--unroll-count 4` leaves rolled; the encoder is now one parity mask per check bit, which took the sum of the 256-set top-level test times from 1,332 to 1,236 s on a loaded machine. |
 | Coverage | partial | Verilator's line coverage gives a continuous assignment no line point of its own, only the arms of its `?:`, so the 3,039 lines measured are the procedural part of the RTL and no expression or toggle coverage stands behind the figure. `make coverage` measures only the 256-set build at the release tracker, victim and read counts, with the 114 tests of the top-level list at that build that are not marked long. The two long entries, the 8,192-set build, the `l16` and `l8` builds and the unit benches are not measured, no toggle coverage is taken, and the target does not run in CI. The counts include the first reset, in which the registers hold random power-up values, so an arm can be reached there alone. A trial run of `make coverage` with the counts cleared after the first reset (a change to `tb_main.cpp` that was not kept) lost 10 arms, among them the `default` arm of the next-state case of `cvh_recover`, and gave 95.7 % of lines and 98.0 % of branches. Most of the lines it lost belong to combinational blocks that Verilator counts only while the model settles at time zero, such as the error report block of `cvh_slice`, so neither run is exact for such blocks. The unreached points left are error and corner paths. In `cvh_snoop` (9 lines, 11 branches) they are the protocol-error arms of the response decode: a SnpRespFwded or an unknown opcode to a victim entry, a SnpResp to a recalling victim entry whose SnpRecall has not gone out, a response to a line buffer other than its CompAck, and htid kind 3. In `cvh_err` (2 lines, 1 branch) it is the saturation of a 32-bit error counter, which needs 2^32 errors between clears. The last two are a RetryAck and a credit grant to one core in the same cycle (`cvh_ingress_retry`) and a dirty copy received while an older victim entry of its line is still held (`cvh_victim`). |
-| `make pnr` | partial | `make pnr` was run for 6 of the 15 units of the slice at the layout configuration on a machine shared with other jobs: `cvh_tracker`, `cvh_sf`, `cvh_egress`, `cvh_hop_payload`, `cvh_snoop` and `cvh_recover`. `cvh_egress` passed with +735.5 ps setup and +25.0 ps hold slack at its worst corner, no DRC violation and every net routed. `cvh_snoop` and `cvh_recover` stopped at pin placement because their dies were too small for their 1,869 and 2,922 ports. Their floorplans were enlarged twice, and the third runs were still in progress at the time of writing, so they have no figures here. `cvh_hop_payload` missed: its clock-tree step stopped on the flow's maximum buffer count (RSZ-0060) after 883 hold buffers, with -16.1 ps of hold slack left at the data inputs of its 13 fakeregfile_32x46 macros, whose liberty asks 50 ps of hold at both corners. It had no second attempt. `cvh_tracker` was stopped in the first pass of detailed routing, which could not end before the deadline. After global routing it had 31,666 cells, +2.5 ps setup slack (an input-to-output path through the unit) and +2.8 ps hold slack, worst over both corners. An earlier tracker run, with delays taken from the ideal clock, was stopped in its clock-tree step while it inserted hold buffers at 3,087 endpoints. The detailed router of `cvh_sf` was killed by the kernel at 6 GB when the machine ran out of memory. After global routing it had 21,544 cells, +19.4 ps setup slack and +3.1 ps hold slack. Not run: `cvh_mem`, `cvh_sf_store`, `cvh_ingress`, `cvh_homeop`, `cvh_databuf`, `cvh_dsend`, `cvh_io_in` and `cvh_hop_snpbuf`, and `cvh_victim`, which was stopped during synthesis to leave the memory to the tracker. The slice's logic outside its units is not laid out. |
+| `make pnr` | partial | `make pnr` was run for 6 of the 15 units of the slice at the layout configuration on a machine shared with other jobs: `cvh_tracker`, `cvh_sf`, `cvh_egress`, `cvh_hop_payload`, `cvh_snoop` and `cvh_recover`. `cvh_egress` passed with +735.5 ps setup and +25.0 ps hold slack at its worst corner, no DRC violation and every net routed. `cvh_snoop` and `cvh_recover` stopped at pin placement because their dies were too small for their 1,869 and 2,922 ports. Their floorplans were enlarged twice, and the third runs were still in progress at the time of writing, so they have no figures here. `cvh_hop_payload` missed: its clock-tree step stopped on the flow's maximum buffer count (RSZ-0060) after 883 hold buffers, with -16.1 ps of hold slack left at the data inputs of its 13 fakeregfile_32x46 macros, whose liberty asks 50 ps of hold at both corners. It had no second attempt. `cvh_tracker` was stopped in the first pass of detailed routing, because the run could not end in the time available. After global routing it had 31,666 cells, +2.5 ps setup slack (an input-to-output path through the unit) and +2.8 ps hold slack, worst over both corners. An earlier tracker run, with delays taken from the ideal clock, was stopped in its clock-tree step while it inserted hold buffers at 3,087 endpoints. The detailed router of `cvh_sf` was killed by the kernel at 6 GB when the machine ran out of memory. After global routing it had 21,544 cells, +19.4 ps setup slack and +3.1 ps hold slack. Not run: `cvh_mem`, `cvh_sf_store`, `cvh_ingress`, `cvh_homeop`, `cvh_databuf`, `cvh_dsend`, `cvh_io_in` and `cvh_hop_snpbuf`, and `cvh_victim`, which was stopped during synthesis to leave the memory to the tracker. The slice's logic outside its units is not laid out. |
 | Formal proofs | partial | Only `cvh_fifo` (4 and 3 entries), `cvh_rr_arb` (N = 4) and `cvh_ingress_retry` (4 cores) are proved, at those sizes only. The retry queue at 8 cores did not finish within 4 minutes. Nothing at the slice level is proved, including the credit counters of `cvh_ingress` and the order of reservations across classes. The wrappers have not been run in a Verilator simulation. |
 | Snoop filter layout size | met, not laid out | As one unit the snoop filter mapped to 43,494 cells at the layout configuration, above the 40,000 that one layout run takes. It is now two units of the slice, the pipeline `cvh_sf` (19,040 cells) and the banks with their write queue `cvh_sf_store` (22,516 cells), both measured by `make synth-layout`. Three paths cross between them without a register (the P2 row, the P4 row and the queue counts). The unit constraints give each side a budget taken from the flat timing of the slice in `make synth-layout` (see Layout). `cvh_sf` reached global routing with +19.4 ps of setup slack before its detailed router ran out of memory, and `cvh_sf_store` has not been laid out, so neither side of the budgets has been checked on a routed unit. |
 | Reduced sizes | partial | The layout configuration (256 sets, 16 trackers, 16 victim entries and 12 reads, build `l16`) runs 22 top-level tests in `make test` and 16 more with `LONG=1`. The slice with 8 trackers and 8 reads (build `l8`) is built and run only with `LONG=1`, with the same 38 scenarios. Both sizes pass smoke, every transaction-table row, the races, the litmus tests, random traffic with and without recall, exhaustion, exhaustion_axi, retry_saturated, hot_set, full_set, victim_full, recover_random, reset_mid, err_inject, atomic_ops, dma_bursts and latency. The other error, recovery, reset, corner, order and review tests and throughput have not run below the release sizes. The `l16` build costs about 290 CPU seconds without the compiler cache, and its 22 tests about 530. |
