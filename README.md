@@ -261,8 +261,8 @@ store's write-queue data select. For the P2 row the boundary was read from the
 path report at the output of the store's bypass select, where the syndrome
 tree of the pipeline begins. For the queue counts the comparison and count
 of the store merge into the pipeline's P0 logic, so the store side is the
-clock-to-q of its queue registers only, and the store's 979 ps budget covers
-its count logic with room to spare.
+clock-to-q of its queue registers only, and the store's budget of 979 ps is
+left for its count logic.
 
 | Crossing | Worst path in the flat slice | Slack | Store side used, budget | Pipeline side used, budget |
 |---|---|---|---|---|
