@@ -118,6 +118,7 @@ make test
 | `make synth` | Yosys synthesis to ASAP7 with fake macros and OpenSTA timing at 2604 ps of one slice at 8,192 and 256 sets, of the top level with its slices as one black box, and of the whole top level with the 8,192-set slice under all eight slice instances, then the run by unit at 256 sets (outside CI; the 8,192-set and top-level steps alone took about two hours on a loaded machine) |
 | `make gl` | the layout-configuration slice netlist of `make synth-layout` in the top-level testbench, and its reset from X in Icarus (outside CI) |
 | `make synth-layout` | the slices with 16 and 8 trackers and the run by unit at the layout configuration, 16 trackers, 16 victim entries and 12 reads (outside CI, about 25 minutes) |
+| `make pnr` | the OpenROAD flow on ASAP7 for each unit of one slice at the layout configuration, largest first, then the table of figures by unit; `UNITS=...` names some units and `NUM_CORES` sets the flow's threads (outside CI, hours) |
 | `make formal` | the SymbiYosys proofs and reachability covers of the three unit wrappers in `dv/formal/` and their Verilator simulation (`formal-sim`), failing on any status other than a pass (about a minute, in CI) |
 | `make formal-slice` | the bounded proof and the covers of one slice (`dv/formal/cvh_slice.sby`), failing on any status other than a pass (outside CI, see section Slice proof for its time) |
 | `make formal-slice-induction` | the two k-induction attempts of the slice proof (`prove` and `prove_inv` tasks), which fail (outside CI) |
@@ -623,6 +624,114 @@ a single flop of them simulates correctly. Which Verilator pass takes the time
 on the 174,094 cell instances was not found. Neither `smoke` nor the random
 run has run on a netlist slice.
 
+## Layout
+
+The slice at the layout configuration maps to 174,094 cells, more than one
+layout run takes, so `make pnr` lays it out unit by unit. Each unit that
+`cvh_slice` instantiates is a run of its own of the stock OpenROAD flow at
+`$FLOW_HOME` (`make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/pnr/config.mk
+UNIT=<unit>`), from synthesis to the final report, in `build/pnr/<unit>`. The
+runs follow each other, largest first, and `syn/pnr/report.py` then reads the
+flow's reports into one table. A unit passes when every net is routed, the
+detailed router leaves no DRC violation and neither setup nor hold slack is
+negative at the slow (WC) or the fast (BC) corner at 2604 ps. `make pnr` fails
+when a unit misses, when its flow stops, or when a report, section or value is
+missing. The slice's own logic outside its units (2,133 cells) is not laid
+out.
+
+The flow synthesizes each unit itself, with the slang frontend, `-noabc` and
+`CVH_ASAP7` defined, so that every array over 4,096 bits becomes fakeram7 or
+fakeregfile macros. The parameters are those that `cvh_slice` passes the unit
+at 256 sets, 16 trackers, 16 victim entries and 12 reads, given to the flow as
+`VERILOG_TOP_PARAMS`. Placement and routing run at WC, and timing is repaired
+and reported at both corners. The following table lists the units with their
+size from `make synth-layout` and the core utilization of their floorplan.
+
+| Unit | Parameters | Cells (`make synth-layout`) | Macros | Utilization |
+|---|---|---|---|---|
+| `cvh_tracker` | TRACKERS 16, VICTIMS 16, SF_SETS 256, ACKS 16, LINE_BUFS 16 | 31,200 | 2 fakeregfile_32x46 | 40 % |
+| `cvh_mem` | MEM_READS 12, TRACKERS 16, LINE_BUFS 16, VICTIMS 16, SF_SETS 256 | 24,468 | none | 40 % |
+| `cvh_sf_store` | SF_SETS 256 | 22,516 | 16 fakeram7_64x256 | 45 % |
+| `cvh_ingress` | TRACKERS 16 | 20,618 | none | 40 % |
+| `cvh_sf` | SF_SETS 256, TRACKERS 16 | 19,040 | none | 40 % |
+| `cvh_victim` | VICTIMS 16, TRACKERS 16 | 17,925 | 2 fakeregfile_32x46 | 40 % |
+| `cvh_homeop` | TRACKERS 16, VICTIMS 16 | 10,705 | none | 40 % |
+| `cvh_databuf` | LINE_BUFS 16, VICTIMS 16 | 9,552 | 14 fakeregfile_32x46 | 40 % |
+| `cvh_dsend` | TRACKERS 16, LINE_BUFS 16 | 8,147 | none | 40 % |
+| `cvh_io_in` | none | 5,683 | none | 40 % |
+| `cvh_hop_snpbuf` | TRACKERS 16 | 4,353 | 7 fakeregfile_32x46 | 40 % |
+| `cvh_snoop` | TRACKERS 16, VICTIMS 16, LINE_BUFS 16 | 3,804 | none | 20 %, set by its 1,869 ports |
+| `cvh_hop_payload` | TRACKERS 16 | 2,053 | 13 fakeregfile_32x46 | 40 % |
+| `cvh_recover` | SF_SETS 256, TRACKERS 16, VICTIMS 16, ACKS 32 | 1,590 | none | 4 %, set by its 2,922 ports |
+| `cvh_egress` | TRACKERS 16, VICTIMS 16 | 1,000 | none | 40 % |
+
+Every unit has the constraints of `syn/pnr/cvh_unit.sdc`. Each port meets a
+neighbouring unit, so its delays are the neighbour's share of the 2604 ps
+period. An input may use up to 781 ps before the port (30 %, the split that
+`make synth` uses at the slice ports) and an output leaves 781 ps to the
+neighbour after it. The minimum delays are 0 ps, because a neighbour's flop
+may drive or capture a port through a wire alone. The delays are taken from
+the clock at one of the unit's own flops (`-reference_pin`), because the
+neighbours hang on the same clock tree of the slice. Without it, the hold
+check at every input would have to cover the unit's whole insertion delay,
+and the first tracker run spent its clock-tree step inserting hold buffers
+at 3,087 endpoints.
+
+Three paths run between `cvh_sf` and `cvh_sf_store` with no register: the
+P2 row (the store's `rd_data` into the pipeline's decode and correction), the
+P4 row (the pipeline's `row_wr_valid` and `row_wr_data` into the store's
+write queue) and the queue counts (the store's `queue_count` into the
+pipeline's P0). Their budgets come from the timing of the flat slice at the
+layout configuration in `make synth-layout`, read with
+`syn/pnr/crossing.tcl`, which reports the worst path to every endpoint of one
+unit that starts in the other. Each side gets the time it used in the worst
+path plus half of that path's slack, so the two sides of a crossing add up to
+the period. Synthesis flattens the slice before mapping, so gates at the
+boundary can be named after either unit. The P4 row splits cleanly at the
+store's write-queue data select. For the P2 row the boundary was read from the
+path report at the output of the store's bypass select, where the syndrome
+tree of the pipeline begins. For the queue counts the comparison and count
+of the store merge into the pipeline's P0 logic, so the store side is the
+clock-to-q of its queue registers only, and the store's budget of 979 ps is
+left for its count logic.
+
+| Crossing | Worst path in the flat slice | Slack | Store side used, budget | Pipeline side used, budget |
+|---|---|---|---|---|
+| P2 row, store to pipeline | `p2_set_reg` to `p3_row_reg`, 1,384 ps | 1,220 ps | 626 ps, 1,236 ps | 758 ps, 1,368 ps |
+| P4 row, pipeline to store | `p4_op_reg` to the write-queue data, 1,414 ps | 1,190 ps | 60 ps, 655 ps | 1,354 ps, 1,949 ps |
+| Queue counts, store to pipeline | write-queue `bank_reg` to the scrub set, 862 ps | 1,742 ps | 108 ps, 979 ps | 754 ps, 1,625 ps |
+
+The figures below were measured by `make pnr` on a machine shared with other
+jobs (a load of 20 to 35 on 8 cores), one or two units at a time. The table
+gives the figures of `syn/pnr/report.py` for every unit whose flow finished,
+with slack in picoseconds at 2604 ps.
+
+| Unit | Cells | Area | Utilization | WC setup | WC hold | BC setup | BC hold | Router DRC | Unrouted nets | Verdict |
+|---|---|---|---|---|---|---|---|---|---|---|
+| `cvh_egress` | 1,622 | 150.8 um2 | 49.6 % | +735.5 | +51.4 | +903.5 | +25.0 | 0 | 0 | pass |
+| `cvh_hop_payload` | | | | | | | | | | miss, flow stopped in the clock-tree step (see Known issues) |
+
+Two more units were run but did not finish. Their best figures are the flow's
+own after global routing, worst over both corners, so a corner is not given.
+
+| Unit | Cells | Area | Utilization | Worst setup slack | Worst hold slack | Where it stopped |
+|---|---|---|---|---|---|---|
+| `cvh_tracker` | 31,666 | 4,451 um2 | 43.1 % | +2.5 ps (`rty_room` to `det_txn[2]`, WC) | +2.8 ps | stopped in the first pass of detailed routing, 10 % done after 9 minutes, because the run could not end in the time available |
+| `cvh_sf` | 21,544 | 3,027 um2 | 43.6 % | +19.4 ps (`rc_entry_ok` to `row_wr_data[701]`, WC) | +3.1 ps | killed by the kernel at 6 GB when the machine ran out of memory, in the first pass of detailed routing |
+
+The worst setup paths of both units run from an input to an output through
+the unit, so they use the two 781 ps budgets of the neighbours on top of the
+unit's own logic. In the tracker the path from the home-operation hold
+(`trk_home_hold`, from `cvh_homeop`) and the retry room (`rty_room`) to the
+detection toward the memory port (`det_valid`, `det_txn`, to `cvh_mem`)
+crosses three units without a register. In `cvh_sf` the victim table's
+`rc_entry_ok` reaches the P4 row that goes to `cvh_sf_store`.
+
+`make pnr` resumes the flow of each unit where its files stop, so a change of
+the floorplan settings in `syn/pnr/config.mk` takes effect only after
+`build/pnr/<unit>` is removed. A change of the constraints starts the unit
+again from synthesis.
+
 ## Measured results
 
 Each figure names the target that measured it.
@@ -676,10 +785,10 @@ figures.
 | Cost of the coverage build | partial | The 256-set model of `make test` carries line, branch and cover-property points. Its tests ran 1.2 to 1.3 times the CPU time of the plain build in the measurement above, and with expression points added 3 to 4 times, so expression points are taken only by `make coverage`, outside CI. Measured at `JOBS=2` without the compiler cache on a machine shared with other builds, synthesis and layout runs (load average 19 to 36 on 8 cores), the build with expression points took 1,552 s and 1,438 CPU-seconds against 644 s and 532 CPU-seconds for the plain build up to its final link. `make mutants-top` no longer finds the 256-set testbench objects of `make test` in the compiler cache, because those are compiled with `TB_COVERAGE`. |
 | Double-bit data buffer error at the top level | weakness | No top-level test makes a line buffer or victim data word uncorrectable, because the injection tests flip one bit of the data buffers and two bits only of the snoop filter. The poisoned beat and the DB_UNCORR count of that error are checked only in the register block's unit testbench, which drives the error report directly. The plan point DB_UNCORR counted is excluded from the plan check by name for this reason. |
 | Coverage checks not yet run to the end | not run | The test plan check and the RTL coverage check were built and run on single tests, but no run of the whole list finished in this tree's session on a machine shared with other builds and layout runs, so it is not known whether every plan point is reached or what the full-suite figures are. The points named by a scenario among those it must reach are reached whenever that scenario passes. A run of 35 of the 115 tests at 256 sets on the coverage build reached 103 of the 125 plan points, and 3 points are excluded. Of the 19 it missed, 14 are named by a scenario that was not run among the points it must reach, so they are reached when that scenario passes. The other five are not confirmed: O6 (request passed by a later one of its class) and F9 and F10 (memory reads claimed late), which `order_class_pass` did not reach although it passed, F19 (CompData after an I/O write), which `dma_producer` did not reach, and F12 (SnpInvalidateSet held for a store with permission), whose planned test `recover_random` was not run. If any of them is never reached, the plan check of `make test` fails. |
-| `make pnr` | not done | No layout has been run. |
+| `make pnr` | partial | `make pnr` was run for 6 of the 15 units of the slice at the layout configuration on a machine shared with other jobs: `cvh_tracker`, `cvh_sf`, `cvh_egress`, `cvh_hop_payload`, `cvh_snoop` and `cvh_recover`. `cvh_egress` passed with +735.5 ps setup and +25.0 ps hold slack at its worst corner, no DRC violation and every net routed. `cvh_snoop` and `cvh_recover` stopped at pin placement because their dies were too small for their 1,869 and 2,922 ports. Their floorplans were enlarged twice, and the third runs were still in progress at the time of writing, so they have no figures here. `cvh_hop_payload` missed: its clock-tree step stopped on the flow's maximum buffer count (RSZ-0060) after 883 hold buffers, with -16.1 ps of hold slack left at the data inputs of its 13 fakeregfile_32x46 macros, whose liberty asks 50 ps of hold at both corners. It had no second attempt. `cvh_tracker` was stopped in the first pass of detailed routing, because the run could not end in the time available. After global routing it had 31,666 cells, +2.5 ps setup slack (an input-to-output path through the unit) and +2.8 ps hold slack, worst over both corners. An earlier tracker run, with delays taken from the ideal clock, was stopped in its clock-tree step while it inserted hold buffers at 3,087 endpoints. The detailed router of `cvh_sf` was killed by the kernel at 6 GB when the machine ran out of memory. After global routing it had 21,544 cells, +19.4 ps setup slack and +3.1 ps hold slack. Not run: `cvh_mem`, `cvh_sf_store`, `cvh_ingress`, `cvh_homeop`, `cvh_databuf`, `cvh_dsend`, `cvh_io_in` and `cvh_hop_snpbuf`, and `cvh_victim`, which was stopped during synthesis to leave the memory to the tracker. The slice's logic outside its units is not laid out. |
 | Formal proofs | partial | `cvh_fifo` (4 and 3 entries), `cvh_rr_arb` (N = 4) and `cvh_ingress_retry` (4 cores) are proved at those sizes only; the retry queue at 8 cores did not finish within 4 minutes. The slice properties of section Slice proof have only a bounded proof, with no failure in steps 0 to 22 from reset, at 8 sets (below the specification's 256), two lines of one set, cores 0 and 1, no atomics, no I/O and no set recovery or recall, under the model limits listed there. It does not reach the required depth: the cover of a ReadUnique Grant followed by its data, its CompAck and the other core's request to the line (`c_other_after_ack`) was not reached by step 29, and `make formal-slice` was stopped after about an hour in each task without passing. Two k-induction attempts (`prove` and `prove_inv` tasks, depth 3) fail in the induction step on unreachable states. Recall and recovery owners and the SnpInvalidateSet case are checked only in the top-level tests. Of the six broken copies of the slice properties only `unique_two_bits` (`a_sf_unique_owner`) was caught; two runs were stopped before a failure and three were not run, so the other slice assertions have not been seen to fail. Nothing of `cvh_ingress` itself, such as its credit counters or the order of reservations across classes, is proved. |
 | Two requester rules not stated | weakness | The specification does not require a core's outstanding transactions to carry distinct `txn` values, and does not say whether a core may send a second request to a line while it still owes the CompAck of the first (design review rows 39 and 40). The ownership checker and the slice proof assume both, and no test breaks either. |
-| Snoop filter layout size | met, not laid out | As one unit the snoop filter mapped to 43,494 cells at the layout configuration, above the 40,000 that one layout run takes. It is now two units of the slice, the pipeline `cvh_sf` (19,040 cells) and the banks with their write queue `cvh_sf_store` (22,516 cells), both measured by `make synth-layout`. Three paths cross between them without a register (the P2 row, the P4 row and the queue counts). They are timed only in the flat synthesis of the slice, and no layout of either unit has been run. |
+| Snoop filter layout size | met, not laid out | As one unit the snoop filter mapped to 43,494 cells at the layout configuration, above the 40,000 that one layout run takes. It is now two units of the slice, the pipeline `cvh_sf` (19,040 cells) and the banks with their write queue `cvh_sf_store` (22,516 cells), both measured by `make synth-layout`. Three paths cross between them without a register (the P2 row, the P4 row and the queue counts). The unit constraints give each side a budget taken from the flat timing of the slice in `make synth-layout` (see Layout). `cvh_sf` reached global routing with +19.4 ps of setup slack before its detailed router ran out of memory, and `cvh_sf_store` has not been laid out, so neither side of the budgets has been checked on a routed unit. |
 | Reduced sizes | partial | The layout configuration (256 sets, 16 trackers, 16 victim entries and 12 reads, build `l16`) runs 23 top-level tests in `make test` and 16 more with `LONG=1`. The slice with 8 trackers and 8 reads (build `l8`) is built and run only with `LONG=1`, with the same 38 scenarios. Both sizes pass smoke, every transaction-table row, the races, the litmus tests, random traffic with and without recall, exhaustion, exhaustion_axi, retry_saturated, hot_set, full_set, victim_full, recover_random, reset_mid, err_inject, atomic_ops, dma_bursts and latency. The other error, recovery, reset, corner, order and review tests and throughput have not run below the release sizes. The `l16` build costs about 290 CPU seconds without the compiler cache, and its 22 tests about 530. |
 | Eight-slice synthesis | partial | `make synth` times the whole top level, so the paths between the slices and the I/O bridge, register block and error units are timed together, but each slice instance carries only the interface logic of the 8,192-set slice. The complete slice netlist under all eight instances (`FULL_SLICES=1`) passed 6 GB before linking, with 0.4 GB left on the machine beside a layout, and was stopped, so the interface logic has not been compared with it. `make synth` has not been run from start to end on this tree; its steps were run one at a time, about two hours of synthesis on the loaded machine, and the 256-set slice and the run by unit were not run again. |
 | Gate-level top-level run | not done | `make gl` builds the top-level testbench with netlist slices, but Verilator 5.052 did not finish verilating it, neither with eight netlist slices (stopped after 19 minutes at 6.3 GB) nor with one (`GL_SLICES=3`, `-O0`, stopped after 55 minutes at 2.7 GB), so `smoke` and the random run have not run on a netlist slice. The reset from X in Icarus passes. Both used the layout netlist mapped before the ingress change. |
