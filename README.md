@@ -97,9 +97,11 @@ Coherence for Efficient Fences", sections 3.2 and 4.
 
 ## Build and test
 
-The tools are Verilator 5.052, slang, Yosys with `read_slang`, Python 3 and
-ccache, with rumur (Debian package) for `make model` and OpenSTA with the
-ASAP7 platform of the OpenROAD flow for `make synth`. The test command is:
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys
+with yices, Python 3 and ccache, with rumur (Debian package) for `make
+model`, OpenSTA with the ASAP7 platform of the OpenROAD flow for `make synth`,
+OpenROAD-flow-scripts for `make pnr` and Icarus Verilog for `make gl`. The
+test command is:
 
 ```
 make test
