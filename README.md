@@ -711,6 +711,8 @@ with slack in picoseconds at 2604 ps.
 | Unit | Cells | Area | Utilization | WC setup | WC hold | BC setup | BC hold | Router DRC | Unrouted nets | Verdict |
 |---|---|---|---|---|---|---|---|---|---|---|
 | `cvh_egress` | 1,622 | 150.8 um2 | 49.6 % | +735.5 | +51.4 | +903.5 | +25.0 | 0 | 0 | pass |
+| `cvh_recover` | 2,829 | 262.4 um2 | 5.4 % | +712.2 | +64.6 | +886.8 | +28.6 | 0 | 0 | pass |
+| `cvh_snoop` | 6,499 | 580.6 um2 | 26.2 % | +478.5 | +29.7 | +786.6 | +12.1 | 0 | 0 | pass |
 | `cvh_hop_payload` | | | | | | | | | | miss, flow stopped in the clock-tree step (see Known issues) |
 
 Two more units were run but did not finish. Their best figures are the flow's
@@ -787,7 +789,7 @@ figures.
 | Cost of the coverage build | partial | The 256-set model of `make test` carries line, branch and cover-property points. Its tests ran 1.2 to 1.3 times the CPU time of the plain build in the measurement above, and with expression points added 3 to 4 times, so expression points are taken only by `make coverage`, outside CI. Measured at `JOBS=2` without the compiler cache on a machine shared with other builds, synthesis and layout runs (load average 19 to 36 on 8 cores), the build with expression points took 1,552 s and 1,438 CPU-seconds against 644 s and 532 CPU-seconds for the plain build up to its final link. `make mutants-top` no longer finds the 256-set testbench objects of `make test` in the compiler cache, because those are compiled with `TB_COVERAGE`. |
 | Double-bit data buffer error at the top level | weakness | No top-level test makes a line buffer or victim data word uncorrectable, because the injection tests flip one bit of the data buffers and two bits only of the snoop filter. The poisoned beat and the DB_UNCORR count of that error are checked only in the register block's unit testbench, which drives the error report directly. The plan point DB_UNCORR counted is excluded from the plan check by name for this reason. |
 | Coverage checks not yet run to the end | not run | The test plan check and the RTL coverage check were built and run on single tests, but no run of the whole list finished in this tree's session on a machine shared with other builds and layout runs, so it is not known whether every plan point is reached or what the full-suite figures are. The points named by a scenario among those it must reach are reached whenever that scenario passes. A run of 35 of the 115 tests at 256 sets on the coverage build reached 103 of the 125 plan points, and 3 points are excluded. Of the 19 it missed, 14 are named by a scenario that was not run among the points it must reach, so they are reached when that scenario passes. The other five are not confirmed: O6 (request passed by a later one of its class) and F9 and F10 (memory reads claimed late), which `order_class_pass` did not reach although it passed, F19 (CompData after an I/O write), which `dma_producer` did not reach, and F12 (SnpInvalidateSet held for a store with permission), whose planned test `recover_random` was not run. If any of them is never reached, the plan check of `make test` fails. |
-| `make pnr` | partial | `make pnr` was run for 6 of the 15 units of the slice at the layout configuration on a machine shared with other jobs: `cvh_tracker`, `cvh_sf`, `cvh_egress`, `cvh_hop_payload`, `cvh_snoop` and `cvh_recover`. `cvh_egress` passed with +735.5 ps setup and +25.0 ps hold slack at its worst corner, no DRC violation and every net routed. `cvh_snoop` and `cvh_recover` stopped at pin placement because their dies were too small for their 1,869 and 2,922 ports. Their floorplans were enlarged twice, and the third runs were still in progress at the time of writing, so they have no figures here. `cvh_hop_payload` missed: its clock-tree step stopped on the flow's maximum buffer count (RSZ-0060) after 883 hold buffers, with -16.1 ps of hold slack left at the data inputs of its 13 fakeregfile_32x46 macros, whose liberty asks 50 ps of hold at both corners. It had no second attempt. `cvh_tracker` was stopped in the first pass of detailed routing, because the run could not end in the time available. After global routing it had 31,666 cells, +2.5 ps setup slack (an input-to-output path through the unit) and +2.8 ps hold slack, worst over both corners. An earlier tracker run, with delays taken from the ideal clock, was stopped in its clock-tree step while it inserted hold buffers at 3,087 endpoints. The detailed router of `cvh_sf` was killed by the kernel at 6 GB when the machine ran out of memory. After global routing it had 21,544 cells, +19.4 ps setup slack and +3.1 ps hold slack. Not run: `cvh_mem`, `cvh_sf_store`, `cvh_ingress`, `cvh_homeop`, `cvh_databuf`, `cvh_dsend`, `cvh_io_in` and `cvh_hop_snpbuf`, and `cvh_victim`, which was stopped during synthesis to leave the memory to the tracker. The slice's logic outside its units is not laid out. |
+| `make pnr` | partial | `make pnr` was run for 6 of the 15 units of the slice at the layout configuration on a machine shared with other jobs: `cvh_tracker`, `cvh_sf`, `cvh_egress`, `cvh_hop_payload`, `cvh_snoop` and `cvh_recover`. Three passed, each with no DRC violation, every net routed and no negative slack at either corner: `cvh_egress`, `cvh_recover` and `cvh_snoop` (figures in section Layout). `cvh_snoop` and `cvh_recover` first stopped at pin placement because their dies were too small for their 1,869 and 2,922 ports, and passed on the third floorplan. `cvh_hop_payload` missed: its clock-tree step stopped on the flow's maximum buffer count (RSZ-0060) after 883 hold buffers, with -16.1 ps of hold slack left at the data inputs of its 13 fakeregfile_32x46 macros, whose liberty asks 50 ps of hold at both corners. It had no second attempt. `cvh_tracker` was stopped in the first pass of detailed routing, because the run could not end in the time available. After global routing it had 31,666 cells, +2.5 ps setup slack (an input-to-output path through the unit) and +2.8 ps hold slack, worst over both corners. An earlier tracker run, with delays taken from the ideal clock, was stopped in its clock-tree step while it inserted hold buffers at 3,087 endpoints. The detailed router of `cvh_sf` was killed by the kernel at 6 GB when the machine ran out of memory. After global routing it had 21,544 cells, +19.4 ps setup slack and +3.1 ps hold slack. Not run: `cvh_mem`, `cvh_sf_store`, `cvh_ingress`, `cvh_homeop`, `cvh_databuf`, `cvh_dsend`, `cvh_io_in` and `cvh_hop_snpbuf`, and `cvh_victim`, which was stopped during synthesis to leave the memory to the tracker. The slice's logic outside its units is not laid out. |
 | Formal proofs | partial | `cvh_fifo` (4 and 3 entries), `cvh_rr_arb` (N = 4) and `cvh_ingress_retry` (4 cores) are proved at those sizes only; the retry queue at 8 cores did not finish within 4 minutes. The slice properties of section Slice proof have only a bounded proof, with no failure in steps 0 to 22 from reset, at 8 sets (below the specification's 256), two lines of one set, cores 0 and 1, no atomics, no I/O and no set recovery or recall, under the model limits listed there. It does not reach the required depth: the cover of a ReadUnique Grant followed by its data, its CompAck and the other core's request to the line (`c_other_after_ack`) was not reached by step 29, and `make formal-slice` was stopped after about an hour in each task without passing. Two k-induction attempts (`prove` and `prove_inv` tasks, depth 3) fail in the induction step on unreachable states. Recall and recovery owners and the SnpInvalidateSet case are checked only in the top-level tests. Of the six broken copies of the slice properties only `unique_two_bits` (`a_sf_unique_owner`) was caught; two runs were stopped before a failure and three were not run, so the other slice assertions have not been seen to fail. Nothing of `cvh_ingress` itself, such as its credit counters or the order of reservations across classes, is proved. |
 | Two requester rules not stated | weakness | The specification does not require a core's outstanding transactions to carry distinct `txn` values, and does not say whether a core may send a second request to a line while it still owes the CompAck of the first (design review rows 39 and 40). The ownership checker and the slice proof assume both, and no test breaks either. |
 | Snoop filter layout size | met, not laid out | As one unit the snoop filter mapped to 43,494 cells at the layout configuration, above the 40,000 that one layout run takes. It is now two units of the slice, the pipeline `cvh_sf` (19,040 cells) and the banks with their write queue `cvh_sf_store` (22,516 cells), both measured by `make synth-layout`. Three paths cross between them without a register (the P2 row, the P4 row and the queue counts). The unit constraints give each side a budget taken from the flat timing of the slice in `make synth-layout` (see Layout). `cvh_sf` reached global routing with +19.4 ps of setup slack before its detailed router ran out of memory, and `cvh_sf_store` has not been laid out, so neither side of the budgets has been checked on a routed unit. |
