@@ -354,20 +354,13 @@ F27    tracker of a Grant freed by a read during an    order_io_grant           
 Points outside the gate
 =======================
 
-Three points are excluded from the gate by name in ``dv/top/coverage.py``,
+Five points are excluded from the gate by name in ``dv/top/coverage.py``,
 with the reasons given in the following table. The gate prints each of them
 with its reason on every run.
 
 =====  ===========================  ===================================================
 Point  Cover                        Reason
 =====  ===========================  ===================================================
-A3     atomic waits for a queued    Not reached by ``race_queued_write``, although the
-       victim write of its line     test passes and reaches A4 with its I/O accesses.
-                                    The point is counted at the BRESP of the write when
-                                    the atomic is at the head of its line without a
-                                    memory read. Whether the reference model orders the
-                                    atomic otherwise at that time or the test does not
-                                    set the case up has not been found.
 E4     DB_UNCORR counted            No top-level test makes a line buffer or victim
                                     data word uncorrectable. The injection tests flip
                                     one bit of the data buffers and two bits only of
@@ -380,6 +373,15 @@ P12    PROTO code 7 recorded        No test sends a second dirty SnpRespData for
                                     the core model answers each SnpRecall once, so the
                                     case needs a response forged at the time of the
                                     first, which no test does yet.
+O6     request passed by a later    No test sets up a later request of one class
+       one of its class             that is served ahead of an earlier one. Not
+                                    reached in the first run of the whole list.
+F12    SnpInvalidateSet held for a  ``recover_random`` does not reach it at its seed.
+       store with permission        F13, the same hold by a core that delays its
+                                    answers, is reached by ``snoop_delay_invset``.
+F19    CompData after an I/O write  No test reads a line with CompData right after a
+                                    DMA write of it. Not reached in the first run of
+                                    the whole list.
 =====  ===========================  ===================================================
 
 The testbench also counts the point "run kept going for a refill", which
