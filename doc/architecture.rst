@@ -116,10 +116,13 @@ tracker, which holds the compares against it, from 30,552 to 32,601. The worst p
 victim unit's reservation count through the egress and the home sequencer's
 copy pick to the line register of a victim entry, 44 cells deep. Before the predecessor search was moved a cycle later (section Victim
 entries) the victim unit's worst path had +103 ps. Every path has more than
-the 10 % of the period (260 ps) that placement is expected to take. The
-eight-slice design is eight slices and the top level, because every slice is
-the same module. The paths between the slices and the top level are timed
-only as port constraints of each part.
+the 10 % of the period (260 ps) that placement is expected to take.
+``make synth`` also times the whole top level, with the interface logic of
+the 8,192-set slice under each of the eight slice instances, so the paths
+between the slices and the I/O bridge, register block and error units are
+timed together. The 8,192-set slice missed the 10 % margin by 25 ps (+235.0
+ps) until the in-flight tracker of the ingress pick became a register
+(+343.3 ps after it).
 
 Layout
 ------
