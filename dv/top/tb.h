@@ -349,9 +349,12 @@ class Memory {
 
   int slice = 0;
 
-  // Channels held low by a test, on top of the random back-pressure
+  // Channels held low by a test, on top of the random back-pressure. While
+  // r_only is not negative, only the read of that ARID may start a beat.
   bool aw_held = false;
   bool w_held  = false;
+  bool r_held  = false;
+  int  r_only  = -1;
 
  private:
   struct Read {
@@ -579,6 +582,9 @@ class Crossbar {
   int  queued_data(int slice) const { return static_cast<int>(lanes_[slice].datas.size()); }
   uint64_t first_use[kSlices]    = {};
   uint64_t first_credit[kSlices] = {};
+
+  // s_dat of a slice held idle by a test, between the beats of a message too
+  bool dat_held[kSlices] = {};
 
  private:
   struct Timed {

@@ -33,6 +33,8 @@ void Memory::reset() {
   ar_waiting_ = false;
   aw_held     = false;
   w_held      = false;
+  r_held      = false;
+  r_only      = -1;
 }
 
 bool Memory::idle() const {
@@ -52,10 +54,10 @@ void Memory::drive(Vcvh_top* top) {
   PORT_SET(m_axi_arready, slice, 1, ar_ready_);
 
   // Read beats, interleaved by ID
-  if (r_active_ < 0) {
+  if (r_active_ < 0 && !r_held) {
     std::vector<int> candidates;
     for (size_t i = 0; i < reads_.size(); i++) {
-      if (reads_[i].due > env->cycle) continue;
+      if (reads_[i].due > env->cycle || (r_only >= 0 && reads_[i].id != r_only)) continue;
       bool first_of_id = true;
       for (size_t j = 0; j < reads_.size(); j++)
         if (reads_[j].id == reads_[i].id && reads_[j].order < reads_[i].order) first_of_id = false;

@@ -20,6 +20,7 @@ void Crossbar::reset() {
   releases_.clear();
   for (uint64_t& use : first_use) use = 0;
   for (uint64_t& credit : first_credit) credit = 0;
+  for (bool& held : dat_held) held = false;
   for (int slice = 0; slice < kSlices; slice++) {
     first_rsp_use[slice] = first_rsp_credit[slice] = first_dat_use[slice] = first_dat_credit[slice] = 0;
     for (int cls = 0; cls < kClasses; cls++) first_credit_class[slice][cls] = first_use_class[slice][cls] = 0;
@@ -223,8 +224,8 @@ void Crossbar::drive(Vcvh_top* top) {
     // Data, two beats a message, one credit a message
     lane.dat_driven = false;
     if (lane.dat_active) {
-      lane.dat_driven = !env->random.chance(config.req_gap);
-    } else if (lane.initialized && lane.dat_credits > 0) {
+      lane.dat_driven = !env->random.chance(config.req_gap) && !dat_held[slice];
+    } else if (lane.initialized && lane.dat_credits > 0 && !dat_held[slice]) {
       for (size_t i = 0; i < lane.datas.size(); i++) {
         if (lane.datas[i].time > env->cycle) continue;
         lane.dat_current = lane.datas[i];
