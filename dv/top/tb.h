@@ -658,6 +658,13 @@ class Reference {
   void on_mem_write_done(int slice, uint64_t line);
   void on_sf_upset(int slice, int set);
 
+  // Data-buffer rows that a test has made uncorrectable. The next read into a
+  // line buffer delivers the given beats poisoned, and the next memory write
+  // of a line must carry them poisoned, with their data left unchecked.
+  void upset_buffer(int slice, int buffer, int beats);
+  void upset_write(uint64_t line, int beats);
+  bool write_upset_pending(uint64_t line) const { return write_upsets_.count(line) != 0; }
+
   // Cores
   void on_store_written(int core, uint64_t line, int word, uint64_t value);
   void on_data_at_core(int core, uint64_t line, const OutData& data);
@@ -799,6 +806,7 @@ class Reference {
     int      read_slverr  = 0;
     int      read_decerr  = 0;
     int      read_attempts = 0;
+    int      read_uncorr  = 0;
     bool     protocol     = false;
     uint32_t unique_mask  = 0;
     uint32_t unique_wait  = 0;
@@ -818,6 +826,7 @@ class Reference {
     int attempts = 0;
     int slverr   = 0;
     int decerr   = 0;
+    int uncorr   = 0;
   };
   struct LineState {
     Directory directory;
@@ -884,6 +893,12 @@ class Reference {
   bool io_read_open(const Transaction& transaction) const;
 
   std::map<std::pair<int, int>, Recovery> recoveries_;
+
+  // Uncorrectable rows placed by a test: line buffer reads not yet done by
+  // slice and buffer, memory writes by line, I/O reads by line
+  std::map<std::pair<int, int>, int> buffer_upsets_;
+  std::map<uint64_t, int>            write_upsets_;
+  std::map<uint64_t, int>            io_upsets_;
   void commit_io(uint64_t line, LineState& state, size_t index = 0);
   bool settle_io(uint64_t line, const std::function<bool(const LineData&)>& match);
   bool matches_io(uint64_t line, const LineData& data);

@@ -30,6 +30,9 @@ void Reference::reset() {
   io_reads_.clear();
   meetings_.clear();
   recoveries_.clear();
+  buffer_upsets_.clear();
+  write_upsets_.clear();
+  io_upsets_.clear();
   lifetimes.clear();
   recovery_cycles.clear();
   passes.clear();
@@ -385,6 +388,7 @@ Reference::TransactionPtr Reference::elect(TransactionPtr t, const char* what) {
     if (pending.attempts) {
       t->read_slverr = pending.slverr;
       t->read_decerr = pending.decerr;
+      t->read_uncorr = pending.uncorr;
     }
     if (t->memory_reads > 1 + t->memory_errors)
       env->fail("reference: line %011llx read %d times for %s", (unsigned long long)t->request.line, t->memory_reads, describe(*t).c_str());
@@ -521,6 +525,7 @@ void Reference::claim_io_read(const TransactionPtr& t, int buffer) {
   if (read.attempts) {
     t->read_slverr = read.slverr;
     t->read_decerr = read.decerr;
+    t->read_uncorr = read.uncorr;
   }
   io_reads_.erase(open);
   env->cover("memory read during an I/O burst claimed by its CompData");
@@ -1179,24 +1184,41 @@ void Reference::on_mem_read_done(int slice, uint64_t line, int buffer, int slver
   bool error = slverr_beats || decerr_beats;
   int  attempts = 1;
   LineState& state = lines_[line];
+
+  // Each attempt writes both rows again, so an upset lasts until the next one
+  int  upset  = 0;
+  auto marked = buffer_upsets_.find({slice, buffer});
+  if (marked != buffer_upsets_.end()) {
+    upset = marked->second;
+    buffer_upsets_.erase(marked);
+  }
   auto open = io_reads_.find({slice, buffer});
   if (open != io_reads_.end() && open->second.line == line) {
     PendingRead& read = open->second.read;
     read.attempts++;
     read.slverr = slverr_beats;
     read.decerr = decerr_beats;
+    read.uncorr = upset;
     attempts    = read.attempts;
   } else if (serving(state) && started(*state.queue.front())) {
     Transaction& t = *state.queue.front();
     t.read_attempts++;
     t.read_slverr = slverr_beats;
     t.read_decerr = decerr_beats;
+    t.read_uncorr = upset;
     attempts      = t.read_attempts;
+    if (upset && t.reply == kReplyAtomic) write_upsets_[line] |= upset;
   } else if (state.unclaimed.reads) {
     state.unclaimed.attempts++;
     state.unclaimed.slverr = slverr_beats;
     state.unclaimed.decerr = decerr_beats;
+    state.unclaimed.uncorr = upset;
     attempts               = state.unclaimed.attempts;
+  } else if (upset && state.io_bursts) {
+    io_upsets_[line] |= upset;
+  } else if (upset) {
+    env->fail("reference: upset read of line %011llx into line buffer %d of slice %d serves no request and no I/O access", (unsigned long long)line,
+              buffer, slice);
   }
   bool final = !error || decerr_beats || attempts > mem_retry;
   if (!final) return;
@@ -1261,6 +1283,22 @@ void Reference::on_mem_write(int slice, uint64_t line, const LineData& data, int
     state.retry_due = false;
     env->cover("memory write retried");
     return;
+  }
+  // An older write of the line may still be queued, so a write that does not
+  // fit the uncorrectable rows is matched as usual. One that carries them
+  // poisoned leaves their data unchecked.
+  auto upset = write_upsets_.find(line);
+  if (upset != write_upsets_.end()) {
+    int lost = upset->second;
+    for (auto it = state.pending_writes.begin(); it != state.pending_writes.end(); ++it) {
+      if (poison != (it->second | lost) || !beats_equal(data, it->first, lost)) continue;
+      state.pending_writes.erase(it);
+      state.retrying.push_back({data, poison});
+      state.retry_attempts.push_back(1);
+      shadow_of(line).mark(lost);
+      write_upsets_.erase(upset);
+      return;
+    }
   }
   for (auto it = state.pending_writes.begin(); it != state.pending_writes.end(); ++it) {
     if (it->first == data && it->second == poison) {
@@ -1341,6 +1379,10 @@ void Reference::sample_occupancy() {
 }
 
 void Reference::final_check() {
+  for (const auto& [key, beats] : buffer_upsets_)
+    env->fail("reference: upset rows %d of line buffer %d of slice %d were never read from memory", beats, key.second, key.first);
+  for (const auto& [line, beats] : write_upsets_)
+    env->fail("reference: uncorrectable rows %d of line %011llx never reached memory", beats, (unsigned long long)line);
   for (const auto& [key, meeting] : meetings_)
     env->fail("reference: nothing told whether the atomic or the I/O write sent the SnpUnique of line %011llx htid %d", (unsigned long long)meeting.line, key.second);
   for (const auto& [key, snoop] : io_snoops_)
@@ -1395,7 +1437,7 @@ bool Reference::beats_equal(const LineData& data, const LineData& expected, int 
 bool Reference::clean_beats_match(uint64_t line, const LineData& data, int poison) { return beats_equal(data, shadow_of(line).data, poison); }
 
 bool Reference::expected_poison(const Transaction& t, int beat) const {
-  if ((t.read_slverr | t.read_decerr) >> beat & 1) return true;
+  if ((t.read_slverr | t.read_decerr | t.read_uncorr) >> beat & 1) return true;
   return failed_lines[t.slice].count(t.request.line) || poison_all[t.slice];
 }
 
@@ -1540,6 +1582,7 @@ void Reference::io_open(uint64_t line) { lines_[line].io_bursts++; }
 void Reference::io_close(uint64_t line) {
   LineState& state = lines_[line];
   if (state.io_bursts > 0) state.io_bursts--;
+  if (!state.io_bursts) io_upsets_.erase(line);
 }
 
 void Reference::io_write_begin(int tag, uint64_t line, const IoBytes& write) {
@@ -1639,7 +1682,9 @@ bool Reference::beat_matches(const Shadow& version, int beat, const uint8_t* byt
 
 bool Reference::io_read_check(uint64_t line, int beat, const uint8_t* bytes, uint32_t mask, bool slverr, std::string& why) {
   Shadow& expected = shadow_of(line);
-  bool    poisoned = expected.poison && (expected.beats >> beat & 1);
+  auto    upset    = io_upsets_.find(line);
+  bool    lost     = upset != io_upsets_.end() && (upset->second >> beat & 1);
+  bool    poisoned = (expected.poison && (expected.beats >> beat & 1)) || lost;
   char    text[200];
   if (slverr != poisoned) {
     snprintf(text, sizeof text, "RRESP %s on half %d of line %011llx, expected %s", slverr ? "SLVERR" : "OKAY", beat,
@@ -1826,6 +1871,13 @@ void Reference::on_invalidate_set(const Snoop& snoop) {
   }
   recoveries_[{snoop.slice, snoop.htid}] = {set, snoop.targets, env->cycle};
 }
+
+// ----------------------------------------------------------------------------
+// Uncorrectable data-buffer rows
+// ----------------------------------------------------------------------------
+void Reference::upset_buffer(int slice, int buffer, int beats) { buffer_upsets_[{slice, buffer}] |= beats; }
+
+void Reference::upset_write(uint64_t line, int beats) { write_upsets_[line] |= beats; }
 
 // An entry made uncorrectable by the testbench, at the write that upsets it
 void Reference::on_sf_upset(int slice, int set) {
