@@ -1,0 +1,613 @@
+// ============================================================================
+// tb_tests_dberr.cpp
+// Uncorrectable data-buffer words under random traffic
+// ============================================================================
+#include <cstdio>
+#include <memory>
+#include <vector>
+
+#include "Vcvh_top.h"
+#include "tb_io.h"
+#include "tb_ports.h"
+#include "tb_tests.h"
+
+namespace {
+
+// ----------------------------------------------------------------------------
+// Where an injection lands
+// ----------------------------------------------------------------------------
+// An armed injection without REPEAT flips its two bits in the next write of
+// its target in each selected slice, counted from the write of INJ_CTRL. The
+// traffic sends no far atomic or I/O access and fills no set, and the directed
+// atomics and I/O reads go to lines that no core holds, so a line-buffer row
+// is written only by an R beat on m_axi and a victim row only by an s_dat
+// beat naming a victim entry. Before each arm the test holds the R channel or
+// s_dat of every selected slice until its last beat is well past, and checks
+// that ARM is still set just before it lets a single beat through. That beat
+// is the upset row. Its ARID and beat index name the line-buffer row, and its
+// htid, beat index and address name the victim row and its line.
+constexpr int kTrafficCores  = 28;
+constexpr int kAtomicCore    = 28;
+constexpr int kReloadCore    = 29;
+constexpr int kLinesPerSlice = 12;
+constexpr int kQuiet         = 24;
+constexpr int kArmSettle     = 8;
+constexpr int kDmaId         = 5;
+
+constexpr int kTargetBuffer = 1;
+constexpr int kTargetVictim = 2;
+
+enum Consumer { kCompData, kAtomicData, kIoRead, kWriteBack };
+
+const char* consumer_name(Consumer consumer) {
+  static const char* names[] = {"CompData", "AtomicData", "I/O read", "WriteBack"};
+  return names[consumer];
+}
+
+enum Phase { kPlanned, kHeld, kReady, kReleased, kLanded, kDelivered };
+
+struct Upset {
+  int      slice    = 0;
+  Consumer consumer = kCompData;
+  int      beat     = 0;
+  int      word     = 0;
+  int      bit      = 0;
+  int      offset   = 0;
+  uint64_t line     = 0;
+  int      index    = -1;
+  int      dma      = -1;
+  Phase    phase    = kPlanned;
+  int      poison   = 0;
+  bool     answered = false;
+  int      fewest   = 1;
+  int      most     = 1;
+  uint32_t count    = 0;
+};
+
+std::vector<Upset> upsets;
+int                active[kSlices];
+
+// ----------------------------------------------------------------------------
+// Codeword positions
+// ----------------------------------------------------------------------------
+// Codeword bits 0 to 64 take the code positions from 3 upward that are not a
+// power of two, check bit c sits at 2^c and the parity bit at 0. Two flips
+// leave the parity even, so the syndrome is the XOR of their positions.
+int code_position(int bit) {
+  if (bit == 72) return 0;
+  if (bit >= 65) return 1 << (bit - 65);
+  int position = 2, count = -1;
+  while (count < bit) {
+    position++;
+    if (position & (position - 1)) count++;
+  }
+  return position;
+}
+
+uint32_t double_syndrome(int bit) { return static_cast<uint32_t>(code_position(bit) ^ code_position(bit + 1)) & 0x7f; }
+
+// ----------------------------------------------------------------------------
+// Random traffic
+// ----------------------------------------------------------------------------
+std::vector<uint64_t> traffic_lines;
+bool                  traffic_running = false;
+bool                  writeback_mix   = false;
+uint64_t              stamp           = 1;
+
+uint64_t value_of(int core) { return (static_cast<uint64_t>(core + 0xd0) << 48) | (stamp++ * 0x100000001ull); }
+
+void traffic_refill(Core& core) {
+  if (!traffic_running) return;
+  uint64_t line   = traffic_lines[env->random.range(0, static_cast<int>(traffic_lines.size()) - 1)];
+  int      word   = env->random.range(0, kWords - 1);
+  int      choice = env->random.range(0, 99);
+  if (writeback_mix) {
+    if (choice < 20) core.program.push_back(load(line, word));
+    else if (choice < 65) core.program.push_back(store(line, word, value_of(core.index)));
+    else if (choice < 75) core.program.push_back(fence());
+    else core.program.push_back(flush(line, 1));
+  } else {
+    if (choice < 35) core.program.push_back(make_op(Operation::LoadAhead, line));
+    else if (choice < 60) core.program.push_back(load(line, word));
+    else if (choice < 80) core.program.push_back(store(line, word, value_of(core.index)));
+    else if (choice < 85) core.program.push_back(fence());
+    else core.program.push_back(flush(line, env->random.range(0, 2)));
+  }
+}
+
+// One line in each of twelve sets of every slice, so no set fills and no recall is sent
+void start_traffic(bool writebacks) {
+  traffic_lines.clear();
+  for (int slice = 0; slice < kSlices; slice++)
+    for (int index = 0; index < kLinesPerSlice; index++)
+      traffic_lines.push_back(make_line(slice, (index * 19 + 7) % TB_SF_SETS, static_cast<uint64_t>(5600 + index)));
+  writeback_mix   = writebacks;
+  traffic_running = true;
+  for (int core = 0; core < kTrafficCores; core++) env->cores[core].refill = traffic_refill;
+}
+
+bool traffic_quiet() {
+  for (int core = 0; core < kCores; core++)
+    if (core != 31 && (!env->cores[core].program_done() || !env->cores[core].quiet())) return false;
+  return true;
+}
+
+uint64_t directed_line(int slice, int index) { return make_line(slice, (200 + index * 5) % TB_SF_SETS, static_cast<uint64_t>(5700 + index)); }
+
+Operation atomic_add_at(uint64_t line, int offset, uint64_t operand) {
+  Operation operation = make_op(Operation::Atomic, line, 0, operand);
+  operation.atop      = 1;
+  operation.atsize    = 1;
+  operation.offset    = offset;
+  return operation;
+}
+
+// ----------------------------------------------------------------------------
+// Handshakes seen on the ports
+// ----------------------------------------------------------------------------
+struct Read {
+  int      id    = 0;
+  uint64_t line  = 0;
+  int      beats = 0;
+};
+
+std::vector<Read> reads[kSlices];
+uint64_t          last_r[kSlices];
+uint64_t          last_dat[kSlices];
+bool              mid_message[kSlices];
+bool              mid_victim[kSlices];
+
+Read* read_of(int slice, int id) {
+  for (Read& read : reads[slice])
+    if (read.id == id) return &read;
+  return nullptr;
+}
+
+void land_buffer(Upset& upset, int id, int beat) {
+  if (id != upset.index || beat != upset.beat) {
+    env->fail("slice %d: first R beat after the release is ARID %d beat %d, the test let through ARID %d beat %d", upset.slice, id, beat, upset.index,
+              upset.beat);
+    return;
+  }
+  upset.phase = kLanded;
+  env->memory[upset.slice].r_only = -1;
+}
+
+void land_victim(Upset& upset, int htid, int beat, int opcode, bool dirty, uint64_t line) {
+  bool victim_row = htid_class(htid) == kHtidVictim && (opcode == kWriteData || dirty);
+  if (!victim_row || beat != upset.beat) {
+    env->fail("slice %d: first s_dat beat after the release is opcode %d htid %02x beat %d, expected beat %d of a victim write", upset.slice, opcode,
+              htid, beat, upset.beat);
+    return;
+  }
+  upset.index = htid_index(htid);
+  upset.line  = line;
+  upset.phase = kLanded;
+  env->reference.upset_write(line, 1 << beat);
+}
+
+void watch_ports() {
+  if (env->in_reset) return;
+  Vcvh_top* top = env->top;
+  for (int slice = 0; slice < kSlices; slice++) {
+    Upset*  upset  = active[slice] >= 0 ? &upsets[active[slice]] : nullptr;
+    Memory& memory = env->memory[slice];
+
+    // Memory reads and their beats
+    if (PORT_GET(m_axi_arvalid, slice, 1) && PORT_GET(m_axi_arready, slice, 1)) {
+      Read read;
+      read.id   = static_cast<int>(PORT_GET(m_axi_arid, slice, 7));
+      read.line = PORT_GET(m_axi_araddr, slice, 48) >> 6;
+      if (Read* again = read_of(slice, read.id)) *again = read;
+      else reads[slice].push_back(read);
+    }
+    if (PORT_GET(m_axi_rvalid, slice, 1) && PORT_GET(m_axi_rready, slice, 1)) {
+      int   id   = static_cast<int>(PORT_GET(m_axi_rid, slice, 7));
+      Read* read = read_of(slice, id);
+      int   beat = read ? read->beats % 2 : 0;
+      last_r[slice] = env->cycle;
+      if (read) read->beats++;
+      if (upset && upset->phase == kReleased && upset->consumer != kWriteBack) land_buffer(*upset, id, beat);
+      if (upset && upset->phase == kHeld && upset->consumer != kWriteBack && id == upset->index && beat == 0 && upset->beat == 1)
+        memory.r_held = true;
+      if (read && read->beats >= 2)
+        for (size_t i = 0; i < reads[slice].size(); i++)
+          if (reads[slice][i].id == id) {
+            reads[slice].erase(reads[slice].begin() + static_cast<long>(i));
+            break;
+          }
+    }
+
+    // Data beats into the slice
+    if (PORT_GET(s_dat_valid, slice, 1) && PORT_GET(s_dat_ready, slice, 1)) {
+      int      htid   = static_cast<int>(PORT_GET(s_dat_htid, slice, kHtidBits));
+      int      beat   = static_cast<int>(PORT_GET(s_dat_beat, slice, 1));
+      int      opcode = static_cast<int>(PORT_GET(s_dat_opcode, slice, 1));
+      bool     dirty  = PORT_GET(s_dat_dirty, slice, 1);
+      uint64_t line   = PORT_GET(s_dat_addr, slice, 48) >> 6;
+      last_dat[slice]    = env->cycle;
+      mid_message[slice] = beat == 0;
+      mid_victim[slice]  = beat == 0 && htid_class(htid) == kHtidVictim && (opcode == kWriteData || dirty);
+      if (upset && upset->consumer == kWriteBack) {
+        if (upset->phase == kReleased) land_victim(*upset, htid, beat, opcode, dirty, line);
+        else if (upset->phase == kHeld && (upset->beat == 1 ? mid_victim[slice] : !mid_message[slice])) env->crossbar.dat_held[slice] = true;
+      }
+    }
+
+    // Data beats out of the slice
+    if (upset && upset->phase == kLanded && PORT_GET(m_dat_valid, slice, 1) && PORT_GET(m_dat_ready, slice, 1)) {
+      int  opcode = static_cast<int>(PORT_GET(m_dat_opcode, slice, 1));
+      int  htid   = static_cast<int>(PORT_GET(m_dat_htid, slice, kHtidBits));
+      int  beat   = static_cast<int>(PORT_GET(m_dat_beat, slice, 1));
+      bool poison = PORT_GET(m_dat_poison, slice, 1);
+      int  target = static_cast<int>(PORT_GET(m_dat_tgt, slice, 5));
+      if (upset->consumer == kCompData && opcode == kCompData && htid == (kHtidBuffer << kHtidIndexBits | upset->index)) {
+        upset->poison |= poison << beat;
+        if (beat == 1) upset->phase = kDelivered;
+      }
+      if (upset->consumer == kAtomicData && opcode == kAtomicData && target == kAtomicCore) {
+        upset->poison   = poison;
+        upset->answered = true;
+      }
+    }
+  }
+}
+
+// ----------------------------------------------------------------------------
+// Preparation and delivery, once a cycle
+// ----------------------------------------------------------------------------
+// A CompData target is the oldest read of the slice that has no beat yet. A
+// target on beat 1 first lets beat 0 of its read through alone.
+void prepare_buffer(Upset& upset) {
+  Memory& memory = env->memory[upset.slice];
+  if (upset.index < 0) {
+    for (const Read& read : reads[upset.slice]) {
+      bool fits = upset.consumer == kCompData ? read.beats == 0 && !env->backing.poisoned.count(read.line) : read.line == upset.line;
+      if (!fits) continue;
+      upset.index = read.id;
+      upset.line  = read.line;
+      break;
+    }
+    if (upset.index < 0) return;
+    if (upset.beat == 1) {
+      memory.r_only = upset.index;
+      memory.r_held = false;
+    }
+  }
+  Read* read = read_of(upset.slice, upset.index);
+  if (!read || read->beats != upset.beat || !memory.r_held || env->cycle < last_r[upset.slice] + kQuiet) return;
+  upset.phase = kReady;
+}
+
+void prepare_victim(Upset& upset) {
+  int   slice = upset.slice;
+  bool& held  = env->crossbar.dat_held[slice];
+  bool  fits  = upset.beat == 1 ? mid_victim[slice] : !mid_message[slice];
+  if (!fits) {
+    held = false;
+    return;
+  }
+  if (held && env->cycle >= last_dat[slice] + kQuiet) upset.phase = kReady;
+}
+
+void deliver(Upset& upset) {
+  switch (upset.consumer) {
+    case kCompData:
+      break;
+    case kAtomicData:
+      if (upset.answered && !env->reference.write_upset_pending(upset.line) && env->backing.beats_poisoned(upset.line) == (1 << upset.beat))
+        upset.phase = kDelivered;
+      break;
+    case kIoRead: {
+      const DmaBurst& burst = dma.bursts[upset.dma];
+      if (!burst.done) break;
+      upset.poison = 0;
+      for (size_t beat = 0; beat < burst.read_resp.size() && beat < 2; beat++) upset.poison |= (burst.read_resp[beat] == 2) << beat;
+      upset.phase = kDelivered;
+      break;
+    }
+    case kWriteBack:
+      if (env->reference.write_upset_pending(upset.line) || !(env->backing.beats_poisoned(upset.line) >> upset.beat & 1)) break;
+      upset.poison = env->backing.beats_poisoned(upset.line);
+      upset.phase  = kDelivered;
+      break;
+  }
+}
+
+void run_upsets() {
+  for (int slice = 0; slice < kSlices; slice++) {
+    if (active[slice] < 0) continue;
+    Upset& upset = upsets[active[slice]];
+    if (upset.phase == kHeld) {
+      if (upset.consumer == kWriteBack) prepare_victim(upset);
+      else prepare_buffer(upset);
+    } else if (upset.phase == kLanded) {
+      deliver(upset);
+    }
+  }
+}
+
+// ----------------------------------------------------------------------------
+// Rounds
+// ----------------------------------------------------------------------------
+void wait_disarmed() {
+  auto state = std::make_shared<int>(0);
+  auto asked = std::make_shared<uint64_t>(0);
+  steps.until(
+      [=] {
+        if (*state == 2) return true;
+        if (*state == 0 && env->cycle > *asked + 8) {
+          *state = 1;
+          *asked = env->cycle;
+          apb.read(kRegInjCtrl, [=](uint32_t data, bool, int) { *state = (data & 1) ? 0 : 2; });
+        }
+        return false;
+      },
+      4000, "INJ_CTRL.ARM cleared by the block");
+}
+
+bool all_in(const std::vector<int>& round, Phase phase) {
+  for (int index : round)
+    if (upsets[index].phase < phase) return false;
+  return true;
+}
+
+// Directed accesses start while the R channel is held, so their reads queue
+void begin(int index) {
+  Upset& upset        = upsets[index];
+  active[upset.slice] = index;
+  upset.phase         = kHeld;
+  if (upset.consumer == kWriteBack) {
+    env->crossbar.dat_held[upset.slice] = true;
+    return;
+  }
+  env->memory[upset.slice].r_held = true;
+  if (upset.consumer == kAtomicData) {
+    push_op(kAtomicCore, atomic_add_at(upset.line, upset.offset, 0x1111));
+    upset.fewest = 1;
+    upset.most   = 2;
+  }
+  if (upset.consumer == kIoRead) upset.dma = dma.read(kDmaId, upset.line << 6, 1, 5, kBurstIncr);
+}
+
+void release(int index) {
+  Upset& upset = upsets[index];
+  upset.phase  = kReleased;
+  if (upset.consumer == kWriteBack) {
+    env->crossbar.dat_held[upset.slice] = false;
+    return;
+  }
+  Memory& memory = env->memory[upset.slice];
+  env->reference.upset_buffer(upset.slice, upset.index, 1 << upset.beat);
+  memory.r_only = upset.index;
+  memory.r_held = false;
+}
+
+void check_delivery(const Upset& upset) {
+  int  mask    = 1 << upset.beat;
+  int  operand = upset.offset / 32;
+  bool good    = true;
+  switch (upset.consumer) {
+    case kCompData:
+    case kWriteBack: good = (upset.poison & mask) != 0; break;
+    case kAtomicData: good = upset.poison == (operand == upset.beat); break;
+    case kIoRead: good = upset.poison == mask; break;
+  }
+  printf("UPSET slice %d %-10s %s %2d beat %d word %d bits %d,%d line %011llx: poison seen %d\n", upset.slice, consumer_name(upset.consumer),
+         upset.consumer == kWriteBack ? "victim entry" : "line buffer ", upset.index, upset.beat, upset.word, upset.bit, upset.bit + 1,
+         (unsigned long long)upset.line, upset.poison);
+  if (!good) env->fail("slice %d: %s from an uncorrectable row of beat %d shows poison mask %d", upset.slice, consumer_name(upset.consumer), upset.beat, upset.poison);
+}
+
+// The record holds the first error since reset. A line-buffer record names
+// the buffer and no line, a victim record the entry and its line.
+void check_record(int index) {
+  int slice = upsets[index].slice;
+  steps.read(err_count(slice, kErrDbUncorr), [=](uint32_t data, bool failed, int) {
+    Upset& upset = upsets[index];
+    upset.count  = data;
+    printf("COUNT DB_UNCORR slice %d %u, expected %d to %d\n", slice, data, upset.fewest, upset.most);
+    if (failed || static_cast<int>(data) < upset.fewest || static_cast<int>(data) > upset.most)
+      env->fail("DB_UNCORR count of slice %d is %u after one upset row read by %s, expected %d to %d", slice, data, consumer_name(upset.consumer),
+                upset.fewest, upset.most);
+  });
+  steps.read(rec_info(slice, kErrDbUncorr), [=](uint32_t data, bool failed, int) {
+    const Upset& upset    = upsets[index];
+    bool         buffer   = upset.consumer != kWriteBack;
+    uint32_t     htid     = static_cast<uint32_t>((buffer ? kHtidBuffer : kHtidVictim) << kHtidIndexBits | upset.index);
+    uint32_t     want     = 1u | (upset.count > 1 ? 2u : 0u) | (buffer ? 2u : 3u) << 2 | double_syndrome(upset.bit) << 6 | htid << 14 |
+                        static_cast<uint32_t>(upset.word) << 22 | static_cast<uint32_t>(upset.beat) << 26 | 1u << 27;
+    printf("RECORD DB_UNCORR slice %d REC_INFO %08x, expected %08x\n", slice, data, want);
+    if (failed || data != want)
+      env->fail("DB_UNCORR record of slice %d is %08x (unit %u syndrome %02x htid %02x word %u beat %u), expected %08x", slice, data, data >> 2 & 15,
+                data >> 6 & 255, data >> 14 & 255, data >> 22 & 15, data >> 26 & 1, want);
+  });
+  steps.read(rec_addr_lo(slice, kErrDbUncorr), [=](uint32_t data, bool, int) {
+    const Upset& upset = upsets[index];
+    uint32_t     want  = upset.consumer == kWriteBack ? static_cast<uint32_t>(upset.line) : 0;
+    if (data != want) env->fail("DB_UNCORR record of slice %d: address low %08x, expected %08x", slice, data, want);
+  });
+  steps.read(rec_addr_hi(slice, kErrDbUncorr), [=](uint32_t data, bool, int) {
+    const Upset& upset = upsets[index];
+    uint32_t     want  = upset.consumer == kWriteBack ? static_cast<uint32_t>(upset.line >> 32) : 0;
+    if (data != want) env->fail("DB_UNCORR record of slice %d: address high %08x, expected %08x", slice, data, want);
+  });
+}
+
+void run_round(const std::vector<int>& round, int target) {
+  const Upset& first  = upsets[round.front()];
+  uint32_t     slices = 0;
+  for (int index : round) slices |= 1u << upsets[index].slice;
+
+  steps.write(kRegInjPos, static_cast<uint32_t>(first.word) << 8 | static_cast<uint32_t>(first.bit));
+  steps.call([=] {
+    for (int index : round) begin(index);
+  });
+  steps.until([=] { return all_in(round, kReady); }, 4000, "every selected slice quiet with its row chosen");
+
+  // Armed while every selected slice is held, then one beat each
+  steps.write(kRegInjCtrl, 1u | static_cast<uint32_t>(target) << 1 | 1u << 3 | slices << 8);
+  steps.wait(kArmSettle);
+  steps.expect(kRegInjCtrl, 1, 1, "INJ_CTRL.ARM while every selected slice is held");
+  steps.call([=] {
+    for (int index : round) release(index);
+  });
+  steps.until([=] { return all_in(round, kLanded); }, 4000, "the released beat of every selected slice");
+  wait_disarmed();
+  steps.until([=] { return all_in(round, kDelivered); }, 6000, "every upset row at its consumer");
+  steps.wait(64);
+  for (int index : round) {
+    steps.call([=] {
+      check_delivery(upsets[index]);
+      active[upsets[index].slice] = -1;
+    });
+    check_record(index);
+  }
+}
+
+// ----------------------------------------------------------------------------
+// End of test
+// ----------------------------------------------------------------------------
+void sum_counts(int error, std::function<void(uint32_t)> done) {
+  auto sum = std::make_shared<uint32_t>(0);
+  for (int slice = 0; slice < kSlices; slice++)
+    steps.read(err_count(slice, error), [=](uint32_t data, bool, int) {
+      *sum += data;
+      if (slice == kSlices - 1) done(*sum);
+    });
+}
+
+void finish(bool memory_errors) {
+  steps.call([] { traffic_running = false; });
+  steps.until(traffic_quiet, 20000, "the end of the random traffic");
+  sum_counts(kErrDbUncorr, [](uint32_t total) {
+    uint32_t want = 0;
+    for (const Upset& upset : upsets) want += upset.count;
+    printf("COUNT DB_UNCORR all slices %u, read %u after the rounds\n", total, want);
+    if (total != want) env->fail("DB_UNCORR counts grew to %u after the rounds, from %u", total, want);
+  });
+  sum_counts(kErrDbCorr, [](uint32_t total) {
+    if (total) env->fail("DB_CORR count %u, and only double-bit errors were injected", total);
+  });
+  if (memory_errors)
+    sum_counts(kErrMemRdFail, [](uint32_t total) {
+      printf("COUNT MEM_RD_FAIL all slices %u, expected %d\n", total, env->reference.expected_read_failures);
+      if (static_cast<int>(total) != env->reference.expected_read_failures)
+        env->fail("MEM_RD_FAIL count %u, expected %d", total, env->reference.expected_read_failures);
+    });
+  steps.expect(kRegIrqRaw, 1u << kErrDbUncorr, 1u << kErrDbUncorr, "IRQ_RAW.DB_UNCORR");
+  steps.call([] {
+    if (!env->top->irq_error) env->fail("irq_error low with DB_UNCORR recorded and enabled at reset");
+  });
+}
+
+void start(std::vector<Upset> plan, bool writebacks) {
+  upsets = std::move(plan);
+  for (int slice = 0; slice < kSlices; slice++) {
+    active[slice]      = -1;
+    reads[slice].clear();
+    last_r[slice]      = 0;
+    last_dat[slice]    = 0;
+    mid_message[slice] = false;
+    mid_victim[slice]  = false;
+  }
+  env->sample_hook = watch_ports;
+  steps.until([] { return env->crossbar.all_initialized(); }, 20000, "initialization");
+  steps.call([=] { start_traffic(writebacks); });
+  steps.wait(300);
+}
+
+Upset planned(int slice, Consumer consumer, int beat, int word, int bit) {
+  Upset upset;
+  upset.slice    = slice;
+  upset.consumer = consumer;
+  upset.beat     = beat;
+  upset.word     = word;
+  upset.bit      = bit;
+  return upset;
+}
+
+Upset planned_atomic(int slice, int beat, int offset, int word, int bit, int tag) {
+  Upset upset  = planned(slice, kAtomicData, beat, word, bit);
+  upset.offset = offset;
+  upset.line   = directed_line(slice, tag);
+  return upset;
+}
+
+Upset planned_dma(int slice, int beat, int word, int bit, int tag) {
+  Upset upset = planned(slice, kIoRead, beat, word, bit);
+  upset.line  = directed_line(slice, tag);
+  return upset;
+}
+
+// ----------------------------------------------------------------------------
+// Line-buffer rows
+// ----------------------------------------------------------------------------
+// Two rounds of four slices. In each slice one row is upset, read out by a
+// CompData of the traffic, by a far atomic on a line no core holds or by a
+// one-line I/O read. The atomic's operand is in beat 1 in the first round
+// and in beat 0 in the second, so one AtomicData is poisoned and one is not,
+// and both lines must reach memory with beat 1 poisoned. The atomic's row
+// may be read once for the operation and again for its copy into the victim
+// entry, so its count may be one or two.
+void setup_buffer() {
+  start({planned(0, kCompData, 0, 1, 10), planned(3, kCompData, 1, 1, 10), planned_atomic(5, 1, 40, 1, 10, 0), planned_dma(6, 0, 1, 10, 1),
+         planned(1, kCompData, 1, 3, 63), planned_atomic(2, 1, 8, 3, 63, 2), planned_dma(4, 1, 3, 63, 3), planned(7, kCompData, 0, 3, 63)},
+        false);
+  run_round({0, 1, 2, 3}, kTargetBuffer);
+  run_round({4, 5, 6, 7}, kTargetBuffer);
+  finish(false);
+}
+
+// ----------------------------------------------------------------------------
+// Victim rows
+// ----------------------------------------------------------------------------
+// Two rounds of four slices under a WriteBack-heavy mix. Each upset row is a
+// WriteData beat, which must reach memory poisoned. The line then reads back
+// from memory with SLVERR on that beat, so a reload by a core of its own is
+// delivered poisoned and counted as MEM_RD_FAIL.
+void setup_victim() {
+  start({planned(0, kWriteBack, 0, 0, 0), planned(2, kWriteBack, 1, 0, 0), planned(5, kWriteBack, 0, 0, 0), planned(7, kWriteBack, 1, 0, 0),
+         planned(1, kWriteBack, 1, 2, 70), planned(3, kWriteBack, 0, 2, 70), planned(4, kWriteBack, 1, 2, 70), planned(6, kWriteBack, 0, 2, 70)},
+        true);
+  run_round({0, 1, 2, 3}, kTargetVictim);
+  run_round({4, 5, 6, 7}, kTargetVictim);
+  steps.call([] {
+    for (const Upset& upset : upsets) push_op(kReloadCore, load(upset.line, upset.beat * 4 + upset.word));
+  });
+  finish(true);
+}
+
+TestCase scenario(const char* name, std::function<void()> setup) {
+  TestCase test{};
+  test.name      = name;
+  test.configure = [](Config& config) {
+    config.max_cycles = 40000;
+    config.watchdog   = 10000;
+  };
+  test.setup = [setup] {
+    steps.clear();
+    setup();
+    hold_until_steps_done(31);
+  };
+  test.each_cycle = [] {
+    run_upsets();
+    steps.run();
+  };
+  test.covers = {"DB_UNCORR counted"};
+  return test;
+}
+
+}  // namespace
+
+// ----------------------------------------------------------------------------
+// Registration
+// ----------------------------------------------------------------------------
+void add_dberr_tests(std::vector<TestCase>& tests) {
+  TestCase buffer = scenario("dberr_buffer", setup_buffer);
+  buffer.covers.insert(buffer.covers.end(), {"poisoned CompData delivered", "atomic on a poisoned operand", "I/O read of a poisoned beat answered SLVERR"});
+  tests.push_back(buffer);
+  TestCase victim = scenario("dberr_victim", setup_victim);
+  victim.covers.push_back("poisoned beat written to memory");
+  tests.push_back(victim);
+}
