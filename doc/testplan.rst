@@ -189,7 +189,7 @@ E1     SF_CORR counted                                 err_inject, err_inject_re
 E2     SF_UNCORR counted                               review_sf_count_once,                   1
                                                        corner_uncorr_count
 E3     DB_CORR counted                                 err_inject, inject_poison_bit           1
-E4     DB_UNCORR counted                                                                       1
+E4     DB_UNCORR counted                               dberr_buffer, dberr_victim              1
 E5     poisoned CompData delivered                     inject_poison_bit                       1
 E6     CompData poisoned on one beat                   beat_poison                             1
 E7     memory read SLVERR cleared by a retry           err_transient                           1
@@ -354,20 +354,13 @@ F27    tracker of a Grant freed by a read during an    order_io_grant           
 Points outside the gate
 =======================
 
-Five points are excluded from the gate by name in ``dv/top/coverage.py``,
+Four points are excluded from the gate by name in ``dv/top/coverage.py``,
 with the reasons given in the following table. The gate prints each of them
 with its reason on every run.
 
 =====  ===========================  ===================================================
 Point  Cover                        Reason
 =====  ===========================  ===================================================
-E4     DB_UNCORR counted            No top-level test makes a line buffer or victim
-                                    data word uncorrectable. The injection tests flip
-                                    one bit of the data buffers and two bits only of
-                                    the snoop filter, so the poisoned beat that a
-                                    double-bit data error must produce is checked only
-                                    through the register block's unit testbench, which
-                                    drives the error report directly.
 P12    PROTO code 7 recorded        No test sends a second dirty SnpRespData for one
                                     recall. Only one core can hold a line dirty, and
                                     the core model answers each SnpRecall once, so the
