@@ -26,13 +26,13 @@ namespace {
 // that ARM is still set just before it lets a single beat through. That beat
 // is the upset row. Its ARID and beat index name the line-buffer row, and its
 // htid, beat index and address name the victim row and its line.
-constexpr int kTrafficCores  = 28;
-constexpr int kAtomicCore    = 28;
-constexpr int kReloadCore    = 29;
-constexpr int kLinesPerSlice = 12;
-constexpr int kQuiet         = 24;
-constexpr int kArmSettle     = 8;
-constexpr int kDmaId         = 5;
+constexpr int kTrafficCores    = 23;
+constexpr int kAtomicCore      = 23;
+constexpr int kFirstReloadCore = 23;
+constexpr int kLinesPerSlice   = 24;
+constexpr int kQuiet           = 24;
+constexpr int kArmSettle       = 8;
+constexpr int kDmaId           = 5;
 
 constexpr int kTargetBuffer = 1;
 constexpr int kTargetVictim = 2;
@@ -101,11 +101,19 @@ void traffic_refill(Core& core) {
   uint64_t line   = traffic_lines[env->random.range(0, static_cast<int>(traffic_lines.size()) - 1)];
   int      word   = env->random.range(0, kWords - 1);
   int      choice = env->random.range(0, 99);
+  // Stores to three lines and then their WriteBacks, so that WriteData
+  // reaches every slice often and each core keeps several lines in flight
   if (writeback_mix) {
-    if (choice < 20) core.program.push_back(load(line, word));
-    else if (choice < 65) core.program.push_back(store(line, word, value_of(core.index)));
-    else if (choice < 75) core.program.push_back(fence());
-    else core.program.push_back(flush(line, 1));
+    if (choice < 20) {
+      core.program.push_back(load(line, word));
+      return;
+    }
+    uint64_t written[3];
+    for (uint64_t& target : written) {
+      target = traffic_lines[env->random.range(0, static_cast<int>(traffic_lines.size()) - 1)];
+      core.program.push_back(store(target, env->random.range(0, kWords - 1), value_of(core.index)));
+    }
+    for (uint64_t target : written) core.program.push_back(flush(target, 1));
   } else {
     if (choice < 35) core.program.push_back(make_op(Operation::LoadAhead, line));
     else if (choice < 60) core.program.push_back(load(line, word));
@@ -115,7 +123,7 @@ void traffic_refill(Core& core) {
   }
 }
 
-// One line in each of twelve sets of every slice, so no set fills and no recall is sent
+// One line in each of 24 sets of every slice, so no set fills and no recall is sent
 void start_traffic(bool writebacks) {
   traffic_lines.clear();
   for (int slice = 0; slice < kSlices; slice++)
@@ -393,9 +401,9 @@ void check_delivery(const Upset& upset) {
     case kAtomicData: good = upset.poison == (operand == upset.beat); break;
     case kIoRead: good = upset.poison == mask; break;
   }
-  printf("UPSET slice %d %-10s %s %2d beat %d word %d bits %d,%d line %011llx: poison seen %d\n", upset.slice, consumer_name(upset.consumer),
-         upset.consumer == kWriteBack ? "victim entry" : "line buffer ", upset.index, upset.beat, upset.word, upset.bit, upset.bit + 1,
-         (unsigned long long)upset.line, upset.poison);
+  printf("UPSET cycle %llu slice %d %-10s %s %2d beat %d word %d bits %d,%d line %011llx: poison seen %d\n", (unsigned long long)env->cycle,
+         upset.slice, consumer_name(upset.consumer), upset.consumer == kWriteBack ? "victim entry" : "line buffer ", upset.index, upset.beat,
+         upset.word, upset.bit, upset.bit + 1, (unsigned long long)upset.line, upset.poison);
   if (!good) env->fail("slice %d: %s from an uncorrectable row of beat %d shows poison mask %d", upset.slice, consumer_name(upset.consumer), upset.beat, upset.poison);
 }
 
@@ -434,7 +442,7 @@ void check_record(int index) {
   });
 }
 
-void run_round(const std::vector<int>& round, int target) {
+void run_round(const std::vector<int>& round, int target, bool last) {
   const Upset& first  = upsets[round.front()];
   uint32_t     slices = 0;
   for (int index : round) slices |= 1u << upsets[index].slice;
@@ -445,6 +453,13 @@ void run_round(const std::vector<int>& round, int target) {
   });
   steps.until([=] { return all_in(round, kReady); }, 4000, "every selected slice quiet with its row chosen");
 
+  // The traffic stops as soon as the last round no longer needs it, so that
+  // it drains while the records are read. Victim rows wait for its WriteData.
+  steps.call([=] {
+    printf("ROUND slices %02x target %d ready at cycle %llu\n", slices, target, (unsigned long long)env->cycle);
+    if (last && target == kTargetBuffer) traffic_running = false;
+  });
+
   // Armed while every selected slice is held, then one beat each
   steps.write(kRegInjCtrl, 1u | static_cast<uint32_t>(target) << 1 | 1u << 3 | slices << 8);
   steps.wait(kArmSettle);
@@ -453,9 +468,14 @@ void run_round(const std::vector<int>& round, int target) {
     for (int index : round) release(index);
   });
   steps.until([=] { return all_in(round, kLanded); }, 4000, "the released beat of every selected slice");
+  steps.call([=] {
+    printf("ROUND slices %02x landed at cycle %llu\n", slices, (unsigned long long)env->cycle);
+    if (last) traffic_running = false;
+  });
   wait_disarmed();
   steps.until([=] { return all_in(round, kDelivered); }, 6000, "every upset row at its consumer");
-  steps.wait(64);
+  steps.call([=] { printf("ROUND slices %02x delivered at cycle %llu\n", slices, (unsigned long long)env->cycle); });
+  steps.wait(16);
   for (int index : round) {
     steps.call([=] {
       check_delivery(upsets[index]);
@@ -477,9 +497,10 @@ void sum_counts(int error, std::function<void(uint32_t)> done) {
     });
 }
 
+// MEM_RD_FAIL is compared once the traffic has drained, because reads of the
+// lines written back poisoned go on until then
 void finish(bool memory_errors) {
-  steps.call([] { traffic_running = false; });
-  steps.until(traffic_quiet, 20000, "the end of the random traffic");
+  if (memory_errors) steps.until(traffic_quiet, 20000, "the end of the random traffic");
   sum_counts(kErrDbUncorr, [](uint32_t total) {
     uint32_t want = 0;
     for (const Upset& upset : upsets) want += upset.count;
@@ -514,7 +535,7 @@ void start(std::vector<Upset> plan, bool writebacks) {
   env->sample_hook = watch_ports;
   steps.until([] { return env->crossbar.all_initialized(); }, 20000, "initialization");
   steps.call([=] { start_traffic(writebacks); });
-  steps.wait(300);
+  steps.wait(200);
 }
 
 Upset planned(int slice, Consumer consumer, int beat, int word, int bit) {
@@ -554,8 +575,8 @@ void setup_buffer() {
   start({planned(0, kCompData, 0, 1, 10), planned(3, kCompData, 1, 1, 10), planned_atomic(5, 1, 40, 1, 10, 0), planned_dma(6, 0, 1, 10, 1),
          planned(1, kCompData, 1, 3, 63), planned_atomic(2, 1, 8, 3, 63, 2), planned_dma(4, 1, 3, 63, 3), planned(7, kCompData, 0, 3, 63)},
         false);
-  run_round({0, 1, 2, 3}, kTargetBuffer);
-  run_round({4, 5, 6, 7}, kTargetBuffer);
+  run_round({0, 1, 2, 3}, kTargetBuffer, false);
+  run_round({4, 5, 6, 7}, kTargetBuffer, true);
   finish(false);
 }
 
@@ -570,10 +591,11 @@ void setup_victim() {
   start({planned(0, kWriteBack, 0, 0, 0), planned(2, kWriteBack, 1, 0, 0), planned(5, kWriteBack, 0, 0, 0), planned(7, kWriteBack, 1, 0, 0),
          planned(1, kWriteBack, 1, 2, 70), planned(3, kWriteBack, 0, 2, 70), planned(4, kWriteBack, 1, 2, 70), planned(6, kWriteBack, 0, 2, 70)},
         true);
-  run_round({0, 1, 2, 3}, kTargetVictim);
-  run_round({4, 5, 6, 7}, kTargetVictim);
+  run_round({0, 1, 2, 3}, kTargetVictim, false);
+  run_round({4, 5, 6, 7}, kTargetVictim, true);
   steps.call([] {
-    for (const Upset& upset : upsets) push_op(kReloadCore, load(upset.line, upset.beat * 4 + upset.word));
+    for (size_t index = 0; index < upsets.size(); index++)
+      push_op(kFirstReloadCore + static_cast<int>(index), load(upsets[index].line, upsets[index].beat * 4 + upsets[index].word));
   });
   finish(true);
 }
