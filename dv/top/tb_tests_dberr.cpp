@@ -505,7 +505,7 @@ void finish(bool memory_errors) {
     uint32_t want = 0;
     for (const Upset& upset : upsets) want += upset.count;
     printf("COUNT DB_UNCORR all slices %u, read %u after the rounds\n", total, want);
-    if (total != want) env->fail("DB_UNCORR counts grew to %u after the rounds, from %u", total, want);
+    if (total != want) env->fail("DB_UNCORR counts sum to %u at the end and to %u after the rounds", total, want);
   });
   sum_counts(kErrDbCorr, [](uint32_t total) {
     if (total) env->fail("DB_CORR count %u, and only double-bit errors were injected", total);
@@ -585,8 +585,8 @@ void setup_buffer() {
 // ----------------------------------------------------------------------------
 // Two rounds of four slices under a WriteBack-heavy mix. Each upset row is a
 // WriteData beat, which must reach memory poisoned. The line then reads back
-// from memory with SLVERR on that beat, so a reload by a core of its own is
-// delivered poisoned and counted as MEM_RD_FAIL.
+// from memory with SLVERR on that beat, so a reload by a core outside the
+// traffic is delivered poisoned and counted as MEM_RD_FAIL.
 void setup_victim() {
   start({planned(0, kWriteBack, 0, 0, 0), planned(2, kWriteBack, 1, 0, 0), planned(5, kWriteBack, 0, 0, 0), planned(7, kWriteBack, 1, 0, 0),
          planned(1, kWriteBack, 1, 2, 70), planned(3, kWriteBack, 0, 2, 70), planned(4, kWriteBack, 1, 2, 70), planned(6, kWriteBack, 0, 2, 70)},
