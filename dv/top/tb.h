@@ -659,8 +659,8 @@ class Reference {
   void on_sf_upset(int slice, int set);
 
   // Data-buffer rows that a test has made uncorrectable. The next read into a
-  // line buffer delivers the given beats poisoned, and the next memory write
-  // of a line must carry them poisoned, with their data left unchecked.
+  // line buffer delivers the given beats poisoned. A later memory write of the
+  // line must carry them poisoned, and their data is left unchecked.
   void upset_buffer(int slice, int buffer, int beats);
   void upset_write(uint64_t line, int beats);
   bool write_upset_pending(uint64_t line) const { return write_upsets_.count(line) != 0; }
@@ -899,6 +899,7 @@ class Reference {
   std::map<std::pair<int, int>, int> buffer_upsets_;
   std::map<uint64_t, int>            write_upsets_;
   std::map<uint64_t, int>            io_upsets_;
+
   void commit_io(uint64_t line, LineState& state, size_t index = 0);
   bool settle_io(uint64_t line, const std::function<bool(const LineData&)>& match);
   bool matches_io(uint64_t line, const LineData& data);
