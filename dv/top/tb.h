@@ -505,6 +505,9 @@ class Core {
   // Snoops received are answered no earlier than this cycle
   uint64_t                snoops_held_until = 0;
 
+  // Stores are written into the cache no earlier than this cycle
+  uint64_t                stores_held_until = 0;
+
   // Results of atomics (value, tag) and of raw requests
   std::vector<LoadResult> atomics;
   int                     raw_comps = 0;

@@ -12,6 +12,7 @@ const char* cache_state_name(CacheState state) {
 void Core::reset(int core) {
   index = core;
   snoops_held_until = 0;
+  stores_held_until = 0;
   cache_.clear();
   writebacks_.clear();
   stores_.clear();
@@ -241,7 +242,7 @@ void Core::run_store_buffer() {
           entry.write_after = clock_ + static_cast<uint64_t>(env->random.range(0, config.write_delay));
           entry.write_timed = true;
         }
-        if (clock_ >= entry.write_after) {
+        if (clock_ >= entry.write_after && clock_ >= stores_held_until) {
           for (int word = 0; word < kWords; word++) {
             if (!((entry.mask >> word) & 1)) continue;
             cached->data[word] = entry.data[word];
