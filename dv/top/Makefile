@@ -23,6 +23,7 @@ TB_SOURCES += $(TB_DIR)/tb_tests_beat.cpp $(TB_DIR)/tb_tests_surv.cpp $(TB_DIR)/
 TB_SOURCES += $(TB_DIR)/tb_tests_order.cpp
 TB_SOURCES += $(TB_DIR)/tb_tests_finding.cpp
 TB_SOURCES += $(TB_DIR)/tb_tests_cover.cpp
+TB_SOURCES += $(TB_DIR)/tb_tests_plan2.cpp
 TB_HOOKS   := $(TB_DIR)/tb_hooks.sv
 TB_HEADERS := $(wildcard $(TB_DIR)/*.h)
 RTL_FILES  := $(wildcard $(ROOT)/rtl/*.f $(ROOT)/rtl/*/*.v $(ROOT)/rtl/*/*.sv $(ROOT)/rtl/include/*.vh)

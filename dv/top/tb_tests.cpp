@@ -705,6 +705,7 @@ std::vector<TestCase> build_tests() {
   add_order_tests(tests);
   add_finding_tests(tests);
   add_cover_tests(tests);
+  add_plan2_tests(tests);
   return tests;
 }
 

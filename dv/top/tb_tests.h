@@ -41,4 +41,5 @@ void add_review_tests(std::vector<TestCase>& tests);
 void add_order_tests(std::vector<TestCase>& tests);
 void add_finding_tests(std::vector<TestCase>& tests);
 void add_cover_tests(std::vector<TestCase>& tests);
+void add_plan2_tests(std::vector<TestCase>& tests);
 const TestCase* find_dpath_test(const std::string& name);
