@@ -104,7 +104,7 @@ O4     request to a line under a permission-only       race_grant, litmus_zfence
        grant
 O5     request served ahead of an earlier request to   order_class_pass                        1
        its line
-O6     request passed by a later one of its class                                              1
+O6     request passed by a later one of its class      order_class_same                        1
 =====  ==============================================  ======================================  ======
 
 Recall races
@@ -235,7 +235,7 @@ P8     PROTO code 3 recorded                           err_protocol_records     
 P9     PROTO code 4 recorded                           err_protocol_records                    1
 P10    PROTO code 5 recorded                           proto_stray_buffer                      1
 P11    PROTO code 6 recorded                           proto_stray_buffer                      1
-P12    PROTO code 7 recorded                                                                   1
+P12    PROTO code 7 recorded                           proto_second_dirty                      1
 =====  ==============================================  ======================================  ======
 
 Corner cases
@@ -303,7 +303,10 @@ Other behaviour
 
 The remaining points cover flow control, victim entries, the memory port, the
 I/O bridge and the cases of the design review, as given in the following
-table.
+table. CompData after an I/O write is counted when a CompData carries bytes of
+an I/O write that the reference model has not yet matched to a memory write.
+A clean write of the line to memory is matched at once, so the point is
+reached only where the written line keeps a poisoned beat.
 
 =====  ==============================================  ======================================  ======
 Point  Cover name                                      Tests                                   Count
@@ -325,7 +328,7 @@ F10    memory read before the request it serves is                              
        known
 F11    read failed with the read limit full and a      review_read_retry_full                  1
        miss waiting
-F12    SnpInvalidateSet held for a store with          recover_random                          1
+F12    SnpInvalidateSet held for a store with          recover_invset_hold                     1
        permission
 F13    SnpInvalidateSet held by a delayed core for a   snoop_delay_invset                      1
        store with permission
@@ -335,7 +338,7 @@ F15    atomic on a tracker whose CompAck was due       review_atomic_ack        
 F16    SnpRespData to SnpUnique of an atomic           atomic_ops                              1
 F17    SnpCopy of an I/O read                          dma_states, dma_cross                   1
 F18    I/O write snoop                                 dropped_holders, dma_producer           1
-F19    CompData after an I/O write                                                             1
+F19    CompData after an I/O write                     dma_write_compdata                      1
 F20    I/O read of contents replaced before its data   dma_cross                               1
        returned
 F21    I/O write observed before its BRESP             dma_producer                            1
@@ -354,7 +357,7 @@ F27    tracker of a Grant freed by a read during an    order_io_grant           
 Points outside the gate
 =======================
 
-Five points are excluded from the gate by name in ``dv/top/coverage.py``,
+Two points are excluded from the gate by name in ``dv/top/coverage.py``,
 with the reasons given in the following table. The gate prints each of them
 with its reason on every run.
 
@@ -368,20 +371,12 @@ E4     DB_UNCORR counted            No top-level test makes a line buffer or vic
                                     double-bit data error must produce is checked only
                                     through the register block's unit testbench, which
                                     drives the error report directly.
-P12    PROTO code 7 recorded        No test sends a second dirty SnpRespData for one
-                                    recall. Only one core can hold a line dirty, and
-                                    the core model answers each SnpRecall once, so the
-                                    case needs a response forged at the time of the
-                                    first, which no test does yet.
-O6     request passed by a later    No test sets up a later request of one class
-       one of its class             that is served ahead of an earlier one. Not
-                                    reached in the first run of the whole list.
-F12    SnpInvalidateSet held for a  ``recover_random`` does not reach it at its seed.
-       store with permission        F13, the same hold by a core that delays its
-                                    answers, is reached by ``snoop_delay_invset``.
-F19    CompData after an I/O write  No test reads a line with CompData right after a
-                                    DMA write of it. Not reached in the first run of
-                                    the whole list.
+P12    PROTO code 7 recorded        ``proto_second_dirty`` sends the second dirty
+                                    SnpRespData, but it is on the known-failing list.
+                                    The slice writes the second line to memory over
+                                    the first, ends the recall without the sender's
+                                    own answer and records nothing, so no passing test
+                                    reaches the point until that is fixed.
 =====  ===========================  ===================================================
 
 The testbench also counts the point "run kept going for a refill", which

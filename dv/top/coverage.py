@@ -36,10 +36,7 @@ EXCLUDED = (
 # Plan points that the suite cannot reach today, left out of the plan gate
 PLAN_EXCLUDED = {
     "DB_UNCORR counted": "no top-level test makes a data buffer word uncorrectable",
-    "PROTO code 7 recorded": "no test sends a second dirty SnpRespData for one recall",
-    "request passed by a later one of its class": "no test sets up a later request of one class served ahead of an earlier one",
-    "SnpInvalidateSet held for a store with permission": "recover_random does not reach it at its seed; snoop_delay_invset reaches the delayed-core case",
-    "CompData after an I/O write": "no test reads a line with CompData right after a DMA write of it",
+    "PROTO code 7 recorded": "proto_second_dirty is on the known-failing list, because the slice writes the second dirty SnpRespData to memory and records nothing",
 }
 
 
