@@ -103,7 +103,6 @@ struct DirtyState {
   uint32_t targets       = 0;
   uint64_t recall_at     = 0;
   uint64_t owner_data_at = 0;
-  bool     forged_sent   = false;
   uint64_t forged_at     = 0;
   uint64_t sharer_at     = 0;
   uint64_t late_data_at  = 0;
@@ -153,7 +152,6 @@ void forge_second_dirty() {
   for (int word = 0; word < kWords; word++) forged.data[word] = kForgedMark | static_cast<uint64_t>(word);
   forged.stray = true;
   env->crossbar.send_data(kSharer, kDirtySlice, forged);
-  dirty->forged_sent = true;
 }
 
 uint64_t owned_value(uint64_t line) {
@@ -401,11 +399,10 @@ void configure_invset_hold(Config& config) {
 // soon as the slice sends the line's write to memory, so its read must wait
 // for that write and its CompData must carry the I/O write's bytes.
 //
-// The reference model takes a clean memory write of the line as the I/O
-// write itself, so the CompData shows an I/O write it has not yet seen only
-// where the written line keeps a poisoned beat. The upper four slices
-// therefore hold lines whose upper beat is poisoned in memory, and their
-// writes set every strobe of the lower beat alone.
+// The reference model matches a clean memory write of the line to the I/O
+// write at once, so only a line that keeps a poisoned beat reaches a core
+// ahead of the model. The upper four slices hold lines poisoned in their
+// upper beat, and their writes fill the lower beat alone.
 constexpr int kIoCoreBase   = 8;
 constexpr int kIoWordLow    = 1;
 constexpr int kIoWordHigh   = 6;
