@@ -91,7 +91,10 @@ Ordering races
 The races of section Ordering and races of the specification are counted
 where the core model answers a snoop or where the reference model accepts a
 request, as given in the following table. A request served ahead of an
-earlier one to its line is one of another class accepted first.
+earlier one to its line is one of another class accepted first. A request
+of one class passes an earlier one of its class to its line only when the
+earlier one is answered with RetryAck, so the point is counted when the later
+one is served while that RetryAck has not yet crossed ``m_rsp``.
 
 =====  ==============================================  ======================================  ======
 Point  Cover name                                      Tests                                   Count
