@@ -706,6 +706,7 @@ std::vector<TestCase> build_tests() {
   add_finding_tests(tests);
   add_cover_tests(tests);
   add_dberr_tests(tests);
+  add_plan2_tests(tests);
   return tests;
 }
 
