@@ -16,7 +16,7 @@ module cvh_sf_chk #(
     input logic rst_n,
     input logic init_done,
     input logic init_active,
-    input logic [$clog2(SF_SETS)-3:0] init_row,
+    input logic [`CVH_SF_ROW_ADDR_W(SF_SETS/4)-1:0] init_row,
     input logic new_valid,
     input logic new_ready,
     input logic [$clog2(TRACKERS)-1:0] new_trk,

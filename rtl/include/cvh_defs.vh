@@ -142,6 +142,7 @@
 `define CVH_SF_BANKS        4
 `define CVH_SF_SLOTS        3
 `define CVH_SF_ROW_W(sets)  (12 * (`CVH_LA_W - 3 - $clog2(sets) + `CVH_STATE_W + `CVH_CORES + `CVH_CORE_W + 8))
+`define CVH_SF_ROW_ADDR_W(rows) (((rows) > 1) ? $clog2(rows) : 1)
 
 // ----------------------------------------------------------------------------
 // AXI4 encodings

@@ -107,15 +107,15 @@ module cvh_sf #(
     output wire                         rcv_row_done,
 
     // Banks and write queue
-    output wire                                             init_active,
-    output wire [        $clog2(SF_SETS/`CVH_SF_BANKS)-1:0] init_row,
-    output wire                                             row_rd_valid,
-    output wire [                      $clog2(SF_SETS)-1:0] row_rd_set,
-    input  wire [               `CVH_SF_ROW_W(SF_SETS)-1:0] row_rd_data,
-    output wire                                             row_wr_valid,
-    output wire [                      $clog2(SF_SETS)-1:0] row_wr_set,
-    output wire [               `CVH_SF_ROW_W(SF_SETS)-1:0] row_wr_data,
-    input  wire [`CVH_SF_BANKS*$clog2(`CVH_SF_SLOTS+1)-1:0] queue_count
+    output wire                                                 init_active,
+    output wire [`CVH_SF_ROW_ADDR_W(SF_SETS/`CVH_SF_BANKS)-1:0] init_row,
+    output wire                                                 row_rd_valid,
+    output wire [                          $clog2(SF_SETS)-1:0] row_rd_set,
+    input  wire [                   `CVH_SF_ROW_W(SF_SETS)-1:0] row_rd_data,
+    output wire                                                 row_wr_valid,
+    output wire [                          $clog2(SF_SETS)-1:0] row_wr_set,
+    output wire [                   `CVH_SF_ROW_W(SF_SETS)-1:0] row_wr_data,
+    input  wire [    `CVH_SF_BANKS*$clog2(`CVH_SF_SLOTS+1)-1:0] queue_count
 );
 
   // ==========================================================================

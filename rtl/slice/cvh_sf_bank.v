@@ -2,6 +2,7 @@
 // cvh_sf_bank.v
 // Snoop-filter bank RAM port
 // ============================================================================
+`include "cvh_defs.vh"
 
 module cvh_sf_bank #(
     parameter ROWS  = 2048,
@@ -10,21 +11,25 @@ module cvh_sf_bank #(
     input wire clk,
 
     // Initialization
-    input wire                    init_active,
-    input wire [$clog2(ROWS)-1:0] init_row,
+    input wire                                init_active,
+    input wire [`CVH_SF_ROW_ADDR_W(ROWS)-1:0] init_row,
 
     // Lookup read
-    input  wire                    rd_en,
-    input  wire [$clog2(ROWS)-1:0] rd_row,
-    output wire [       WIDTH-1:0] rd_data,
+    input  wire                                rd_en,
+    input  wire [`CVH_SF_ROW_ADDR_W(ROWS)-1:0] rd_row,
+    output wire [                   WIDTH-1:0] rd_data,
 
     // Queued write, data zero when wr_en is low
-    input wire                    wr_en,
-    input wire [$clog2(ROWS)-1:0] wr_row,
-    input wire [       WIDTH-1:0] wr_data
+    input wire                                wr_en,
+    input wire [`CVH_SF_ROW_ADDR_W(ROWS)-1:0] wr_row,
+    input wire [                   WIDTH-1:0] wr_data
 );
 
-  localparam ROW_W = $clog2(ROWS);
+  localparam ROW_W = `CVH_SF_ROW_ADDR_W(ROWS);
+
+  // The RAM address cannot be zero bits wide, so a bank of one row is given a
+  // RAM of two. The second row is never addressed.
+  localparam RAM_ROWS = (ROWS > 1) ? ROWS : 2;
 
   // Initialization writes the zero row, which holds 12 invalid entries with
   // valid check bits, through the same data input.
@@ -34,7 +39,7 @@ module cvh_sf_bank #(
 
   cvh_ram_1rw #(
       .WIDTH(WIDTH),
-      .DEPTH(ROWS)
+      .DEPTH(RAM_ROWS)
   ) u_ram (
       .clk  (clk),
       .en   (ram_en),

@@ -2,19 +2,20 @@
 // cvh_sf_init.v
 // Snoop-filter row clear after reset
 // ============================================================================
+`include "cvh_defs.vh"
 
 module cvh_sf_init #(
     parameter ROWS = 2048
 ) (
-    input  wire                    clk,
-    input  wire                    rst_n,
-    output wire                    active,
-    output wire [$clog2(ROWS)-1:0] row,
-    output wire                    done
+    input  wire                                clk,
+    input  wire                                rst_n,
+    output wire                                active,
+    output wire [`CVH_SF_ROW_ADDR_W(ROWS)-1:0] row,
+    output wire                                done
 );
 
-  localparam ROW_W = $clog2(ROWS);
-  localparam [ROW_W-1:0] LAST_ROW = {ROW_W{1'b1}};
+  localparam ROW_W = `CVH_SF_ROW_ADDR_W(ROWS);
+  localparam [ROW_W-1:0] LAST_ROW = (ROWS > 1) ? {ROW_W{1'b1}} : {ROW_W{1'b0}};
 
   reg [ROW_W-1:0] row_reg;
   reg             done_reg;

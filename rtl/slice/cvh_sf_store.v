@@ -11,8 +11,8 @@ module cvh_sf_store #(
     input wire rst_n,
 
     // Initialization
-    input wire                                     init_active,
-    input wire [$clog2(SF_SETS/`CVH_SF_BANKS)-1:0] init_row,
+    input wire                                                 init_active,
+    input wire [`CVH_SF_ROW_ADDR_W(SF_SETS/`CVH_SF_BANKS)-1:0] init_row,
 
     // Row read in P1, returned in P2
     input  wire                              rd_valid,
@@ -36,13 +36,26 @@ module cvh_sf_store #(
   localparam BANKS = `CVH_SF_BANKS;
   localparam BANK_W = 2;
   localparam ROWS = SF_SETS / BANKS;
-  localparam ROW_W = SET_W - BANK_W;
+  localparam ROW_W = `CVH_SF_ROW_ADDR_W(ROWS);
   localparam CODE_ROW_W = `CVH_SF_ROW_W(SF_SETS);
   localparam SLOTS = `CVH_SF_SLOTS;
   localparam SLOT_W = $clog2(SLOTS);
 
-  wire [          BANK_W-1:0] rd_bank = rd_set[BANK_W-1:0];
-  wire [          BANK_W-1:0] wr_bank = wr_set[BANK_W-1:0];
+  wire [BANK_W-1:0] rd_bank = rd_set[BANK_W-1:0];
+  wire [BANK_W-1:0] wr_bank = wr_set[BANK_W-1:0];
+  wire [ ROW_W-1:0] rd_row;
+  wire [ ROW_W-1:0] wr_row;
+
+  // At 4 sets the set index is the bank alone, and every set is row 0
+  generate
+    if (SET_W > BANK_W) begin : g_row
+      assign rd_row = rd_set[SET_W-1:BANK_W];
+      assign wr_row = wr_set[SET_W-1:BANK_W];
+    end else begin : g_one_row
+      assign rd_row = {ROW_W{1'b0}};
+      assign wr_row = {ROW_W{1'b0}};
+    end
+  endgenerate
 
   // ==========================================================================
   // Write queue
@@ -73,10 +86,10 @@ module cvh_sf_store #(
       .bank_read  (bank_read),
       .push       (wr_valid),
       .push_bank  (wr_bank),
-      .push_row   (wr_set[SET_W-1:BANK_W]),
+      .push_row   (wr_row),
       .push_data  (wr_data),
       .match_bank (rd_bank),
-      .match_row  (rd_set[SET_W-1:BANK_W]),
+      .match_row  (rd_row),
       .match_hit  (wq_match_hit),
       .match_slot (wq_match_slot),
       .read_slot  (p2_byp_slot_reg),
@@ -106,7 +119,7 @@ module cvh_sf_store #(
           .init_active(init_active),
           .init_row   (init_row),
           .rd_en      (bank_read[k]),
-          .rd_row     (rd_set[SET_W-1:BANK_W]),
+          .rd_row     (rd_row),
           .rd_data    (bank_rd_data[k*CODE_ROW_W+:CODE_ROW_W]),
           .wr_en      (wq_drain[k]),
           .wr_row     (wq_drain_row[k*ROW_W+:ROW_W]),

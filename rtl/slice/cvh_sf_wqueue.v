@@ -2,6 +2,7 @@
 // cvh_sf_wqueue.v
 // Shared row write queue of the snoop-filter banks
 // ============================================================================
+`include "cvh_defs.vh"
 
 module cvh_sf_wqueue #(
     parameter BANKS = 4,
@@ -17,32 +18,32 @@ module cvh_sf_wqueue #(
     input wire [BANKS-1:0] bank_read,
 
     // Row written by P4
-    input wire                     push,
-    input wire [$clog2(BANKS)-1:0] push_bank,
-    input wire [ $clog2(ROWS)-1:0] push_row,
-    input wire [        WIDTH-1:0] push_data,
+    input wire                                push,
+    input wire [           $clog2(BANKS)-1:0] push_bank,
+    input wire [`CVH_SF_ROW_ADDR_W(ROWS)-1:0] push_row,
+    input wire [                   WIDTH-1:0] push_data,
 
     // Match of the row read in P1
-    input  wire [$clog2(BANKS)-1:0] match_bank,
-    input  wire [ $clog2(ROWS)-1:0] match_row,
-    output reg                      match_hit,
-    output reg  [$clog2(SLOTS)-1:0] match_slot,
+    input  wire [           $clog2(BANKS)-1:0] match_bank,
+    input  wire [`CVH_SF_ROW_ADDR_W(ROWS)-1:0] match_row,
+    output reg                                 match_hit,
+    output reg  [           $clog2(SLOTS)-1:0] match_slot,
 
     // Slot read in P2
     input  wire [$clog2(SLOTS)-1:0] read_slot,
     output reg  [        WIDTH-1:0] read_data,
 
     // Writes to the banks, data zero while a bank does not drain
-    output reg  [             BANKS-1:0] drain,
-    output wire [BANKS*$clog2(ROWS)-1:0] drain_row,
-    output wire [       BANKS*WIDTH-1:0] drain_data,
+    output reg  [                         BANKS-1:0] drain,
+    output wire [BANKS*`CVH_SF_ROW_ADDR_W(ROWS)-1:0] drain_row,
+    output wire [                   BANKS*WIDTH-1:0] drain_data,
 
     // Queued rows per bank
     output reg [BANKS*$clog2(SLOTS+1)-1:0] count
 );
 
   localparam BANK_W = $clog2(BANKS);
-  localparam ROWS_W = $clog2(ROWS);
+  localparam ROWS_W = `CVH_SF_ROW_ADDR_W(ROWS);
   localparam SLOT_W = $clog2(SLOTS);
   localparam CNT_W = $clog2(SLOTS + 1);
 
