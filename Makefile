@@ -167,6 +167,9 @@ FORMAL_SBY  := $(filter-out $(SLICE_SBY),$(notdir $(wildcard dv/formal/*.sby)))
 PROP_SIM    := rtl/common/cvh_fifo.v rtl/common/cvh_rr_arb.v rtl/slice/cvh_ingress_retry.v \
                dv/formal/cvh_fifo_prop.sv dv/formal/cvh_rr_arb_prop.sv \
                dv/formal/cvh_ingress_retry_prop.sv dv/formal/cvh_prop_sim.sv
+SF_SIM      := rtl/common/cvh_secded_enc.v rtl/common/cvh_secded_dec.v rtl/common/cvh_inject.v \
+               rtl/common/cvh_ram_1rw.v $(wildcard rtl/slice/cvh_sf*.v) \
+               dv/formal/cvh_sf_prop.sv dv/formal/cvh_sf_sim.sv
 
 define run_sby
   name=$${job%.sby}; log=$(BUILD_ABS)/formal/$${name}$(2).log; \
@@ -199,6 +202,16 @@ formal-sim:
 	cat $(BUILD_ABS)/formal/sim/run.log | grep -v '^- ' ; \
 	echo "time formal-sim: $$(( $$(date +%s) - start )) s"; \
 	grep -q '^PASS' $(BUILD_ABS)/formal/sim/run.log || { echo "FAIL formal-sim"; exit 1; }
+	@mkdir -p $(BUILD_ABS)/formal/sf_sim
+	@start=$$(date +%s); \
+	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl/include \
+	  -Idv/formal --top-module cvh_sf_sim --Mdir $(BUILD_ABS)/formal/sf_sim -o Vcvh_sf_sim \
+	  -j $(JOBS) $(SF_SIM) > $(BUILD_ABS)/formal/sf_sim/build.log 2>&1 \
+	  || { tail -20 $(BUILD_ABS)/formal/sf_sim/build.log; echo "FAIL formal-sim snoop-filter build"; exit 1; }; \
+	$(BUILD_ABS)/formal/sf_sim/Vcvh_sf_sim > $(BUILD_ABS)/formal/sf_sim/run.log 2>&1 || true; \
+	cat $(BUILD_ABS)/formal/sf_sim/run.log | grep -v '^- ' ; \
+	echo "time formal-sim snoop filter: $$(( $$(date +%s) - start )) s"; \
+	grep -q '^PASS' $(BUILD_ABS)/formal/sf_sim/run.log || { echo "FAIL formal-sim snoop filter"; exit 1; }
 
 # Slice hazard and ownership: a bounded proof and its covers (outside CI)
 formal-slice:

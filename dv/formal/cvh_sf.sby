@@ -1,0 +1,55 @@
+# ============================================================================
+# cvh_sf.sby
+# Snoop-filter unique owner and row proof, 4 sets
+# ============================================================================
+[tasks]
+bmc : default
+cover : default
+prove
+pdr : prove
+
+[options]
+timeout 900
+prove: mode prove
+prove: depth 3
+cover: mode cover
+cover: depth 20
+cover: skip 16
+bmc: mode bmc
+bmc: depth 18
+
+[engines]
+~pdr: smtbmc yices
+pdr: abc pdr
+
+[script]
+~cover: read_slang -I . -G SF_SETS=4 --top cvh_sf_prop cvh_secded_enc.v cvh_inject.v cvh_ram_1rw.v cvh_sf_dec_cut.sv cvh_sf_err_tally.v cvh_sf_scrub.v cvh_sf_lookup.v cvh_sf_xform.v cvh_sf_init.v cvh_sf.v cvh_sf_wqueue.v cvh_sf_bank.v cvh_sf_store.v cvh_sf_prop.sv
+cover: read_slang -D SF_COVER_QUIET -I . -G SF_SETS=4 --top cvh_sf_prop cvh_secded_enc.v cvh_inject.v cvh_ram_1rw.v cvh_sf_dec_cut.sv cvh_sf_err_tally.v cvh_sf_scrub.v cvh_sf_lookup.v cvh_sf_xform.v cvh_sf_init.v cvh_sf.v cvh_sf_wqueue.v cvh_sf_bank.v cvh_sf_store.v cvh_sf_prop.sv
+hierarchy -top cvh_sf_prop
+proc
+flatten
+opt_clean
+setundef -undriven -anyseq
+memory_map
+opt_clean
+bmc: select -set keep cvh_sf_prop/*a_unique_owner cvh_sf_prop/*a_write_u_single cvh_sf_prop/*a_write_line_once cvh_sf_prop/*a_one_pass_per_set cvh_sf_prop/*a_queue_room
+bmc: chformal -assert -remove cvh_sf_prop/t:$check @keep %d
+
+[files]
+../../rtl/include/cvh_defs.vh
+../../rtl/include/cvh_regs.vh
+../../rtl/include/cvh_secded_w.vh
+../../rtl/common/cvh_secded_enc.v
+../../rtl/common/cvh_inject.v
+../../rtl/common/cvh_ram_1rw.v
+../../rtl/slice/cvh_sf_err_tally.v
+../../rtl/slice/cvh_sf_scrub.v
+../../rtl/slice/cvh_sf_lookup.v
+../../rtl/slice/cvh_sf_xform.v
+../../rtl/slice/cvh_sf_init.v
+../../rtl/slice/cvh_sf.v
+../../rtl/slice/cvh_sf_wqueue.v
+../../rtl/slice/cvh_sf_bank.v
+../../rtl/slice/cvh_sf_store.v
+cvh_sf_dec_cut.sv
+cvh_sf_prop.sv
