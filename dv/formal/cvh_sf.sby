@@ -5,21 +5,27 @@
 [tasks]
 bmc : default
 cover : default
+bmc_deep : bmc
 prove
-pdr : prove
+pdr
 
 [options]
 timeout 900
 prove: mode prove
-prove: depth 3
+prove: depth 2
+pdr: mode prove
 cover: mode cover
 cover: depth 20
 cover: skip 16
+cover: vcd off
 bmc: mode bmc
-bmc: depth 18
+~bmc_deep: depth 12
+bmc_deep: depth 18
 
 [engines]
-~pdr: smtbmc yices
+prove: smtbmc yices
+bmc: smtbmc --nopresat yices
+cover: smtbmc --nopresat yices
 pdr: abc pdr
 
 [script]
