@@ -3,9 +3,9 @@
 # Snoop-filter unique owner and row proof, 4 sets
 # ============================================================================
 [tasks]
-bmc : default
+bmc : default bounded
 cover : default
-bmc_deep : bmc
+bmc_deep : bounded
 prove
 pdr
 
@@ -18,13 +18,13 @@ cover: mode cover
 cover: depth 20
 cover: skip 16
 cover: vcd off
-bmc: mode bmc
-~bmc_deep: depth 12
+bounded: mode bmc
+bmc: depth 12
 bmc_deep: depth 18
 
 [engines]
 prove: smtbmc yices
-bmc: smtbmc --nopresat yices
+bounded: smtbmc --nopresat yices
 cover: smtbmc --nopresat yices
 pdr: abc pdr
 
@@ -38,8 +38,8 @@ opt_clean
 setundef -undriven -anyseq
 memory_map
 opt_clean
-bmc: select -set keep cvh_sf_prop/*a_unique_owner cvh_sf_prop/*a_write_u_single cvh_sf_prop/*a_write_line_once cvh_sf_prop/*a_one_pass_per_set cvh_sf_prop/*a_queue_room
-bmc: chformal -assert -remove cvh_sf_prop/t:$check @keep %d
+bounded: select -set keep cvh_sf_prop/*a_unique_owner cvh_sf_prop/*a_write_u_single cvh_sf_prop/*a_write_line_once cvh_sf_prop/*a_one_pass_per_set cvh_sf_prop/*a_queue_room
+bounded: chformal -assert -remove cvh_sf_prop/t:$check @keep %d
 
 [files]
 ../../rtl/include/cvh_defs.vh
