@@ -119,7 +119,8 @@ def main():
     models, names = macro_models(text)
     (out / "cvh_gl_macros.v").write_text(models)
     cells = sorted(set(re.findall(r"^\s*(\w+_ASAP7_75t_R)\s", text, re.M)))
-    print(f"netlist: {len(cells)} cell types, macros {' '.join(names) if names else 'none'}")
+    kind = f"{len(cells)} cell types" if cells else "gates and flops"
+    print(f"{arguments.netlist}: {kind}, macros {' '.join(names) if names else 'none'}")
 
 
 if __name__ == "__main__":
