@@ -15,8 +15,9 @@ build=$(mkdir -p "$1" && cd "$1" && pwd)
 netlist=$(realpath -m "$2")
 jobs=${JOBS:-2}
 # One netlist slice by default, because Verilator elaborates each instance
-# of the netlist on its own and eight of them passed 11 GB while verilating
-gl_slices=${GL_SLICES:-3}
+# of the netlist on its own and eight of them passed 11 GB while verilating.
+# It is slice 0, which every test of the list reaches.
+gl_slices=${GL_SLICES:-0}
 verilator_opt=${GL_VERILATOR_OPT:-}
 c_opt=${GL_COPT:--O0}
 cells=${FLOW_HOME:-}/platforms/asap7/verilog/stdcell
