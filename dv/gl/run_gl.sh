@@ -16,7 +16,7 @@ netlist=$(realpath -m "$2")
 jobs=${JOBS:-2}
 # One netlist slice by default, because Verilator elaborates each instance
 # of the netlist on its own and eight of them passed 11 GB while verilating.
-# It is slice 0, which every test of the list reaches.
+# It is slice 0, because smoke sends every request there.
 gl_slices=${GL_SLICES:-0}
 verilator_opt=${GL_VERILATOR_OPT:-}
 c_opt=${GL_COPT:--O0}
