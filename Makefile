@@ -167,6 +167,8 @@ FORMAL_SBY  := $(filter-out $(SLICE_SBY),$(notdir $(wildcard dv/formal/*.sby)))
 PROP_SIM    := rtl/common/cvh_fifo.v rtl/common/cvh_rr_arb.v rtl/slice/cvh_ingress_retry.v \
                dv/formal/cvh_fifo_prop.sv dv/formal/cvh_rr_arb_prop.sv \
                dv/formal/cvh_ingress_retry_prop.sv dv/formal/cvh_prop_sim.sv
+MEM_RD_SIM  := rtl/common/cvh_rr_arb.v rtl/slice/cvh_mem_rd.v rtl/chk/cvh_mem_rd_env_chk.sv \
+               dv/formal/cvh_mem_rd_prop.sv dv/formal/cvh_mem_rd_sim.sv
 
 define run_sby
   name=$${job%.sby}; log=$(BUILD_ABS)/formal/$${name}$(2).log; \
@@ -187,7 +189,7 @@ formal: formal-sim
 	done; \
 	[ $$failed -eq 0 ] && echo "formal: every proof and cover passed"
 
-# The unit wrappers in a random Verilator run that keeps their assumptions
+# The unit wrappers in random Verilator runs that keep their assumptions
 formal-sim:
 	@mkdir -p $(BUILD_ABS)/formal/sim
 	@start=$$(date +%s); \
@@ -199,6 +201,16 @@ formal-sim:
 	cat $(BUILD_ABS)/formal/sim/run.log | grep -v '^- ' ; \
 	echo "time formal-sim: $$(( $$(date +%s) - start )) s"; \
 	grep -q '^PASS' $(BUILD_ABS)/formal/sim/run.log || { echo "FAIL formal-sim"; exit 1; }
+	@mkdir -p $(BUILD_ABS)/formal/mem_rd_sim
+	@start=$$(date +%s); \
+	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl/include \
+	  -Idv/formal --top-module cvh_mem_rd_sim --Mdir $(BUILD_ABS)/formal/mem_rd_sim -o Vcvh_mem_rd_sim \
+	  -j $(JOBS) $(MEM_RD_SIM) > $(BUILD_ABS)/formal/mem_rd_sim/build.log 2>&1 \
+	  || { tail -20 $(BUILD_ABS)/formal/mem_rd_sim/build.log; echo "FAIL formal-sim build"; exit 1; }; \
+	$(BUILD_ABS)/formal/mem_rd_sim/Vcvh_mem_rd_sim > $(BUILD_ABS)/formal/mem_rd_sim/run.log 2>&1 || true; \
+	cat $(BUILD_ABS)/formal/mem_rd_sim/run.log | grep -v '^- ' ; \
+	echo "time formal-sim cvh_mem_rd: $$(( $$(date +%s) - start )) s"; \
+	grep -q '^PASS' $(BUILD_ABS)/formal/mem_rd_sim/run.log || { echo "FAIL formal-sim"; exit 1; }
 
 # Slice hazard and ownership: a bounded proof and its covers (outside CI)
 formal-slice:
