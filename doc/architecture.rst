@@ -671,6 +671,31 @@ later request to the line waits for the buffer, that the buffer's way counts
 in the busy-way answer, and that a buffer left without its CompAck times out
 with its own htid. ``tb_mem`` checks the buffer side of one hand-off.
 
+The read unit relies on the rules of its neighbours given in the following
+table. ``rtl/chk/cvh_mem_rd_env_chk.sv`` asserts each rule on the unit that
+keeps it, and the unit proof of the line buffer hold assumes the same rules.
+
+===============  ===========================================================
+Unit             Rule
+===============  ===========================================================
+``cvh_tracker``  A tracker asks for one read per transaction and keeps its
+                 line from the request to its release or hand-off. It asks
+                 only for a line that no other tracker with a read and no
+                 buffer it has handed off holds. It releases a transaction
+                 with a read only after ``rd_done``, hands off only after
+                 ``rd_issue``, and is never released in its hand-off cycle.
+``cvh_dsend``    ``data_sent_valid`` names a buffer whose ``lb_data_req`` is
+                 asserted.
+``cvh_snoop``    A CompAck reaches a buffer only if ``lb_acking`` was
+                 asserted for it in the cycle before, because the decoder
+                 registers the CompAck.
+===============  ===========================================================
+
+The memory is outside the block. The proof assumes that an R beat with a
+read ID answers an accepted AR of that ID, two beats to an AR with RLAST on
+the second, which the memory model of the top-level testbench keeps by
+construction. No assertion checks it.
+
 Tracker life by phase
 ---------------------
 
