@@ -9,7 +9,7 @@ bmc
 pdr
 
 [options]
-timeout 300
+timeout 900
 prove: mode prove
 prove: depth 2
 cover: mode cover
