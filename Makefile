@@ -160,8 +160,11 @@ elab: check-files
 # ----------------------------------------------------------------------------
 # Each .sby file runs its own tasks, and any status other than PASS (FAIL,
 # UNKNOWN, TIMEOUT or ERROR) fails the target. The slice proof is too slow for
-# CI and runs from formal-slice.
+# CI and runs from formal-slice. sby can hang after a task time-out with a
+# defunct solver child, so each .sby run has a wall-clock limit of its own,
+# and a run stopped there fails.
 SBY         ?= sby
+SBY_LIMIT   ?= 1800
 SLICE_SBY   := cvh_slice.sby
 FORMAL_SBY  := $(filter-out $(SLICE_SBY),$(notdir $(wildcard dv/formal/*.sby)))
 PROP_SIM    := rtl/common/cvh_fifo.v rtl/common/cvh_rr_arb.v rtl/slice/cvh_ingress_retry.v \
@@ -170,11 +173,13 @@ PROP_SIM    := rtl/common/cvh_fifo.v rtl/common/cvh_rr_arb.v rtl/slice/cvh_ingre
 SF_SIM      := rtl/common/cvh_secded_enc.v rtl/common/cvh_secded_dec.v rtl/common/cvh_inject.v \
                rtl/common/cvh_ram_1rw.v $(wildcard rtl/slice/cvh_sf*.v) \
                dv/formal/cvh_sf_prop.sv dv/formal/cvh_sf_sim.sv
+MEM_RD_SIM  := rtl/common/cvh_rr_arb.v rtl/slice/cvh_mem_rd.v rtl/chk/cvh_mem_rd_env_chk.sv \
+               dv/formal/cvh_mem_rd_prop.sv dv/formal/cvh_mem_rd_sim.sv
 
 define run_sby
   name=$${job%.sby}; log=$(BUILD_ABS)/formal/$${name}$(2).log; \
   rc=0; start=$$(date +%s); \
-  ( cd dv/formal && $(SBY) -f -j $(JOBS) --prefix $(BUILD_ABS)/formal/$$name $$job $(1) ) \
+  ( cd dv/formal && timeout --kill-after=30 $(SBY_LIMIT) $(SBY) -f -j $(JOBS) --prefix $(BUILD_ABS)/formal/$$name $$job $(1) ) \
     > $$log 2>&1 || rc=$$?; \
   grep -E 'DONE \(' $$log | sed -E 's|^SBY +[0-9:]+ +\[.*/||; s|\]||' || true; \
   echo "time $${name}$(2): $$(( $$(date +%s) - start )) s"; \
@@ -190,28 +195,27 @@ formal: formal-sim
 	done; \
 	[ $$failed -eq 0 ] && echo "formal: every proof and cover passed"
 
-# The unit wrappers in a random Verilator run that keeps their assumptions
+# The unit wrappers in random Verilator runs that keep their assumptions,
+# each built from its own sources into a folder of its own
+define run_prop_sim
+  dir=$(BUILD_ABS)/formal/$(1); mkdir -p $$dir; start=$$(date +%s); \
+  if ! $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl/include \
+      -Idv/formal --top-module $(2) --Mdir $$dir -o V$(2) -j $(JOBS) $(3) > $$dir/build.log 2>&1; then \
+    tail -20 $$dir/build.log; echo "FAIL formal-sim $(2) build"; failed=$$((failed + 1)); \
+  else \
+    $$dir/V$(2) > $$dir/run.log 2>&1 || true; \
+    grep -v '^- ' $$dir/run.log || true; \
+    echo "time formal-sim $(2): $$(( $$(date +%s) - start )) s"; \
+    grep -q '^PASS' $$dir/run.log || { echo "FAIL formal-sim $(2)"; failed=$$((failed + 1)); }; \
+  fi
+endef
+
 formal-sim:
-	@mkdir -p $(BUILD_ABS)/formal/sim
-	@start=$$(date +%s); \
-	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl/include \
-	  -Idv/formal --top-module cvh_prop_sim --Mdir $(BUILD_ABS)/formal/sim -o Vcvh_prop_sim \
-	  -j $(JOBS) $(PROP_SIM) > $(BUILD_ABS)/formal/sim/build.log 2>&1 \
-	  || { tail -20 $(BUILD_ABS)/formal/sim/build.log; echo "FAIL formal-sim build"; exit 1; }; \
-	$(BUILD_ABS)/formal/sim/Vcvh_prop_sim > $(BUILD_ABS)/formal/sim/run.log 2>&1 || true; \
-	cat $(BUILD_ABS)/formal/sim/run.log | grep -v '^- ' ; \
-	echo "time formal-sim: $$(( $$(date +%s) - start )) s"; \
-	grep -q '^PASS' $(BUILD_ABS)/formal/sim/run.log || { echo "FAIL formal-sim"; exit 1; }
-	@mkdir -p $(BUILD_ABS)/formal/sf_sim
-	@start=$$(date +%s); \
-	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl/include \
-	  -Idv/formal --top-module cvh_sf_sim --Mdir $(BUILD_ABS)/formal/sf_sim -o Vcvh_sf_sim \
-	  -j $(JOBS) $(SF_SIM) > $(BUILD_ABS)/formal/sf_sim/build.log 2>&1 \
-	  || { tail -20 $(BUILD_ABS)/formal/sf_sim/build.log; echo "FAIL formal-sim snoop-filter build"; exit 1; }; \
-	$(BUILD_ABS)/formal/sf_sim/Vcvh_sf_sim > $(BUILD_ABS)/formal/sf_sim/run.log 2>&1 || true; \
-	cat $(BUILD_ABS)/formal/sf_sim/run.log | grep -v '^- ' ; \
-	echo "time formal-sim snoop filter: $$(( $$(date +%s) - start )) s"; \
-	grep -q '^PASS' $(BUILD_ABS)/formal/sf_sim/run.log || { echo "FAIL formal-sim snoop filter"; exit 1; }
+	@failed=0; \
+	$(call run_prop_sim,sim,cvh_prop_sim,$(PROP_SIM)); \
+	$(call run_prop_sim,sf_sim,cvh_sf_sim,$(SF_SIM)); \
+	$(call run_prop_sim,mem_rd_sim,cvh_mem_rd_sim,$(MEM_RD_SIM)); \
+	[ $$failed -eq 0 ]
 
 # Slice hazard and ownership: a bounded proof and its covers (outside CI)
 formal-slice:
