@@ -34,6 +34,15 @@ module cvh_victim_chk #(
     input logic                         s_dat_crd,
     input logic                         vd_wr_valid,
     input logic [  $clog2(VICTIMS)-1:0] vd_wr_entry,
+    input logic                         vd_wr_beat,
+    input logic                         in_valid_reg,
+    input logic                         in_beat_reg,
+    input logic [   `CVH_SDAT_OP_W-1:0] in_opcode_reg,
+    input logic [      `CVH_HTID_W-1:0] in_htid_reg,
+    input logic                         in_dirty_reg,
+    input logic [                  1:0] proto_err_count,
+    input logic [                  3:0] proto_err_code,
+    input logic [      `CVH_HTID_W-1:0] proto_err_htid,
     input logic [          VICTIMS-1:0] vic_wr_req,
     input logic                         wr_issue_valid,
     input logic [  $clog2(VICTIMS)-1:0] wr_issue_vic,
@@ -253,6 +262,49 @@ module cvh_victim_chk #(
   else $error("%m: hold_hit %0b for line %h", hold_hit, hold_la);
 
   // --------------------------------------------------------------------------
+  // Recall data
+  // --------------------------------------------------------------------------
+  localparam VIC_W = $clog2(VICTIMS);
+
+  // Beats of recall data written since the entry was taken
+  logic [1:0] kept[VICTIMS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int v = 0; v < VICTIMS; v++) kept[v] <= 2'b00;
+    end else begin
+      if (res_recall_valid) kept[rc_pend_idx_reg] <= 2'b00;
+      if (vd_wr_valid && occupied[vd_wr_entry] && by_recall[vd_wr_entry]) begin
+        kept[vd_wr_entry][vd_wr_beat] <= 1'b1;
+      end
+    end
+  end
+
+  // Last beat of a dirty SnpRespData on its line, to a recall that already
+  // holds dirty data
+  logic [VIC_W-1:0] in_entry;
+  logic             second_dirty;
+
+  always_comb begin
+    in_entry     = in_htid_reg[VIC_W-1:0];
+    second_dirty = in_valid_reg && in_beat_reg && in_dirty_reg
+                   && in_opcode_reg == `CVH_SDAT_SNP_DATA
+                   && in_htid_reg[`CVH_HTID_KIND] == `CVH_HTID_VIC
+                   && int'(in_htid_reg[`CVH_VIC_W-1:0]) < VICTIMS
+                   && recalling[in_entry] && line[in_entry] == in_la_reg && kept[in_entry][1];
+  end
+
+  a_recall_data_once :
+  assert property (vd_wr_valid && occupied[vd_wr_entry] && by_recall[vd_wr_entry]
+                   |-> !kept[vd_wr_entry][vd_wr_beat])
+  else $error("%m: recall data written twice into entry %0d", vd_wr_entry);
+
+  a_second_dirty_record :
+  assert property (second_dirty |=> proto_err_count != 2'd0 && proto_err_code == 4'd7
+                   && proto_err_htid == $past(in_htid_reg))
+  else $error("%m: second dirty SnpRespData to entry %0d not recorded as code 7", $past(in_entry));
+
+  // --------------------------------------------------------------------------
   // Credits
   // --------------------------------------------------------------------------
   int credits;
@@ -298,6 +350,15 @@ bind cvh_victim cvh_victim_chk #(
     .s_dat_crd         (s_dat_crd),
     .vd_wr_valid       (vd_wr_valid),
     .vd_wr_entry       (vd_wr_row[VIC_W:1]),
+    .vd_wr_beat        (vd_wr_row[0]),
+    .in_valid_reg      (in_valid_reg),
+    .in_beat_reg       (in_beat_reg),
+    .in_opcode_reg     (in_opcode_reg),
+    .in_htid_reg       (in_htid_reg),
+    .in_dirty_reg      (in_dirty_reg),
+    .proto_err_count   (proto_err_count),
+    .proto_err_code    (proto_err_code),
+    .proto_err_htid    (proto_err_htid),
     .vic_wr_req        (vic_wr_req),
     .wr_issue_valid    (wr_issue_valid),
     .wr_issue_vic      (wr_issue_vic),

@@ -21,6 +21,8 @@ module cvh_victim_recall_chk #(
     input logic [`CVH_RSP_SLOTS*$clog2(VICTIMS)-1:0] rsp_vic,
     input logic                                      drsp_valid,
     input logic [               $clog2(VICTIMS)-1:0] drsp_vic,
+    input logic                                      drsp_dirty,
+    input logic [                       VICTIMS-1:0] dirty_reg,
     input logic                                      alloc_hit,
     input logic [                       VICTIMS-1:0] alloc_match,
     input logic [                       VICTIMS-1:0] query_match
@@ -100,6 +102,10 @@ module cvh_victim_recall_chk #(
   assert property (alloc_valid |-> !recall_reg[alloc_vic])
   else $error("%m: recall into entry %0d that is still recalling", alloc_vic);
 
+  a_one_dirty :
+  assert property (drsp_valid && drsp_dirty |-> !dirty_reg[drsp_vic])
+  else $error("%m: second dirty SnpRespData counted for entry %0d", drsp_vic);
+
   a_sent_once :
   assert property (snp_sent_valid |-> snp_req_reg[snp_sent_vic] && recall_reg[snp_sent_vic])
   else $error("%m: SnpRecall sent for entry %0d with none waiting", snp_sent_vic);
@@ -138,6 +144,8 @@ bind cvh_victim_recall cvh_victim_recall_chk #(
     .rsp_vic       (rsp_vic),
     .drsp_valid    (drsp_valid),
     .drsp_vic      (drsp_vic),
+    .drsp_dirty    (drsp_dirty),
+    .dirty_reg     (dirty_reg),
     .alloc_hit     (alloc_hit),
     .alloc_match   (alloc_match),
     .query_match   (query_match)

@@ -355,11 +355,20 @@ module cvh_victim #(
   wire in_recall_ok = in_is_snoop && in_to_victim && in_entry_known && recalling[in_entry]
                       && in_line_ok;
 
+  // A recall takes one dirty SnpRespData. A later dirty one to the same entry
+  // is dropped, neither written nor counted, so that the sender's own answer
+  // still ends the recall. The mask is formed before the entry select to keep
+  // the select as deep as the recalling bit alone.
+  wire [VICTIMS-1:0] recall_open = recalling & ~(rc_dirty & {VICTIMS{in_dirty_reg}});
+  wire in_recall_take = in_is_snoop && in_to_victim && in_entry_known && recall_open[in_entry]
+                        && in_line_ok;
+  wire in_second_dirty = in_valid_reg && in_recall_ok && !in_recall_take && in_beat_reg;
+
   wire in_proto_err = in_valid_reg && !in_write_ok && !in_snoop_ok && !in_recall_ok && !rcv_hit
                       && in_beat_reg;
 
   // Recall data is kept only when dirty
-  wire in_store = in_write_ok || (in_recall_ok && in_dirty_reg) || rcv_store;
+  wire in_store = in_write_ok || (in_recall_take && in_dirty_reg) || rcv_store;
 
   reg                   vd_wr_valid_reg;
   reg                   vd_wr_write_reg;
@@ -381,14 +390,15 @@ module cvh_victim #(
     end else begin
       vd_wr_valid_reg <= in_valid_reg && in_store;
       drsp_valid_reg <= in_valid_reg && in_snoop_ok && in_beat_reg;
-      proto_err_count_reg <= {1'b0, in_proto_err} + {1'b0, rc_proto_err || rcv_proto};
+      proto_err_count_reg <= {1'b0, in_proto_err || in_second_dirty} + {1'b0, rc_proto_err || rcv_proto};
     end
   end
 
-  // Data naming an entry that expects none is code 6, a response a recall
-  // entry does not expect is code 5
+  // Data naming an entry that expects none is code 6, a second dirty
+  // SnpRespData for one recall is code 7, and a response a recall entry does
+  // not expect is code 5
   always @(posedge clk) begin
-    proto_err_code_reg <= in_proto_err ? 4'd6 : 4'd5;
+    proto_err_code_reg <= in_proto_err ? 4'd6 : in_second_dirty ? 4'd7 : 4'd5;
     proto_err_htid_reg <= in_htid_reg;
   end
 
@@ -579,7 +589,7 @@ module cvh_victim #(
       .snp_sent_vic   (vic_snp_sent_vic),
       .rsp_valid      (vic_rsp_valid & ~rcv_rsp_hit),
       .rsp_vic        (vic_rsp_vic),
-      .drsp_valid     (in_valid_reg && in_recall_ok && in_beat_reg),
+      .drsp_valid     (in_valid_reg && in_recall_take && in_beat_reg),
       .drsp_vic       (in_entry),
       .drsp_dirty     (in_dirty_reg),
       .recalling      (recalling),
