@@ -360,9 +360,9 @@ F27    tracker of a Grant freed by a read during an    order_io_grant           
 Points outside the gate
 =======================
 
-Two points are excluded from the gate by name in ``dv/top/coverage.py``,
-with the reasons given in the following table. The gate prints each of them
-with its reason on every run.
+One point is excluded from the gate by name in ``dv/top/coverage.py``,
+with the reason given in the following table. The gate prints it with its
+reason on every run.
 
 =====  ===========================  ===================================================
 Point  Cover                        Reason
@@ -374,12 +374,6 @@ E4     DB_UNCORR counted            No top-level test makes a line buffer or vic
                                     double-bit data error must produce is checked only
                                     through the register block's unit testbench, which
                                     drives the error report directly.
-P12    PROTO code 7 recorded        ``proto_second_dirty`` sends the second dirty
-                                    SnpRespData, but it is on the known-failing list.
-                                    The slice writes the second line to memory over
-                                    the first, ends the recall without the sender's
-                                    own answer and records nothing, so no passing test
-                                    reaches the point until that is fixed.
 =====  ===========================  ===================================================
 
 The testbench also counts the point "run kept going for a refill", which

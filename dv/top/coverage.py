@@ -36,7 +36,6 @@ EXCLUDED = (
 # Plan points that the suite cannot reach today, left out of the plan gate
 PLAN_EXCLUDED = {
     "DB_UNCORR counted": "no top-level test makes a data buffer word uncorrectable",
-    "PROTO code 7 recorded": "proto_second_dirty is on the known-failing list, because the slice writes the second dirty SnpRespData to memory and records nothing",
 }
 
 
