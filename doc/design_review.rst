@@ -380,3 +380,24 @@ No.   Failing case                                  Severity  Fix               
       core.
 ====  ============================================  ========  ========================================  ==================================
 
+
+Second dirty SnpRespData for one recall
+=======================================
+
+The top-level test ``proto_second_dirty``, written from the specification's
+protocol errors, found the case given in the following table on the landed
+RTL.
+
+====  ============================================  ========  ========================================  ==================================
+No.   Failing case                                  Severity  Fix                                       Covering test or run
+====  ============================================  ========  ========================================  ==================================
+41    A recall of an O line from its owner and a    medium    The data intake of ``cvh_victim`` takes   proto_second_dirty, and the
+      sharer takes the owner's dirty SnpRespData.             SnpRespData for a recall only while the   assertions that a recall counts one
+      A second SnpRespData marked dirty then                  entry holds no dirty data or the message  dirty SnpRespData, that recall data
+      arrives from the sharer for the same entry              is clean. A second dirty one is not       is written once per beat and that a
+      and line. The slice writes its data over                written, not counted as an answer and     second dirty one is recorded as
+      the owner's and counts it as the sharer's               is recorded as PROTO code 7 in unit 9     code 7
+      answer, so the recall ends before the                   with the entry's htid. Its credit is
+      sharer's SnpResp, memory gets the second                returned as for any message.
+      line, and no PROTO record is made.
+====  ============================================  ========  ========================================  ==================================
