@@ -386,7 +386,8 @@ Second dirty SnpRespData for one recall
 
 The top-level test ``proto_second_dirty``, written from the specification's
 protocol errors, found the case given in the following table on the landed
-RTL.
+RTL. The three assertions named were seen to fail at seed 145 on a copy of
+the RTL without the fix in the build folder (a deliberate test bug).
 
 ====  ============================================  ========  ========================================  ==================================
 No.   Failing case                                  Severity  Fix                                       Covering test or run
