@@ -360,20 +360,9 @@ F27    tracker of a Grant freed by a read during an    order_io_grant           
 Points outside the gate
 =======================
 
-One point is excluded from the gate by name in ``dv/top/coverage.py``,
-with the reasons given in the following table. The gate prints each of them
-with its reason on every run.
-
-=====  ===========================  ===================================================
-Point  Cover                        Reason
-=====  ===========================  ===================================================
-P12    PROTO code 7 recorded        ``proto_second_dirty`` sends the second dirty
-                                    SnpRespData, but it is on the known-failing list.
-                                    The slice writes the second line to memory over
-                                    the first, ends the recall without the sender's
-                                    own answer and records nothing, so no passing test
-                                    reaches the point until that is fixed.
-=====  ===========================  ===================================================
+Every point of the plan is in the gate. ``dv/top/coverage.py`` can leave a
+point out by name (``PLAN_EXCLUDED``), with a reason that the gate prints on
+every run, but no point is left out.
 
 The testbench also counts the point "run kept going for a refill", which
 marks a run that a core's late refill kept from ending. It is an event of the
