@@ -25,3 +25,4 @@ rtl/chk/cvh_iobridge_rd_chk.sv
 rtl/chk/cvh_iobridge_wr_chk.sv
 rtl/chk/cvh_iobridge_chk.sv
 rtl/chk/cvh_owner_chk.sv
+rtl/chk/cvh_tracker_env_chk.sv
