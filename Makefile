@@ -20,7 +20,7 @@ BUILD_ABS := $(abspath $(BUILD))
 
 export TMPDIR ?= /tmp
 
-.PHONY: all lint lint-size test elab formal formal-sim formal-slice formal-slice-induction formal-slice-sim formal-slice-faults model mutants mutants-top synth synth-layout gl pnr clean unit-build top-build top-suite check-files coverage coverage-report
+.PHONY: all lint lint-size test elab formal formal-sim formal-slice formal-slice-induction formal-slice-sim formal-slice-faults formal-tracker-prove formal-faults model mutants mutants-top synth synth-layout gl pnr clean unit-build top-build top-suite check-files coverage coverage-report
 
 all: lint test elab
 
@@ -160,13 +160,18 @@ elab: check-files
 # ----------------------------------------------------------------------------
 # Each .sby file runs its own tasks, and any status other than PASS (FAIL,
 # UNKNOWN, TIMEOUT or ERROR) fails the target. The slice proof is too slow for
-# CI and runs from formal-slice.
+# CI and runs from formal-slice, and the open tracker proof attempts run from
+# formal-tracker-prove.
 SBY         ?= sby
 SLICE_SBY   := cvh_slice.sby
-FORMAL_SBY  := $(filter-out $(SLICE_SBY),$(notdir $(wildcard dv/formal/*.sby)))
+TRACKER_SBY := cvh_tracker_prove.sby
+FORMAL_SBY  := $(filter-out $(SLICE_SBY) $(TRACKER_SBY),$(notdir $(wildcard dv/formal/*.sby)))
 PROP_SIM    := rtl/common/cvh_fifo.v rtl/common/cvh_rr_arb.v rtl/slice/cvh_ingress_retry.v \
                dv/formal/cvh_fifo_prop.sv dv/formal/cvh_rr_arb_prop.sv \
                dv/formal/cvh_ingress_retry_prop.sv dv/formal/cvh_prop_sim.sv
+TRACKER_SIM := rtl/common/cvh_rr_arb.v rtl/common/cvh_ram_1r1w.v rtl/slice/cvh_tracker_flow.v \
+               rtl/slice/cvh_tracker_timer.v rtl/slice/cvh_tracker_ack.v rtl/slice/cvh_tracker_entry.v \
+               rtl/slice/cvh_tracker.v dv/formal/cvh_tracker_prop.sv dv/formal/cvh_tracker_sim.sv
 
 define run_sby
   name=$${job%.sby}; log=$(BUILD_ABS)/formal/$${name}$(2).log; \
@@ -197,8 +202,15 @@ formal-sim:
 	  || { tail -20 $(BUILD_ABS)/formal/sim/build.log; echo "FAIL formal-sim build"; exit 1; }; \
 	$(BUILD_ABS)/formal/sim/Vcvh_prop_sim > $(BUILD_ABS)/formal/sim/run.log 2>&1 || true; \
 	cat $(BUILD_ABS)/formal/sim/run.log | grep -v '^- ' ; \
+	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl/include \
+	  -Idv/formal --top-module cvh_tracker_sim --Mdir $(BUILD_ABS)/formal/sim/tracker \
+	  -o Vcvh_tracker_sim -j $(JOBS) $(TRACKER_SIM) > $(BUILD_ABS)/formal/sim/tracker_build.log 2>&1 \
+	  || { tail -20 $(BUILD_ABS)/formal/sim/tracker_build.log; echo "FAIL formal-sim tracker build"; exit 1; }; \
+	$(BUILD_ABS)/formal/sim/tracker/Vcvh_tracker_sim > $(BUILD_ABS)/formal/sim/tracker_run.log 2>&1 || true; \
+	cat $(BUILD_ABS)/formal/sim/tracker_run.log | grep -v '^- ' ; \
 	echo "time formal-sim: $$(( $$(date +%s) - start )) s"; \
-	grep -q '^PASS' $(BUILD_ABS)/formal/sim/run.log || { echo "FAIL formal-sim"; exit 1; }
+	grep -q '^PASS' $(BUILD_ABS)/formal/sim/run.log || { echo "FAIL formal-sim"; exit 1; }; \
+	grep -q '^PASS' $(BUILD_ABS)/formal/sim/tracker_run.log || { echo "FAIL formal-sim tracker"; exit 1; }
 
 # Slice hazard and ownership: a bounded proof and its covers (outside CI)
 formal-slice:
@@ -237,6 +249,21 @@ formal-slice-sim:
 # Slice properties against their broken copies (outside CI)
 formal-slice-faults:
 	python3 dv/formal/run_slice_faults.py --build $(BUILD_ABS)/formal/faults
+
+# The tracker proof by PDR and by k-induction, both open, and the deep
+# bounded run (outside CI)
+formal-tracker-prove:
+	@command -v $(SBY) > /dev/null || { echo "missing tool: $(SBY)"; exit 1; }
+	@mkdir -p $(BUILD_ABS)/formal
+	@failed=0; job=$(TRACKER_SBY); \
+	for task in deep pdr induction; do \
+	  $(call run_sby,$$task,_$$task); \
+	done; \
+	[ $$failed -eq 0 ] && echo "formal-tracker-prove: every task passed"
+
+# Unit proofs against the broken copies of dv/formal/unit_faults.tsv (outside CI)
+formal-faults:
+	python3 dv/formal/run_unit_faults.py --build $(BUILD_ABS)/formal/unit_faults
 
 # ----------------------------------------------------------------------------
 # Protocol models and mutants
