@@ -9,8 +9,10 @@ deep
 
 [options]
 pdr: mode prove
+pdr: timeout 900
 induction: mode prove
 induction: depth 4
+induction: timeout 900
 deep: mode bmc
 deep: depth 12
 
