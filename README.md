@@ -118,10 +118,12 @@ make test
 | `make coverage-report` | the test plan and the RTL figures again, from the logs and data files of the last top-level run |
 | `make model` | both rumur models (outside CI, about five minutes) |
 | `make synth` | Yosys synthesis to ASAP7 with fake macros and OpenSTA timing at 2604 ps of one slice at 8,192 and 256 sets, of the top level with its slices as one black box, and of the whole top level with the 8,192-set slice under all eight slice instances, then the run by unit at 256 sets (outside CI; the 8,192-set and top-level steps alone took about two hours on a loaded machine) |
-| `make gl` | the layout-configuration slice netlist of `make synth-layout` in the top-level testbench, and its reset from X in Icarus (outside CI) |
+| `make gl` | the layout-configuration slice netlist of `make synth-layout`, flattened onto its Liberty cell functions, in slice 0 of the top-level testbench (`smoke` and `random_shared`), the cell functions against the platform models, and the reset from X in Icarus (outside CI, about 40 minutes) |
 | `make synth-layout` | the slices with 16 and 8 trackers and the run by unit at the layout configuration, 16 trackers, 16 victim entries and 12 reads (outside CI, about 25 minutes) |
 | `make pnr` | the OpenROAD flow on ASAP7 for each unit of one slice at the layout configuration, largest first, then the table of figures by unit; `UNITS=...` names some units and `NUM_CORES` sets the flow's threads (outside CI, hours) |
-| `make formal` | the SymbiYosys proofs and reachability covers of the three unit wrappers in `dv/formal/` and their Verilator simulation (`formal-sim`), failing on any status other than a pass (about a minute, in CI) |
+| `make formal` | the SymbiYosys proofs and reachability covers of the unit wrappers in `dv/formal/` (the FIFO, arbiter and retry queue, and the hazard and ownership proofs of the tracker, the snoop filter and the read unit) and their Verilator simulations (`formal-sim`), failing on any status other than a pass or on a run past its time limit (in CI) |
+| `make formal-faults` | the unit proofs against each broken copy of `dv/formal/unit_faults.tsv` (deliberate test bugs), failing unless every copy is caught (outside CI, about an hour and a half) |
+| `make formal-tracker-prove` | the open attempts of the tracker proof: a bounded run to depth 12, `abc pdr` and k-induction, which do not pass (outside CI) |
 | `make formal-slice` | the bounded proof and the covers of one slice (`dv/formal/cvh_slice.sby`), failing on any status other than a pass (outside CI, see section Slice proof for its time) |
 | `make formal-slice-induction` | the two k-induction attempts of the slice proof (`prove` and `prove_inv` tasks), which fail (outside CI) |
 | `make formal-slice-sim` | the slice proof wrapper in a random Verilator run of 20,000 cycles with the slice's checkers, failing on any assertion or when no Grant, snoop or completed Grant sequence is seen (outside CI) |
@@ -240,8 +242,8 @@ so builds with different `JOBS` share no model objects in the cache.
 
 ## Formal proofs
 
-Three small units are proved with SymbiYosys. Each proof instantiates the
-unit in a wrapper (`dv/formal/*_prop.sv`) that holds the properties as
+Three small building blocks are proved with SymbiYosys. Each proof
+instantiates the unit in a wrapper (`dv/formal/*_prop.sv`) that holds the properties as
 concurrent assertions and the environment as assumptions, and each is a full
 proof by k-induction with the yices solver through smtbmc. Every wrapper also
 carries cover statements, run as a separate cover task, to show that the
@@ -284,6 +286,109 @@ or a requeue of the retry queue is never seen. The assumptions that hold the
 tags and the watched requester stable are disabled in reset, because the
 first `$past` sample of a simulation is zero, and the three proofs pass with
 that change.
+
+### Unit proofs of hazard and ownership
+
+The hazard and ownership properties of the slice are proved on the three
+units that decide them, each alone, at a small size, with its inputs free
+under assumptions: the tracker (`cvh_tracker`), the snoop-filter pipeline
+with its banks (`cvh_sf` with `cvh_sf_store`) and the read unit that holds
+detached line buffers (`cvh_mem_rd`). Data values reach none of these
+properties, so timers, payload registers, line data, attempt counts and the
+row decoder's check bits are cut (`cutpoint`, or a pass-through decoder
+with free error flags for the snoop filter). The proofs and their covers run
+in `make formal`, and each wrapper also runs in a random Verilator
+simulation in `formal-sim`. The results are given in the following table.
+
+| Unit | Size | Kind | Depth | Engine | CPU time | Result |
+|---|---|---|---|---|---|---|
+| `cvh_mem_rd` | 4 trackers, 4 line buffers, 2 reads, 8 sets, 4 lines | full proof, k-induction with five invariants | 2 | smtbmc with yices | 33 s, covers 26 s | PASS; covers reach a hand-off, its CompData, its CompAck, the free and a new read of the line in step 15 |
+| `cvh_tracker` | 4 trackers, 2 CompAck entries, 2 line buffers, 2 victim entries, 4 sets, cores 0 and 1, 4 lines in 2 sets | bounded | 7 | abc bmc3 | 29 s, covers 58 s | PASS to step 7; covers reach a Grant in step 4, its hand-off in 7, the free after CompAck in 9 and the other core's lookup of the line in 10 |
+| `cvh_sf` with `cvh_sf_store` | 4 sets (one row per bank), 8 trackers | bounded | 12 | smtbmc with yices | 80 s, covers about 83 s | PASS to step 11; the cover of a unique write after a shared one on the same line is reached in step 17 |
+
+The CPU times are the process times of sby measured on a machine with a load
+of 30 to 55 on 8 cores (`sby` on the task, and `make formal` at `JOBS=1`).
+Two of the proofs are bounded, and neither bound reaches the depth of its
+last cover. For the tracker, `abc pdr` stopped at its 900 s limit with 3 of
+the outputs proved, and k-induction at depth 4 with nine lemmas fails its
+induction step on states that reset cannot reach. `make formal-tracker-prove`
+runs these two attempts and a bounded run to depth 12, which found no
+failure in steps 0 to 8 when it was stopped after 70 minutes. For the snoop
+filter, four k-induction attempts at depths 2 and 3 and one `abc pdr` run
+stayed undecided, and a bounded run to depth 18 (`bmc_deep`) found no failure
+in steps 0 to 11 before its 900 s limit. For the read unit, `abc pdr` did not
+decide the proof without the invariants in 20 minutes or with them in 300 s,
+and k-induction closes with the invariants.
+
+The properties are given in the following table.
+
+| Unit | Assertion | Property |
+|---|---|---|
+| `cvh_tracker` | `a_one_head` | at most one head per line among the trackers and the CompAck table entries |
+| `cvh_tracker` | `a_head_lb` | no head and no CompAck entry on a line held by a detached line buffer |
+| `cvh_tracker` | `a_head_recall`, `a_head_recover` | no looked-up head and no CompAck entry on a recalling line or in a set past the drain of its recovery |
+| `cvh_tracker` | `a_ack_line_held` | no head on a line whose completion still waits for its CompAck |
+| `cvh_tracker` | `a_grant_one_head`, `a_grant_no_snoop`, `a_grant_no_msg` | from the acceptance of a Grant until its line buffer frees, the line has no other head, no snoop request and no message of another transaction |
+| `cvh_tracker` | `a_grant_handoff`, `a_handoff_after_grant` | a tracker with a Grant out leaves only by its hand-off, and only after the Grant is accepted |
+| `cvh_tracker` | `a_excl_after_inval` | no Grant, CompUpgrade, fast Grant or hand-off in E or M while an invalidating snoop of the line is unanswered |
+| `cvh_sf` | `a_unique_owner` | a ReadShared, ReadUnique or MakeUnique lookup that writes U records the requester alone |
+| `cvh_sf` | `a_write_u_single` | a row written to the queue holds no U entry with other than one core present |
+| `cvh_sf` | `a_write_line_once` | a row written to the queue holds no line in two valid ways |
+| `cvh_sf` | `a_one_pass_per_set`, `a_queue_room` | no two passes of one set are in P1 to P4, and a row written always finds a free queue slot |
+| `cvh_mem_rd` | `a_det_owner`, `a_hold_start` | a hand-off detaches the buffer of the tracker's own issued read, which holds that tracker's line, and no held buffer has the line already |
+| `cvh_mem_rd` | `a_hold_line`, `a_hold_until_ack` | a held buffer keeps its line and frees only after its CompData and, when the CompData asked for one, its CompAck |
+| `cvh_mem_rd` | `a_data_held`, `a_line_alone`, `a_ar_holder`, `a_issue_line`, `a_det_once` | only a held buffer that has not sent asks for CompData, no other buffer holds a held line, and an AR of a held line names its holder |
+
+The tracker's records of detached line buffers, recalling victim entries and
+a set past its drain are free inputs, and against a recall or a recovery only
+looked-up heads count, as in `cvh_owner_chk`, because a head that has not been
+looked up meets the recall or the parked set at its lookup and waits. The end
+of a Grant's window is taken from the free of the line buffer of its
+hand-off, which holds the line until the CompAck. Far atomics and I/O line
+operations are not modelled in the tracker proof.
+
+Every assumption of the three wrappers is written once as a property of the
+unit that drives the input and asserted there by a bound checker, so every
+top-level test checks the composition: `rtl/chk/cvh_tracker_env_chk.sv`
+(rules of the ingress, snoop filter, snoop, egress, memory, victim and
+recovery units on the tracker's inputs) and `rtl/chk/cvh_mem_rd_env_chk.sv`
+(rules of the tracker, the CompData sender and the response decode on the
+read unit's inputs). The wrappers instantiate the same checker modules as
+assumptions. The rules on snoop answers and CompAck are the cores'
+obligations, so they are no longer asserted once the slice has recorded a
+protocol error. The snoop-filter proof needs no assumption on its tracker,
+victim, recovery or register inputs, but it rests on two cuts that no unit
+guarantees (injection held off and rows free of bit errors). Two assumptions
+of the tracker proof, the line compares `lb_line_hit` and `rc_alloc_hit`
+that `cvh_mem_rd` and `cvh_victim_recall` compute, are computed by the
+wrapper itself and asserted nowhere, and the read unit proof assumes that
+every R beat answers an accepted AR with two beats, which the testbench's
+memory model keeps by construction and no assertion checks. These are listed
+in the known issues.
+
+Each property has been seen to fail on a broken copy of its unit in the build
+folder (deliberate test bugs, `dv/formal/unit_faults.tsv`, run by `make
+formal-faults` with only the listed assertions kept): a hazard CAM that misses
+the CompAck table or a detached line buffer, a CompAck table that frees its
+line early, a CompUpgrade before the last invalidation answer, a hand-off
+before the Grant is accepted, a hidden recall or recovery, a line buffer that
+frees before its CompAck or its CompData, a detach from a tracker that does
+not own the line, stale lines on a new read or a retry, a unique write with a
+second presence bit, and a hit that takes a free way. The tracker rows were
+caught by the depth-12 run in 100 to 1,469 s each, the read unit rows by a
+bounded run of depth 20 in 110 s together, and the snoop-filter rows by
+`bmc_deep` in steps 7 and 12. Of the lemmas and some assertions
+(`a_grant_handoff`, `a_lookup_once`, `a_ack_one_open`, the tracker's
+`a_inv_*`, and the read unit's `i_held` and `i_lines`) no broken copy has
+been seen to fail first. The snoop-filter copy `hit_takes_free_way` fails in
+step 12, past the depth of the bounded run in `make formal`.
+
+The top-level tests that were run with the new checkers bound, before the
+branches were joined, all passed: smoke, random_shared, race_grant,
+random_recall, recover_random, atomic_ops, dma_bursts, err_protocol,
+err_protocol_records, atomic_protocol, proto_stray_buffer, review_ack_drain,
+random_backpressure, exhaustion, exhaustion_axi, atomic_read_storm and the
+three read retry tests. The whole suite runs with them in `make test`.
 
 ### Slice proof
 
@@ -371,15 +476,8 @@ and whose CompAck was sent (`c_grant_data_ack`), and after that a message of
 the other core's transaction on the same line (`c_other_after_ack`).
 
 The checker is bound to every slice in `rtl/cvh_chk.f`, so it runs in every
-top-level test. Its line compares run once per clock edge into flags that are
-checked one cycle later, which keeps them out of the combinational evaluation
-of the top-level model. The 256-set model was built with it (`make -C dv/top
-SIZES=sf256`) and 19 top-level tests were run with `dv/top/run_tests.py
---only`: smoke, random_shared, random_recall, random_recall_bp, race_grant,
-race_writeback, litmus_zfence, hot_set, full_set, victim_full, reset_mid,
-recover_set, recover_two_sets, recover_random, recover_scrub, atomic_ops,
-atomic_mix, dma_bursts and err_inject. All passed and no assertion of the
-checker fired. The rest of the suite was not run with it.
+top-level build and every top-level test of `make test`, at every size, and
+the `.ci/run` of this tree ran the whole suite with it.
 
 The results are given in the following table.
 
@@ -581,50 +679,98 @@ their figures in the measured results are from before the ingress change.
 
 `make gl` takes the slice netlist of the layout configuration (256 sets, 16
 trackers, 16 victim entries and 12 reads), as mapped by `make synth-layout`,
-and maps it again first when the RTL or the mapping scripts are newer. The
-cell models are the ASAP7 RVT models and `empty.v` of the platform. The fake
-macros are modelled by `dv/gl/cvh_gl_fakeram.v` and `dv/gl/cvh_gl_fakeregfile.v`,
-whose read output is unknown after a cycle without a read, as the macros do
-not hold it. `dv/gl/prep_netlist.py` renames the netlist module to
-`cvh_slice_gl`, declares the slice parameters again with the values it was
-mapped at (any other value stops the simulation at time zero), writes the
-macro names of the netlist and writes a copy of `cvh_top` whose slices named
-in `GL_SLICES` (default all eight) take the netlist.
+and maps it again first when the RTL or the mapping scripts are newer. Four
+checks run on it, and the target fails unless all four pass.
 
-Two checks run. The top-level testbench is built at the `l16` sizes with the
-netlist slices and runs `smoke` and `random_shared` (300 operations on 48
-lines, seed 52). A bound counter prints the requests, responses and data
-beats of each netlist slice, and a test passes only when the netlist slices
-accepted requests. The second check, `dv/gl/tb_reset_x.v` in Icarus, starts
-the netlist slice from X, holds `rst_n` low for 32 cycles with every input
-valid low, every sink ready, the control inputs at their register reset
-values and every payload input X, then runs 1,000 cycles out of reset. The
-control outputs are every handshake, credit and status output and the valid
-bit of each of the 15 error reports: `s_req_ready`, `s_req_crd`,
-`s_rsp_ready`, `s_rsp_crd`, `s_dat_ready`, `s_dat_crd`, `m_snp_valid`,
-`m_rsp_valid`, `m_dat_valid`, `m_axi_awvalid`, `m_axi_wvalid`, `m_axi_bready`,
-`m_axi_arvalid`, `m_axi_rready`, `io_req_ready`, `io_cpl_valid`, `inj_done`,
-`status_recovering`, `status_poison_all` and `status_flt_used`. The slice has
-no interrupt output, since the interrupts are raised by the register block from
-these. Each bit must be 0 or 1 at the end of reset and in every cycle after
-it, and at least one request credit must be released. Payload outputs are
-only counted. A missing tool or file, a failed build or a result line that is
-not found fails the target.
+Verilator is not given the ASAP7 cell models. `dv/gl/gate_netlist.tcl` reads
+the standard-cell Liberty files of the mapping (AO, INVBUF, OA and SIMPLE RVT
+SS, and SEQ RVT SS) into Yosys without `-lib`, so that every cell becomes a
+module of gates and flops built from the `function` and `ff` groups of its
+Liberty entry. The mapped netlist is then flattened onto these modules, which
+replaces each cell instance in place by its function, while the fake macros
+stay instances. `opt_clean` afterwards removes the spare flop of the inverted
+state that every flop model carries and the wires named after cell pins.
+Nothing is optimized across cells, so the netlist seen by Verilator is the
+logic of the mapped netlist, cell for cell, written as plain assignments of
+AND, OR and NOT terms and one `always` block per flop. The clock-gate cells
+have no function in the Liberty files and are not read, so a netlist that
+used one would fail the step. The step also fails when a cell instance is
+left, when a net is undriven or driven twice, or when the flop count differs
+from the number of flop cells in the mapped netlist.
 
-The results are given in the following table. Both checks used the
-layout-configuration netlist mapped before the ingress change (174,094 cells,
-54 macros), and `make gl` has not been run from start to end on this tree.
+The four checks are:
 
-| Check | Result | Run time and peak memory | Make target |
-|---|---|---|---|
-| Reset from X in Icarus | passed: 40,040 control bit checks, none X or Z, 8 cycles with request credits released; 675 payload output bits X at the end of reset and still after 1,000 cycles | compile 91 s and 1,777 MB, run 323 s and 719 MB | `make gl` (`tb_reset_x`) |
-| Top-level testbench with eight netlist slices | not run: Verilator had not finished verilating after 19 minutes at 6,300 MB, with 4 GB left on the machine, and was stopped | | `make gl` |
-| Top-level testbench with the netlist in slice 3 only (`GL_SLICES=3`), Verilator `-O0` | not run: Verilator had not finished verilating after 55 minutes (874 s of CPU time) at 2,700 MB, and was stopped | | `make gl` |
+1. Cell functions. `dv/gl/cell_check.py` writes an Icarus testbench in which
+   every cell type of the mapped netlist is instantiated twice, as the
+   platform's Verilog model and as its Liberty module, and compared on every
+   input combination. A flop is clocked with 64 cycles of random data and
+   compared after every clock and data change.
+2. `smoke` in the top-level testbench, built at the `l16` sizes with the gate
+   netlist in slice 0 and the seven other slices in RTL.
+3. `random_shared` (300 operations on 48 lines, seed 52) on the same model.
+4. Reset from X. `dv/gl/tb_reset_x.v` runs in Icarus on the mapped netlist
+   itself, with the ASAP7 RVT models and `empty.v` of the platform. It starts
+   the netlist slice from X, holds `rst_n` low for 32 cycles with every input
+   valid low, every sink ready, the control inputs at their register reset
+   values and every payload input X, then runs 1,000 cycles out of reset.
+   The control outputs are every handshake, credit and status output and the
+   valid bit of each of the 15 error reports (`s_req_ready`, `s_req_crd`,
+   `s_rsp_ready`, `s_rsp_crd`, `s_dat_ready`, `s_dat_crd`, `m_snp_valid`,
+   `m_rsp_valid`, `m_dat_valid`, `m_axi_awvalid`, `m_axi_wvalid`,
+   `m_axi_bready`, `m_axi_arvalid`, `m_axi_rready`, `io_req_ready`,
+   `io_cpl_valid`, `inj_done`, `status_recovering`, `status_poison_all` and
+   `status_flt_used`). Each bit must be 0 or 1 at the end of reset and in
+   every cycle after it, and at least one request credit must be released.
+   Payload outputs are only counted.
 
-Verilator 5.052 accepts the ASAP7 models, including the sequential UDPs, and
-a single flop of them simulates correctly. Which Verilator pass takes the time
-on the 174,094 cell instances was not found. Neither `smoke` nor the random
-run has run on a netlist slice.
+In both simulators the fake macros are modelled by `dv/gl/cvh_gl_fakeram.v`
+and `dv/gl/cvh_gl_fakeregfile.v`, whose read output is unknown after a cycle
+without a read, as the macros do not hold it. `dv/gl/prep_netlist.py` renames
+the netlist module to `cvh_slice_gl`, declares the slice parameters again with
+the values it was mapped at (any other value stops the simulation at time
+zero), writes the macro names of the netlist and writes a copy of `cvh_top`
+whose slices named in `GL_SLICES` take the netlist. A bound counter prints the
+requests, responses and data beats of each netlist slice, and a top-level test
+passes only when the netlist slices accepted requests.
+
+One netlist slice is the default, because Verilator elaborates each instance
+of the netlist on its own. With the gate netlist in all eight slices
+(`GL_SLICES=0,1,2,3,4,5,6,7`, Verilator `-O0`) it had passed 11,700 MB after
+7 minutes of verilating and was stopped, and a hierarchical build with the
+netlist module as one block (`--hierarchical`) was stopped for lack of memory
+on the shared machine before it wrote any output. Slice 0 takes the netlist
+because `smoke` sends every request to slice 0. Every step runs under a time
+limit, and a step stopped at its limit fails: 1,800 s for the gate netlist and
+for each Icarus step, and 3,600 s for the model build and for each top-level
+test (`GL_NETLIST_LIMIT`, `GL_ICARUS_LIMIT`, `GL_BUILD_LIMIT`,
+`GL_RUN_LIMIT`). A missing tool or file, a failed build or a result line that
+is not found also fails the target.
+
+The results of `make gl BUILD=build JOBS=2` are given in the following table.
+The netlist is the layout configuration mapped from the RTL before the
+snoop-filter banking change and the recall fix of this release, with 175,759
+cells and 54 macros at +624.2 ps before placement. The run took 39 min 58 s
+with a peak of 2,828 MB on a machine loaded by other builds and ended "4
+passed, 0 failed". `make gl` writes the times of its steps to
+`run_times.txt` in its build folder.
+
+| Check or step | Result | Figures | Wall time | Peak memory |
+|---|---|---|---|---|
+| Gate netlist | written | 402,437 cells (193,373 AND, 122,977 OR, 61,701 NOT, 24,332 flops and 54 macros), with 24,332 flop cells in the mapped netlist | 296 s | 2,288 MB |
+| Cell functions | passed | 44 cell types, 856 comparisons, no mismatch | 1 s | 26 MB |
+| Top-level model with the netlist in slice 0 | built | | 1,230 s | 2,762 MB |
+| `smoke` | passed | 383 cycles and 4 completions, with 4 requests, 1 response and 2 data beats at the netlist slice | 7 s | 28 MB |
+| `random_shared` | passed | 14,087 cycles and 7,263 completions, with 907 requests, 125 responses and 44 data beats at the netlist slice | 496 s | 30 MB |
+| Reset from X, Icarus compile | compiled | | 104 s | 1,795 MB |
+| Reset from X, run | passed | 40,040 control bit checks with none X or Z, and 8 cycles with request credits released; 675 payload output bits are X at the end of reset and still after 1,000 cycles | 210 s | 724 MB |
+
+The output of both top-level tests, figures included, is the same line for
+line as that of the RTL model at the `l16` sizes (`make -C dv/top SIZES=l16`,
+then `smoke` seed 1 and `random_shared` seed 52 with the same options). The
+same netlist was also built in slice 3, where `random_shared` passed with 901
+requests into the netlist slice and `smoke` passed with none reaching it.
+Verilator is two-state, so the top-level tests do not check X behaviour,
+which only the reset run in Icarus does.
 
 ## Layout
 
@@ -789,15 +935,18 @@ figures.
 | CI time | missed aim | The aims are half an hour on 8 cores and well inside two hours on two. `.ci/run` on a clean clone of this tree with an empty HOME and compiler cache took 1,790 s on 8 cores of an otherwise idle machine and ended "251 passed, 0 failed". The steps printed these times: `make test` 1,611 s and 7,875 CPU-seconds (register suite 283 s, I/O bridge suite 57 s, top-level builds 655 s, top-level suite 957 s), the mutant run 1,002 s and 3,618 CPU-seconds, lint 1,561 s and 282 CPU-seconds at low priority, elab 194 s and the formal step 30 s. An earlier run of the tree before its last test plan change, with one small layout run beside it, took 2,210 s and 12,101 CPU-seconds of user time. From about 12,000 CPU-seconds the run needs at least 100 minutes on two idle cores, which is not well inside the two hours. An earlier run of the mutant branch alone, before coverage joined `make test`, pinned to two cores (`JOBS=2 taskset -c 6,7 bash .ci/run`) while the machine carried a load of 18 to 36, took 8,254 s and 9,143 CPU-seconds and ended with three top-level tests stopped by the 600 s wall-clock time-out of `dv/top/run_tests.py` (`err_timeout_default`, `random_recall_hot`, `race_evict_recall`). The costs added this time are the coverage points of the 256-set build (1.2 to 1.3 times the CPU time of a test), the ownership checker (about 1.4 times), the combined build of the top-level mutant rows and the third register bench build. The next cuts are one combined copy per unit bench for the unit mutant rows, which still build one copy per row, and a cheaper form of the ownership checker's line compares. Earlier work on CI time ran the steps side by side with a shared compiler cache, built each bench at the optimization level that costs least in build and run time together, started the slowest top-level tests first and wrote the SECDED encoder as one parity mask per check bit. |
 | Coverage | partial | The RTL figures are measured only on the 256-set build at the release tracker, victim and read counts, with the top-level tests at that build that are not marked long and pass. The 8,192-set, `l16` and `l8` builds, the long entries and the unit benches are not measured, and no toggle coverage is taken. Of the unreached expression points of the partial run in the measured results, the first twenty in the order of the design file list are given with their reasons below the exclusions, and none of them has a directed test yet. That list must be drawn again from a run of the whole list, which will reach some of them. The counts include the first reset, in which the registers hold random power-up values, so an arm or a term can be reached there alone. A trial run with the counts cleared after the first reset, on the tree before expression coverage, lost 10 arms and gave 95.7 % of lines and 98.0 % of branches. In the last full run, of the former `make coverage` on the tree before, the line and branch points left were error and corner paths. In `cvh_snoop` they were the protocol-error arms of the response decode (a SnpRespFwded or an unknown opcode to a victim entry, a SnpResp to a recalling victim entry whose SnpRecall has not gone out, and htid kind 3), in `cvh_err` the saturation of a 32-bit error counter, which needs 2^32 errors between clears, and a RetryAck and a credit grant to one core in one cycle (`cvh_ingress_retry`) and a dirty copy received while an older victim entry of its line is still held (`cvh_victim`). A response to a line buffer other than its CompAck, also left then, is now sent by `proto_stray_buffer`. The plan points outside the gate are given in the next rows. |
 | Cost of the coverage build | partial | The 256-set model of `make test` carries line, branch and cover-property points. Its tests ran 1.2 to 1.3 times the CPU time of the plain build in the measurement above, and with expression points added 3 to 4 times, so expression points are taken only by `make coverage`, outside CI. Measured at `JOBS=2` without the compiler cache on a machine shared with other builds, synthesis and layout runs (load average 19 to 36 on 8 cores), the build with expression points took 1,552 s and 1,438 CPU-seconds against 644 s and 532 CPU-seconds for the plain build up to its final link. `make mutants-top` no longer finds the 256-set testbench objects of `make test` in the compiler cache, because those are compiled with `TB_COVERAGE`. |
-| Double-bit data buffer error at the top level | weakness | No top-level test makes a line buffer or victim data word uncorrectable, because the injection tests flip one bit of the data buffers and two bits only of the snoop filter. The poisoned beat and the DB_UNCORR count of that error are checked only in the register block's unit testbench, which drives the error report directly. The plan point DB_UNCORR counted is excluded from the plan check by name for this reason. |
-| Test plan points outside the gate | partial | Five plan points are not reached by the suite and are excluded from the plan check by name, with their reasons in the test plan document: O6 (a request passed by a later one of its class) and F19 (CompData after an I/O write), which no test sets up, F12 (SnpInvalidateSet held for a store with permission), which `recover_random` does not reach at its seed, E4 (DB_UNCORR counted) and P12 (PROTO code 7). The first run of the whole list with the plan check, the `.ci/run` of this tree, failed on O6, F12 and F19 before they were excluded, and reached A3, which had been excluded and is now gated. |
+| Uncorrectable data-buffer rows at the top level | partial | `dberr_buffer` and `dberr_victim` upset one row of every slice at a known position, found by holding the slice's R channel or `s_dat` while INJ_CTRL is armed and letting one chosen beat through. The rows are read by CompData, far atomics on lines no core holds, one-line I/O reads and WriteBack memory writes. Recall and set-recovery data, the victim copies of atomics and I/O writes, partial I/O writes, REPEAT and RANDOM injection, the OVERFLOW bit of a second error of one class and the reduced sizes are not covered. The specification counts DB_CORR once per row read and gives no unit for DB_UNCORR, so `dberr_buffer` accepts one or two counts for a far atomic and exactly one for every other reader; the design counted one in every run. |
+| Plan points reached only in this design's order | weakness | `order_class_same` reaches O6 (a request passed by a later one of its class) only by holding `m_rsp_ready` low on every slice while the earlier request's RetryAck waits, and the specification does not require a slice to serve the later request meanwhile. The reference model matches a clean memory write of a line to a pending I/O write when it sees it, so `dma_write_compdata` counts F19 only for lines that keep a poisoned beat, and the model cannot catch a read that overtakes the memory write of an I/O line while its BRESP is outstanding; the test checks the read's AR against that BRESP itself. `proto_second_dirty` passes at its list seed and at seeds 1, 3, 4 and 5, but at seed 2 the sharer answers the recall before its store holds permission, and the test fails its own setup check. |
 | `make pnr` | partial | `make pnr` was run for 6 of the 15 units of the slice at the layout configuration on a machine shared with other jobs: `cvh_tracker`, `cvh_sf`, `cvh_egress`, `cvh_hop_payload`, `cvh_snoop` and `cvh_recover`. Three passed, each with no DRC violation, every net routed and no negative slack at either corner: `cvh_egress`, `cvh_recover` and `cvh_snoop` (figures in section Layout). `cvh_snoop` and `cvh_recover` first stopped at pin placement because their dies were too small for their 1,869 and 2,922 ports, and passed on the third floorplan. `cvh_hop_payload` missed: its clock-tree step stopped on the flow's maximum buffer count (RSZ-0060) after 883 hold buffers, with -16.1 ps of hold slack left at the data inputs of its 13 fakeregfile_32x46 macros, whose liberty asks 50 ps of hold at both corners. It had no second attempt. `cvh_tracker` was stopped in the first pass of detailed routing, because the run could not end in the time available. After global routing it had 31,666 cells, +2.5 ps setup slack (an input-to-output path through the unit) and +2.8 ps hold slack, worst over both corners. An earlier tracker run, with delays taken from the ideal clock, was stopped in its clock-tree step while it inserted hold buffers at 3,087 endpoints. The detailed router of `cvh_sf` was killed by the kernel at 6 GB when the machine ran out of memory. After global routing it had 21,544 cells, +19.4 ps setup slack and +3.1 ps hold slack. Not run: `cvh_mem`, `cvh_sf_store`, `cvh_ingress`, `cvh_homeop`, `cvh_databuf`, `cvh_dsend`, `cvh_io_in` and `cvh_hop_snpbuf`, and `cvh_victim`, which was stopped during synthesis to leave the memory to the tracker. The slice's logic outside its units is not laid out. |
-| Formal proofs | partial | `cvh_fifo` (4 and 3 entries), `cvh_rr_arb` (N = 4) and `cvh_ingress_retry` (4 cores) are proved at those sizes only; the retry queue at 8 cores did not finish within 4 minutes. The slice properties of section Slice proof have only a bounded proof, with no failure in steps 0 to 22 from reset, at 8 sets (below the specification's 256), two lines of one set, cores 0 and 1, no atomics, no I/O and no set recovery or recall, under the model limits listed there. It does not reach the required depth: the cover of a ReadUnique Grant followed by its data, its CompAck and the other core's request to the line (`c_other_after_ack`) was not reached by step 29, and `make formal-slice` was stopped after about an hour in each task without passing. Two k-induction attempts (`prove` and `prove_inv` tasks, depth 3) fail in the induction step on unreachable states. Recall and recovery owners and the SnpInvalidateSet case are checked only in the top-level tests. Of the six broken copies of the slice properties only `unique_two_bits` (`a_sf_unique_owner`) was caught; two runs were stopped before a failure and three were not run, so the other slice assertions have not been seen to fail. Nothing of `cvh_ingress` itself, such as its credit counters or the order of reservations across classes, is proved. |
+| Formal proofs | partial | Only the read unit's line-buffer hold (`cvh_mem_rd` at 4 trackers, 4 buffers, 2 reads and 4 lines) and the three building blocks have full proofs. The tracker (4 trackers, cores 0 and 1, 4 lines in 2 sets, no atomics or I/O) is proved bounded to depth 7 in `make formal`, below the step 10 at which its cover reaches the other core's request after a Grant, its data and its CompAck; `abc pdr` stopped at 900 s with 3 outputs proved, k-induction at depth 4 with nine lemmas fails on unreachable states, and a depth-12 run got through step 8 in 70 minutes. The snoop filter at 4 sets is proved bounded to depth 12, below the step 17 of its unique-after-shared cover; four k-induction attempts and one `abc pdr` run stayed undecided, and `bmc_deep` reached step 11 in 900 s, so the broken copy `hit_takes_free_way` (step 12) is caught only outside CI. The slice proof keeps its bounded result of steps 0 to 22 and was not run again. The three unit proofs with their covers and simulations take more than the five minutes aimed at (see the measured results). Nothing of `cvh_ingress` itself is proved. |
+| Unit proof assumptions not asserted | weakness | The tracker proof computes its inputs `lb_line_hit` and `rc_alloc_hit` in the wrapper from the free records, and the compares of `cvh_mem_rd` and `cvh_victim_recall` that drive them are not asserted. The read unit proof assumes that every R beat answers an accepted AR with two beats and RLAST on the second, which the testbench memory model keeps by construction and no assertion checks. The snoop-filter proof holds injection off and replaces the row decoder by a pass-through, so rows with bit errors are not covered, and no unit guarantees either. Where a driving unit is small, its rule was not proved on it. |
+| Unit input rules not seen to fail | weakness | The rules of `rtl/chk/cvh_tracker_env_chk.sv` and `rtl/chk/cvh_mem_rd_env_chk.sv` hold in every top-level test, but none of them has been seen to fail on a broken driving unit: a tracker without its line-buffer hazard check tripped the ownership checker and the reference model first. The rules on snoop answers and CompAck are switched off once a slice has recorded a protocol error. |
+| Read unit R intake | weakness | `cvh_mem_rd` accepts an R beat for a buffer with no outstanding read. A retrying beat then sets the retry bit of a free buffer, which allocation does not clear, and the unit issues a retry AR with a stale line. Only an R beat that breaks AXI reaches it. |
 | Two requester rules not stated | weakness | The specification does not require a core's outstanding transactions to carry distinct `txn` values, and does not say whether a core may send a second request to a line while it still owes the CompAck of the first (design review rows 39 and 40). The ownership checker and the slice proof assume both, and no test breaks either. |
 | Snoop filter layout size | met, not laid out | As one unit the snoop filter mapped to 43,494 cells at the layout configuration, above the 40,000 that one layout run takes. It is now two units of the slice, the pipeline `cvh_sf` (19,040 cells) and the banks with their write queue `cvh_sf_store` (22,516 cells), both measured by `make synth-layout`. Three paths cross between them without a register (the P2 row, the P4 row and the queue counts). The unit constraints give each side a budget taken from the flat timing of the slice in `make synth-layout` (see Layout). `cvh_sf` reached global routing with +19.4 ps of setup slack before its detailed router ran out of memory, and `cvh_sf_store` has not been laid out, so neither side of the budgets has been checked on a routed unit. |
 | Reduced sizes | partial | The layout configuration (256 sets, 16 trackers, 16 victim entries and 12 reads, build `l16`) runs 23 top-level tests in `make test` and 16 more with `LONG=1`. The slice with 8 trackers and 8 reads (build `l8`) is built and run only with `LONG=1`, with the same 38 scenarios. Both sizes pass smoke, every transaction-table row, the races, the litmus tests, random traffic with and without recall, exhaustion, exhaustion_axi, retry_saturated, hot_set, full_set, victim_full, recover_random, reset_mid, err_inject, atomic_ops, dma_bursts and latency. The other error, recovery, reset, corner, order and review tests and throughput have not run below the release sizes. The `l16` build costs about 290 CPU seconds without the compiler cache, and its 22 tests about 530. |
 | Eight-slice synthesis | partial | `make synth` times the whole top level, so the paths between the slices and the I/O bridge, register block and error units are timed together, but each slice instance carries only the interface logic of the 8,192-set slice. The complete slice netlist under all eight instances (`FULL_SLICES=1`) passed 6 GB before linking, with 0.4 GB left on the machine beside a layout, and was stopped, so the interface logic has not been compared with it. `make synth` has not been run from start to end on this tree; its steps were run one at a time, about two hours of synthesis on the loaded machine, and the 256-set slice and the run by unit were not run again. |
-| Gate-level top-level run | not done | `make gl` builds the top-level testbench with netlist slices, but Verilator 5.052 did not finish verilating it, neither with eight netlist slices (stopped after 19 minutes at 6.3 GB) nor with one (`GL_SLICES=3`, `-O0`, stopped after 55 minutes at 2.7 GB), so `smoke` and the random run have not run on a netlist slice. The reset from X in Icarus passes. Both used the layout netlist mapped before the ingress change. |
+| Gate-level top-level run | partial | `make gl` passes with the gate netlist in slice 0 only, running `smoke` and `random_shared`, whose output matches the RTL model line for line. Eight netlist slices did not build on the shared machine (Verilator passed 11.7 GB after 7 minutes, and a hierarchical build was stopped for memory). The netlist was mapped from the RTL before the snoop-filter banking change (shown equivalent at 256 sets) and the recall fix of this release. Verilator is two-state, so X behaviour is checked only by the reset run in Icarus. |
 | Home operations one at a time | weakness | `cvh_homeop` serves one far atomic or I/O line operation at a time per slice, about 10 to 15 cycles each. No target covers their rate. |
 | Home operation bounds at the ports | partial | The specification bounds a far atomic and a one-line partial I/O write to a line held by no core at 48 cycles from the last R beat of the read to AtomicData or to BRESP on `s_axi`. `hop_sdat_busy` and `hop_mdat_busy` in `tb_homeop` measure the slice's part, and the top-level tests `atomic_mdat_busy` and `io_sdat_busy` measure both bounds at the ports, each at one seed with 8 atomics and 8 DMA accesses. The bounds hold only while no other far atomic or I/O line operation is in progress in the slice, at least five victim entries are free and no completion naming a tracker waits for its CompAck, and the top-level tests check those conditions at the ports. No bound covers a DMA read, which `atomic_mdat_busy` holds only to the absence of a tracker timeout, and `io_sdat_busy` does not check the length of the `s_dat` credit hold. |
 | `s_dat` credit hold | weakness | Once the victim write of a home operation has waited 4 cycles, the slice returns no `s_dat` credit for up to 13 cycles, so a SnpRespData or WriteData of any core can wait that long, and then for the credits held back to be returned one a cycle. No target covers snoop round trips under that load. |
