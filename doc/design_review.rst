@@ -18,6 +18,8 @@ interface specification or the microarchitecture.
 The covering column names tests as the top-level and unit test lists do,
 with unit tests marked. Where no test covers a case yet, the planned test is
 described.
+The unit proofs of ``make formal`` are named by unit, with their kind and
+depth, where one of their assertions covers the case.
 
 First review
 ============
@@ -31,13 +33,18 @@ No.   Failing case                                  Severity  Fix               
       cycle apart. The second reads the row and               together. A pass records its way at P4    the pipeline model with its
       its busy-way vector before the first records            and the next pass to the set sees it as   cex_no_interlock run, and the
       its way, so both take one invalid way, or               busy. P4 is not forwarded to P3, which    assertion that no two live
-      the second recalls the line the first has               would not meet the clock.                 trackers hold one set and way
+      the second recalls the line the first has               would not meet the clock.                 trackers hold one set and way,
       just granted.
+                                                                                                        and the cvh_sf unit proof
+                                                                                                        (bounded, depth 12):
+                                                                                                        a_one_pass_per_set
 2     A tracker waiting to be looked up again       high      Every lookup is compared with the victim  recall_request and random_recall,
       loses its line to a recall started by                   entries still recalling. On a match the   the message model with recall, and
       another miss. Its lookup then misses and it             pass writes nothing and the tracker       the assertion that a recalling
-      is granted while the old owner still holds              waits for that entry.                     line has no looked-up tracker
+      is granted while the old owner still holds              waits for that entry.                     line has no looked-up tracker,
       the line in M.
+                                                                                                        and the cvh_tracker unit proof
+                                                                                                        (bounded, depth 7): a_head_recall
 3     A core sends Evict of a line and then         high      Requester obligation 3: no new request    the crossbar-side assertion, on in
       ReadUnique of it on another credit. The read            for a line while its WriteBack or Evict   every top-level test
       is served first, and the late Evict removes             waits for Comp.
@@ -159,16 +166,22 @@ is lost, and fix 25 is internal to the snoop-filter pipeline.
 No.   Failing case                                  Severity  Fix                                       Covering test or run
 ====  ============================================  ========  ========================================  ==================================
 22    A ReadUnique to a line held by no core gets   high      The home sends the CompData of a granted  cex_grant_order (model run),
-      Grant, and its CompData overtakes the Grant             request only after the Grant has been     trk_grant_order (unit)
+      Grant, and its CompData overtakes the Grant             request only after the Grant has been     trk_grant_order (unit),
       on the way to the core, because nothing                 accepted, and the crossbar delivers the
       orders ``m_dat`` behind ``m_rsp``. The late             two in that order (requester obligation
       Grant can then be taken as permission for a             11).
       later request of the same core.
+                                                                                                        and the cvh_tracker unit proof
+                                                                                                        (bounded, depth 7):
+                                                                                                        a_handoff_after_grant
 23    A request is allocated in the cycle in which  high      The CAM ignores the entry that releases   cex_cam_release (model run),
-      the tracker ahead of it on the line                     in the same cycle, so the request is not  chain_at_release (unit)
+      the tracker ahead of it on the line                     in the same cycle, so the request is not  chain_at_release (unit),
       releases. The CAM still sees that tracker,              chained.
       chains the request behind it, and the
       release wakes nobody.
+                                                                                                        and the cvh_tracker unit proof
+                                                                                                        (bounded, depth 7): a_one_head
+                                                                                                        and its lemmas
 24    A miss finds its set full while the last      high      A tracker that receives a wait result     cex_wait_recheck (model run),
       tracker holding a way of the set releases               goes on at once when nothing it could     way_wait_release (unit) for the
       between the busy-way query and the result.              wait for is left, counting an entry that  wait for a way,
@@ -179,8 +192,10 @@ No.   Failing case                                  Severity  Fix               
 25    Passes to three sets of one bank are issued   high      P0 issues a pass only while the queued    cex_queue_credits (model run),
       with the write queue empty. One pass reads              writes and the passes in P1 to P4 of the  sf_wqueue (unit) and the queue
       the bank in the cycle the queue would drain,            bank are fewer than four. Two queue       overflow assertion of the snoop
-      and a later pass writes into the full queue,            slots then suffice, and an assertion      filter checker
+      and a later pass writes into the full queue,            slots then suffice, and an assertion      filter checker,
       losing a row.                                           checks that none overflows.
+                                                                                                        and the cvh_sf unit proof
+                                                                                                        (bounded, depth 12): a_queue_room
 ====  ============================================  ========  ========================================  ==================================
 
 Third review
@@ -197,19 +212,28 @@ following table.
 ====  ============================================  ========  ========================================  ==================================
 No.   Failing case                                  Severity  Fix                                       Covering test or run
 ====  ============================================  ========  ========================================  ==================================
-26    A ReadUnique is forwarded, its tracker moves  high      The drain of set recovery also waits      review_ack_drain, recover_random
+26    A ReadUnique is forwarded, its tracker moves  high      The drain of set recovery also waits      review_ack_drain, recover_random,
       to the CompAck table, and an uncorrectable              until no CompAck table entry holds a
       entry in the same set starts recovery. The              line of the set.
       drain sees no looked-up tracker, and
       SnpInvalidateSet overtakes the forwarded
       CompData at the requester, which then holds
       the line dirty with no filter entry.
-27    With the specified mix, misses alone hold     medium    A tracker whose read has been issued      throughput
+                                                                                                        and the cvh_tracker unit proof
+                                                                                                        (bounded, depth 7):
+                                                                                                        a_head_recover
+27    With the specified mix, misses alone hold     medium    A tracker whose read has been issued      throughput,
       about 53 trackers at 0.9 requests per cycle,            hands its transaction to the line buffer
       and hits with CompAck take the rest, so 64              of the read once its Grant is accepted
       trackers cannot carry the target.                       and its snoop responses are in. The
                                                               buffer keeps the line hazard and the
                                                               way until the CompAck.
+                                                                                                        and the cvh_mem_rd unit proof
+                                                                                                        (full) of the line hold to the
+                                                                                                        CompAck, and the cvh_tracker unit
+                                                                                                        proof (bounded, depth 7):
+                                                                                                        a_head_lb and the Grant window
+                                                                                                        assertions
 28    A tracker in the CompAck table is reused for  low       AtomicData waits while its tracker's      review_atomic_ack
       an Atomic, whose AtomicData names the                   previous transaction expects a CompAck,
       tracker before the earlier CompAck arrives.             like every other message that names a
@@ -349,12 +373,15 @@ No.   Failing case                                  Severity  Fix               
       behind a busy ``m_dat``. The read unit                  dropped for a full pool and the           check stage finds the pool free
       picked new reads round-robin into the full              round-robin pointer moves only with a     and that a tracker's read issues
       pool and dropped them, moving the pointer               read that issues or hits a victim hold.   after at most 64 new reads of other
-      on, so some trackers always reached the                 A tracker's read then issues after at     trackers
+      on, so some trackers always reached the                 A tracker's read then issues after at     trackers,
       check stage in a cycle without a free                   most 64 reads of other trackers.
       buffer. A far atomic had no AR for 3,000
       cycles and slice 2 recorded 34 TIMEOUT
       errors, against reason 1 of the
       specification's progress rules.
+                                                                                                        and the cvh_mem_rd unit proof
+                                                                                                        (full): invariant i_trk, a new
+                                                                                                        read finds a free buffer
 ====  ============================================  ========  ========================================  ==================================
 
 Formal harness
