@@ -146,7 +146,8 @@ whole list, `dv/top/run_tests.py` merges the data files of the tests that
 passed with `verilator_coverage`, prints the figures by RTL file and in total
 with `dv/top/coverage.py`, and checks them. Lines and branches must each
 reach 90 %, and so must expression points in the build of `make coverage`,
-because six tests of the suite alone reach 92.7 % of them. A build without
+because six tests of the suite alone reach 92.7 % of them and the whole list
+98.5 %. A build without
 expression points prints that the figure is not measured. The check also fails when a passed test wrote no data file or the merge
 fails, and it counts as one test in the summary line of the top-level suite.
 The test plan check of `doc/testplan.rst` is counted in the same way. Neither
@@ -179,23 +180,23 @@ the figures.
 | `cvh_err.v` | function `class_slots` | constant function, as above |
 | `cvh_snoop.v` | the arm of a response whose htid is past the last tracker | every 6-bit index names one of the 64 trackers, so only a reduced slice takes it |
 
-The first twenty unreached expression points of the partial run in the
-measured results (35 of the 115 tests at 256 sets), in the order of the
-design file list and then by line, are given in the following table with the
-reason each was not reached. Each point is one set of term values with the
-result of its expression. None has a directed test. Six of them belong to
-cases that tests outside the partial run set up, so the list must be drawn
-again from a run of the whole list.
+The whole list was run once on the build of `make coverage`, on the tree
+before the snoop-filter banking change and the recall fix of this release
+(see the measured results). It left 60 expression points unreached, and
+the first twenty, in the order of the design file list and then by line, are
+given in the following table with the reason each was not reached. Each
+point is one set of term values with the result of its expression. The line
+numbers are those of that tree.
 
 | File and line | Points | Reason |
 |---|---|---|
-| `cvh_inject.v:51` | `inj_interval == 0` true | no test of the partial run writes INJ_INTERVAL to 0; `err_regs`, which does, was not run |
-| `cvh_mem_flt.v:53` | `look_match[k]` true for k = 1 to 7 (7 points) | a memory read of a line held in entry 1 to 7 of a slice's failed-line table; in the partial run, `err_write_fail` and `err_table_full` reach this way only entry 0 |
-| `cvh_mem_flt.v:54` | `update_match[k]` true for k = 1 to 7 (7 points) | a later write of a line held in entry 1 to 7, which would clear or keep it; the same two tests reach only entry 0 |
-| `cvh_mem_rd.v:169`, `:170` | `chk_free` false (2 points) | a read offered to the check stage while a read held there waits for `arready`; needs AR back-pressure, which only the tests with `--axi-ready` below 1 give, and none of them was run |
-| `cvh_mem_rd.v:222` | `arvalid_reg && !m_axi_arready` false | the AR held by the memory; same reason |
-| `cvh_mem_rd.v:223` | `lb_free_any` false | every line buffer of the slice taken; the exhaustion tests were not run |
-| `cvh_mem_rd.v:225` | `ar_free` false | the AR held by the memory; same reason as line 222 |
+| `cvh_mem_flt.v:53` | `look_match[k]` true for k = 1 to 7 (7 points) | a memory read of a line held in entry 1 to 7 of a slice's failed-line table; `err_write_fail` and `err_table_full` reach this way only entry 0. `err_flt_entries` fills the table and reads every entry (see the known issues for its result) |
+| `cvh_mem_flt.v:54` | `update_match[k]` true for k = 1 to 7 (7 points) | a later write of a line held in entry 1 to 7, which clears or keeps it; the same tests, the same directed test |
+| `cvh_mem_rd.v:340` | `r_buf_id < LINE_BUFS` false | an R beat whose read ID names a line buffer past the last one; at 64 line buffers every read ID names a buffer, so only a reduced slice or a memory that breaks AXI reaches it |
+| `cvh_mem_wr.v:344` | `b_vic_id < VICTIMS` false | a B response whose ID names a victim entry past the last one; unreachable at 64 victim entries, as above |
+| `cvh_victim.v:353`, `:356` | `in_entry_known` false (2 points) | `s_dat` data whose htid names a victim entry past the last one; unreachable at 64 victim entries, every 6-bit index names an entry |
+| `cvh_victim.v:354` | `in_trk_known` false | `s_dat` data whose htid names a tracker past the last one; unreachable at 64 trackers |
+| `cvh_victim.v:384` | `rc_proto_err` true | a recall response that the recall unit refuses as a protocol error (a response from a core that was not snooped, or one past the count of snooped cores); no test forges one, and no directed test was written |
 
 ## Mutant rows
 
@@ -909,7 +910,7 @@ Each figure names the target that measured it.
 | Largest unit at 16 trackers, 16 victim entries and 12 reads | 40,000 cells (one layout run) | tracker 31,200 cells, met; the snoop filter as two units of 19,040 cells (`cvh_sf`) and 22,516 cells (`cvh_sf_store`) | `make synth-layout` |
 | The same, top level without its slices (bridge, register block, eight error units) | slack 0 ps or more | 140,627 cells, +334.7 ps | `make synth` (top level step) |
 | Line and branch coverage of the RTL from the 145 passed top-level tests at 256 sets, checkers and testbench left out | 90 % of lines and of branches | 99.7 % of lines (3,040 of 3,049) and 99.1 % of branches (1,209 of 1,220), met | `make test` (check `coverage_rtl_sf256`, in the `.ci/run` of this tree) |
-| Expression coverage of the RTL at 256 sets | 90 % of expression points | 97.2 % (3,945 of 4,058) from 35 of the tests only, no run of the whole list | `dv/top/run_tests.py --only` on those 35 entries of a build with expression points, merged with `dv/top/coverage.py` |
+| Expression coverage of the RTL at 256 sets, from the whole list (120 passed tests at 256 sets) on the tree before the snoop-filter banking change and the recall fix | 90 % of expression points | 98.5 % (4,018 of 4,078), met; lines 99.7 % (3,047 of 3,056) and branches 99.1 % (1,209 of 1,220) in the same run; 148 passed, 0 failed, with every plan point not excluded at that tree reached; 14,457 CPU-seconds and 1 h 42 min on a machine at a load of 25 to 50 on 8 cores | the builds of `make coverage`, then its suite step run as `dv/top/run_tests.py --build build/coverage --jobs 6 --timeout 3000 --coverage sf256`, a longer wall-clock limit than `make coverage` gives, because the machine was loaded |
 | Test plan points reached by the passed top-level tests | every point of `doc/testplan.rst` not excluded by name | 120 of the 125 points; the 5 left (O6, E4, P12, F12, F19) are excluded by name with their reasons | `make test` (check `coverage_plan`, in the `.ci/run` of this tree) |
 | Build of the 256-set model with coverage points against the plain build, `JOBS=2`, no compiler cache, load average 19 to 26 on 8 cores | | 1,552 s and 1,438 CPU-seconds against 644 s and 532 CPU-seconds, the plain build timed up to its final link | `make -C dv/top SIZES=sf256 JOBS=2` with `COVERAGE=sf256` and without |
 | CPU time of single 256-set tests on the plain build, with line and cover-property points (as in `make test`) and with expression points as well (as in `make coverage`), run one after the other on a machine at load average 10 | | `row_ru_many` 2.70, 3.60 and 11.28 CPU-seconds, `race_grant` 10.09, 11.66 and 27.84 | the test binaries of the three builds, from `make -C dv/top SIZES=sf256` with `COVERAGE=sf256` and `COVER_EXPR=1` or without |
