@@ -934,7 +934,7 @@ figures.
 | Top-level mutant rows | weakness | In CI the 22 top-level rows that find their line run on one combined copy, not on a copy of their own. The combined copy differs from a single-row copy in that every changed line carries its selector comparison, so Verilator can order and optimize it differently. The two were compared on four rows only (m26, m36, m46 and m76, which cover both rewritten forms, a module instantiated many times and two rows in one block), and each was killed on both with the same test log. No top-level row survives on this tree, so no survivor has been compared. The single-row run stays available as `make mutants-top`. CI starts from an empty compiler cache, so the combined build costs a full 256-set build, and the 11 tests named by the rows run once more with no row selected. Six top-level rows (m30, m32, m33, m34, m35, m42) are gone. m41 survived `random_shared` on an earlier tree, because its text occurs twice in `cvh_dsend.v` and the nearer line is the register that marks a far-atomic beat, so it now names `atomic_ops`, which kills it. |
 | Mutant rows whose line is gone | stale | m30, m32, m33, m34, m35, m42 and m62 no longer find their text after the memory port split, the line buffer table and the area changes. They stay in the table and are reported as gone. The redraw groups of `dv/mutants/draw.sh` replaced them with m76 to m81, six rows rather than seven because `cvh_mem.v` now holds a single control line. All six are killed. m79 (the FLT_USED status of the failed-line table) survived `random_backpressure` and now names `surv_write_retry`, which reads FLT_USED after a failed write. |
 | CI time | missed aim | The aims are half an hour on 8 cores and well inside two hours on two. `.ci/run` on a clean clone of this tree with an empty HOME and compiler cache took 1,790 s on 8 cores of an otherwise idle machine and ended "251 passed, 0 failed". The steps printed these times: `make test` 1,611 s and 7,875 CPU-seconds (register suite 283 s, I/O bridge suite 57 s, top-level builds 655 s, top-level suite 957 s), the mutant run 1,002 s and 3,618 CPU-seconds, lint 1,561 s and 282 CPU-seconds at low priority, elab 194 s and the formal step 30 s. An earlier run of the tree before its last test plan change, with one small layout run beside it, took 2,210 s and 12,101 CPU-seconds of user time. From about 12,000 CPU-seconds the run needs at least 100 minutes on two idle cores, which is not well inside the two hours. An earlier run of the mutant branch alone, before coverage joined `make test`, pinned to two cores (`JOBS=2 taskset -c 6,7 bash .ci/run`) while the machine carried a load of 18 to 36, took 8,254 s and 9,143 CPU-seconds and ended with three top-level tests stopped by the 600 s wall-clock time-out of `dv/top/run_tests.py` (`err_timeout_default`, `random_recall_hot`, `race_evict_recall`). The costs added this time are the coverage points of the 256-set build (1.2 to 1.3 times the CPU time of a test), the ownership checker (about 1.4 times), the combined build of the top-level mutant rows and the third register bench build. The next cuts are one combined copy per unit bench for the unit mutant rows, which still build one copy per row, and a cheaper form of the ownership checker's line compares. Earlier work on CI time ran the steps side by side with a shared compiler cache, built each bench at the optimization level that costs least in build and run time together, started the slowest top-level tests first and wrote the SECDED encoder as one parity mask per check bit. |
-| Coverage | partial | The RTL figures are measured only on the 256-set build at the release tracker, victim and read counts, with the top-level tests at that build that are not marked long and pass. The 8,192-set, `l16` and `l8` builds, the long entries and the unit benches are not measured, and no toggle coverage is taken. Of the unreached expression points of the partial run in the measured results, the first twenty in the order of the design file list are given with their reasons below the exclusions, and none of them has a directed test yet. That list must be drawn again from a run of the whole list, which will reach some of them. The counts include the first reset, in which the registers hold random power-up values, so an arm or a term can be reached there alone. A trial run with the counts cleared after the first reset, on the tree before expression coverage, lost 10 arms and gave 95.7 % of lines and 98.0 % of branches. In the last full run, of the former `make coverage` on the tree before, the line and branch points left were error and corner paths. In `cvh_snoop` they were the protocol-error arms of the response decode (a SnpRespFwded or an unknown opcode to a victim entry, a SnpResp to a recalling victim entry whose SnpRecall has not gone out, and htid kind 3), in `cvh_err` the saturation of a 32-bit error counter, which needs 2^32 errors between clears, and a RetryAck and a credit grant to one core in one cycle (`cvh_ingress_retry`) and a dirty copy received while an older victim entry of its line is still held (`cvh_victim`). A response to a line buffer other than its CompAck, also left then, is now sent by `proto_stray_buffer`. The plan points outside the gate are given in the next rows. |
+| Coverage | partial | The RTL figures are measured only on the 256-set build at the release tracker, victim and read counts, with the top-level tests at that build that are not marked long and pass. The 8,192-set, `l16` and `l8` builds, the long entries and the unit benches are not measured, and no toggle coverage is taken. Expression points were measured once on the whole list, on the tree before the snoop-filter banking change and the recall fix, and not on the landing tree. Of its 60 unreached points, the first twenty in the order of the design file list are given with their reasons in section Build and test. Fourteen of them, in the failed-line table, have the directed test `err_flt_entries`, and the other six are unreachable at the release sizes or need a forged recall response that no test sends. The other 40 were not looked at. The counts include the first reset, in which the registers hold random power-up values, so an arm or a term can be reached there alone. A trial run with the counts cleared after the first reset, on the tree before expression coverage, lost 10 arms and gave 95.7 % of lines and 98.0 % of branches. In the last full run, of the former `make coverage` on the tree before, the line and branch points left were error and corner paths. In `cvh_snoop` they were the protocol-error arms of the response decode (a SnpRespFwded or an unknown opcode to a victim entry, a SnpResp to a recalling victim entry whose SnpRecall has not gone out, and htid kind 3), in `cvh_err` the saturation of a 32-bit error counter, which needs 2^32 errors between clears, and a RetryAck and a credit grant to one core in one cycle (`cvh_ingress_retry`) and a dirty copy received while an older victim entry of its line is still held (`cvh_victim`). A response to a line buffer other than its CompAck, also left then, is now sent by `proto_stray_buffer`. The plan points outside the gate are given in the next rows. |
 | Cost of the coverage build | partial | The 256-set model of `make test` carries line, branch and cover-property points. Its tests ran 1.2 to 1.3 times the CPU time of the plain build in the measurement above, and with expression points added 3 to 4 times, so expression points are taken only by `make coverage`, outside CI. Measured at `JOBS=2` without the compiler cache on a machine shared with other builds, synthesis and layout runs (load average 19 to 36 on 8 cores), the build with expression points took 1,552 s and 1,438 CPU-seconds against 644 s and 532 CPU-seconds for the plain build up to its final link. `make mutants-top` no longer finds the 256-set testbench objects of `make test` in the compiler cache, because those are compiled with `TB_COVERAGE`. |
 | Uncorrectable data-buffer rows at the top level | partial | `dberr_buffer` and `dberr_victim` upset one row of every slice at a known position, found by holding the slice's R channel or `s_dat` while INJ_CTRL is armed and letting one chosen beat through. The rows are read by CompData, far atomics on lines no core holds, one-line I/O reads and WriteBack memory writes. Recall and set-recovery data, the victim copies of atomics and I/O writes, partial I/O writes, REPEAT and RANDOM injection, the OVERFLOW bit of a second error of one class and the reduced sizes are not covered. The specification counts DB_CORR once per row read and gives no unit for DB_UNCORR, so `dberr_buffer` accepts one or two counts for a far atomic and exactly one for every other reader; the design counted one in every run. |
 | Plan points reached only in this design's order | weakness | `order_class_same` reaches O6 (a request passed by a later one of its class) only by holding `m_rsp_ready` low on every slice while the earlier request's RetryAck waits, and the specification does not require a slice to serve the later request meanwhile. The reference model matches a clean memory write of a line to a pending I/O write when it sees it, so `dma_write_compdata` counts F19 only for lines that keep a poisoned beat, and the model cannot catch a read that overtakes the memory write of an I/O line while its BRESP is outstanding; the test checks the read's AR against that BRESP itself. `proto_second_dirty` passes at its list seed and at seeds 1, 3, 4 and 5, but at seed 2 the sharer answers the recall before its store holds permission, and the test fails its own setup check. |
