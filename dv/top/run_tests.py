@@ -9,6 +9,7 @@ import os
 import pathlib
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
@@ -59,19 +60,37 @@ def run_one(build, entry, timeout, logs):
         environment["TB_COVERAGE_FILE"] = str(data_file(build, name))
         timeout *= COVERAGE_SLOWDOWN
     started = time.time()
+    cpu = 0.0
     try:
-        result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, timeout=timeout, cwd=ROOT,
-                                env=environment)
-        output = result.stdout.decode(errors="replace")
-        passed = result.returncode == 0 and "RESULT PASS" in output
-    except subprocess.TimeoutExpired as error:
-        output = (error.stdout or b"").decode(errors="replace") + f"\nTIMEOUT after {timeout} s\n"
-        passed = False
+        output, status, cpu = run_timed(command, timeout, environment)
+        passed = status == 0 and "RESULT PASS" in output
+        if status is None:
+            output += f"\nTIMEOUT after {timeout} s\n"
     except OSError as error:
         output = f"cannot run {binary}: {error}\n"
         passed = False
-    log.write_text(" ".join(command) + "\n" + output)
-    return name, seed, passed, time.time() - started, output
+    log.write_text(" ".join(command) + "\n" + output + f"CPU {cpu:.2f} s\n")
+    return name, seed, passed, time.time() - started, cpu, output
+
+
+def run_timed(command, timeout, environment):
+    """Output, exit status (None after a time-out) and CPU seconds of one run.
+    The child is reaped with wait4 for its own user and system time, which
+    subprocess.run does not report."""
+    process = subprocess.Popen(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, cwd=ROOT, env=environment)
+    chunks = []
+    reader = threading.Thread(target=lambda: chunks.append(process.stdout.read()))
+    reader.start()
+    timer = threading.Timer(timeout, process.kill)
+    timer.start()
+    _, wait_status, usage = os.wait4(process.pid, 0)
+    expired = not timer.is_alive()
+    timer.cancel()
+    process.returncode = os.waitstatus_to_exitcode(wait_status)
+    reader.join()
+    process.stdout.close()
+    output = b"".join(chunks).decode(errors="replace")
+    return output, None if expired else process.returncode, usage.ru_utime + usage.ru_stime
 
 
 def known_failing():
@@ -182,26 +201,30 @@ def main():
     for entry in order:
         data_file(build, entry[0]).unlink(missing_ok=True)
     passed = failed = 0
+    total_cpu = 0.0
     runs = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
         futures = [pool.submit(run_one, arguments.build, entry, arguments.timeout, logs) for entry in order]
         for entry, future in zip(order, futures):
-            name, seed, ok, seconds, output = future.result()
+            name, seed, ok, seconds, cpu, output = future.result()
+            total_cpu += cpu
             runs.append((entry, ok))
             if name in known:
                 if ok:
-                    print(f"XPASS {name} seed={seed} ({seconds:.0f} s) listed as failing: {known[name]}")
+                    print(f"XPASS {name} seed={seed} ({seconds:.0f} s, cpu {cpu:.1f} s) listed as failing: {known[name]}")
                     failed += 1
                 else:
-                    print(f"XFAIL {name} seed={seed} ({seconds:.0f} s) {known[name]}")
+                    print(f"XFAIL {name} seed={seed} ({seconds:.0f} s, cpu {cpu:.1f} s) {known[name]}")
                 continue
             if ok:
-                print(f"PASS  {name} seed={seed} ({seconds:.0f} s)")
+                print(f"PASS  {name} seed={seed} ({seconds:.0f} s, cpu {cpu:.1f} s)")
                 passed += 1
             else:
                 first_error = next((line for line in output.splitlines() if line.startswith(("ERROR", "TIMEOUT", "cannot"))), "")
-                print(f"FAIL  {name} seed={seed} ({seconds:.0f} s) {first_error}")
+                print(f"FAIL  {name} seed={seed} ({seconds:.0f} s, cpu {cpu:.1f} s) {first_error}")
                 failed += 1
+
+    print(f"cpu of the tests: {total_cpu:.0f} s")
 
     # The plan and the RTL figures stand only for a run of the whole list
     if arguments.only:
