@@ -59,6 +59,8 @@ def main():
     parser.add_argument('--table', required=True)
     parser.add_argument('--copy', required=True)
     parser.add_argument('--rows', required=True, help='row indices, space separated')
+    parser.add_argument('--inline', action='store_true',
+                        help='read the plusarg in each changed module, for benches with fixed file lists')
     arguments = parser.parse_args()
 
     wanted = {int(word) for word in arguments.rows.split()}
@@ -106,11 +108,20 @@ def main():
                 for index, _ in entries:
                     results[index] = f'alone {target}'
             continue
-        lines[ends[0] + 1:ends[0] + 1] = [
-            '',
-            f'  wire [{SELECT_W - 1}:0] {SELECT};',
-            f'  cvh_mutant_select #(.WIDTH({SELECT_W})) {SELECT}_unit (.value({SELECT}));',
-        ]
+        if arguments.inline:
+            lines[ends[0] + 1:ends[0] + 1] = [
+                '',
+                f'  reg [{SELECT_W - 1}:0] {SELECT};',
+                '  initial begin',
+                f'    if (!$value$plusargs("{SELECT}=%d", {SELECT})) {SELECT} = {SELECT_W}\'d0;',
+                '  end',
+            ]
+        else:
+            lines[ends[0] + 1:ends[0] + 1] = [
+                '',
+                f'  wire [{SELECT_W - 1}:0] {SELECT};',
+                f'  cvh_mutant_select #(.WIDTH({SELECT_W})) {SELECT}_unit (.value({SELECT}));',
+            ]
         open(f'{arguments.copy}/{path}', 'w').write('\n'.join(lines))
 
     for index in sorted(results):
