@@ -115,6 +115,8 @@ module cvh_owner_chk #(
   // model
   logic [7:0] clash_reg;
 
+  // The proofs compare every pair, which adds no state to their model
+`ifdef FORMAL
   always_ff @(posedge clk) begin
     logic clash_trk_trk;
     logic clash_trk_ack;
@@ -211,6 +213,182 @@ module cvh_owner_chk #(
     clash_reg <= rst_n ? {clash_trk_trk, clash_trk_ack, clash_trk_lb, clash_ack_ack, clash_ack_lb,
                           clash_lb_lb, clash_recall, clash_recover} : 8'd0;
   end
+`else
+  // Simulation compares only the entries that joined an owner set or changed
+  // line since the last edge against every other entry. A pair in which
+  // neither entry changed held the same lines one edge earlier, when no pair
+  // clashed, so it cannot clash now. After reset and after any clash every
+  // pair is compared again, which keeps each flag exactly that of the
+  // all-pairs form above.
+  logic                 full_reg;
+  logic [ TRACKERS-1:0] prev_head_reg;
+  logic [ TRACKERS-1:0] prev_done_reg;
+  logic [     ACKS-1:0] prev_ack_reg;
+  logic [LINE_BUFS-1:0] prev_lb_reg;
+  logic [  VICTIMS-1:0] prev_vic_reg;
+  logic [     LA_W-1:0] prev_trk_line_reg [ TRACKERS];
+  logic [     LA_W-1:0] prev_ack_line_reg [     ACKS];
+  logic [     LA_W-1:0] prev_lb_line_reg  [LINE_BUFS];
+  logic [     LA_W-1:0] prev_vic_line_reg [  VICTIMS];
+
+  always_ff @(posedge clk) begin
+    logic [LA_W-1:0] trk_line[TRACKERS];
+    logic [LA_W-1:0] ack_line[ACKS];
+    logic [LA_W-1:0] lb_line[LINE_BUFS];
+    logic [LA_W-1:0] vic_line[VICTIMS];
+    logic [TRACKERS-1:0] head_new;
+    logic [TRACKERS-1:0] done_new;
+    logic [ACKS-1:0] ack_new;
+    logic [LINE_BUFS-1:0] lb_new;
+    logic [VICTIMS-1:0] vic_new;
+    logic clash_trk_trk;
+    logic clash_trk_ack;
+    logic clash_trk_lb;
+    logic clash_ack_lb;
+    logic clash_ack_ack;
+    logic clash_lb_lb;
+    logic clash_recall;
+    logic clash_recover;
+    clash_trk_trk = 1'b0;
+    clash_trk_ack = 1'b0;
+    clash_trk_lb  = 1'b0;
+    clash_ack_lb  = 1'b0;
+    clash_ack_ack = 1'b0;
+    clash_lb_lb   = 1'b0;
+    clash_recall  = 1'b0;
+    clash_recover = 1'b0;
+
+    // Lines and new members
+    for (int a = 0; a < TRACKERS; a++) begin
+      trk_line[a] = trk_la[a*LA_W+:LA_W];
+      head_new[a] = trk_head[a] && (full_reg || !prev_head_reg[a] || trk_line[a] != prev_trk_line_reg[a]);
+      done_new[a] = trk_done[a] && (full_reg || !prev_done_reg[a] || trk_line[a] != prev_trk_line_reg[a]);
+    end
+    for (int k = 0; k < ACKS; k++) begin
+      ack_line[k] = ack_la[k*LA_W+:LA_W];
+      ack_new[k]  = ack_valid[k] && (full_reg || !prev_ack_reg[k] || ack_line[k] != prev_ack_line_reg[k]);
+    end
+    for (int b = 0; b < LINE_BUFS; b++) begin
+      lb_line[b] = lb_la[b*LA_W+:LA_W];
+      lb_new[b]  = lb_det[b] && (full_reg || !prev_lb_reg[b] || lb_line[b] != prev_lb_line_reg[b]);
+    end
+    for (int v = 0; v < VICTIMS; v++) begin
+      vic_line[v] = vic_la[v*LA_W+:LA_W];
+      vic_new[v]  = vic_recalling[v] && (full_reg || !prev_vic_reg[v] || vic_line[v] != prev_vic_line_reg[v]);
+    end
+
+    // New trackers
+    for (int a = 0; a < TRACKERS; a++) begin
+      if (head_new[a]) begin
+        for (int b = 0; b < TRACKERS; b++) begin
+          if (b != a && trk_head[b] && trk_line[b] == trk_line[a]) clash_trk_trk = 1'b1;
+        end
+        for (int k = 0; k < ACKS; k++) begin
+          if (ack_valid[k] && ack_line[k] == trk_line[a]) clash_trk_ack = 1'b1;
+        end
+        for (int b = 0; b < LINE_BUFS; b++) begin
+          if (lb_det[b] && lb_line[b] == trk_line[a]) clash_trk_lb = 1'b1;
+        end
+      end
+      if (done_new[a]) begin
+        for (int v = 0; v < VICTIMS; v++) begin
+          if (vic_recalling[v] && vic_line[v] == trk_line[a]) clash_recall = 1'b1;
+        end
+      end
+    end
+
+    // New table entries
+    for (int k = 0; k < ACKS; k++) begin
+      if (ack_new[k]) begin
+        for (int a = 0; a < TRACKERS; a++) begin
+          if (trk_head[a] && trk_line[a] == ack_line[k]) clash_trk_ack = 1'b1;
+        end
+        for (int j = 0; j < ACKS; j++) begin
+          if (j != k && ack_valid[j] && ack_line[j] == ack_line[k]) clash_ack_ack = 1'b1;
+        end
+        for (int b = 0; b < LINE_BUFS; b++) begin
+          if (lb_det[b] && lb_line[b] == ack_line[k]) clash_ack_lb = 1'b1;
+        end
+        for (int v = 0; v < VICTIMS; v++) begin
+          if (vic_recalling[v] && vic_line[v] == ack_line[k]) clash_recall = 1'b1;
+        end
+      end
+    end
+
+    // New buffers
+    for (int b = 0; b < LINE_BUFS; b++) begin
+      if (lb_new[b]) begin
+        for (int a = 0; a < TRACKERS; a++) begin
+          if (trk_head[a] && trk_line[a] == lb_line[b]) clash_trk_lb = 1'b1;
+        end
+        for (int k = 0; k < ACKS; k++) begin
+          if (ack_valid[k] && ack_line[k] == lb_line[b]) clash_ack_lb = 1'b1;
+        end
+        for (int c = 0; c < LINE_BUFS; c++) begin
+          if (c != b && lb_det[c] && lb_line[c] == lb_line[b]) clash_lb_lb = 1'b1;
+        end
+        for (int v = 0; v < VICTIMS; v++) begin
+          if (vic_recalling[v] && vic_line[v] == lb_line[b]) clash_recall = 1'b1;
+        end
+      end
+    end
+
+    // New recalls
+    for (int v = 0; v < VICTIMS; v++) begin
+      if (vic_new[v]) begin
+        for (int w = 0; w < VICTIMS; w++) begin
+          if (w != v && vic_recalling[w] && vic_line[w] == vic_line[v]) clash_recall = 1'b1;
+        end
+        for (int a = 0; a < TRACKERS; a++) begin
+          if (trk_done[a] && trk_line[a] == vic_line[v]) clash_recall = 1'b1;
+        end
+        for (int k = 0; k < ACKS; k++) begin
+          if (ack_valid[k] && ack_line[k] == vic_line[v]) clash_recall = 1'b1;
+        end
+        for (int b = 0; b < LINE_BUFS; b++) begin
+          if (lb_det[b] && lb_line[b] == vic_line[v]) clash_recall = 1'b1;
+        end
+      end
+    end
+
+    // A set past its drain belongs to the recovery alone
+    if (rcv_owns) begin
+      for (int a = 0; a < TRACKERS; a++) begin
+        if (trk_done[a] && set_of(trk_line[a]) == rcv_set) clash_recover = 1'b1;
+      end
+      for (int k = 0; k < ACKS; k++) begin
+        if (ack_valid[k] && set_of(ack_line[k]) == rcv_set) clash_recover = 1'b1;
+      end
+      for (int b = 0; b < LINE_BUFS; b++) begin
+        if (lb_det[b] && set_of(lb_line[b]) == rcv_set) clash_recover = 1'b1;
+      end
+      for (int v = 0; v < VICTIMS; v++) begin
+        if (vic_recalling[v] && set_of(vic_line[v]) == rcv_set) clash_recover = 1'b1;
+      end
+    end
+
+    // Sets of this edge
+    prev_head_reg <= trk_head;
+    prev_done_reg <= trk_done;
+    prev_ack_reg  <= ack_valid;
+    prev_lb_reg   <= lb_det;
+    prev_vic_reg  <= vic_recalling;
+    for (int a = 0; a < TRACKERS; a++) prev_trk_line_reg[a] <= trk_line[a];
+    for (int k = 0; k < ACKS; k++) prev_ack_line_reg[k] <= ack_line[k];
+    for (int b = 0; b < LINE_BUFS; b++) prev_lb_line_reg[b] <= lb_line[b];
+    for (int v = 0; v < VICTIMS; v++) prev_vic_line_reg[v] <= vic_line[v];
+
+    if (!rst_n) begin
+      clash_reg <= 8'd0;
+      full_reg  <= 1'b1;
+    end else begin
+      clash_reg <= {clash_trk_trk, clash_trk_ack, clash_trk_lb, clash_ack_ack, clash_ack_lb,
+                    clash_lb_lb, clash_recall, clash_recover};
+      full_reg  <= clash_trk_trk || clash_trk_ack || clash_trk_lb || clash_ack_ack || clash_ack_lb
+                   || clash_lb_lb || clash_recall || clash_recover;
+    end
+  end
+`endif
 
   wire owner_clash = clash_reg != 8'd0;
 
@@ -275,8 +453,11 @@ module cvh_owner_chk #(
         gr_free_any = 1'b1;
         gr_free_idx = g;
       end
-      gr_same[g] = gr_valid_reg[g] && gr_tgt_reg[g*`CVH_CORE_W+:`CVH_CORE_W] == m_dat_tgt
-                   && gr_txn_reg[g*`CVH_TXN_W+:`CVH_TXN_W] == m_dat_txn;
+      // Read only under a data transfer
+      if (dat_take) begin
+        gr_same[g] = gr_valid_reg[g] && gr_tgt_reg[g*`CVH_CORE_W+:`CVH_CORE_W] == m_dat_tgt
+                     && gr_txn_reg[g*`CVH_TXN_W+:`CVH_TXN_W] == m_dat_txn;
+      end
       for (int j = 0; j < SLOTS; j++) begin
         if (s_rsp_valid && s_rsp_ready && s_rsp_slot_valid[j]
             && s_rsp_opcode[j*`CVH_RSP_OP_W+:`CVH_RSP_OP_W] == `CVH_RSP_COMP_ACK
@@ -330,7 +511,7 @@ module cvh_owner_chk #(
     grant_msg_other = 1'b0;
     grant_dat_other = 1'b0;
     for (int g = 0; g < GRANTS; g++) begin
-      if (gr_valid_reg[g]) begin
+      if (gr_valid_reg[g] && (m_snp_valid || (rsp_take && trk_msg) || (dat_take && dat_known))) begin
         if (m_snp_valid && (snp_set_wide ? set_of(gr_la_reg[g*LA_W+:LA_W]) == set_of(snp_la)
                                          : gr_la_reg[g*LA_W+:LA_W] == snp_la)) begin
           grant_snooped = 1'b1;
@@ -422,8 +603,8 @@ module cvh_owner_chk #(
       excl_tgt   = m_dat_tgt;
     end
     excl_early = 1'b0;
-    for (int s = 0; s < SNOOPS; s++) begin
-      if (excl_valid && (inv_wait_reg[s*CORES+:CORES] & ~(CORES'(1) << excl_tgt)) != '0
+    for (int s = 0; s < SNOOPS && excl_valid; s++) begin
+      if ((inv_wait_reg[s*CORES+:CORES] & ~(CORES'(1) << excl_tgt)) != '0
           && (inv_set_reg[s] ? set_of(inv_la_reg[s*LA_W+:LA_W]) == set_of(excl_la)
                              : inv_la_reg[s*LA_W+:LA_W] == excl_la)) begin
         excl_early = 1'b1;
