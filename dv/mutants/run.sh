@@ -29,8 +29,14 @@ rows=${ROWS:-}
 # combined copy against single-row copies.
 top_mode=${TOP_MODE:-combined}
 
-# Top-level rows build the 256-set model with the flags of make test, so that
-# the compiler cache filled by that build serves the testbench files. At -O0
+# Unit rows share one combined copy per bench in the same way, built once at
+# the bench's own optimization level. UNIT_MODE=single gives every unit row
+# its own copy and build.
+unit_mode=${UNIT_MODE:-combined}
+
+# Top-level rows build the model that their test's entry names (l16 for most)
+# with the flags of make test, so that the compiler cache filled by that
+# build serves the testbench files. At -O0
 # the catching tests run some thirty times slower, which costs more than the
 # compile saves. A wall-clock time-out is no kill, so it is set well above
 # the slowest row seen, 344 s for m27 on a loaded machine.
@@ -77,6 +83,11 @@ bench_of() {
   echo "$bench"
 }
 
+# Build of a top-level test's entry in the list (sf256, l16, ...)
+entry_size() {
+  awk -v t="$1" '{ sub(/#.*/, "") } $1 == t { print $4; exit }' "$root/dv/tests/cases/top_tests.txt"
+}
+
 run_one_once() {
   local index=$1 file=$2 line=$3 old=$4 new=$5 test=$6
   local dir=$out/m$index bench result started built cost
@@ -92,8 +103,11 @@ run_one_once() {
     return
   fi
 
-  # Rows of the combined copy run after its build
+  # Rows of a combined copy run after its build
   if [ "$bench" = top ] && grep -q "^$index combined" "$out/top/rows.txt" 2> /dev/null; then
+    return
+  fi
+  if [ "$bench" != top ] && grep -q "^$index combined" "$out/u-$bench/rows.txt" 2> /dev/null; then
     return
   fi
 
@@ -129,10 +143,10 @@ EOF
 
   case $bench in
     top)
-      # One top-level test of the list, on the 256-set build. The build folder
-      # sits where make test puts its own, so that relative paths match.
+      # One top-level test of the list, on the build its entry names. The build
+      # folder sits where make test puts its own, so that relative paths match.
       started=$SECONDS
-      if ! make -C "$dir/dv/top" BUILD="$dir/build/top" SIZES=sf256 JOBS=1 COPT="$top_copt" > "$dir/build.log" 2>&1; then
+      if ! make -C "$dir/dv/top" BUILD="$dir/build/top" SIZES="$(entry_size "$test")" JOBS=1 COPT="$top_copt" > "$dir/build.log" 2>&1; then
         echo "NO KILL  m$index $file:$line (build error)"
         return
       fi
@@ -242,10 +256,14 @@ combined_prepare() {
 
 # A failed build is tried once more, as for a single-row copy. The build
 # waits for the first of the files named in TOP_AFTER (at most half an hour),
-# so that a 256-set build of make test running beside it has put the
-# testbench objects in the compiler cache before they are compiled here.
+# so that a build of make test at the same size running beside it has put the
+# testbench objects in the compiler cache before they are compiled here. Every
+# size that the rows' tests name is built.
 combined_build() {
-  local top=$out/top rc=0 started=$SECONDS waited=0 file
+  local top=$out/top rc=0 started=$SECONDS waited=0 file sizes
+  sizes=$(awk '$2 == "combined" { print $1 }' "$top/rows.txt" | while read -r index; do
+    entry_size "$(grep -v '^#' "$table" | awk -F'\t' -v n="$index" 'NR == n { print $5 }')"
+  done | sort -u | tr '\n' ' ')
   while [ -n "$top_after" ] && [ $waited -lt 1800 ]; do
     for file in $top_after; do
       [ -e "$file" ] && break 2
@@ -255,11 +273,11 @@ combined_build() {
   done
   echo "$waited" > "$top/build.waited"
   started=$SECONDS
-  make -C "$top/dv/top" BUILD="$top/build/top" SIZES=sf256 JOBS="$jobs" COPT="$top_copt" \
+  make -C "$top/dv/top" BUILD="$top/build/top" SIZES="$sizes" JOBS="$jobs" COPT="$top_copt" \
     > "$top/build.log" 2>&1 || rc=$?
   if [ $rc -ne 0 ]; then
     rc=0
-    make -C "$top/dv/top" BUILD="$top/build/top" SIZES=sf256 JOBS="$jobs" COPT="$top_copt" \
+    make -C "$top/dv/top" BUILD="$top/build/top" SIZES="$sizes" JOBS="$jobs" COPT="$top_copt" \
       >> "$top/build.log" 2>&1 || rc=$?
   fi
   echo "$rc $((SECONDS - started))" > "$top/build.status"
@@ -268,19 +286,20 @@ combined_build() {
 # One row's test on the combined build; index 0 selects no row. Each run has
 # its own list of one entry and its own log folder, and shares the model.
 run_selected() {
-  local index=$1 file=$2 line=$3 test=$4 top=$out/top dir name entry started cost
+  local index=$1 file=$2 line=$3 test=$4 top=$out/top dir name entry size started cost
   name=m$index
   [ "$index" = 0 ] && name=none-$test
   dir=$top/run/$name
   mkdir -p "$dir/dv/top" "$dir/dv/tests/cases" "$dir/build"
   cp "$top/dv/top/run_tests.py" "$dir/dv/top/"
   cp "$top/dv/tests/cases/known_failing.txt" "$dir/dv/tests/cases/"
-  ln -s "$top/build/top/sf256" "$dir/build/sf256"
   entry=$(awk -v t="$test" '{ sub(/#.*/, "") } $1 == t' "$top/dv/tests/cases/top_tests.txt")
-  if [ -z "$entry" ] || [ "$(echo "$entry" | awk '{ print $4 }')" != sf256 ]; then
-    echo "NO KILL  m$index $file:$line ($test is not a 256-set entry of the list)"
+  size=$(echo "$entry" | awk '{ print $4 }')
+  if [ -z "$entry" ] || [ ! -x "$top/build/top/$size/Vcvh_top" ]; then
+    echo "NO KILL  m$index $file:$line ($test has no entry in the list or no build)"
     return
   fi
+  ln -s "$top/build/top/$size" "$dir/build/$size"
   echo "$entry +mutant_select=$index" > "$dir/dv/tests/cases/top_tests.txt"
 
   started=$SECONDS
@@ -305,24 +324,169 @@ run_selected() {
   fi
 }
 
-export -f bench_of run_one run_one_once run_selected
+# ----------------------------------------------------------------------------
+# Combined copies of the unit rows
+# ----------------------------------------------------------------------------
+# The register and I/O bridge benches take fixed file lists, so each changed
+# module reads the plusarg itself (combine.py --inline) rather than through
+# cvh_mutant_select.v. A row that combine.py cannot rewrite keeps a copy of
+# its own.
+unit_prepare() {
+  local bench=$1 dir=$out/u-$bench indices
+  indices=$(grep -v '^#' "$table" | awk -F'\t' '{ printf "%d\t%s\n", NR, $5 }' \
+    | while IFS=$'\t' read -r index test; do
+      if [ -n "$rows" ] && [[ " $rows " != *" m$index "* ]]; then
+        continue
+      fi
+      [ "$(bench_of "$test")" = "$bench" ] && echo "$index"
+    done)
+  [ -n "$indices" ] || return 1
+
+  rm -rf "$dir"
+  mkdir -p "$dir/dv"
+  cp -r "$root/rtl" "$dir/rtl"
+  cp -r "$root/dv/unit" "$dir/dv/unit"
+  if ! python3 "$root/dv/mutants/combine.py" --inline --table "$table" --copy "$dir" \
+    --rows "$(echo $indices)" > "$dir/rows.txt"; then
+    echo "error: combine.py failed for $bench, its rows get copies of their own" >&2
+    rm -rf "$dir"
+    return 1
+  fi
+  grep -q ' combined ' "$dir/rows.txt"
+}
+
+# Build and simulator of a unit bench in a copy at $1
+unit_make() {
+  local dir=$1 bench=$2
+  case $bench in
+    regs) make -C "$dir/dv/unit/regs" BUILD="$dir/build" JOBS=1 COPT="$unit_copt" "$dir/build/sf256/sim" ;;
+    iobridge) make -C "$dir/dv/unit/iobridge" BUILD="$dir/build" JOBS=1 COPT="$unit_copt" ;;
+    *) make -C "$dir/dv/unit" BUILD="$dir/build" JOBS=1 COPT="$unit_copt" "$bench" ;;
+  esac
+}
+
+unit_sim() {
+  case $2 in
+    regs) echo "$1/build/sf256/sim" ;;
+    *) echo "$1/build/$2/sim" ;;
+  esac
+}
+
+# A failed build is tried once more, as for a single-row copy
+unit_build() {
+  local bench=$1 dir=$out/u-$1 rc=0 started=$SECONDS
+  unit_make "$dir" "$bench" > "$dir/build.log" 2>&1 || rc=$?
+  if [ $rc -ne 0 ]; then
+    rc=0
+    unit_make "$dir" "$bench" >> "$dir/build.log" 2>&1 || rc=$?
+  fi
+  echo "$rc $((SECONDS - started))" > "$dir/build.status"
+}
+
+# One row's test on its bench's combined copy; index 0 selects no row
+run_unit_selected() {
+  local bench=$1 index=$2 file=$3 line=$4 test=$5 dir=$out/u-$1 name log result started cost sim
+  name=m$index
+  [ "$index" = 0 ] && name=none-$test
+  log=$dir/run/$name.log
+  mkdir -p "$dir/run"
+  sim=$(unit_sim "$dir" "$bench")
+  started=$SECONDS
+  timeout 600 "$sim" +test="$test" +seed=1 +mutant_select="$index" \
+    +verilator+rand+reset+2 +verilator+seed+1 > "$log" 2>&1
+  result=$?
+  cost="(test $((SECONDS - started)) s, $bench combined copy)"
+  if [ "$index" = 0 ]; then
+    if grep -qE "^PASS( sf256)? $test seed=1" "$log" && [ $result -eq 0 ]; then
+      echo "NONE     $bench $test passes with no row selected $cost"
+    else
+      echo "NONE     $bench $test FAILS with no row selected $cost"
+    fi
+  elif [ $result -eq 124 ]; then
+    echo "NO KILL  m$index $file:$line (wall-clock time-out) $cost"
+  elif grep -qE "^PASS( sf256)? $test seed=1" "$log" && [ $result -eq 0 ]; then
+    echo "SURVIVED m$index $file:$line $test $cost"
+  elif grep -qE "^FAIL( sf256)? $test|Assertion failed|%Error" "$log"; then
+    echo "KILLED   m$index $file:$line $test $cost"
+  else
+    echo "NO KILL  m$index $file:$line (no result, exit $result) $cost"
+  fi
+}
+
+export -f bench_of entry_size run_one run_one_once run_selected unit_make unit_sim unit_build run_unit_selected
 export out joined root rows table top_copt unit_copt top_timeout top_after jobs
 
 # ----------------------------------------------------------------------------
 # All rows, in parallel
 # ----------------------------------------------------------------------------
 # The combined build starts first, beside the single-row copies
-rm -rf "$out/top" "$out/results.txt"
+rm -rf "$out/top" "$out"/u-* "$out/results.txt"
 build_pid=
 if [[ " $joined " == *" top "* ]] && [ "$top_mode" = combined ] && combined_prepare; then
   combined_build &
   build_pid=$!
 fi
 
+# Unit copies, built side by side, then each named test with no row selected
+# and each row with its own index
+unit_benches=
+if [ "$unit_mode" = combined ]; then
+  for bench in $joined; do
+    [ "$bench" = top ] && continue
+    unit_prepare "$bench" && unit_benches="$unit_benches $bench"
+  done
+fi
+: > "$out/results.unit"
+if [ -n "$unit_benches" ]; then
+  printf '%s\0' $unit_benches | xargs -0 -P "$jobs" -I{} bash -c 'unit_build "$1"' _ {}
+  for bench in $unit_benches; do
+    grep -v '^#' "$table" | awk -F'\t' '{ printf "%d\t%s\t%s\n", NR, $1, $5 }' \
+      | awk -F'\t' 'NR == FNR { if ($2 == "combined") line[$1] = $3; next }
+        ($1 in line) { printf "%s\t%s\t%s\t%s\n", $1, $2, line[$1], $3 }' \
+        FS=' ' "$out/u-$bench/rows.txt" FS='\t' - > "$out/u-$bench/queue.txt"
+    read -r rc seconds < "$out/u-$bench/build.status"
+    echo "$bench combined copy: $(wc -l < "$out/u-$bench/queue.txt") rows, build $seconds s, status $rc"
+  done
+  for bench in $unit_benches; do
+    read -r rc _ < "$out/u-$bench/build.status"
+    [ "$rc" = 0 ] || continue
+    cut -f4 "$out/u-$bench/queue.txt" | sort -u | awk -v b="$bench" '{ printf "%s\t0\t-\t-\t%s\n", b, $1 }'
+    awk -v b="$bench" '{ printf "%s\t%s\n", b, $0 }' "$out/u-$bench/queue.txt"
+  done | tr '\n' '\0' \
+    | xargs -0 -P "$jobs" -I{} bash -c 'IFS=$'"'"'\t'"'"' read -r b i f l t <<< "$1"; run_unit_selected "$b" "$i" "$f" "$l" "$t"' _ {} \
+    > "$out/results.unit.runs"
+  grep '^NONE' "$out/results.unit.runs"
+  for bench in $unit_benches; do
+    read -r rc _ < "$out/u-$bench/build.status"
+    while IFS=$'\t' read -r index file line test; do
+      if [ "$rc" != 0 ]; then
+        echo "NO KILL  m$index $file:$line ($bench combined copy build error, built twice)"
+      elif ! grep -q "^NONE     $bench $test passes" "$out/results.unit.runs"; then
+        echo "NO KILL  m$index $file:$line ($test fails on the $bench combined copy with no row selected)"
+      else
+        grep -E "^[A-Z ]{9}m$index " "$out/results.unit.runs"
+      fi
+    done < "$out/u-$bench/queue.txt"
+    if [ "$rc" != 0 ]; then
+      tail -n 30 "$out/u-$bench/build.log" > "$out/u-$bench/nokill.txt"
+    fi
+    rm -rf "$out/u-$bench/build" "$out/u-$bench/rtl" "$out/u-$bench/dv"
+  done > "$out/results.unit"
+  while read -r _ _ index _; do
+    for log in "$out"/u-*/run/"$index".log; do
+      [ -f "$log" ] && tail -n 15 "$log" > "${log%.log}.nokill.txt"
+    done
+  done < <(grep '^NO KILL' "$out/results.unit")
+  for log in $(grep '^NONE .* FAILS ' "$out/results.unit.runs" | awk '{ printf "%s/u-%s/run/none-%s.log\n", o, $2, $3 }' o="$out"); do
+    [ -f "$log" ] && tail -n 15 "$log" > "${log%.log}.nokill.txt"
+  done
+fi
+
 grep -v '^#' "$table" | awk -F'\t' '{ printf "%d\t%s\n", NR, $0 }' \
   | tr '\n' '\0' \
   | xargs -0 -P "$jobs" -I{} bash -c 'IFS=$'"'"'\t'"'"' read -r i f l o n t <<< "$1"; run_one "$i" "$f" "$l" "$o" "$n" "$t"' _ {} \
   > "$out/results.single"
+cat "$out/results.unit" >> "$out/results.single"
 
 # The combined rows, each named test first with no row selected
 : > "$out/results.combined"
@@ -361,7 +525,7 @@ if [ -n "$build_pid" ]; then
   while read -r _ test _; do
     tail -n 15 "$out/top/run/none-$test/test.log" > "$out/top/run/none-$test/nokill.txt" 2> /dev/null
   done < <(grep '^NONE .* FAILS ' "$out/results.combined")
-  rm -rf "$out/top/build/top/sf256"
+  rm -rf "$out/top/build"
   cat "$out/results.rows" >> "$out/results.single"
 fi
 sort -k2,2V "$out/results.single" | tee "$out/results.txt"
@@ -378,7 +542,7 @@ while read -r _ index _; do
 done < <(grep '^SURVIVED' "$out/results.txt")
 
 # The end of each unkilled mutant's logs, so that CI output shows why
-for file in "$out"/m*/nokill.txt "$out"/top/nokill.txt "$out"/top/run/*/nokill.txt; do
+for file in "$out"/m*/nokill.txt "$out"/top/nokill.txt "$out"/top/run/*/nokill.txt "$out"/u-*/nokill.txt "$out"/u-*/run/*.nokill.txt; do
   [ -f "$file" ] && cat "$file"
 done
 
@@ -388,5 +552,5 @@ nokill=$(grep -c '^NO KILL' "$out/results.txt")
 # A row whose line has gone from the RTL leaves the table's count
 gone=$(grep -c '^STALE' "$out/results.txt")
 notrun=$(grep -c '^NOT RUN' "$out/results.txt")
-echo "mutants: $killed killed, $survived survived ($unlisted not listed), $nokill no kill, $gone line gone, $notrun not run (joined: $joined, top-level rows $top_mode)"
+echo "mutants: $killed killed, $survived survived ($unlisted not listed), $nokill no kill, $gone line gone, $notrun not run (joined: $joined, top-level rows $top_mode, unit rows $unit_mode)"
 [ "$unlisted" -eq 0 ] && [ "$nokill" -eq 0 ]
