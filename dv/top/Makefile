@@ -4,7 +4,7 @@
 # ============================================================================
 ROOT      := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
 BUILD     ?= $(ROOT)/build/top
-SIZES     ?= sf256 full l16$(if $(filter 1,$(LONG)), l8)
+SIZES     ?= l16 sf256 full$(if $(filter 1,$(LONG)), l8)
 JOBS      ?= 2
 COPT      ?= -O1
 COPT_full ?= -Og
