@@ -49,6 +49,7 @@ top_copt=${TOP_COPT:--O1}
 unit_copt=${UNIT_COPT:--O0}
 top_timeout=${TOP_TIMEOUT:-900}
 top_after=${TOP_AFTER:-}
+top_after_limit=${TOP_AFTER_LIMIT:-1800}
 
 # Compiler cache shared by all copies; paths under the root are made relative
 if [ -z "${OBJCACHE+set}" ] && command -v ccache > /dev/null; then
@@ -255,7 +256,8 @@ combined_prepare() {
 }
 
 # A failed build is tried once more, as for a single-row copy. The build
-# waits for the first of the files named in TOP_AFTER (at most half an hour),
+# waits for the first of the files named in TOP_AFTER (at most TOP_AFTER_LIMIT
+# seconds, half an hour unless given),
 # so that a build of make test at the same size running beside it has put the
 # testbench objects in the compiler cache before they are compiled here. Every
 # size that the rows' tests name is built.
@@ -264,7 +266,7 @@ combined_build() {
   sizes=$(awk '$2 == "combined" { print $1 }' "$top/rows.txt" | while read -r index; do
     entry_size "$(grep -v '^#' "$table" | awk -F'\t' -v n="$index" 'NR == n { print $5 }')"
   done | sort -u | tr '\n' ' ')
-  while [ -n "$top_after" ] && [ $waited -lt 1800 ]; do
+  while [ -n "$top_after" ] && [ $waited -lt "$top_after_limit" ]; do
     for file in $top_after; do
       [ -e "$file" ] && break 2
     done
@@ -414,7 +416,7 @@ run_unit_selected() {
 }
 
 export -f bench_of entry_size run_one run_one_once run_selected unit_make unit_sim unit_build run_unit_selected
-export out joined root rows table top_copt unit_copt top_timeout top_after jobs
+export out joined root rows table top_copt unit_copt top_timeout top_after top_after_limit jobs
 
 # ----------------------------------------------------------------------------
 # All rows, in parallel
