@@ -603,11 +603,13 @@ module cvh_owner_chk #(
       excl_tgt   = m_dat_tgt;
     end
     excl_early = 1'b0;
-    for (int s = 0; s < SNOOPS && excl_valid; s++) begin
-      if ((inv_wait_reg[s*CORES+:CORES] & ~(CORES'(1) << excl_tgt)) != '0
-          && (inv_set_reg[s] ? set_of(inv_la_reg[s*LA_W+:LA_W]) == set_of(excl_la)
-                             : inv_la_reg[s*LA_W+:LA_W] == excl_la)) begin
-        excl_early = 1'b1;
+    if (excl_valid) begin
+      for (int s = 0; s < SNOOPS; s++) begin
+        if ((inv_wait_reg[s*CORES+:CORES] & ~(CORES'(1) << excl_tgt)) != '0
+            && (inv_set_reg[s] ? set_of(inv_la_reg[s*LA_W+:LA_W]) == set_of(excl_la)
+                               : inv_la_reg[s*LA_W+:LA_W] == excl_la)) begin
+          excl_early = 1'b1;
+        end
       end
     end
   end
