@@ -113,7 +113,7 @@ make test
 | `make test` | unit testbenches (snoop filter, tracker, far atomics and I/O at the slice, memory port, register block, I/O bridge) and the top-level suite at 256 sets, 8,192 sets and the layout configuration, then the test plan check and the RTL coverage check of the 256-set build, ending with "N passed, N failed"; `LONG=1` adds the long entries and the 8-tracker build |
 | `make elab` | Yosys reads the whole design and one slice at 256 sets; fails on latches, loops, undriven or multiply driven nets |
 | `make mutants` | every row of the mutant table `dv/mutants/table.tsv` (deliberate test bugs), each applied to a copy and run against its test, the top-level rows on one combined copy with a row selector |
-| `make mutants-top` | the top-level rows, each on its own build of the 256-set model, to check the combined copy against single-row copies (outside CI, one to five minutes a row on one core of a loaded machine; `ROWS` picks rows) |
+| `make mutants-top` | the top-level rows, each on its own build of the model its test names, to check the combined copy against single-row copies (outside CI, one to five minutes a row on one core of a loaded machine; `ROWS` picks rows) |
 | `make coverage` | the top-level part of `make test` in `build/coverage`, with expression points added to the 256-set build: its three builds, its suite, the test plan check and the line, branch and expression checks (outside CI) |
 | `make coverage-report` | the test plan and the RTL figures again, from the logs and data files of the last top-level run |
 | `make model` | both rumur models (outside CI, about five minutes) |
@@ -129,7 +129,7 @@ make test
 | `make formal-slice-sim` | the slice proof wrapper in a random Verilator run of 20,000 cycles with the slice's checkers, failing on any assertion or when no Grant, snoop or completed Grant sequence is seen (outside CI) |
 | `make formal-slice-faults` | the slice proof against each broken copy of `dv/formal/slice_faults.tsv` (deliberate test bugs), failing unless every copy is caught (outside CI) |
 
-`.ci/run` installs what it needs and runs `make test`, lint, elab and the formal proofs, and every mutant row at the same time, with lint, elab and the proofs at low priority. Lint, elab, the proofs and the mutant run each count as one test in its last line, and each step prints its wall-clock and CPU time. `JOBS` sets the number of parallel jobs of `make test` and the mutant run. It defaults to 2 in the Makefile, and `.ci/run` passes the number of cores. At its end it prints again, from the log of `make test`, the coverage figures and the verdicts of the test plan and RTL coverage checks, which `make test` has already counted in its summary line.
+`.ci/run` installs what it needs and runs `make test`, lint, elab and the formal proofs, and every mutant row at the same time, with lint, elab and the proofs at low priority. Lint, elab, the proofs and the mutant run each count as one test in its last line, and each step prints its wall-clock and CPU time. Its last lines give its wall-clock time and the CPU time of every process it waited for, and `dv/top/run_tests.py` and `dv/unit/run.sh` print the CPU time of each test. `JOBS` sets the number of parallel jobs of `make test` and the mutant run. It defaults to 2 in the Makefile, and `.ci/run` passes the number of cores. At its end it prints again, from the log of `make test`, the coverage figures and the verdicts of the test plan and RTL coverage checks, which `make test` has already counted in its summary line.
 
 The 256-set model of `make test` is built with coverage points: build
 `sf256` is named in `COVERAGE` of `dv/top/Makefile`, which verilates it with
@@ -218,10 +218,14 @@ model, and only the testbench objects come from the compiler cache.
 Hierarchical verilation with the slice units named as `hier_block` saves
 nothing with Verilator 5.052, because the slice model still inlines the
 marked units. The top-level rows therefore share one build of a combined copy
-at 256 sets. `dv/mutants/combine.py` rewrites each row's line in the copy so
-that the faulty text applies only when the selector equals the row's index,
-and adds `dv/mutants/cvh_mutant_select.v`, which reads the selector from the
-plusarg `+mutant_select` at time zero, to each module it changes. The
+at the layout configuration (`l16`), whose tests they name, and the unit rows
+share one combined copy per unit bench. `dv/mutants/combine.py` rewrites each
+row's line in the copy so that the faulty text applies only when the selector
+equals the row's index, and adds `dv/mutants/cvh_mutant_select.v`, which reads
+the selector from the plusarg `+mutant_select` at time zero, to each module it
+changes. For the register and I/O bridge benches, whose file lists are fixed,
+it writes the selector into each changed module instead (`--inline`).
+`UNIT_MODE=single` gives every unit row a copy of its own. The
 following table shows the forms it rewrites.
 
 | Line | Rewritten as |
@@ -235,9 +239,10 @@ combined copy with no row selected, and a row whose test fails there is
 reported as no kill. Every row then runs its test with its own index, from a
 list of one entry in a folder of its own that shares the model. The copy and
 the selector exist only in the build folder. The combined build can wait for
-the files named in `TOP_AFTER` to take testbench objects from the compiler
-cache. `.ci/run` does not set it, because the 256-set model of `make test`
-is compiled with coverage points and shares no objects with it. Note also
+the first of the files named in `TOP_AFTER`, for at most `TOP_AFTER_LIMIT`
+seconds, to take testbench objects from the compiler cache. `.ci/run` starts
+the `l16` model of `make test` first and has the combined copy wait for it
+or for the end of the top-level builds. Note also
 that Verilator's output changes with the number of verilation threads (`-j`),
 so builds with different `JOBS` share no model objects in the cache.
 
@@ -476,9 +481,18 @@ a Grant (`c_grant`), a ReadUnique Grant whose CompData came from a line buffer
 and whose CompAck was sent (`c_grant_data_ack`), and after that a message of
 the other core's transaction on the same line (`c_other_after_ack`).
 
-The checker is bound to every slice in `rtl/cvh_chk.f`, so it runs in every
-top-level build and every top-level test of `make test`, at every size, and
-the `.ci/run` of this tree ran the whole suite with it.
+The checker is bound to every slice in `rtl/cvh_chk.f`, so every top-level
+test of every build runs with it: the entries at 256 sets, 8,192 sets and
+`l16` in `make test`, the long entries with `LONG=1`, `make coverage` and the
+mutant copies. In simulation it compares only the owners that changed since
+the last clock edge against all the others, and compares every pair again
+after reset and after any clash, so each flag is the one the all-pairs
+compare gives, and it scans its Grant and snoop tables only in a cycle with a
+transfer. The proofs keep the all-pairs compare (`FORMAL`). A testbench that
+ran the old and the new form side by side in the build folder showed no
+difference in any flag over 300,000 cycles at 16 entries for each of two
+seeds and 200,000 at 64, and every assertion fired in it. With 64 entries
+over 100,000 cycles the new form took 5.98 CPU-seconds against 27.56.
 
 The results are given in the following table.
 
