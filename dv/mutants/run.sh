@@ -48,6 +48,9 @@ top_copt=${TOP_COPT:--O1}
 # twenty times longer at -O0 (sf_full, tracker, homeop), whatever is given here.
 unit_copt=${UNIT_COPT:--O0}
 top_timeout=${TOP_TIMEOUT:-900}
+
+# Unit rows take the wall-clock limit of the unit suite
+unit_timeout=${UNIT_TIMEOUT:-900}
 top_after=${TOP_AFTER:-}
 top_after_limit=${TOP_AFTER_LIMIT:-1800}
 
@@ -188,7 +191,7 @@ EOF
       ;;
   esac
 
-  timeout 600 "$sim" +test="$test" +seed=1 \
+  timeout "$unit_timeout" "$sim" +test="$test" +seed=1 \
     +verilator+rand+reset+2 +verilator+seed+1 > "$dir/run.log" 2>&1
   result=$?
   if [ $result -eq 124 ]; then
@@ -394,7 +397,7 @@ run_unit_selected() {
   mkdir -p "$dir/run"
   sim=$(unit_sim "$dir" "$bench")
   started=$SECONDS
-  timeout 600 "$sim" +test="$test" +seed=1 +mutant_select="$index" \
+  timeout "$unit_timeout" "$sim" +test="$test" +seed=1 +mutant_select="$index" \
     +verilator+rand+reset+2 +verilator+seed+1 > "$log" 2>&1
   result=$?
   cost="(test $((SECONDS - started)) s, $bench combined copy)"
@@ -416,7 +419,7 @@ run_unit_selected() {
 }
 
 export -f bench_of entry_size run_one run_one_once run_selected unit_make unit_sim unit_build run_unit_selected
-export out joined root rows table top_copt unit_copt top_timeout top_after top_after_limit jobs
+export out joined root rows table top_copt unit_copt top_timeout unit_timeout top_after top_after_limit jobs
 
 # ----------------------------------------------------------------------------
 # All rows, in parallel
