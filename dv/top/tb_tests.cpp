@@ -707,6 +707,7 @@ std::vector<TestCase> build_tests() {
   add_cover_tests(tests);
   add_dberr_tests(tests);
   add_plan2_tests(tests);
+  add_flt_tests(tests);
   return tests;
 }
 
