@@ -42,6 +42,17 @@ UNIT_UTIL_cvh_sf_store   := 45
 UNIT_UTIL_cvh_snoop      := 20
 UNIT_UTIL_cvh_recover    := 4
 
+# Hold buffers allowed in timing repair, in percent of the unit's instances;
+# other units keep the flow's limit of 20 %. The fakeregfile and fakeram7
+# macros ask 50 ps of hold at every input pin, so each short path into them
+# from a flop or from a port (minimum input delay 0 ps) is padded with
+# buffers. The first cvh_hop_payload run stopped on the limit (RSZ-0060)
+# after 883 buffers with -16.1 ps of hold left at its 13 fakeregfile_32x46
+# macros. cvh_hop_snpbuf (7) and cvh_databuf (14) hold the same macro.
+UNIT_HOLD_BUFFERS_cvh_hop_payload := 100
+UNIT_HOLD_BUFFERS_cvh_hop_snpbuf  := 100
+UNIT_HOLD_BUFFERS_cvh_databuf     := 100
+
 ifeq ($(origin UNIT_PARAMS_$(UNIT)),undefined)
   $(error unknown UNIT $(UNIT): not a unit of cvh_slice)
 endif
@@ -90,6 +101,13 @@ export CORE_UTILIZATION   = $(or $(UNIT_UTIL_$(UNIT)),$(UNIT_UTIL_DEFAULT))
 export CORE_ASPECT_RATIO  = 1
 export CORE_MARGIN        = 2
 export PLACE_DENSITY      = $(or $(UNIT_DENSITY_$(UNIT)),0.60)
+
+# ----------------------------------------------------------------------------
+# Timing repair
+# ----------------------------------------------------------------------------
+export CVH_HOLD_BUFFER_PERCENT = $(UNIT_HOLD_BUFFERS_$(UNIT))
+export PRE_CTS_TCL             = $(CVH_PNR_DIR)/hold_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL    = $(CVH_PNR_DIR)/hold_repair.tcl
 
 # ----------------------------------------------------------------------------
 # Reports
