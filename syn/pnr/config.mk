@@ -35,12 +35,15 @@ UNIT_PARAMS_cvh_homeop      := TRACKERS 16 VICTIMS 16
 # Core utilization in percent of the core, macros included; units not listed
 # take UNIT_UTIL_DEFAULT. cvh_sf_store holds 16 fakeram7_64x256 banks (about
 # 24,900 um2 of its 28,000), which pack denser than standard cells.
-# cvh_snoop (1,869 ports) and cvh_recover (2,922 ports) are sized by their
-# pins (die perimeters of about 190 um and 290 um at the flow's spacing).
+# cvh_snoop (1,869 ports), cvh_recover (2,922 ports) and cvh_mem (4,147
+# ports) are sized by their pins (die perimeters of about 190 um, 290 um and
+# 420 um). At 40 % the die of cvh_mem was 382.6 um round, and pin placement
+# asked for 398.1 um (PPL-0024).
 UNIT_UTIL_DEFAULT        := 40
 UNIT_UTIL_cvh_sf_store   := 45
 UNIT_UTIL_cvh_snoop      := 20
 UNIT_UTIL_cvh_recover    := 4
+UNIT_UTIL_cvh_mem        := 33
 
 # Hold buffers allowed in timing repair, in percent of the unit's instances;
 # other units keep the flow's limit of 20 %. The fakeregfile and fakeram7
