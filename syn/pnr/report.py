@@ -102,6 +102,71 @@ def unit_figures(pnr_dir, unit):
     return fig
 
 
+# Flow steps with a metrics file, in order, and their metrics prefix
+STEPS = [
+    ("2_1_floorplan", "floorplan"),
+    ("3_3_place_gp", "globalplace"),
+    ("3_4_place_resized", "placeopt"),
+    ("3_5_place_dp", "detailedplace"),
+    ("4_1_cts", "cts"),
+    ("5_1_grt", "globalroute"),
+    ("5_2_route", "detailedroute"),
+]
+
+
+def last_figures(pnr_dir, unit):
+    # Figures of an unfinished unit for the log only, never for a verdict.
+    # The flow's own slack metrics are the worst over both corners.
+    logs = os.path.join(pnr_dir, unit, "logs", PLATFORM, unit, VARIANT)
+    if not os.path.isdir(logs):
+        return "no flow logs"
+    parts = []
+
+    # Last step that wrote timing
+    for step, prefix in reversed(STEPS):
+        path = os.path.join(logs, f"{step}.json")
+        if not os.path.isfile(path):
+            continue
+        try:
+            metrics = read_json(path)
+        except ReportError:
+            continue
+        if f"{prefix}__timing__setup__ws" not in metrics:
+            continue
+        value = {name: metrics.get(f"{prefix}__{name}") for name in (
+            "design__instance__count__stdcell", "design__instance__area",
+            "design__instance__utilization", "timing__setup__ws", "timing__hold__ws")}
+        if any(not isinstance(item, (int, float)) for item in value.values()):
+            parts.append(f"last timed step {step}, figures incomplete")
+            break
+        parts.append(
+            f"last timed step {step}: "
+            f"{value['design__instance__count__stdcell']:.0f} cells, "
+            f"{value['design__instance__area']:.1f} um2, "
+            f"util {100.0 * value['design__instance__utilization']:.1f} %, "
+            f"setup {value['timing__setup__ws']:+.1f}, "
+            f"hold {value['timing__hold__ws']:+.1f} (worst over WC and BC)"
+        )
+        break
+
+    # Steps whose log was never closed, running or stopped
+    for name in sorted(os.listdir(logs)):
+        if not name.endswith(".tmp.log"):
+            continue
+        step = name[: -len(".tmp.log")]
+        text = f"unfinished step {step}"
+        if step == "5_2_route":
+            log = read_text(os.path.join(logs, name))
+            passes = re.findall(r"Start (\d+)\S* optimization iteration", log)
+            counts = re.findall(r"Number of violations = (\d+)", log)
+            if passes:
+                text += f", detailed route pass {passes[-1]}"
+            if counts:
+                text += f", {counts[-1]} violations at its last count"
+        parts.append(text)
+    return "; ".join(parts) if parts else "no timed step finished"
+
+
 def misses(fig):
     out = []
     if fig["unrouted"]:
@@ -133,6 +198,7 @@ def main(argv):
             fig = unit_figures(pnr_dir, unit)
         except ReportError as err:
             lines.append(f"{unit:<16} ERROR {err}")
+            lines.append(f"{'':<16} {last_figures(pnr_dir, unit)}")
             status = 1
             continue
         miss = misses(fig)
