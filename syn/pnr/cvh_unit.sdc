@@ -17,7 +17,21 @@ set outputs [all_outputs]
 # (-reference_pin) rather than from the ideal clock, because the neighbour's
 # flops sit on the same slice clock tree. Without it, hold at every input
 # would have to cover this unit's whole insertion delay.
-set reference [lindex [all_registers -edge_triggered -clock_pins] 0]
+#
+# The reference is a flop, never a RAM macro (fakeram7, fakeregfile). A macro
+# has its own branch of the clock tree with a different insertion delay, and
+# in cvh_sf_store the first register was a macro, which moved every budget of
+# the unit by the skew between the two branches.
+set reference ""
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  if { ![string match fake* [get_property [get_cells -of_objects $pin] ref_name]] } {
+    set reference $pin
+    break
+  }
+}
+if { $reference eq "" } {
+  error "cvh_unit.sdc: no flop to take the port delays from"
+}
 
 # Max input: the neighbour's clock-to-q and output logic take up to 30% of the
 #   period (781 ps), the split that make synth uses at the slice ports.
