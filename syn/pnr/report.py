@@ -149,20 +149,32 @@ def last_figures(pnr_dir, unit):
         )
         break
 
-    # Steps whose log was never closed, running or stopped
+    # Steps still running or stopped by an error or a signal
     for name in sorted(os.listdir(logs)):
-        if not name.endswith(".tmp.log"):
+        if name.startswith(("1_1_", "1_2_")) or not name.endswith(".log"):
             continue
-        step = name[: -len(".tmp.log")]
-        text = f"unfinished step {step}"
+        log = read_text(os.path.join(logs, name))
+        if name.endswith(".tmp.log"):
+            step, text = name[: -len(".tmp.log")], "unfinished step"
+        elif re.search(r"^Command (exited with non-zero status|terminated by signal)", log, re.M):
+            step, text = name[: -len(".log")], "stopped in step"
+        else:
+            continue
+        text += f" {step}"
         if step == "5_2_route":
-            log = read_text(os.path.join(logs, name))
             passes = re.findall(r"Start (\d+)\S* optimization iteration", log)
-            counts = re.findall(r"Number of violations = (\d+)", log)
+            counts = re.findall(
+                r"(?:Completing \d+% with|Number of violations =) (\d+)", log)
             if passes:
                 text += f", detailed route pass {passes[-1]}"
             if counts:
                 text += f", {counts[-1]} violations at its last count"
+        signal = re.search(r"terminated by signal (\d+)", log)
+        error = re.search(r"^\[ERROR (\S+)\]", log, re.M)
+        if signal:
+            text += f", killed by signal {signal.group(1)}"
+        elif error:
+            text += f", error {error.group(1)}"
         parts.append(text)
     return "; ".join(parts) if parts else "no timed step finished"
 
