@@ -945,7 +945,7 @@ figures.
 
 | Item | Kind | Reason |
 |---|---|---|
-| Top-level mutant rows | weakness | In CI the 22 top-level rows that find their line run on one combined copy, not on a copy of their own. The combined copy differs from a single-row copy in that every changed line carries its selector comparison, so Verilator can order and optimize it differently. The two were compared on four rows only (m26, m36, m46 and m76, which cover both rewritten forms, a module instantiated many times and two rows in one block), and each was killed on both with the same test log. No top-level row survives on this tree, so no survivor has been compared. The single-row run stays available as `make mutants-top`. CI starts from an empty compiler cache, so the combined build costs a full 256-set build, and the 11 tests named by the rows run once more with no row selected. Six top-level rows (m30, m32, m33, m34, m35, m42) are gone. m41 survived `random_shared` on an earlier tree, because its text occurs twice in `cvh_dsend.v` and the nearer line is the register that marks a far-atomic beat, so it now names `atomic_ops`, which kills it. |
+| Top-level mutant rows | weakness | In CI the 22 top-level rows that find their line run on one combined copy, not on a copy of their own. The combined copy differs from a single-row copy in that every changed line carries its selector comparison, so Verilator can order and optimize it differently. The two were compared on four rows only (m26, m36, m46 and m76, which cover both rewritten forms, a module instantiated many times and two rows in one block), and each was killed on both with the same test log. No top-level row survives on this tree, so no survivor has been compared. The single-row run stays available as `make mutants-top`. The top-level rows now name tests of the `l16` build, and each was seen killed on its combined copy at that size, with its test passing with no row selected. m26 and m27 survived `exhaustion_l16` there, and m26 also `full_set_l16` and `retry_saturated_l16`, so m26 names `exhaustion_full_set_l16` and m27 `full_set_l16`. CI starts from an empty compiler cache, so the combined build costs a full `l16` build less the testbench objects that it takes from the `l16` model of `make test`, and the tests named by the rows run once more with no row selected. The unit rows share one combined copy per bench, and each had the same result there as on its own copy in the runs made of both. m70 runs a unit test of about 63 CPU-seconds, which passed the former 600 s wall-clock limit on a machine at a load of about 50 and was reported as no kill, so unit rows now take the 900 s limit of the unit suite. Six top-level rows (m30, m32, m33, m34, m35, m42) are gone. m41 survived `random_shared` on an earlier tree, because its text occurs twice in `cvh_dsend.v` and the nearer line is the register that marks a far-atomic beat, so it now names `atomic_ops`, which kills it. |
 | Mutant rows whose line is gone | stale | m30, m32, m33, m34, m35, m42 and m62 no longer find their text after the memory port split, the line buffer table and the area changes. They stay in the table and are reported as gone. The redraw groups of `dv/mutants/draw.sh` replaced them with m76 to m81, six rows rather than seven because `cvh_mem.v` now holds a single control line. All six are killed. m79 (the FLT_USED status of the failed-line table) survived `random_backpressure` and now names `surv_write_retry`, which reads FLT_USED after a failed write. |
 | CI time | missed aim | The aims are half an hour on 8 cores and well inside two hours on two. `.ci/run` on a clean clone of this tree with an empty HOME and compiler cache took 1,790 s on 8 cores of an otherwise idle machine and ended "251 passed, 0 failed". The steps printed these times: `make test` 1,611 s and 7,875 CPU-seconds (register suite 283 s, I/O bridge suite 57 s, top-level builds 655 s, top-level suite 957 s), the mutant run 1,002 s and 3,618 CPU-seconds, lint 1,561 s and 282 CPU-seconds at low priority, elab 194 s and the formal step 30 s. An earlier run of the tree before its last test plan change, with one small layout run beside it, took 2,210 s and 12,101 CPU-seconds of user time. From about 12,000 CPU-seconds the run needs at least 100 minutes on two idle cores, which is not well inside the two hours. An earlier run of the mutant branch alone, before coverage joined `make test`, pinned to two cores (`JOBS=2 taskset -c 6,7 bash .ci/run`) while the machine carried a load of 18 to 36, took 8,254 s and 9,143 CPU-seconds and ended with three top-level tests stopped by the 600 s wall-clock time-out of `dv/top/run_tests.py` (`err_timeout_default`, `random_recall_hot`, `race_evict_recall`). The costs added this time are the coverage points of the 256-set build (1.2 to 1.3 times the CPU time of a test), the ownership checker (about 1.4 times), the combined build of the top-level mutant rows and the third register bench build. The next cuts are one combined copy per unit bench for the unit mutant rows, which still build one copy per row, and a cheaper form of the ownership checker's line compares. Earlier work on CI time ran the steps side by side with a shared compiler cache, built each bench at the optimization level that costs least in build and run time together, started the slowest top-level tests first and wrote the SECDED encoder as one parity mask per check bit. |
 | Coverage | partial | The RTL figures are measured only on the 256-set build at the release tracker, victim and read counts, with the top-level tests at that build that are not marked long and pass. The 8,192-set, `l16` and `l8` builds, the long entries and the unit benches are not measured, and no toggle coverage is taken. Expression points were measured once on the whole list, on the tree before the snoop-filter banking change and the recall fix, and not on the landing tree. Of its 60 unreached points, the first twenty in the order of the design file list are given with their reasons in section Build and test. Fourteen of them, in the failed-line table, have the directed test `err_flt_entries`, and the other six are unreachable at the release sizes or need a forged recall response that no test sends. The other 40 were not looked at. The counts include the first reset, in which the registers hold random power-up values, so an arm or a term can be reached there alone. A trial run with the counts cleared after the first reset, on the tree before expression coverage, lost 10 arms and gave 95.7 % of lines and 98.0 % of branches. In the last full run, of the former `make coverage` on the tree before, the line and branch points left were error and corner paths. In `cvh_snoop` they were the protocol-error arms of the response decode (a SnpRespFwded or an unknown opcode to a victim entry, a SnpResp to a recalling victim entry whose SnpRecall has not gone out, and htid kind 3), in `cvh_err` the saturation of a 32-bit error counter, which needs 2^32 errors between clears, and a RetryAck and a credit grant to one core in one cycle (`cvh_ingress_retry`) and a dirty copy received while an older victim entry of its line is still held (`cvh_victim`). A response to a line buffer other than its CompAck, also left then, is now sent by `proto_stray_buffer`. The plan points outside the gate are given in the next rows. |
@@ -959,7 +959,7 @@ figures.
 | Read unit R intake | weakness | `cvh_mem_rd` accepts an R beat for a buffer with no outstanding read. A retrying beat then sets the retry bit of a free buffer, which allocation does not clear, and the unit issues a retry AR with a stale line. Only an R beat that breaks AXI reaches it. |
 | Two requester rules not stated | weakness | The specification does not require a core's outstanding transactions to carry distinct `txn` values, and does not say whether a core may send a second request to a line while it still owes the CompAck of the first (design review rows 39 and 40). The ownership checker and the slice proof assume both, and no test breaks either. |
 | Snoop filter layout size | met, not laid out | As one unit the snoop filter mapped to 43,494 cells at the layout configuration, above the 40,000 that one layout run takes. It is now two units of the slice, the pipeline `cvh_sf` (19,040 cells) and the banks with their write queue `cvh_sf_store` (22,516 cells), both measured by `make synth-layout`. Three paths cross between them without a register (the P2 row, the P4 row and the queue counts). The unit constraints give each side a budget taken from the flat timing of the slice in `make synth-layout` (see Layout). `cvh_sf` reached global routing with +19.4 ps of setup slack before its detailed router ran out of memory, and `cvh_sf_store` has not been laid out, so neither side of the budgets has been checked on a routed unit. |
-| Reduced sizes | partial | The layout configuration (256 sets, 16 trackers, 16 victim entries and 12 reads, build `l16`) runs 23 top-level tests in `make test` and 16 more with `LONG=1`. The slice with 8 trackers and 8 reads (build `l8`) is built and run only with `LONG=1`, with the same 38 scenarios. Both sizes pass smoke, every transaction-table row, the races, the litmus tests, random traffic with and without recall, exhaustion, exhaustion_axi, retry_saturated, hot_set, full_set, victim_full, recover_random, reset_mid, err_inject, atomic_ops, dma_bursts and latency. The other error, recovery, reset, corner, order and review tests and throughput have not run below the release sizes. The `l16` build costs about 290 CPU seconds without the compiler cache, and its 22 tests about 530. |
+| Reduced sizes | partial | The layout configuration (256 sets, 16 trackers, 16 victim entries and 12 reads, build `l16`) runs 23 top-level tests in `make test` and 21 more with `LONG=1`, five of which (`exhaustion_full_set_l16` and four `surv_*_l16` entries) serve the top-level mutant rows, which run at this size. The slice with 8 trackers and 8 reads (build `l8`) is built and run only with `LONG=1`, with the same 38 scenarios. Both sizes pass smoke, every transaction-table row, the races, the litmus tests, random traffic with and without recall, exhaustion, exhaustion_axi, retry_saturated, hot_set, full_set, victim_full, recover_random, reset_mid, err_inject, atomic_ops, dma_bursts and latency. The other error, recovery, reset, corner, order and review tests and throughput have not run below the release sizes. The `l16` build costs about 290 CPU seconds without the compiler cache, and its 22 tests about 530. |
 | Eight-slice synthesis | partial | `make synth` times the whole top level, so the paths between the slices and the I/O bridge, register block and error units are timed together, but each slice instance carries only the interface logic of the 8,192-set slice. The complete slice netlist under all eight instances (`FULL_SLICES=1`) passed 6 GB before linking, with 0.4 GB left on the machine beside a layout, and was stopped, so the interface logic has not been compared with it. `make synth` has not been run from start to end on this tree; its steps were run one at a time, about two hours of synthesis on the loaded machine, and the 256-set slice and the run by unit were not run again. |
 | Gate-level top-level run | partial | `make gl` passes with the gate netlist in slice 0 only, running `smoke` and `random_shared`, whose output matches the RTL model line for line. Eight netlist slices did not build on the shared machine (Verilator passed 11.7 GB after 7 minutes, and a hierarchical build was stopped for memory). The netlist was mapped from the RTL before the snoop-filter banking change (shown equivalent at 256 sets) and the recall fix of this release. Verilator is two-state, so X behaviour is checked only by the reset run in Icarus. |
 | Home operations one at a time | weakness | `cvh_homeop` serves one far atomic or I/O line operation at a time per slice, about 10 to 15 cycles each. No target covers their rate. |
