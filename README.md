@@ -956,7 +956,7 @@ figures.
 | Formal proofs | partial | Only the read unit's line-buffer hold (`cvh_mem_rd` at 4 trackers, 4 buffers, 2 reads and 4 lines) and the three building blocks have full proofs. The tracker (4 trackers, cores 0 and 1, 4 lines in 2 sets, no atomics or I/O) is proved bounded to depth 7 in `make formal`, below the step 10 at which its cover reaches the other core's request after a Grant, its data and its CompAck; `abc pdr` stopped at 900 s with 3 outputs proved, k-induction at depth 4 with nine lemmas fails on unreachable states, and a depth-12 run got through step 8 in 70 minutes. The snoop filter at 4 sets is proved bounded to depth 12, below the step 17 of its unique-after-shared cover; four k-induction attempts and one `abc pdr` run stayed undecided, and `bmc_deep` reached step 11 in 900 s, so the broken copy `hit_takes_free_way` (step 12) is caught only outside CI. The slice proof keeps its bounded result of steps 0 to 22 and was not run again. The three unit proofs with their covers and simulations take more than the five minutes aimed at (see the measured results). Nothing of `cvh_ingress` itself is proved. |
 | Unit proof assumptions not asserted | weakness | The tracker proof computes its inputs `lb_line_hit` and `rc_alloc_hit` in the wrapper from the free records, and the compares of `cvh_mem_rd` and `cvh_victim_recall` that drive them are not asserted. The read unit proof assumes that every R beat answers an accepted AR with two beats and RLAST on the second, which the testbench memory model keeps by construction and no assertion checks. The snoop-filter proof holds injection off and replaces the row decoder by a pass-through, so rows with bit errors are not covered, and no unit guarantees either. Where a driving unit is small, its rule was not proved on it. |
 | Unit input rules not seen to fail | weakness | The rules of `rtl/chk/cvh_tracker_env_chk.sv` and `rtl/chk/cvh_mem_rd_env_chk.sv` hold in every top-level test, but none of them has been seen to fail on a broken driving unit: a tracker without its line-buffer hazard check tripped the ownership checker and the reference model first. The rules on snoop answers and CompAck are switched off once a slice has recorded a protocol error. |
-| Recall hit not caught | weakness | A copy of `cvh_victim_recall` whose compare of a new tracker's line against the recalling victim entries skips one entry (0, 1, 2 or 3, one copy each, deliberate test bugs in a build folder) passed `random_recall` at seed 56, or had not failed after 215 s of it. Either that test never sends a request to a line in recall through the skipped entry, or nothing catches the missing hazard. No test is known to reach a recall hit on every entry. |
+| Recall hit not caught | weakness | A copy of `cvh_victim_recall` whose compare of a new tracker's line against the recalling victim entries skips one entry (0, 1, 2 or 3, one copy each, deliberate test bugs in a build folder) passed `random_recall` at seed 56, or had not failed after 215 s of it. Every lookup compares its line against the recalling entries again and waits on a match (design review row 2), so the fault may be masked there, which would make the compare at allocation redundant. No run has shown which, and no other test was run on these copies. |
 | Read unit R intake | weakness | `cvh_mem_rd` accepts an R beat for a buffer with no outstanding read. A retrying beat then sets the retry bit of a free buffer, which allocation does not clear, and the unit issues a retry AR with a stale line. Only an R beat that breaks AXI reaches it. |
 | Two requester rules not stated | weakness | The specification does not require a core's outstanding transactions to carry distinct `txn` values, and does not say whether a core may send a second request to a line while it still owes the CompAck of the first (design review rows 39 and 40). The ownership checker and the slice proof assume both, and no test breaks either. |
 | Snoop filter layout size | met, not laid out | As one unit the snoop filter mapped to 43,494 cells at the layout configuration, above the 40,000 that one layout run takes. It is now two units of the slice, the pipeline `cvh_sf` (19,040 cells) and the banks with their write queue `cvh_sf_store` (22,516 cells), both measured by `make synth-layout`. Three paths cross between them without a register (the P2 row, the P4 row and the queue counts). The unit constraints give each side a budget taken from the flat timing of the slice in `make synth-layout` (see Layout). `cvh_sf` reached global routing with +19.4 ps of setup slack before its detailed router ran out of memory, and `cvh_sf_store` has not been laid out, so neither side of the budgets has been checked on a routed unit. |
