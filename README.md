@@ -799,8 +799,10 @@ flow's reports into one table. A unit passes when every net is routed, the
 detailed router leaves no DRC violation and neither setup nor hold slack is
 negative at the slow (WC) or the fast (BC) corner at 2604 ps. `make pnr` fails
 when a unit misses, when its flow stops, or when a report, section or value is
-missing. The slice's own logic outside its units (2,133 cells) is not laid
-out.
+missing. For a unit without a final report, the table adds the figures of the
+last step that wrote timing and the step that is still open or that stopped,
+with its error or signal. Those figures never make a unit pass. The slice's
+own logic outside its units (2,133 cells) is not laid out.
 
 The flow synthesizes each unit itself, with the slang frontend, `-noabc` and
 `CVH_ASAP7` defined, so that every array over 4,096 bits becomes fakeram7 or
@@ -808,25 +810,40 @@ fakeregfile macros. The parameters are those that `cvh_slice` passes the unit
 at 256 sets, 16 trackers, 16 victim entries and 12 reads, given to the flow as
 `VERILOG_TOP_PARAMS`. Placement and routing run at WC, and timing is repaired
 and reported at both corners. The following table lists the units with their
-size from `make synth-layout` and the core utilization of their floorplan.
+size from `make synth-layout`, the core utilization of their floorplan and the
+hold buffers that timing repair may add.
 
-| Unit | Parameters | Cells (`make synth-layout`) | Macros | Utilization |
-|---|---|---|---|---|
-| `cvh_tracker` | TRACKERS 16, VICTIMS 16, SF_SETS 256, ACKS 16, LINE_BUFS 16 | 31,200 | 2 fakeregfile_32x46 | 40 % |
-| `cvh_mem` | MEM_READS 12, TRACKERS 16, LINE_BUFS 16, VICTIMS 16, SF_SETS 256 | 24,468 | none | 40 % |
-| `cvh_sf_store` | SF_SETS 256 | 22,516 | 16 fakeram7_64x256 | 45 % |
-| `cvh_ingress` | TRACKERS 16 | 20,618 | none | 40 % |
-| `cvh_sf` | SF_SETS 256, TRACKERS 16 | 19,040 | none | 40 % |
-| `cvh_victim` | VICTIMS 16, TRACKERS 16 | 17,925 | 2 fakeregfile_32x46 | 40 % |
-| `cvh_homeop` | TRACKERS 16, VICTIMS 16 | 10,705 | none | 40 % |
-| `cvh_databuf` | LINE_BUFS 16, VICTIMS 16 | 9,552 | 14 fakeregfile_32x46 | 40 % |
-| `cvh_dsend` | TRACKERS 16, LINE_BUFS 16 | 8,147 | none | 40 % |
-| `cvh_io_in` | none | 5,683 | none | 40 % |
-| `cvh_hop_snpbuf` | TRACKERS 16 | 4,353 | 7 fakeregfile_32x46 | 40 % |
-| `cvh_snoop` | TRACKERS 16, VICTIMS 16, LINE_BUFS 16 | 3,804 | none | 20 %, set by its 1,869 ports |
-| `cvh_hop_payload` | TRACKERS 16 | 2,053 | 13 fakeregfile_32x46 | 40 % |
-| `cvh_recover` | SF_SETS 256, TRACKERS 16, VICTIMS 16, ACKS 32 | 1,590 | none | 4 %, set by its 2,922 ports |
-| `cvh_egress` | TRACKERS 16, VICTIMS 16 | 1,000 | none | 40 % |
+| Unit | Parameters | Cells (`make synth-layout`) | Macros | Utilization | Hold buffers |
+|---|---|---|---|---|---|
+| `cvh_tracker` | TRACKERS 16, VICTIMS 16, SF_SETS 256, ACKS 16, LINE_BUFS 16 | 31,200 | 2 fakeregfile_32x46 | 40 % | 20 % |
+| `cvh_mem` | MEM_READS 12, TRACKERS 16, LINE_BUFS 16, VICTIMS 16, SF_SETS 256 | 24,468 | none | 33 %, set by its 4,147 ports | 20 % |
+| `cvh_sf_store` | SF_SETS 256 | 22,516 | 16 fakeram7_64x256 | 45 % | 20 % |
+| `cvh_ingress` | TRACKERS 16 | 20,618 | none | 40 % | 20 % |
+| `cvh_sf` | SF_SETS 256, TRACKERS 16 | 19,040 | none | 40 % | 20 % |
+| `cvh_victim` | VICTIMS 16, TRACKERS 16 | 17,925 | 2 fakeregfile_32x46 | 40 % | 20 % |
+| `cvh_homeop` | TRACKERS 16, VICTIMS 16 | 10,705 | none | 40 % | 20 % |
+| `cvh_databuf` | LINE_BUFS 16, VICTIMS 16 | 9,552 | 14 fakeregfile_32x46 | 40 % | 100 % |
+| `cvh_dsend` | TRACKERS 16, LINE_BUFS 16 | 8,147 | none | 40 % | 20 % |
+| `cvh_io_in` | none | 5,683 | none | 40 % | 20 % |
+| `cvh_hop_snpbuf` | TRACKERS 16 | 4,353 | 7 fakeregfile_32x46 | 40 % | 100 % |
+| `cvh_snoop` | TRACKERS 16, VICTIMS 16, LINE_BUFS 16 | 3,804 | none | 20 %, set by its 1,869 ports | 20 % |
+| `cvh_hop_payload` | TRACKERS 16 | 2,053 | 13 fakeregfile_32x46 | 40 % | 100 % |
+| `cvh_recover` | SF_SETS 256, TRACKERS 16, VICTIMS 16, ACKS 32 | 1,590 | none | 4 %, set by its 2,922 ports | 20 % |
+| `cvh_egress` | TRACKERS 16, VICTIMS 16 | 1,000 | none | 40 % | 20 % |
+
+A unit sized by its ports needs a die perimeter long enough for pin placement
+at the flow's spacing of two tracks, about 10.3 pins per micrometre on M4 and
+M5. At 40 % the die of `cvh_mem` was 382.6 um round and pin placement stopped
+with PPL-0024, asking for 398.1 um.
+
+Hold buffers are given in percent of the unit's instances. The flow stops
+hold repair at 20 % (RSZ-0060) and has no variable for the limit, so
+`syn/pnr/hold_repair.tcl` passes `-max_buffer_percent` to the repair of the
+clock-tree and global-route steps for the units that `config.mk` names. The
+fakeregfile and fakeram7 macros ask 50 ps of hold at every input pin, so each
+short path into them is padded with buffers. `cvh_hop_payload` took 1,121
+hold buffers in its clock-tree step, more than the 883 that the flow's limit
+allowed it.
 
 Every unit has the constraints of `syn/pnr/cvh_unit.sdc`. Each port meets a
 neighbouring unit, so its delays are the neighbour's share of the 2604 ps
@@ -838,7 +855,12 @@ the clock at one of the unit's own flops (`-reference_pin`), because the
 neighbours hang on the same clock tree of the slice. Without it, the hold
 check at every input would have to cover the unit's whole insertion delay,
 and the first tracker run spent its clock-tree step inserting hold buffers
-at 3,087 endpoints.
+at 3,087 endpoints. The reference is never a RAM macro, because a macro sits
+on its own branch of the clock tree. In the first `cvh_sf_store` run the first
+register, and so the reference, was a macro clock pin, and the setup repair of
+its clock-tree step began at -318.8 ps on 2,840 endpoints. With a flop as
+reference the second run began the same repair at -132.9 ps on 2,365
+endpoints. Both runs had -68.1 ps after placement with an ideal clock.
 
 Three paths run between `cvh_sf` and `cvh_sf_store` with no register: the
 P2 row (the store's `rd_data` into the pipeline's decode and correction), the
@@ -864,33 +886,64 @@ left for its count logic.
 | P4 row, pipeline to store | `p4_op_reg` to the write-queue data, 1,414 ps | 1,190 ps | 60 ps, 655 ps | 1,354 ps, 1,949 ps |
 | Queue counts, store to pipeline | write-queue `bank_reg` to the scrub set, 862 ps | 1,742 ps | 108 ps, 979 ps | 754 ps, 1,625 ps |
 
+In layout the P4 row does not fit in one period. In `cvh_sf_store` the push
+valid (`wr_valid`) selects the new row into all 2,840 data flops of the free
+write-queue slot. After placement that path took 723 ps from the port to the
+setup of the flop, against a budget of 655 ps (-68.1 ps at WC, ideal clock).
+The budget was set from the flat path into the data input of that select (60
+ps), which does not include the fanout of the select. `cvh_sf` has +19.4 ps
+left at its side of the crossing after global routing, on a path that begins
+with the 781 ps input budget of `rc_entry_ok`, so the two sides exceed the
+period by about 49 ps unless that input budget is smaller. Writing the pushed
+row into the free slot whatever the push valid is, with the valid kept on the
+slot's control flops only, would take `wr_valid` out of that fanout, because a
+slot's data is read only while the slot is valid. That change has not been
+made.
+
 The figures below were measured by `make pnr` on a machine shared with other
-jobs (a load of 20 to 35 on 8 cores), one or two units at a time. The table
-gives the figures of `syn/pnr/report.py` for every unit whose flow finished,
-with slack in picoseconds at 2604 ps.
+jobs (a load of 20 to 55 on 8 cores), two units at a time beside the tracker.
+The table gives the figures of `syn/pnr/report.py` for every unit whose flow
+finished, with slack in picoseconds at 2604 ps. `cvh_recover` and `cvh_snoop`
+were laid out on an earlier tree, before the reference flop and the hold
+buffer limit were introduced, neither of which changes a unit without macros.
+`cvh_egress` was laid out on both and gave the same figures.
 
 | Unit | Cells | Area | Utilization | WC setup | WC hold | BC setup | BC hold | Router DRC | Unrouted nets | Verdict |
 |---|---|---|---|---|---|---|---|---|---|---|
 | `cvh_egress` | 1,622 | 150.8 um2 | 49.6 % | +735.5 | +51.4 | +903.5 | +25.0 | 0 | 0 | pass |
 | `cvh_recover` | 2,829 | 262.4 um2 | 5.4 % | +712.2 | +64.6 | +886.8 | +28.6 | 0 | 0 | pass |
 | `cvh_snoop` | 6,499 | 580.6 um2 | 26.2 % | +478.5 | +29.7 | +786.6 | +12.1 | 0 | 0 | pass |
-| `cvh_hop_payload` | | | | | | | | | | miss, flow stopped in the clock-tree step (see Known issues) |
+| `cvh_hop_payload` | 5,520 | 1,809.0 um2 | 45.9 % | +1,130.5 | +49.7 | +1,470.2 | -1.7 | 0 | 0 | miss, hold at BC |
 
-Two more units were run but did not finish. Their best figures are the flow's
-own after global routing, worst over both corners, so a corner is not given.
+The hold miss of `cvh_hop_payload` is at the write data of its
+fakeregfile_32x46 macros, from `io_payload` through the write data select.
+Its worst hold slack went from +0.2 ps after global routing to -1.7 ps after
+detailed routing, with -4.2 ps of total negative hold slack at BC. This was
+its second attempt, after the first stopped at the flow's buffer limit with
+-16.1 ps. The run took 4,819 s and at most 2.9 GB, and `cvh_egress` took
+707 s and 1.3 GB.
 
-| Unit | Cells | Area | Utilization | Worst setup slack | Worst hold slack | Where it stopped |
-|---|---|---|---|---|---|---|
-| `cvh_tracker` | 31,666 | 4,451 um2 | 43.1 % | +2.5 ps (`rty_room` to `det_txn[2]`, WC) | +2.8 ps | stopped in the first pass of detailed routing, 10 % done after 9 minutes, because the run could not end in the time available |
-| `cvh_sf` | 21,544 | 3,027 um2 | 43.6 % | +19.4 ps (`rc_entry_ok` to `row_wr_data[701]`, WC) | +3.1 ps | killed by the kernel at 6 GB when the machine ran out of memory, in the first pass of detailed routing |
+The following units were run but did not finish. Their figures are the
+flow's own from the last step that wrote timing, worst over both corners,
+with the corner of the worst path from that step's report.
 
-The worst setup paths of both units run from an input to an output through
-the unit, so they use the two 781 ps budgets of the neighbours on top of the
-unit's own logic. In the tracker the path from the home-operation hold
-(`trk_home_hold`, from `cvh_homeop`) and the retry room (`rty_room`) to the
-detection toward the memory port (`det_valid`, `det_txn`, to `cvh_mem`)
-crosses three units without a register. In `cvh_sf` the victim table's
-`rc_entry_ok` reaches the P4 row that goes to `cvh_sf_store`.
+| Unit | Last timed step | Cells | Area | Utilization | Worst setup slack | Worst hold slack | Where it stopped |
+|---|---|---|---|---|---|---|---|
+| `cvh_tracker` | global route | 31,666 | 4,451.5 um2 | 43.1 % | +2.5 ps (`rty_room` to `det_txn[2]`, WC) | +2.8 ps (BC) | not finished: its first detailed-route pass took 79 minutes and ended with 9,326 violations at 9.9 GB, and the second pass had begun |
+| `cvh_sf` | global route | 21,544 | 3,026.8 um2 | 43.6 % | +19.4 ps (`rc_entry_ok` to `row_wr_data[701]`, WC) | +3.1 ps (BC) | killed by the kernel when the machine ran out of memory, at 60 % of the first detailed-route pass with 3,635 violations, after 92 minutes of detailed routing and at 6.0 GB |
+| `cvh_sf_store` | detailed placement | 37,445 | 28,947.6 um2 | 45.8 % | -68.1 ps (`wr_valid` to the write-queue data flops, WC) | +23.9 ps | first run, with a macro as reference: stopped in the clock-tree step after 3,080 setup repair iterations at -201.2 ps. The second run, with a flop as reference, was in the same repair at -28.7 ps on 1,072 endpoints and did not finish |
+| `cvh_mem` | clock tree | 28,889 | 3,756.3 um2 | 37.0 % | +299.7 ps | +0.0 ps | first run at 40 %: stopped in pin placement (PPL-0024). The second run at 33 % placed its 4,147 pins on 4,308 slots and did not finish global routing |
+
+The worst setup paths of `cvh_tracker` and `cvh_sf` run from an input to an
+output through the unit, so they use the two 781 ps budgets of the neighbours
+on top of the unit's own logic. In the tracker the path from the
+home-operation hold (`trk_home_hold`, from `cvh_homeop`) and the retry room
+(`rty_room`) to the detection toward the memory port (`det_valid`, `det_txn`,
+to `cvh_mem`) crosses three units without a register. In `cvh_sf` the victim
+table's `rc_entry_ok` reaches the P4 row that goes to `cvh_sf_store`.
+
+Not run on this tree: `cvh_ingress`, `cvh_victim`, `cvh_homeop`,
+`cvh_databuf`, `cvh_dsend`, `cvh_io_in` and `cvh_hop_snpbuf`.
 
 `make pnr` resumes the flow of each unit where its files stop, so a change of
 the floorplan settings in `syn/pnr/config.mk` takes effect only after
@@ -952,14 +1005,14 @@ figures.
 | Cost of the coverage build | partial | The 256-set model of `make test` carries line, branch and cover-property points. Its tests ran 1.2 to 1.3 times the CPU time of the plain build in the measurement above, and with expression points added 3 to 4 times, so expression points are taken only by `make coverage`, outside CI. Measured at `JOBS=2` without the compiler cache on a machine shared with other builds, synthesis and layout runs (load average 19 to 36 on 8 cores), the build with expression points took 1,552 s and 1,438 CPU-seconds against 644 s and 532 CPU-seconds for the plain build up to its final link. `make mutants-top` no longer finds the 256-set testbench objects of `make test` in the compiler cache, because those are compiled with `TB_COVERAGE`. |
 | Uncorrectable data-buffer rows at the top level | partial | `dberr_buffer` and `dberr_victim` upset one row of every slice at a known position, found by holding the slice's R channel or `s_dat` while INJ_CTRL is armed and letting one chosen beat through. The rows are read by CompData, far atomics on lines no core holds, one-line I/O reads and WriteBack memory writes. Recall and set-recovery data, the victim copies of atomics and I/O writes, partial I/O writes, REPEAT and RANDOM injection, the OVERFLOW bit of a second error of one class and the reduced sizes are not covered. The specification counts DB_CORR once per row read and gives no unit for DB_UNCORR, so `dberr_buffer` accepts one or two counts for a far atomic and exactly one for every other reader; the design counted one in every run. |
 | Plan points reached only in this design's order | weakness | `order_class_same` reaches O6 (a request passed by a later one of its class) only by holding `m_rsp_ready` low on every slice while the earlier request's RetryAck waits, and the specification does not require a slice to serve the later request meanwhile. The reference model matches a clean memory write of a line to a pending I/O write when it sees it, so `dma_write_compdata` counts F19 only for lines that keep a poisoned beat, and the model cannot catch a read that overtakes the memory write of an I/O line while its BRESP is outstanding; the test checks the read's AR against that BRESP itself. `proto_second_dirty` passes at its list seed and at seeds 1, 3, 4 and 5, but at seed 2 the sharer answers the recall before its store holds permission, and the test fails its own setup check. |
-| `make pnr` | partial | `make pnr` was run for 6 of the 15 units of the slice at the layout configuration on a machine shared with other jobs: `cvh_tracker`, `cvh_sf`, `cvh_egress`, `cvh_hop_payload`, `cvh_snoop` and `cvh_recover`. Three passed, each with no DRC violation, every net routed and no negative slack at either corner: `cvh_egress`, `cvh_recover` and `cvh_snoop` (figures in section Layout). `cvh_snoop` and `cvh_recover` first stopped at pin placement because their dies were too small for their 1,869 and 2,922 ports, and passed on the third floorplan. `cvh_hop_payload` missed: its clock-tree step stopped on the flow's maximum buffer count (RSZ-0060) after 883 hold buffers, with -16.1 ps of hold slack left at the data inputs of its 13 fakeregfile_32x46 macros, whose liberty asks 50 ps of hold at both corners. It had no second attempt. `cvh_tracker` was stopped in the first pass of detailed routing, because the run could not end in the time available. After global routing it had 31,666 cells, +2.5 ps setup slack (an input-to-output path through the unit) and +2.8 ps hold slack, worst over both corners. An earlier tracker run, with delays taken from the ideal clock, was stopped in its clock-tree step while it inserted hold buffers at 3,087 endpoints. The detailed router of `cvh_sf` was killed by the kernel at 6 GB when the machine ran out of memory. After global routing it had 21,544 cells, +19.4 ps setup slack and +3.1 ps hold slack. Not run: `cvh_mem`, `cvh_sf_store`, `cvh_ingress`, `cvh_homeop`, `cvh_databuf`, `cvh_dsend`, `cvh_io_in` and `cvh_hop_snpbuf`, and `cvh_victim`, which was stopped during synthesis to leave the memory to the tracker. The slice's logic outside its units is not laid out. |
+| `make pnr` | partial | Of the 15 units, `cvh_egress` passed on this tree and `cvh_recover` and `cvh_snoop` on an earlier one. `cvh_hop_payload` misses hold at BC by 1.7 ps after two attempts (the second with the flow's hold buffer limit raised). `cvh_tracker`, `cvh_mem` (second attempt, after the first stopped in pin placement) and `cvh_sf_store` (second attempt) did not finish in the time of the run on a machine loaded by other jobs, and `cvh_sf` was killed by the kernel at 6.0 GB in detailed routing when the machine ran out of memory. `cvh_ingress`, `cvh_victim`, `cvh_homeop`, `cvh_databuf`, `cvh_dsend`, `cvh_io_in` and `cvh_hop_snpbuf` have not been laid out. Detailed routing took 9.9 GB for the 31,666-cell tracker. The last figures of each unit are in section Layout. |
 | Formal proofs | partial | Only the read unit's line-buffer hold (`cvh_mem_rd` at 4 trackers, 4 buffers, 2 reads and 4 lines) and the three building blocks have full proofs. The tracker (4 trackers, cores 0 and 1, 4 lines in 2 sets, no atomics or I/O) is proved bounded to depth 7 in `make formal`, below the step 10 at which its cover reaches the other core's request after a Grant, its data and its CompAck; `abc pdr` stopped at 900 s with 3 outputs proved, k-induction at depth 4 with nine lemmas fails on unreachable states, and a depth-12 run got through step 8 in 70 minutes. The snoop filter at 4 sets is proved bounded to depth 12, below the step 17 of its unique-after-shared cover; four k-induction attempts and one `abc pdr` run stayed undecided, and `bmc_deep` reached step 11 in 900 s, so the broken copy `hit_takes_free_way` (step 12) is caught only outside CI. The slice proof keeps its bounded result of steps 0 to 22 and was not run again. The three unit proofs with their covers and simulations take more than the five minutes aimed at (see the measured results). Nothing of `cvh_ingress` itself is proved. |
 | Unit proof assumptions not asserted | weakness | The tracker proof computes its inputs `lb_line_hit` and `rc_alloc_hit` in the wrapper from the free records, and the compares of `cvh_mem_rd` and `cvh_victim_recall` that drive them are not asserted. The read unit proof assumes that every R beat answers an accepted AR with two beats and RLAST on the second, which the testbench memory model keeps by construction and no assertion checks. The snoop-filter proof holds injection off and replaces the row decoder by a pass-through, so rows with bit errors are not covered, and no unit guarantees either. Where a driving unit is small, its rule was not proved on it. |
 | Unit input rules not seen to fail | weakness | The rules of `rtl/chk/cvh_tracker_env_chk.sv` and `rtl/chk/cvh_mem_rd_env_chk.sv` hold in every top-level test, but none of them has been seen to fail on a broken driving unit: a tracker without its line-buffer hazard check tripped the ownership checker and the reference model first. The rules on snoop answers and CompAck are switched off once a slice has recorded a protocol error. |
 | Recall hit not caught | weakness | A copy of `cvh_victim_recall` whose compare of a new tracker's line against the recalling victim entries skips one entry (0, 1, 2 or 3, one copy each, deliberate test bugs in a build folder) passed `random_recall` at seed 56, or had not failed after 215 s of it. Every lookup compares its line against the recalling entries again and waits on a match (design review row 2), so the fault may be masked there, which would make the compare at allocation redundant. No run has shown which, and no other test was run on these copies. |
 | Read unit R intake | weakness | `cvh_mem_rd` accepts an R beat for a buffer with no outstanding read. A retrying beat then sets the retry bit of a free buffer, which allocation does not clear, and the unit issues a retry AR with a stale line. Only an R beat that breaks AXI reaches it. |
 | Two requester rules not stated | weakness | The specification does not require a core's outstanding transactions to carry distinct `txn` values, and does not say whether a core may send a second request to a line while it still owes the CompAck of the first (design review rows 39 and 40). The ownership checker and the slice proof assume both, and no test breaks either. |
-| Snoop filter layout size | met, not laid out | As one unit the snoop filter mapped to 43,494 cells at the layout configuration, above the 40,000 that one layout run takes. It is now two units of the slice, the pipeline `cvh_sf` (19,040 cells) and the banks with their write queue `cvh_sf_store` (22,516 cells), both measured by `make synth-layout`. Three paths cross between them without a register (the P2 row, the P4 row and the queue counts). The unit constraints give each side a budget taken from the flat timing of the slice in `make synth-layout` (see Layout). `cvh_sf` reached global routing with +19.4 ps of setup slack before its detailed router ran out of memory, and `cvh_sf_store` has not been laid out, so neither side of the budgets has been checked on a routed unit. |
+| Snoop filter layout size | partial | As one unit the snoop filter mapped to 43,494 cells at the layout configuration, above the 40,000 that one layout run takes. It is two units of the slice, the pipeline `cvh_sf` (19,040 cells) and the banks with their write queue `cvh_sf_store` (22,516 cells), both measured by `make synth-layout`. Three paths cross between them without a register, with budgets from the flat timing of the slice (see Layout). In layout the P4 row misses: after placement the store side took 723 ps against its 655 ps budget, because `wr_valid` selects the row into 2,840 write-queue data flops, a fanout the flat budget did not include, while `cvh_sf` has +19.4 ps at its side after global routing. No split of the budget meets both sides without an RTL change of the write queue, which has not been made. |
 | Reduced sizes | partial | The layout configuration (256 sets, 16 trackers, 16 victim entries and 12 reads, build `l16`) runs 23 top-level tests in `make test` and 21 more with `LONG=1`, five of which (`exhaustion_full_set_l16` and four `surv_*_l16` entries) serve the top-level mutant rows, which run at this size. The slice with 8 trackers and 8 reads (build `l8`) is built and run only with `LONG=1`, with the same 38 scenarios. Both sizes pass smoke, every transaction-table row, the races, the litmus tests, random traffic with and without recall, exhaustion, exhaustion_axi, retry_saturated, hot_set, full_set, victim_full, recover_random, reset_mid, err_inject, atomic_ops, dma_bursts and latency. The other error, recovery, reset, corner, order and review tests and throughput have not run below the release sizes. The `l16` build costs about 290 CPU seconds without the compiler cache, and its 22 tests about 530. |
 | Eight-slice synthesis | partial | `make synth` times the whole top level, so the paths between the slices and the I/O bridge, register block and error units are timed together, but each slice instance carries only the interface logic of the 8,192-set slice. The complete slice netlist under all eight instances (`FULL_SLICES=1`) passed 6 GB before linking, with 0.4 GB left on the machine beside a layout, and was stopped, so the interface logic has not been compared with it. `make synth` has not been run from start to end on this tree; its steps were run one at a time, about two hours of synthesis on the loaded machine, and the 256-set slice and the run by unit were not run again. |
 | Gate-level top-level run | partial | `make gl` passes with the gate netlist in slice 0 only, running `smoke` and `random_shared`, whose output matches the RTL model line for line. Eight netlist slices did not build on the shared machine (Verilator passed 11.7 GB after 7 minutes, and a hierarchical build was stopped for memory). The netlist was mapped from the RTL before the snoop-filter banking change (shown equivalent at 256 sets) and the recall fix of this release. Verilator is two-state, so X behaviour is checked only by the reset run in Icarus. |
