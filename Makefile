@@ -20,6 +20,9 @@ BUILD_ABS := $(abspath $(BUILD))
 
 export TMPDIR ?= /tmp
 
+# Wall-clock and CPU time of one command, printed after it
+timed = TIMEFORMAT="time $(1): %0R s, cpu %0U s user %0S s system" && time
+
 .PHONY: all lint lint-size test elab formal formal-sim formal-slice formal-slice-induction formal-slice-sim formal-slice-faults formal-tracker-prove formal-faults model mutants mutants-top synth synth-layout gl pnr clean unit-build top-build top-suite check-files coverage coverage-report
 
 all: lint test elab
@@ -45,18 +48,18 @@ verilator_sizes = $(addprefix -G,$(call size_words,$(1)))
 slang_sizes = $(addprefix -G ,$(call size_words,$(1)))
 
 lint: check-files
-	$(VERILATOR) --lint-only -Wall -Irtl/include --top-module $(TOP) \
+	$(call timed,verilator release) $(VERILATOR) --lint-only -Wall -Irtl/include --top-module $(TOP) \
 	  $(WAIVERS) -f $(RTL_F) -f $(CHK_F)
-	$(SLANG) --top $(TOP) -Irtl/include -Werror -f $(RTL_F) -f $(CHK_F)
+	$(call timed,slang release) $(SLANG) --top $(TOP) -Irtl/include -Werror -f $(RTL_F) -f $(CHK_F)
 	@for config in $(LAYOUT_CONFIG) $(REDUCED_CONFIG); do \
 	  $(MAKE) --no-print-directory lint-size SIZE=$$config || exit 1; \
 	done
 	@echo "lint: verilator and slang clean at the release, layout and reduced sizes"
 
 lint-size: check-files
-	$(VERILATOR) --lint-only -Wall -Irtl/include --top-module $(TOP) \
+	$(call timed,verilator $(SIZE)) $(VERILATOR) --lint-only -Wall -Irtl/include --top-module $(TOP) \
 	  $(WAIVERS) -f $(RTL_F) -f $(CHK_F) $(call verilator_sizes,$(SIZE))
-	$(SLANG) --top $(TOP) -Irtl/include -Werror -f $(RTL_F) -f $(CHK_F) \
+	$(call timed,slang $(SIZE)) $(SLANG) --top $(TOP) -Irtl/include -Werror -f $(RTL_F) -f $(CHK_F) \
 	  $(call slang_sizes,$(SIZE))
 
 # ----------------------------------------------------------------------------
@@ -86,32 +89,37 @@ top-suite:
 test:
 	@mkdir -p $(BUILD_ABS)/logs
 	@rm -f $(BUILD_ABS)/logs/top.log $(BUILD_ABS)/logs/top.status $(BUILD_ABS)/logs/top-build.status
-	@{ rc=0; start=$$(date +%s); \
-	   $(MAKE) --no-print-directory top-build > $(BUILD_ABS)/logs/top-build.log 2>&1 || rc=$$?; \
-	   echo "time top-build: $$(( $$(date +%s) - start )) s"; \
+	@{ rc=0; \
+	   TIMEFORMAT="time top-build: %0R s, cpu %0U s user %0S s system"; \
+	   time $(MAKE) --no-print-directory top-build > $(BUILD_ABS)/logs/top-build.log 2>&1 || rc=$$?; \
+	   grep '^time build ' $(BUILD_ABS)/logs/top-build.log || true; \
 	   echo $$rc > $(BUILD_ABS)/logs/top-build.status; \
-	   start=$$(date +%s); \
-	   if [ $$rc = 0 ]; then \
+	   TIMEFORMAT="time top suite: %0R s, cpu %0U s user %0S s system"; \
+	   time if [ $$rc = 0 ]; then \
 	     $(MAKE) --no-print-directory top-suite || rc=$$?; \
 	     echo $$rc > $(BUILD_ABS)/logs/top.status; \
-	   fi; \
-	   echo "time top suite: $$(( $$(date +%s) - start )) s"; } > $(BUILD_ABS)/logs/top.log 2>&1 & \
+	   fi; } > $(BUILD_ABS)/logs/top.log 2>&1 & \
 	top_chain=$$!; \
 	passed=0; failed=0; \
 	for suite in unit regs iobridge top; do \
 	  log=$(BUILD_ABS)/logs/$$suite.log; \
-	  rc=0; start=$$(date +%s); \
+	  rc=0; \
 	  if [ $$suite = unit ]; then \
-	    { $(MAKE) --no-print-directory unit-build > $(BUILD_ABS)/logs/unit-build.log 2>&1 \
-	        || echo "unit build incomplete, see $(BUILD_ABS)/logs/unit-build.log"; \
-	      dv/unit/run.sh $(BUILD_ABS)/unit dv/unit/tests.txt; } 2>&1 | tee $$log || rc=$$?; \
+	    ( TIMEFORMAT="time unit suite: %0R s, cpu %0U s user %0S s system"; \
+	      time { $(MAKE) --no-print-directory unit-build > $(BUILD_ABS)/logs/unit-build.log 2>&1 \
+	          || echo "unit build incomplete, see $(BUILD_ABS)/logs/unit-build.log"; \
+	        grep '^time build ' $(BUILD_ABS)/logs/unit-build.log || true; \
+	        dv/unit/run.sh $(BUILD_ABS)/unit dv/unit/tests.txt; } ) 2>&1 | tee $$log || rc=$$?; \
 	  elif [ $$suite = iobridge ]; then \
-	    { $(MAKE) --no-print-directory -C dv/unit/iobridge BUILD=$(BUILD_ABS)/iobridge JOBS=$(JOBS) \
-	        > $(BUILD_ABS)/logs/iobridge-build.log 2>&1 \
-	        || echo "iobridge build incomplete, see $(BUILD_ABS)/logs/iobridge-build.log"; \
-	      dv/unit/run.sh $(BUILD_ABS)/iobridge dv/unit/iobridge/tests.txt; } 2>&1 | tee $$log || rc=$$?; \
+	    ( TIMEFORMAT="time iobridge suite: %0R s, cpu %0U s user %0S s system"; \
+	      time { $(MAKE) --no-print-directory -C dv/unit/iobridge BUILD=$(BUILD_ABS)/iobridge JOBS=$(JOBS) \
+	          > $(BUILD_ABS)/logs/iobridge-build.log 2>&1 \
+	          || echo "iobridge build incomplete, see $(BUILD_ABS)/logs/iobridge-build.log"; \
+	        grep '^time build ' $(BUILD_ABS)/logs/iobridge-build.log || true; \
+	        dv/unit/run.sh $(BUILD_ABS)/iobridge dv/unit/iobridge/tests.txt; } ) 2>&1 | tee $$log || rc=$$?; \
 	  elif [ $$suite = regs ]; then \
-	    $(MAKE) --no-print-directory -C dv/unit/regs BUILD=$(BUILD_ABS)/regs JOBS=$(JOBS) test \
+	    ( TIMEFORMAT="time regs suite: %0R s, cpu %0U s user %0S s system"; \
+	      time $(MAKE) --no-print-directory -C dv/unit/regs BUILD=$(BUILD_ABS)/regs JOBS=$(JOBS) test ) \
 	      2>&1 | tee $$log || rc=$$?; \
 	  else \
 	    wait $$top_chain || true; \
@@ -129,7 +137,6 @@ test:
 	    fi; \
 	    passed=$$((passed + p)); failed=$$((failed + f)); \
 	  fi; \
-	  [ $$suite = top ] || echo "time $$suite suite: $$(( $$(date +%s) - start )) s"; \
 	done; \
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
@@ -152,7 +159,7 @@ coverage-report:
 # ----------------------------------------------------------------------------
 elab: check-files
 	@mkdir -p $(BUILD_ABS)/elab
-	$(YOSYS) -q -l $(BUILD_ABS)/elab/elab.log -s syn/elab.ys
+	$(call timed,yosys elab) $(YOSYS) -q -l $(BUILD_ABS)/elab/elab.log -s syn/elab.ys
 	@echo "elab: cvh_top and cvh_slice (SF_SETS=256) clean"
 
 # ----------------------------------------------------------------------------
@@ -183,11 +190,11 @@ TRACKER_SIM := rtl/common/cvh_rr_arb.v rtl/common/cvh_ram_1r1w.v rtl/slice/cvh_t
 
 define run_sby
   name=$${job%.sby}; log=$(BUILD_ABS)/formal/$${name}$(2).log; \
-  rc=0; start=$$(date +%s); \
-  ( cd dv/formal && timeout --kill-after=30 $(SBY_LIMIT) $(SBY) -f -j $(JOBS) --prefix $(BUILD_ABS)/formal/$$name $$job $(1) ) \
-    > $$log 2>&1 || rc=$$?; \
+  rc=0; TIMEFORMAT="time $${name}$(2): %0R s, cpu %0U s user %0S s system"; \
+  { time ( cd dv/formal && timeout --kill-after=30 $(SBY_LIMIT) $(SBY) -f -j $(JOBS) --prefix $(BUILD_ABS)/formal/$$name $$job $(1) ) \
+    > $$log 2>&1 || rc=$$?; } 2> $$log.time; \
   grep -E 'DONE \(' $$log | sed -E 's|^SBY +[0-9:]+ +\[.*/||; s|\]||' || true; \
-  echo "time $${name}$(2): $$(( $$(date +%s) - start )) s"; \
+  cat $$log.time; \
   if [ $$rc -ne 0 ]; then echo "FAIL $${name}$(2), see $$log"; failed=$$((failed + 1)); fi
 endef
 
@@ -203,14 +210,16 @@ formal: formal-sim
 # The unit wrappers in random Verilator runs that keep their assumptions,
 # each built from its own sources into a folder of its own
 define run_prop_sim
-  dir=$(BUILD_ABS)/formal/$(1); mkdir -p $$dir; start=$$(date +%s); \
-  if ! $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl/include \
-      -Idv/formal --top-module $(2) --Mdir $$dir -o V$(2) -j $(JOBS) $(3) > $$dir/build.log 2>&1; then \
+  dir=$(BUILD_ABS)/formal/$(1); mkdir -p $$dir; rc=0; \
+  TIMEFORMAT="time formal-sim $(2) build: %0R s, cpu %0U s user %0S s system"; \
+  time $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl/include \
+    -Idv/formal --top-module $(2) --Mdir $$dir -o V$(2) -j $(JOBS) $(3) > $$dir/build.log 2>&1 || rc=$$?; \
+  if [ $$rc -ne 0 ]; then \
     tail -20 $$dir/build.log; echo "FAIL formal-sim $(2) build"; failed=$$((failed + 1)); \
   else \
-    $$dir/V$(2) > $$dir/run.log 2>&1 || true; \
+    TIMEFORMAT="time formal-sim $(2) run: %0R s, cpu %0U s user %0S s system"; \
+    time $$dir/V$(2) > $$dir/run.log 2>&1 || true; \
     grep -v '^- ' $$dir/run.log || true; \
-    echo "time formal-sim $(2): $$(( $$(date +%s) - start )) s"; \
     grep -q '^PASS' $$dir/run.log || { echo "FAIL formal-sim $(2)"; failed=$$((failed + 1)); }; \
   fi
 endef

@@ -70,6 +70,23 @@ out=$(cd "$out" && pwd)
 rm -f "$out"/m*/nokill.txt
 
 # ----------------------------------------------------------------------------
+# CPU time
+# ----------------------------------------------------------------------------
+# User and system seconds of the children this shell has waited for, into
+# cpu_now. The builtin must run in this shell, not in a subshell of $(...).
+child_cpu() {
+  local file
+  file=$(mktemp)
+  times > "$file"
+  cpu_now=$(tail -n 1 "$file" | awk '{
+    total = 0
+    for (i = 1; i <= 2; i++) { split($i, part, "m"); total += part[1] * 60 + part[2] }
+    printf "%.0f", total
+  }')
+  rm -f "$file"
+}
+
+# ----------------------------------------------------------------------------
 # One mutant: copy, apply, build, run; prints one result line
 # ----------------------------------------------------------------------------
 bench_of() {
@@ -94,7 +111,7 @@ entry_size() {
 
 run_one_once() {
   local index=$1 file=$2 line=$3 old=$4 new=$5 test=$6
-  local dir=$out/m$index bench result started built cost
+  local dir=$out/m$index bench result started built cost cpu_before
 
   if [ -n "$rows" ] && [[ " $rows " != *" m$index "* ]]; then
     return
@@ -145,18 +162,21 @@ EOF
     return
   fi
 
+  started=$SECONDS
+  child_cpu
+  cpu_before=$cpu_now
   case $bench in
     top)
       # One top-level test of the list, on the build its entry names. The build
       # folder sits where make test puts its own, so that relative paths match.
-      started=$SECONDS
       if ! make -C "$dir/dv/top" BUILD="$dir/build/top" SIZES="$(entry_size "$test")" JOBS=1 COPT="$top_copt" > "$dir/build.log" 2>&1; then
         echo "NO KILL  m$index $file:$line (build error)"
         return
       fi
       built=$SECONDS
+      child_cpu
       python3 "$dir/dv/top/run_tests.py" --build "$dir/build/top" --jobs 1 --timeout "$top_timeout" --only "$test" > "$dir/run.log" 2>&1
-      cost="(build $((built - started)) s, test $((SECONDS - built)) s)"
+      cost="(build $((built - started)) s, cpu $((cpu_now - cpu_before)) s, test $((SECONDS - built)) s)"
       if grep -q "TIMEOUT after" "$dir/build/top/logs/$test.log" 2> /dev/null; then
         echo "NO KILL  m$index $file:$line (wall-clock time-out) $cost"
       elif grep -qE "^PASS +$test " "$dir/run.log"; then
@@ -191,15 +211,17 @@ EOF
       ;;
   esac
 
+  child_cpu
+  cost="(build $((SECONDS - started)) s, cpu $((cpu_now - cpu_before)) s, single copy)"
   timeout "$unit_timeout" "$sim" +test="$test" +seed=1 \
     +verilator+rand+reset+2 +verilator+seed+1 > "$dir/run.log" 2>&1
   result=$?
   if [ $result -eq 124 ]; then
     echo "NO KILL  m$index $file:$line (wall-clock time-out)"
   elif grep -qE "^PASS( sf256)? $test seed=1" "$dir/run.log" && [ $result -eq 0 ]; then
-    echo "SURVIVED m$index $file:$line $test"
+    echo "SURVIVED m$index $file:$line $test $cost"
   elif grep -qE "^FAIL( sf256)? $test|Assertion failed|%Error" "$dir/run.log"; then
-    echo "KILLED   m$index $file:$line $test"
+    echo "KILLED   m$index $file:$line $test $cost"
   else
     echo "NO KILL  m$index $file:$line (no result, exit $result)"
   fi
@@ -265,7 +287,7 @@ combined_prepare() {
 # testbench objects in the compiler cache before they are compiled here. Every
 # size that the rows' tests name is built.
 combined_build() {
-  local top=$out/top rc=0 started=$SECONDS waited=0 file sizes
+  local top=$out/top rc=0 started=$SECONDS waited=0 file sizes cpu_before
   sizes=$(awk '$2 == "combined" { print $1 }' "$top/rows.txt" | while read -r index; do
     entry_size "$(grep -v '^#' "$table" | awk -F'\t' -v n="$index" 'NR == n { print $5 }')"
   done | sort -u | tr '\n' ' ')
@@ -278,6 +300,8 @@ combined_build() {
   done
   echo "$waited" > "$top/build.waited"
   started=$SECONDS
+  child_cpu
+  cpu_before=$cpu_now
   make -C "$top/dv/top" BUILD="$top/build/top" SIZES="$sizes" JOBS="$jobs" COPT="$top_copt" \
     > "$top/build.log" 2>&1 || rc=$?
   if [ $rc -ne 0 ]; then
@@ -285,7 +309,8 @@ combined_build() {
     make -C "$top/dv/top" BUILD="$top/build/top" SIZES="$sizes" JOBS="$jobs" COPT="$top_copt" \
       >> "$top/build.log" 2>&1 || rc=$?
   fi
-  echo "$rc $((SECONDS - started))" > "$top/build.status"
+  child_cpu
+  echo "$rc $((SECONDS - started)) $((cpu_now - cpu_before))" > "$top/build.status"
 }
 
 # One row's test on the combined build; index 0 selects no row. Each run has
@@ -379,13 +404,16 @@ unit_sim() {
 
 # A failed build is tried once more, as for a single-row copy
 unit_build() {
-  local bench=$1 dir=$out/u-$1 rc=0 started=$SECONDS
+  local bench=$1 dir=$out/u-$1 rc=0 started=$SECONDS cpu_before
+  child_cpu
+  cpu_before=$cpu_now
   unit_make "$dir" "$bench" > "$dir/build.log" 2>&1 || rc=$?
   if [ $rc -ne 0 ]; then
     rc=0
     unit_make "$dir" "$bench" >> "$dir/build.log" 2>&1 || rc=$?
   fi
-  echo "$rc $((SECONDS - started))" > "$dir/build.status"
+  child_cpu
+  echo "$rc $((SECONDS - started)) $((cpu_now - cpu_before))" > "$dir/build.status"
 }
 
 # One row's test on its bench's combined copy; index 0 selects no row
@@ -418,7 +446,7 @@ run_unit_selected() {
   fi
 }
 
-export -f bench_of entry_size run_one run_one_once run_selected unit_make unit_sim unit_build run_unit_selected
+export -f child_cpu bench_of entry_size run_one run_one_once run_selected unit_make unit_sim unit_build run_unit_selected
 export out joined root rows table top_copt unit_copt top_timeout unit_timeout top_after top_after_limit jobs
 
 # ----------------------------------------------------------------------------
@@ -449,8 +477,8 @@ if [ -n "$unit_benches" ]; then
       | awk -F'\t' 'NR == FNR { if ($2 == "combined") line[$1] = $3; next }
         ($1 in line) { printf "%s\t%s\t%s\t%s\n", $1, $2, line[$1], $3 }' \
         FS=' ' "$out/u-$bench/rows.txt" FS='\t' - > "$out/u-$bench/queue.txt"
-    read -r rc seconds < "$out/u-$bench/build.status"
-    echo "$bench combined copy: $(wc -l < "$out/u-$bench/queue.txt") rows, build $seconds s, status $rc"
+    read -r rc seconds cpu < "$out/u-$bench/build.status"
+    echo "$bench combined copy: $(wc -l < "$out/u-$bench/queue.txt") rows, build $seconds s, cpu $cpu s, status $rc"
   done
   for bench in $unit_benches; do
     read -r rc _ < "$out/u-$bench/build.status"
@@ -497,12 +525,12 @@ cat "$out/results.unit" >> "$out/results.single"
 : > "$out/results.combined"
 if [ -n "$build_pid" ]; then
   wait "$build_pid"
-  read -r build_rc build_time < "$out/top/build.status"
+  read -r build_rc build_time build_cpu < "$out/top/build.status"
   grep -v '^#' "$table" | awk -F'\t' '{ printf "%d\t%s\t%s\n", NR, $1, $5 }' \
     | awk -F'\t' 'NR == FNR { if ($2 == "combined") line[$1] = $3; next }
       ($1 in line) { printf "%s\t%s\t%s\t%s\n", $1, $2, line[$1], $3 }' \
       FS=' ' "$out/top/rows.txt" FS='\t' - > "$out/top/queue.txt"
-  echo "combined copy: $(wc -l < "$out/top/queue.txt") rows, build $build_time s after waiting $(cat "$out/top/build.waited") s, status $build_rc"
+  echo "combined copy: $(wc -l < "$out/top/queue.txt") rows, build $build_time s, cpu $build_cpu s, after waiting $(cat "$out/top/build.waited") s, status $build_rc"
   if [ "$build_rc" = 0 ]; then
     {
       cut -f4 "$out/top/queue.txt" | sort -u | awk '{ printf "0\t-\t-\t%s\n", $1 }'

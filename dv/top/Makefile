@@ -2,6 +2,7 @@
 # Makefile
 # Verilator build and run of the top-level testbench
 # ============================================================================
+SHELL     := /bin/bash
 ROOT      := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
 BUILD     ?= $(ROOT)/build/top
 SIZES     ?= l16 sf256 full$(if $(filter 1,$(LONG)), l8)
@@ -88,7 +89,8 @@ $(BUILD)/%/options: FORCE
 
 $(BUILD)/%/Vcvh_top: $(TB_SOURCES) $(TB_HEADERS) $(TB_HOOKS) $(RTL_FILES) $(PROBES) $(TB_DIR)/Makefile $(BUILD)/%/options
 	@mkdir -p $(BUILD)/$*
-	cd $(ROOT) && $(VERILATOR) $(VFLAGS) -MAKEFLAGS "OPT_FAST=$(call copt,$*) OPT_SLOW=-O0" -GSF_SETS=$(SETS_$*) $(PARAMS_$*) \
+	cd $(ROOT) && TIMEFORMAT="time build $*: %0R s, cpu %0U s user %0S s system" && \
+	time $(VERILATOR) $(VFLAGS) -MAKEFLAGS "OPT_FAST=$(call copt,$*) OPT_SLOW=-O0" -GSF_SETS=$(SETS_$*) $(PARAMS_$*) \
 	  $(if $(filter $*,$(COVERAGE)),$(COVER_FLAGS)) -CFLAGS "-DTB_SF_SETS=$(SETS_$*)$(if $(DEFS_$*), $(DEFS_$*))" --Mdir $(BUILD)/$* -o Vcvh_top \
 	  $(DESIGN) $(CHECKERS) $(call REL,$(PROBES) $(TB_HOOKS) $(TB_SOURCES)) > $(BUILD)/$*/build.log 2>&1 \
 	  || (tail -40 $(BUILD)/$*/build.log; exit 1)

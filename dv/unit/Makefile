@@ -3,6 +3,7 @@
 # Unit testbench builds with Verilator
 # ============================================================================
 
+SHELL     := /bin/bash
 ROOT      := $(abspath ../..)
 BUILD     ?= $(ROOT)/build/unit
 VERILATOR ?= verilator
@@ -17,6 +18,9 @@ COPT_sf_full ?= -O1
 COPT_tracker ?= -O1
 COPT_homeop  ?= -O1
 copt = $(or $(COPT_$(1)),$(COPT))
+
+# Wall-clock and CPU time of a build, printed after it
+timed = TIMEFORMAT="time build $(1): %0R s, cpu %0U s user %0S s system" && time
 
 INCLUDE   := $(ROOT)/rtl/include
 COMMON    := $(wildcard $(ROOT)/rtl/common/*.v)
@@ -45,21 +49,21 @@ $(BUILD)/sf/sim: tb_sf.sv cvh_ram_upset.sv $(SF_RTL) $(SF_CHK) $(COMMON)
 	@rm -f $@
 	@mkdir -p $(dir $@)
 	@test -f $(ROOT)/rtl/slice/cvh_sf.v || { echo "missing rtl/slice/cvh_sf.v"; exit 1; }
-	$(VERILATOR) $(VFLAGS) -CFLAGS $(call copt,sf) --Mdir $(BUILD)/sf --top-module tb_sf -GSF_SETS=256 \
+	$(call timed,sf) $(VERILATOR) $(VFLAGS) -CFLAGS $(call copt,sf) --Mdir $(BUILD)/sf --top-module tb_sf -GSF_SETS=256 \
 	  tb_sf.sv cvh_ram_upset.sv $(SF_CHK)
 
 $(BUILD)/sf_full/sim: tb_sf.sv cvh_ram_upset.sv $(SF_RTL) $(SF_CHK) $(COMMON)
 	@rm -f $@
 	@mkdir -p $(dir $@)
 	@test -f $(ROOT)/rtl/slice/cvh_sf.v || { echo "missing rtl/slice/cvh_sf.v"; exit 1; }
-	$(VERILATOR) $(VFLAGS) -CFLAGS $(call copt,sf_full) --Mdir $(BUILD)/sf_full --top-module tb_sf -GSF_SETS=8192 \
+	$(call timed,sf_full) $(VERILATOR) $(VFLAGS) -CFLAGS $(call copt,sf_full) --Mdir $(BUILD)/sf_full --top-module tb_sf -GSF_SETS=8192 \
 	  tb_sf.sv cvh_ram_upset.sv $(SF_CHK)
 
 $(BUILD)/tracker/sim: tb_tracker.sv $(TRK_RTL) $(TRK_CHK) $(COMMON)
 	@rm -f $@
 	@mkdir -p $(dir $@)
 	@test -f $(ROOT)/rtl/slice/cvh_tracker.v || { echo "missing rtl/slice/cvh_tracker.v"; exit 1; }
-	$(VERILATOR) $(VFLAGS) -CFLAGS $(call copt,tracker) --Mdir $(BUILD)/tracker --top-module tb_tracker \
+	$(call timed,tracker) $(VERILATOR) $(VFLAGS) -CFLAGS $(call copt,tracker) --Mdir $(BUILD)/tracker --top-module tb_tracker \
 	  tb_tracker.sv $(TRK_CHK)
 
 # Far atomics and I/O line operations on a whole slice
@@ -72,7 +76,7 @@ $(BUILD)/homeop/sim: tb_homeop.sv $(SLICE_RTL) $(SLICE_CHK) $(COMMON)
 	@rm -f $@
 	@mkdir -p $(dir $@)
 	@test -f $(ROOT)/rtl/slice/cvh_homeop.v || { echo "missing rtl/slice/cvh_homeop.v"; exit 1; }
-	$(VERILATOR) $(VFLAGS) -CFLAGS $(call copt,homeop) --Mdir $(BUILD)/homeop --top-module tb_homeop tb_homeop.sv \
+	$(call timed,homeop) $(VERILATOR) $(VFLAGS) -CFLAGS $(call copt,homeop) --Mdir $(BUILD)/homeop --top-module tb_homeop tb_homeop.sv \
 	  $(SLICE_CHK)
 
 # Memory port
@@ -82,14 +86,14 @@ MEM_CHK   := $(wildcard $(ROOT)/rtl/chk/cvh_mem*_chk.sv) $(ROOT)/rtl/chk/cvh_fif
 $(BUILD)/mem/sim: tb_mem.sv $(MEM_RTL) $(MEM_CHK) $(COMMON)
 	@rm -f $@
 	@mkdir -p $(dir $@)
-	$(VERILATOR) $(VFLAGS) -CFLAGS $(call copt,mem) --Mdir $(BUILD)/mem --top-module tb_mem \
+	$(call timed,mem) $(VERILATOR) $(VFLAGS) -CFLAGS $(call copt,mem) --Mdir $(BUILD)/mem --top-module tb_mem \
 	  tb_mem.sv $(MEM_CHK)
 
 # Pool of two reads, to fill it with three trackers
 $(BUILD)/mem_pool2/sim: tb_mem.sv $(MEM_RTL) $(MEM_CHK) $(COMMON)
 	@rm -f $@
 	@mkdir -p $(dir $@)
-	$(VERILATOR) $(VFLAGS) -CFLAGS $(call copt,mem_pool2) --Mdir $(BUILD)/mem_pool2 --top-module tb_mem -GMEM_READS=2 \
+	$(call timed,mem_pool2) $(VERILATOR) $(VFLAGS) -CFLAGS $(call copt,mem_pool2) --Mdir $(BUILD)/mem_pool2 --top-module tb_mem -GMEM_READS=2 \
 	  tb_mem.sv $(MEM_CHK)
 
 clean:

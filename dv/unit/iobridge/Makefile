@@ -3,6 +3,7 @@
 # I/O bridge unit testbench
 # ============================================================================
 
+SHELL     := /bin/bash
 ROOT      := $(abspath ../../..)
 BUILD     ?= $(ROOT)/build/iobridge
 VERILATOR ?= verilator
@@ -18,6 +19,9 @@ VFLAGS    := --binary --timing --assert --x-assign unique --x-initial unique \
              -Wno-lint -Wno-style -Wwarn-PINMISSING -Werror-PINMISSING -I$(ROOT)/rtl/include \
              --build-jobs $(JOBS) -CFLAGS $(COPT) -o sim
 
+# Wall-clock and CPU time of a build, printed after it
+timed = TIMEFORMAT="time build $(1): %0R s, cpu %0U s user %0S s system" && time
+
 .PHONY: all test clean
 
 all: $(BUILD)/iobridge/sim
@@ -26,7 +30,7 @@ $(BUILD)/iobridge/sim: tb_iobridge.sv $(RTL) $(CHK) $(INCLUDES)
 	@rm -f $@
 	@mkdir -p $(dir $@)
 	@test -f $(ROOT)/rtl/top/cvh_iobridge.v || { echo "missing rtl/top/cvh_iobridge.v"; exit 1; }
-	$(VERILATOR) $(VFLAGS) --Mdir $(dir $@) --top-module tb_iobridge tb_iobridge.sv $(RTL) $(CHK)
+	$(call timed,iobridge) $(VERILATOR) $(VFLAGS) --Mdir $(dir $@) --top-module tb_iobridge tb_iobridge.sv $(RTL) $(CHK)
 
 test: all
 	$(ROOT)/dv/unit/run.sh $(BUILD) tests.txt
