@@ -42,6 +42,7 @@ check-files:
 # Lint
 # ----------------------------------------------------------------------------
 # Each layout build is linted at its own sizes as well as at the release sizes
+
 comma := ,
 size_words = SF_SETS=$(word 1,$(subst :, ,$(1))) $(subst $(comma), ,$(word 2,$(subst :, ,$(1))))
 verilator_sizes = $(addprefix -G,$(call size_words,$(1)))
@@ -208,12 +209,15 @@ formal: formal-sim
 	[ $$failed -eq 0 ] && echo "formal: every proof and cover passed"
 
 # The unit wrappers in random Verilator runs that keep their assumptions,
-# each built from its own sources into a folder of its own
+# each built from its own sources into a folder of its own. Loops are unrolled
+# only up to four passes, which halves the snoop-filter build. Its run stays
+# at the default -Os, because at -O0 it takes a hundred times longer.
 define run_prop_sim
   dir=$(BUILD_ABS)/formal/$(1); mkdir -p $$dir; rc=0; \
   TIMEFORMAT="time formal-sim $(2) build: %0R s, cpu %0U s user %0S s system"; \
   time $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl/include \
-    -Idv/formal --top-module $(2) --Mdir $$dir -o V$(2) -j $(JOBS) $(3) > $$dir/build.log 2>&1 || rc=$$?; \
+    -Idv/formal --top-module $(2) --Mdir $$dir -o V$(2) -j $(JOBS) --unroll-count 4 \
+    $(3) > $$dir/build.log 2>&1 || rc=$$?; \
   if [ $$rc -ne 0 ]; then \
     tail -20 $$dir/build.log; echo "FAIL formal-sim $(2) build"; failed=$$((failed + 1)); \
   else \
