@@ -43,13 +43,19 @@ check-files:
 # ----------------------------------------------------------------------------
 # Each layout build is linted at its own sizes as well as at the release sizes
 
+# Verilator runs its whole optimizer under --lint-only. The DFG passes only
+# simplify logic and take about 40 % of the CPU time at the release sizes, so
+# lint turns them off. Without them a loop that is circular at word level but
+# not bit by bit is also reported as UNOPTFLAT.
+LINT_OPT := -fno-dfg
+
 comma := ,
 size_words = SF_SETS=$(word 1,$(subst :, ,$(1))) $(subst $(comma), ,$(word 2,$(subst :, ,$(1))))
 verilator_sizes = $(addprefix -G,$(call size_words,$(1)))
 slang_sizes = $(addprefix -G ,$(call size_words,$(1)))
 
 lint: check-files
-	$(call timed,verilator release) $(VERILATOR) --lint-only -Wall -Irtl/include --top-module $(TOP) \
+	$(call timed,verilator release) $(VERILATOR) --lint-only -Wall $(LINT_OPT) -Irtl/include --top-module $(TOP) \
 	  $(WAIVERS) -f $(RTL_F) -f $(CHK_F)
 	$(call timed,slang release) $(SLANG) --top $(TOP) -Irtl/include -Werror -f $(RTL_F) -f $(CHK_F)
 	@for config in $(LAYOUT_CONFIG) $(REDUCED_CONFIG); do \
@@ -58,7 +64,7 @@ lint: check-files
 	@echo "lint: verilator and slang clean at the release, layout and reduced sizes"
 
 lint-size: check-files
-	$(call timed,verilator $(SIZE)) $(VERILATOR) --lint-only -Wall -Irtl/include --top-module $(TOP) \
+	$(call timed,verilator $(SIZE)) $(VERILATOR) --lint-only -Wall $(LINT_OPT) -Irtl/include --top-module $(TOP) \
 	  $(WAIVERS) -f $(RTL_F) -f $(CHK_F) $(call verilator_sizes,$(SIZE))
 	$(call timed,slang $(SIZE)) $(SLANG) --top $(TOP) -Irtl/include -Werror -f $(RTL_F) -f $(CHK_F) \
 	  $(call slang_sizes,$(SIZE))
