@@ -14,6 +14,10 @@ COPT      ?= -O0
 # These levels also hold when COPT is given (the mutant runner gives -O0),
 # because there the long test runs cost more than the compile saves. A level
 # for one bench is set with COPT_<bench>.
+#
+# The level goes in OPT_FAST alone. In CFLAGS it would also apply to the
+# start-up code and to the Verilator run-time files, and those files would
+# then differ between benches and miss in the compiler cache.
 COPT_sf_full ?= -O1
 COPT_tracker ?= -O1
 COPT_homeop  ?= -O1
@@ -49,21 +53,21 @@ $(BUILD)/sf/sim: tb_sf.sv cvh_ram_upset.sv $(SF_RTL) $(SF_CHK) $(COMMON)
 	@rm -f $@
 	@mkdir -p $(dir $@)
 	@test -f $(ROOT)/rtl/slice/cvh_sf.v || { echo "missing rtl/slice/cvh_sf.v"; exit 1; }
-	$(call timed,sf) $(VERILATOR) $(VFLAGS) -CFLAGS $(call copt,sf) --Mdir $(BUILD)/sf --top-module tb_sf -GSF_SETS=256 \
+	$(call timed,sf) $(VERILATOR) $(VFLAGS) -MAKEFLAGS "OPT_FAST=$(call copt,sf) OPT_SLOW=-O0" --Mdir $(BUILD)/sf --top-module tb_sf -GSF_SETS=256 \
 	  tb_sf.sv cvh_ram_upset.sv $(SF_CHK)
 
 $(BUILD)/sf_full/sim: tb_sf.sv cvh_ram_upset.sv $(SF_RTL) $(SF_CHK) $(COMMON)
 	@rm -f $@
 	@mkdir -p $(dir $@)
 	@test -f $(ROOT)/rtl/slice/cvh_sf.v || { echo "missing rtl/slice/cvh_sf.v"; exit 1; }
-	$(call timed,sf_full) $(VERILATOR) $(VFLAGS) -CFLAGS $(call copt,sf_full) --Mdir $(BUILD)/sf_full --top-module tb_sf -GSF_SETS=8192 \
+	$(call timed,sf_full) $(VERILATOR) $(VFLAGS) -MAKEFLAGS "OPT_FAST=$(call copt,sf_full) OPT_SLOW=-O0" --Mdir $(BUILD)/sf_full --top-module tb_sf -GSF_SETS=8192 \
 	  tb_sf.sv cvh_ram_upset.sv $(SF_CHK)
 
 $(BUILD)/tracker/sim: tb_tracker.sv $(TRK_RTL) $(TRK_CHK) $(COMMON)
 	@rm -f $@
 	@mkdir -p $(dir $@)
 	@test -f $(ROOT)/rtl/slice/cvh_tracker.v || { echo "missing rtl/slice/cvh_tracker.v"; exit 1; }
-	$(call timed,tracker) $(VERILATOR) $(VFLAGS) -CFLAGS $(call copt,tracker) --Mdir $(BUILD)/tracker --top-module tb_tracker \
+	$(call timed,tracker) $(VERILATOR) $(VFLAGS) -MAKEFLAGS "OPT_FAST=$(call copt,tracker) OPT_SLOW=-O0" --Mdir $(BUILD)/tracker --top-module tb_tracker \
 	  tb_tracker.sv $(TRK_CHK)
 
 # Far atomics and I/O line operations on a whole slice
@@ -76,7 +80,7 @@ $(BUILD)/homeop/sim: tb_homeop.sv $(SLICE_RTL) $(SLICE_CHK) $(COMMON)
 	@rm -f $@
 	@mkdir -p $(dir $@)
 	@test -f $(ROOT)/rtl/slice/cvh_homeop.v || { echo "missing rtl/slice/cvh_homeop.v"; exit 1; }
-	$(call timed,homeop) $(VERILATOR) $(VFLAGS) -CFLAGS $(call copt,homeop) --Mdir $(BUILD)/homeop --top-module tb_homeop tb_homeop.sv \
+	$(call timed,homeop) $(VERILATOR) $(VFLAGS) -MAKEFLAGS "OPT_FAST=$(call copt,homeop) OPT_SLOW=-O0" --Mdir $(BUILD)/homeop --top-module tb_homeop tb_homeop.sv \
 	  $(SLICE_CHK)
 
 # Memory port
@@ -86,14 +90,14 @@ MEM_CHK   := $(wildcard $(ROOT)/rtl/chk/cvh_mem*_chk.sv) $(ROOT)/rtl/chk/cvh_fif
 $(BUILD)/mem/sim: tb_mem.sv $(MEM_RTL) $(MEM_CHK) $(COMMON)
 	@rm -f $@
 	@mkdir -p $(dir $@)
-	$(call timed,mem) $(VERILATOR) $(VFLAGS) -CFLAGS $(call copt,mem) --Mdir $(BUILD)/mem --top-module tb_mem \
+	$(call timed,mem) $(VERILATOR) $(VFLAGS) -MAKEFLAGS "OPT_FAST=$(call copt,mem) OPT_SLOW=-O0" --Mdir $(BUILD)/mem --top-module tb_mem \
 	  tb_mem.sv $(MEM_CHK)
 
 # Pool of two reads, to fill it with three trackers
 $(BUILD)/mem_pool2/sim: tb_mem.sv $(MEM_RTL) $(MEM_CHK) $(COMMON)
 	@rm -f $@
 	@mkdir -p $(dir $@)
-	$(call timed,mem_pool2) $(VERILATOR) $(VFLAGS) -CFLAGS $(call copt,mem_pool2) --Mdir $(BUILD)/mem_pool2 --top-module tb_mem -GMEM_READS=2 \
+	$(call timed,mem_pool2) $(VERILATOR) $(VFLAGS) -MAKEFLAGS "OPT_FAST=$(call copt,mem_pool2) OPT_SLOW=-O0" --Mdir $(BUILD)/mem_pool2 --top-module tb_mem -GMEM_READS=2 \
 	  tb_mem.sv $(MEM_CHK)
 
 clean:

@@ -17,7 +17,7 @@ INCLUDES  := $(ROOT)/rtl/include/cvh_defs.vh $(ROOT)/rtl/include/cvh_regs.vh
 
 VFLAGS    := --binary --timing --assert --x-assign unique --x-initial unique \
              -Wno-lint -Wno-style -I$(ROOT)/rtl/include \
-             --build-jobs $(JOBS) -CFLAGS $(COPT) -o sim
+             --build-jobs $(JOBS) -MAKEFLAGS "OPT_FAST=$(COPT) OPT_SLOW=-O0" -o sim
 
 # Wall-clock and CPU time of a build, printed after it
 timed = TIMEFORMAT="time build $(1): %0R s, cpu %0U s user %0S s system" && time
