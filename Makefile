@@ -198,8 +198,8 @@ TRACKER_SIM := rtl/common/cvh_rr_arb.v rtl/common/cvh_ram_1r1w.v rtl/slice/cvh_t
 define run_sby
   name=$${job%.sby}; log=$(BUILD_ABS)/formal/$${name}$(2).log; \
   rc=0; TIMEFORMAT="time $${name}$(2): %0R s, cpu %0U s user %0S s system"; \
-  { time ( cd dv/formal && timeout --kill-after=30 $(SBY_LIMIT) $(SBY) -f -j $(JOBS) --prefix $(BUILD_ABS)/formal/$$name $$job $(1) ) \
-    > $$log 2>&1 || rc=$$?; } 2> $$log.time; \
+  { time { ( cd dv/formal && timeout --kill-after=30 $(SBY_LIMIT) $(SBY) -f -j $(JOBS) --prefix $(BUILD_ABS)/formal/$$name $$job $(1) ) \
+    > $$log 2>&1 || rc=$$?; }; } 2> $$log.time; \
   grep -E 'DONE \(' $$log | sed -E 's|^SBY +[0-9:]+ +\[.*/||; s|\]||' || true; \
   cat $$log.time; \
   if [ $$rc -ne 0 ]; then echo "FAIL $${name}$(2), see $$log"; failed=$$((failed + 1)); fi
