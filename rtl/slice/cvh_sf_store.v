@@ -133,9 +133,10 @@ module cvh_sf_store #(
   // ==========================================================================
 
   // Only the matching slot is carried to P2. That slot cannot drain in the P1
-  // cycle, because its bank is being read, and it cannot be refilled before
-  // P2 has used it. The bank is registered here as well as in the pipeline,
-  // so that the select of the row multiplexer stays inside this unit.
+  // cycle, because its bank is being read, so it is neither refilled nor
+  // loaded with the push data before P2 has used it. The bank is registered
+  // here as well as in the pipeline, so that the select of the row
+  // multiplexer stays inside this unit.
   always @(posedge clk) begin
     p2_byp_reg      <= wq_match_hit;
     p2_byp_slot_reg <= wq_match_slot;

@@ -127,6 +127,12 @@ module cvh_sf_wqueue #(
     end
   end
 
+  // Every open slot loads the push data, pushed or not. This keeps push off
+  // the select of the data flops, which is the late input of the row
+  // crossing. Only the slot in fill becomes valid, and no reader uses the
+  // data of a slot that is not valid.
+  wire [SLOTS-1:0] load = open;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       valid_reg <= {SLOTS{1'b0}};
@@ -143,13 +149,21 @@ module cvh_sf_wqueue #(
       if (fill[wi]) begin
         bank_reg[wi]  <= push_bank;
         row_reg[wi]   <= push_row;
-        data_reg[wi]  <= push_data;
         older_reg[wi] <= {SLOTS{1'b0}};
       end
       for (wj = 0; wj < SLOTS; wj = wj + 1) begin
         if (fill[wj] && wj != wi) begin
           older_reg[wi][wj] <= 1'b1;
         end
+      end
+    end
+  end
+
+  integer di;
+  always @(posedge clk) begin
+    for (di = 0; di < SLOTS; di = di + 1) begin
+      if (load[di]) begin
+        data_reg[di] <= push_data;
       end
     end
   end
