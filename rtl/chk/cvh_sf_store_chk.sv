@@ -5,7 +5,8 @@
 
 module cvh_sf_store_chk #(
     parameter SF_SETS     = 8192,
-    parameter QUEUE_SLOTS = 3
+    parameter QUEUE_SLOTS = 3,
+    parameter ROW_W       = 876
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,10 +18,14 @@ module cvh_sf_store_chk #(
     /* verilator lint_on UNUSEDSIGNAL */
     input logic wq_push_any,
     input logic [3:0] wq_drain,
+    input logic [4*ROW_W-1:0] wq_drain_data,
     input logic wq_match_hit,
     input logic [$clog2(QUEUE_SLOTS)-1:0] wq_match_slot,
     input logic [QUEUE_SLOTS-1:0] wq_slot_valid,
-    input logic [QUEUE_SLOTS-1:0] wq_fill
+    input logic [QUEUE_SLOTS-1:0] wq_fill,
+    input logic [QUEUE_SLOTS-1:0] wq_load,
+    input logic p2_byp_reg,
+    input logic [$clog2(QUEUE_SLOTS)-1:0] p2_byp_slot_reg
 );
 
   // ==========================================================================
@@ -43,7 +48,13 @@ module cvh_sf_store_chk #(
   a_bypass_slot_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
                    p1_valid_reg && wq_match_hit |-> wq_slot_valid[wq_match_slot] &&
-                   !wq_fill[wq_match_slot] && !wq_drain[p1_set_reg[1:0]]);
+                   !wq_fill[wq_match_slot] && !wq_load[wq_match_slot] &&
+                   !wq_drain[p1_set_reg[1:0]]);
+
+  // Free slots load the push data in every cycle, so P2 must read a valid one
+  a_bypass_slot_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   $past(p1_valid_reg) && p2_byp_reg |-> wq_slot_valid[p2_byp_slot_reg]);
 
   genvar g;
   generate
@@ -54,6 +65,11 @@ module cvh_sf_store_chk #(
       a_drain_not_read :
       assert property (@(posedge clk) disable iff (!rst_n)
                        wq_drain[g] |-> !(p1_valid_reg && p1_set_reg[1:0] == g));
+
+      // Initialization writes the bank through the same data input
+      a_drain_data_zero :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       !wq_drain[g] |-> wq_drain_data[g*ROW_W+:ROW_W] == '0);
     end
   endgenerate
 
@@ -61,12 +77,14 @@ endmodule
 
 bind cvh_sf_store cvh_sf_store_chk #(
     .SF_SETS    (SF_SETS),
-    .QUEUE_SLOTS(SLOTS)
+    .QUEUE_SLOTS(SLOTS),
+    .ROW_W      (CODE_ROW_W)
 ) u_cvh_sf_store_chk (
     .*,
     .p1_valid_reg (rd_valid),
     .p1_set_reg   (rd_set),
     .wq_push_any  (wr_valid),
     .wq_slot_valid(u_wqueue.valid_reg),
-    .wq_fill      (u_wqueue.fill)
+    .wq_fill      (u_wqueue.fill),
+    .wq_load      (u_wqueue.load)
 );
