@@ -97,6 +97,9 @@ module tb_sf;
   wire  [        SET_W-1:0] sf_wr_set;
   wire  [        ROW_W-1:0] sf_wr_data;
   wire  [              7:0] sf_queue_count;
+  logic                     garble_on = 1'b0;
+  logic [        ROW_W-1:0] garble_data = '0;
+  wire  [        ROW_W-1:0] store_wr_data = (garble_on && !sf_wr_valid) ? garble_data : sf_wr_data;
 
   always #5 clk = ~clk;
 
@@ -200,9 +203,70 @@ module tb_sf;
       .rd_data    (sf_rd_data),
       .wr_valid   (sf_wr_valid),
       .wr_set     (sf_wr_set),
-      .wr_data    (sf_wr_data),
+      .wr_data    (store_wr_data),
       .queue_count(sf_queue_count)
   );
+
+  // ==========================================================================
+  // Twin store
+  // ==========================================================================
+  // The twin sees the same traffic with its push data zero while no row is
+  // pushed. A free slot loads the push data in every cycle, so any difference
+  // between the two stores is data of a free slot that a reader has used.
+  wire  [ROW_W-1:0] twin_wr_data = sf_wr_valid ? sf_wr_data : '0;
+  wire  [ROW_W-1:0] twin_rd_data;
+  wire  [      7:0] twin_queue_count;
+
+  cvh_sf_store #(
+      .SF_SETS(SF_SETS)
+  ) twin_store (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .init_active(sf_init_active),
+      .init_row   (sf_init_row),
+      .rd_valid   (sf_rd_valid),
+      .rd_set     (sf_rd_set),
+      .rd_data    (twin_rd_data),
+      .wr_valid   (sf_wr_valid),
+      .wr_set     (sf_wr_set),
+      .wr_data    (twin_wr_data),
+      .queue_count(twin_queue_count)
+  );
+
+  always @(posedge clk) begin
+    logic [31:0] word;
+    if (garble_on) begin
+      for (int b = 0; b < ROW_W; b++) begin
+        if (b % 32 == 0) word = $urandom;
+        garble_data[b] <= word[b%32];
+      end
+    end
+  end
+
+  // Compared in the middle of the cycle, RAM rows only after initialization
+  longint twin_compares = 0;
+  longint twin_bypass_reads = 0;
+  longint idle_loads = 0;
+  always @(negedge clk) begin
+    if (rst_n) begin
+      twin_compares++;
+      if (sf_queue_count != twin_queue_count) begin
+        fail($sformatf("queue counts %h, twin %h", sf_queue_count, twin_queue_count));
+      end
+      if (dut_store.wq_drain != twin_store.wq_drain
+          || dut_store.wq_drain_row != twin_store.wq_drain_row
+          || dut_store.wq_drain_data != twin_store.wq_drain_data) begin
+        fail($sformatf("bank writes differ from the twin, drains %b and %b",
+                       dut_store.wq_drain, twin_store.wq_drain));
+      end
+      if (init_done && dut.p2_valid_reg && sf_rd_data != twin_rd_data) begin
+        fail($sformatf("P2 row of set %0d differs from the twin, bypass %0d slot %0d",
+                       dut.p2_set_reg, dut_store.p2_byp_reg, dut_store.p2_byp_slot_reg));
+      end
+      if (dut.p2_valid_reg && dut_store.p2_byp_reg) twin_bypass_reads++;
+      if (garble_on && !sf_wr_valid && dut_store.u_wqueue.load != '0) idle_loads++;
+    end
+  end
 
   // ==========================================================================
   // Upset requests, read by the module bound into each RAM
@@ -1923,6 +1987,17 @@ module tb_sf;
     report_rows(1'b0);
   endtask
 
+  // Random push data while no row is pushed
+  task automatic test_wqueue_idle_data(input int length);
+    garble_on = 1'b1;
+    test_wqueue(length);
+    garble_on = 1'b0;
+    $display("INFO %0d cycles compared with the twin, %0d bypass reads, %0d idle slot loads",
+             twin_compares, twin_bypass_reads, idle_loads);
+    check(idle_loads > 0, "no free slot loaded while no row was pushed");
+    check(twin_bypass_reads > 0, "no P2 read from a queue slot");
+  endtask
+
   task automatic test_reset(input int length);
     reset_and_init(1'b0);
     set_stimulus(6, 1'b0, 5);
@@ -2181,6 +2256,7 @@ module tb_sf;
       "sf_ecc": test_ecc();
       "sf_random": test_random(length);
       "sf_wqueue": test_wqueue(length);
+      "sf_wqueue_idle_data": test_wqueue_idle_data(length);
       "sf_reset": test_reset(length);
       "sf_scrub": test_scrub(length);
       "sf_scrub_start": test_scrub_start();
