@@ -895,11 +895,20 @@ bank and three rows in all waiting, which is why three slots are enough. The
 bound checkers assert both bounds, the one per bank at ``cvh_sf`` and the
 total at ``cvh_sf_store``.
 
+A push writes the valid bit, bank, row and age bits of the lowest free slot.
+The data bits are loaded differently. Every slot that is free after the
+drains of the cycle loads the row of P4 in every cycle, whether or not it is
+pushed, so that the push valid (``wr_valid``) never drives the enable of the
+row-wide flops, which are the late end of the P4 crossing into the store.
+The data of a free slot is never used. A bank drains only a valid slot, the
+bank write data is zero in a cycle without a drain, the P1 match compares
+valid slots only, and the row read in P2 is defined only for a pass in P2.
+
 A read whose set matches a queued row takes the newest such row, matched in
 P1 against the queue as it stands in that cycle. Only the slot number is
 registered into P2, where the slot is read in place of the RAM output. The
-slot cannot drain in the P1 cycle, because its bank is being read, and it
-cannot be refilled before P2 has read it. The same-set interlock keeps a
+slot cannot drain in the P1 cycle, because its bank is being read, so it is
+neither refilled nor loaded with new data before P2 has read it. The same-set interlock keeps a
 newer row of that set from being pushed in between.
 
 Banks and write queue
