@@ -52,9 +52,12 @@ module cvh_sf_store_chk #(
                    !wq_drain[p1_set_reg[1:0]]);
 
   // Free slots load the push data in every cycle, so P2 must read a valid one
+  logic p2_read_reg;
+  always_ff @(posedge clk) p2_read_reg <= rst_n && p1_valid_reg;
+
   a_bypass_slot_valid :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   $past(p1_valid_reg) && p2_byp_reg |-> wq_slot_valid[p2_byp_slot_reg]);
+                   p2_read_reg && p2_byp_reg |-> wq_slot_valid[p2_byp_slot_reg]);
 
   genvar g;
   generate
