@@ -247,19 +247,23 @@ module tb_sf;
   longint twin_compares = 0;
   longint twin_bypass_reads = 0;
   longint idle_loads = 0;
+  longint twin_mismatches = 0;
   always @(negedge clk) begin
     if (rst_n) begin
       twin_compares++;
       if (sf_queue_count != twin_queue_count) begin
+        twin_mismatches++;
         fail($sformatf("queue counts %h, twin %h", sf_queue_count, twin_queue_count));
       end
       if (dut_store.wq_drain != twin_store.wq_drain
           || dut_store.wq_drain_row != twin_store.wq_drain_row
           || dut_store.wq_drain_data != twin_store.wq_drain_data) begin
+        twin_mismatches++;
         fail($sformatf("bank writes differ from the twin, drains %b and %b",
                        dut_store.wq_drain, twin_store.wq_drain));
       end
       if (init_done && dut.p2_valid_reg && sf_rd_data != twin_rd_data) begin
+        twin_mismatches++;
         fail($sformatf("P2 row of set %0d differs from the twin, bypass %0d slot %0d",
                        dut.p2_set_reg, dut_store.p2_byp_reg, dut_store.p2_byp_slot_reg));
       end
@@ -1992,8 +1996,8 @@ module tb_sf;
     garble_on = 1'b1;
     test_wqueue(length);
     garble_on = 1'b0;
-    $display("INFO %0d cycles compared with the twin, %0d bypass reads, %0d idle slot loads",
-             twin_compares, twin_bypass_reads, idle_loads);
+    $display("INFO %0d cycles compared with the twin, %0d differed, %0d bypass reads, %0d idle slot loads",
+             twin_compares, twin_mismatches, twin_bypass_reads, idle_loads);
     check(idle_loads > 0, "no free slot loaded while no row was pushed");
     check(twin_bypass_reads > 0, "no P2 read from a queue slot");
   endtask
