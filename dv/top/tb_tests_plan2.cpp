@@ -106,6 +106,8 @@ struct DirtyState {
   uint64_t forged_at     = 0;
   uint64_t sharer_at     = 0;
   uint64_t late_data_at  = 0;
+  uint64_t store_at      = 0;
+  uint64_t permission_at = 0;
 };
 
 std::shared_ptr<DirtyState> dirty;
@@ -188,8 +190,23 @@ void setup_second_dirty() {
     env->cores[kSharer].stores_held_until = ~0ull;
     push_op(kSharer, store(sharer_store_line(), 1, value_of(kSharer)));
   });
-  steps.until([] { return env->cores[kSharer].has_store(sharer_store_line()) && env->cores[kSharer].outstanding_count() == 0; }, 3000,
-              "the sharer's store permission");
+  steps.until([] { return env->cores[kSharer].has_store(sharer_store_line()); }, 200, "the sharer's store in its buffer");
+  steps.call([] { dirty->store_at = env->cycle; });
+
+  // The store enters the buffer a cycle before its ReadUnique is sent, and a
+  // snoop is held only behind a store with permission, so the miss waits for
+  // the line to be unique in the sharer with the store still unwritten.
+  steps.until(
+      [] {
+        const Core& sharer = env->cores[kSharer];
+        return sharer.has_store(sharer_store_line()) && sharer.holds_unique(sharer_store_line()) && sharer.outstanding_count() == 0;
+      },
+      3000, "the sharer's store permission");
+  steps.call([] {
+    dirty->permission_at = env->cycle;
+    printf("DIRTY sharer's store queued at %llu, its line unique at %llu\n", (unsigned long long)dirty->store_at,
+           (unsigned long long)dirty->permission_at);
+  });
 
   // Miss that recalls a way, then the forged answer behind the owner's data
   steps.call([] { push_op(kMisser, load(dirty_line(kWays), 1, 1)); });
