@@ -298,14 +298,21 @@ void setup_dropped_holders() {
 // ----------------------------------------------------------------------------
 // Evict crossing SnpRecall
 // ----------------------------------------------------------------------------
-// Core 0 holds twelve clean lines of one set. The miss of core 1 to a
-// thirteenth line recalls one of them while core 0 evicts them all, at a
-// delay that changes each round.
+// A holder core keeps twelve clean lines of one set. The miss of a second
+// core to a thirteenth line recalls one of them while the holder evicts them
+// all, at a delay that changes each round. The rounds run in four chains of
+// four, each chain on three cores of its own and the chains at the same time.
+constexpr int kRaceChains = 4;
+
 void setup_race_evict_recall() {
-  int last = 0;
+  std::vector<int> last(kRaceChains, 0);
   for (int round = 0; round < 16; round++) {
-    int                   slice = round % kSlices;
-    int                   set   = (170 + round) % TB_SF_SETS;
+    int                   slice     = round % kSlices;
+    int                   set       = (170 + round) % TB_SF_SETS;
+    int                   chain     = round % kRaceChains;
+    int                   holder    = 3 * chain;
+    int                   requester = holder + 1;
+    int                   reader    = holder + 2;
     std::vector<uint64_t> lines;
     for (int tag = 0; tag <= kWays; tag++) lines.push_back(make_line(slice, set, static_cast<uint64_t>(7900 + tag)));
     uint64_t              incoming = lines.back();
@@ -313,15 +320,15 @@ void setup_race_evict_recall() {
 
     std::vector<Operation> fill, evict, sweep;
     for (uint64_t line : lines) fill.push_back(load(line, 0));
-    int filled = run_after(0, last, fill);
-    int missed = run_after(1, filled, {store(incoming, 1, value_of(1)), fence()});
+    int filled = run_after(holder, last[chain], fill);
+    int missed = run_after(requester, filled, {store(incoming, 1, value_of(requester)), fence()});
     evict.push_back(pause(round));
     for (uint64_t line : lines) evict.push_back(flush(line, 1));
-    int evicted = run_after(0, filled, evict);
+    int evicted = run_after(holder, filled, evict);
     for (uint64_t line : lines) sweep.push_back(load(line, 0));
     sweep.push_back(load(incoming, 1));
-    push_op(2, make_op(Operation::Await, 0, 0, 0, missed));
-    last = run_after(2, evicted, sweep);
+    push_op(reader, make_op(Operation::Await, 0, 0, 0, missed));
+    last[chain] = run_after(reader, evicted, sweep);
   }
 }
 
