@@ -412,19 +412,26 @@ std::vector<uint64_t> full_set(int round) {
   return lines;
 }
 
+// The same in four chains of four rounds, each chain on three cores of its
+// own, so that rounds of different chains run at the same time. Each reader
+// reads 52 lines, so that it evicts lines of its earlier rounds.
+constexpr int kRecallChains = 4;
+
 void setup_recall_writeback() {
-  Serial serial;
+  std::vector<Serial> chains(kRecallChains);
   for (int round = 0; round < 16; round++) {
     std::vector<uint64_t> lines = full_set(round);
     uint64_t incoming = lines.back();
     lines.pop_back();
-    serial.then(0, [&](Script& s) {
+    Serial& serial = chains[static_cast<size_t>(round % kRecallChains)];
+    int     filler = 3 * (round % kRecallChains);
+    serial.then(filler, [&](Script& s) {
       for (uint64_t line : lines) s.store(line, 1);
     });
-    serial.race(1, [&](Script& s) { s.store(incoming, 1).fence(); }, 0, round, [&](Script& s) {
+    serial.race(filler + 1, [&](Script& s) { s.store(incoming, 1).fence(); }, filler, round, [&](Script& s) {
       for (uint64_t line : lines) s.flush(line);
     });
-    serial.then(2, [&](Script& s) {
+    serial.then(filler + 2, [&](Script& s) {
       for (uint64_t line : lines) s.load(line, 1);
       s.load(incoming, 1);
     });
