@@ -109,15 +109,15 @@ make test
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the design with its checkers, at the release sizes and at both layout configurations (16 trackers, 16 victim entries and 12 reads, and 8, 16 and 8) |
+| `make lint` | Verilator `-Wall` and slang on the design with its checkers, at the release sizes and at both layout configurations (16 trackers, 16 victim entries and 12 reads, and 8, 16 and 8). Verilator runs with its DFG passes turned off (`-fno-dfg`), which only simplify logic and took about 40 % of the release-size run. Without them a loop that is circular as a word but not bit by bit is also reported as UNOPTFLAT |
 | `make test` | unit testbenches (snoop filter, tracker, far atomics and I/O at the slice, memory port, register block, I/O bridge) and the top-level suite at 256 sets, 8,192 sets and the layout configuration, then the test plan check and the RTL coverage check of the 256-set build, ending with "N passed, N failed"; `LONG=1` adds the long entries and the 8-tracker build |
-| `make elab` | Yosys reads the whole design and one slice at 256 sets; fails on latches, loops, undriven or multiply driven nets |
-| `make mutants` | every row of the mutant table `dv/mutants/table.tsv` (deliberate test bugs), each applied to a copy and run against its test, the top-level rows on one combined copy with a row selector |
+| `make elab` | Yosys reads the whole design and one slice at 256 sets, with the processes lowered once by `proc` (`read_slang --no-proc`), and fails on latches, loops, undriven or multiply driven nets |
+| `make mutants` | every row of the mutant table `dv/mutants/table.tsv` (deliberate test bugs), each applied to a copy and run against its test, the top-level rows on one combined `l16` copy and the unit rows on one combined copy per bench, each row chosen by a selector |
 | `make mutants-top` | the top-level rows, each on its own build of the model its test names, to check the combined copy against single-row copies (outside CI, one to five minutes a row on one core of a loaded machine; `ROWS` picks rows) |
 | `make coverage` | the top-level part of `make test` in `build/coverage`, with expression points added to the 256-set build: its three builds, its suite, the test plan check and the line, branch and expression checks (outside CI) |
 | `make coverage-report` | the test plan and the RTL figures again, from the logs and data files of the last top-level run |
 | `make model` | both rumur models (outside CI, about five minutes) |
-| `make synth` | Yosys synthesis to ASAP7 with fake macros and OpenSTA timing at 2604 ps of one slice at 8,192 and 256 sets, of the top level with its slices as one black box, and of the whole top level with the 8,192-set slice under all eight slice instances, then the run by unit at 256 sets (outside CI; the 8,192-set and top-level steps alone took about two hours on a loaded machine) |
+| `make synth` | Yosys synthesis to ASAP7 with fake macros and OpenSTA timing at 2604 ps of one slice at 8,192 and 256 sets, of the top level with its slices as one black box, and of the whole top level with the interface logic of the 8,192-set slice under each of the eight slice instances, then the run by unit at 256 sets (outside CI; the 8,192-set and top-level steps alone took about two hours on a loaded machine) |
 | `make gl` | the layout-configuration slice netlist of `make synth-layout`, flattened onto its Liberty cell functions, in slice 0 of the top-level testbench (`smoke` and `random_shared`), the cell functions against the platform models, and the reset from X in Icarus (outside CI, about 40 minutes) |
 | `make synth-layout` | the slices with 16 and 8 trackers and the run by unit at the layout configuration, 16 trackers, 16 victim entries and 12 reads (outside CI, about 25 minutes) |
 | `make pnr` | the OpenROAD flow on ASAP7 for each unit of one slice at the layout configuration, largest first, then the table of figures by unit; `UNITS=...` names some units and `NUM_CORES` sets the flow's threads (outside CI, hours) |
@@ -129,7 +129,7 @@ make test
 | `make formal-slice-sim` | the slice proof wrapper in a random Verilator run of 20,000 cycles with the slice's checkers, failing on any assertion or when no Grant, snoop or completed Grant sequence is seen (outside CI) |
 | `make formal-slice-faults` | the slice proof against each broken copy of `dv/formal/slice_faults.tsv` (deliberate test bugs), failing unless every copy is caught (outside CI) |
 
-`.ci/run` installs what it needs and runs `make test`, lint, elab and the formal proofs, and every mutant row at the same time, with lint, elab and the proofs at low priority. Lint, elab, the proofs and the mutant run each count as one test in its last line, and each step prints its wall-clock and CPU time. Its last lines give its wall-clock time and the CPU time of every process it waited for, and `dv/top/run_tests.py` and `dv/unit/run.sh` print the CPU time of each test. `JOBS` sets the number of parallel jobs of `make test` and the mutant run. It defaults to 2 in the Makefile, and `.ci/run` passes the number of cores. At its end it prints again, from the log of `make test`, the coverage figures and the verdicts of the test plan and RTL coverage checks, which `make test` has already counted in its summary line.
+`.ci/run` installs what it needs and runs `make test`, lint, elab and the formal proofs, and every mutant row at the same time, with lint, elab and the proofs at low priority. Lint, elab, the proofs and the mutant run each count as one test in its last line, and each step prints its wall-clock and CPU time. Its last lines give its wall-clock time and the CPU time of every process it waited for, and `dv/top/run_tests.py` and `dv/unit/run.sh` print the CPU time of each test. Every build, suite, lint run, proof and mutant copy prints its wall-clock and CPU time. The unit benches set their optimization level in `OPT_FAST` only, so that their run-time objects come from the compiler cache. `JOBS` sets the number of parallel jobs of `make test` and the mutant run. It defaults to 2 in the Makefile, and `.ci/run` passes the number of cores. At its end it prints again, from the log of `make test`, the coverage figures and the verdicts of the test plan and RTL coverage checks, which `make test` has already counted in its summary line.
 
 The 256-set model of `make test` is built with coverage points: build
 `sf256` is named in `COVERAGE` of `dv/top/Makefile`, which verilates it with
@@ -190,7 +190,7 @@ numbers are those of that tree.
 
 | File and line | Points | Reason |
 |---|---|---|
-| `cvh_mem_flt.v:53` | `look_match[k]` true for k = 1 to 7 (7 points) | a memory read of a line held in entry 1 to 7 of a slice's failed-line table; `err_write_fail` and `err_table_full` reach this way only entry 0. `err_flt_entries` fills the table and reads every entry (see the known issues for its result) |
+| `cvh_mem_flt.v:53` | `look_match[k]` true for k = 1 to 7 (7 points) | a memory read of a line held in entry 1 to 7 of a slice's failed-line table; `err_write_fail` and `err_table_full` reach this way only entry 0. `err_flt_entries` fills the table and reads every entry (its result is given in the measured results) |
 | `cvh_mem_flt.v:54` | `update_match[k]` true for k = 1 to 7 (7 points) | a later write of a line held in entry 1 to 7, which clears or keeps it; the same tests, the same directed test |
 | `cvh_mem_rd.v:340` | `r_buf_id < LINE_BUFS` false | an R beat whose read ID names a line buffer past the last one; at 64 line buffers every read ID names a buffer, so only a reduced slice or a memory that breaks AXI reaches it |
 | `cvh_mem_wr.v:344` | `b_vic_id < VICTIMS` false | a B response whose ID names a victim entry past the last one; unreachable at 64 victim entries, as above |
@@ -211,8 +211,8 @@ cycle watchdog counts as a failure. A build error, a wall-clock time-out or a
 missing result is reported as no kill and fails the run, as does a survivor
 not listed with its reason in `dv/mutants/survivors.txt`.
 
-A row whose test is a unit test is applied to a copy of the tree, whose bench
-is built and run alone. A fault in any unit renames code throughout the
+A unit row is run on one combined copy of its bench, and with
+`UNIT_MODE=single` on a copy of its own whose bench is built and run alone. A fault in any unit renames code throughout the
 generated slice model, so a top-level copy of one row rebuilds the whole
 model, and only the testbench objects come from the compiler cache.
 Hierarchical verilation with the slice units named as `hier_block` saves
@@ -223,9 +223,9 @@ share one combined copy per unit bench. `dv/mutants/combine.py` rewrites each
 row's line in the copy so that the faulty text applies only when the selector
 equals the row's index, and adds `dv/mutants/cvh_mutant_select.v`, which reads
 the selector from the plusarg `+mutant_select` at time zero, to each module it
-changes. For the register and I/O bridge benches, whose file lists are fixed,
-it writes the selector into each changed module instead (`--inline`).
-`UNIT_MODE=single` gives every unit row a copy of its own. The
+changes. Every unit bench copy is written with `--inline`, so each changed
+module reads the plusarg itself, and only the top-level copy takes
+`dv/mutants/cvh_mutant_select.v`. The
 following table shows the forms it rewrites.
 
 | Line | Rewritten as |
@@ -291,7 +291,8 @@ assertion and when a tagged FIFO entry, an arbiter grant, a reservation use
 or a requeue of the retry queue is never seen. The assumptions that hold the
 tags and the watched requester stable are disabled in reset, because the
 first `$past` sample of a simulation is zero, and the three proofs pass with
-that change.
+that change. The wrappers are verilated with `--unroll-count 4`, as the
+top-level models are, which halves the build of the snoop-filter wrapper.
 
 ### Unit proofs of hazard and ownership
 
@@ -353,14 +354,17 @@ of a Grant's window is taken from the free of the line buffer of its
 hand-off, which holds the line until the CompAck. Far atomics and I/O line
 operations are not modelled in the tracker proof.
 
-Every assumption of the three wrappers is written once as a property of the
-unit that drives the input and asserted there by a bound checker, so every
-top-level test checks the composition: `rtl/chk/cvh_tracker_env_chk.sv`
-(rules of the ingress, snoop filter, snoop, egress, memory, victim and
-recovery units on the tracker's inputs) and `rtl/chk/cvh_mem_rd_env_chk.sv`
-(rules of the tracker, the CompData sender and the response decode on the
-read unit's inputs). The wrappers instantiate the same checker modules as
-assumptions. The rules on snoop answers and CompAck are the cores'
+The rules of the read unit proof are written once, in the checker modules of
+`rtl/chk/cvh_mem_rd_env_chk.sv`. The modules are bound to the tracker, the
+CompData sender and the response decode, where they assert the rules in every
+top-level test, and the read unit wrapper instantiates them with `ASSUME`
+set. The tracker wrapper states its input rules again as assumptions of its
+own (`m_*` in `dv/formal/cvh_tracker_prop.sv`), and
+`rtl/chk/cvh_tracker_env_chk.sv` asserts a matching rule (`a_env_*`) on each
+unit that drives the tracker (ingress, snoop filter, snoop, egress, memory,
+victim and recovery units). The two tracker lists are kept in step by hand,
+and two pairs carry different names (`m_recall_waits` and `a_env_res_recall`,
+`m_recover_parks` and `a_env_res_recover`). The rules on snoop answers and CompAck are the cores'
 obligations, so they are no longer asserted once the slice has recorded a
 protocol error. The snoop-filter proof needs no assumption on its tracker,
 victim, recovery or register inputs, but it rests on two cuts that no unit
@@ -389,22 +393,15 @@ bounded run of depth 20 in 110 s together, and the snoop-filter rows by
 been seen to fail first. The snoop-filter copy `hit_takes_free_way` fails in
 step 12, past the depth of the bounded run in `make formal`.
 
-The top-level tests that were run with the new checkers bound, before the
-branches were joined, all passed: smoke, random_shared, race_grant,
-random_recall, recover_random, atomic_ops, dma_bursts, err_protocol,
-err_protocol_records, atomic_protocol, proto_stray_buffer, review_ack_drain,
-random_backpressure, exhaustion, exhaustion_axi, atomic_read_storm and the
-three read retry tests. The whole suite runs with them in `make test`.
-
 ### Slice proof
 
 The hazard and ownership properties of one slice are checked by a bounded
 proof of `cvh_slice` (`dv/formal/cvh_slice_prop.sv`, `make formal-slice`,
 outside CI). The slice runs at 8 snoop-filter sets with 8 trackers, 8 line
 buffers, 16 victim entries, 8 reads and the 16-entry CompAck table. Eight
-sets is the smallest count that the banking allows: at 4 sets each of the
-four banks has one row, the row address is zero bits wide, and
-`cvh_sf_init`, `cvh_sf_wqueue` and `cvh_sf_store` do not elaborate. The
+sets was chosen when the banks did not elaborate below two rows each. The
+banks now take a one-bit row address at 4 sets, where the snoop-filter unit
+proof runs, but the slice proof has not been tried at 4 sets. The
 specification's range starts at 256 sets, and the slice has not been
 simulated at 8 sets by the top-level suite, only by `make formal-slice-sim`. The wrapper reads the RTL with
 `read_slang`, and `memory_map` turns the behavioural RAMs and register
@@ -886,19 +883,24 @@ left for its count logic.
 | P4 row, pipeline to store | `p4_op_reg` to the write-queue data, 1,414 ps | 1,190 ps | 60 ps, 655 ps | 1,354 ps, 1,949 ps |
 | Queue counts, store to pipeline | write-queue `bank_reg` to the scrub set, 862 ps | 1,742 ps | 108 ps, 979 ps | 754 ps, 1,625 ps |
 
-In layout the P4 row does not fit in one period. In `cvh_sf_store` the push
-valid (`wr_valid`) selects the new row into all 2,840 data flops of the free
-write-queue slot. After placement that path took 723 ps from the port to the
-setup of the flop, against a budget of 655 ps (-68.1 ps at WC, ideal clock).
-The budget was set from the flat path into the data input of that select (60
-ps), which does not include the fanout of the select. `cvh_sf` has +19.4 ps
-left at its side of the crossing after global routing, on a path that begins
-with the 781 ps input budget of `rc_entry_ok`, so the two sides exceed the
-period by about 49 ps unless that input budget is smaller. Writing the pushed
-row into the free slot whatever the push valid is, with the valid kept on the
-slot's control flops only, would take `wr_valid` out of that fanout, because a
-slot's data is read only while the slot is valid. That change has not been
-made.
+In the first layouts the P4 row did not fit in one period. In `cvh_sf_store`
+the push valid (`wr_valid`) selected the new row into all 2,840 data flops of
+the free write-queue slot. After placement that path took 723 ps from the port
+to the setup of the flop, against a budget of 655 ps (-68.1 ps at WC, ideal
+clock). The budget was set from the flat path into the data input of that
+select (60 ps), which does not include the fanout of the select. `cvh_sf` had
++19.4 ps left at its side of the crossing after global routing, on a path that
+begins with the 781 ps input budget of `rc_entry_ok`, so no split of the
+budget met both sides. The write queue now loads the pushed row into the data
+flops of every free slot in every cycle, and the push valid sets only the
+slot's valid, bank, row and age flops. A slot's data is read only while the
+slot is valid, so `wr_valid` drives no data flop. The snoop-filter unit bench
+runs a twin of the store that loads its data on a push only and compares both
+every cycle (`sf_wqueue_idle_data`, 3,226 cycles compared with no difference,
+156 bypass reads and 2,239 loads of idle slots, in `make test`). The store
+checker asserts that a drained slot holds zero data, that a bypass read finds
+its slot valid and that a matched slot is not loaded again. Loading idle slots
+raises the switching of the write queue, which has not been measured.
 
 The figures below were measured by `make pnr` on a machine shared with other
 jobs (a load of 20 to 55 on 8 cores), two units at a time beside the tracker.
@@ -1002,13 +1004,13 @@ figures.
 
 | Item | Kind | Reason |
 |---|---|---|
-| Top-level mutant rows | weakness | In CI the 22 top-level rows that find their line run on one combined copy, not on a copy of their own. The combined copy differs from a single-row copy in that every changed line carries its selector comparison, so Verilator can order and optimize it differently. The two were compared on four rows only (m26, m36, m46 and m76, which cover both rewritten forms, a module instantiated many times and two rows in one block), and each was killed on both with the same test log. No top-level row survives on this tree, so no survivor has been compared. The single-row run stays available as `make mutants-top`. The top-level rows now name tests of the `l16` build, and each was seen killed on its combined copy at that size, with its test passing with no row selected. m26 and m27 survived `exhaustion_l16` there, and m26 also `full_set_l16` and `retry_saturated_l16`, so m26 names `exhaustion_full_set_l16` and m27 `full_set_l16`. CI starts from an empty compiler cache, so the combined build costs a full `l16` build less the testbench objects that it takes from the `l16` model of `make test`, and the tests named by the rows run once more with no row selected. The unit rows share one combined copy per bench, and each had the same result there as on its own copy in the runs made of both. m70 runs a unit test of about 63 CPU-seconds, which passed the former 600 s wall-clock limit on a machine at a load of about 50 and was reported as no kill, so unit rows now take the 900 s limit of the unit suite. Six top-level rows (m30, m32, m33, m34, m35, m42) are gone. m41 survived `random_shared` on an earlier tree, because its text occurs twice in `cvh_dsend.v` and the nearer line is the register that marks a far-atomic beat, so it now names `atomic_ops`, which kills it. |
-| Mutant rows whose line is gone | stale | m30, m32, m33, m34, m35, m42 and m62 no longer find their text after the memory port split, the line buffer table and the area changes. They stay in the table and are reported as gone. The redraw groups of `dv/mutants/draw.sh` replaced them with m76 to m81, six rows rather than seven because `cvh_mem.v` now holds a single control line. All six are killed. m79 (the FLT_USED status of the failed-line table) survived `random_backpressure` and now names `surv_write_retry`, which reads FLT_USED after a failed write. |
+| Top-level mutant rows | weakness | In CI the 22 top-level rows that find their line run on one combined copy, not on a copy of their own. The combined copy differs from a single-row copy in that every changed line carries its selector comparison, so Verilator can order and optimize it differently. The two were compared on four rows only (m26, m36, m46 and m76, which cover both rewritten forms, a module instantiated many times and two rows in one block), and each was killed on both with the same test log. No top-level row survives on this tree, so no survivor has been compared. The single-row run stays available as `make mutants-top`. The top-level rows now name tests of the `l16` build, and each was seen killed on its combined copy at that size, with its test passing with no row selected. m26 and m27 survived `exhaustion_l16` there, and m26 also `full_set_l16` and `retry_saturated_l16`, so m26 names `exhaustion_full_set_l16` and m27 `full_set_l16`. CI starts from an empty compiler cache, so the combined build costs a full `l16` build less the testbench objects that it takes from the `l16` model of `make test`, and the tests named by the rows run once more with no row selected. The unit rows share one combined copy per bench, and each had the same result there as on its own copy in the runs made of both. m70 runs a unit test of about 63 CPU-seconds, which passed the former 600 s wall-clock limit on a machine at a load of about 50 and was reported as no kill, so unit rows now take the 900 s limit of the unit suite. Six top-level rows (m30, m32, m33, m34, m35, m42) are gone. m41 survived `random_shared` on an earlier tree, because its text occurs twice in `cvh_dsend.v` and the nearer line is the register that marks a far-atomic beat, so it now names `atomic_ops_l16`, which kills it. |
+| Mutant rows whose line is gone | stale | m30, m32, m33, m34, m35, m42 and m62 no longer find their text after the memory port split, the line buffer table and the area changes. They stay in the table and are reported as gone. The redraw groups of `dv/mutants/draw.sh` replaced them with m76 to m81, six rows rather than seven because `cvh_mem.v` now holds a single control line. All six are killed. m79 (the FLT_USED status of the failed-line table) survived `random_backpressure` and now names `surv_write_retry_l16`, which reads FLT_USED after a failed write. |
 | CI time | missed aim | The aims are half an hour on 8 cores, no more than about 7,000 CPU-seconds, and well inside two hours on two cores. `.ci/run` on a clean clone of this tree with an empty HOME and compiler cache took 3,303 s and 8,578 CPU-seconds on 8 cores of a machine that carried layout runs and other builds (a load of about 17 to 23) for its first 35 minutes, and ended "258 passed, 0 failed". The steps printed these times: `make test` 2,462 s and 6,048 CPU-seconds (unit suite 1,109 s, register suite 631 s, I/O bridge suite 104 s, top-level builds 1,538 s, top-level suite 924 s, whose tests took 3,769 CPU-seconds), the mutant run 1,579 s and 1,424 CPU-seconds, lint 2,709 s and 458 CPU-seconds at low priority, elab 186 s and 195 CPU-seconds, and the formal step 405 s and 446 CPU-seconds. The landing before took about 12,000 CPU-seconds. The cuts were the ownership checker, which compares only changed owners in simulation, one combined mutant copy per unit bench, and the top-level mutant rows at `l16` sharing the testbench objects of its model. The run is still about 1,600 CPU-seconds over the 7,000, so on two idle cores it needs at least 72 minutes. It has not been measured on two cores: a run pinned to two cores (`taskset -c 0,1`) of an earlier state of these changes, beside a load of 20 to 52, had used 2,944 CPU-seconds after 79 minutes and did not finish. The six longest top-level tests (`err_timeout_default` 415 CPU-seconds, `random_recall_hot` 247, `race_evict_recall` 239, `recall_writeback` 138, `hot_set` 109 and `err_inject_repeat` 102) take about 1,250 of the suite's 3,769 and have not been shortened; `err_timeout_default` draws store delays up to 160,000 cycles to show that long-lived trackers do not time out early. The unit proofs with their covers and simulations take 446 CPU-seconds, above the five minutes aimed at. |
 | Coverage | partial | The RTL figures are measured only on the 256-set build at the release tracker, victim and read counts, with the top-level tests at that build that are not marked long and pass. The 8,192-set, `l16` and `l8` builds, the long entries and the unit benches are not measured, and no toggle coverage is taken. Expression points were measured once on the whole list, on the tree before the snoop-filter banking change and the recall fix, and not on the landing tree. Of its 60 unreached points, the first twenty in the order of the design file list are given with their reasons in section Build and test. Fourteen of them, in the failed-line table, have the directed test `err_flt_entries`, and the other six are unreachable at the release sizes or need a forged recall response that no test sends. The other 40 were not looked at. The counts include the first reset, in which the registers hold random power-up values, so an arm or a term can be reached there alone. A trial run with the counts cleared after the first reset, on the tree before expression coverage, lost 10 arms and gave 95.7 % of lines and 98.0 % of branches. In the last full run, of the former `make coverage` on the tree before, the line and branch points left were error and corner paths. In `cvh_snoop` they were the protocol-error arms of the response decode (a SnpRespFwded or an unknown opcode to a victim entry, a SnpResp to a recalling victim entry whose SnpRecall has not gone out, and htid kind 3), in `cvh_err` the saturation of a 32-bit error counter, which needs 2^32 errors between clears, and a RetryAck and a credit grant to one core in one cycle (`cvh_ingress_retry`) and a dirty copy received while an older victim entry of its line is still held (`cvh_victim`). A response to a line buffer other than its CompAck, also left then, is now sent by `proto_stray_buffer`. The plan points outside the gate are given in the next rows. |
-| Cost of the coverage build | partial | The 256-set model of `make test` carries line, branch and cover-property points. Its tests ran 1.2 to 1.3 times the CPU time of the plain build in the measurement above, and with expression points added 3 to 4 times, so expression points are taken only by `make coverage`, outside CI. Measured at `JOBS=2` without the compiler cache on a machine shared with other builds, synthesis and layout runs (load average 19 to 36 on 8 cores), the build with expression points took 1,552 s and 1,438 CPU-seconds against 644 s and 532 CPU-seconds for the plain build up to its final link. `make mutants-top` no longer finds the 256-set testbench objects of `make test` in the compiler cache, because those are compiled with `TB_COVERAGE`. |
+| Cost of the coverage build | partial | The 256-set model of `make test` carries line, branch and cover-property points. Its tests ran 1.2 to 1.3 times the CPU time of the plain build in the measurement above, and with expression points added 3 to 4 times, so expression points are taken only by `make coverage`, outside CI. Measured at `JOBS=2` without the compiler cache on a machine shared with other builds, synthesis and layout runs (load average 19 to 36 on 8 cores), the build with expression points took 1,552 s and 1,438 CPU-seconds against 644 s and 532 CPU-seconds for the plain build up to its final link. |
 | Uncorrectable data-buffer rows at the top level | partial | `dberr_buffer` and `dberr_victim` upset one row of every slice at a known position, found by holding the slice's R channel or `s_dat` while INJ_CTRL is armed and letting one chosen beat through. The rows are read by CompData, far atomics on lines no core holds, one-line I/O reads and WriteBack memory writes. Recall and set-recovery data, the victim copies of atomics and I/O writes, partial I/O writes, REPEAT and RANDOM injection, the OVERFLOW bit of a second error of one class and the reduced sizes are not covered. The specification counts DB_CORR once per row read and gives no unit for DB_UNCORR, so `dberr_buffer` accepts one or two counts for a far atomic and exactly one for every other reader; the design counted one in every run. |
-| Plan points reached only in this design's order | weakness | `order_class_same` reaches O6 (a request passed by a later one of its class) only by holding `m_rsp_ready` low on every slice while the earlier request's RetryAck waits, and the specification does not require a slice to serve the later request meanwhile. The reference model matches a clean memory write of a line to a pending I/O write when it sees it, so `dma_write_compdata` counts F19 only for lines that keep a poisoned beat, and the model cannot catch a read that overtakes the memory write of an I/O line while its BRESP is outstanding; the test checks the read's AR against that BRESP itself. `proto_second_dirty` passes at its list seed and at seeds 1, 3, 4 and 5, but at seed 2 the sharer answers the recall before its store holds permission, and the test fails its own setup check. |
+| Plan points reached only in this design's order | weakness | `order_class_same` reaches O6 (a request passed by a later one of its class) only by holding `m_rsp_ready` low on every slice while the earlier request's RetryAck waits, and the specification does not require a slice to serve the later request meanwhile. The reference model matches a clean memory write of a line to a pending I/O write when it sees it, so `dma_write_compdata` counts F19 only for lines that keep a poisoned beat, and the model cannot catch a read that overtakes the memory write of an I/O line while its BRESP is outstanding; the test checks the read's AR against that BRESP itself. |
 | `make pnr` | partial | Of the 15 units, `cvh_egress` passed on this tree and `cvh_recover` and `cvh_snoop` on an earlier one. `cvh_hop_payload` misses hold at BC by 1.7 ps after two attempts (the second with the flow's hold buffer limit raised). `cvh_tracker`, `cvh_mem` (second attempt, after the first stopped in pin placement) and `cvh_sf_store` (second attempt) did not finish in the time of the run on a machine loaded by other jobs, and `cvh_sf` was killed by the kernel at 6.0 GB in detailed routing when the machine ran out of memory. `cvh_ingress`, `cvh_victim`, `cvh_homeop`, `cvh_databuf`, `cvh_dsend`, `cvh_io_in` and `cvh_hop_snpbuf` have not been laid out. Detailed routing took 9.9 GB for the 31,666-cell tracker. The last figures of each unit are in section Layout. |
 | Formal proofs | partial | Only the read unit's line-buffer hold (`cvh_mem_rd` at 4 trackers, 4 buffers, 2 reads and 4 lines) and the three building blocks have full proofs. The tracker (4 trackers, cores 0 and 1, 4 lines in 2 sets, no atomics or I/O) is proved bounded to depth 7 in `make formal`, below the step 10 at which its cover reaches the other core's request after a Grant, its data and its CompAck; `abc pdr` stopped at 900 s with 3 outputs proved, k-induction at depth 4 with nine lemmas fails on unreachable states, and a depth-12 run got through step 8 in 70 minutes. The snoop filter at 4 sets is proved bounded to depth 12, below the step 17 of its unique-after-shared cover; four k-induction attempts and one `abc pdr` run stayed undecided, and `bmc_deep` reached step 11 in 900 s, so the broken copy `hit_takes_free_way` (step 12) is caught only outside CI. The slice proof keeps its bounded result of steps 0 to 22 and was not run again. The three unit proofs with their covers and simulations take more than the five minutes aimed at (see the measured results). Nothing of `cvh_ingress` itself is proved. |
 | Unit proof assumptions not asserted | weakness | The tracker proof computes its inputs `lb_line_hit` and `rc_alloc_hit` in the wrapper from the free records, and the compares of `cvh_mem_rd` and `cvh_victim_recall` that drive them are not asserted. The read unit proof assumes that every R beat answers an accepted AR with two beats and RLAST on the second, which the testbench memory model keeps by construction and no assertion checks. The snoop-filter proof holds injection off and replaces the row decoder by a pass-through, so rows with bit errors are not covered, and no unit guarantees either. Where a driving unit is small, its rule was not proved on it. |
@@ -1017,7 +1019,7 @@ figures.
 | Read unit R intake | weakness | `cvh_mem_rd` accepts an R beat for a buffer with no outstanding read. A retrying beat then sets the retry bit of a free buffer, which allocation does not clear, and the unit issues a retry AR with a stale line. Only an R beat that breaks AXI reaches it. |
 | Two requester rules not stated | weakness | The specification does not require a core's outstanding transactions to carry distinct `txn` values, and does not say whether a core may send a second request to a line while it still owes the CompAck of the first (design review rows 39 and 40). The ownership checker and the slice proof assume both, and no test breaks either. |
 | Snoop filter layout size | partial | As one unit the snoop filter mapped to 43,494 cells at the layout configuration, above the 40,000 that one layout run takes. It is two units of the slice, the pipeline `cvh_sf` (19,040 cells) and the banks with their write queue `cvh_sf_store` (22,516 cells), both measured by `make synth-layout`. Three paths cross between them without a register, with budgets from the flat timing of the slice (see Layout). In layout the P4 row misses: after placement the store side took 723 ps against its 655 ps budget, because `wr_valid` selects the row into 2,840 write-queue data flops, a fanout the flat budget did not include, while `cvh_sf` has +19.4 ps at its side after global routing. No split of the budget meets both sides without an RTL change of the write queue, which has not been made. |
-| Reduced sizes | partial | The layout configuration (256 sets, 16 trackers, 16 victim entries and 12 reads, build `l16`) runs 23 top-level tests in `make test` and 21 more with `LONG=1`, five of which (`exhaustion_full_set_l16` and four `surv_*_l16` entries) serve the top-level mutant rows, which run at this size. The slice with 8 trackers and 8 reads (build `l8`) is built and run only with `LONG=1`, with the same 38 scenarios. Both sizes pass smoke, every transaction-table row, the races, the litmus tests, random traffic with and without recall, exhaustion, exhaustion_axi, retry_saturated, hot_set, full_set, victim_full, recover_random, reset_mid, err_inject, atomic_ops, dma_bursts and latency. The other error, recovery, reset, corner, order and review tests and throughput have not run below the release sizes. The `l16` build costs about 290 CPU seconds without the compiler cache, and its 22 tests about 530. |
+| Reduced sizes | partial | The layout configuration (256 sets, 16 trackers, 16 victim entries and 12 reads, build `l16`) runs 23 top-level tests in `make test` and 21 more with `LONG=1`. The top-level mutant rows, which run at this size, name nine of the long entries, and five of them (`exhaustion_full_set_l16` and the four `surv_*_l16` entries) are in the list only for those rows. The slice with 8 trackers and 8 reads (build `l8`) is built and run only with `LONG=1`, with 38 entries, which are those of `l16` without `regs_id_l16` and the five entries kept for the mutant rows. Both sizes pass smoke, every transaction-table row, the races, the litmus tests, random traffic with and without recall, exhaustion, exhaustion_axi, retry_saturated, hot_set, full_set, victim_full, recover_random, reset_mid, err_inject, atomic_ops, dma_bursts and latency. The other error, recovery, reset, corner, order and review tests and throughput have not run below the release sizes. The `l16` build costs about 290 CPU seconds without the compiler cache, and its tests took about 530 when it had 22. |
 | Eight-slice synthesis | partial | `make synth` times the whole top level, so the paths between the slices and the I/O bridge, register block and error units are timed together, but each slice instance carries only the interface logic of the 8,192-set slice. The complete slice netlist under all eight instances (`FULL_SLICES=1`) passed 6 GB before linking, with 0.4 GB left on the machine beside a layout, and was stopped, so the interface logic has not been compared with it. `make synth` has not been run from start to end on this tree; its steps were run one at a time, about two hours of synthesis on the loaded machine, and the 256-set slice and the run by unit were not run again. |
 | Gate-level top-level run | partial | `make gl` passes with the gate netlist in slice 0 only, running `smoke` and `random_shared`, whose output matches the RTL model line for line. Eight netlist slices did not build on the shared machine (Verilator passed 11.7 GB after 7 minutes, and a hierarchical build was stopped for memory). The netlist was mapped from the RTL before the snoop-filter banking change (shown equivalent at 256 sets) and the recall fix of this release. Verilator is two-state, so X behaviour is checked only by the reset run in Icarus. |
 | Home operations one at a time | weakness | `cvh_homeop` serves one far atomic or I/O line operation at a time per slice, about 10 to 15 cycles each. No target covers their rate. |
