@@ -51,8 +51,11 @@ UNIT_UTIL_cvh_mem        := 33
 # from a flop or from a port (minimum input delay 0 ps) is padded with
 # buffers. The first cvh_hop_payload run stopped on the limit (RSZ-0060)
 # after 883 buffers with -16.1 ps of hold left at its 13 fakeregfile_32x46
-# macros. cvh_hop_snpbuf (7) and cvh_databuf (14) hold the same macro.
+# macros. cvh_hop_snpbuf (7) and cvh_databuf (14) hold the same macro. The
+# cvh_sf_store run stopped on the limit after 7,057 buffers with -60.3 ps of
+# hold left at the write data of its fakeram7_64x256 banks.
 UNIT_HOLD_BUFFERS_cvh_hop_payload := 100
+UNIT_HOLD_BUFFERS_cvh_sf_store    := 100
 UNIT_HOLD_BUFFERS_cvh_hop_snpbuf  := 100
 UNIT_HOLD_BUFFERS_cvh_databuf     := 100
 
