@@ -511,6 +511,11 @@ class Core {
   // Stores are written into the cache no earlier than this cycle
   uint64_t                stores_held_until = 0;
 
+  // CompAck and snoop answers leave the core no earlier than these cycles.
+  // A forwarded CompData is not held.
+  uint64_t                acks_held_until    = 0;
+  uint64_t                answers_held_until = 0;
+
   // Results of atomics (value, tag) and of raw requests
   std::vector<LoadResult> atomics;
   int                     raw_comps = 0;
@@ -530,6 +535,9 @@ class Core {
   bool evict(uint64_t line, bool force_message);
   void complete(int txn);
   void send_comp_ack(uint64_t line, int htid);
+  void send_answer(int slice, const InResponse& response);
+  void send_answer_data(int slice, const InData& message);
+  void release_held();
   void store_unique(uint64_t line);
   void run_delayed_snoops();
   CacheLine* line_entry(uint64_t line);
@@ -540,6 +548,14 @@ class Core {
   std::map<int, Outstanding>                   outstanding_;
   std::unordered_map<uint64_t, int>            line_txn_;
   std::deque<Snoop>                            snoops_;
+  struct HeldMessage {
+    int        slice = 0;
+    bool       data  = false;
+    InResponse response;
+    InData     message;
+  };
+  std::deque<HeldMessage>                      held_acks_;
+  std::deque<HeldMessage>                      held_answers_;
   bool                                         snoop_timed_ = false;
   uint64_t                                     snoop_release_ = 0;
   std::set<uint64_t>                           snoop_wait_lines_;

@@ -13,6 +13,10 @@ void Core::reset(int core) {
   index = core;
   snoops_held_until = 0;
   stores_held_until = 0;
+  acks_held_until    = 0;
+  answers_held_until = 0;
+  held_acks_.clear();
+  held_answers_.clear();
   cache_.clear();
   writebacks_.clear();
   stores_.clear();
@@ -31,7 +35,9 @@ void Core::reset(int core) {
   for (uint64_t& cycle : released_) cycle = 0;
 }
 
-bool Core::quiet() const { return outstanding_.empty() && snoops_.empty() && stores_.empty() && writebacks_.empty(); }
+bool Core::quiet() const {
+  return outstanding_.empty() && snoops_.empty() && stores_.empty() && writebacks_.empty() && held_acks_.empty() && held_answers_.empty();
+}
 
 Core::CacheLine* Core::line_entry(uint64_t line) {
   auto found = cache_.find(line);
@@ -88,6 +94,7 @@ std::string Core::describe_oldest(uint64_t& issued) const {
 // ----------------------------------------------------------------------------
 void Core::step() {
   clock_ = env->cycle;
+  release_held();
   run_snoops();
   run_store_buffer();
 
@@ -360,7 +367,7 @@ void Core::process_snoop(const Snoop& snoop) {
     env->fail("core %d: %s to line %011llx while its granted data has not arrived", index, snoop_name(snoop.opcode),
               (unsigned long long)snoop.line);
 
-  auto respond = [&](int opcode) { env->crossbar.send_response(index, slice, {opcode, snoop.htid, index}); };
+  auto respond = [&](int opcode) { send_answer(slice, {opcode, snoop.htid, index}); };
   uint64_t data_line = snoop.line;
   auto respond_data = [&](bool was_dirty) {
     InData message;
@@ -371,7 +378,7 @@ void Core::process_snoop(const Snoop& snoop) {
     message.dirty  = was_dirty;
     message.data   = data;
     message.poison = poison;
-    env->crossbar.send_data(index, slice, message);
+    send_answer_data(slice, message);
   };
   auto forward = [&](int state) {
     OutData message;
@@ -530,7 +537,54 @@ void Core::complete(int txn) {
 }
 
 void Core::send_comp_ack(uint64_t line, int htid) {
-  env->crossbar.send_response(index, line_slice(line), {kCompAck, htid, index});
+  HeldMessage held;
+  held.slice    = line_slice(line);
+  held.response = {kCompAck, htid, index};
+  if (env->cycle < acks_held_until) {
+    held_acks_.push_back(held);
+    return;
+  }
+  env->crossbar.send_response(index, held.slice, held.response);
+}
+
+void Core::send_answer(int slice, const InResponse& response) {
+  if (env->cycle < answers_held_until || !held_answers_.empty()) {
+    HeldMessage held;
+    held.slice    = slice;
+    held.response = response;
+    held_answers_.push_back(held);
+    return;
+  }
+  env->crossbar.send_response(index, slice, response);
+}
+
+void Core::send_answer_data(int slice, const InData& message) {
+  if (env->cycle < answers_held_until || !held_answers_.empty()) {
+    HeldMessage held;
+    held.slice   = slice;
+    held.data    = true;
+    held.message = message;
+    held_answers_.push_back(held);
+    return;
+  }
+  env->crossbar.send_data(index, slice, message);
+}
+
+// Held messages leave in the order they were made
+void Core::release_held() {
+  if (env->cycle >= acks_held_until) {
+    for (const HeldMessage& held : held_acks_) env->crossbar.send_response(index, held.slice, held.response);
+    held_acks_.clear();
+  }
+  if (env->cycle >= answers_held_until) {
+    for (const HeldMessage& held : held_answers_) {
+      if (held.data)
+        env->crossbar.send_data(index, held.slice, held.message);
+      else
+        env->crossbar.send_response(index, held.slice, held.response);
+    }
+    held_answers_.clear();
+  }
 }
 
 void Core::install(uint64_t line, CacheState state, const LineData& data, int poison) {
