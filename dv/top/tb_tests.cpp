@@ -715,6 +715,7 @@ std::vector<TestCase> build_tests() {
   add_dberr_tests(tests);
   add_plan2_tests(tests);
   add_flt_tests(tests);
+  add_probe_tests(tests);
   return tests;
 }
 
