@@ -59,6 +59,14 @@ UNIT_HOLD_BUFFERS_cvh_sf_store    := 100
 UNIT_HOLD_BUFFERS_cvh_hop_snpbuf  := 100
 UNIT_HOLD_BUFFERS_cvh_databuf     := 100
 
+# Hold repair aims at 10 ps of slack in the units whose fakeregfile_32x46
+# macros take their write data from a port through a short select, because
+# detailed routing took up to 1.9 ps of the margin left by global routing
+# (cvh_hop_payload -1.7 ps and cvh_hop_snpbuf -0.7 ps at BC after routing).
+UNIT_HOLD_MARGIN_cvh_hop_payload  := 10
+UNIT_HOLD_MARGIN_cvh_hop_snpbuf   := 10
+UNIT_HOLD_MARGIN_cvh_databuf      := 10
+
 ifeq ($(origin UNIT_PARAMS_$(UNIT)),undefined)
   $(error unknown UNIT $(UNIT): not a unit of cvh_slice)
 endif
@@ -114,6 +122,7 @@ export PLACE_DENSITY      = $(or $(UNIT_DENSITY_$(UNIT)),0.60)
 export CVH_HOLD_BUFFER_PERCENT = $(UNIT_HOLD_BUFFERS_$(UNIT))
 export PRE_CTS_TCL             = $(CVH_PNR_DIR)/hold_repair.tcl
 export PRE_GLOBAL_ROUTE_TCL    = $(CVH_PNR_DIR)/hold_repair.tcl
+export HOLD_SLACK_MARGIN       = $(or $(UNIT_HOLD_MARGIN_$(UNIT)),0)
 
 # ----------------------------------------------------------------------------
 # Reports
