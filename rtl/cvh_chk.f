@@ -9,7 +9,9 @@ rtl/chk/cvh_rr_arb_chk.sv
 rtl/chk/cvh_mem_chk.sv
 rtl/chk/cvh_mem_rd_chk.sv
 rtl/chk/cvh_mem_rd_env_chk.sv
+rtl/chk/cvh_mem_rd_hit_chk.sv
 rtl/chk/cvh_victim_recall_chk.sv
+rtl/chk/cvh_victim_recall_hit_chk.sv
 rtl/chk/cvh_victim_chk.sv
 rtl/chk/cvh_dsend_chk.sv
 rtl/chk/cvh_sf_chk.sv
