@@ -10,6 +10,7 @@ rtl/chk/cvh_mem_chk.sv
 rtl/chk/cvh_mem_rd_chk.sv
 rtl/chk/cvh_mem_rd_env_chk.sv
 rtl/chk/cvh_mem_rd_hit_chk.sv
+rtl/chk/cvh_mem_axi_rd_chk.sv
 rtl/chk/cvh_victim_recall_chk.sv
 rtl/chk/cvh_victim_recall_hit_chk.sv
 rtl/chk/cvh_victim_chk.sv
