@@ -232,6 +232,7 @@ module cvh_mem_rd_prop #(
 
   // The memory follows AXI4: an R beat with a read ID answers an accepted AR
   // of that ID, each AR of a line gets two beats and the second carries RLAST
+  // (asserted at the memory port by cvh_mem_axi_rd_chk)
   logic [LINE_BUFS-1:0] r_open_reg;
   logic [LINE_BUFS-1:0] r_second_reg;
 

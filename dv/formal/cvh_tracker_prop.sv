@@ -140,7 +140,8 @@ module cvh_tracker_prop #(
   logic [LA_W-1:0] alloc_la;
   assign alloc_la = la_of(alloc_line);
 
-  // Recall and line buffer compares at allocation
+  // Recall and line buffer compares at allocation. cvh_mem_rd_hit_chk and
+  // cvh_victim_recall_hit_chk assert the same compares on the driving units.
   logic                 rc_alloc_hit;
   logic [VIC_W-1:0]     rc_alloc_vic;
   logic                 lb_line_hit;
