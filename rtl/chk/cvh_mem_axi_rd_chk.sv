@@ -27,6 +27,7 @@ module cvh_mem_axi_rd_chk (
 
   wire ar_take = m_axi_arvalid && m_axi_arready;
   wire r_take = m_axi_rvalid && m_axi_rready;
+  wire r_end = r_take && m_axi_rlast;
 
   // ==========================================================================
   // Outstanding reads and beats per ID
@@ -48,9 +49,12 @@ module cvh_mem_axi_rd_chk (
         beats_reg[m_axi_rid] <= m_axi_rlast ? 8'd0 : beats_reg[m_axi_rid] + 8'd1;
       end
 
-      if (ar_take && !(r_take && m_axi_rlast && m_axi_rid == m_axi_arid)) begin
+      // An AR and a last beat of different IDs can meet in one cycle, and
+      // both counts move
+      if (ar_take && !(r_end && m_axi_rid == m_axi_arid)) begin
         open_reg[m_axi_arid] <= open_reg[m_axi_arid] + 1'b1;
-      end else if (r_take && m_axi_rlast && !(ar_take && m_axi_rid == m_axi_arid)) begin
+      end
+      if (r_end && !(ar_take && m_axi_rid == m_axi_arid)) begin
         open_reg[m_axi_rid] <= open_reg[m_axi_rid] - 1'b1;
       end
     end
