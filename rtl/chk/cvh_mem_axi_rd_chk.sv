@@ -77,8 +77,10 @@ module cvh_mem_axi_rd_chk (
   // Read data channel, driven by the memory
   // ==========================================================================
 
+  // RVALID may rise only after the AR of its burst has been accepted, so the
+  // rule holds whether or not RREADY is high
   a_r_id_open :
-  assert property (r_take |-> open_reg[m_axi_rid] != '0)
+  assert property (m_axi_rvalid |-> open_reg[m_axi_rid] != '0)
   else $error("%m: R beat with ID %0d, which has no accepted AR open", m_axi_rid);
 
   a_r_last :

@@ -43,9 +43,10 @@ module cvh_victim_recall_hit_chk #(
   else $error("%m: recall hit %0b for a line that %0d recalling entries hold", alloc_hit,
                 $countones(match));
 
-  // The tracker waits on the highest recalling entry that holds the line
+  // The unit ORs the indices of the matching entries, which names the entry
+  // only while a single entry matches (a_alloc_one_match)
   a_recall_hit_vic :
-  assert property (alloc_hit |-> (match >> alloc_hit_vic) == 1)
+  assert property (alloc_hit |-> match[alloc_hit_vic])
   else $error("%m: recall hit names entry %0d, matches %b", alloc_hit_vic, match);
 
 endmodule
