@@ -671,6 +671,11 @@ later request to the line waits for the buffer, that the buffer's way counts
 in the busy-way answer, and that a buffer left without its CompAck times out
 with its own htid. ``tb_mem`` checks the buffer side of one hand-off.
 
+``rtl/chk/cvh_mem_rd_hit_chk.sv`` repeats the line compare from ``lb_held``
+and ``lb_la`` and asserts that ``lb_line_hit`` is high when, and only when, a
+held buffer holds ``alloc_la`` (``a_lb_hit_any``), and that ``lb_line_idx``
+then names the highest such buffer (``a_lb_hit_idx``).
+
 The read unit relies on the rules of its neighbours given in the following
 table. ``rtl/chk/cvh_mem_rd_env_chk.sv`` asserts each rule on the unit that
 keeps it, and the unit proof of the line buffer hold assumes the same rules.
@@ -693,8 +698,26 @@ Unit             Rule
 
 The memory is outside the block. The proof assumes that an R beat with a
 read ID answers an accepted AR of that ID, two beats to an AR with RLAST on
-the second, which the memory model of the top-level testbench keeps by
-construction. No assertion checks it.
+the second. ``rtl/chk/cvh_mem_axi_rd_chk.sv`` is bound to ``cvh_mem`` and
+asserts these rules on the memory port in every simulation. Bursts of
+different IDs may interleave beat by beat and bursts of one ID return in
+order, so the checker counts open ARs and received beats per ID. Its
+assertions are given in the following table.
+
+===================  =========================================================
+Assertion            Rule
+===================  =========================================================
+``a_ar_line_len``    ARLEN is 1 while ARVALID is high
+``a_ar_count_room``  no AR is accepted while 255 ARs of its ID are open,
+                     the limit of the checker's counter
+``a_r_id_open``      RVALID is high only with an RID that has an accepted AR
+                     not yet ended by RLAST
+``a_r_last``         RLAST is high on the second beat of a burst and on no
+                     other beat
+===================  =========================================================
+
+An R beat in the cycle in which its AR is accepted breaks ``a_r_id_open``,
+because AXI4 lets RVALID rise only after the AR handshake.
 
 Tracker life by phase
 ---------------------
@@ -1182,6 +1205,11 @@ otherwise frees.
 A request allocated while its line is recalling is compared against the
 recalling entries in the allocation cycle, next to the tracker's hazard
 compare, and waits for that entry (``wvic``) instead of being offered to P0.
+The entry index is the OR of the indices of the matching entries, which is
+exact because at most one recalling entry holds a line (``a_alloc_one_match``
+of ``cvh_victim_recall_chk``). ``rtl/chk/cvh_victim_recall_hit_chk.sv``
+repeats the compare from ``recalling`` and the entry lines and asserts the
+hit (``a_recall_hit_any``) and the entry it names (``a_recall_hit_vic``).
 The waits for a recalling entry and for a free entry are levels, so a wait
 that starts after its event ends at once.
 
