@@ -368,13 +368,20 @@ and two pairs carry different names (`m_recall_waits` and `a_env_res_recall`,
 obligations, so they are no longer asserted once the slice has recorded a
 protocol error. The snoop-filter proof needs no assumption on its tracker,
 victim, recovery or register inputs, but it rests on two cuts that no unit
-guarantees (injection held off and rows free of bit errors). Two assumptions
-of the tracker proof, the line compares `lb_line_hit` and `rc_alloc_hit`
-that `cvh_mem_rd` and `cvh_victim_recall` compute, are computed by the
-wrapper itself and asserted nowhere, and the read unit proof assumes that
-every R beat answers an accepted AR with two beats, which the testbench's
-memory model keeps by construction and no assertion checks. These are listed
-in the known issues.
+guarantees (injection held off and rows free of bit errors). The line compares
+`lb_line_hit` and `rc_alloc_hit`, which the tracker proof computes in its
+wrapper, are asserted on the units that drive them by
+`rtl/chk/cvh_mem_rd_hit_chk.sv` and `rtl/chk/cvh_victim_recall_hit_chk.sv`,
+which repeat each compare and check the hit and the index it names. The read
+unit proof's assumption that every R beat answers an accepted AR of its ID,
+two beats to an AR with RLAST on the second, is asserted at the memory port
+by `rtl/chk/cvh_mem_axi_rd_chk.sv`, which counts open ARs and beats per ID
+because bursts of different IDs may interleave. Each of their eight
+assertions was seen to fire on a broken copy of the tree (deliberate test
+bugs in a build folder: a wrong ARLEN, a reused ARID, an RID or RLAST
+corrupted by the testbench memory, a line buffer or recall compare that skips
+or misnames an entry), and the whole default top-level list and the `l16` and
+256-set long entries passed with them bound.
 
 Each property has been seen to fail on a broken copy of its unit in the build
 folder (deliberate test bugs, `dv/formal/unit_faults.tsv`, run by `make
@@ -1013,9 +1020,9 @@ figures.
 | Plan points reached only in this design's order | weakness | `order_class_same` reaches O6 (a request passed by a later one of its class) only by holding `m_rsp_ready` low on every slice while the earlier request's RetryAck waits, and the specification does not require a slice to serve the later request meanwhile. The reference model matches a clean memory write of a line to a pending I/O write when it sees it, so `dma_write_compdata` counts F19 only for lines that keep a poisoned beat, and the model cannot catch a read that overtakes the memory write of an I/O line while its BRESP is outstanding; the test checks the read's AR against that BRESP itself. |
 | `make pnr` | partial | Of the 15 units, `cvh_egress` passed on this tree and `cvh_recover` and `cvh_snoop` on an earlier one. `cvh_hop_payload` misses hold at BC by 1.7 ps after two attempts (the second with the flow's hold buffer limit raised). `cvh_tracker`, `cvh_mem` (second attempt, after the first stopped in pin placement) and `cvh_sf_store` (second attempt) did not finish in the time of the run on a machine loaded by other jobs, and `cvh_sf` was killed by the kernel at 6.0 GB in detailed routing when the machine ran out of memory. `cvh_ingress`, `cvh_victim`, `cvh_homeop`, `cvh_databuf`, `cvh_dsend`, `cvh_io_in` and `cvh_hop_snpbuf` have not been laid out. Detailed routing took 9.9 GB for the 31,666-cell tracker. The last figures of each unit are in section Layout. |
 | Formal proofs | partial | Only the read unit's line-buffer hold (`cvh_mem_rd` at 4 trackers, 4 buffers, 2 reads and 4 lines) and the three building blocks have full proofs. The tracker (4 trackers, cores 0 and 1, 4 lines in 2 sets, no atomics or I/O) is proved bounded to depth 7 in `make formal`, below the step 10 at which its cover reaches the other core's request after a Grant, its data and its CompAck; `abc pdr` stopped at 900 s with 3 outputs proved, k-induction at depth 4 with nine lemmas fails on unreachable states, and a depth-12 run got through step 8 in 70 minutes. The snoop filter at 4 sets is proved bounded to depth 12, below the step 17 of its unique-after-shared cover; four k-induction attempts and one `abc pdr` run stayed undecided, and `bmc_deep` reached step 11 in 900 s, so the broken copy `hit_takes_free_way` (step 12) is caught only outside CI. The slice proof keeps its bounded result of steps 0 to 22 and was not run again. The three unit proofs with their covers and simulations take more than the five minutes aimed at (see the measured results). Nothing of `cvh_ingress` itself is proved. |
-| Unit proof assumptions not asserted | weakness | The tracker proof computes its inputs `lb_line_hit` and `rc_alloc_hit` in the wrapper from the free records, and the compares of `cvh_mem_rd` and `cvh_victim_recall` that drive them are not asserted. The read unit proof assumes that every R beat answers an accepted AR with two beats and RLAST on the second, which the testbench memory model keeps by construction and no assertion checks. The snoop-filter proof holds injection off and replaces the row decoder by a pass-through, so rows with bit errors are not covered, and no unit guarantees either. Where a driving unit is small, its rule was not proved on it. |
+| Unit proof assumptions not asserted | weakness | The snoop-filter proof holds injection off and replaces the row decoder by a pass-through, so rows with bit errors are not covered, and no unit guarantees either. Where a driving unit is small, its rule was not proved on it. The line compares and the AXI read rules that the tracker and read unit proofs assume are asserted in simulation only, by the checkers of the driving units, and not proved on those units. |
 | Unit input rules not seen to fail | weakness | The rules of `rtl/chk/cvh_tracker_env_chk.sv` and `rtl/chk/cvh_mem_rd_env_chk.sv` hold in every top-level test, but none of them has been seen to fail on a broken driving unit: a tracker without its line-buffer hazard check tripped the ownership checker and the reference model first. The rules on snoop answers and CompAck are switched off once a slice has recorded a protocol error. |
-| Recall hit not caught | weakness | A copy of `cvh_victim_recall` whose compare of a new tracker's line against the recalling victim entries skips one entry (0, 1, 2 or 3, one copy each, deliberate test bugs in a build folder) passed `random_recall` at seed 56, or had not failed after 215 s of it. Every lookup compares its line against the recalling entries again and waits on a match (design review row 2), so the fault may be masked there, which would make the compare at allocation redundant. No run has shown which, and no other test was run on these copies. |
+| Recall hit not caught by the tests | weakness | A copy of `cvh_victim_recall` whose compare of a new tracker's line against the recalling victim entries skips one entry (0, 1, 2 or 3, one copy each, deliberate test bugs in a build folder) passed `random_recall` at seed 56, or had not failed after 215 s of it. Recalls take the highest free entry, so the low entries are seldom used, and a copy that skips entry 0 also passed `recall_request`. Every lookup also compares its line against the recalling entries again and waits on a match (design review row 2), which may mask the fault. `cvh_victim_recall_hit_chk` now asserts the compare in every top-level test, and fired on copies that skip entry 14 or 15 in `recall_request`, but a skipped entry that no test uses is still not caught. |
 | Read unit R intake | weakness | `cvh_mem_rd` accepts an R beat for a buffer with no outstanding read. A retrying beat then sets the retry bit of a free buffer, which allocation does not clear, and the unit issues a retry AR with a stale line. Only an R beat that breaks AXI reaches it. |
 | Two requester rules not stated | weakness | The specification does not require a core's outstanding transactions to carry distinct `txn` values, and does not say whether a core may send a second request to a line while it still owes the CompAck of the first (design review rows 39 and 40). The ownership checker and the slice proof assume both, and no test breaks either. |
 | Snoop filter layout size | partial | As one unit the snoop filter mapped to 43,494 cells at the layout configuration, above the 40,000 that one layout run takes. It is two units of the slice, the pipeline `cvh_sf` (19,040 cells) and the banks with their write queue `cvh_sf_store` (22,516 cells), both measured by `make synth-layout`. Three paths cross between them without a register, with budgets from the flat timing of the slice (see Layout). In layout the P4 row misses: after placement the store side took 723 ps against its 655 ps budget, because `wr_valid` selects the row into 2,840 write-queue data flops, a fanout the flat budget did not include, while `cvh_sf` has +19.4 ps at its side after global routing. No split of the budget meets both sides without an RTL change of the write queue, which has not been made. |
