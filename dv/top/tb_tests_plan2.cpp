@@ -1,6 +1,6 @@
 // ============================================================================
 // tb_tests_plan2.cpp
-// Directed tests for four test plan points
+// Directed tests for five test plan points
 // ============================================================================
 #include <cstdio>
 #include <memory>
@@ -272,6 +272,218 @@ void configure_second_dirty(Config& config) {
   config.cache_lines = 32;
   config.hold_prob   = 1.0;
 }
+
+// ----------------------------------------------------------------------------
+// Recall answers that the victim entry does not expect
+// ----------------------------------------------------------------------------
+// Twelve lines of one set are O in the owner and S in the sharer, and both
+// keep their snoops, so the miss to a thirteenth line leaves one recall
+// waiting on both cores. A core that holds no copy sends a SnpResp naming the
+// victim entry. Once the owner's dirty data has been taken, the owner sends a
+// second answer while the sharer still owes its own. Each forged answer must
+// be dropped as code 5, and the recall must end only at the sharer's SnpResp
+// with the owner's data in memory.
+constexpr int      kStrangerSlice = 5;
+constexpr int      kStrangerSet   = 170 % TB_SF_SETS;
+constexpr int      kRecallOwner   = 16;
+constexpr int      kRecallSharer  = 17;
+constexpr int      kRecallMisser  = 18;
+constexpr int      kStranger      = 19;
+constexpr int      kWaitingReader = 20;
+constexpr int      kAfterReader   = 21;
+constexpr int      kResponseUnit  = 8;
+constexpr int      kUnexpected    = 5;
+constexpr int      kStrangerWord  = 5;
+constexpr uint64_t kRecordWait    = 120;
+
+uint64_t stranger_line(int index) { return make_line(kStrangerSlice, kStrangerSet, static_cast<uint64_t>(9340 + index)); }
+
+struct StrangerState {
+  std::vector<uint64_t> owned;
+  int      htid            = -1;
+  uint64_t victim          = 0;
+  uint32_t targets         = 0;
+  uint64_t recall_at       = 0;
+  uint64_t stranger_at     = 0;
+  uint64_t owner_data_at   = 0;
+  uint64_t duplicate_at    = 0;
+  uint64_t sharer_at       = 0;
+  uint64_t waiting_data_at = 0;
+};
+
+std::shared_ptr<StrangerState> stranger;
+
+void watch_stranger() {
+  if (env->in_reset || !stranger) return;
+  Vcvh_top* top = env->top;
+  int       k   = kStrangerSlice;
+  if (stranger->htid < 0 && PORT_GET(m_snp_valid, k, 1) && PORT_GET(m_snp_ready, k, 1) && PORT_GET(m_snp_opcode, k, 3) == kSnpRecall) {
+    stranger->htid      = static_cast<int>(PORT_GET(m_snp_htid, k, kHtidBits));
+    stranger->victim    = PORT_GET(m_snp_addr, k, 48) >> 6;
+    stranger->targets   = static_cast<uint32_t>(PORT_GET(m_snp_targets, k, 32));
+    stranger->recall_at = env->cycle;
+  }
+  if (stranger->htid < 0) return;
+
+  // Owner's SnpRespData, last beat
+  if (!stranger->owner_data_at && PORT_GET(s_dat_valid, k, 1) && PORT_GET(s_dat_ready, k, 1) && PORT_GET(s_dat_beat, k, 1) == 1 &&
+      PORT_GET(s_dat_opcode, k, 1) == kSnpRespData && static_cast<int>(PORT_GET(s_dat_htid, k, kHtidBits)) == stranger->htid &&
+      static_cast<int>(PORT_GET(s_dat_src, k, 5)) == kRecallOwner)
+    stranger->owner_data_at = env->cycle;
+
+  // SnpResp quoting the recall, by sender
+  if (PORT_GET(s_rsp_valid, k, 1) && PORT_GET(s_rsp_ready, k, 1))
+    for (int slot = 0; slot < 2; slot++) {
+      int lane = k * 2 + slot;
+      if (!get_field(top->s_rsp_slot_valid, lane, 1)) continue;
+      if (static_cast<int>(get_field(top->s_rsp_htid, lane * kHtidBits, kHtidBits)) != stranger->htid) continue;
+      int source = static_cast<int>(get_field(top->s_rsp_src, lane * 5, 5));
+      if (source == kStranger && !stranger->stranger_at) stranger->stranger_at = env->cycle;
+      if (source == kRecallOwner && !stranger->duplicate_at) stranger->duplicate_at = env->cycle;
+      if (source == kRecallSharer && !stranger->sharer_at) stranger->sharer_at = env->cycle;
+    }
+  if (!stranger->waiting_data_at && PORT_GET(m_dat_valid, k, 1) && PORT_GET(m_dat_ready, k, 1) &&
+      static_cast<int>(PORT_GET(m_dat_tgt, k, 5)) == kWaitingReader)
+    stranger->waiting_data_at = env->cycle;
+}
+
+void forge_recall_answer(int source) {
+  InResponse forged;
+  forged.opcode = kSnpResp;
+  forged.htid   = stranger->htid;
+  forged.source = source;
+  forged.stray  = true;
+  env->crossbar.send_response(source, kStrangerSlice, forged);
+}
+
+// Record, count and interrupt of one refused answer, then both cleared.
+// A wrong outcome is reported and the scenario goes on, so that one run shows
+// how the recall ends.
+void expect_refused(const char* name, uint32_t count) {
+  steps.wait(kRecordWait);
+  steps.read(rec_info(kStrangerSlice, kErrProto), [name](uint32_t data, bool failed, int) {
+    int  unit     = static_cast<int>(data >> 2 & 15);
+    int  syndrome = static_cast<int>(data >> 6 & 255);
+    int  htid     = static_cast<int>(data >> 14 & 255);
+    bool named    = data >> 27 & 1;
+    printf("STRANGER %-24s REC_INFO %08x unit %d syndrome %d htid %d%s\n", name, data, unit, syndrome, htid, named ? " valid" : "");
+    bool good = !failed && (data & 1) && !(data & 2) && unit == kResponseUnit && syndrome == kUnexpected && named && htid == stranger->htid;
+    if (good) env->cover("recall answer refused");
+    if (failed || !(data & 1) || (data & 2) || unit != kResponseUnit || syndrome != kUnexpected)
+      env->flag("%s: PROTO record %08x, expected valid without overflow, unit %d, syndrome %d", name, data, kResponseUnit, kUnexpected);
+    if (!named || htid != stranger->htid) env->flag("%s: PROTO record %08x names htid %d, expected victim entry htid %d", name, data, htid, stranger->htid);
+  });
+  expect_slice_count(kStrangerSlice, kErrProto, count, "PROTO");
+  steps.read(kRegIrqRaw, [name](uint32_t data, bool, int) {
+    if (!(data >> kErrProto & 1)) env->flag("%s: IRQ_RAW %03x without the PROTO bit after the record", name, data);
+  });
+  steps.call([name] {
+    if (!env->top->irq_error) env->flag("%s: irq_error low with PROTO recorded and enabled at reset", name);
+    if (stranger->sharer_at) env->fail("setup: the sharer answered the recall at %llu while its snoops were held", (unsigned long long)stranger->sharer_at);
+    if (stranger->waiting_data_at)
+      env->flag("%s: CompData of the recalled line at %llu while the recall still waits for the sharer", name,
+                (unsigned long long)stranger->waiting_data_at);
+  });
+  steps.write(rec_info(kStrangerSlice, kErrProto), 1);
+  steps.write(kRegIrqStatus, 1u << kErrProto);
+  steps.call([name] {
+    if (env->top->irq_error) env->flag("%s: irq_error still high after REC_INFO and IRQ_STATUS were cleared", name);
+  });
+}
+
+uint64_t stranger_owned(uint64_t line) {
+  for (int index = 0; index < kWays; index++)
+    if (stranger_line(index) == line) return stranger->owned[static_cast<size_t>(index)];
+  return 0;
+}
+
+void setup_recall_stranger() {
+  stranger         = std::make_shared<StrangerState>();
+  env->sample_hook = watch_stranger;
+  for (int index = 0; index < kWays; index++) stranger->owned.push_back(value_of(kRecallOwner));
+  wait_init();
+  int go = start_signal();
+
+  // Owner dirty, then sharer clean, in every way of the set
+  std::vector<Operation> own, share;
+  for (int index = 0; index < kWays; index++)
+    own.push_back(store(stranger_line(index), kStrangerWord, stranger->owned[static_cast<size_t>(index)]));
+  own.push_back(fence());
+  for (int index = 0; index < kWays; index++) share.push_back(load_ahead(stranger_line(index)));
+  int owned  = run_after(kRecallOwner, go, own);
+  int shared = run_after(kRecallSharer, owned, share);
+  steps.then(signalled(shared));
+  steps.until(
+      [] {
+        for (int index = 0; index < kWays; index++)
+          if (env->reference.directory_state(stranger_line(index)) != kDirO) return false;
+        return true;
+      },
+      500, "every line of the set in state O");
+
+  // Both holders keep their snoops, then the miss recalls a way
+  steps.call([] {
+    env->cores[kRecallOwner].snoops_held_until  = ~0ull;
+    env->cores[kRecallSharer].snoops_held_until = ~0ull;
+    push_op(kRecallMisser, load(stranger_line(kWays), 1, 1));
+  });
+  steps.until([] { return stranger->htid >= 0; }, 3000, "the SnpRecall of a way");
+  steps.wait(20);
+  steps.call([] {
+    printf("STRANGER SnpRecall of line %011llx htid %d to %08x at %llu\n", (unsigned long long)stranger->victim, stranger->htid,
+           stranger->targets, (unsigned long long)stranger->recall_at);
+    if (stranger->targets != (1u << kRecallOwner | 1u << kRecallSharer))
+      env->fail("SnpRecall to %08x, expected the owner and the sharer", stranger->targets);
+    if (stranger->owner_data_at) env->fail("setup: the owner answered the recall at %llu while its snoops were held", (unsigned long long)stranger->owner_data_at);
+    push_op(kWaitingReader, load(stranger->victim, kStrangerWord, 2));
+    forge_recall_answer(kStranger);
+  });
+  steps.until([] { return stranger->stranger_at != 0; }, 200, "the stranger's SnpResp at the slice");
+  expect_refused("SnpResp from a stranger", 1);
+
+  // Owner answers, then answers again
+  steps.call([] { env->cores[kRecallOwner].snoops_held_until = 0; });
+  steps.until([] { return stranger->owner_data_at != 0; }, 1000, "the owner's SnpRespData to SnpRecall");
+  steps.call([] { forge_recall_answer(kRecallOwner); });
+  steps.until([] { return stranger->duplicate_at != 0; }, 200, "the owner's second answer at the slice");
+  expect_refused("second answer of the owner", 2);
+
+  // Sharer answers, the line is served afterwards
+  steps.call([] { env->cores[kRecallSharer].snoops_held_until = 0; });
+  steps.until([] { return find_load(kWaitingReader, 2) && find_load(kRecallMisser, 1); }, 5000, "the loads behind the recall");
+  auto last = std::make_shared<int>(0);
+  steps.call([last] { *last = run_after(kAfterReader, 0, {load(stranger->victim, kStrangerWord, 3)}); });
+  steps.then([last] { return env->signals.count(*last) != 0; });
+  steps.until([] { return env->memory[kStrangerSlice].idle() && env->crossbar.idle(); }, 2000, "the slice to go idle");
+  steps.wait(40);
+
+  steps.call([] {
+    printf("STRANGER stranger's SnpResp at %llu, owner's data at %llu, owner's second answer at %llu, sharer's SnpResp at %llu, "
+           "CompData of the recalled line at %llu\n",
+           (unsigned long long)stranger->stranger_at, (unsigned long long)stranger->owner_data_at, (unsigned long long)stranger->duplicate_at,
+           (unsigned long long)stranger->sharer_at, (unsigned long long)stranger->waiting_data_at);
+    uint64_t want = stranger_owned(stranger->victim);
+    if (!stranger->sharer_at || stranger->waiting_data_at <= stranger->sharer_at)
+      env->fail("CompData of the recalled line at %llu, the sharer's SnpResp at %llu", (unsigned long long)stranger->waiting_data_at,
+                (unsigned long long)stranger->sharer_at);
+    expect_load(kWaitingReader, 2, want, "recalled line read during the recall");
+    expect_load(kAfterReader, 3, want, "recalled line read afterwards");
+    uint64_t stored = env->backing.read(stranger->victim)[kStrangerWord];
+    if (stored != want)
+      env->fail("memory holds %016llx in word %d of the recalled line, expected the owner's %016llx", (unsigned long long)stored, kStrangerWord,
+                (unsigned long long)want);
+    if (env->crossbar.data_credits(kStrangerSlice) != kDatCredits)
+      env->fail("slice %d returned %d of its %d s_dat credits", kStrangerSlice, env->crossbar.data_credits(kStrangerSlice), kDatCredits);
+  });
+
+  // The real answers raised no record
+  steps.read(rec_info(kStrangerSlice, kErrProto), [](uint32_t data, bool failed, int) {
+    if (failed || (data & 1)) env->fail("PROTO record %08x after the real answers, expected none", data);
+  });
+  expect_slice_count(kStrangerSlice, kErrProto, 2, "PROTO");
+}
+
+void configure_recall_stranger(Config& config) { config.cache_lines = 32; }
 
 // ----------------------------------------------------------------------------
 // SnpInvalidateSet held for a store with permission
@@ -712,6 +924,8 @@ void configure_class_pass(Config& config) {
 void add_plan2_tests(std::vector<TestCase>& tests) {
   tests.push_back(scenario("proto_second_dirty", configure_second_dirty, setup_second_dirty,
                            {"PROTO code 7 recorded", "SnpRecall of an O or U line", "SnpRespData dirty to SnpRecall", "request to a line in recall"}));
+  tests.push_back(scenario("proto_recall_stranger", configure_recall_stranger, setup_recall_stranger,
+                           {"recall answer refused", "PROTO code 5 recorded", "SnpRecall of an O or U line", "request to a line in recall"}));
   tests.push_back(scenario("recover_invset_hold", configure_invset_hold, setup_invset_hold,
                            {"SnpInvalidateSet held for a store with permission", "SnpInvalidateSet", "dirty line returned by set recovery"}));
   tests.push_back(scenario("dma_write_compdata", configure_io_compdata, setup_io_compdata,
