@@ -236,7 +236,8 @@ P6     PROTO code 1 recorded                           err_protocol_records     
 P7     PROTO code 2 recorded                           atomic_protocol                         1
 P8     PROTO code 3 recorded                           err_protocol_records                    1
 P9     PROTO code 4 recorded                           err_protocol_records                    1
-P10    PROTO code 5 recorded                           proto_stray_buffer                      1
+P10    PROTO code 5 recorded                           proto_stray_buffer,                     1
+                                                       proto_recall_stranger
 P11    PROTO code 6 recorded                           proto_stray_buffer                      1
 P12    PROTO code 7 recorded                           proto_second_dirty                      1
 =====  ==============================================  ======================================  ======
