@@ -22,6 +22,7 @@ module cvh_victim_chk #(
     input logic [        `CVH_LA_W-1:0] res_recall_la,
     input logic [     `CVH_STATE_W-1:0] res_recall_state,
     input logic [          VICTIMS-1:0] recalling,
+    input logic [          VICTIMS-1:0] rc_dat_pending,
     input logic [          VICTIMS-1:0] kind_recall_reg,
     input logic [          VICTIMS-1:0] rc_free_mask,
     input logic [          VICTIMS-1:0] pred_valid_reg,
@@ -40,7 +41,7 @@ module cvh_victim_chk #(
     input logic [   `CVH_SDAT_OP_W-1:0] in_opcode_reg,
     input logic [      `CVH_HTID_W-1:0] in_htid_reg,
     input logic                         in_dirty_reg,
-    input logic [                  1:0] proto_err_count,
+    input logic                         proto_err_valid,
     input logic [                  3:0] proto_err_code,
     input logic [      `CVH_HTID_W-1:0] proto_err_htid,
     input logic [          VICTIMS-1:0] vic_wr_req,
@@ -280,18 +281,23 @@ module cvh_victim_chk #(
     end
   end
 
-  // Last beat of a dirty SnpRespData on its line, to a recall that already
-  // holds dirty data
+  // SnpRespData on its line to a recalling entry from a core that the entry
+  // does not wait for, and the last beat of a dirty one from a core that it
+  // waits for when the entry already holds dirty data
   logic [VIC_W-1:0] in_entry;
+  logic             recall_data;
+  logic             stranger;
   logic             second_dirty;
 
   always_comb begin
     in_entry     = in_htid_reg[VIC_W-1:0];
-    second_dirty = in_valid_reg && in_beat_reg && in_dirty_reg
-                   && in_opcode_reg == `CVH_SDAT_SNP_DATA
+    recall_data  = in_valid_reg && in_opcode_reg == `CVH_SDAT_SNP_DATA
                    && in_htid_reg[`CVH_HTID_KIND] == `CVH_HTID_VIC
                    && int'(in_htid_reg[`CVH_VIC_W-1:0]) < VICTIMS
-                   && recalling[in_entry] && line[in_entry] == in_la_reg && kept[in_entry][1];
+                   && recalling[in_entry] && line[in_entry] == in_la_reg;
+    stranger     = recall_data && !rc_dat_pending[in_entry];
+    second_dirty = recall_data && rc_dat_pending[in_entry] && in_beat_reg && in_dirty_reg
+                   && kept[in_entry][1];
   end
 
   a_recall_data_once :
@@ -300,9 +306,19 @@ module cvh_victim_chk #(
   else $error("%m: recall data written twice into entry %0d", vd_wr_entry);
 
   a_second_dirty_record :
-  assert property (second_dirty |=> proto_err_count != 2'd0 && proto_err_code == 4'd7
+  assert property (second_dirty |=> proto_err_valid && proto_err_code == 4'd7
                    && proto_err_htid == $past(in_htid_reg))
   else $error("%m: second dirty SnpRespData to entry %0d not recorded as code 7", $past(in_entry));
+
+  a_stranger_record :
+  assert property (stranger && in_beat_reg |=> proto_err_valid && proto_err_code == 4'd5
+                   && proto_err_htid == $past(in_htid_reg))
+  else $error("%m: SnpRespData to entry %0d from a core not waited for, not recorded as code 5",
+              $past(in_entry));
+
+  a_stranger_dropped :
+  assert property (stranger |=> !vd_wr_valid)
+  else $error("%m: SnpRespData to entry %0d from a core not waited for was written", $past(in_entry));
 
   // --------------------------------------------------------------------------
   // Credits
@@ -338,6 +354,7 @@ bind cvh_victim cvh_victim_chk #(
     .res_recall_la     (res_recall_la),
     .res_recall_state  (res_recall_state),
     .recalling         (recalling),
+    .rc_dat_pending    (rc_dat_pending),
     .kind_recall_reg   (kind_recall_reg),
     .rc_free_mask      (rc_free_mask),
     .pred_valid_reg    (pred_valid_reg),
@@ -356,7 +373,7 @@ bind cvh_victim cvh_victim_chk #(
     .in_opcode_reg     (in_opcode_reg),
     .in_htid_reg       (in_htid_reg),
     .in_dirty_reg      (in_dirty_reg),
-    .proto_err_count   (proto_err_count),
+    .proto_err_valid   (proto_err_valid),
     .proto_err_code    (proto_err_code),
     .proto_err_htid    (proto_err_htid),
     .vic_wr_req        (vic_wr_req),

@@ -211,7 +211,7 @@
 `define CVH_ERR_REP_COUNT_LSB   5
 `define CVH_ERR_REP_LA_LSB      35
 
-`define CVH_ERR_SLOTS           15
+`define CVH_ERR_SLOTS           16
 `define CVH_ERR_SLOT_SF_CORR    0
 `define CVH_ERR_SLOT_SF_UNCORR  1
 `define CVH_ERR_SLOT_SCR_CORR   2
@@ -227,6 +227,7 @@
 `define CVH_ERR_SLOT_RSP_SNOOP  12
 `define CVH_ERR_SLOT_RSP_TRK    13
 `define CVH_ERR_SLOT_DAT        14
+`define CVH_ERR_SLOT_RSP_VIC    15
 
 // ----------------------------------------------------------------------------
 // Tracker minimums per class

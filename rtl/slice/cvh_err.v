@@ -117,6 +117,7 @@ module cvh_err (
           class_slots[`CVH_ERR_SLOT_RSP_SNOOP] = 1'b1;
           class_slots[`CVH_ERR_SLOT_RSP_TRK]   = 1'b1;
           class_slots[`CVH_ERR_SLOT_DAT]       = 1'b1;
+          class_slots[`CVH_ERR_SLOT_RSP_VIC]   = 1'b1;
         end
         default: class_slots[`CVH_ERR_SLOT_TIMEOUT] = 1'b1;
       endcase

@@ -192,9 +192,11 @@ module cvh_slice #(
   wire [                          3:0] err_tracker_proto_code;
   wire [                          1:0] err_snoop_proto_count;
   wire [                          3:0] err_snoop_proto_code;
-  wire [                          1:0] err_victim_proto_count;
+  wire                                 err_victim_proto_valid;
   wire [                          3:0] err_victim_proto_code;
   wire [              `CVH_HTID_W-1:0] err_victim_proto_htid;
+  wire [                          1:0] err_recall_proto_count;
+  wire [              `CVH_HTID_W-1:0] err_recall_proto_htid;
   wire                                 err_timeout_valid;
   wire [              `CVH_HTID_W-1:0] err_timeout_htid;
   wire [                          5:0] err_timeout_wait;
@@ -332,6 +334,7 @@ module cvh_slice #(
   wire [               `CVH_RSP_SLOTS-1:0] rsp_fwded;
   wire [               `CVH_RSP_SLOTS-1:0] ack_valid;
   wire [         `CVH_RSP_SLOTS*TRK_W-1:0] rsp_trk;
+  wire [   `CVH_RSP_SLOTS*`CVH_CORE_W-1:0] vic_rsp_src;
   wire [                     TRACKERS-1:0] trk_acking;
   wire                                     drsp_valid;
   wire [                        TRK_W-1:0] drsp_trk;
@@ -912,6 +915,7 @@ module cvh_slice #(
       .rsp_trk           (rsp_trk),
       .vic_rsp_valid     (vic_rsp_valid),
       .vic_rsp_vic       (vic_rsp_vic),
+      .vic_rsp_src       (vic_rsp_src),
       .lb_ack_valid      (lb_ack_valid),
       .lb_ack_buf        (lb_ack_buf),
       .proto_err_count   (err_snoop_proto_count),
@@ -1155,6 +1159,7 @@ module cvh_slice #(
       .vic_snp_sent_vic   (vic_snp_sent_vic),
       .vic_rsp_valid      (vic_rsp_valid),
       .vic_rsp_vic        (vic_rsp_vic),
+      .vic_rsp_src        (vic_rsp_src),
       .s_dat_valid        (s_dat_valid),
       .s_dat_ready        (s_dat_ready),
       .s_dat_opcode       (s_dat_opcode),
@@ -1186,9 +1191,11 @@ module cvh_slice #(
       .drsp_dirty         (drsp_dirty),
       .hold_la            (hold_la),
       .hold_hit           (hold_hit),
-      .proto_err_count    (err_victim_proto_count),
+      .proto_err_valid    (err_victim_proto_valid),
       .proto_err_code     (err_victim_proto_code),
       .proto_err_htid     (err_victim_proto_htid),
+      .proto_rsp_count    (err_recall_proto_count),
+      .proto_rsp_htid     (err_recall_proto_htid),
       .cp_done_valid      (cp_done_valid),
       .cp_done_vic        (cp_done_vic),
       .rcv_rsv_req        (rcv_rsv_req),
@@ -1491,11 +1498,15 @@ module cvh_slice #(
         unit_report(err_tracker_proto_valid, `CVH_ERR_CLASS_PROTO, `CVH_ERR_UNIT_RSP_INTAKE, 1'b0, {`CVH_HTID_W{1'b0}});
     reports[`CVH_ERR_SLOT_RSP_TRK*`CVH_ERR_REP_W+REP_SYNDROME_LSB+:8] = {4'd0, err_tracker_proto_code};
     reports[`CVH_ERR_SLOT_DAT*`CVH_ERR_REP_W+:`CVH_ERR_REP_W] =
-        unit_report(err_victim_proto_count != 2'd0, `CVH_ERR_CLASS_PROTO, `CVH_ERR_UNIT_DAT_INTAKE, 1'b1,
+        unit_report(err_victim_proto_valid, `CVH_ERR_CLASS_PROTO, `CVH_ERR_UNIT_DAT_INTAKE, 1'b1,
                     err_victim_proto_htid);
-    reports[`CVH_ERR_SLOT_DAT*`CVH_ERR_REP_W+`CVH_ERR_REP_COUNT_LSB+:`CVH_ERR_REP_COUNT_W] =
-        {2'b00, err_victim_proto_count};
     reports[`CVH_ERR_SLOT_DAT*`CVH_ERR_REP_W+REP_SYNDROME_LSB+:8] = {4'd0, err_victim_proto_code};
+    reports[`CVH_ERR_SLOT_RSP_VIC*`CVH_ERR_REP_W+:`CVH_ERR_REP_W] =
+        unit_report(err_recall_proto_count != 2'd0, `CVH_ERR_CLASS_PROTO, `CVH_ERR_UNIT_RSP_INTAKE, 1'b1,
+                    err_recall_proto_htid);
+    reports[`CVH_ERR_SLOT_RSP_VIC*`CVH_ERR_REP_W+`CVH_ERR_REP_COUNT_LSB+:`CVH_ERR_REP_COUNT_W] =
+        {2'b00, err_recall_proto_count};
+    reports[`CVH_ERR_SLOT_RSP_VIC*`CVH_ERR_REP_W+REP_SYNDROME_LSB+:8] = 8'd5;
   end
 
   assign err_reports = reports;

@@ -55,10 +55,7 @@ module cvh_snoop #(
     input  wire [              `CVH_RSP_SLOTS-1:0] s_rsp_slot_valid,
     input  wire [`CVH_RSP_SLOTS*`CVH_RSP_OP_W-1:0] s_rsp_opcode,
     input  wire [  `CVH_RSP_SLOTS*`CVH_HTID_W-1:0] s_rsp_htid,
-    // verilator lint_off UNUSEDSIGNAL
-    // The sending core is not compared with the snoop targets in this build.
     input  wire [  `CVH_RSP_SLOTS*`CVH_CORE_W-1:0] s_rsp_src,
-    // verilator lint_on UNUSEDSIGNAL
     output wire                                    s_rsp_crd,
 
     // Decoded responses, one cycle after the transfer
@@ -70,6 +67,7 @@ module cvh_snoop #(
     output wire [`CVH_RSP_SLOTS*$clog2(LINE_BUFS)-1:0] lb_ack_buf,
     output wire [                  `CVH_RSP_SLOTS-1:0] vic_rsp_valid,
     output wire [  `CVH_RSP_SLOTS*$clog2(VICTIMS)-1:0] vic_rsp_vic,
+    output wire [      `CVH_RSP_SLOTS*`CVH_CORE_W-1:0] vic_rsp_src,
     output wire [                                 1:0] proto_err_count,
     output wire [                                 3:0] proto_err_code,
 
@@ -383,14 +381,15 @@ module cvh_snoop #(
     end
   end
 
-  reg [      SLOTS-1:0] rsp_valid_reg;
-  reg [      SLOTS-1:0] rsp_fwded_reg;
-  reg [      SLOTS-1:0] ack_valid_reg;
-  reg [SLOTS*RSP_W-1:0] rsp_idx_reg;
-  reg [      SLOTS-1:0] vic_rsp_valid_reg;
-  reg [      SLOTS-1:0] lb_ack_valid_reg;
-  reg [            1:0] proto_err_reg;
-  reg [            3:0] proto_code_reg;
+  reg [            SLOTS-1:0] rsp_valid_reg;
+  reg [            SLOTS-1:0] rsp_fwded_reg;
+  reg [            SLOTS-1:0] ack_valid_reg;
+  reg [      SLOTS*RSP_W-1:0] rsp_idx_reg;
+  reg [SLOTS*`CVH_CORE_W-1:0] rsp_src_reg;
+  reg [            SLOTS-1:0] vic_rsp_valid_reg;
+  reg [            SLOTS-1:0] lb_ack_valid_reg;
+  reg [                  1:0] proto_err_reg;
+  reg [                  3:0] proto_code_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -413,6 +412,7 @@ module cvh_snoop #(
   // Read only with the slot valid bits
   always @(posedge clk) begin
     rsp_idx_reg    <= rsp_idx_next;
+    rsp_src_reg    <= s_rsp_src;
     proto_code_reg <= proto_code_next;
   end
 
@@ -420,6 +420,7 @@ module cvh_snoop #(
   assign rsp_fwded       = rsp_fwded_reg;
   assign ack_valid       = ack_valid_reg;
   assign vic_rsp_valid   = vic_rsp_valid_reg;
+  assign vic_rsp_src     = rsp_src_reg;
   assign lb_ack_valid    = lb_ack_valid_reg;
   assign proto_err_count = proto_err_reg;
   assign proto_err_code  = proto_code_reg;

@@ -43,6 +43,7 @@ module cvh_victim #(
     input  wire [               $clog2(VICTIMS)-1:0] vic_snp_sent_vic,
     input  wire [                `CVH_RSP_SLOTS-1:0] vic_rsp_valid,
     input  wire [`CVH_RSP_SLOTS*$clog2(VICTIMS)-1:0] vic_rsp_vic,
+    input  wire [    `CVH_RSP_SLOTS*`CVH_CORE_W-1:0] vic_rsp_src,
     // Inbound data channel
     input  wire                                 s_dat_valid,
     output wire                                 s_dat_ready,
@@ -76,9 +77,11 @@ module cvh_victim #(
     output wire                                 drsp_valid,
     output wire [         $clog2(TRACKERS)-1:0] drsp_trk,
     output wire                                 drsp_dirty,
-    output wire [                          1:0] proto_err_count,
+    output wire                                 proto_err_valid,
     output wire [                          3:0] proto_err_code,
     output wire [              `CVH_HTID_W-1:0] proto_err_htid,
+    output wire [                          1:0] proto_rsp_count,
+    output wire [              `CVH_HTID_W-1:0] proto_rsp_htid,
     // Read hold query
     input  wire [                `CVH_LA_W-1:0] hold_la,
     output wire                                 hold_hit,
@@ -102,6 +105,7 @@ module cvh_victim #(
   localparam TRK_W = $clog2(TRACKERS);
   localparam CRD_W = $clog2(`CVH_CRD_DAT + 1) + 1;
   localparam [VICTIMS-1:0] ONE = {{(VICTIMS - 1) {1'b0}}, 1'b1};
+  localparam [`CVH_CORES-1:0] CORE_ONE = {{(`CVH_CORES - 1) {1'b0}}, 1'b1};
   localparam FREE_W = $clog2(VICTIMS + 1);
   localparam [FREE_W-1:0] KEPT = 4;
   localparam [FREE_W-1:0] ALL_FREE = VICTIMS[FREE_W-1:0];
@@ -123,7 +127,9 @@ module cvh_victim #(
   wire [          VICTIMS-1:0] recalling;
   wire [          VICTIMS-1:0] rc_finish;
   wire [          VICTIMS-1:0] rc_dirty;
-  wire                         rc_proto_err;
+  wire [          VICTIMS-1:0] rc_dat_pending;
+  wire [                  1:0] rc_rsp_err_count;
+  wire [            VIC_W-1:0] rc_rsp_err_vic;
 
   // Set recovery: reserved entries, and SnpRespData steered into them
   reg  [          VICTIMS-1:0] rsv_reg;
@@ -311,6 +317,7 @@ module cvh_victim #(
   reg  [   `CVH_DATA_W-1:0] in_data_reg;
   reg                       in_poison_reg;
   reg  [     `CVH_LA_W-1:0] in_la_reg;
+  reg  [    `CVH_CORES-1:0] in_src_reg;
 
   wire                      s_dat_take = s_dat_valid && ready_reg;
 
@@ -330,6 +337,7 @@ module cvh_victim #(
       in_beat_reg   <= s_dat_beat;
       in_data_reg   <= s_dat_data;
       in_poison_reg <= s_dat_poison;
+      in_src_reg    <= CORE_ONE << s_dat_src;
       if (!s_dat_beat) begin
         in_la_reg <= s_dat_addr[`CVH_PA_W-1:`CVH_LINE_OFS_W];
       end
@@ -355,14 +363,19 @@ module cvh_victim #(
   wire in_recall_ok = in_is_snoop && in_to_victim && in_entry_known && recalling[in_entry]
                       && in_line_ok;
 
-  // A recall takes one dirty SnpRespData. A later dirty one to the same entry
-  // is dropped, neither written nor counted, so that the sender's own answer
-  // still ends the recall. The mask is formed before the entry select to keep
-  // the select as deep as the recalling bit alone.
-  wire [VICTIMS-1:0] recall_open = recalling & ~(rc_dirty & {VICTIMS{in_dirty_reg}});
+  // A recall takes SnpRespData only from a core it still waits for, and only
+  // one dirty SnpRespData. A later dirty one from a waited-for core is
+  // dropped, neither written nor counted, so that the sender's own answer
+  // still ends the recall. The sender is decoded at intake and the masks are
+  // formed before the entry select, which keeps the select beside the line
+  // check rather than behind it.
+  wire [VICTIMS-1:0] recall_open = rc_dat_pending & ~(rc_dirty & {VICTIMS{in_dirty_reg}});
   wire in_recall_take = in_is_snoop && in_to_victim && in_entry_known && recall_open[in_entry]
                         && in_line_ok;
-  wire in_second_dirty = in_valid_reg && in_recall_ok && !in_recall_take && in_beat_reg;
+  wire in_recall_wait = rc_dat_pending[in_entry];
+  wire in_second_dirty = in_valid_reg && in_recall_ok && in_recall_wait && !in_recall_take
+                         && in_beat_reg;
+  wire in_stranger = in_valid_reg && in_recall_ok && !in_recall_wait && in_beat_reg;
 
   wire in_proto_err = in_valid_reg && !in_write_ok && !in_snoop_ok && !in_recall_ok && !rcv_hit
                       && in_beat_reg;
@@ -378,7 +391,7 @@ module cvh_victim #(
   reg                   drsp_valid_reg;
   reg [      TRK_W-1:0] drsp_trk_reg;
   reg                   drsp_dirty_reg;
-  reg [            1:0] proto_err_count_reg;
+  reg                   proto_err_valid_reg;
   reg [            3:0] proto_err_code_reg;
   reg [`CVH_HTID_W-1:0] proto_err_htid_reg;
 
@@ -386,17 +399,17 @@ module cvh_victim #(
     if (!rst_n) begin
       vd_wr_valid_reg     <= 1'b0;
       drsp_valid_reg      <= 1'b0;
-      proto_err_count_reg <= 2'd0;
+      proto_err_valid_reg <= 1'b0;
     end else begin
-      vd_wr_valid_reg <= in_valid_reg && in_store;
-      drsp_valid_reg <= in_valid_reg && in_snoop_ok && in_beat_reg;
-      proto_err_count_reg <= {1'b0, in_proto_err || in_second_dirty} + {1'b0, rc_proto_err || rcv_proto};
+      vd_wr_valid_reg     <= in_valid_reg && in_store;
+      drsp_valid_reg      <= in_valid_reg && in_snoop_ok && in_beat_reg;
+      proto_err_valid_reg <= in_proto_err || in_second_dirty || in_stranger || rcv_proto;
     end
   end
 
   // Data naming an entry that expects none is code 6, a second dirty
-  // SnpRespData for one recall is code 7, and a response a recall entry does
-  // not expect is code 5
+  // SnpRespData for one recall is code 7, and SnpRespData that a recall or a
+  // set recovery does not expect is code 5
   always @(posedge clk) begin
     proto_err_code_reg <= in_proto_err ? 4'd6 : in_second_dirty ? 4'd7 : 4'd5;
     proto_err_htid_reg <= in_htid_reg;
@@ -419,9 +432,11 @@ module cvh_victim #(
   assign drsp_valid      = drsp_valid_reg;
   assign drsp_trk        = drsp_trk_reg;
   assign drsp_dirty      = drsp_dirty_reg;
-  assign proto_err_count = proto_err_count_reg;
+  assign proto_err_valid = proto_err_valid_reg;
   assign proto_err_code  = proto_err_code_reg;
   assign proto_err_htid  = proto_err_htid_reg;
+  assign proto_rsp_count = rc_rsp_err_count;
+  assign proto_rsp_htid  = {`CVH_HTID_VIC, {(`CVH_VIC_W - VIC_W) {1'b0}}, rc_rsp_err_vic};
 
   // WriteData complete
   wire [  VIC_W-1:0] vd_wr_entry = vd_wr_row_reg[VIC_W:1];
@@ -589,6 +604,9 @@ module cvh_victim #(
       .snp_sent_vic   (vic_snp_sent_vic),
       .rsp_valid      (vic_rsp_valid & ~rcv_rsp_hit),
       .rsp_vic        (vic_rsp_vic),
+      .rsp_src        (vic_rsp_src),
+      .dat_src        (in_src_reg),
+      .dat_pending    (rc_dat_pending),
       .drsp_valid     (in_valid_reg && in_recall_take && in_beat_reg),
       .drsp_vic       (in_entry),
       .drsp_dirty     (in_dirty_reg),
@@ -605,7 +623,8 @@ module cvh_victim #(
       .query_line     (rc_query_line),
       .query_hit      (rc_query_hit),
       .query_vic      (rc_query_vic),
-      .proto_err_valid(rc_proto_err)
+      .rsp_err_count  (rc_rsp_err_count),
+      .rsp_err_vic    (rc_rsp_err_vic)
   );
 
   assign vic_recalling = recalling;
@@ -742,7 +761,6 @@ module cvh_victim #(
   assign vic_wr_req   = occ_reg & data_done_reg & ~pred_valid_reg & ~issued_reg;
   assign vic_la       = la_reg;
 
-  wire unused_src = ^s_dat_src;
   wire unused_resp = ^wr_done_resp;
   wire unused_ofs = ^s_dat_addr[`CVH_LINE_OFS_W-1:0];
 

@@ -983,7 +983,8 @@ module tb_regs #(
       4:       choices = '{`CVH_ERR_SLOT_MEM_READ, `CVH_ERR_SLOT_MEM_WRITE};
       5:       choices = '{`CVH_ERR_SLOT_MEM_READ};
       6, 7:    choices = '{`CVH_ERR_SLOT_MEM_WRITE};
-      8:       choices = '{`CVH_ERR_SLOT_INGRESS, `CVH_ERR_SLOT_RSP_SNOOP, `CVH_ERR_SLOT_RSP_TRK, `CVH_ERR_SLOT_DAT};
+      8:       choices = '{`CVH_ERR_SLOT_INGRESS, `CVH_ERR_SLOT_RSP_SNOOP, `CVH_ERR_SLOT_RSP_TRK, `CVH_ERR_SLOT_DAT,
+                            `CVH_ERR_SLOT_RSP_VIC};
       default: choices = '{`CVH_ERR_SLOT_TIMEOUT};
     endcase
     return choices[pick % choices.size()];
