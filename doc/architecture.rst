@@ -280,8 +280,8 @@ ingress class buffers    An idle class passes its request from the acceptance
 in flops                 register to allocation in the same cycle, which a
                          register file read would delay.
 I/O input payload slots  Two entries, below the smallest register file.
-recall response counts   Up to three entries change their count in one cycle.
-per entry
+recall pending masks     Up to three entries clear a bit in one cycle, and
+per entry                every entry's mask is tested for empty each cycle.
 =======================  ====================================================
 
 Slice interfaces
@@ -1165,19 +1165,38 @@ the current offer is being taken), because an offer that cannot be used
 would hide one of the four kept entries from the recall offer. The home
 sequencer's copier takes the same offer and obeys the same rule.
 ``cvh_victim_recall`` holds the recall state of each entry: the SnpRecall
-request, the count of responses still due and whether dirty data has
-arrived. The line and targets of each SnpRecall are written into a
-``cvh_ram_1r1w`` register file when the entry is filled. ``cvh_snoop`` reads
+request, a pending mask of the cores that still owe an answer (loaded from
+the presence vector) and whether dirty data has arrived. The line and
+targets of each SnpRecall are written into a ``cvh_ram_1r1w`` register file
+when the entry is filled. ``cvh_snoop`` reads
 it every cycle at the index its victim pick register will hold, so the row
 is ready when the pick is sent, and it takes the line of a SnpInvalidateSet
 from the recovery sequencer. ``cvh_snoop`` alternates SnpRecall from victim
 entries with tracker snoops. A response whose htid names a victim entry is passed
-to the recall count only while that entry is recalling and its SnpRecall
+to the recall entries only while that entry is recalling and its SnpRecall
 has gone out. Any other response to a victim entry is dropped by the
-response intake and counted as a protocol error there (unit 8). Dirty
-SnpRespData is written into the entry's data rows. Once every response has arrived the entry writes its
-data to memory if any was dirty, joining the write order of its line, and
-otherwise frees.
+response intake and counted as a protocol error there (unit 8).
+
+An answer clears the bit of its sender in the pending mask. Dirty
+SnpRespData is written into the entry's data rows. Once the mask is empty
+and the SnpRecall has gone out, the entry writes its data to memory if any
+was dirty, joining the write order of its line, and otherwise frees.
+
+An answer whose sender has a clear bit, such as one from a core that was not
+snooped or a second answer from a core that has already answered, changes
+nothing and is recorded as code 5. A refused SnpResp is recorded with unit
+8 and names the victim entry. A refused SnpRespData is recorded with unit 9,
+and its data is not written. Up to three answers reach the entries in one
+cycle, two ``s_rsp`` slots and one SnpRespData. When two of them come from one core to one entry, the
+SnpRespData counts first, then slot 0, and the other is refused. A second
+dirty SnpRespData from a core whose bit is still set is dropped as code 7
+and leaves the bit set, so that the sender's own answer still ends the
+recall.
+
+``cvh_snoop`` registers the sender of each ``s_rsp`` slot with the slot's
+entry. The sender of ``s_dat`` is decoded to one bit per core at intake, so
+the test of the masks for incoming data runs beside the line check rather
+than behind it. The test of the ``s_rsp`` slots feeds only the error report.
 
 A request allocated while its line is recalling is compared against the
 recalling entries in the allocation cycle, next to the tracker's hazard
@@ -1382,7 +1401,7 @@ address, whose set bits are the set, whose tag is zero and whose ``LA[2:0]``
 hash to the slice. The entry raises a snoop request on the recall path with
 all 32 targets, and ``vic_snp_inv_set`` makes ``cvh_snoop`` send it as
 SnpInvalidateSet. SnpResp messages that quote the entry are counted by the
-sequencer and kept out of the recall counters.
+sequencer and kept out of the recall masks.
 
 A SnpRespData that quotes the first entry is steered by its ``s_dat_addr``.
 Its first beat takes the lowest unused reserved entry, the first entry last,
@@ -1666,6 +1685,7 @@ Slot   Source                       Classes
 12     snoop response intake        PROTO
 13     tracker response intake      PROTO
 14     data intake                  PROTO
+15     recall response intake       PROTO
 =====  ===========================  ==================================
 
 A slot carries only the classes listed for it, and the error unit looks for
@@ -1674,7 +1694,7 @@ each class the report of the lowest slot as the first record and adds the
 counts of every report of the class to its counter. OVERFLOW is set when the record was already valid or
 when the class counted more than one error in the cycle.
 
-The reports of slots 4 to 14 carry the detail in the following table.
+The reports of slots 4 to 15 carry the detail in the following table.
 
 =====  ==========================================================================
 Slot   Detail
@@ -1695,8 +1715,10 @@ Slot   Detail
 13     one report per cycle however many responses were surplus, code 4 when
        a response names a tracker that is neither live nor in the CompAck
        table, else 5
-14     count 1 or 2 (a bad data message and a bad recall response in one
-       cycle), code 6 or 5, htid of the data message
+14     one error per report, code 6, 7 or 5 (5 for SnpRespData that a recall
+       or a set recovery does not expect), htid of the data message
+15     count 1 or 2 (one per refused ``s_rsp`` slot of a recall), code 5,
+       htid of the victim entry of the first refused slot
 =====  ==========================================================================
 
 The line buffer is read by the CompData sender, which has no line address
