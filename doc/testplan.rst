@@ -247,7 +247,8 @@ P10    PROTO code 5 recorded                           proto_stray_buffer,      
                                                        proto_unique_repeat_data,
                                                        proto_ack_stranger_buffer,
                                                        proto_ack_stranger, proto_ack_repeat,
-                                                       proto_sweep_repeat
+                                                       proto_sweep_repeat,
+                                                       proto_recall_stranger
 P11    PROTO code 6 recorded                           proto_stray_buffer                      1
 P12    PROTO code 7 recorded                           proto_second_dirty                      1
 =====  ==============================================  ======================================  ======
