@@ -196,7 +196,7 @@ numbers are those of that tree.
 | `cvh_mem_wr.v:344` | `b_vic_id < VICTIMS` false | a B response whose ID names a victim entry past the last one; unreachable at 64 victim entries, as above |
 | `cvh_victim.v:353`, `:356` | `in_entry_known` false (2 points) | `s_dat` data whose htid names a victim entry past the last one; unreachable at 64 victim entries, every 6-bit index names an entry |
 | `cvh_victim.v:354` | `in_trk_known` false | `s_dat` data whose htid names a tracker past the last one; unreachable at 64 trackers |
-| `cvh_victim.v:384` | `rc_proto_err` true | a recall response that the recall unit refuses as a protocol error (a response from a core that was not snooped, or one past the count of snooped cores); no test forges one, and no directed test was written |
+| `cvh_victim.v:384` | `rc_proto_err` true | a recall response that the recall unit refuses as a protocol error (at that tree, one past the count of snooped cores); no test forged one then. The recall now keeps a mask of the cores that owe an answer, and `proto_recall_stranger` sends both a SnpResp from a core that was not snooped and a second answer from one that was |
 
 ## Mutant rows
 
