@@ -71,8 +71,10 @@ module cvh_tracker_prop #(
     input logic [                 `CVH_RSP_SLOTS-1:0] rsp_fwded,
     input logic [                 `CVH_RSP_SLOTS-1:0] ack_valid,
     input logic [`CVH_RSP_SLOTS*$clog2(TRACKERS)-1:0] rsp_trk,
+    input logic [                 `CVH_RSP_SLOTS-1:0] rsp_core,
     input logic                                       drsp_valid,
     input logic [               $clog2(TRACKERS)-1:0] drsp_trk,
+    input logic                                       drsp_core,
     input logic                                       rd_issue_valid,
     input logic [               $clog2(TRACKERS)-1:0] rd_issue_trk,
     input logic                                       rd_done_valid,
@@ -139,6 +141,11 @@ module cvh_tracker_prop #(
 
   logic [LA_W-1:0] alloc_la;
   assign alloc_la = la_of(alloc_line);
+
+  logic [SLOTS*`CVH_CORE_W-1:0] rsp_src;
+  always_comb begin
+    for (int j = 0; j < SLOTS; j++) rsp_src[j*`CVH_CORE_W+:`CVH_CORE_W] = `CVH_CORE_W'(rsp_core[j]);
+  end
 
   // Recall and line buffer compares at allocation
   logic                 rc_alloc_hit;
@@ -264,14 +271,17 @@ module cvh_tracker_prop #(
       .trk_msg_req     (trk_msg_req),
       .trk_msg_op      (trk_msg_op),
       .trk_acking      (trk_acking),
+      .trk_answering   (),
       .snp_sent_valid  (snp_sent_valid),
       .snp_sent_trk    (snp_sent_trk),
       .rsp_valid       (rsp_valid),
       .rsp_fwded       (rsp_fwded),
       .ack_valid       (ack_valid),
       .rsp_trk         (rsp_trk),
+      .rsp_src         (rsp_src),
       .drsp_valid      (drsp_valid),
       .drsp_trk        (drsp_trk),
+      .drsp_src        ({{(`CVH_CORE_W - 1) {1'b0}}, drsp_core}),
       .rd_issue_valid  (rd_issue_valid),
       .rd_issue_trk    (rd_issue_trk),
       .rd_done_valid   (rd_done_valid),
@@ -292,6 +302,8 @@ module cvh_tracker_prop #(
       .timeout_wait    (),
       .proto_err_valid (),
       .proto_err_code  (),
+      .proto_err_htid  (),
+      .proto_err_data  (),
       .res_wait_park   (res_wait_park),
       .rcv_wake        (rcv_wake),
       .trk_looked      (trk_looked),
@@ -396,6 +408,7 @@ module cvh_tracker_prop #(
   // pulses that each tracker may still receive
   logic [   TRACKERS-1:0] inflight_reg;
   logic [ TRACKERS*2-1:0] owed_reg;
+  logic [   TRACKERS-1:0] ack_core_reg;
   logic [   TRACKERS-1:0] inval_reg;
   logic [   TRACKERS-1:0] sent_inval_reg;
   logic [TRACKERS*LA_W-1:0] inval_la_reg;
@@ -429,12 +442,10 @@ module cvh_tracker_prop #(
   logic [TRACKERS-1:0] fg_mask;
   logic [TRACKERS-1:0] det_mask;
   logic [TRACKERS*2-1:0] hits;
+  logic                  hits_again;
   logic [TRACKERS-1:0] ack_hits;
+  logic [TRACKERS-1:0] ack_stranger;
   logic [TRACKERS-1:0] ack_twice;
-
-  function automatic logic [1:0] ones(input logic [1:0] cores);
-    return 2'(cores[0]) + 2'(cores[1]);
-  endfunction
 
   function automatic logic invalidates(input logic [SOP_W-1:0] op);
     return op == `CVH_SNP_UNIQUE_FWD || op == `CVH_SNP_INVALIDATE || op == `CVH_SNP_UNIQUE
@@ -454,7 +465,9 @@ module cvh_tracker_prop #(
     fg_mask    = '0;
     det_mask   = '0;
     hits       = '0;
+    hits_again = 1'b0;
     ack_hits   = '0;
+    ack_stranger = '0;
     ack_twice  = '0;
     if (new_valid && new_ready) take_mask[new_trk] = 1'b1;
     if (rep_valid && rep_ready) take_mask[rep_trk] = 1'b1;
@@ -469,12 +482,17 @@ module cvh_tracker_prop #(
                      || (snp_mask[t] && forwards(trk_snp_op[t*SOP_W+:SOP_W]));
       for (int j = 0; j < SLOTS; j++) begin
         if (rsp_trk[j*TRK_W+:TRK_W] == TRK_W'(t)) begin
-          hits[t*2+:2] = hits[t*2+:2] + 2'(rsp_valid[j]);
+          if (rsp_valid[j] && hits[t*2+rsp_core[j]]) hits_again = 1'b1;
+          if (rsp_valid[j]) hits[t*2+rsp_core[j]] = 1'b1;
           if (ack_valid[j] && ack_hits[t]) ack_twice[t] = 1'b1;
+          if (ack_valid[j] && rsp_core[j] != ack_core_reg[t]) ack_stranger[t] = 1'b1;
           if (ack_valid[j]) ack_hits[t] = 1'b1;
         end
       end
-      if (drsp_valid && drsp_trk == TRK_W'(t)) hits[t*2+:2] = hits[t*2+:2] + 2'd1;
+      if (drsp_valid && drsp_trk == TRK_W'(t)) begin
+        if (hits[t*2+drsp_core]) hits_again = 1'b1;
+        hits[t*2+drsp_core] = 1'b1;
+      end
 
       // An answer to a forwarding snoop that did not forward sends the
       // CompAck to the line buffer of the memory read instead
@@ -502,9 +520,9 @@ module cvh_tracker_prop #(
       inflight_reg <= (inflight_reg | take_mask) & ~res_mask;
       for (int t = 0; t < TRACKERS; t++) begin
         logic [1:0] owed;
-        owed = owed_reg[t*2+:2] - hits[t*2+:2];
+        owed = owed_reg[t*2+:2] & ~hits[t*2+:2];
         if (snp_mask[t]) begin
-          owed = owed + ones(trk_snp_targets[t*`CVH_CORES+:2]);
+          owed = owed | trk_snp_targets[t*`CVH_CORES+:2];
           if (invalidates(trk_snp_op[t*SOP_W+:SOP_W])) begin
             inval_reg[t] <= 1'b1;
             inval_la_reg[t*LA_W+:LA_W] <= trk_line(t);
@@ -527,6 +545,7 @@ module cvh_tracker_prop #(
         end else if (ack_opens[t]) begin
           ack_open_reg[t]              <= 1'b1;
           ack_left_reg[t]              <= 1'b0;
+          ack_core_reg[t]              <= u_tracker.src_reg[t*`CVH_CORE_W];
           ack_la_reg[t*LA_W+:LA_W]     <= trk_line(t);
         end else if (ack_open_reg[t] && plain_answer[t]) begin
           ack_open_reg[t] <= 1'b0;
@@ -611,19 +630,19 @@ module cvh_tracker_prop #(
   `CVH_TRK_ASSUME(m_res_fwd_one, !res_done || !res_forwards || (res_reply == 2'd0
                                  && !(res_fwd_valid && res_snp_valid && forwards(res_snp_op))))
 
-  // Snoop unit: a snoop only on request, no surplus answer, CompAck only
-  // where one is owed
+  // Snoop unit: a snoop only on request, answers only from cores that owe
+  // one, CompAck only from the core that owes it
   `CVH_TRK_ASSUME(m_snp_requested, !snp_sent_valid || trk_snp_req[snp_sent_trk])
   `CVH_TRK_ASSUME(m_rsp_slot, (rsp_valid & ack_valid) == '0)
 
   logic answers_over;
   logic ack_unowed;
   always_comb begin
-    answers_over = 1'b0;
+    answers_over = hits_again;
     ack_unowed   = 1'b0;
     for (int t = 0; t < TRACKERS; t++) begin
-      if (hits[t*2+:2] > owed_reg[t*2+:2]) answers_over = 1'b1;
-      if (ack_twice[t]) ack_unowed = 1'b1;
+      if ((hits[t*2+:2] & ~owed_reg[t*2+:2]) != 2'd0) answers_over = 1'b1;
+      if (ack_twice[t] || ack_stranger[t]) ack_unowed = 1'b1;
       if (ack_hits[t] && !ack_open_reg[t]) ack_unowed = 1'b1;
     end
   end

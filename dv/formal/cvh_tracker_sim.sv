@@ -75,8 +75,10 @@ module cvh_tracker_sim #(
   logic [          SLOTS-1:0] rsp_fwded;
   logic [          SLOTS-1:0] ack_valid;
   logic [    SLOTS*TRK_W-1:0] rsp_trk;
+  logic [          SLOTS-1:0] rsp_core;
   logic                       drsp_valid;
   logic [          TRK_W-1:0] drsp_trk;
+  logic                       drsp_core;
   logic                       rd_issue_valid;
   logic [          TRK_W-1:0] rd_issue_trk;
   logic                       rd_done_valid;
@@ -148,8 +150,10 @@ module cvh_tracker_sim #(
       .rsp_fwded       (rsp_fwded),
       .ack_valid       (ack_valid),
       .rsp_trk         (rsp_trk),
+      .rsp_core        (rsp_core),
       .drsp_valid      (drsp_valid),
       .drsp_trk        (drsp_trk),
+      .drsp_core       (drsp_core),
       .rd_issue_valid  (rd_issue_valid),
       .rd_issue_trk    (rd_issue_trk),
       .rd_done_valid   (rd_done_valid),
@@ -329,15 +333,18 @@ module cvh_tracker_sim #(
       rsp_valid[j] = 1'b0;
       ack_valid[j] = 1'b0;
       rsp_fwded[j] = draw(2) == 0;
+      rsp_core[j]  = owed_left[t][1] && (!owed_left[t][0] || draw(2) == 0);
       if (rst_n && owed_left[t] != 2'd0 && draw(3) == 0) begin
         rsp_valid[j] = 1'b1;
-        owed_left[t] = owed_left[t] - 2'd1;
+        owed_left[t][rsp_core[j]] = 1'b0;
       end else if (rst_n && u_prop.ack_open_reg[t] && !acked[t] && draw(6) == 0) begin
         ack_valid[j] = 1'b1;
         acked[t]     = 1'b1;
+        rsp_core[j]  = u_prop.ack_core_reg[t];
       end
     end
     drsp_trk   = TRK_W'(draw(TRACKERS));
+    drsp_core  = owed_left[drsp_trk][1] && (!owed_left[drsp_trk][0] || draw(2) == 0);
     drsp_valid = rst_n && owed_left[drsp_trk] != 2'd0 && draw(8) == 0;
 
     rd_issue_trk   = TRK_W'(draw(TRACKERS));

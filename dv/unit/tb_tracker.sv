@@ -82,8 +82,10 @@ module tb_tracker;
   logic [           `CVH_RSP_SLOTS-1:0] rsp_fwded;
   logic [           `CVH_RSP_SLOTS-1:0] ack_valid;
   logic [`CVH_RSP_SLOTS*`CVH_TRK_W-1:0] rsp_trk;
+  logic [`CVH_RSP_SLOTS*`CVH_CORE_W-1:0] rsp_src;
   logic                                 drsp_valid;
   logic [               `CVH_TRK_W-1:0] drsp_trk;
+  logic [              `CVH_CORE_W-1:0] drsp_src;
   logic                                 rd_issue_valid;
   logic [               `CVH_TRK_W-1:0] rd_issue_trk;
   logic                                 rd_done_valid;
@@ -196,14 +198,17 @@ module tb_tracker;
       .trk_msg_req     (trk_msg_req),
       .trk_msg_op      (trk_msg_op),
       .trk_acking      (trk_acking),
+      .trk_answering   (),
       .snp_sent_valid  (snp_sent_valid),
       .snp_sent_trk    (snp_sent_trk),
       .rsp_valid       (rsp_valid),
       .rsp_fwded       (rsp_fwded),
       .ack_valid       (ack_valid),
       .rsp_trk         (rsp_trk),
+      .rsp_src         (rsp_src),
       .drsp_valid      (drsp_valid),
       .drsp_trk        (drsp_trk),
+      .drsp_src        (drsp_src),
       .rd_issue_valid  (rd_issue_valid),
       .rd_issue_trk    (rd_issue_trk),
       .rd_done_valid   (rd_done_valid),
@@ -224,6 +229,8 @@ module tb_tracker;
       .timeout_wait    (timeout_wait),
       .proto_err_valid (proto_err_valid),
       .proto_err_code  (),
+      .proto_err_htid  (),
+      .proto_err_data  (),
       // Every request acts as a reservation holder, so a full set waits for
       // a way. Retry and set recovery are driven at the top level only.
       .res_wait_park   (1'b0),
@@ -457,6 +464,7 @@ module tb_tracker;
     longint due;
     int trk;
     int kind;
+    int core;
   } message_t;
   localparam M_RSP = 0;
   localparam M_FWDED = 1;
@@ -546,8 +554,10 @@ module tb_tracker;
   bit slot_next[2];
   int slot_next_trk[2];
   int slot_next_kind[2];
+  int slot_next_core[2];
   bit drsp_next;
   int drsp_next_trk;
+  int drsp_next_core;
   bit new_ready_next;
   bit rep_ready_next;
   int bw_set_next;
@@ -948,6 +958,7 @@ module tb_tracker;
       if (targets[c]) begin
         message_t msg;
         msg.trk = t;
+        msg.core = c;
         msg.due = cycle + 1 + spread(24);
         if (fixed_delay < 0 && ($urandom % 20) == 0) msg.due += 200;
         if (fwd_snoop && ($urandom % 100) < 60) begin
@@ -959,6 +970,7 @@ module tb_tracker;
             message_t ack;
             ack.trk = t;
             ack.kind = M_ACK;
+            ack.core = int'(ent[t].src);
             ack.due = cycle + 2 + spread(30);
             ent[t].ack_planned = 1'b1;
             inbox.push_back(ack);
@@ -976,6 +988,7 @@ module tb_tracker;
     if (!ent[t].need_ack || ent[t].ack_planned) return;
     ack.trk  = t;
     ack.kind = M_ACK;
+    ack.core = int'(ent[t].src);
     ack.due  = cycle + 1 + spread(12);
     if (($urandom % 100) < long_rate) ack.due += TIMEOUT + 100;
     ent[t].ack_planned = 1'b1;
@@ -1676,6 +1689,7 @@ module tb_tracker;
         slot_next[n] = 1'b1;
         slot_next_trk[n] = inbox[i].trk;
         slot_next_kind[n] = inbox[i].kind;
+        slot_next_core[n] = inbox[i].core;
         inbox.delete(i);
         i--;
         n++;
@@ -1686,6 +1700,7 @@ module tb_tracker;
               slot_next[1] = 1'b1;
               slot_next_trk[1] = inbox[j].trk;
               slot_next_kind[1] = inbox[j].kind;
+              slot_next_core[1] = inbox[j].core;
               inbox.delete(j);
               n++;
               break;
@@ -1699,6 +1714,7 @@ module tb_tracker;
           inbox[i].due <= cycle + 6) begin
         drsp_next = 1'b1;
         drsp_next_trk = inbox[i].trk;
+        drsp_next_core = inbox[i].core;
         inbox.delete(i);
         break;
       end
@@ -1708,6 +1724,7 @@ module tb_tracker;
         if (inbox[i].kind == M_DRSP && inbox[i].due <= cycle) begin
           drsp_next = 1'b1;
           drsp_next_trk = inbox[i].trk;
+          drsp_next_core = inbox[i].core;
           inbox.delete(i);
           break;
         end
@@ -1722,6 +1739,7 @@ module tb_tracker;
         slot_next[1] = 1'b1;
         slot_next_trk[1] = t;
         slot_next_kind[1] = ($urandom % 2) ? M_STRAY_RSP : M_STRAY_ACK;
+        slot_next_core[1] = int'($urandom % 32);
         proto_expect.push_back(cycle + 6);
         strays_sent++;
       end else if (ent[t].live && ent[t].has_result && !ent[t].waiting &&
@@ -1729,6 +1747,7 @@ module tb_tracker;
         slot_next[1] = 1'b1;
         slot_next_trk[1] = t;
         slot_next_kind[1] = ($urandom % 2) ? M_STRAY_RSP : M_STRAY_ACK;
+        slot_next_core[1] = int'($urandom % 32);
         proto_expect.push_back(cycle + 6);
         strays_sent++;
       end
@@ -1843,9 +1862,11 @@ module tb_tracker;
       ack_valid[j] <= slot_next[j] && (slot_next_kind[j] == M_ACK ||
                                        slot_next_kind[j] == M_STRAY_ACK);
       rsp_trk[j*6+:6] <= 6'(slot_next_trk[j]);
+      rsp_src[j*5+:5] <= 5'(slot_next_core[j]);
     end
     drsp_valid <= drsp_next;
     drsp_trk   <= 6'(drsp_next_trk);
+    drsp_src   <= 5'(drsp_next_core);
   end
 
   // Test code runs after the cycle's inputs are driven

@@ -51,7 +51,8 @@ module cvh_tracker_chk #(
     input logic [                   TRACKERS*4-1:0] way_reg,
     input logic [                     TRACKERS-1:0] resolved_reg,
     input logic [                     TRACKERS-1:0] rd_busy_reg,
-    input logic [TRACKERS*$clog2(`CVH_CORES+1)-1:0] rsp_cnt_reg,
+    input logic [                     TRACKERS-1:0] answering,
+    input logic [          TRACKERS*`CVH_CORES-1:0] targets_reg,
     input logic [                     TRACKERS-1:0] trk_acking,
     input logic                                     ack_wr_valid,
     input logic                                     ack_room,
@@ -66,7 +67,7 @@ module cvh_tracker_chk #(
 
   localparam LA_W = `CVH_LA_W;
   localparam SET_W = $clog2(SF_SETS);
-  localparam CNT_W = $clog2(`CVH_CORES + 1);
+  localparam CORES = `CVH_CORES;
 
   // ==========================================================================
   // Line and way exclusion
@@ -74,14 +75,26 @@ module cvh_tracker_chk #(
 
   logic line_clash;
   logic way_clash;
-  logic cnt_wrapped;
+  logic pend_grown;
+
+  // Cores owing an answer, a cycle back
+  logic [      TRACKERS-1:0] answering_prev_reg;
+  logic [TRACKERS*CORES-1:0] targets_prev_reg;
+
+  always_ff @(posedge clk) begin
+    answering_prev_reg <= rst_n ? answering : '0;
+    targets_prev_reg   <= targets_reg;
+  end
 
   always_comb begin
     line_clash  = 1'b0;
     way_clash   = 1'b0;
-    cnt_wrapped = 1'b0;
+    pend_grown  = 1'b0;
     for (int a = 0; a < TRACKERS; a++) begin
-      if (rsp_cnt_reg[a*CNT_W+:CNT_W] > CNT_W'(`CVH_CORES)) cnt_wrapped = 1'b1;
+      if (answering[a] && answering_prev_reg[a]
+          && (targets_reg[a*CORES+:CORES] & ~targets_prev_reg[a*CORES+:CORES]) != '0) begin
+        pend_grown = 1'b1;
+      end
       for (int b = a + 1; b < TRACKERS; b++) begin
         if (valid_reg[a] && valid_reg[b] && !chain_reg[a] && !chain_reg[b]
             && la_reg[a*LA_W+:LA_W] == la_reg[b*LA_W+:LA_W]) begin
@@ -112,9 +125,9 @@ module cvh_tracker_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !way_clash)
   else $error("two live entries hold the same set and way");
 
-  a_rsp_count_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) !cnt_wrapped)
-  else $error("snoop response counter underflowed");
+  a_pending_shrinks :
+  assert property (@(posedge clk) disable iff (!rst_n) !pend_grown)
+  else $error("a core was added to the answers owed after the snoop went out");
 
   // ==========================================================================
   // Allocation and release
@@ -297,7 +310,8 @@ bind cvh_tracker cvh_tracker_chk #(
     .way_reg        (u_entry.way_reg),
     .resolved_reg   (u_flow.resolved_reg),
     .rd_busy_reg    (u_flow.rd_busy_reg),
-    .rsp_cnt_reg    (u_flow.rsp_cnt_reg),
+    .answering      (trk_answering),
+    .targets_reg    (u_flow.targets_reg),
     .trk_acking     (trk_acking),
     .ack_wr_valid   (ack_wr_valid),
     .ack_room       (ack_room),

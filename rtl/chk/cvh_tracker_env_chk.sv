@@ -177,6 +177,7 @@ module cvh_tracker_env_snoop_chk #(
     input logic [                       TRACKERS-1:0] trk_snp_req,
     input logic [         TRACKERS*`CVH_SNP_OP_W-1:0] trk_snp_op,
     input logic [            TRACKERS*`CVH_CORES-1:0] trk_snp_targets,
+    input logic [           TRACKERS*`CVH_CORE_W-1:0] trk_src,
     input logic [        TRACKERS*`CVH_MRSP_OP_W-1:0] trk_msg_op,
     input logic                                       snp_sent_valid,
     input logic [               $clog2(TRACKERS)-1:0] snp_sent_trk,
@@ -186,38 +187,58 @@ module cvh_tracker_env_snoop_chk #(
     input logic [                 `CVH_RSP_SLOTS-1:0] rsp_fwded,
     input logic [                 `CVH_RSP_SLOTS-1:0] ack_valid,
     input logic [`CVH_RSP_SLOTS*$clog2(TRACKERS)-1:0] rsp_trk,
+    input logic [     `CVH_RSP_SLOTS*`CVH_CORE_W-1:0] rsp_src,
     input logic                                       drsp_valid,
     input logic [               $clog2(TRACKERS)-1:0] drsp_trk,
+    input logic [                    `CVH_CORE_W-1:0] drsp_src,
     input logic                                       proto_err
 );
 
   localparam TRK_W = $clog2(TRACKERS);
-  localparam CNT_W = $clog2(`CVH_CORES + 1) + 1;
+  localparam CORES = `CVH_CORES;
+  localparam CORE_W = `CVH_CORE_W;
   localparam SLOTS = `CVH_RSP_SLOTS;
   localparam SOP_W = `CVH_SNP_OP_W;
   localparam MOP_W = `CVH_MRSP_OP_W;
 
-  // Answers owed to each tracker and the CompAck it may receive
-  logic [TRACKERS*CNT_W-1:0] owed_reg;
-  logic [      TRACKERS-1:0] ack_open_reg;
-  logic [      TRACKERS-1:0] ack_hits;
-  logic [      TRACKERS-1:0] ack_twice;
-  logic [      TRACKERS-1:0] plain_answer;
-  logic [    TRACKERS*2-1:0] hits;
+  // Cores that owe each tracker an answer, and the core that owes its CompAck
+  logic [ TRACKERS*CORES-1:0] owed_reg;
+  logic [       TRACKERS-1:0] ack_open_reg;
+  logic [TRACKERS*CORE_W-1:0] ack_core_reg;
+  logic [       TRACKERS-1:0] ack_hits;
+  logic [       TRACKERS-1:0] ack_twice;
+  logic [       TRACKERS-1:0] ack_stranger;
+  logic [       TRACKERS-1:0] plain_answer;
+  logic [ TRACKERS*CORES-1:0] answered;
+  logic                       answers_over;
 
   always_comb begin
-    hits      = '0;
-    ack_hits  = '0;
-    ack_twice = '0;
+    answered     = '0;
+    answers_over = 1'b0;
+    ack_hits     = '0;
+    ack_twice    = '0;
+    ack_stranger = '0;
     for (int t = 0; t < TRACKERS; t++) begin
       for (int j = 0; j < SLOTS; j++) begin
         if (rsp_trk[j*TRK_W+:TRK_W] == TRK_W'(t)) begin
-          hits[t*2+:2] = hits[t*2+:2] + 2'(rsp_valid[j]);
+          if (rsp_valid[j]) begin
+            if (!owed_reg[t*CORES+int'(rsp_src[j*CORE_W+:CORE_W])]
+                || answered[t*CORES+int'(rsp_src[j*CORE_W+:CORE_W])]) begin
+              answers_over = 1'b1;
+            end
+            answered[t*CORES+int'(rsp_src[j*CORE_W+:CORE_W])] = 1'b1;
+          end
           if (ack_valid[j] && ack_hits[t]) ack_twice[t] = 1'b1;
+          if (ack_valid[j] && rsp_src[j*CORE_W+:CORE_W] != ack_core_reg[t*CORE_W+:CORE_W]) begin
+            ack_stranger[t] = 1'b1;
+          end
           if (ack_valid[j]) ack_hits[t] = 1'b1;
         end
       end
-      if (drsp_valid && drsp_trk == TRK_W'(t)) hits[t*2+:2] = hits[t*2+:2] + 2'd1;
+      if (drsp_valid && drsp_trk == TRK_W'(t)) begin
+        if (!owed_reg[t*CORES+int'(drsp_src)] || answered[t*CORES+int'(drsp_src)]) answers_over = 1'b1;
+        answered[t*CORES+int'(drsp_src)] = 1'b1;
+      end
 
       // An answer to a forwarding snoop that did not forward sends the
       // CompAck to the line buffer of the memory read instead
@@ -230,26 +251,16 @@ module cvh_tracker_env_snoop_chk #(
     end
   end
 
-  function automatic logic [CNT_W-1:0] ones(input logic [`CVH_CORES-1:0] cores);
-    logic [CNT_W-1:0] count;
-    count = '0;
-    for (int c = 0; c < `CVH_CORES; c++) count = count + CNT_W'(cores[c]);
-    return count;
-  endfunction
-
   function automatic logic forwards(input logic [SOP_W-1:0] op);
     return op == `CVH_SNP_UNIQUE_FWD || op == `CVH_SNP_SHARED_FWD;
   endfunction
 
-  logic answers_over;
   logic ack_unowed;
 
   always_comb begin
-    answers_over = 1'b0;
-    ack_unowed   = 1'b0;
+    ack_unowed = 1'b0;
     for (int t = 0; t < TRACKERS; t++) begin
-      if (CNT_W'(hits[t*2+:2]) > owed_reg[t*CNT_W+:CNT_W]) answers_over = 1'b1;
-      if (ack_twice[t]) ack_unowed = 1'b1;
+      if (ack_twice[t] || ack_stranger[t]) ack_unowed = 1'b1;
       if (ack_hits[t] && !ack_open_reg[t]) ack_unowed = 1'b1;
     end
   end
@@ -260,20 +271,21 @@ module cvh_tracker_env_snoop_chk #(
       ack_open_reg <= '0;
     end else begin
       for (int t = 0; t < TRACKERS; t++) begin
-        logic [CNT_W-1:0] owed;
+        logic [CORES-1:0] owed;
         logic [SOP_W-1:0] snp_op;
         snp_op = trk_snp_op[t*SOP_W+:SOP_W];
-        owed   = owed_reg[t*CNT_W+:CNT_W] - CNT_W'(hits[t*2+:2]);
+        owed   = owed_reg[t*CORES+:CORES] & ~answered[t*CORES+:CORES];
         if (snp_sent_valid && snp_sent_trk == TRK_W'(t)) begin
-          owed = owed + ones(trk_snp_targets[t*`CVH_CORES+:`CVH_CORES]);
+          owed = owed | trk_snp_targets[t*CORES+:CORES];
         end
-        owed_reg[t*CNT_W+:CNT_W] <= owed;
-        if (ack_hits[t]) begin
+        owed_reg[t*CORES+:CORES] <= owed;
+        if (ack_hits[t] && !ack_stranger[t]) begin
           ack_open_reg[t] <= 1'b0;
         end else if ((msg_sent_valid && msg_sent_trk == TRK_W'(t)
                       && trk_msg_op[t*MOP_W+:MOP_W] == `CVH_MRSP_COMP_UPG)
                      || (snp_sent_valid && snp_sent_trk == TRK_W'(t) && forwards(snp_op))) begin
-          ack_open_reg[t] <= 1'b1;
+          ack_open_reg[t]                  <= 1'b1;
+          ack_core_reg[t*CORE_W+:CORE_W] <= trk_src[t*CORE_W+:CORE_W];
         end else if (plain_answer[t]) begin
           ack_open_reg[t] <= 1'b0;
         end
@@ -313,11 +325,11 @@ module cvh_tracker_env_snoop_chk #(
 
   a_env_rsp_owed :
   assert property (!over_reg || proto_any)
-  else $error("%m: more snoop answers for a tracker than its snoops asked for");
+  else $error("%m: snoop answer from a core that owes the tracker none");
 
   a_env_ack_owed :
   assert property (!unowed_reg || proto_any)
-  else $error("%m: CompAck for a tracker that owes none");
+  else $error("%m: CompAck for a tracker that owes none, or not from its requester");
 
 endmodule
 
@@ -712,6 +724,7 @@ bind cvh_slice cvh_tracker_env_snoop_chk #(
     .trk_snp_req    (trk_snp_req),
     .trk_snp_op     (trk_snp_op),
     .trk_snp_targets(trk_snp_targets),
+    .trk_src        (trk_src),
     .trk_msg_op     (trk_msg_op),
     .snp_sent_valid (snp_sent_valid),
     .snp_sent_trk   (snp_sent_trk),
@@ -721,8 +734,10 @@ bind cvh_slice cvh_tracker_env_snoop_chk #(
     .rsp_fwded      (rsp_fwded),
     .ack_valid      (ack_valid),
     .rsp_trk        (rsp_trk),
+    .rsp_src        (rsp_src),
     .drsp_valid     (drsp_valid),
     .drsp_trk       (drsp_trk),
+    .drsp_src       (drsp_src_reg),
     .proto_err      (err_tracker_proto_valid || err_snoop_proto_count != 2'd0)
 );
 

@@ -15,11 +15,16 @@ module cvh_hop_snpbuf #(
     input wire [$clog2(TRACKERS)-1:0] alloc_trk,
     input wire [        TRACKERS-1:0] want,
 
+    // Cores that owe each tracker an answer
+    input wire [           TRACKERS-1:0] answering,
+    input wire [TRACKERS*`CVH_CORES-1:0] owed,
+
     // Inbound data channel, observed
     input wire                      s_dat_valid,
     input wire                      s_dat_ready,
     input wire [`CVH_SDAT_OP_W-1:0] s_dat_opcode,
     input wire [   `CVH_HTID_W-1:0] s_dat_htid,
+    input wire [   `CVH_CORE_W-1:0] s_dat_src,
     input wire                      s_dat_beat,
     input wire [   `CVH_DATA_W-1:0] s_dat_data,
     input wire                      s_dat_poison,
@@ -52,6 +57,7 @@ module cvh_hop_snpbuf #(
 
   reg                   in_valid_reg;
   reg  [     TRK_W-1:0] in_trk_reg;
+  reg  [`CVH_CORE_W-1:0] in_src_reg;
   reg                   in_beat_reg;
   reg  [`CVH_DATA_W-1:0] in_data_reg;
   reg                   in_poison_reg;
@@ -71,6 +77,7 @@ module cvh_hop_snpbuf #(
   always @(posedge clk) begin
     if (in_take) begin
       in_trk_reg    <= s_dat_htid[TRK_W-1:0];
+      in_src_reg    <= s_dat_src;
       in_beat_reg   <= s_dat_beat;
       in_data_reg   <= s_dat_data;
       in_poison_reg <= s_dat_poison;
@@ -82,12 +89,14 @@ module cvh_hop_snpbuf #(
   // ==========================================================================
 
   // The beats of one message are consecutive, so beat 1 is kept only when its
-  // beat 0 was kept in the previous cycle.
+  // beat 0 was kept in the previous cycle. Data from a core the tracker did
+  // not snoop, or that has answered, is never kept.
   reg  [TRACKERS-1:0] got_reg;
   reg                 open_reg;
   reg  [   TRK_W-1:0] open_trk_reg;
 
-  wire keep0 = in_valid_reg && !in_beat_reg && want[in_trk_reg] && !got_reg[in_trk_reg];
+  wire from_owed = answering[in_trk_reg] && owed[{in_trk_reg, in_src_reg}];
+  wire keep0 = in_valid_reg && !in_beat_reg && want[in_trk_reg] && !got_reg[in_trk_reg] && from_owed;
   wire keep1 = in_valid_reg && in_beat_reg && open_reg && (open_trk_reg == in_trk_reg);
   wire keep = keep0 || keep1;
 

@@ -339,6 +339,16 @@ module cvh_slice #(
   // Tracker snoop data is taken whole, so its dirty flag has no reader.
   wire                                 drsp_dirty;
   // verilator lint_on UNUSEDSIGNAL
+
+  // Senders of answers and CompAcks at the trackers
+  wire [   `CVH_RSP_SLOTS*`CVH_CORE_W-1:0] rsp_src;
+  reg  [                  `CVH_CORE_W-1:0] dat_src_reg;
+  reg  [                  `CVH_CORE_W-1:0] drsp_src_reg;
+  wire [                     TRACKERS-1:0] trk_answering;
+  wire [                  `CVH_HTID_W-1:0] err_tracker_proto_htid;
+  wire                                     err_tracker_proto_data;
+  wire                                     err_snoop_proto_named;
+  wire [                  `CVH_HTID_W-1:0] err_snoop_proto_htid;
   wire                                 rd_issue_valid;
   wire [                    TRK_W-1:0] rd_issue_trk;
   wire                                 rd_done_valid;
@@ -644,14 +654,17 @@ module cvh_slice #(
       .trk_msg_req     (trk_msg_req),
       .trk_msg_op      (trk_msg_op),
       .trk_acking      (trk_acking),
+      .trk_answering   (trk_answering),
       .snp_sent_valid  (snp_sent_valid),
       .snp_sent_trk    (snp_sent_trk),
       .rsp_valid       (rsp_valid),
       .rsp_fwded       (rsp_fwded),
       .ack_valid       (ack_valid),
       .rsp_trk         (rsp_trk),
+      .rsp_src         (rsp_src),
       .drsp_valid      (drsp_valid),
       .drsp_trk        (drsp_trk),
+      .drsp_src        (drsp_src_reg),
       .rd_issue_valid  (rd_issue_valid),
       .rd_issue_trk    (rd_issue_trk),
       .rd_done_valid   (rd_done_valid),
@@ -672,6 +685,8 @@ module cvh_slice #(
       .timeout_wait    (err_timeout_wait),
       .proto_err_valid (err_tracker_proto_valid),
       .proto_err_code  (err_tracker_proto_code),
+      .proto_err_htid  (err_tracker_proto_htid),
+      .proto_err_data  (err_tracker_proto_data),
       .res_wait_park   (res_wait_park),
       .rcv_wake        (rcv_wake),
       .trk_looked      (trk_looked),
@@ -891,6 +906,7 @@ module cvh_slice #(
       .vic_collecting    (vic_collecting),
       .lb_held           (lb_held),
       .lb_acking         (lb_acking),
+      .lb_src            (lb_src),
       .m_snp_valid       (m_snp_valid),
       .m_snp_ready       (m_snp_ready),
       .m_snp_opcode      (m_snp_opcode),
@@ -910,15 +926,27 @@ module cvh_slice #(
       .rsp_fwded         (rsp_fwded),
       .ack_valid         (ack_valid),
       .rsp_trk           (rsp_trk),
+      .rsp_src           (rsp_src),
       .vic_rsp_valid     (vic_rsp_valid),
       .vic_rsp_vic       (vic_rsp_vic),
       .lb_ack_valid      (lb_ack_valid),
       .lb_ack_buf        (lb_ack_buf),
       .proto_err_count   (err_snoop_proto_count),
       .proto_err_code    (err_snoop_proto_code),
+      .proto_err_named   (err_snoop_proto_named),
+      .proto_err_htid    (err_snoop_proto_htid),
       .vic_snp_inv_set   (vic_snp_inv_set),
       .inv_set_la        (rcv_snp_la)
   );
+
+  // Sender of a SnpRespData, in step with the victim unit's intake register
+  // and its drsp pulse two cycles after the transfer
+  always @(posedge clk) begin
+    if (s_dat_valid && s_dat_ready) begin
+      dat_src_reg <= s_dat_src;
+    end
+    drsp_src_reg <= dat_src_reg;
+  end
 
   // ==========================================================================
   // Response channel
@@ -1321,10 +1349,13 @@ module cvh_slice #(
       .alloc_valid  (alloc_valid),
       .alloc_trk    (alloc_trk),
       .want         (hop_snp_want),
+      .answering    (trk_answering),
+      .owed         (trk_snp_targets),
       .s_dat_valid  (s_dat_valid),
       .s_dat_ready  (s_dat_ready),
       .s_dat_opcode (s_dat_opcode),
       .s_dat_htid   (s_dat_htid),
+      .s_dat_src    (s_dat_src),
       .s_dat_beat   (s_dat_beat),
       .s_dat_data   (s_dat_data),
       .s_dat_poison (s_dat_poison),
@@ -1483,12 +1514,15 @@ module cvh_slice #(
         unit_report(err_ingress_proto_valid, `CVH_ERR_CLASS_PROTO, `CVH_ERR_UNIT_INGRESS, 1'b0, {`CVH_HTID_W{1'b0}});
     reports[`CVH_ERR_SLOT_INGRESS*`CVH_ERR_REP_W+REP_SYNDROME_LSB+:8] = {4'd0, err_ingress_proto_code};
     reports[`CVH_ERR_SLOT_RSP_SNOOP*`CVH_ERR_REP_W+:`CVH_ERR_REP_W] =
-        unit_report(err_snoop_proto_count != 2'd0, `CVH_ERR_CLASS_PROTO, `CVH_ERR_UNIT_RSP_INTAKE, 1'b0, {`CVH_HTID_W{1'b0}});
+        unit_report(err_snoop_proto_count != 2'd0, `CVH_ERR_CLASS_PROTO, `CVH_ERR_UNIT_RSP_INTAKE,
+                    err_snoop_proto_named, err_snoop_proto_htid);
     reports[`CVH_ERR_SLOT_RSP_SNOOP*`CVH_ERR_REP_W+`CVH_ERR_REP_COUNT_LSB+:`CVH_ERR_REP_COUNT_W] =
         {2'b00, err_snoop_proto_count};
     reports[`CVH_ERR_SLOT_RSP_SNOOP*`CVH_ERR_REP_W+REP_SYNDROME_LSB+:8] = {4'd0, err_snoop_proto_code};
     reports[`CVH_ERR_SLOT_RSP_TRK*`CVH_ERR_REP_W+:`CVH_ERR_REP_W] =
-        unit_report(err_tracker_proto_valid, `CVH_ERR_CLASS_PROTO, `CVH_ERR_UNIT_RSP_INTAKE, 1'b0, {`CVH_HTID_W{1'b0}});
+        unit_report(err_tracker_proto_valid, `CVH_ERR_CLASS_PROTO,
+                    err_tracker_proto_data ? `CVH_ERR_UNIT_DAT_INTAKE : `CVH_ERR_UNIT_RSP_INTAKE, 1'b1,
+                    err_tracker_proto_htid);
     reports[`CVH_ERR_SLOT_RSP_TRK*`CVH_ERR_REP_W+REP_SYNDROME_LSB+:8] = {4'd0, err_tracker_proto_code};
     reports[`CVH_ERR_SLOT_DAT*`CVH_ERR_REP_W+:`CVH_ERR_REP_W] =
         unit_report(err_victim_proto_count != 2'd0, `CVH_ERR_CLASS_PROTO, `CVH_ERR_UNIT_DAT_INTAKE, 1'b1,

@@ -38,6 +38,7 @@ module cvh_snoop #(
     input  wire [           VICTIMS-1:0] vic_collecting,
     input  wire [         LINE_BUFS-1:0] lb_held,
     input  wire [         LINE_BUFS-1:0] lb_acking,
+    input  wire [LINE_BUFS*`CVH_CORE_W-1:0] lb_src,
 
     // Snoop channel
     output wire                     m_snp_valid,
@@ -55,10 +56,7 @@ module cvh_snoop #(
     input  wire [              `CVH_RSP_SLOTS-1:0] s_rsp_slot_valid,
     input  wire [`CVH_RSP_SLOTS*`CVH_RSP_OP_W-1:0] s_rsp_opcode,
     input  wire [  `CVH_RSP_SLOTS*`CVH_HTID_W-1:0] s_rsp_htid,
-    // verilator lint_off UNUSEDSIGNAL
-    // The sending core is not compared with the snoop targets in this build.
     input  wire [  `CVH_RSP_SLOTS*`CVH_CORE_W-1:0] s_rsp_src,
-    // verilator lint_on UNUSEDSIGNAL
     output wire                                    s_rsp_crd,
 
     // Decoded responses, one cycle after the transfer
@@ -66,12 +64,15 @@ module cvh_snoop #(
     output wire [                  `CVH_RSP_SLOTS-1:0] rsp_fwded,
     output wire [                  `CVH_RSP_SLOTS-1:0] ack_valid,
     output wire [ `CVH_RSP_SLOTS*$clog2(TRACKERS)-1:0] rsp_trk,
+    output wire [      `CVH_RSP_SLOTS*`CVH_CORE_W-1:0] rsp_src,
     output wire [                  `CVH_RSP_SLOTS-1:0] lb_ack_valid,
     output wire [`CVH_RSP_SLOTS*$clog2(LINE_BUFS)-1:0] lb_ack_buf,
     output wire [                  `CVH_RSP_SLOTS-1:0] vic_rsp_valid,
     output wire [  `CVH_RSP_SLOTS*$clog2(VICTIMS)-1:0] vic_rsp_vic,
     output wire [                                 1:0] proto_err_count,
     output wire [                                 3:0] proto_err_code,
+    output wire                                        proto_err_named,
+    output wire [                     `CVH_HTID_W-1:0] proto_err_htid,
 
     // Victim entries whose snoop is SnpInvalidateSet rather than SnpRecall,
     // and the line it names
@@ -287,6 +288,8 @@ module cvh_snoop #(
   reg     [        SLOTS-1:0] lb_ack_valid_next;
   reg     [              1:0] proto_err_next;
   reg     [              3:0] proto_code_next;
+  reg                         proto_named_next;
+  reg     [  `CVH_HTID_W-1:0] proto_htid_next;
 
   reg     [  `CVH_HTID_W-1:0] slot_htid;
   reg     [`CVH_RSP_OP_W-1:0] slot_opcode;
@@ -299,6 +302,7 @@ module cvh_snoop #(
   reg                         slot_lb_known;
   reg                         slot_lb_held;
   reg                         slot_lb_acking;
+  reg                         slot_lb_req;
   reg                         slot_vic_recall;
   reg                         slot_vic_open;
 
@@ -312,6 +316,8 @@ module cvh_snoop #(
     lb_ack_valid_next = {SLOTS{1'b0}};
     proto_err_next = 2'd0;
     proto_code_next = 4'd3;
+    proto_named_next = 1'b0;
+    proto_htid_next = {`CVH_HTID_W{1'b0}};
     for (j = 0; j < SLOTS; j = j + 1) begin
       slot_htid = s_rsp_htid[j*`CVH_HTID_W+:`CVH_HTID_W];
       slot_opcode = s_rsp_opcode[j*`CVH_RSP_OP_W+:`CVH_RSP_OP_W];
@@ -325,14 +331,17 @@ module cvh_snoop #(
       slot_lb_known = ({1'b0, slot_htid[`CVH_LB_W-1:0]} < LINE_BUFS[`CVH_LB_W:0]);
       slot_lb_held = slot_lb_known && lb_held[slot_htid[LB_W-1:0]];
       slot_lb_acking = slot_lb_known && lb_acking[slot_htid[LB_W-1:0]];
+      slot_lb_req = (lb_src[slot_htid[LB_W-1:0]*`CVH_CORE_W+:`CVH_CORE_W]
+                     == s_rsp_src[j*`CVH_CORE_W+:`CVH_CORE_W]);
       slot_vic_recall = slot_vic_known && vic_recalling[slot_htid[VIC_W-1:0]];
       slot_vic_open = slot_vic_known && ((slot_vic_recall && !vic_snp_req[slot_htid[VIC_W-1:0]])
                       || vic_collecting[slot_htid[VIC_W-1:0]]);
       rsp_idx_next[j*RSP_W+:RSP_W] = slot_htid[RSP_W-1:0];
 
       if (slot_take && slot_to_trk && !slot_trk_known) begin
-        proto_err_next  = proto_err_next + 2'd1;
-        proto_code_next = 4'd4;
+        proto_err_next   = proto_err_next + 2'd1;
+        proto_code_next  = 4'd4;
+        proto_named_next = 1'b0;
       end else if (slot_take && slot_to_trk) begin
         case (slot_opcode)
           `CVH_RSP_COMP_ACK: ack_valid_next[j] = 1'b1;
@@ -366,19 +375,23 @@ module cvh_snoop #(
         endcase
       end
 
-      // A line buffer takes only the CompAck of its CompData
+      // A line buffer takes only the CompAck of its CompData, from the core
+      // the CompData went to. A refusal by a held buffer names the buffer.
       if (slot_take && slot_to_lb) begin
-        lb_ack_valid_next[j] = (slot_opcode == `CVH_RSP_COMP_ACK) && slot_lb_acking;
+        lb_ack_valid_next[j] = (slot_opcode == `CVH_RSP_COMP_ACK) && slot_lb_acking && slot_lb_req;
         if (!lb_ack_valid_next[j]) begin
-          proto_err_next  = proto_err_next + 2'd1;
-          proto_code_next = (slot_opcode > `CVH_RSP_SNP_FWDED) ? 4'd3 : slot_lb_held ? 4'd5 : 4'd4;
+          proto_err_next   = proto_err_next + 2'd1;
+          proto_code_next  = (slot_opcode > `CVH_RSP_SNP_FWDED) ? 4'd3 : slot_lb_held ? 4'd5 : 4'd4;
+          proto_named_next = (slot_opcode <= `CVH_RSP_SNP_FWDED) && slot_lb_held;
+          proto_htid_next  = slot_htid;
         end
       end
 
       // No entry of the slice answers to htid kind 3
       if (slot_take && !slot_to_trk && !slot_to_vic && !slot_to_lb) begin
-        proto_err_next  = proto_err_next + 2'd1;
-        proto_code_next = 4'd4;
+        proto_err_next   = proto_err_next + 2'd1;
+        proto_code_next  = 4'd4;
+        proto_named_next = 1'b0;
       end
     end
   end
@@ -391,6 +404,9 @@ module cvh_snoop #(
   reg [      SLOTS-1:0] lb_ack_valid_reg;
   reg [            1:0] proto_err_reg;
   reg [            3:0] proto_code_reg;
+  reg                   proto_named_reg;
+  reg [`CVH_HTID_W-1:0] proto_htid_reg;
+  reg [SLOTS*`CVH_CORE_W-1:0] rsp_src_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -412,8 +428,11 @@ module cvh_snoop #(
 
   // Read only with the slot valid bits
   always @(posedge clk) begin
-    rsp_idx_reg    <= rsp_idx_next;
-    proto_code_reg <= proto_code_next;
+    rsp_idx_reg     <= rsp_idx_next;
+    rsp_src_reg     <= s_rsp_src;
+    proto_code_reg  <= proto_code_next;
+    proto_named_reg <= proto_named_next;
+    proto_htid_reg  <= proto_htid_next;
   end
 
   assign rsp_valid       = rsp_valid_reg;
@@ -423,6 +442,9 @@ module cvh_snoop #(
   assign lb_ack_valid    = lb_ack_valid_reg;
   assign proto_err_count = proto_err_reg;
   assign proto_err_code  = proto_code_reg;
+  assign proto_err_named = proto_named_reg;
+  assign proto_err_htid  = proto_htid_reg;
+  assign rsp_src         = rsp_src_reg;
 
   // Entry number of each slot, for the kind the slot names
   genvar s;

@@ -88,6 +88,7 @@ module cvh_tracker #(
     output wire [               TRACKERS-1:0] trk_msg_req,
     output wire [TRACKERS*`CVH_MRSP_OP_W-1:0] trk_msg_op,
     output wire [               TRACKERS-1:0] trk_acking,
+    output wire [               TRACKERS-1:0] trk_answering,
 
     // Service pulses
     input wire                                       snp_sent_valid,
@@ -96,8 +97,10 @@ module cvh_tracker #(
     input wire [                 `CVH_RSP_SLOTS-1:0] rsp_fwded,
     input wire [                 `CVH_RSP_SLOTS-1:0] ack_valid,
     input wire [`CVH_RSP_SLOTS*$clog2(TRACKERS)-1:0] rsp_trk,
+    input wire [     `CVH_RSP_SLOTS*`CVH_CORE_W-1:0] rsp_src,
     input wire                                       drsp_valid,
     input wire [               $clog2(TRACKERS)-1:0] drsp_trk,
+    input wire [                    `CVH_CORE_W-1:0] drsp_src,
     input wire                                       rd_issue_valid,
     input wire [               $clog2(TRACKERS)-1:0] rd_issue_trk,
     input wire                                       rd_done_valid,
@@ -122,8 +125,10 @@ module cvh_tracker #(
     output wire [                     5:0]  timeout_wait,
 
     // Errors
-    output wire                  proto_err_valid,
-    output wire [           3:0] proto_err_code,
+    output wire                   proto_err_valid,
+    output wire [            3:0] proto_err_code,
+    output wire [`CVH_HTID_W-1:0] proto_err_htid,
+    output wire                   proto_err_data,
 
     // Set recovery
     input  wire                res_wait_park,
@@ -415,7 +420,11 @@ module cvh_tracker #(
   wire [TRACKERS-1:0] flow_snp_req;
   wire [TRACKERS-1:0] flow_msg_req;
   wire [   SLOTS-1:0] ack_taken;
-  wire [   SLOTS-1:0] ack_to_flow = ack_valid & ~ack_taken;
+  wire [   SLOTS-1:0] ack_from_req;
+  wire [   SLOTS-1:0] ack_to_flow = ack_valid & ~ack_taken & ack_from_req;
+  wire [   SLOTS-1:0] rsp_refused;
+  wire [   SLOTS-1:0] ack_refused;
+  wire                drsp_refused;
   wire [TRACKERS*6-1:0] flow_wait_flags;
   wire                res_wait = res_wait_way || res_wait_free || res_wait_recall || res_wait_park;
 
@@ -449,8 +458,10 @@ module cvh_tracker #(
       .rsp_fwded       (rsp_fwded),
       .ack_valid       (ack_to_flow),
       .rsp_trk         (rsp_trk),
+      .rsp_src         (rsp_src),
       .drsp_valid      (drsp_valid),
       .drsp_trk        (drsp_trk),
+      .drsp_src        (drsp_src),
       .rd_issue_valid  (rd_issue_valid),
       .rd_issue_trk    (rd_issue_trk),
       .rd_done_valid   (rd_done_valid),
@@ -477,7 +488,10 @@ module cvh_tracker #(
       .handoff         (handoff),
       .need_ack        (need_ack),
       .wait_flags      (flow_wait_flags),
-      .proto_err_valid (proto_err_valid)
+      .answering       (trk_answering),
+      .rsp_refused     (rsp_refused),
+      .ack_refused     (ack_refused),
+      .drsp_refused    (drsp_refused)
   );
 
   // Nothing that names a tracker goes out while its previous transaction
@@ -485,29 +499,71 @@ module cvh_tracker #(
   assign trk_snp_req  = flow_snp_req & ~trk_acking;
   assign trk_msg_req  = flow_msg_req & ~trk_acking;
 
-  // A response or CompAck to a tracker that is neither live nor in the
+  // ==========================================================================
+  // Refused answers and CompAcks
+  // ==========================================================================
+
+  // A CompAck is taken only from the requester. The compare is made per slot
+  // on the selected requester, beside the CompAck table's own compare.
+  genvar s;
+  generate
+    for (s = 0; s < SLOTS; s = s + 1) begin : g_ack_src
+      assign ack_from_req[s] = (src_reg[rsp_trk[s*TRK_W+:TRK_W]*CORE_W+:CORE_W]
+                                == rsp_src[s*CORE_W+:CORE_W]);
+    end
+  endgenerate
+
+  wire [SLOTS-1:0] slot_refused = rsp_refused | ack_refused
+                                  | (ack_valid & ~ack_taken & ~ack_from_req);
+
+  // An answer or CompAck to a tracker that is neither live nor in the
   // CompAck table names a free tracker (code 4), any other is unexpected (5).
-  // The code is registered in step with the flow's error pulse.
-  reg       rsp_to_free;
-  reg [3:0] proto_code_reg;
+  // The record names the first refused slot, else the data answer, and an
+  // s_dat answer alone is recorded for the data intake.
+  reg             rsp_to_free;
+  reg [TRK_W-1:0] refused_trk;
 
   always @* begin : p_rsp_free
     integer j;
     reg [TRK_W-1:0] named;
-    rsp_to_free = 1'b0;
-    for (j = 0; j < SLOTS; j = j + 1) begin
+    rsp_to_free = drsp_valid && !live[drsp_trk] && !trk_acking[drsp_trk];
+    refused_trk = drsp_trk;
+    for (j = SLOTS - 1; j >= 0; j = j - 1) begin
       named = rsp_trk[j*TRK_W+:TRK_W];
       if ((rsp_valid[j] || ack_valid[j]) && !live[named] && !trk_acking[named]) begin
         rsp_to_free = 1'b1;
       end
+      if (slot_refused[j]) begin
+        refused_trk = named;
+      end
+    end
+  end
+
+  reg             proto_valid_reg;
+  reg [      3:0] proto_code_reg;
+  reg [TRK_W-1:0] proto_trk_reg;
+  reg             proto_data_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      proto_valid_reg <= 1'b0;
+    end else begin
+      proto_valid_reg <= |{slot_refused, drsp_refused};
     end
   end
 
   always @(posedge clk) begin
     proto_code_reg <= rsp_to_free ? 4'd4 : 4'd5;
+    proto_trk_reg  <= refused_trk;
+    proto_data_reg <= !(|slot_refused);
   end
 
-  assign proto_err_code = proto_code_reg;
+  wire [`CVH_TRK_W-1:0] proto_trk_field = {{(`CVH_TRK_W - TRK_W) {1'b0}}, proto_trk_reg};
+
+  assign proto_err_valid = proto_valid_reg;
+  assign proto_err_code  = proto_code_reg;
+  assign proto_err_htid  = {`CVH_HTID_TRK, proto_trk_field};
+  assign proto_err_data  = proto_data_reg;
 
   // ==========================================================================
   // Release
@@ -600,6 +656,7 @@ module cvh_tracker #(
       .rst_n       (rst_n),
       .wr_valid    (ack_wr_valid),
       .wr_trk      (rel_idx),
+      .wr_src      (src_reg[rel_idx*CORE_W+:CORE_W]),
       .wr_la       (la_reg[rel_idx*LA_W+:LA_W]),
       .wr_hold     (entry_hold[rel_idx]),
       .wr_set      (entry_set[rel_idx*SET_W+:SET_W]),
@@ -608,6 +665,7 @@ module cvh_tracker #(
       .wr_idx      (ack_wr_idx),
       .ack_valid   (ack_valid),
       .ack_trk     (rsp_trk),
+      .ack_src     (rsp_src),
       .ack_taken   (ack_taken),
       .trk_acking  (trk_acking),
       .alloc_la    (alloc_la),

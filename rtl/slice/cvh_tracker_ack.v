@@ -15,6 +15,7 @@ module cvh_tracker_ack #(
     // Entry write from a release
     input  wire                        wr_valid,
     input  wire [$clog2(TRACKERS)-1:0] wr_trk,
+    input  wire [     `CVH_CORE_W-1:0] wr_src,
     input  wire [       `CVH_LA_W-1:0] wr_la,
     input  wire                        wr_hold,
     input  wire [ $clog2(SF_SETS)-1:0] wr_set,
@@ -25,6 +26,7 @@ module cvh_tracker_ack #(
     // CompAck intake, per s_rsp slot
     input  wire [                 `CVH_RSP_SLOTS-1:0] ack_valid,
     input  wire [`CVH_RSP_SLOTS*$clog2(TRACKERS)-1:0] ack_trk,
+    input  wire [     `CVH_RSP_SLOTS*`CVH_CORE_W-1:0] ack_src,
     output wire [                 `CVH_RSP_SLOTS-1:0] ack_taken,
     output wire [                       TRACKERS-1:0] trk_acking,
 
@@ -46,6 +48,7 @@ module cvh_tracker_ack #(
 );
 
   localparam TRK_W = $clog2(TRACKERS);
+  localparam CORE_W = `CVH_CORE_W;
   localparam LA_W = `CVH_LA_W;
   localparam SET_W = $clog2(SF_SETS);
   localparam IDX_W = $clog2(ACKS);
@@ -59,6 +62,7 @@ module cvh_tracker_ack #(
   reg [      ACKS-1:0] valid_reg;
   reg [      ACKS-1:0] hold_reg;
   reg [ ACKS*TRK_W-1:0] trk_reg;
+  reg [ACKS*CORE_W-1:0] src_reg;
   reg [  ACKS*LA_W-1:0] la_reg;
   reg [ ACKS*SET_W-1:0] set_reg;
   reg [    ACKS*4-1:0] way_reg;
@@ -84,7 +88,7 @@ module cvh_tracker_ack #(
 
   // A tracker has at most one entry here, and its next transaction sends
   // nothing that names it until that entry has freed, so a CompAck quoting
-  // the tracker belongs to the entry.
+  // the tracker belongs to the entry when it comes from the requester.
   reg [TRACKERS-1:0] acking_reg;
   reg [SLOTS*ACKS-1:0] ack_match;
 
@@ -93,7 +97,8 @@ module cvh_tracker_ack #(
     for (j = 0; j < SLOTS; j = j + 1) begin
       for (k = 0; k < ACKS; k = k + 1) begin
         ack_match[j*ACKS+k] = ack_valid[j] && valid_reg[k]
-                              && (trk_reg[k*TRK_W+:TRK_W] == ack_trk[j*TRK_W+:TRK_W]);
+                              && (trk_reg[k*TRK_W+:TRK_W] == ack_trk[j*TRK_W+:TRK_W])
+                              && (src_reg[k*CORE_W+:CORE_W] == ack_src[j*CORE_W+:CORE_W]);
       end
     end
   end
@@ -147,6 +152,7 @@ module cvh_tracker_ack #(
     if (wr_valid) begin
       hold_reg[free_idx]                <= wr_hold;
       trk_reg[free_idx*TRK_W+:TRK_W]    <= wr_trk;
+      src_reg[free_idx*CORE_W+:CORE_W]  <= wr_src;
       la_reg[free_idx*LA_W+:LA_W]       <= wr_la;
       set_reg[free_idx*SET_W+:SET_W]    <= wr_set;
       way_reg[free_idx*4+:4]            <= wr_way;

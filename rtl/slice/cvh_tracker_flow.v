@@ -40,8 +40,10 @@ module cvh_tracker_flow #(
     input wire [                 `CVH_RSP_SLOTS-1:0] rsp_fwded,
     input wire [                 `CVH_RSP_SLOTS-1:0] ack_valid,
     input wire [`CVH_RSP_SLOTS*$clog2(TRACKERS)-1:0] rsp_trk,
+    input wire [     `CVH_RSP_SLOTS*`CVH_CORE_W-1:0] rsp_src,
     input wire                                       drsp_valid,
     input wire [               $clog2(TRACKERS)-1:0] drsp_trk,
+    input wire [                    `CVH_CORE_W-1:0] drsp_src,
     input wire                                       rd_issue_valid,
     input wire [               $clog2(TRACKERS)-1:0] rd_issue_trk,
     input wire                                       rd_done_valid,
@@ -72,7 +74,12 @@ module cvh_tracker_flow #(
     output wire [               TRACKERS-1:0] handoff,
     output wire [               TRACKERS-1:0] need_ack,
     output wire [             TRACKERS*6-1:0] wait_flags,
-    output wire                               proto_err_valid
+    output wire [               TRACKERS-1:0] answering,
+
+    // Answers and CompAcks refused
+    output reg  [         `CVH_RSP_SLOTS-1:0] rsp_refused,
+    output reg  [         `CVH_RSP_SLOTS-1:0] ack_refused,
+    output reg                                drsp_refused
 );
 
   localparam TRK_W = $clog2(TRACKERS);
@@ -81,7 +88,7 @@ module cvh_tracker_flow #(
   localparam SOP_W = `CVH_SNP_OP_W;
   localparam MOP_W = `CVH_MRSP_OP_W;
   localparam GS_W = `CVH_GSTATE_W;
-  localparam CNT_W = $clog2(CORES + 1);
+  localparam SLOTS = `CVH_RSP_SLOTS;
 
   localparam [1:0] GRANT_NOW = 2'd1;
   localparam [1:0] GRANT_LATER = 2'd2;
@@ -90,23 +97,46 @@ module cvh_tracker_flow #(
   localparam [1:0] REPLY_WRITE = 2'd3;
 
   // ==========================================================================
-  // Snoop target count
+  // Answer sources
   // ==========================================================================
 
-  function [CNT_W-1:0] ones;
-    input [CORES-1:0] vector;
-    integer i;
-    begin
-      ones = {CNT_W{1'b0}};
-      for (i = 0; i < CORES; i = i + 1) begin
-        ones = ones + {{(CNT_W - 1) {1'b0}}, vector[i]};
+  localparam [CORES-1:0] CORE_ONE = {{(CORES - 1) {1'b0}}, 1'b1};
+
+  wire    [          CORES-1:0] res_fwd_target = CORE_ONE << res_fwd_core;
+
+  // Senders one-hot, shared by every entry
+  reg     [    SLOTS*CORES-1:0] rsp_from;
+  wire    [          CORES-1:0] drsp_from = CORE_ONE << drsp_src;
+
+  // A second answer from one core to one entry in the same cycle is refused,
+  // s_rsp slot 0 first and s_dat last. The compares need no entry state.
+  reg     [          SLOTS-1:0] rsp_twice;
+  reg                           drsp_twice;
+  reg     [          SLOTS-1:0] ack_twice;
+
+  always @* begin : p_twice
+    integer a;
+    integer b;
+    drsp_twice = 1'b0;
+    for (a = 0; a < SLOTS; a = a + 1) begin
+      rsp_from[a*CORES+:CORES] = CORE_ONE << rsp_src[a*CORE_W+:CORE_W];
+      rsp_twice[a] = 1'b0;
+      ack_twice[a] = 1'b0;
+      for (b = 0; b < a; b = b + 1) begin
+        if (rsp_valid[b] && (rsp_trk[b*TRK_W+:TRK_W] == rsp_trk[a*TRK_W+:TRK_W])
+            && (rsp_src[b*CORE_W+:CORE_W] == rsp_src[a*CORE_W+:CORE_W])) begin
+          rsp_twice[a] = 1'b1;
+        end
+        if (ack_valid[b] && (rsp_trk[b*TRK_W+:TRK_W] == rsp_trk[a*TRK_W+:TRK_W])) begin
+          ack_twice[a] = 1'b1;
+        end
+      end
+      if (rsp_valid[a] && (rsp_trk[a*TRK_W+:TRK_W] == drsp_trk)
+          && (rsp_src[a*CORE_W+:CORE_W] == drsp_src)) begin
+        drsp_twice = 1'b1;
       end
     end
-  endfunction
-
-  // Only one entry takes a result per cycle, so one counter serves them all
-  wire    [          CNT_W-1:0] res_first_count = ones(res_snp_targets);
-  wire    [          CORES-1:0] res_fwd_target = {{(CORES - 1) {1'b0}}, 1'b1} << res_fwd_core;
+  end
 
   // ==========================================================================
   // Flag registers
@@ -118,7 +148,6 @@ module cvh_tracker_flow #(
   reg     [ TRACKERS*CORES-1:0] targets_reg;
   reg     [       TRACKERS-1:0] fwd_pend_reg;
   reg     [TRACKERS*CORE_W-1:0] fwd_core_reg;
-  reg     [ TRACKERS*CNT_W-1:0] rsp_cnt_reg;
   reg     [       TRACKERS-1:0] fwd_seen_reg;
   reg     [       TRACKERS-1:0] rd_wait_reg;
   reg     [       TRACKERS-1:0] rd_req_reg;
@@ -140,7 +169,6 @@ module cvh_tracker_flow #(
   reg     [ TRACKERS*CORES-1:0] targets_next;
   reg     [       TRACKERS-1:0] fwd_pend_next;
   reg     [TRACKERS*CORE_W-1:0] fwd_core_next;
-  reg     [ TRACKERS*CNT_W-1:0] rsp_cnt_next;
   reg     [       TRACKERS-1:0] fwd_seen_next;
   reg     [       TRACKERS-1:0] rd_wait_next;
   reg     [       TRACKERS-1:0] fast_wait_next;
@@ -157,17 +185,19 @@ module cvh_tracker_flow #(
   reg     [       TRACKERS-1:0] dirty_next;
 
   reg     [       TRACKERS-1:0] all_rsp;
-  reg     [       TRACKERS-1:0] rsp_over;
-  reg     [       TRACKERS-1:0] ack_over;
+  reg     [ SLOTS*TRACKERS-1:0] rsp_owed;
+  reg     [       TRACKERS-1:0] drsp_owed;
 
   // ==========================================================================
   // Next state per entry
   // ==========================================================================
 
   reg     [          TRK_W-1:0] index;
-  reg     [          CNT_W-1:0] count;
-  reg     [                1:0] rsp_hits;
-  reg     [                1:0] ack_hits;
+  reg     [          CORES-1:0] pending;
+  reg     [          CORES-1:0] answered;
+  reg                           open;
+  reg                           hit;
+  reg                           ack_hit;
   reg                           fwd_hit;
   reg                           res_hit;
   reg                           fwd_launch;
@@ -181,7 +211,6 @@ module cvh_tracker_flow #(
     targets_next    = targets_reg;
     fwd_pend_next   = fwd_pend_reg;
     fwd_core_next   = fwd_core_reg;
-    rsp_cnt_next    = rsp_cnt_reg;
     fwd_seen_next   = fwd_seen_reg;
     rd_wait_next    = rd_wait_reg;
     rd_req_next     = rd_req_reg;
@@ -198,28 +227,37 @@ module cvh_tracker_flow #(
     dirty_next      = dirty_reg;
 
     for (t = 0; t < TRACKERS; t = t + 1) begin
-      index    = t[TRK_W-1:0];
-      count    = rsp_cnt_reg[t*CNT_W+:CNT_W];
+      index   = t[TRK_W-1:0];
+      pending = targets_reg[t*CORES+:CORES];
 
-      // Responses naming this entry, up to two on s_rsp and one on s_dat
-      rsp_hits = {1'b0, drsp_valid && (drsp_trk == index)};
-      ack_hits = 2'd0;
+      // The targets of the snoop are the cores that owe an answer once it has
+      // gone out. An answer from any other core clears nothing.
+      open    = resolved_reg[t] && !snp_req_reg[t];
+
+      // Answers naming this entry, up to two on s_rsp and one on s_dat
+      answered = {CORES{1'b0}};
+      ack_hit  = 1'b0;
       fwd_hit  = 1'b0;
-      for (j = 0; j < `CVH_RSP_SLOTS; j = j + 1) begin
-        if (rsp_trk[j*TRK_W+:TRK_W] == index) begin
-          rsp_hits = rsp_hits + {1'b0, rsp_valid[j]};
-          ack_hits = ack_hits + {1'b0, ack_valid[j]};
-          fwd_hit  = fwd_hit || (rsp_valid[j] && rsp_fwded[j]);
+      for (j = 0; j < SLOTS; j = j + 1) begin
+        hit = rsp_valid[j] && (rsp_trk[j*TRK_W+:TRK_W] == index);
+        rsp_owed[j*TRACKERS+t] = hit && open && |(pending & rsp_from[j*CORES+:CORES]);
+        if (hit) begin
+          answered = answered | rsp_from[j*CORES+:CORES];
         end
+        fwd_hit = fwd_hit || (rsp_owed[j*TRACKERS+t] && rsp_fwded[j]);
+        ack_hit = ack_hit || (ack_valid[j] && (rsp_trk[j*TRK_W+:TRK_W] == index));
       end
-      rsp_over[t] = {{(CNT_W - 2) {1'b0}}, rsp_hits} > count;
-      ack_over[t] = ack_hits > {1'b0, ack_wait_reg[t]};
+      hit = drsp_valid && (drsp_trk == index);
+      drsp_owed[t] = hit && open && |(pending & drsp_from);
+      if (hit) begin
+        answered = answered | drsp_from;
+      end
 
-      all_rsp[t]  = !snp_req_reg[t] && !fwd_pend_reg[t] && (count == {CNT_W{1'b0}});
+      all_rsp[t]  = !snp_req_reg[t] && !fwd_pend_reg[t] && (pending == {CORES{1'b0}});
       res_hit     = res_valid && !res_wait && (res_trk == index);
 
       // SnpUniqueFwd follows once every first-phase response is in
-      fwd_launch  = fwd_pend_reg[t] && !snp_req_reg[t] && (count == {CNT_W{1'b0}});
+      fwd_launch  = fwd_pend_reg[t] && !snp_req_reg[t] && (pending == {CORES{1'b0}});
 
       // Snoops
       if (res_hit) begin
@@ -230,34 +268,29 @@ module cvh_tracker_flow #(
         if (res_snp_valid) begin
           snp_op_next[t*SOP_W+:SOP_W]  = res_snp_op;
           targets_next[t*CORES+:CORES] = res_snp_targets;
-          rsp_cnt_next[t*CNT_W+:CNT_W] = res_first_count;
         end else begin
           snp_op_next[t*SOP_W+:SOP_W]  = `CVH_SNP_UNIQUE_FWD;
-          targets_next[t*CORES+:CORES] = res_fwd_target;
-          rsp_cnt_next[t*CNT_W+:CNT_W] = {{(CNT_W - 1) {1'b0}}, res_fwd_valid};
+          targets_next[t*CORES+:CORES] = res_fwd_target & {CORES{res_fwd_valid}};
         end
       end else if (fwd_launch) begin
         snp_req_next[t] = 1'b1;
         fwd_pend_next[t] = 1'b0;
         snp_op_next[t*SOP_W+:SOP_W] = `CVH_SNP_UNIQUE_FWD;
-        targets_next[t*CORES+:CORES] = {{(CORES - 1) {1'b0}}, 1'b1}
-                                       << fwd_core_reg[t*CORE_W+:CORE_W];
-        rsp_cnt_next[t*CNT_W+:CNT_W] = {{(CNT_W - 1) {1'b0}}, 1'b1};
+        targets_next[t*CORES+:CORES] = CORE_ONE << fwd_core_reg[t*CORE_W+:CORE_W];
       end else begin
         if (snp_sent_valid && (snp_sent_trk == index)) begin
           snp_req_next[t] = 1'b0;
         end
-
-        // Surplus responses are dropped and reported
-        rsp_cnt_next[t*CNT_W+:CNT_W] = rsp_over[t] ? {CNT_W{1'b0}}
-                                                   : count - {{(CNT_W - 2) {1'b0}}, rsp_hits};
+        if (open) begin
+          targets_next[t*CORES+:CORES] = pending & ~answered;
+        end
       end
-      if (fwd_hit && (count != {CNT_W{1'b0}})) begin
+      if (fwd_hit) begin
         fwd_seen_next[t] = 1'b1;
       end
 
       // Home operations: snoop data stands in for memory
-      if (home[t] && drsp_valid && (drsp_trk == index) && (count != {CNT_W{1'b0}})) begin
+      if (home[t] && drsp_owed[t]) begin
         fwd_seen_next[t] = 1'b1;
       end
 
@@ -323,7 +356,7 @@ module cvh_tracker_flow #(
       // CompAck
       if (res_hit) begin
         ack_wait_next[t] = res_need_ack;
-      end else if (ack_hits != 2'd0) begin
+      end else if (ack_hit) begin
         ack_wait_next[t] = 1'b0;
       end
 
@@ -332,7 +365,6 @@ module cvh_tracker_flow #(
         resolved_next[t]             = 1'b0;
         snp_req_next[t]              = 1'b0;
         fwd_pend_next[t]             = 1'b0;
-        rsp_cnt_next[t*CNT_W+:CNT_W] = {CNT_W{1'b0}};
         fwd_seen_next[t]             = 1'b0;
         rd_wait_next[t]              = 1'b0;
         rd_req_next[t]               = 1'b0;
@@ -349,17 +381,27 @@ module cvh_tracker_flow #(
   end
 
   // ==========================================================================
-  // Registers
+  // Refused answers and CompAcks
   // ==========================================================================
 
-  reg proto_err_reg;
+  always @* begin : p_refused
+    integer k;
+    for (k = 0; k < SLOTS; k = k + 1) begin
+      rsp_refused[k] = rsp_valid[k] && (rsp_twice[k] || !(|rsp_owed[k*TRACKERS+:TRACKERS]));
+      ack_refused[k] = ack_valid[k] && (ack_twice[k] || !ack_wait_reg[rsp_trk[k*TRK_W+:TRK_W]]);
+    end
+    drsp_refused = drsp_valid && (drsp_twice || !(|drsp_owed));
+  end
+
+  // ==========================================================================
+  // Registers
+  // ==========================================================================
 
   always @(posedge clk) begin
     if (!rst_n) begin
       resolved_reg   <= {TRACKERS{1'b0}};
       snp_req_reg    <= {TRACKERS{1'b0}};
       fwd_pend_reg   <= {TRACKERS{1'b0}};
-      rsp_cnt_reg    <= {(TRACKERS * CNT_W) {1'b0}};
       fwd_seen_reg   <= {TRACKERS{1'b0}};
       rd_wait_reg    <= {TRACKERS{1'b0}};
       rd_req_reg     <= {TRACKERS{1'b0}};
@@ -371,12 +413,10 @@ module cvh_tracker_flow #(
       wdata_seen_reg <= {TRACKERS{1'b0}};
       ack_wait_reg   <= {TRACKERS{1'b0}};
       fast_wait_reg  <= {TRACKERS{1'b0}};
-      proto_err_reg  <= 1'b0;
     end else begin
       resolved_reg   <= resolved_next;
       snp_req_reg    <= snp_req_next;
       fwd_pend_reg   <= fwd_pend_next;
-      rsp_cnt_reg    <= rsp_cnt_next;
       fwd_seen_reg   <= fwd_seen_next;
       rd_wait_reg    <= rd_wait_next;
       rd_req_reg     <= rd_req_next;
@@ -388,7 +428,6 @@ module cvh_tracker_flow #(
       wdata_seen_reg <= wdata_seen_next;
       ack_wait_reg   <= ack_wait_next;
       fast_wait_reg  <= fast_wait_next;
-      proto_err_reg  <= |{rsp_over, ack_over};
     end
   end
 
@@ -414,7 +453,7 @@ module cvh_tracker_flow #(
   assign trk_rd_req = rd_req_reg;
   assign trk_msg_req = msg_req_reg;
   assign trk_msg_op = msg_op_reg;
-  assign proto_err_valid = proto_err_reg;
+  assign answering = resolved_reg & ~snp_req_reg;
 
   // What each entry waits for: lookup, snoop responses, memory read, data to
   // send, write data, CompAck
