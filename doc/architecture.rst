@@ -433,7 +433,9 @@ Signal                           Width  Meaning
 ``rsp_fwded``                    2      per slot: it was SnpRespFwded
 ``ack_valid``                    2      per slot: a CompAck
 ``rsp_trk``                      2 x 6  per slot: tracker named by the htid
+``rsp_src``                      2 x 5  per slot: sending core
 ``drsp_valid`` / ``_trk``        1 / 6  SnpRespData for a tracker
+``drsp_src``                     5      its sending core
 ``rd_issue_valid`` / ``_trk``    1 / 6  AR accepted
 ``rd_done_valid`` / ``_trk``     1 / 6  both beats written to the line buffer
                                         of a tracker that has not handed off
@@ -522,6 +524,40 @@ in ``cvh_tracker_entry``. The flow flags in ``cvh_tracker_flow`` track
 snoops, responses, the memory read, ``m_rsp`` messages and CompAck, and one
 entry per cycle is released.
 
+Snoop answers
+-------------
+
+Each entry keeps the cores that still owe it an answer rather than a count.
+The targets register of the snoop serves as this mask, because it is no
+longer read once the snoop has gone out. From then until the entry is
+released, an answer on ``s_rsp`` or ``s_dat`` from a core whose bit is set
+clears the bit, and the entry goes on when the mask is empty. SnpUniqueFwd
+after a first phase of invalidations loads the mask again with the
+forwarding core.
+
+An answer from a core whose bit is clear changes nothing and is reported as
+protocol error 5. This covers a core that was not snooped, a second answer
+from a core that has answered, an answer before the snoop has gone out and
+an answer to an entry without a snoop. Two answers from one core to one
+entry in the same cycle are taken in the order ``s_rsp`` slot 0, slot 1,
+``s_dat``, and the later ones are refused. The sender compare is a one-hot
+decode per source shared by all entries, followed by a 32-bit AND-OR per
+entry and source, and it feeds only the entry's own flags and the error
+register.
+
+The snoop data buffer of the home operations keeps the first SnpRespData
+only when the mask of its tracker holds the sender in the intake cycle. A
+refused SnpRespData therefore never supplies the old line of an atomic.
+
+A CompAck is taken only from the requester. The tracker compares the sender
+with the requester of the named tracker per ``s_rsp`` slot, the CompAck
+table compares it with the requester it kept at the release, and the
+response intake compares a CompAck to a line buffer with the buffer's
+``lb_src``. A CompAck from any other core is refused as error 5 and leaves
+the transaction waiting. The tracker's compare selects the requester by the
+slot's tracker number in parallel with the table compare, so the release
+decision that waits for both is not made deeper.
+
 CompAck table
 -------------
 
@@ -544,8 +580,9 @@ for its own CompAck.
   refuses a fast Grant, which then goes out
   through the message path. A new transaction of the tracker may be looked
   up and read memory, but names its htid on no port before the previous
-  CompAck has arrived. A CompAck that names a tracker with a table entry
-  therefore belongs to that entry.
+  CompAck has arrived. A CompAck from the requester that names a tracker
+  with a table entry therefore belongs to that entry, and the entry keeps
+  the requester for this compare.
 
 A lost CompAck no longer times out its own transaction once it is in the
 table. It is reported as a timeout of the next transaction of that tracker
@@ -1691,10 +1728,11 @@ Slot   Detail
        bad slot (4 for a victim entry that is not recalling, 5 for one whose
        SnpRecall has not gone out or for SnpRespFwded; for a line buffer 5
        when it holds a transaction but expects no such message, else 4; 4
-       for htid kind 3)
-13     one report per cycle however many responses were surplus, code 4 when
-       a response names a tracker that is neither live nor in the CompAck
-       table, else 5
+       for htid kind 3); a code 5 record of a line buffer gives its htid
+13     one report per cycle however many answers or CompAcks were refused,
+       code 4 when one names a tracker that is neither live nor in the
+       CompAck table, else 5; the htid of the first refused ``s_rsp`` slot,
+       else of the SnpRespData, which alone is recorded as unit 9
 14     count 1 or 2 (a bad data message and a bad recall response in one
        cycle), code 6 or 5, htid of the data message
 =====  ==========================================================================
@@ -1777,7 +1815,7 @@ I/O write, full   S, O, U     SnpInvalidate to P              never       I
 ================  ==========  ==============================  ==========  ============
 
 "If no data" is the existing deferred read (``res_rd_nofwd``). The tracker
-flow counts a SnpRespData for a home operation as it counts SnpRespFwded, so
+flow takes a SnpRespData for a home operation as it takes SnpRespFwded, so
 memory is read only when every response has arrived and none carried data.
 The memory read passes the read hold of the victim entries like every read.
 An I/O read that finds the entry in U or O holds its way while it is live,
