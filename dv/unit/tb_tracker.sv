@@ -1750,6 +1750,15 @@ module tb_tracker;
         slot_next_core[1] = int'($urandom % 32);
         proto_expect.push_back(cycle + 6);
         strays_sent++;
+      end else if (ent[t].live && ent[t].has_result && !ackrec[t].on) begin
+        // The requester is never snooped, and any other core never acks
+        slot_next[1] = 1'b1;
+        slot_next_trk[1] = t;
+        slot_next_kind[1] = ($urandom % 2) ? M_STRAY_RSP : M_STRAY_ACK;
+        slot_next_core[1] = slot_next_kind[1] == M_STRAY_RSP ? int'(ent[t].src)
+                                                             : (int'(ent[t].src) + 1 + int'($urandom % 31)) % 32;
+        proto_expect.push_back(cycle + 6);
+        strays_sent++;
       end
     end
   endfunction
