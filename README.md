@@ -1035,4 +1035,7 @@ figures.
 | Orders the reference model cannot tell | weakness | The reference model takes the order of transactions on a line from the ports. A far atomic and a partial I/O write that both wait on a held line when its SnpUnique goes out may be served in either order, and one that arrives after that SnpUnique is served second. Both send SnpUnique to P with a tracker htid, so the model keeps that SnpUnique open, collects its answers and checks both orders until a message fits one of them only: AtomicData before any write of the line (atomic first), the first write of the line, whose data must be the atomic's new line or the merged I/O line, or the I/O write's BRESP on `s_axi` (I/O first). It fails a run in which that first write fits both orders, and it merges one pending I/O write of the line at a time, not several. `atomic_io_meet` runs 13 rounds in which the holder keeps its SnpRespData about 150 cycles under requester obligation 2, and checks each round's old value and line read back against the two outcomes of the specification, computed in the test, and the order that the arrivals fix. In its run the model kept 12 SnpUnique open, 7 resolved atomic first and 5 I/O first. An atomic on an unheld line reads memory before it sends any message, and AtomicData names its tracker rather than the line buffer of that read. When the I/O line operation also reads the line during the burst, the model cannot tell which read served the atomic and gives it the latest one since the atomic was accepted, which matters only for the retries and poison of a failed read. A request's SnpInvalidate is told from an I/O write's by its targets. `order_class_pass` and `order_io_grant` run the paths of a request served ahead of an earlier request to its line and of a Grant's tracker taken again during an I/O burst. |
 | Recovery timing at the ports | weakness | A recovery found by the scrubber is visible only by `irq_error`, whose delay after the detection the specification does not bound, so its measured time may be short by that delay. `err_recovery` arms its upset through INJ_CTRL while a request to the set is in flight, so its time starts at that register write. No recovery test reads the design's recovery counter. `recover_scrub_third` and `review_sf_count_once` show a set found while both marks were held by an SF_UNCORR count of two, read while the first recovery still waits for a SnpResp, and by the order of the SnpInvalidateSet messages. They take a lookup to follow its `s_req` handshake within 100 cycles and a release to follow the last SnpResp within 64 cycles, which the specification does not bound. To keep the first recovery open they hold one core's snoop answers for 800 and 600 cycles, longer than requester obligation 2 lets a core hold them. |
 | Snoop-filter injection count | weakness | `err_inject_repeat` cannot see snoop-filter writes, so it bounds them from the lookups the reference model places at the ports, taking every pass to write its row at most once and a pass whose request changes the entry to write it. The specification does not say whether a pass that leaves its entry unchanged writes the row. The bound is exact in the run, but it covers one injection per slice. |
+| Forged answer to SnpInvalidateSet | test fails | `proto_sweep_repeat` (listed in `dv/tests/cases/known_failing.txt`) sends a second SnpResp to a SnpInvalidateSet from a core that has already answered. The set recovery counts answers rather than keeping the cores that owe one, so the duplicate counts toward the 32, the set is released and a parked load is served before the last core answers. The specification drops such a response as PROTO code 5. Trackers and recalling victim entries now keep a mask of the cores that owe an answer and refuse the others, but the collect path of the set recovery in `cvh_victim` has not been changed. |
+| Refused answers not driven by a test | weakness | The checkers assert that a SnpRespData to a recall from a core that owes no answer is refused and not written, and that two answers from one core to one recall in one cycle count once, but no test sends either. SnpRespData from a snooped core that arrives before its SnpRecall has gone out is still accepted. If one core sends a SnpResp and a SnpRespData to the same tracker in the same cycle, the snoop data buffer can keep the data of the message the tracker then refuses, because the buffer checks the mask at the first beat and the tracker at the last. While a tracker's previous transaction waits in the CompAck table, a CompAck from the new transaction's requester is accepted before that transaction has sent its completion. When two bad `s_rsp` slots meet in one cycle, the intake record can carry the line buffer of one slot with the code of the other. |
+| Cost of the answer masks | not measured | The answer masks replace counters. A generic-gate synthesis of `cvh_tracker_flow` alone at 64 trackers went from 17,736 to 43,446 logic cells and from 4,161 to 3,776 flops, and a unit synthesis of `cvh_victim` at 64 entries from 55,622 to 68,400 cells with the plain `map` script, neither with timing. The synthesis, layout and gate-level figures in this README were measured before both changes, and no OpenSTA run has timed the new selects. By reading, the deepest is about 11 mux levels into the write enable of the snoop data buffer. |
 | Protocol models | partial | The message model's recall size runs without the silent drop of a clean copy, the pipeline model's recovery size leaves out WriteBack, and the write-queue bound is checked with 6 sets in 2 banks. The message model names no tracker or line buffer, so the htid rules are checked only in the pipeline model. Neither covers atomics, I/O or credits. |
