@@ -18,10 +18,10 @@ CASES = ROOT / "dv" / "tests" / "cases"
 # Slowest tests first, from the last measured run, so that no long test starts
 # late and runs alone at the end. Tests not named keep the order of the list.
 SLOW_FIRST = (
-    "err_timeout_default", "random_recall_hot", "race_evict_recall", "err_inject_repeat",
-    "recall_writeback", "hot_set", "atomic_mix", "exhaustion_full_set", "err_inject",
-    "recover_random", "random_recall", "recover_random_bp", "random_recall_bp",
-    "retry_saturated", "recall_request", "reset_recall",
+    "err_timeout_default", "random_recall_hot", "err_inject_repeat", "hot_set",
+    "atomic_mix", "exhaustion_full_set", "err_inject", "recover_random", "random_recall",
+    "recover_random_bp", "random_recall_bp", "retry_saturated", "recall_request",
+    "race_evict_recall", "recall_writeback", "reset_recall",
 )
 
 
