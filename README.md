@@ -984,9 +984,9 @@ Each figure names the target that measured it.
 | Standard cells and worst setup slack at 2604 ps, ASAP7 slow corner, before placement: one slice at 256 sets | slack 260 ps or more (10 % of the period, kept for placement) | 356,645 cells, +333 ps, before the ingress change | `make synth` (256-set configuration) |
 | The same, one slice at 8,192 sets | slack 260 ps or more | 365,194 cells and 120 macros, +235.0 ps, missed, before the ingress change; 364,217 cells and 120 macros, +343.3 ps, met, after it | `make synth` (slice step) |
 | The same, whole top level with eight 8,192-set slices, timed with the interface logic of each slice | slack 260 ps or more | 3,054,363 cells and 979 macros, +334.7 ps, met | `make synth` (whole top level step) |
-| The same, one slice at 256 sets with 16 trackers, 16 victim entries and 12 reads | slack 260 ps or more | 174,094 cells, +607 ps | `make synth-layout` |
-| The same, one slice at 256 sets with 8 trackers, 16 victim entries and 8 reads | slack 260 ps or more | 154,257 cells, +660 ps | `make synth-layout` |
-| Largest unit at 16 trackers, 16 victim entries and 12 reads | 40,000 cells (one layout run) | tracker 31,200 cells, met; the snoop filter as two units of 19,040 cells (`cvh_sf`) and 22,516 cells (`cvh_sf_store`) | `make synth-layout` |
+| The same, one slice at 256 sets with 16 trackers, 16 victim entries and 12 reads | slack 260 ps or more | 174,094 cells, +607 ps before the answer masks; 185,806 cells and 54 macros, +640.6 ps, met, after them | `make synth-layout` |
+| The same, one slice at 256 sets with 8 trackers, 16 victim entries and 8 reads | slack 260 ps or more | 154,257 cells, +660 ps before the answer masks; 163,556 cells and 54 macros, +701.6 ps, met, after them | `make synth-layout` |
+| Largest unit at 16 trackers, 16 victim entries and 12 reads | 40,000 cells (one layout run) | tracker 31,200 cells before the answer masks and 34,660 after them, met; the snoop filter as two units of 19,040 cells (`cvh_sf`) and 22,516 cells (`cvh_sf_store`) | `make synth-layout` |
 | The same, top level without its slices (bridge, register block, eight error units) | slack 0 ps or more | 140,627 cells, +334.7 ps | `make synth` (top level step) |
 | Line and branch coverage of the RTL from the 127 passed top-level tests at 256 sets, checkers and testbench left out | 90 % of lines and of branches | 99.7 % of lines (3,040 of 3,049) and 99.1 % of branches (1,211 of 1,222), met | `make test` (check `coverage_rtl_sf256`, in the `.ci/run` of this tree) |
 | Expression coverage of the RTL at 256 sets, from the whole list (120 passed tests at 256 sets) on the tree before the snoop-filter banking change and the recall fix | 90 % of expression points | 98.5 % (4,018 of 4,078), met; lines 99.7 % (3,047 of 3,056) and branches 99.1 % (1,209 of 1,220) in the same run; 148 passed, 0 failed, with every plan point not excluded at that tree reached; 14,457 CPU-seconds and 1 h 42 min on a machine at a load of 25 to 50 on 8 cores | the builds of `make coverage`, then its suite step run as `dv/top/run_tests.py --build build/coverage --jobs 6 --timeout 3000 --coverage sf256`, a longer wall-clock limit than `make coverage` gives, because the machine was loaded |
@@ -1037,5 +1037,5 @@ figures.
 | Snoop-filter injection count | weakness | `err_inject_repeat` cannot see snoop-filter writes, so it bounds them from the lookups the reference model places at the ports, taking every pass to write its row at most once and a pass whose request changes the entry to write it. The specification does not say whether a pass that leaves its entry unchanged writes the row. The bound is exact in the run, but it covers one injection per slice. |
 | Forged answer to SnpInvalidateSet | test fails | `proto_sweep_repeat` (listed in `dv/tests/cases/known_failing.txt`) sends a second SnpResp to a SnpInvalidateSet from a core that has already answered. The set recovery counts answers rather than keeping the cores that owe one, so the duplicate counts toward the 32, the set is released and a parked load is served before the last core answers. The specification drops such a response as PROTO code 5. Trackers and recalling victim entries now keep a mask of the cores that owe an answer and refuse the others, but the collect path of the set recovery in `cvh_victim` has not been changed. |
 | Refused answers not driven by a test | weakness | The checkers assert that a SnpRespData to a recall from a core that owes no answer is refused and not written, and that two answers from one core to one recall in one cycle count once, but no test sends either. SnpRespData from a snooped core that arrives before its SnpRecall has gone out is still accepted. If one core sends a SnpResp and a SnpRespData to the same tracker in the same cycle, the snoop data buffer can keep the data of the message the tracker then refuses, because the buffer checks the mask at the first beat and the tracker at the last. While a tracker's previous transaction waits in the CompAck table, a CompAck from the new transaction's requester is accepted before that transaction has sent its completion. When two bad `s_rsp` slots meet in one cycle, the intake record can carry the line buffer of one slot with the code of the other. |
-| Cost of the answer masks | not measured | The answer masks replace counters. A generic-gate synthesis of `cvh_tracker_flow` alone at 64 trackers went from 17,736 to 43,446 logic cells and from 4,161 to 3,776 flops, and a unit synthesis of `cvh_victim` at 64 entries from 55,622 to 68,400 cells with the plain `map` script, neither with timing. The synthesis, layout and gate-level figures in this README were measured before both changes, and no OpenSTA run has timed the new selects. By reading, the deepest is about 11 mux levels into the write enable of the snoop data buffer. |
+| Cost of the answer masks | partial | The answer masks replace counters. At the layout configuration `make synth-layout` gives 185,806 cells for the slice against 174,094 before them, with the worst slack at +640.6 ps, and by unit `cvh_tracker` 34,660 cells against 31,200 and `cvh_victim` 22,365 against 17,925. A generic-gate synthesis of `cvh_tracker_flow` alone at 64 trackers went from 17,736 to 43,446 logic cells and from 4,161 to 3,776 flops, and a unit synthesis of `cvh_victim` at 64 entries from 55,622 to 68,400 cells with the plain `map` script. `make synth` at the release sizes, the layouts and the gate-level run of this README were made before both changes. |
 | Protocol models | partial | The message model's recall size runs without the silent drop of a clean copy, the pipeline model's recovery size leaves out WriteBack, and the write-queue bound is checked with 6 sets in 2 banks. The message model names no tracker or line buffer, so the htid rules are checked only in the pipeline model. Neither covers atomics, I/O or credits. |
