@@ -983,6 +983,7 @@ Each figure names the target that measured it.
 | The same, one injection per 1,000 writes of every slice, injections bounded from the ports | every error counted | snoop filter 8 counted, 8 to 8 injected; line buffer 8 counted, 8 to 8 injected | `make test` (test `err_inject_repeat`) |
 | Double-bit injection into one line-buffer row and one victim row of every slice under random traffic | every upset beat delivered poisoned and counted, no other beat poisoned | 16 of 16 rows: four CompData, two AtomicData paths and two I/O reads poisoned on the upset beat only, eight WriteBack lines written with `m_axi_wuser` on that beat, DB_UNCORR 1 for each row and every record matched; seeds 1 to 8 of both tests passed as well | `make test` (tests `dberr_buffer`, `dberr_victim`) |
 | Second dirty SnpRespData for one recall, forged by the test | dropped and recorded as PROTO code 7, the recall waits for the sender's own answer | REC_INFO unit 9, syndrome 7, htid of the victim entry, PROTO count 1, the read of the line after the sharer's SnpResp, memory holding the owner's data | `make test` (test `proto_second_dirty`) |
+| Directed protocol tests at other seeds: `proto_second_dirty` at seeds 1 to 30, and `proto_recall_stranger` with the eleven forged tracker answer and CompAck tests at seeds 1 to 10 each | every run passes | 150 of 150 passed in 269 CPU-seconds | the test binary of `make -C dv/top SIZES=sf256`, run as `Vcvh_top --test NAME --seed N +verilator+rand+reset+2 +verilator+seed+N`, because `dv/top/run_tests.py` takes the seed of the list only |
 | Failed-line table filled with 8 lines in one slice, read out of order, 4 lines rewritten from the I/O port | both beats poisoned before the rewrite, the new data unpoisoned after it, the rest still poisoned | as expected for all 8 lines, SLICE_STATUS FLT_USED 8 then 4, MEM_WR_FAIL 8, FLT_FULL 0 | `make test` (test `err_flt_entries`) |
 | Initialization after reset | | 2,049 cycles at 8,192 sets | `make test` (test `smoke_full`) |
 | Standard cells and worst setup slack at 2604 ps, ASAP7 slow corner, before placement: one slice at 256 sets | slack 260 ps or more (10 % of the period, kept for placement) | 356,645 cells, +333 ps, before the ingress change | `make synth` (256-set configuration) |
