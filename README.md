@@ -797,7 +797,7 @@ which only the reset run in Icarus does.
 
 ## Layout
 
-The slice at the layout configuration maps to 174,094 cells, more than one
+The slice at the layout configuration maps to 185,806 cells, more than one
 layout run takes, so `make pnr` lays it out unit by unit. Each unit that
 `cvh_slice` instantiates is a run of its own of the stock OpenROAD flow at
 `$FLOW_HOME` (`make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/pnr/config.mk
@@ -818,8 +818,12 @@ fakeregfile macros. The parameters are those that `cvh_slice` passes the unit
 at 256 sets, 16 trackers, 16 victim entries and 12 reads, given to the flow as
 `VERILOG_TOP_PARAMS`. Placement and routing run at WC, and timing is repaired
 and reported at both corners. The following table lists the units with their
-size from `make synth-layout`, the core utilization of their floorplan and the
-hold buffers that timing repair may add.
+size from `make synth-layout` on the tree the layouts ran on, before the
+answer masks of the trackers and recalls, the core utilization of their
+floorplan, the hold buffers that timing repair may add and the hold slack
+that it aims at. With the answer masks `make synth-layout` gives 34,660 cells
+for `cvh_tracker`, 22,365 for `cvh_victim`, 11,010 for `cvh_homeop`, 5,222
+for `cvh_hop_snpbuf` and 4,172 for `cvh_snoop`.
 
 | Unit | Parameters | Cells (`make synth-layout`) | Macros | Utilization | Hold buffers |
 |---|---|---|---|---|---|
@@ -913,39 +917,54 @@ checker asserts that a drained slot holds zero data, that a bypass read finds
 its slot valid and that a matched slot is not loaded again. Loading idle slots
 raises the switching of the write queue, which has not been measured.
 
-The figures below were measured by `make pnr` on a machine shared with other
-jobs (a load of 20 to 55 on 8 cores), two units at a time beside the tracker.
+The figures below were measured by `make pnr`, one unit a run, up to five
+runs at a time with two flow threads each on six cores of a machine that ran
+builds and tests on the other two (a load of 9 to 16). The units named with
+this tree ran on the tree after the write-queue change and before the answer
+masks, with the hold settings of `syn/pnr/config.mk`. `cvh_recover` and
+`cvh_snoop` were laid out on an earlier tree, before the reference flop and
+the hold buffer limit were introduced, neither of which changes a unit
+without macros, and `cvh_egress` was laid out on both with the same figures.
 The table gives the figures of `syn/pnr/report.py` for every unit whose flow
-finished, with slack in picoseconds at 2604 ps. `cvh_recover` and `cvh_snoop`
-were laid out on an earlier tree, before the reference flop and the hold
-buffer limit were introduced, neither of which changes a unit without macros.
-`cvh_egress` was laid out on both and gave the same figures.
+finished, with slack in picoseconds at 2604 ps.
 
-| Unit | Cells | Area | Utilization | WC setup | WC hold | BC setup | BC hold | Router DRC | Unrouted nets | Verdict |
-|---|---|---|---|---|---|---|---|---|---|---|
-| `cvh_egress` | 1,622 | 150.8 um2 | 49.6 % | +735.5 | +51.4 | +903.5 | +25.0 | 0 | 0 | pass |
-| `cvh_recover` | 2,829 | 262.4 um2 | 5.4 % | +712.2 | +64.6 | +886.8 | +28.6 | 0 | 0 | pass |
-| `cvh_snoop` | 6,499 | 580.6 um2 | 26.2 % | +478.5 | +29.7 | +786.6 | +12.1 | 0 | 0 | pass |
-| `cvh_hop_payload` | 5,520 | 1,809.0 um2 | 45.9 % | +1,130.5 | +49.7 | +1,470.2 | -1.7 | 0 | 0 | miss, hold at BC |
+| Unit | Tree | Cells | Area | Utilization | WC setup | WC hold | BC setup | BC hold | Router DRC | Unrouted nets | Verdict |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| `cvh_ingress` | this | 24,682 | 3,283.0 um2 | 40.6 % | +45.1 | +23.6 | +627.1 | +7.8 | 0 | 0 | pass |
+| `cvh_homeop` | this | 14,369 | 1,593.6 um2 | 43.8 % | +48.8 | +36.0 | +583.6 | +15.9 | 0 | 0 | pass |
+| `cvh_databuf` | this | 13,041 | 2,928.6 um2 | 44.0 % | +571.3 | +51.1 | +1,162.7 | +5.3 | 0 | 0 | pass |
+| `cvh_dsend` | this | 10,079 | 1,279.8 um2 | 44.5 % | +557.7 | +37.0 | +820.5 | +14.4 | 0 | 0 | pass |
+| `cvh_io_in` | this | 6,964 | 957.1 um2 | 45.8 % | +1,021.9 | +28.0 | +1,398.5 | +14.1 | 0 | 0 | pass |
+| `cvh_hop_payload` | this | 6,048 | 1,847.5 um2 | 46.9 % | +1,122.2 | +49.7 | +1,462.5 | +3.6 | 0 | 0 | pass |
+| `cvh_hop_snpbuf` | this | 5,668 | 1,431.3 um2 | 44.0 % | +1,166.1 | +37.9 | +1,519.9 | +2.7 | 0 | 0 | pass |
+| `cvh_snoop` | earlier | 6,499 | 580.6 um2 | 26.2 % | +478.5 | +29.7 | +786.6 | +12.1 | 0 | 0 | pass |
+| `cvh_recover` | earlier | 2,829 | 262.4 um2 | 5.4 % | +712.2 | +64.6 | +886.8 | +28.6 | 0 | 0 | pass |
+| `cvh_egress` | both | 1,622 | 150.8 um2 | 49.6 % | +735.5 | +51.4 | +903.5 | +25.0 | 0 | 0 | pass |
+The runs took 2 h 5 min and at most 8.2 GB (`cvh_ingress`), 62 min and
+4.6 GB (`cvh_homeop`), 42 min and 4.8 GB (`cvh_databuf`), 34 min and 2.4 GB
+(`cvh_hop_payload`), 40 min and 2.7 GB (`cvh_hop_snpbuf`), 46 min and
+3.4 GB (`cvh_dsend`) and 30 min and 2.5 GB (`cvh_io_in`).
 
-The hold miss of `cvh_hop_payload` is at the write data of its
-fakeregfile_32x46 macros, from `io_payload` through the write data select.
-Its worst hold slack went from +0.2 ps after global routing to -1.7 ps after
-detailed routing, with -4.2 ps of total negative hold slack at BC. This was
-its second attempt, after the first stopped at the flow's buffer limit with
--16.1 ps. The run took 4,819 s and at most 2.9 GB, and `cvh_egress` took
-707 s and 1.3 GB.
+`cvh_hop_payload` and `cvh_hop_snpbuf` missed hold at BC in earlier
+attempts, by -1.7 ps and -0.7 ps after detailed routing. Both misses were at
+the write data of their fakeregfile_32x46 macros (from `io_payload` through
+the write data select, and from the `in_data_reg` flops), where the worst
+hold slack had been +0.2 ps after global routing. Hold repair now aims at
+10 ps of slack in the three units with these macros (`HOLD_SLACK_MARGIN` of
+the flow, set per unit in `config.mk`), and both units pass, `cvh_hop_payload`
+in its third attempt and `cvh_hop_snpbuf` in its second.
 
 The following units were run but did not finish. Their figures are the
 flow's own from the last step that wrote timing, worst over both corners,
-with the corner of the worst path from that step's report.
+with the corner of the worst path from that step's report where known.
 
-| Unit | Last timed step | Cells | Area | Utilization | Worst setup slack | Worst hold slack | Where it stopped |
-|---|---|---|---|---|---|---|---|
-| `cvh_tracker` | global route | 31,666 | 4,451.5 um2 | 43.1 % | +2.5 ps (`rty_room` to `det_txn[2]`, WC) | +2.8 ps (BC) | not finished: its first detailed-route pass took 79 minutes and ended with 9,326 violations at 9.9 GB, and the second pass had begun |
-| `cvh_sf` | global route | 21,544 | 3,026.8 um2 | 43.6 % | +19.4 ps (`rc_entry_ok` to `row_wr_data[701]`, WC) | +3.1 ps (BC) | killed by the kernel when the machine ran out of memory, at 60 % of the first detailed-route pass with 3,635 violations, after 92 minutes of detailed routing and at 6.0 GB |
-| `cvh_sf_store` | detailed placement | 37,445 | 28,947.6 um2 | 45.8 % | -68.1 ps (`wr_valid` to the write-queue data flops, WC) | +23.9 ps | first run, with a macro as reference: stopped in the clock-tree step after 3,080 setup repair iterations at -201.2 ps. The second run, with a flop as reference, was in the same repair at -28.7 ps on 1,072 endpoints and did not finish |
-| `cvh_mem` | clock tree | 28,889 | 3,756.3 um2 | 37.0 % | +299.7 ps | +0.0 ps | first run at 40 %: stopped in pin placement (PPL-0024). The second run at 33 % placed its 4,147 pins on 4,308 slots and did not finish global routing |
+| Unit | Tree | Last timed step | Cells | Area | Utilization | Worst setup slack | Worst hold slack | Where it stopped |
+|---|---|---|---|---|---|---|---|---|
+| `cvh_tracker` | earlier | global route | 31,666 | 4,451.5 um2 | 43.1 % | +2.5 ps (`rty_room` to `det_txn[2]`, WC) | +2.8 ps (BC) | first attempt: its first detailed-route pass took 79 minutes and ended with 9,326 violations at 9.9 GB, and the second pass had begun when the run was stopped. The second attempt resumed from the same global route and had reached 80 % of its first detailed-route pass with 7,116 violations at 9.9 GB, the last reading before the machine was shut down and the run lost |
+| `cvh_sf` | earlier | global route | 21,544 | 3,026.8 um2 | 43.6 % | +19.4 ps (`rc_entry_ok` to `row_wr_data[701]`, WC) | +3.1 ps (BC) | killed by the kernel when the machine ran out of memory, at 60 % of the first detailed-route pass with 3,635 violations, after 92 minutes of detailed routing and at 6.0 GB |
+| `cvh_sf_store` | this | clock tree | 46,716 | 29,765.3 um2 | 47.3 % | +92.3 ps | +0.0 ps | third run, the first after the write-queue change: after detailed placement the worst setup path was the P2 row (`p2_bank_reg` to `rd_data`, +64.5 ps at WC with an ideal clock) and no longer `wr_valid`. Its clock-tree step stopped on the flow's hold buffer limit after 7,057 buffers with -60.3 ps left at the write data of the banks. With the limit raised the step passed with 11,459 hold buffers, and global routing ended after its 30 extra iterations with 1,547 overflows (1,013 on M6, total usage 28.7 %) and stopped (GRT-0116) after 2 h 26 min |
+| `cvh_mem` | earlier | clock tree | 28,889 | 3,756.3 um2 | 37.0 % | +299.7 ps | +0.0 ps | first run at 40 %: stopped in pin placement (PPL-0024). The second run at 33 % placed its 4,147 pins on 4,308 slots and did not finish global routing |
+| `cvh_victim` | this | global route | 19,053 | 2,720.9 um2 | 42.3 % | +295.7 ps | +0.5 ps | stopped by hand in its second detailed-route pass (3,782 violations, 6.7 GB) when the answer masks changed the unit, to free memory for the other runs |
 
 The worst setup paths of `cvh_tracker` and `cvh_sf` run from an input to an
 output through the unit, so they use the two 781 ps budgets of the neighbours
@@ -954,9 +973,6 @@ home-operation hold (`trk_home_hold`, from `cvh_homeop`) and the retry room
 (`rty_room`) to the detection toward the memory port (`det_valid`, `det_txn`,
 to `cvh_mem`) crosses three units without a register. In `cvh_sf` the victim
 table's `rc_entry_ok` reaches the P4 row that goes to `cvh_sf_store`.
-
-Not run on this tree: `cvh_ingress`, `cvh_victim`, `cvh_homeop`,
-`cvh_databuf`, `cvh_dsend`, `cvh_io_in` and `cvh_hop_snpbuf`.
 
 `make pnr` resumes the flow of each unit where its files stop, so a change of
 the floorplan settings in `syn/pnr/config.mk` takes effect only after
@@ -1023,14 +1039,14 @@ figures.
 | Cost of the coverage build | partial | The 256-set model of `make test` carries line, branch and cover-property points. Its tests ran 1.2 to 1.3 times the CPU time of the plain build in the measurement above, and with expression points added 3 to 4 times, so expression points are taken only by `make coverage`, outside CI. Measured at `JOBS=2` without the compiler cache on a machine shared with other builds, synthesis and layout runs (load average 19 to 36 on 8 cores), the build with expression points took 1,552 s and 1,438 CPU-seconds against 644 s and 532 CPU-seconds for the plain build up to its final link. |
 | Uncorrectable data-buffer rows at the top level | partial | `dberr_buffer` and `dberr_victim` upset one row of every slice at a known position, found by holding the slice's R channel or `s_dat` while INJ_CTRL is armed and letting one chosen beat through. The rows are read by CompData, far atomics on lines no core holds, one-line I/O reads and WriteBack memory writes. Recall and set-recovery data, the victim copies of atomics and I/O writes, partial I/O writes, REPEAT and RANDOM injection, the OVERFLOW bit of a second error of one class and the reduced sizes are not covered. The specification counts DB_CORR once per row read and gives no unit for DB_UNCORR, so `dberr_buffer` accepts one or two counts for a far atomic and exactly one for every other reader; the design counted one in every run. |
 | Plan points reached only in this design's order | weakness | `order_class_same` reaches O6 (a request passed by a later one of its class) only by holding `m_rsp_ready` low on every slice while the earlier request's RetryAck waits, and the specification does not require a slice to serve the later request meanwhile. The reference model matches a clean memory write of a line to a pending I/O write when it sees it, so `dma_write_compdata` counts F19 only for lines that keep a poisoned beat, and the model cannot catch a read that overtakes the memory write of an I/O line while its BRESP is outstanding; the test checks the read's AR against that BRESP itself. |
-| `make pnr` | partial | Of the 15 units, `cvh_egress` passed on this tree and `cvh_recover` and `cvh_snoop` on an earlier one. `cvh_hop_payload` misses hold at BC by 1.7 ps after two attempts (the second with the flow's hold buffer limit raised). `cvh_tracker`, `cvh_mem` (second attempt, after the first stopped in pin placement) and `cvh_sf_store` (second attempt) did not finish in the time of the run on a machine loaded by other jobs, and `cvh_sf` was killed by the kernel at 6.0 GB in detailed routing when the machine ran out of memory. `cvh_ingress`, `cvh_victim`, `cvh_homeop`, `cvh_databuf`, `cvh_dsend`, `cvh_io_in` and `cvh_hop_snpbuf` have not been laid out. Detailed routing took 9.9 GB for the 31,666-cell tracker. The last figures of each unit are in section Layout. |
+| `make pnr` | partial | Ten of the 15 units pass: `cvh_ingress`, `cvh_homeop`, `cvh_databuf`, `cvh_dsend`, `cvh_io_in`, `cvh_hop_payload` and `cvh_hop_snpbuf` on the tree after the write-queue change, `cvh_egress` on it and on an earlier one, and `cvh_recover` and `cvh_snoop` on an earlier one. None has been laid out with the answer masks, which changed `cvh_tracker`, `cvh_victim`, `cvh_snoop`, `cvh_homeop` and `cvh_hop_snpbuf`. Five units miss. `cvh_tracker` did not finish detailed routing in two attempts (9.9 GB, more than 7,000 violations after its first pass), and `cvh_mem` did not finish global routing in two. `cvh_sf_store` stopped in global routing with 1,547 overflows in its third run, the first after the write-queue change, whose P4 path it no longer misses. `cvh_sf` was killed by the kernel at 6.0 GB in detailed routing in its only attempt, and `cvh_victim` was stopped in detailed routing in its only attempt on this tree, when the answer masks changed it. The figures of each unit are in section Layout. |
 | Formal proofs | partial | Only the read unit's line-buffer hold (`cvh_mem_rd` at 4 trackers, 4 buffers, 2 reads and 4 lines) and the three building blocks have full proofs. The tracker (4 trackers, cores 0 and 1, 4 lines in 2 sets, no atomics or I/O) is proved bounded to depth 7 in `make formal`, below the step 10 at which its cover reaches the other core's request after a Grant, its data and its CompAck; `abc pdr` stopped at 900 s with 3 outputs proved, k-induction at depth 4 with nine lemmas fails on unreachable states, and a depth-12 run got through step 8 in 70 minutes. The snoop filter at 4 sets is proved bounded to depth 12, below the step 17 of its unique-after-shared cover; four k-induction attempts and one `abc pdr` run stayed undecided, and `bmc_deep` reached step 11 in 900 s, so the broken copy `hit_takes_free_way` (step 12) is caught only outside CI. The slice proof keeps its bounded result of steps 0 to 22 and was not run again. The three unit proofs with their covers and simulations take more than the five minutes aimed at (see the measured results). Nothing of `cvh_ingress` itself is proved. |
 | Unit proof assumptions not asserted | weakness | The snoop-filter proof holds injection off and replaces the row decoder by a pass-through, so rows with bit errors are not covered, and no unit guarantees either. Where a driving unit is small, its rule was not proved on it. The line compares and the AXI read rules that the tracker and read unit proofs assume are asserted in simulation only, by the checkers of the driving units, and not proved on those units. |
 | Unit input rules not seen to fail | weakness | The rules of `rtl/chk/cvh_tracker_env_chk.sv` and `rtl/chk/cvh_mem_rd_env_chk.sv` hold in every top-level test, but none of them has been seen to fail on a broken driving unit: a tracker without its line-buffer hazard check tripped the ownership checker and the reference model first. The rules on snoop answers and CompAck are switched off once a slice has recorded a protocol error. |
 | Recall hit not caught by the tests | weakness | A copy of `cvh_victim_recall` whose compare of a new tracker's line against the recalling victim entries skips one entry (0, 1, 2 or 3, one copy each, deliberate test bugs in a build folder) passed `random_recall` at seed 56, or had not failed after 215 s of it. Recalls take the highest free entry, so the low entries are seldom used, and a copy that skips entry 0 also passed `recall_request`. Every lookup also compares its line against the recalling entries again and waits on a match (design review row 2), which may mask the fault. `cvh_victim_recall_hit_chk` now asserts the compare in every top-level test, and fired on copies that skip entry 14 or 15 in `recall_request`, but a skipped entry that no test uses is still not caught. |
 | Read unit R intake | weakness | `cvh_mem_rd` accepts an R beat for a buffer with no outstanding read. A retrying beat then sets the retry bit of a free buffer, which allocation does not clear, and the unit issues a retry AR with a stale line. Only an R beat that breaks AXI reaches it. |
 | Two requester rules not stated | weakness | The specification does not require a core's outstanding transactions to carry distinct `txn` values, and does not say whether a core may send a second request to a line while it still owes the CompAck of the first (design review rows 39 and 40). The ownership checker and the slice proof assume both, and no test breaks either. |
-| Snoop filter layout size | partial | As one unit the snoop filter mapped to 43,494 cells at the layout configuration, above the 40,000 that one layout run takes. It is two units of the slice, the pipeline `cvh_sf` (19,040 cells) and the banks with their write queue `cvh_sf_store` (22,516 cells), both measured by `make synth-layout`. Three paths cross between them without a register, with budgets from the flat timing of the slice (see Layout). In layout the P4 row misses: after placement the store side took 723 ps against its 655 ps budget, because `wr_valid` selects the row into 2,840 write-queue data flops, a fanout the flat budget did not include, while `cvh_sf` has +19.4 ps at its side after global routing. No split of the budget meets both sides without an RTL change of the write queue, which has not been made. |
+| Snoop filter layout size | partial | As one unit the snoop filter mapped to 43,494 cells at the layout configuration, above the 40,000 that one layout run takes. It is two units of the slice, the pipeline `cvh_sf` (19,040 cells) and the banks with their write queue `cvh_sf_store` (22,516 cells), both measured by `make synth-layout`. Three paths cross between them without a register, with budgets from the flat timing of the slice (see Layout). The P4 row missed its store-side budget in the first layouts, because `wr_valid` selected the row into 2,840 write-queue data flops. The write queue now loads every free slot, and the P4 path no longer limits `cvh_sf_store` after placement, but the crossing budgets were not derived again and `cvh_sf_store` has not been routed: its 16 RAM banks take about 24,900 um2 of its 29,765 um2, and global routing left 1,547 overflows, most of them on M6. |
 | Reduced sizes | partial | The layout configuration (256 sets, 16 trackers, 16 victim entries and 12 reads, build `l16`) runs 23 top-level tests in `make test` and 21 more with `LONG=1`. The top-level mutant rows, which run at this size, name nine of the long entries, and five of them (`exhaustion_full_set_l16` and the four `surv_*_l16` entries) are in the list only for those rows. The slice with 8 trackers and 8 reads (build `l8`) is built and run only with `LONG=1`, with 38 entries, which are those of `l16` without `regs_id_l16` and the five entries kept for the mutant rows. Both sizes pass smoke, every transaction-table row, the races, the litmus tests, random traffic with and without recall, exhaustion, exhaustion_axi, retry_saturated, hot_set, full_set, victim_full, recover_random, reset_mid, err_inject, atomic_ops, dma_bursts and latency. The other error, recovery, reset, corner, order and review tests and throughput have not run below the release sizes. The `l16` build costs about 290 CPU seconds without the compiler cache, and its tests took about 530 when it had 22. |
 | Eight-slice synthesis | partial | `make synth` times the whole top level, so the paths between the slices and the I/O bridge, register block and error units are timed together, but each slice instance carries only the interface logic of the 8,192-set slice. The complete slice netlist under all eight instances (`FULL_SLICES=1`) passed 6 GB before linking, with 0.4 GB left on the machine beside a layout, and was stopped, so the interface logic has not been compared with it. `make synth` has not been run from start to end on this tree; its steps were run one at a time, about two hours of synthesis on the loaded machine, and the 256-set slice and the run by unit were not run again. |
 | Gate-level top-level run | partial | `make gl` passes with the gate netlist in slice 0 only, running `smoke` and `random_shared`. Eight netlist slices did not build on the shared machine (Verilator passed 11.7 GB after 7 minutes, and a hierarchical build was stopped for memory). The last run took a netlist mapped after the write-queue change and before the answer masks of the trackers and recalls, so the RTL of this tree has not been run at gate level, and the line-for-line comparison with the RTL model was made only in the earlier run. Verilator is two-state, so X behaviour is checked only by the reset run in Icarus. |
