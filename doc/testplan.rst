@@ -221,8 +221,10 @@ Protocol errors
 
 Requests that are protocol errors are counted by the reference model when
 they are accepted, and each code of the protocol error table is counted when
-a read of the PROTO record through ``s_apb`` returns it valid. The points are
-given in the following table.
+a read of the PROTO record through ``s_apb`` returns it valid. Two answers
+from one core naming one entry in the two slots of an ``s_rsp`` transfer are
+counted at the port, and two faults in one transfer when the PROTO record
+read after them is valid. The points are given in the following table.
 
 =====  ==============================================  ======================================  ======
 Point  Cover name                                      Tests                                   Count
@@ -248,9 +250,18 @@ P10    PROTO code 5 recorded                           proto_stray_buffer,      
                                                        proto_ack_stranger_buffer,
                                                        proto_ack_stranger, proto_ack_repeat,
                                                        proto_sweep_repeat,
-                                                       proto_recall_stranger
+                                                       proto_recall_stranger,
+                                                       refuse_recall_stranger_data,
+                                                       refuse_recall_pair,
+                                                       refuse_ack_reused,
+                                                       refuse_invset_late_data
 P11    PROTO code 6 recorded                           proto_stray_buffer                      1
 P12    PROTO code 7 recorded                           proto_second_dirty                      1
+P13    two answers from one core to one entry in one   refuse_recall_pair                      1
+       transfer
+P14    record of one of two faults in one transfer     refuse_two_faults,                      1
+                                                       refuse_two_faults_swap,
+                                                       refuse_two_faults_opcode
 =====  ==============================================  ======================================  ======
 
 Corner cases

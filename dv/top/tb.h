@@ -605,6 +605,11 @@ class Crossbar {
   // s_dat of a slice held idle by a test, between the beats of a message too
   bool dat_held[kSlices] = {};
 
+  // s_rsp of a slice held idle by a test, and a next transfer that must
+  // carry two ready messages, the older one in slot 0
+  bool rsp_held[kSlices] = {};
+  bool rsp_pair[kSlices] = {};
+
  private:
   struct Timed {
     uint64_t   time;
@@ -676,6 +681,10 @@ class Reference {
   void on_mem_write(int slice, uint64_t line, const LineData& data, int poison);
   void on_mem_write_done(int slice, uint64_t line);
   void on_sf_upset(int slice, int set);
+
+  // A forged SnpRespData that the home took as its sender's answer to the
+  // SnpUnique of a far atomic. Its line becomes the latest value of the line.
+  void adopt_snoop_data(int slice, const InData& data);
 
   // Data-buffer rows that a test has made uncorrectable. The next read into a
   // line buffer delivers the given beats poisoned. A later memory write of the

@@ -682,6 +682,25 @@ void Reference::on_in_data(int slice, const InData& data) {
   try_retire(t->request.line);
 }
 
+void Reference::adopt_snoop_data(int slice, const InData& data) {
+  TransactionPtr t = by_htid(slice, data.htid, "adopted SnpRespData");
+  if (!t) return;
+  if (t->reply != kReplyAtomic || t->atomic_sent || !t->unique_sent) {
+    env->fail("reference: adopted SnpRespData from core %d for %s, which waits for no SnpUnique answer", data.source, describe(*t).c_str());
+    return;
+  }
+  Shadow& latest = shadow_of(t->request.line);
+  latest.data    = data.data;
+  latest.poison  = false;
+  latest.beats   = 3;
+  latest.mark(data.poison);
+  if (!t->snoop_data) {
+    t->snoop_data     = true;
+    t->snooped        = data.data;
+    t->snooped_poison = data.poison;
+  }
+}
+
 // ----------------------------------------------------------------------------
 // Home outputs
 // ----------------------------------------------------------------------------

@@ -21,6 +21,8 @@ void Crossbar::reset() {
   for (uint64_t& use : first_use) use = 0;
   for (uint64_t& credit : first_credit) credit = 0;
   for (bool& held : dat_held) held = false;
+  for (bool& held : rsp_held) held = false;
+  for (bool& pair : rsp_pair) pair = false;
   for (int slice = 0; slice < kSlices; slice++) {
     first_rsp_use[slice] = first_rsp_credit[slice] = first_dat_use[slice] = first_dat_credit[slice] = 0;
     for (int cls = 0; cls < kClasses; cls++) first_credit_class[slice][cls] = first_use_class[slice][cls] = 0;
@@ -181,7 +183,7 @@ void Crossbar::drive(Vcvh_top* top) {
     }
 
     // Responses, up to two per transfer
-    if (lane.rsp_driven == 0 && lane.initialized && lane.rsp_credits > 0) {
+    if (lane.rsp_driven == 0 && lane.initialized && lane.rsp_credits > 0 && !rsp_held[slice]) {
       std::vector<size_t> ready;
       for (size_t i = 0; i < lane.responses.size() && ready.size() < 2; i++) {
         if (lane.responses[i].time > env->cycle) continue;
@@ -194,8 +196,9 @@ void Crossbar::drive(Vcvh_top* top) {
           if (victim && data.core == timed.core && data.data.htid == timed.response.htid) behind_data = true;
         if (!behind_data) ready.push_back(i);
       }
-      if (!ready.empty()) {
-        int take = (ready.size() == 2 && env->random.chance(config.pack_rsp)) ? 2 : 1;
+      if (!ready.empty() && (ready.size() == 2 || !rsp_pair[slice])) {
+        int take = (ready.size() == 2 && (rsp_pair[slice] || env->random.chance(config.pack_rsp))) ? 2 : 1;
+        if (take == 2) rsp_pair[slice] = false;
         for (int i = take - 1; i >= 0; i--) {
           lane.rsp_current[i] = lane.responses[ready[i]];
           lane.responses.erase(lane.responses.begin() + static_cast<long>(ready[i]));
