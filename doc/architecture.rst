@@ -1453,7 +1453,7 @@ DRAIN       four cycles have passed, no looked-up tracker has a line in the set
             victim entry has one (``vic_recalling`` with ``vic_la``)
 RESERVE     ``cvh_victim`` reports 12 reserved entries (``rsv_done``)
 SNOOP       SnpInvalidateSet has been accepted on ``m_snp``
-COLLECT     32 SnpResp quoting the first reserved entry have been counted
+COLLECT     no core owes its SnpResp to SnpInvalidateSet (``rcv_owed`` low)
 SETTLE      four cycles have passed, so that SnpRespData still in the
             ``s_dat`` intake has reached its entry
 WRITE       P0 has taken the recovery pass (``row_done``)
@@ -1465,16 +1465,33 @@ The first reserved entry names the recovery. Its line field holds the snoop
 address, whose set bits are the set, whose tag is zero and whose ``LA[2:0]``
 hash to the slice. The entry raises a snoop request on the recall path with
 all 32 targets, and ``vic_snp_inv_set`` makes ``cvh_snoop`` send it as
-SnpInvalidateSet. SnpResp messages that quote the entry are counted by the
-sequencer and kept out of the recall masks.
+SnpInvalidateSet.
+
+When SnpInvalidateSet is accepted on ``m_snp``, ``cvh_victim`` sets a mask
+of the 32 cores that owe their SnpResp (``rcv_owed_reg``). A SnpResp that
+quotes the first entry while the sequencer collects clears its sender's bit
+and is kept out of the recall masks. The sequencer leaves COLLECT when the
+mask is empty. A SnpResp from a core whose bit is clear, such as a second
+answer from a core that has already answered or one that arrives before the
+snoop has gone out, changes nothing and is recorded as code 5 with unit 8,
+naming the first entry. It shares the record of the refused recall answers,
+and the first refused slot gives the htid. When both ``s_rsp`` slots carry
+a SnpResp from one core in one cycle, slot 0 counts and slot 1 is refused.
+The mask is kept in ``cvh_victim`` because the slot senders and the decoded
+``s_dat`` sender are already registered there, so the sequencer reads only
+the OR of 32 flops.
 
 A SnpRespData that quotes the first entry is steered by its ``s_dat_addr``.
 Its first beat takes the lowest unused reserved entry, the first entry last,
 and the entry then becomes an ordinary write of that line. It joins the write
 order behind older entries of the line and holds reads of the line until its
-BRESP. A message that is not dirty, names a line outside the set, or finds no
-reserved entry left is dropped, and the dirty cases are reported as protocol
-errors.
+BRESP. A message that is not dirty, names a line outside the set, comes from
+a core whose bit in the mask is clear or finds no reserved entry left is
+dropped. The dirty cases are recorded as code 5 with unit 9 at the second
+beat, and their data is not written. The Corcovado-HN Interface
+Specification (section Requester obligations, rule 9) places every
+SnpRespData of a core ahead of its SnpResp, so the bit of a sender is still
+set when its first beat is tested.
 
 The row is written by a recovery pass. P0 offers it ahead of replays and new
 lookups, under the same-set interlock and the bank budget, so it queues
@@ -1783,8 +1800,8 @@ Slot   Detail
        else of the SnpRespData, which alone is recorded as unit 9
 14     one error per report, code 6, 7 or 5 (5 for SnpRespData that a recall
        or a set recovery does not expect), htid of the data message
-15     count 1 or 2 (one per refused ``s_rsp`` slot of a recall), code 5,
-       htid of the victim entry of the first refused slot
+15     count 1 or 2 (one per refused ``s_rsp`` slot of a recall or of set
+       recovery), code 5, htid of the victim entry of the first refused slot
 =====  ==========================================================================
 
 The line buffer is read by the CompData sender, which has no line address

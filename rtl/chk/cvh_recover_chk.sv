@@ -16,7 +16,7 @@ module cvh_recover_chk #(
     input logic [  $clog2(SF_SETS)-1:0] wait_set_reg,
     input logic                         trk_busy_reg,
     input logic                         vic_busy_reg,
-    input logic [$clog2(`CVH_CORES+1)-1:0] resp_reg,
+    input logic                         rsp_owed,
     input logic                         rsv_req,
     input logic                         rsv_done,
     input logic                         snp_req,
@@ -29,6 +29,8 @@ module cvh_recover_chk #(
   localparam [2:0] S_IDLE = 3'd0;
   localparam [2:0] S_RESERVE = 3'd2;
   localparam [2:0] S_COLLECT = 3'd4;
+  localparam [2:0] S_SETTLE = 3'd5;
+  localparam [2:0] S_WRITE = 3'd6;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -71,13 +73,13 @@ module cvh_recover_chk #(
   assert property (snp_req |-> !rsv_req)
   else $error("%m: snoop requested before the entries were reserved");
 
-  a_resp_bound :
-  assert property (resp_reg <= `CVH_CORES)
-  else $error("%m: %0d responses counted", resp_reg);
+  a_owed_from_snoop :
+  assert property ($rose(state_reg == S_COLLECT) |-> rsp_owed)
+  else $error("%m: collecting with no SnpResp owed");
 
-  a_row_after_resp :
-  assert property (row_req |-> resp_reg == `CVH_CORES)
-  else $error("%m: row written before every core answered");
+  a_release_answered :
+  assert property ((state_reg == S_SETTLE || state_reg == S_WRITE) |-> !rsp_owed)
+  else $error("%m: set released while a core owes its SnpResp");
 
   a_done_on_request :
   assert property (row_done |-> row_req)
@@ -111,7 +113,7 @@ bind cvh_recover cvh_recover_chk #(
     .wait_set_reg  (wait_set_reg),
     .trk_busy_reg  (trk_busy_reg),
     .vic_busy_reg  (vic_busy_reg),
-    .resp_reg      (resp_reg),
+    .rsp_owed      (rsp_owed),
     .rsv_req       (rsv_req),
     .rsv_done      (rsv_done),
     .snp_req       (snp_req),

@@ -54,7 +54,20 @@ module cvh_victim_chk #(
     input logic                         hold_hit,
     input logic [          VICTIMS-1:0] rsv_reg,
     input logic [          VICTIMS-1:0] rcv_take_mask,
-    input logic [        `CVH_LA_W-1:0] in_la_reg
+    input logic [        `CVH_LA_W-1:0] in_la_reg,
+    input logic [       `CVH_CORES-1:0] in_src_reg,
+    input logic [  $clog2(VICTIMS)-1:0] rsv_first_reg,
+    input logic                         rcv_snp_req,
+    input logic                         rcv_collect,
+    input logic [       `CVH_CORES-1:0] rcv_owed_reg,
+    input logic                         vic_snp_sent_valid,
+    input logic [  $clog2(VICTIMS)-1:0] vic_snp_sent_vic,
+    input logic [   `CVH_RSP_SLOTS-1:0] vic_rsp_valid,
+    input logic [`CVH_RSP_SLOTS*$clog2(VICTIMS)-1:0] vic_rsp_vic,
+    input logic [`CVH_RSP_SLOTS*`CVH_CORE_W-1:0] vic_rsp_src,
+    input logic [                  1:0] rc_rsp_err_count,
+    input logic [                  1:0] proto_rsp_count,
+    input logic [      `CVH_HTID_W-1:0] proto_rsp_htid
 );
 
   default clocking cb @(posedge clk);
@@ -321,6 +334,86 @@ module cvh_victim_chk #(
   else $error("%m: SnpRespData to entry %0d from a core not waited for was written", $past(in_entry));
 
   // --------------------------------------------------------------------------
+  // Set recovery answers
+  // --------------------------------------------------------------------------
+  localparam CORES = `CVH_CORES;
+  localparam CORE_W = `CVH_CORE_W;
+  localparam SLOTS = `CVH_RSP_SLOTS;
+
+  // Cores that still owe their SnpResp to SnpInvalidateSet. Each core counts
+  // its first SnpResp quoting the first entry, and any other is refused.
+  logic [CORES-1:0] owed;
+  logic [CORES-1:0] answered;
+  int               refused;
+  int               first_refused;
+
+  always_comb begin
+    answered      = '0;
+    refused       = 0;
+    first_refused = -1;
+    for (int j = 0; j < SLOTS; j++) begin
+      if (vic_rsp_valid[j] && rcv_collect && vic_rsp_vic[j*VIC_W+:VIC_W] == rsv_first_reg) begin
+        if (owed[vic_rsp_src[j*CORE_W+:CORE_W]] && !answered[vic_rsp_src[j*CORE_W+:CORE_W]]) begin
+          answered[vic_rsp_src[j*CORE_W+:CORE_W]] = 1'b1;
+        end else begin
+          refused++;
+          if (first_refused < 0) first_refused = j;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) owed <= '0;
+    else if (rcv_snp_req && vic_snp_sent_valid && vic_snp_sent_vic == rsv_first_reg) owed <= '1;
+    else owed <= owed & ~answered;
+  end
+
+  a_rcv_owed :
+  assert property (rcv_owed_reg == owed)
+  else $error("%m: owed mask %h, cores still to answer SnpInvalidateSet %h", rcv_owed_reg, owed);
+
+  // Refused SnpResp share the record of the recalls, and the first refused
+  // slot names the entry
+  a_rcv_refused_count :
+  assert property (##1 int'(proto_rsp_count) == int'(rc_rsp_err_count) + $past(refused))
+  else $error("%m: %0d refused answers reported, %0d expected", proto_rsp_count,
+              int'(rc_rsp_err_count) + $past(refused));
+
+  a_rcv_refused_entry :
+  assert property (##1 $past(refused) > 0 && ($past(first_refused) == 0 || rc_rsp_err_count == 2'd0)
+                   |-> proto_rsp_htid[`CVH_HTID_KIND] == `CVH_HTID_VIC
+                       && int'(proto_rsp_htid[`CVH_VIC_W-1:0]) == int'($past(rsv_first_reg)))
+  else $error("%m: refused SnpResp to SnpInvalidateSet reported for htid %0d", proto_rsp_htid);
+
+  // Dirty SnpRespData to the first entry from a core that has sent its
+  // SnpResp, marked at its first beat
+  logic rcv_data;
+  logic late_first;
+  logic late_msg;
+
+  always_comb begin
+    rcv_data   = in_valid_reg && in_opcode_reg == `CVH_SDAT_SNP_DATA
+                 && in_htid_reg[`CVH_HTID_KIND] == `CVH_HTID_VIC
+                 && int'(in_htid_reg[`CVH_VIC_W-1:0]) == int'(rsv_first_reg) && rcv_collect;
+    late_first = rcv_data && !in_beat_reg && in_dirty_reg && (owed & in_src_reg) == '0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) late_msg <= 1'b0;
+    else if (in_valid_reg && !in_beat_reg) late_msg <= late_first;
+  end
+
+  a_rcv_late_dropped :
+  assert property (late_first || (rcv_data && in_beat_reg && late_msg) |=> !vd_wr_valid)
+  else $error("%m: SnpRespData to SnpInvalidateSet written after its sender's SnpResp");
+
+  a_rcv_late_record :
+  assert property (rcv_data && in_beat_reg && in_dirty_reg && late_msg
+                   |=> proto_err_valid && proto_err_code == 4'd5 && proto_err_htid == $past(in_htid_reg))
+  else $error("%m: SnpRespData to SnpInvalidateSet after its sender's SnpResp not recorded as code 5");
+
+  // --------------------------------------------------------------------------
   // Credits
   // --------------------------------------------------------------------------
   int credits;
@@ -386,5 +479,18 @@ bind cvh_victim cvh_victim_chk #(
     .hold_hit          (hold_hit),
     .rsv_reg           (rsv_reg),
     .rcv_take_mask     (rcv_take_mask),
-    .in_la_reg         (in_la_reg)
+    .in_la_reg         (in_la_reg),
+    .in_src_reg        (in_src_reg),
+    .rsv_first_reg     (rsv_first_reg),
+    .rcv_snp_req       (rcv_snp_req),
+    .rcv_collect       (rcv_collect),
+    .rcv_owed_reg      (rcv_owed_reg),
+    .vic_snp_sent_valid(vic_snp_sent_valid),
+    .vic_snp_sent_vic  (vic_snp_sent_vic),
+    .vic_rsp_valid     (vic_rsp_valid),
+    .vic_rsp_vic       (vic_rsp_vic),
+    .vic_rsp_src       (vic_rsp_src),
+    .rc_rsp_err_count  (rc_rsp_err_count),
+    .proto_rsp_count   (proto_rsp_count),
+    .proto_rsp_htid    (proto_rsp_htid)
 );

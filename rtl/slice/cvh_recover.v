@@ -45,8 +45,7 @@ module cvh_recover #(
     output wire                                      collect,
     input  wire                                      vic_snp_sent_valid,
     input  wire [               $clog2(VICTIMS)-1:0] vic_snp_sent_vic,
-    input  wire [                `CVH_RSP_SLOTS-1:0] vic_rsp_valid,
-    input  wire [`CVH_RSP_SLOTS*$clog2(VICTIMS)-1:0] vic_rsp_vic,
+    input  wire                                      rsp_owed,
 
     // Row write
     output wire                       row_req,
@@ -61,10 +60,6 @@ module cvh_recover #(
 
   localparam SET_W = $clog2(SF_SETS);
   localparam LA_W = `CVH_LA_W;
-  localparam VIC_W = $clog2(VICTIMS);
-  localparam SLOTS = `CVH_RSP_SLOTS;
-  localparam CORES = `CVH_CORES;
-  localparam CNT_W = $clog2(CORES + 1);
   localparam SET_LSB = 3;
 
   // Lookups already past P3 when a set is marked, and responses still in the
@@ -195,22 +190,10 @@ module cvh_recover #(
   // ==========================================================================
 
   reg [STEP_W-1:0] step_reg;
-  reg [ CNT_W-1:0] resp_reg;
-  reg [       1:0] resp_hits;
   reg              snp_pend_reg;
 
   wire             snp_sent = vic_snp_sent_valid && (vic_snp_sent_vic == rsv_first);
   wire             step_done = (step_reg == SETTLE[STEP_W-1:0]);
-
-  always @* begin : p_resp_hits
-    integer j;
-    resp_hits = 2'd0;
-    for (j = 0; j < SLOTS; j = j + 1) begin
-      if (vic_rsp_valid[j] && vic_rsp_vic[j*VIC_W+:VIC_W] == rsv_first) begin
-        resp_hits = resp_hits + 2'd1;
-      end
-    end
-  end
 
   always @* begin
     state_next = state_reg;
@@ -219,7 +202,7 @@ module cvh_recover #(
       S_DRAIN:   if (step_done && !trk_busy_reg && !vic_busy_reg) state_next = S_RESERVE;
       S_RESERVE: if (rsv_done) state_next = S_SNOOP;
       S_SNOOP:   if (snp_sent) state_next = S_COLLECT;
-      S_COLLECT: if (resp_reg == CORES[CNT_W-1:0]) state_next = S_SETTLE;
+      S_COLLECT: if (!rsp_owed) state_next = S_SETTLE;
       S_SETTLE:  if (step_done) state_next = S_WRITE;
       S_WRITE:   if (row_done) state_next = S_IDLE;
       default:   state_next = S_IDLE;
@@ -230,7 +213,6 @@ module cvh_recover #(
     if (!rst_n) begin
       state_reg    <= S_IDLE;
       step_reg     <= {STEP_W{1'b0}};
-      resp_reg     <= {CNT_W{1'b0}};
       snp_pend_reg <= 1'b0;
     end else begin
       state_reg <= state_next;
@@ -238,11 +220,6 @@ module cvh_recover #(
         step_reg <= {STEP_W{1'b0}};
       end else if (!step_done) begin
         step_reg <= step_reg + {{(STEP_W - 1) {1'b0}}, 1'b1};
-      end
-      if (state_reg == S_RESERVE) begin
-        resp_reg <= {CNT_W{1'b0}};
-      end else if (state_reg == S_SNOOP || state_reg == S_COLLECT) begin
-        resp_reg <= resp_reg + {{(CNT_W - 2) {1'b0}}, resp_hits};
       end
       snp_pend_reg <= (state_reg == S_RESERVE && rsv_done) || (snp_pend_reg && !snp_sent);
     end

@@ -507,6 +507,7 @@ module cvh_slice #(
   wire [                `CVH_LA_W-1:0] rcv_snp_la;
   wire [                `CVH_LA_W-1:0] rcv_snp_mask;
   wire                                 rcv_collect;
+  wire                                 rcv_owed;
   wire [                  VICTIMS-1:0] vic_snp_inv_set;
   wire                                 rcv_row_req;
   wire [                    SET_W-1:0] rcv_row_set;
@@ -868,8 +869,7 @@ module cvh_slice #(
       .collect           (rcv_collect),
       .vic_snp_sent_valid(vic_snp_sent_valid),
       .vic_snp_sent_vic  (vic_snp_sent_vic),
-      .vic_rsp_valid     (vic_rsp_valid),
-      .vic_rsp_vic       (vic_rsp_vic),
+      .rsp_owed          (rcv_owed),
       .row_req           (rcv_row_req),
       .row_set           (rcv_row_set),
       .row_done          (rcv_row_done),
@@ -1234,6 +1234,7 @@ module cvh_slice #(
       .rcv_snp_la         (rcv_snp_la),
       .rcv_snp_mask       (rcv_snp_mask),
       .rcv_collect        (rcv_collect),
+      .rcv_owed           (rcv_owed),
       .vic_snp_inv_set    (vic_snp_inv_set),
       .vic_collecting     (vic_collecting)
   );

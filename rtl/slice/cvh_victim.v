@@ -97,6 +97,7 @@ module cvh_victim #(
     input  wire [                `CVH_LA_W-1:0] rcv_snp_la,
     input  wire [                `CVH_LA_W-1:0] rcv_snp_mask,
     input  wire                                 rcv_collect,
+    output wire                                 rcv_owed,
     output wire [                  VICTIMS-1:0] vic_snp_inv_set,
     output wire [                  VICTIMS-1:0] vic_collecting
 );
@@ -105,7 +106,10 @@ module cvh_victim #(
   localparam TRK_W = $clog2(TRACKERS);
   localparam CRD_W = $clog2(`CVH_CRD_DAT + 1) + 1;
   localparam [VICTIMS-1:0] ONE = {{(VICTIMS - 1) {1'b0}}, 1'b1};
-  localparam [`CVH_CORES-1:0] CORE_ONE = {{(`CVH_CORES - 1) {1'b0}}, 1'b1};
+  localparam CORES = `CVH_CORES;
+  localparam CORE_W = `CVH_CORE_W;
+  localparam SLOTS = `CVH_RSP_SLOTS;
+  localparam [CORES-1:0] CORE_ONE = {{(CORES - 1) {1'b0}}, 1'b1};
   localparam FREE_W = $clog2(VICTIMS + 1);
   localparam [FREE_W-1:0] KEPT = 4;
   localparam [FREE_W-1:0] ALL_FREE = VICTIMS[FREE_W-1:0];
@@ -149,7 +153,8 @@ module cvh_victim #(
   wire [          VICTIMS-1:0] rcv_done_mask;
   wire [          VICTIMS-1:0] rcv_pred_vec;
   reg  [            VIC_W-1:0] rcv_pred_idx;
-  wire [   `CVH_RSP_SLOTS-1:0] rcv_rsp_hit;
+  wire [            SLOTS-1:0] rcv_rsp_hit;
+  reg  [            CORES-1:0] rcv_owed_reg;
   wire [          VICTIMS-1:0] rc_snp_req;
 
   // --------------------------------------------------------------------------
@@ -435,8 +440,6 @@ module cvh_victim #(
   assign proto_err_valid = proto_err_valid_reg;
   assign proto_err_code  = proto_err_code_reg;
   assign proto_err_htid  = proto_err_htid_reg;
-  assign proto_rsp_count = rc_rsp_err_count;
-  assign proto_rsp_htid  = {`CVH_HTID_VIC, {(`CVH_VIC_W - VIC_W) {1'b0}}, rc_rsp_err_vic};
 
   // WriteData complete
   wire [  VIC_W-1:0] vd_wr_entry = vd_wr_row_reg[VIC_W:1];
@@ -526,7 +529,10 @@ module cvh_victim #(
   end
 
   wire in_set_ok = ((in_la_reg ^ rcv_snp_la) & rcv_snp_mask) == {`CVH_LA_W{1'b0}};
-  wire rcv_take = rcv_hit && !in_beat_reg && in_dirty_reg && in_set_ok && |rcv_pick;
+  // Data from a core that has sent its SnpResp is refused like an unknown
+  // line, and its second beat is then recorded as code 5
+  wire rcv_dat_owed = |(rcv_owed_reg & in_src_reg);
+  wire rcv_take = rcv_hit && !in_beat_reg && in_dirty_reg && in_set_ok && rcv_dat_owed && |rcv_pick;
   wire rcv_beat1 = rcv_hit && in_beat_reg && rcv_cur_ok_reg;
 
   assign rcv_hit       = in_valid_reg && in_is_snoop && in_to_victim && rcv_collect
@@ -571,19 +577,68 @@ module cvh_victim #(
   end
 
   // SnpInvalidateSet leaves through the recall snoop path from the first
-  // entry, to all cores, and its SnpResp are counted by the sequencer.
+  // entry, to all cores. From its handshake every core owes one SnpResp
+  // quoting the entry, and the sequencer collects until none is owed.
+  wire rcv_sent = rcv_snp_req && vic_snp_sent_valid && (vic_snp_sent_vic == rsv_first_reg);
+
   genvar r;
   generate
-    for (r = 0; r < `CVH_RSP_SLOTS; r = r + 1) begin : g_rcv_rsp
+    for (r = 0; r < SLOTS; r = r + 1) begin : g_rcv_rsp
       assign rcv_rsp_hit[r] = rcv_collect && (vic_rsp_vic[r*VIC_W+:VIC_W] == rsv_first_reg);
     end
   endgenerate
+
+  // A slot is refused when its sender owes nothing, or when slot 0 came from
+  // the same core in this cycle
+  reg [CORES-1:0] rcv_answered;
+  reg [SLOTS-1:0] rcv_refused;
+  reg [SLOTS-1:0] rcv_refused_reg;
+
+  always @* begin : b_rcv_answer
+    integer         j;
+    reg [CORES-1:0] src;
+    rcv_answered = {CORES{1'b0}};
+    for (j = 0; j < SLOTS; j = j + 1) begin
+      src            = CORE_ONE << vic_rsp_src[j*CORE_W+:CORE_W];
+      rcv_refused[j] = vic_rsp_valid[j] && rcv_rsp_hit[j] && ~|(rcv_owed_reg & src & ~rcv_answered);
+      if (vic_rsp_valid[j] && rcv_rsp_hit[j]) rcv_answered = rcv_answered | src;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rcv_owed_reg    <= {CORES{1'b0}};
+      rcv_refused_reg <= {SLOTS{1'b0}};
+    end else begin
+      rcv_owed_reg    <= rcv_sent ? {CORES{1'b1}} : (rcv_owed_reg & ~rcv_answered);
+      rcv_refused_reg <= rcv_refused;
+    end
+  end
+
+  // Refusals join those of the recalls, which never see these slots. The
+  // first entry holds until the next reservation, so it needs no copy.
+  reg [1:0] rcv_refused_count;
+
+  always @* begin : b_rcv_refused_count
+    integer j;
+    rcv_refused_count = 2'd0;
+    for (j = 0; j < SLOTS; j = j + 1) begin
+      rcv_refused_count = rcv_refused_count + {1'b0, rcv_refused_reg[j]};
+    end
+  end
+
+  wire             rsp_err_rcv_first = rcv_refused_reg[0] || (rc_rsp_err_count == 2'd0);
+  wire [VIC_W-1:0] rsp_err_vic = rsp_err_rcv_first ? rsv_first_reg : rc_rsp_err_vic;
+
+  assign proto_rsp_count = rc_rsp_err_count + rcv_refused_count;
+  assign proto_rsp_htid  = {`CVH_HTID_VIC, {(`CVH_VIC_W - VIC_W) {1'b0}}, rsp_err_vic};
 
   assign vic_snp_inv_set = {VICTIMS{rcv_snp_req}} & first_mask;
 
   // The entry named by SnpInvalidateSet takes its responses while collecting
   assign vic_collecting  = {VICTIMS{rcv_collect}} & first_mask;
   assign vic_snp_req     = rc_snp_req | vic_snp_inv_set;
+  assign rcv_owed        = |rcv_owed_reg;
   assign rcv_rsv_done    = (rsv_count_reg == RESERVE);
   assign rcv_rsv_first   = rsv_first_reg;
 
