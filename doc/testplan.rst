@@ -248,6 +248,7 @@ P10    PROTO code 5 recorded                           proto_stray_buffer,      
                                                        proto_ack_stranger_buffer,
                                                        proto_ack_stranger, proto_ack_repeat,
                                                        proto_sweep_repeat,
+                                                       proto_sweep_late_data,
                                                        proto_recall_stranger
 P11    PROTO code 6 recorded                           proto_stray_buffer                      1
 P12    PROTO code 7 recorded                           proto_second_dirty                      1

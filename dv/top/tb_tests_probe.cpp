@@ -614,14 +614,15 @@ void setup_ack(AckCase kind, const char* name) {
 }
 
 // ----------------------------------------------------------------------------
-// Second SnpResp to SnpInvalidateSet
+// Late answers to SnpInvalidateSet
 // ----------------------------------------------------------------------------
 // An injection on a store's lookup leaves an entry uncorrectable, and a load
 // of another line of the set starts the recovery. One core keeps its answer
 // to SnpInvalidateSet. Once every other core has answered, one of them sends
-// a second SnpResp naming the entry. It must be dropped and recorded as code
-// 5, and the set must stay in recovery, with the load parked, until the held
-// answer arrives.
+// a second SnpResp naming the entry, or a dirty SnpRespData for a clean line
+// of the set. It must be dropped and recorded as code 5, and the set must
+// stay in recovery, with the load parked, until the held answer arrives. The
+// clean line must keep its memory value.
 constexpr int kSweepHolder  = 9;
 constexpr int kSweepRepeat  = 10;
 constexpr int kSweepWriter  = 11;
@@ -648,7 +649,7 @@ uint32_t answered_mask(uint64_t after) {
   return mask;
 }
 
-void setup_sweep_repeat() {
+void setup_sweep(bool data) {
   sweep         = std::make_shared<SweepState>();
   sweep->stored = value_of(kSweepWriter);
   recovery_log_clear();
@@ -686,20 +687,26 @@ void setup_sweep_repeat() {
   steps.until([] { return answered_mask(sweep->sent) == ~(1u << kSweepHolder); }, 2000, "SnpResp from every core but the holder");
 
   // A core that has answered answers again
-  steps.call([] {
+  auto forged_seen = [data] {
+    return data ? data_at(kSweepRepeat, sweep->htid, sweep->forged_at) : answer_at(kSweepRepeat, sweep->htid, kSnpResp, sweep->forged_at);
+  };
+  steps.call([data] {
     printf("PROBE SnpInvalidateSet htid %d at %llu, 31 SnpResp by %llu\n", sweep->htid, (unsigned long long)sweep->sent,
            (unsigned long long)env->cycle);
     if (htid_class(sweep->htid) != kHtidVictim) env->fail("setup: SnpInvalidateSet names htid %d, not a victim entry", sweep->htid);
-    forge_response(kSnpResp, sweep->htid, kSweepRepeat);
+    if (data)
+      forge_data(sweep->htid, kSweepRepeat, sweep_line(2));
+    else
+      forge_response(kSnpResp, sweep->htid, kSweepRepeat);
     sweep->forged_at = env->cycle;
   });
-  steps.until([] { return answer_at(kSweepRepeat, sweep->htid, kSnpResp, sweep->forged_at) != 0; }, 200, "the forged SnpResp at the slice");
-  steps.call([] {
-    printf("PROBE forged SnpResp from core %d naming htid %d taken at %llu\n", kSweepRepeat, sweep->htid,
-           (unsigned long long)answer_at(kSweepRepeat, sweep->htid, kSnpResp, sweep->forged_at));
+  steps.until([forged_seen] { return forged_seen() != 0; }, 200, "the forged answer at the slice");
+  steps.call([data, forged_seen] {
+    printf("PROBE forged %s from core %d naming htid %d taken at %llu\n", data ? "SnpRespData" : "SnpResp", kSweepRepeat, sweep->htid,
+           (unsigned long long)forged_seen());
   });
-  expect_record(kResponseUnit, [] { return sweep->htid; }, "proto_sweep_repeat");
-  expect_count(1, "after the forged SnpResp");
+  expect_record(data ? kDataUnit : kResponseUnit, [] { return sweep->htid; }, data ? "proto_sweep_late_data" : "proto_sweep_repeat");
+  expect_count(1, "after the forged answer");
 
   // Set still in recovery and the load parked
   steps.wait(kHoldWindow);
@@ -727,12 +734,19 @@ void setup_sweep_repeat() {
     expect_load(kSweepProber, 1, initial_line(sweep_line(1))[1], "parked load");
   });
 
-  // The dirty line came back through the recovery
+  // The dirty line came back through the recovery, and the clean one kept
+  // its memory value
   int check = start_signal();
-  steps.then(signalled(run_after(kSweepChecker, check, {load(sweep_line(0), kStoredWord, 2)})));
-  steps.call([] { expect_load(kSweepChecker, 2, sweep->stored, "stored word read after the recovery"); });
+  steps.then(signalled(run_after(kSweepChecker, check, {load(sweep_line(0), kStoredWord, 2), load(sweep_line(2), 0, 3)})));
+  steps.call([] {
+    expect_load(kSweepChecker, 2, sweep->stored, "stored word read after the recovery");
+    expect_load(kSweepChecker, 3, initial_line(sweep_line(2))[0], "clean line read after the recovery");
+  });
   expect_quiet_end(1);
-  steps.call([] { expect_value("memory word after the recovery", env->backing.read(sweep_line(0))[kStoredWord], sweep->stored); });
+  steps.call([] {
+    expect_value("memory word after the recovery", env->backing.read(sweep_line(0))[kStoredWord], sweep->stored);
+    expect_value("clean line in memory after the recovery", env->backing.read(sweep_line(2))[0], initial_line(sweep_line(2))[0]);
+  });
 }
 
 // ----------------------------------------------------------------------------
@@ -776,5 +790,6 @@ void add_probe_tests(std::vector<TestCase>& tests) {
   tests.push_back(scenario("proto_ack_stranger_buffer", [] { setup_ack(AckCase::StrangerBuffer, "proto_ack_stranger_buffer"); }));
   tests.push_back(scenario("proto_ack_stranger", [] { setup_ack(AckCase::StrangerTracker, "proto_ack_stranger"); }));
   tests.push_back(scenario("proto_ack_repeat", [] { setup_ack(AckCase::Repeat, "proto_ack_repeat"); }));
-  tests.push_back(scenario("proto_sweep_repeat", setup_sweep_repeat, {"PROTO code 5 recorded", "SnpInvalidateSet"}));
+  tests.push_back(scenario("proto_sweep_repeat", [] { setup_sweep(false); }, {"PROTO code 5 recorded", "SnpInvalidateSet"}));
+  tests.push_back(scenario("proto_sweep_late_data", [] { setup_sweep(true); }, {"PROTO code 5 recorded", "SnpInvalidateSet"}));
 }
