@@ -436,6 +436,10 @@ Signal                           Width  Meaning
 ``rsp_src``                      2 x 5  per slot: sending core
 ``drsp_valid`` / ``_trk``        1 / 6  SnpRespData for a tracker
 ``drsp_src``                     5      its sending core
+``dfirst_valid`` / ``_trk``      1 / 6  first beat of a SnpRespData for a
+                                        tracker, in the intake register
+``dfirst_src``                   5      its sending core
+``dfirst_taken``                 1      out: the tracker takes that message
 ``rd_issue_valid`` / ``_trk``    1 / 6  AR accepted
 ``rd_done_valid`` / ``_trk``     1 / 6  both beats written to the line buffer
                                         of a tracker that has not handed off
@@ -538,16 +542,30 @@ forwarding core.
 An answer from a core whose bit is clear changes nothing and is reported as
 protocol error 5. This covers a core that was not snooped, a second answer
 from a core that has answered, an answer before the snoop has gone out and
-an answer to an entry without a snoop. Two answers from one core to one
-entry in the same cycle are taken in the order ``s_rsp`` slot 0, slot 1,
-``s_dat``, and the later ones are refused. The sender compare is a one-hot
+an answer to an entry without a snoop. The sender compare is a one-hot
 decode per source shared by all entries, followed by a 32-bit AND-OR per
 entry and source, and it feeds only the entry's own flags and the error
 register.
 
-The snoop data buffer of the home operations keeps the first SnpRespData
-only when the mask of its tracker holds the sender in the intake cycle. A
-refused SnpRespData therefore never supplies the old line of an atomic.
+A SnpRespData is judged when its first beat is in the intake register of
+``cvh_hop_snpbuf`` (``dfirst_valid``, ``_trk``, ``_src``), which is the
+cycle its header arrives, and the verdict (``dfirst_taken``) takes effect
+with its ``drsp`` pulse two cycles later, when the bit is cleared. Answers
+from one core to one entry are ordered as follows.
+
+* In one cycle, ``s_rsp`` slot 0 comes before slot 1 and both come before
+  the first beat of ``s_dat``. The later ones are refused.
+* A first beat that is taken holds the core's answer. An ``s_rsp`` answer
+  from that core to that entry is refused in the two cycles after it, up to
+  and including its ``drsp`` pulse.
+* A ``drsp`` pulse whose first beat was refused is refused, even if the core
+  owes an answer by then.
+
+The snoop data buffer of the home operations writes a SnpRespData only when
+``dfirst_taken`` is high for its first beat, so the buffer and the tracker
+always take the same answer, and data of a refused SnpRespData never supplies
+the old line of an atomic or the line of an I/O operation. A taken first
+beat costs two registers of tracker and core number and two veto bits.
 
 A CompAck is taken only from the requester. The tracker compares the sender
 with the requester of the named tracker per ``s_rsp`` slot, the CompAck
@@ -557,6 +575,19 @@ response intake compares a CompAck to a line buffer with the buffer's
 the transaction waiting. The tracker's compare selects the requester by the
 slot's tracker number in parallel with the table compare, so the release
 decision that waits for both is not made deeper.
+
+A live entry takes a CompAck only once a completion naming it has gone out
+and before its CompAck has arrived. A flag per entry is set when its
+CompUpgrade is accepted on ``m_rsp`` or its SnpSharedFwd or SnpUniqueFwd is
+accepted on ``m_snp``, because the snooped core may forward CompData from
+then on. It is cleared when the answers show that nothing was forwarded and
+the entry reads memory, since the CompAck then names the line buffer. An
+earlier CompAck from the requester is refused as error 5, naming the tracker,
+and the entry keeps waiting.
+
+The report of the tracker's refusals and the report of the response intake
+each take every field (unit, code and htid) from the first refused message
+of the cycle, ``s_rsp`` slot 0 before slot 1.
 
 CompAck table
 -------------
@@ -582,7 +613,9 @@ for its own CompAck.
   up and read memory, but names its htid on no port before the previous
   CompAck has arrived. A CompAck from the requester that names a tracker
   with a table entry therefore belongs to that entry, and the entry keeps
-  the requester for this compare.
+  the requester for this compare. A CompAck from the new transaction's
+  requester finds no completion of the new transaction sent, so it is
+  refused as error 5 and does not end either transaction.
 
 A lost CompAck no longer times out its own transaction once it is in the
 table. It is reported as a timeout of the next transaction of that tracker
@@ -1891,8 +1924,9 @@ Snoop data
 ----------
 
 ``cvh_hop_snpbuf`` watches ``s_dat`` beside ``cvh_victim``. A SnpRespData for
-a tracker that wants a line and has none yet is written into the tracker's two
-rows, beat 1 only if beat 0 of the same message was kept, and the line is then
+a tracker that wants a line and has none yet, and that the tracker takes at its
+first beat (section `Snoop answers`_), is written into the tracker's two rows,
+beat 1 only if beat 0 of the same message was kept, and the line is then
 marked present. Later copies are not kept. The rows are coded like the line
 buffer (four SECDED words over data and poison), and their corrected and
 uncorrectable reads are reported as line-buffer errors. Memory data stays in

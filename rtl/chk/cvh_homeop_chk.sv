@@ -34,7 +34,11 @@ module cvh_homeop_chk #(
     input logic                        io_cpl_poison,
     input logic                        cp_writing,
     input logic                        hop_vd_hold,
-    input logic                        s_dat_crd
+    input logic                        s_dat_crd,
+    input logic [        TRACKERS-1:0] snp_got,
+    input logic                        drsp_valid,
+    input logic [$clog2(TRACKERS)-1:0] drsp_trk,
+    input logic                        drsp_refused
 );
 
   default clocking cb @(posedge clk);
@@ -131,6 +135,33 @@ module cvh_homeop_chk #(
                    && (!open || io_cpl_tag == open_tag))
   else $error("%m: completion beat %0d of tag %0d out of order", io_cpl_beat, io_cpl_tag);
 
+  // ==========================================================================
+  // Snoop data of home operations
+  // ==========================================================================
+
+  // A line of snoop data is complete only in the cycle its tracker takes the
+  // SnpRespData, so data of a refused answer is never used
+  logic [TRACKERS-1:0] got_prev_reg;
+  logic                got_untaken;
+
+  always_ff @(posedge clk) begin
+    got_prev_reg <= rst_n ? snp_got : '0;
+  end
+
+  always_comb begin
+    got_untaken = 1'b0;
+    for (int t = 0; t < TRACKERS; t++) begin
+      if (snp_got[t] && !got_prev_reg[t]
+          && !(drsp_valid && !drsp_refused && drsp_trk == $clog2(TRACKERS)'(t))) begin
+        got_untaken = 1'b1;
+      end
+    end
+  end
+
+  a_snp_got_taken :
+  assert property (!got_untaken)
+  else $error("%m: snoop data kept from a SnpRespData its tracker did not take");
+
 endmodule
 
 bind cvh_slice cvh_homeop_chk #(
@@ -163,5 +194,9 @@ bind cvh_slice cvh_homeop_chk #(
     .io_cpl_poison      (io_cpl_poison),
     .cp_writing         (u_homeop.writing),
     .hop_vd_hold        (hop_vd_hold),
-    .s_dat_crd          (s_dat_crd)
+    .s_dat_crd          (s_dat_crd),
+    .snp_got            (hop_snp_got),
+    .drsp_valid         (drsp_valid),
+    .drsp_trk           (drsp_trk),
+    .drsp_refused       (u_tracker.drsp_refused)
 );

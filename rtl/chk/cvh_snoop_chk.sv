@@ -5,8 +5,9 @@
 `include "cvh_defs.vh"
 
 module cvh_snoop_chk #(
-    parameter  TRACKERS = 64,
-    parameter  VICTIMS  = 64,
+    parameter  TRACKERS  = 64,
+    parameter  VICTIMS   = 64,
+    parameter  LINE_BUFS = 64,
     localparam TRK_W    = $clog2(TRACKERS),
     localparam VIC_W    = $clog2(VICTIMS),
     localparam OUT_W    = (VIC_W > TRK_W) ? VIC_W : TRK_W
@@ -37,7 +38,21 @@ module cvh_snoop_chk #(
     input logic                        s_rsp_crd,
     input logic [  `CVH_RSP_SLOTS-1:0] rsp_valid,
     input logic [  `CVH_RSP_SLOTS-1:0] rsp_fwded,
-    input logic [  `CVH_RSP_SLOTS-1:0] ack_valid
+    input logic [  `CVH_RSP_SLOTS-1:0] ack_valid,
+
+    // Response intake refusals and their record
+    input logic [`CVH_RSP_SLOTS*`CVH_RSP_OP_W-1:0] s_rsp_opcode,
+    input logic [  `CVH_RSP_SLOTS*`CVH_HTID_W-1:0] s_rsp_htid,
+    input logic [  `CVH_RSP_SLOTS*`CVH_CORE_W-1:0] s_rsp_src,
+    input logic [                   VICTIMS-1:0] vic_recalling,
+    input logic [                   VICTIMS-1:0] vic_collecting,
+    input logic [                 LINE_BUFS-1:0] lb_held,
+    input logic [                 LINE_BUFS-1:0] lb_acking,
+    input logic [      LINE_BUFS*`CVH_CORE_W-1:0] lb_src,
+    input logic [                           1:0] proto_err_count,
+    input logic [                           3:0] proto_err_code,
+    input logic                                  proto_err_named,
+    input logic [                `CVH_HTID_W-1:0] proto_err_htid
 );
 
   // ==========================================================================
@@ -154,9 +169,98 @@ module cvh_snoop_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) (rsp_valid & ack_valid) == '0)
   else $error("one slot decoded as both a snoop response and a CompAck");
 
+  // ==========================================================================
+  // Protocol error record of the response intake
+  // ==========================================================================
+
+  localparam LB_W = $clog2(LINE_BUFS);
+
+  // Refusals made at the intake, per slot, and the record the first one
+  // makes on its own. Messages to a known tracker are judged by the tracker.
+  logic [`CVH_RSP_SLOTS-1:0] slot_bad;
+  logic [`CVH_RSP_SLOTS*4-1:0] slot_code;
+  logic [`CVH_RSP_SLOTS-1:0] slot_named;
+  logic                     bad_any;
+  logic [              1:0] bad_count;
+  logic [              3:0] bad_code;
+  logic                     bad_named;
+  logic [  `CVH_HTID_W-1:0] bad_htid;
+
+  always_comb begin
+    for (int j = 0; j < `CVH_RSP_SLOTS; j++) begin
+      logic [  `CVH_HTID_W-1:0] htid;
+      logic [`CVH_RSP_OP_W-1:0] opcode;
+      logic                     recall;
+      logic                     open;
+      logic                     held;
+      logic                     acked;
+      htid   = s_rsp_htid[j*`CVH_HTID_W+:`CVH_HTID_W];
+      opcode = s_rsp_opcode[j*`CVH_RSP_OP_W+:`CVH_RSP_OP_W];
+      recall = int'(htid[`CVH_VIC_W-1:0]) < VICTIMS && vic_recalling[htid[VIC_W-1:0]];
+      open   = int'(htid[`CVH_VIC_W-1:0]) < VICTIMS
+               && ((recall && !vic_snp_req[htid[VIC_W-1:0]]) || vic_collecting[htid[VIC_W-1:0]]);
+      held   = int'(htid[`CVH_LB_W-1:0]) < LINE_BUFS && lb_held[htid[LB_W-1:0]];
+      acked  = opcode == `CVH_RSP_COMP_ACK && int'(htid[`CVH_LB_W-1:0]) < LINE_BUFS
+               && lb_acking[htid[LB_W-1:0]]
+               && lb_src[htid[LB_W-1:0]*`CVH_CORE_W+:`CVH_CORE_W] == s_rsp_src[j*`CVH_CORE_W+:`CVH_CORE_W];
+      slot_named[j]       = 1'b0;
+      slot_code[j*4+:4]   = 4'd3;
+      case (htid[`CVH_HTID_KIND])
+        `CVH_HTID_TRK: begin
+          slot_bad[j]       = int'(htid[`CVH_TRK_W-1:0]) >= TRACKERS || opcode > `CVH_RSP_SNP_FWDED;
+          slot_code[j*4+:4] = (int'(htid[`CVH_TRK_W-1:0]) >= TRACKERS) ? 4'd4 : 4'd3;
+        end
+        `CVH_HTID_VIC: begin
+          slot_bad[j] = (opcode == `CVH_RSP_SNP_RESP) ? !open : 1'b1;
+          if (opcode == `CVH_RSP_SNP_RESP || opcode == `CVH_RSP_SNP_FWDED) begin
+            slot_code[j*4+:4] = recall ? 4'd5 : 4'd4;
+          end
+        end
+        `CVH_HTID_LB: begin
+          slot_bad[j]       = !acked;
+          slot_code[j*4+:4] = (opcode > `CVH_RSP_SNP_FWDED) ? 4'd3 : held ? 4'd5 : 4'd4;
+          slot_named[j]     = (opcode <= `CVH_RSP_SNP_FWDED) && held;
+        end
+        default: begin
+          slot_bad[j]       = 1'b1;
+          slot_code[j*4+:4] = 4'd4;
+        end
+      endcase
+      slot_bad[j] = slot_bad[j] && s_rsp_valid && s_rsp_ready && s_rsp_slot_valid[j];
+    end
+  end
+
+  always_comb begin
+    bad_any   = 1'b0;
+    bad_count = '0;
+    bad_code  = 4'd3;
+    bad_named = 1'b0;
+    bad_htid  = '0;
+    for (int j = `CVH_RSP_SLOTS - 1; j >= 0; j--) begin
+      if (slot_bad[j]) begin
+        bad_code  = slot_code[j*4+:4];
+        bad_named = slot_named[j];
+        bad_htid  = s_rsp_htid[j*`CVH_HTID_W+:`CVH_HTID_W];
+      end
+      bad_any   = bad_any || slot_bad[j];
+      bad_count = bad_count + 2'(slot_bad[j]);
+    end
+  end
+
+  a_proto_count :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 proto_err_count == $past(bad_count))
+  else $error("response intake counted %0d refusals, expected %0d", proto_err_count, $past(bad_count));
+
+  a_proto_one_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   bad_any |=> proto_err_code == $past(bad_code) && proto_err_named == $past(bad_named)
+                   && (!proto_err_named || proto_err_htid == $past(bad_htid)))
+  else $error("response intake record mixes the fields of two slots");
+
 endmodule
 
 bind cvh_snoop cvh_snoop_chk #(
-    .TRACKERS(TRACKERS),
-    .VICTIMS (VICTIMS)
+    .TRACKERS (TRACKERS),
+    .VICTIMS  (VICTIMS),
+    .LINE_BUFS(LINE_BUFS)
 ) u_cvh_snoop_chk (.*);

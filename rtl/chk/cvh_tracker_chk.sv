@@ -62,7 +62,29 @@ module cvh_tracker_chk #(
     input logic [                     TRACKERS-1:0] wack_reg,
     input logic [                     TRACKERS-1:0] wlb_reg,
     input logic [                         ACKS-1:0] ack_valid_reg,
-    input logic [               ACKS*`CVH_LA_W-1:0] ack_la_reg
+    input logic [               ACKS*`CVH_LA_W-1:0] ack_la_reg,
+
+    // Answers, CompAcks and their refusals
+    input logic [          TRACKERS*`CVH_SNP_OP_W-1:0] trk_snp_op,
+    input logic [         TRACKERS*`CVH_MRSP_OP_W-1:0] trk_msg_op,
+    input logic [                   `CVH_RSP_SLOTS-1:0] rsp_valid,
+    input logic [                   `CVH_RSP_SLOTS-1:0] ack_flow,
+    input logic [`CVH_RSP_SLOTS*$clog2(TRACKERS)-1:0] rsp_trk,
+    input logic [     `CVH_RSP_SLOTS*`CVH_CORE_W-1:0] rsp_src,
+    input logic [                   `CVH_RSP_SLOTS-1:0] rsp_refused,
+    input logic [                   `CVH_RSP_SLOTS-1:0] ack_refused,
+    input logic [                   `CVH_RSP_SLOTS-1:0] slot_refused,
+    input logic                                         drsp_valid,
+    input logic [               $clog2(TRACKERS)-1:0] drsp_trk,
+    input logic [                    `CVH_CORE_W-1:0] drsp_src,
+    input logic                                         drsp_refused,
+    input logic                                         dfirst_valid,
+    input logic [               $clog2(TRACKERS)-1:0] dfirst_trk,
+    input logic [                    `CVH_CORE_W-1:0] dfirst_src,
+    input logic                                         dfirst_taken,
+    input logic                                         proto_valid,
+    input logic [                                  3:0] proto_code,
+    input logic [               $clog2(TRACKERS)-1:0] proto_trk
 );
 
   localparam LA_W = `CVH_LA_W;
@@ -261,6 +283,158 @@ module cvh_tracker_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) msg_sent_valid |-> trk_msg_req[msg_sent_trk])
   else $error("message sent for an entry with no message waiting");
 
+  // ==========================================================================
+  // Snoop answers on s_rsp and s_dat
+  // ==========================================================================
+
+  localparam TRK_W = $clog2(TRACKERS);
+  localparam CORE_W = `CVH_CORE_W;
+  localparam SLOTS = `CVH_RSP_SLOTS;
+  localparam SOP_W = `CVH_SNP_OP_W;
+  localparam MOP_W = `CVH_MRSP_OP_W;
+
+  // First beats taken, one and two cycles back
+  logic              first1_reg;
+  logic              first2_reg;
+  logic              refused1_reg;
+  logic              refused2_reg;
+  logic [ TRK_W-1:0] first1_trk_reg;
+  logic [ TRK_W-1:0] first2_trk_reg;
+  logic [CORE_W-1:0] first1_src_reg;
+  logic [CORE_W-1:0] first2_src_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      first1_reg   <= 1'b0;
+      first2_reg   <= 1'b0;
+      refused1_reg <= 1'b0;
+      refused2_reg <= 1'b0;
+    end else begin
+      first1_reg   <= dfirst_valid && dfirst_taken;
+      first2_reg   <= first1_reg;
+      refused1_reg <= dfirst_valid && !dfirst_taken;
+      refused2_reg <= refused1_reg;
+    end
+    first1_trk_reg <= dfirst_trk;
+    first2_trk_reg <= first1_trk_reg;
+    first1_src_reg <= dfirst_src;
+    first2_src_reg <= first1_src_reg;
+  end
+
+  logic rsp_beside_first;
+  logic rsp_behind_first;
+
+  always_comb begin
+    rsp_beside_first = 1'b0;
+    rsp_behind_first = 1'b0;
+    for (int j = 0; j < SLOTS; j++) begin
+      if (rsp_valid[j] && !rsp_refused[j] && dfirst_valid
+          && rsp_trk[j*TRK_W+:TRK_W] == dfirst_trk && rsp_src[j*CORE_W+:CORE_W] == dfirst_src) begin
+        rsp_beside_first = 1'b1;
+      end
+      if (rsp_valid[j] && !rsp_refused[j]
+          && ((first1_reg && rsp_trk[j*TRK_W+:TRK_W] == first1_trk_reg
+               && rsp_src[j*CORE_W+:CORE_W] == first1_src_reg)
+              || (first2_reg && rsp_trk[j*TRK_W+:TRK_W] == first2_trk_reg
+                  && rsp_src[j*CORE_W+:CORE_W] == first2_src_reg))) begin
+        rsp_behind_first = 1'b1;
+      end
+    end
+  end
+
+  // A SnpRespData is taken at its first beat only from a core that owes the
+  // tracker an answer, and the verdict stands at its drsp pulse, which the
+  // snoop data buffer relies on
+  a_first_owed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   dfirst_valid && dfirst_taken |-> answering[dfirst_trk]
+                   && targets_reg[dfirst_trk*CORES+int'(dfirst_src)])
+  else $error("SnpRespData taken from core %0d, which owes tracker %0d no answer", dfirst_src, dfirst_trk);
+
+  a_first_verdict_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   drsp_valid && (first2_reg || refused2_reg) && drsp_trk == first2_trk_reg
+                   && drsp_src == first2_src_reg |-> drsp_refused == refused2_reg)
+  else $error("SnpRespData to tracker %0d judged again at its last beat", drsp_trk);
+
+  a_drsp_without_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   drsp_valid && refused2_reg |-> drsp_refused)
+  else $error("SnpRespData to tracker %0d taken after its first beat was refused", drsp_trk);
+
+  // One answer per core: an s_rsp answer beside a taken first beat, or
+  // behind it until its drsp pulse, is refused
+  a_first_one_answer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !(rsp_beside_first && dfirst_taken) && !rsp_behind_first)
+  else $error("one core's SnpResp and SnpRespData both taken");
+
+  // ==========================================================================
+  // CompAck against the completion
+  // ==========================================================================
+
+  // Completions naming a tracker that ask for CompAck: CompUpgrade, and the
+  // CompData a core may forward once a forwarding snoop has gone out
+  logic [TRACKERS-1:0] comp_out_reg;
+  logic                ack_early;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      comp_out_reg <= '0;
+    end else begin
+      if (msg_sent_valid && trk_msg_op[msg_sent_trk*MOP_W+:MOP_W] == `CVH_MRSP_COMP_UPG) begin
+        comp_out_reg[msg_sent_trk] <= 1'b1;
+      end
+      if (snp_sent_valid && (trk_snp_op[snp_sent_trk*SOP_W+:SOP_W] == `CVH_SNP_SHARED_FWD
+                             || trk_snp_op[snp_sent_trk*SOP_W+:SOP_W] == `CVH_SNP_UNIQUE_FWD)) begin
+        comp_out_reg[snp_sent_trk] <= 1'b1;
+      end
+      if (alloc_valid) begin
+        comp_out_reg[alloc_trk] <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    ack_early = 1'b0;
+    for (int j = 0; j < SLOTS; j++) begin
+      if (ack_flow[j] && !ack_refused[j] && !comp_out_reg[rsp_trk[j*TRK_W+:TRK_W]]) begin
+        ack_early = 1'b1;
+      end
+    end
+  end
+
+  a_ack_after_completion :
+  assert property (@(posedge clk) disable iff (!rst_n) !ack_early)
+  else $error("CompAck taken by a tracker whose completion has not gone out");
+
+  // ==========================================================================
+  // Protocol error record
+  // ==========================================================================
+
+  // Tracker and code of the first refused slot, else of the data answer
+  logic             rec_any;
+  logic [TRK_W-1:0] rec_trk;
+  logic             rec_free;
+
+  always_comb begin
+    rec_any  = (slot_refused != '0) || (drsp_valid && drsp_refused);
+    rec_trk  = drsp_trk;
+    rec_free = !live[drsp_trk] && !trk_acking[drsp_trk];
+    for (int j = SLOTS - 1; j >= 0; j--) begin
+      if (slot_refused[j]) begin
+        rec_trk  = rsp_trk[j*TRK_W+:TRK_W];
+        rec_free = !live[rec_trk] && !trk_acking[rec_trk];
+      end
+    end
+  end
+
+  a_record_one_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rec_any |=> proto_valid && proto_trk == $past(rec_trk)
+                   && proto_code == ($past(rec_free) ? 4'd4 : 4'd5))
+  else $error("tracker PROTO record mixes the fields of two answers");
+
 endmodule
 
 bind cvh_tracker cvh_tracker_chk #(
@@ -310,7 +484,7 @@ bind cvh_tracker cvh_tracker_chk #(
     .way_reg        (u_entry.way_reg),
     .resolved_reg   (u_flow.resolved_reg),
     .rd_busy_reg    (u_flow.rd_busy_reg),
-    .answering      (trk_answering),
+    .answering      (u_flow.resolved_reg & ~u_flow.snp_req_reg),
     .targets_reg    (u_flow.targets_reg),
     .trk_acking     (trk_acking),
     .ack_wr_valid   (ack_wr_valid),
@@ -321,5 +495,25 @@ bind cvh_tracker cvh_tracker_chk #(
     .wack_reg       (u_entry.wack_reg),
     .wlb_reg        (u_entry.wlb_reg),
     .ack_valid_reg  (u_ack.valid_reg),
-    .ack_la_reg     (u_ack.la_reg)
+    .ack_la_reg     (u_ack.la_reg),
+    .trk_snp_op     (trk_snp_op),
+    .trk_msg_op     (trk_msg_op),
+    .rsp_valid      (rsp_valid),
+    .ack_flow       (ack_to_flow),
+    .rsp_trk        (rsp_trk),
+    .rsp_src        (rsp_src),
+    .rsp_refused    (rsp_refused),
+    .ack_refused    (ack_refused),
+    .slot_refused   (slot_refused),
+    .drsp_valid     (drsp_valid),
+    .drsp_trk       (drsp_trk),
+    .drsp_src       (drsp_src),
+    .drsp_refused   (drsp_refused),
+    .dfirst_valid   (dfirst_valid),
+    .dfirst_trk     (dfirst_trk),
+    .dfirst_src     (dfirst_src),
+    .dfirst_taken   (dfirst_taken),
+    .proto_valid    (proto_valid_reg),
+    .proto_code     (proto_code_reg),
+    .proto_trk      (proto_trk_reg)
 );

@@ -15,9 +15,11 @@ module cvh_hop_snpbuf #(
     input wire [$clog2(TRACKERS)-1:0] alloc_trk,
     input wire [        TRACKERS-1:0] want,
 
-    // Cores that owe each tracker an answer
-    input wire [           TRACKERS-1:0] answering,
-    input wire [TRACKERS*`CVH_CORES-1:0] owed,
+    // First beat of each SnpRespData, as judged by its tracker
+    output wire                        first_valid,
+    output wire [$clog2(TRACKERS)-1:0] first_trk,
+    output wire [     `CVH_CORE_W-1:0] first_src,
+    input  wire                        first_taken,
 
     // Inbound data channel, observed
     input wire                      s_dat_valid,
@@ -89,14 +91,17 @@ module cvh_hop_snpbuf #(
   // ==========================================================================
 
   // The beats of one message are consecutive, so beat 1 is kept only when its
-  // beat 0 was kept in the previous cycle. Data from a core the tracker did
-  // not snoop, or that has answered, is never kept.
+  // beat 0 was kept in the previous cycle. The tracker judges the message at
+  // its first beat, and a message it refuses is never kept.
   reg  [TRACKERS-1:0] got_reg;
   reg                 open_reg;
   reg  [   TRK_W-1:0] open_trk_reg;
 
-  wire from_owed = answering[in_trk_reg] && owed[{in_trk_reg, in_src_reg}];
-  wire keep0 = in_valid_reg && !in_beat_reg && want[in_trk_reg] && !got_reg[in_trk_reg] && from_owed;
+  assign first_valid = in_valid_reg && !in_beat_reg;
+  assign first_trk   = in_trk_reg;
+  assign first_src   = in_src_reg;
+
+  wire keep0 = first_valid && want[in_trk_reg] && !got_reg[in_trk_reg] && first_taken;
   wire keep1 = in_valid_reg && in_beat_reg && open_reg && (open_trk_reg == in_trk_reg);
   wire keep = keep0 || keep1;
 

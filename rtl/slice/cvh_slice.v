@@ -347,7 +347,10 @@ module cvh_slice #(
   wire [   `CVH_RSP_SLOTS*`CVH_CORE_W-1:0] rsp_src;
   reg  [                  `CVH_CORE_W-1:0] dat_src_reg;
   reg  [                  `CVH_CORE_W-1:0] drsp_src_reg;
-  wire [                     TRACKERS-1:0] trk_answering;
+  wire                                     dfirst_valid;
+  wire [                        TRK_W-1:0] dfirst_trk;
+  wire [                  `CVH_CORE_W-1:0] dfirst_src;
+  wire                                     dfirst_taken;
   wire [                  `CVH_HTID_W-1:0] err_tracker_proto_htid;
   wire                                     err_tracker_proto_data;
   wire                                     err_snoop_proto_named;
@@ -657,7 +660,6 @@ module cvh_slice #(
       .trk_msg_req     (trk_msg_req),
       .trk_msg_op      (trk_msg_op),
       .trk_acking      (trk_acking),
-      .trk_answering   (trk_answering),
       .snp_sent_valid  (snp_sent_valid),
       .snp_sent_trk    (snp_sent_trk),
       .rsp_valid       (rsp_valid),
@@ -668,6 +670,10 @@ module cvh_slice #(
       .drsp_valid      (drsp_valid),
       .drsp_trk        (drsp_trk),
       .drsp_src        (drsp_src_reg),
+      .dfirst_valid    (dfirst_valid),
+      .dfirst_trk      (dfirst_trk),
+      .dfirst_src      (dfirst_src),
+      .dfirst_taken    (dfirst_taken),
       .rd_issue_valid  (rd_issue_valid),
       .rd_issue_trk    (rd_issue_trk),
       .rd_done_valid   (rd_done_valid),
@@ -1356,8 +1362,10 @@ module cvh_slice #(
       .alloc_valid  (alloc_valid),
       .alloc_trk    (alloc_trk),
       .want         (hop_snp_want),
-      .answering    (trk_answering),
-      .owed         (trk_snp_targets),
+      .first_valid  (dfirst_valid),
+      .first_trk    (dfirst_trk),
+      .first_src    (dfirst_src),
+      .first_taken  (dfirst_taken),
       .s_dat_valid  (s_dat_valid),
       .s_dat_ready  (s_dat_ready),
       .s_dat_opcode (s_dat_opcode),

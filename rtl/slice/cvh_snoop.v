@@ -306,6 +306,7 @@ module cvh_snoop #(
   reg                         slot_lb_req;
   reg                         slot_vic_recall;
   reg                         slot_vic_open;
+  reg                         slot_first;
 
   integer                     j;
   always @* begin
@@ -339,10 +340,14 @@ module cvh_snoop #(
                       || vic_collecting[slot_htid[VIC_W-1:0]]);
       rsp_idx_next[j*RSP_W+:RSP_W] = slot_htid[RSP_W-1:0];
 
+      // The record takes every field from the first refused slot
+      slot_first = (proto_err_next == 2'd0);
       if (slot_take && slot_to_trk && !slot_trk_known) begin
-        proto_err_next   = proto_err_next + 2'd1;
-        proto_code_next  = 4'd4;
-        proto_named_next = 1'b0;
+        proto_err_next = proto_err_next + 2'd1;
+        if (slot_first) begin
+          proto_code_next  = 4'd4;
+          proto_named_next = 1'b0;
+        end
       end else if (slot_take && slot_to_trk) begin
         case (slot_opcode)
           `CVH_RSP_COMP_ACK: ack_valid_next[j] = 1'b1;
@@ -363,14 +368,18 @@ module cvh_snoop #(
           `CVH_RSP_SNP_RESP: begin
             vic_rsp_valid_next[j] = slot_vic_open;
             if (!slot_vic_open) begin
-              proto_err_next  = proto_err_next + 2'd1;
-              proto_code_next = slot_vic_recall ? 4'd5 : 4'd4;
+              proto_err_next = proto_err_next + 2'd1;
+              if (slot_first) begin
+                proto_code_next = slot_vic_recall ? 4'd5 : 4'd4;
+              end
             end
           end
           `CVH_RSP_SNP_FWDED: begin
             vic_rsp_valid_next[j] = slot_vic_open;
             proto_err_next        = proto_err_next + 2'd1;
-            proto_code_next       = slot_vic_recall ? 4'd5 : 4'd4;
+            if (slot_first) begin
+              proto_code_next = slot_vic_recall ? 4'd5 : 4'd4;
+            end
           end
           default:           proto_err_next = proto_err_next + 2'd1;
         endcase
@@ -381,18 +390,22 @@ module cvh_snoop #(
       if (slot_take && slot_to_lb) begin
         lb_ack_valid_next[j] = (slot_opcode == `CVH_RSP_COMP_ACK) && slot_lb_acking && slot_lb_req;
         if (!lb_ack_valid_next[j]) begin
-          proto_err_next   = proto_err_next + 2'd1;
-          proto_code_next  = (slot_opcode > `CVH_RSP_SNP_FWDED) ? 4'd3 : slot_lb_held ? 4'd5 : 4'd4;
-          proto_named_next = (slot_opcode <= `CVH_RSP_SNP_FWDED) && slot_lb_held;
-          proto_htid_next  = slot_htid;
+          proto_err_next = proto_err_next + 2'd1;
+          if (slot_first) begin
+            proto_code_next  = (slot_opcode > `CVH_RSP_SNP_FWDED) ? 4'd3 : slot_lb_held ? 4'd5 : 4'd4;
+            proto_named_next = (slot_opcode <= `CVH_RSP_SNP_FWDED) && slot_lb_held;
+            proto_htid_next  = slot_htid;
+          end
         end
       end
 
       // No entry of the slice answers to htid kind 3
       if (slot_take && !slot_to_trk && !slot_to_vic && !slot_to_lb) begin
-        proto_err_next   = proto_err_next + 2'd1;
-        proto_code_next  = 4'd4;
-        proto_named_next = 1'b0;
+        proto_err_next = proto_err_next + 2'd1;
+        if (slot_first) begin
+          proto_code_next  = 4'd4;
+          proto_named_next = 1'b0;
+        end
       end
     end
   end

@@ -88,7 +88,6 @@ module cvh_tracker #(
     output wire [               TRACKERS-1:0] trk_msg_req,
     output wire [TRACKERS*`CVH_MRSP_OP_W-1:0] trk_msg_op,
     output wire [               TRACKERS-1:0] trk_acking,
-    output wire [               TRACKERS-1:0] trk_answering,
 
     // Service pulses
     input wire                                       snp_sent_valid,
@@ -101,6 +100,10 @@ module cvh_tracker #(
     input wire                                       drsp_valid,
     input wire [               $clog2(TRACKERS)-1:0] drsp_trk,
     input wire [                    `CVH_CORE_W-1:0] drsp_src,
+    input wire                                       dfirst_valid,
+    input wire [               $clog2(TRACKERS)-1:0] dfirst_trk,
+    input wire [                    `CVH_CORE_W-1:0] dfirst_src,
+    output wire                                      dfirst_taken,
     input wire                                       rd_issue_valid,
     input wire [               $clog2(TRACKERS)-1:0] rd_issue_trk,
     input wire                                       rd_done_valid,
@@ -462,6 +465,10 @@ module cvh_tracker #(
       .drsp_valid      (drsp_valid),
       .drsp_trk        (drsp_trk),
       .drsp_src        (drsp_src),
+      .dfirst_valid    (dfirst_valid),
+      .dfirst_trk      (dfirst_trk),
+      .dfirst_src      (dfirst_src),
+      .dfirst_taken    (dfirst_taken),
       .rd_issue_valid  (rd_issue_valid),
       .rd_issue_trk    (rd_issue_trk),
       .rd_done_valid   (rd_done_valid),
@@ -488,7 +495,6 @@ module cvh_tracker #(
       .handoff         (handoff),
       .need_ack        (need_ack),
       .wait_flags      (flow_wait_flags),
-      .answering       (trk_answering),
       .rsp_refused     (rsp_refused),
       .ack_refused     (ack_refused),
       .drsp_refused    (drsp_refused)
@@ -518,22 +524,21 @@ module cvh_tracker #(
 
   // An answer or CompAck to a tracker that is neither live nor in the
   // CompAck table names a free tracker (code 4), any other is unexpected (5).
-  // The record names the first refused slot, else the data answer, and an
-  // s_dat answer alone is recorded for the data intake.
+  // The record takes its tracker and code from the first refused slot, else
+  // from the data answer, and an s_dat answer alone is recorded for the data
+  // intake.
   reg             rsp_to_free;
   reg [TRK_W-1:0] refused_trk;
 
   always @* begin : p_rsp_free
     integer j;
     reg [TRK_W-1:0] named;
-    rsp_to_free = drsp_valid && !live[drsp_trk] && !trk_acking[drsp_trk];
+    rsp_to_free = !live[drsp_trk] && !trk_acking[drsp_trk];
     refused_trk = drsp_trk;
     for (j = SLOTS - 1; j >= 0; j = j - 1) begin
       named = rsp_trk[j*TRK_W+:TRK_W];
-      if ((rsp_valid[j] || ack_valid[j]) && !live[named] && !trk_acking[named]) begin
-        rsp_to_free = 1'b1;
-      end
       if (slot_refused[j]) begin
+        rsp_to_free = !live[named] && !trk_acking[named];
         refused_trk = named;
       end
     end

@@ -44,6 +44,10 @@ module cvh_tracker_flow #(
     input wire                                       drsp_valid,
     input wire [               $clog2(TRACKERS)-1:0] drsp_trk,
     input wire [                    `CVH_CORE_W-1:0] drsp_src,
+    input wire                                       dfirst_valid,
+    input wire [               $clog2(TRACKERS)-1:0] dfirst_trk,
+    input wire [                    `CVH_CORE_W-1:0] dfirst_src,
+    output wire                                      dfirst_taken,
     input wire                                       rd_issue_valid,
     input wire [               $clog2(TRACKERS)-1:0] rd_issue_trk,
     input wire                                       rd_done_valid,
@@ -74,7 +78,6 @@ module cvh_tracker_flow #(
     output wire [               TRACKERS-1:0] handoff,
     output wire [               TRACKERS-1:0] need_ack,
     output wire [             TRACKERS*6-1:0] wait_flags,
-    output wire [               TRACKERS-1:0] answering,
 
     // Answers and CompAcks refused
     output reg  [         `CVH_RSP_SLOTS-1:0] rsp_refused,
@@ -107,17 +110,30 @@ module cvh_tracker_flow #(
   // Senders one-hot, shared by every entry
   reg     [    SLOTS*CORES-1:0] rsp_from;
   wire    [          CORES-1:0] drsp_from = CORE_ONE << drsp_src;
+  wire    [          CORES-1:0] dfirst_from = CORE_ONE << dfirst_src;
 
-  // A second answer from one core to one entry in the same cycle is refused,
-  // s_rsp slot 0 first and s_dat last. The compares need no entry state.
+  // A SnpRespData is judged at the intake of its first beat, which the snoop
+  // data buffer obeys, and takes effect with its drsp pulse two cycles later.
+  // A taken one holds its core's answer until then, and a refused one is
+  // vetoed at its drsp pulse even if the core owes an answer by that time.
+  reg                           dheld_valid_reg;
+  reg     [          TRK_W-1:0] dheld_trk_reg;
+  reg     [         CORE_W-1:0] dheld_src_reg;
+  reg                           dveto_first_reg;
+  reg                           dveto_reg;
+
+  // A second answer from one core to one entry is refused and clears
+  // nothing, s_rsp slot 0 first, then slot 1, then the first beat of s_dat.
+  // An s_rsp answer after a taken first beat is refused up to and with its
+  // drsp pulse. The compares need no entry state.
   reg     [          SLOTS-1:0] rsp_twice;
-  reg                           drsp_twice;
+  reg                           dfirst_twice;
   reg     [          SLOTS-1:0] ack_twice;
 
   always @* begin : p_twice
     integer a;
     integer b;
-    drsp_twice = 1'b0;
+    dfirst_twice = drsp_valid && (drsp_trk == dfirst_trk) && (drsp_src == dfirst_src);
     for (a = 0; a < SLOTS; a = a + 1) begin
       rsp_from[a*CORES+:CORES] = CORE_ONE << rsp_src[a*CORE_W+:CORE_W];
       rsp_twice[a] = 1'b0;
@@ -131,9 +147,17 @@ module cvh_tracker_flow #(
           ack_twice[a] = 1'b1;
         end
       end
-      if (rsp_valid[a] && (rsp_trk[a*TRK_W+:TRK_W] == drsp_trk)
+      if (dheld_valid_reg && (rsp_trk[a*TRK_W+:TRK_W] == dheld_trk_reg)
+          && (rsp_src[a*CORE_W+:CORE_W] == dheld_src_reg)) begin
+        rsp_twice[a] = 1'b1;
+      end
+      if (drsp_valid && !dveto_reg && (rsp_trk[a*TRK_W+:TRK_W] == drsp_trk)
           && (rsp_src[a*CORE_W+:CORE_W] == drsp_src)) begin
-        drsp_twice = 1'b1;
+        rsp_twice[a] = 1'b1;
+      end
+      if (rsp_valid[a] && (rsp_trk[a*TRK_W+:TRK_W] == dfirst_trk)
+          && (rsp_src[a*CORE_W+:CORE_W] == dfirst_src)) begin
+        dfirst_twice = 1'b1;
       end
     end
   end
@@ -159,6 +183,7 @@ module cvh_tracker_flow #(
   reg     [       TRACKERS-1:0] comp_wait_reg;
   reg     [       TRACKERS-1:0] wdata_seen_reg;
   reg     [       TRACKERS-1:0] ack_wait_reg;
+  reg     [       TRACKERS-1:0] comp_out_reg;
   reg     [       TRACKERS-1:0] fast_wait_reg;
   reg     [  TRACKERS*GS_W-1:0] gstate_reg;
   reg     [       TRACKERS-1:0] dirty_reg;
@@ -181,12 +206,14 @@ module cvh_tracker_flow #(
   reg     [       TRACKERS-1:0] comp_wait_next;
   reg     [       TRACKERS-1:0] wdata_seen_next;
   reg     [       TRACKERS-1:0] ack_wait_next;
+  reg     [       TRACKERS-1:0] comp_out_next;
   reg     [  TRACKERS*GS_W-1:0] gstate_next;
   reg     [       TRACKERS-1:0] dirty_next;
 
   reg     [       TRACKERS-1:0] all_rsp;
   reg     [ SLOTS*TRACKERS-1:0] rsp_owed;
   reg     [       TRACKERS-1:0] drsp_owed;
+  reg     [       TRACKERS-1:0] dfirst_owed;
 
   // ==========================================================================
   // Next state per entry
@@ -223,6 +250,7 @@ module cvh_tracker_flow #(
     comp_wait_next  = comp_wait_reg;
     wdata_seen_next = wdata_seen_reg;
     ack_wait_next   = ack_wait_reg;
+    comp_out_next   = comp_out_reg;
     gstate_next     = gstate_reg;
     dirty_next      = dirty_reg;
 
@@ -239,7 +267,7 @@ module cvh_tracker_flow #(
       ack_hit  = 1'b0;
       fwd_hit  = 1'b0;
       for (j = 0; j < SLOTS; j = j + 1) begin
-        hit = rsp_valid[j] && (rsp_trk[j*TRK_W+:TRK_W] == index);
+        hit = rsp_valid[j] && !rsp_twice[j] && (rsp_trk[j*TRK_W+:TRK_W] == index);
         rsp_owed[j*TRACKERS+t] = hit && open && |(pending & rsp_from[j*CORES+:CORES]);
         if (hit) begin
           answered = answered | rsp_from[j*CORES+:CORES];
@@ -247,8 +275,9 @@ module cvh_tracker_flow #(
         fwd_hit = fwd_hit || (rsp_owed[j*TRACKERS+t] && rsp_fwded[j]);
         ack_hit = ack_hit || (ack_valid[j] && (rsp_trk[j*TRK_W+:TRK_W] == index));
       end
-      hit = drsp_valid && (drsp_trk == index);
+      hit = drsp_valid && !dveto_reg && (drsp_trk == index);
       drsp_owed[t] = hit && open && |(pending & drsp_from);
+      dfirst_owed[t] = dfirst_valid && (dfirst_trk == index) && open && |(pending & dfirst_from);
       if (hit) begin
         answered = answered | drsp_from;
       end
@@ -301,6 +330,9 @@ module cvh_tracker_flow #(
       end else if (rd_wait_reg[t] && all_rsp[t]) begin
         rd_wait_next[t] = 1'b0;
         rd_req_next[t]  = !fwd_seen_reg[t];
+        if (!fwd_seen_reg[t]) begin
+          comp_out_next[t] = 1'b0;
+        end
       end else if (rd_issue_valid && (rd_issue_trk == index)) begin
         rd_req_next[t] = 1'b0;
       end
@@ -353,11 +385,22 @@ module cvh_tracker_flow #(
         fast_wait_next[t] = 1'b0;
       end
 
-      // CompAck
+      // CompAck, only once a completion naming the entry has gone out:
+      // CompUpgrade, or CompData from the core of a forwarding snoop. An
+      // answer that forwarded nothing sends the CompAck to the line buffer.
       if (res_hit) begin
         ack_wait_next[t] = res_need_ack;
-      end else if (ack_hit) begin
+      end else if (ack_hit && comp_out_reg[t]) begin
         ack_wait_next[t] = 1'b0;
+      end
+      if (msg_sent_valid && (msg_sent_trk == index)
+          && (msg_op_reg[t*MOP_W+:MOP_W] == `CVH_MRSP_COMP_UPG)) begin
+        comp_out_next[t] = 1'b1;
+      end
+      if (snp_sent_valid && (snp_sent_trk == index)
+          && ((snp_op_reg[t*SOP_W+:SOP_W] == `CVH_SNP_SHARED_FWD)
+              || (snp_op_reg[t*SOP_W+:SOP_W] == `CVH_SNP_UNIQUE_FWD))) begin
+        comp_out_next[t] = 1'b1;
       end
 
       // Clear on allocation and release
@@ -375,6 +418,7 @@ module cvh_tracker_flow #(
         comp_wait_next[t]            = 1'b0;
         wdata_seen_next[t]           = 1'b0;
         ack_wait_next[t]             = 1'b0;
+        comp_out_next[t]             = 1'b0;
         fast_wait_next[t]            = 1'b0;
       end
     end
@@ -388,9 +432,29 @@ module cvh_tracker_flow #(
     integer k;
     for (k = 0; k < SLOTS; k = k + 1) begin
       rsp_refused[k] = rsp_valid[k] && (rsp_twice[k] || !(|rsp_owed[k*TRACKERS+:TRACKERS]));
-      ack_refused[k] = ack_valid[k] && (ack_twice[k] || !ack_wait_reg[rsp_trk[k*TRK_W+:TRK_W]]);
+      ack_refused[k] = ack_valid[k] && (ack_twice[k] || !ack_wait_reg[rsp_trk[k*TRK_W+:TRK_W]]
+                                        || !comp_out_reg[rsp_trk[k*TRK_W+:TRK_W]]);
     end
-    drsp_refused = drsp_valid && (drsp_twice || !(|drsp_owed));
+    drsp_refused = drsp_valid && !(|drsp_owed);
+  end
+
+  assign dfirst_taken = (|dfirst_owed) && !dfirst_twice;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dheld_valid_reg <= 1'b0;
+      dveto_first_reg <= 1'b0;
+      dveto_reg       <= 1'b0;
+    end else begin
+      dheld_valid_reg <= dfirst_taken;
+      dveto_first_reg <= dfirst_valid && !dfirst_taken;
+      dveto_reg       <= dveto_first_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    dheld_trk_reg <= dfirst_trk;
+    dheld_src_reg <= dfirst_src;
   end
 
   // ==========================================================================
@@ -412,6 +476,7 @@ module cvh_tracker_flow #(
       comp_wait_reg  <= {TRACKERS{1'b0}};
       wdata_seen_reg <= {TRACKERS{1'b0}};
       ack_wait_reg   <= {TRACKERS{1'b0}};
+      comp_out_reg   <= {TRACKERS{1'b0}};
       fast_wait_reg  <= {TRACKERS{1'b0}};
     end else begin
       resolved_reg   <= resolved_next;
@@ -427,6 +492,7 @@ module cvh_tracker_flow #(
       comp_wait_reg  <= comp_wait_next;
       wdata_seen_reg <= wdata_seen_next;
       ack_wait_reg   <= ack_wait_next;
+      comp_out_reg   <= comp_out_next;
       fast_wait_reg  <= fast_wait_next;
     end
   end
@@ -453,7 +519,6 @@ module cvh_tracker_flow #(
   assign trk_rd_req = rd_req_reg;
   assign trk_msg_req = msg_req_reg;
   assign trk_msg_op = msg_op_reg;
-  assign answering = resolved_reg & ~snp_req_reg;
 
   // What each entry waits for: lookup, snoop responses, memory read, data to
   // send, write data, CompAck
