@@ -716,6 +716,7 @@ std::vector<TestCase> build_tests() {
   add_plan2_tests(tests);
   add_flt_tests(tests);
   add_probe_tests(tests);
+  add_refuse2_tests(tests);
   return tests;
 }
 

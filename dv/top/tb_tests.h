@@ -45,4 +45,5 @@ void add_dberr_tests(std::vector<TestCase>& tests);
 void add_plan2_tests(std::vector<TestCase>& tests);
 void add_flt_tests(std::vector<TestCase>& tests);
 void add_probe_tests(std::vector<TestCase>& tests);
+void add_refuse2_tests(std::vector<TestCase>& tests);
 const TestCase* find_dpath_test(const std::string& name);

@@ -1,0 +1,499 @@
+// ============================================================================
+// tb_tests_refuse2.cpp
+// Answers and CompAcks that race their own transaction
+// ============================================================================
+#include <cstdio>
+#include <functional>
+#include <memory>
+#include <vector>
+
+#include "Vcvh_top.h"
+#include "tb_io.h"
+#include "tb_ports.h"
+#include "tb_tests.h"
+
+namespace {
+
+// ----------------------------------------------------------------------------
+// Constants
+// ----------------------------------------------------------------------------
+constexpr int      kSlice        = 4;
+constexpr int      kResponseUnit = 8;
+constexpr int      kDataUnit     = 9;
+constexpr int      kNotExpected  = 5;
+constexpr int      kHop          = 3;
+constexpr uint64_t kForgedMark   = 0xbad0f00d00000000ull;
+constexpr uint64_t kForever      = ~0ull;
+constexpr uint64_t kStallWindow  = 400;
+
+// Cores
+constexpr int kOwner     = 1;
+constexpr int kSharer    = 2;
+constexpr int kRequester = 4;
+constexpr int kStranger  = 5;
+constexpr int kReader    = 6;
+
+// Words of the line
+constexpr int      kAtomicWord = 2;
+constexpr uint64_t kAddend     = 9;
+
+uint64_t refuse_line(int index) { return make_line(kSlice, (index * 37 + 11) % TB_SF_SETS, static_cast<uint64_t>(9900 + index)); }
+
+// ----------------------------------------------------------------------------
+// Programs and registers
+// ----------------------------------------------------------------------------
+uint64_t stamp = 1;
+uint64_t value_of(int core) { return (static_cast<uint64_t>(core + 0xd0) << 48) | (stamp++ * 0x01000101ull); }
+
+void wait_init() { steps.until([] { return env->crossbar.all_initialized(); }, 20000, "initialization"); }
+
+int start_signal() {
+  int id = program_signal();
+  steps.call([id] { env->signals.insert(id); });
+  return id;
+}
+
+const LoadResult* find_load(int core, int tag) {
+  for (const LoadResult& result : env->cores[core].loads)
+    if (result.tag == tag) return &result;
+  return nullptr;
+}
+
+void expect_value(const char* what, uint64_t got, uint64_t want) {
+  if (got != want) env->flag("%s: %016llx, expected %016llx", what, (unsigned long long)got, (unsigned long long)want);
+}
+
+// Reads the PROTO record, checks its unit, code and entry, then clears it
+void expect_record(int unit, bool overflow, std::function<int()> htid, const char* what) {
+  steps.wait(100);
+  steps.read(rec_info(kSlice, kErrProto), [=](uint32_t data, bool error, int) {
+    int  got_unit = static_cast<int>(data >> 2 & 15);
+    int  syndrome = static_cast<int>(data >> 6 & 255);
+    int  named    = static_cast<int>(data >> 14 & 255);
+    bool valid    = data >> 27 & 1;
+    bool over     = data >> 1 & 1;
+    printf("REFUSE %-40s REC_INFO %08x unit %d syndrome %d htid %d%s\n", what, data, got_unit, syndrome, named, valid ? " valid" : "");
+    if (error || !(data & 1) || over != overflow || got_unit != unit || syndrome != kNotExpected)
+      env->flag("%s: PROTO record %08x, expected valid, overflow %d, unit %d, syndrome %d", what, data, overflow, unit, kNotExpected);
+    else if (!valid || named != htid())
+      env->flag("%s: PROTO record %08x names htid %d%s, expected htid %d", what, data, named, valid ? "" : " (HTID_VALID clear)", htid());
+  });
+  steps.write(rec_info(kSlice, kErrProto), 1);
+}
+
+void expect_count(uint32_t want, const char* when) {
+  steps.read(err_count(kSlice, kErrProto), [=](uint32_t data, bool error, int) {
+    printf("REFUSE PROTO COUNT %u %s, expected %u\n", data, when, want);
+    if (error || data != want) env->flag("PROTO count of slice %d is %u %s, expected %u", kSlice, data, when, want);
+  });
+}
+
+// A negative count leaves the counter unchecked
+void expect_quiet_end(int count) {
+  steps.until([] { return env->crossbar.idle() && env->memory[kSlice].idle(); }, 5000, "the slice to go idle");
+  steps.wait(40);
+  if (count >= 0) expect_count(static_cast<uint32_t>(count), "at the end");
+  steps.read(rec_info(kSlice, kErrProto), [](uint32_t data, bool, int) {
+    if (data & 1) env->flag("PROTO record %08x made after the last expected refusal", data);
+  });
+}
+
+// ----------------------------------------------------------------------------
+// Handshakes of the slice
+// ----------------------------------------------------------------------------
+struct Message {
+  uint64_t cycle  = 0;
+  int      opcode = 0;
+  int      htid   = 0;
+  int      core   = -1;
+  uint64_t line   = 0;
+};
+
+struct Log {
+  std::vector<Message> snoops;
+  std::vector<Message> answers;
+  std::vector<Message> firsts;
+  std::vector<Message> replies;
+  std::vector<Message> beats;
+};
+
+std::shared_ptr<Log> ports;
+
+// Inbound messages carry the sender in core, outbound ones the target
+void watch_slice() {
+  if (env->in_reset || !ports) return;
+  Vcvh_top* top = env->top;
+  int       k   = kSlice;
+  uint64_t  now = env->cycle;
+  if (PORT_GET(m_snp_valid, k, 1) && PORT_GET(m_snp_ready, k, 1))
+    ports->snoops.push_back({now, static_cast<int>(PORT_GET(m_snp_opcode, k, 3)), static_cast<int>(PORT_GET(m_snp_htid, k, kHtidBits)), -1,
+                             PORT_GET(m_snp_addr, k, 48) >> 6});
+  if (PORT_GET(s_rsp_valid, k, 1) && PORT_GET(s_rsp_ready, k, 1))
+    for (int slot = 0; slot < 2; slot++) {
+      int lane = k * 2 + slot;
+      if (!get_field(top->s_rsp_slot_valid, lane, 1)) continue;
+      ports->answers.push_back({now, static_cast<int>(get_field(top->s_rsp_opcode, lane * 2, 2)),
+                                static_cast<int>(get_field(top->s_rsp_htid, lane * kHtidBits, kHtidBits)),
+                                static_cast<int>(get_field(top->s_rsp_src, lane * 5, 5)), static_cast<uint64_t>(slot)});
+    }
+  if (PORT_GET(s_dat_valid, k, 1) && PORT_GET(s_dat_ready, k, 1) && PORT_GET(s_dat_beat, k, 1) == 0)
+    ports->firsts.push_back({now, static_cast<int>(PORT_GET(s_dat_opcode, k, 1)), static_cast<int>(PORT_GET(s_dat_htid, k, kHtidBits)),
+                             static_cast<int>(PORT_GET(s_dat_src, k, 5)), PORT_GET(s_dat_addr, k, 48) >> 6});
+  if (PORT_GET(m_rsp_valid, k, 1) && PORT_GET(m_rsp_ready, k, 1))
+    ports->replies.push_back({now, static_cast<int>(PORT_GET(m_rsp_opcode, k, 3)), static_cast<int>(PORT_GET(m_rsp_htid, k, kHtidBits)),
+                              static_cast<int>(PORT_GET(m_rsp_tgt, k, 5))});
+  if (PORT_GET(m_dat_valid, k, 1) && PORT_GET(m_dat_ready, k, 1) && PORT_GET(m_dat_beat, k, 1) == 0)
+    ports->beats.push_back({now, static_cast<int>(PORT_GET(m_dat_opcode, k, 1)), static_cast<int>(PORT_GET(m_dat_htid, k, kHtidBits)),
+                            static_cast<int>(PORT_GET(m_dat_tgt, k, 5))});
+}
+
+void start_log() {
+  ports            = std::make_shared<Log>();
+  env->sample_hook = watch_slice;
+}
+
+uint64_t answer_at(int core, int htid, int opcode, uint64_t after) {
+  for (const Message& m : ports->answers)
+    if (m.core == core && m.htid == htid && m.opcode == opcode && m.cycle > after) return m.cycle;
+  return 0;
+}
+
+uint64_t first_beat_at(int core, int htid, uint64_t after) {
+  for (const Message& m : ports->firsts)
+    if (m.core == core && m.htid == htid && m.opcode == kSnpRespData && m.cycle > after) return m.cycle;
+  return 0;
+}
+
+// ----------------------------------------------------------------------------
+// Forged messages
+// ----------------------------------------------------------------------------
+void forge_response(int opcode, int htid, int source) {
+  InResponse response;
+  response.opcode = opcode;
+  response.htid   = htid;
+  response.source = source;
+  response.stray  = true;
+  env->crossbar.send_response(source, kSlice, response);
+}
+
+void forge_data(int htid, int source, uint64_t line, const LineData& words) {
+  InData data;
+  data.opcode = kSnpRespData;
+  data.htid   = htid;
+  data.source = source;
+  data.line   = line;
+  data.dirty  = false;
+  data.data   = words;
+  data.stray  = true;
+  env->crossbar.send_data(source, kSlice, data);
+}
+
+// ----------------------------------------------------------------------------
+// SnpResp beside SnpRespData
+// ----------------------------------------------------------------------------
+// A far atomic snoops the owner and the sharer of a line in state O with
+// SnpUnique, and both keep their answers. The sharer then sends a SnpResp
+// and a SnpRespData with a marked line to the tracker, the SnpResp in the
+// cycle of the first data beat. The SnpResp is taken and the SnpRespData
+// refused (data intake), so the atomic must use the owner's line. The
+// sharer's own answer is refused later.
+struct BesideState {
+  uint64_t line        = 0;
+  uint64_t owned       = 0;
+  int      htid        = -1;
+  uint64_t snoop_at    = 0;
+  uint64_t forged_at   = 0;
+  uint64_t answer_at   = 0;
+  uint64_t first_at    = 0;
+};
+
+std::shared_ptr<BesideState> beside;
+
+
+void setup_beside() {
+  beside        = std::make_shared<BesideState>();
+  beside->line  = refuse_line(0);
+  beside->owned = value_of(kOwner);
+  start_log();
+  wait_init();
+  int go = start_signal();
+
+  // Owner dirty, then the sharer by forwarding
+  int last = run_after(kOwner, go, {store(beside->line, kAtomicWord, beside->owned), fence()});
+  last     = run_after(kSharer, last, {load(beside->line, 1, -1)});
+  steps.then(signalled(last));
+  steps.until(
+      [] {
+        return env->cores[kSharer].holds(beside->line) && env->cores[kOwner].holds(beside->line) &&
+               env->reference.directory_state(beside->line) == kDirO;
+      },
+      500, "the line in state O at its holders");
+
+  // Both holders keep their answers to the atomic's SnpUnique
+  steps.call([] {
+    env->cores[kOwner].snoops_held_until  = kForever;
+    env->cores[kSharer].snoops_held_until = kForever;
+    push_op(kRequester, atomic_add(beside->line, kAtomicWord, kAddend, 1));
+  });
+  steps.until(
+      [] {
+        for (const Message& m : ports->snoops)
+          if (m.opcode == kSnpUnique && m.line == beside->line) {
+            beside->htid     = m.htid;
+            beside->snoop_at = m.cycle;
+            return true;
+          }
+        return false;
+      },
+      2000, "the atomic's SnpUnique");
+  steps.call([] {
+    if (htid_class(beside->htid) != kHtidTracker) env->fail("setup: SnpUnique names htid %d, not a tracker", beside->htid);
+    push_op(kReader, load(beside->line, kAtomicWord, 2));
+  });
+  steps.wait(30);
+
+  // The sharer's two answers, the SnpResp with the first data beat
+  steps.call([] {
+    LineData words{};
+    for (int word = 0; word < kWords; word++) words[word] = kForgedMark | static_cast<uint64_t>(word);
+    forge_data(beside->htid, kSharer, beside->line, words);
+    forge_response(kSnpResp, beside->htid, kSharer);
+    beside->forged_at = env->cycle;
+  });
+  steps.until(
+      [] {
+        beside->answer_at = answer_at(kSharer, beside->htid, kSnpResp, beside->forged_at);
+        beside->first_at  = first_beat_at(kSharer, beside->htid, beside->forged_at);
+        return beside->answer_at && beside->first_at;
+      },
+      200, "the sharer's two answers at the slice");
+  steps.call([] {
+    printf("REFUSE SnpRespData first beat at %llu, SnpResp at %llu, htid %d\n", (unsigned long long)beside->first_at,
+           (unsigned long long)beside->answer_at, beside->htid);
+    if (beside->answer_at != beside->first_at)
+      env->fail("setup: SnpResp at %llu, expected %llu", (unsigned long long)beside->answer_at, (unsigned long long)beside->first_at);
+  });
+  expect_record(kDataUnit, false, [] { return beside->htid; }, "proto_beside_first_beat");
+  expect_count(1, "after the sharer's two answers");
+
+  // The sharer's own answer, which is refused, then the owner's
+  steps.call([] { env->cores[kSharer].snoops_held_until = 0; });
+  steps.until([] { return first_beat_at(kSharer, beside->htid, beside->first_at) != 0; }, 500, "the sharer's own SnpRespData");
+  expect_record(kDataUnit, false, [] { return beside->htid; }, "the sharer's own answer");
+  steps.call([] { env->cores[kOwner].snoops_held_until = 0; });
+  steps.until([] { return first_beat_at(kOwner, beside->htid, beside->forged_at) != 0; }, 500, "the owner's SnpRespData");
+
+  // Old value of the answer taken, in AtomicData, in the load behind it and in memory
+  steps.until([] { return !env->cores[kRequester].atomics.empty() && find_load(kReader, 2); }, 3000, "the atomic and the load behind it");
+  steps.call([] {
+    expect_value("AtomicData old value", env->cores[kRequester].atomics.front().value, beside->owned);
+    const LoadResult* result = find_load(kReader, 2);
+    if (result) expect_value("word loaded behind the atomic", result->value, beside->owned + kAddend);
+  });
+  expect_quiet_end(2);
+  steps.call([] { expect_value("memory word after the atomic", env->backing.read(beside->line)[kAtomicWord], beside->owned + kAddend); });
+}
+
+// ----------------------------------------------------------------------------
+// Early CompAck while the tracker's previous transaction waits in the table
+// ----------------------------------------------------------------------------
+// A load served by forwarding keeps its CompAck, so its tracker waits in the
+// CompAck table. Stores to lines no core holds then take trackers in turn,
+// each answered by Grant, until one takes that tracker and gets no Grant.
+// Its requester sends a CompAck naming the tracker before any completion has
+// gone out. It must be refused as code 5 naming the tracker and must not end
+// the store's transaction, which then completes once the first CompAck is in.
+struct EarlyState {
+  uint64_t line      = 0;
+  int      htid      = -1;
+  int      found     = -1;
+  uint64_t issued_at = 0;
+  uint64_t forged_at = 0;
+};
+
+std::shared_ptr<EarlyState> early;
+
+constexpr int kEarlyReader    = kSharer;
+constexpr int kStoreLines     = TB_TRACKERS + 8;
+constexpr int kStoresPerCore  = 6;
+constexpr int kFirstWriter    = 8;
+
+// Each writer stores fewer lines than its cache holds, so no store evicts
+uint64_t store_line(int index) { return make_line(kSlice, (index * 7 + 101) % TB_SF_SETS, static_cast<uint64_t>(9950 + index)); }
+int      writer_of(int index) { return kFirstWriter + index / kStoresPerCore; }
+
+bool store_done(int index) {
+  const Core& core = env->cores[writer_of(index)];
+  return core.holds_unique(store_line(index)) && !core.has_store(store_line(index));
+}
+
+bool store_granted(int index, uint64_t after) {
+  for (const Message& m : ports->replies)
+    if (m.opcode == kGrant && m.core == writer_of(index) && m.cycle > after) return true;
+  return false;
+}
+
+void setup_early_ack() {
+  early       = std::make_shared<EarlyState>();
+  early->line = refuse_line(2);
+  start_log();
+  wait_init();
+  int go = start_signal();
+  steps.then(signalled(run_after(kOwner, go, {store(early->line, 0, value_of(kOwner)), fence()})));
+  steps.until([] { return env->cores[kOwner].holds_unique(early->line); }, 500, "the owner's unique copy");
+
+  // Forwarded load with its CompAck held
+  steps.call([] {
+    env->cores[kEarlyReader].acks_held_until = kForever;
+    push_op(kEarlyReader, load(early->line, 0, 1));
+  });
+  steps.until([] { return find_load(kEarlyReader, 1) != nullptr; }, 2000, "the forwarded load");
+  steps.call([] {
+    for (const Message& m : ports->snoops)
+      if (m.line == early->line) early->htid = m.htid;
+    if (htid_class(early->htid) != kHtidTracker) env->fail("setup: snoop of the load names htid %d, not a tracker", early->htid);
+    printf("REFUSE load forwarded under htid %d, CompAck held\n", early->htid);
+  });
+  steps.wait(50);
+
+  // Stores one at a time until one waits without its Grant
+  for (int i = 0; i < kStoreLines; i++) {
+    steps.call([i] {
+      if (early->found >= 0) return;
+      early->issued_at = env->cycle;
+      push_op(writer_of(i), store(store_line(i), 1, value_of(writer_of(i))));
+    });
+    steps.until([i] { return early->found >= 0 || store_done(i) || env->cycle > early->issued_at + kStallWindow; }, kStallWindow + 10,
+                "the store or its stall");
+    steps.call([i] {
+      if (early->found >= 0 || store_done(i)) return;
+      if (store_granted(i, early->issued_at))
+        env->fail("setup: store %d granted but not done after %llu cycles", i, (unsigned long long)kStallWindow);
+      early->found = i;
+      printf("REFUSE store %d waits without its Grant from %llu\n", i, (unsigned long long)early->issued_at);
+    });
+  }
+  steps.call([] {
+    if (early->found < 0) env->fail("setup: no store took tracker htid %d", early->htid);
+    forge_response(kCompAck, early->htid, writer_of(early->found));
+    early->forged_at = env->cycle;
+  });
+  steps.until([] { return answer_at(writer_of(early->found), early->htid, kCompAck, early->forged_at) != 0; }, 200,
+              "the early CompAck at the slice");
+  expect_record(kResponseUnit, false, [] { return early->htid; }, "proto_ack_early_table");
+  expect_count(1, "after the early CompAck");
+
+  // The held CompAck frees the table entry, and the store completes
+  steps.call([] { env->cores[kEarlyReader].acks_held_until = 0; });
+  steps.until([] { return early->found >= 0 && store_done(early->found); }, 3000, "the waiting store");
+  steps.call([] {
+    if (!store_granted(early->found, early->forged_at)) env->flag("the waiting store completed without its Grant");
+  });
+  expect_quiet_end(1);
+}
+
+// ----------------------------------------------------------------------------
+// Two refused slots in one transfer
+// ----------------------------------------------------------------------------
+// A load keeps its CompAck, so the entry its CompAck names stays held: the
+// line buffer of CompData from memory, or the tracker of a forwarded
+// CompData, which waits in the CompAck table. One s_rsp transfer then
+// carries a SnpResp naming that entry in slot 0 (code 5, the entry named)
+// and a SnpResp naming a free entry of the same kind in slot 1 (code 4). The
+// record must hold slot 0 whole.
+struct PairState {
+  bool     tracker   = false;
+  uint64_t line      = 0;
+  int      held      = -1;
+  int      free      = -1;
+  uint64_t forged_at = 0;
+};
+
+std::shared_ptr<PairState> pair;
+
+void setup_two_slots(bool tracker) {
+  pair          = std::make_shared<PairState>();
+  pair->tracker = tracker;
+  pair->line    = refuse_line(tracker ? 4 : 3);
+  start_log();
+  wait_init();
+  if (tracker) {
+    int go = start_signal();
+    steps.then(signalled(run_after(kOwner, go, {store(pair->line, 0, value_of(kOwner)), fence()})));
+    steps.until([] { return env->cores[kOwner].holds_unique(pair->line); }, 500, "the owner's unique copy");
+  }
+  steps.call([] {
+    env->cores[kEarlyReader].acks_held_until = kForever;
+    push_op(kEarlyReader, load(pair->line, 0, 1));
+  });
+  steps.until([] { return find_load(kEarlyReader, 1) != nullptr; }, 2000, "the load");
+  steps.wait(50);
+  steps.call([] {
+    if (pair->tracker) {
+      for (const Message& m : ports->snoops)
+        if (m.line == pair->line) pair->held = m.htid;
+      if (htid_class(pair->held) != kHtidTracker) env->fail("setup: snoop of the load names htid %d, not a tracker", pair->held);
+      pair->free = (pair->held & ~(TB_TRACKERS - 1)) | ((pair->held + TB_TRACKERS / 2) & (TB_TRACKERS - 1));
+    } else {
+      for (const Message& m : ports->beats)
+        if (m.opcode == kCompData && m.core == kEarlyReader) pair->held = m.htid;
+      if (htid_class(pair->held) != kHtidBuffer) env->fail("setup: CompData names htid %d, not a line buffer", pair->held);
+      pair->free = (kHtidVictim << kHtidIndexBits) | (TB_VICTIMS - 1);
+    }
+    forge_response(kSnpResp, pair->held, kStranger);
+    forge_response(kSnpResp, pair->free, kStranger);
+    pair->forged_at = env->cycle;
+  });
+  steps.until([] { return answer_at(kStranger, pair->free, kSnpResp, pair->forged_at) != 0; }, 200, "the two SnpResp at the slice");
+  steps.call([] {
+    const Message* first  = nullptr;
+    const Message* second = nullptr;
+    for (const Message& m : ports->answers) {
+      if (m.cycle <= pair->forged_at || m.core != kStranger) continue;
+      if (m.htid == pair->held) first = &m;
+      if (m.htid == pair->free) second = &m;
+    }
+    printf("REFUSE SnpResp to htid %d and to free htid %d\n", pair->held, pair->free);
+    if (!first || !second || first->cycle != second->cycle || first->line != 0 || second->line != 1)
+      env->fail("setup: the two SnpResp are not slots 0 and 1 of one transfer");
+  });
+  expect_record(kResponseUnit, !tracker, [] { return pair->held; }, tracker ? "proto_two_slots_tracker" : "proto_two_slots");
+  if (!tracker) expect_count(2, "after the transfer");
+  steps.call([] { env->cores[kEarlyReader].acks_held_until = 0; });
+  expect_quiet_end(tracker ? -1 : 2);
+}
+
+// ----------------------------------------------------------------------------
+// Test table
+// ----------------------------------------------------------------------------
+TestCase scenario(const char* name, std::function<void()> setup, bool packed) {
+  TestCase test{};
+  test.name      = name;
+  test.configure = [packed](Config& config) {
+    config.max_cycles = 100000;
+    config.watchdog   = 20000;
+    config.hop_min    = kHop;
+    config.hop_max    = kHop;
+    if (packed) config.pack_rsp = 1.0;
+  };
+  test.setup = [setup] {
+    steps.clear();
+    setup();
+    hold_until_steps_done(31);
+  };
+  test.each_cycle = [] { steps.run(); };
+  test.covers     = {"PROTO code 5 recorded"};
+  return test;
+}
+
+}  // namespace
+
+// ----------------------------------------------------------------------------
+// Registration
+// ----------------------------------------------------------------------------
+void add_refuse2_tests(std::vector<TestCase>& tests) {
+  tests.push_back(scenario("proto_beside_first_beat", setup_beside, false));
+  tests.push_back(scenario("proto_ack_early_table", setup_early_ack, false));
+  tests.push_back(scenario("proto_two_slots", [] { setup_two_slots(false); }, true));
+  tests.push_back(scenario("proto_two_slots_tracker", [] { setup_two_slots(true); }, true));
+}
