@@ -223,8 +223,9 @@ Requests that are protocol errors are counted by the reference model when
 they are accepted, and each code of the protocol error table is counted when
 a read of the PROTO record through ``s_apb`` returns it valid. Two answers
 from one core naming one entry in the two slots of an ``s_rsp`` transfer are
-counted at the port, and two faults in one transfer when the PROTO record
-read after them is valid. The points are given in the following table.
+counted at the port, and so are a SnpResp and a SnpRespData from one core to
+one entry in one cycle. Two faults in one transfer are counted when the PROTO
+record read after them is valid. The points are given in the following table.
 
 =====  ==============================================  ======================================  ======
 Point  Cover name                                      Tests                                   Count
@@ -263,6 +264,10 @@ P13    two answers from one core to one entry in one   refuse_recall_pair       
 P14    record of one of two faults in one transfer     refuse_two_faults,                      1
                                                        refuse_two_faults_swap,
                                                        refuse_two_faults_opcode
+P15    s_rsp and s_dat answers from one core to one    refuse_unique_pair_dirty,               1
+       entry in one cycle                              refuse_unique_pair_poison,
+                                                       refuse_unique_pair_dirty_last,
+                                                       refuse_unique_pair_poison_last
 =====  ==============================================  ======================================  ======
 
 Corner cases
