@@ -67,6 +67,16 @@ UNIT_HOLD_MARGIN_cvh_hop_payload  := 10
 UNIT_HOLD_MARGIN_cvh_hop_snpbuf   := 10
 UNIT_HOLD_MARGIN_cvh_databuf      := 10
 
+# Macro placement by hand; other units leave it to the flow's macro placer.
+# The fakeram7_64x256 has every pin on one short edge. In the third
+# cvh_sf_store run the macro placer turned the pin edges of two macro columns
+# to each other across the 4 um of their halos, in two channels (x 37 um to
+# 41 um and 177 um to 181 um). Global routing stopped with 1,547 overflows,
+# 1,013 of them on M6, the one horizontal layer left over the macros, and
+# 1,286 of them lay within 7 um of those two channels. The banks now stand in
+# four stacks whose pin edges face channels of 27 um and 56 um.
+UNIT_MACROS_cvh_sf_store := $(CVH_PNR_DIR)/cvh_sf_store_macros.tcl
+
 ifeq ($(origin UNIT_PARAMS_$(UNIT)),undefined)
   $(error unknown UNIT $(UNIT): not a unit of cvh_slice)
 endif
@@ -99,6 +109,9 @@ export ADDITIONAL_LEFS    = $(foreach m,$(CVH_MACROS),$(FLOW_HOME)/platforms/asa
 export ADDITIONAL_LIBS    = $(foreach m,$(CVH_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(m).lib)
 export GDS_ALLOW_EMPTY    = fake.*
 export MACRO_PLACE_HALO   = 2 2
+ifneq ($(UNIT_MACROS_$(UNIT)),)
+  export MACRO_PLACEMENT_TCL = $(UNIT_MACROS_$(UNIT))
+endif
 
 # ----------------------------------------------------------------------------
 # Corners: timing at the slow (WC) and fast (BC) corner
