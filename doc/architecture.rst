@@ -681,6 +681,12 @@ acts for the transaction as follows.
   reaches the tracker, which may already serve another request.
 * It frees after its CompData when no CompAck is needed, and otherwise on
   the CompAck quoting its htid. One buffer frees per cycle, the lowest.
+* It takes that CompAck only from its requester and only once its sent bit
+  is set, two cycles after the second CompData beat is accepted. A CompAck
+  that arrives earlier is refused as error 5 naming the buffer, and the
+  buffer keeps the line and waits for the next one. A CompAck cannot
+  arrive legally before the sent bit, because it needs a crossbar hop each
+  way after the second beat.
 * It keeps the line. An allocation to the line waits on the buffer, and a
   successor chained behind the tracker is passed on to the buffer. The wait
   is a level on the detached bit, so a wait that starts after the free ends
@@ -711,7 +717,8 @@ Signal                              Width     Meaning
 ``lb_data_req``                     64        CompData to send
 ``lb_src``, ``_txn``, ``_gstate``   per buf.  CompData header
 ``data_sent_valid`` / ``_buf``      1 / 6     second CompData beat accepted
-``lb_acking``                       64        buffer expects a CompAck
+``lb_acking``                       64        buffer has sent CompData and
+                                              expects a CompAck
 ``lb_ack_valid`` / ``_buf``         2 / 2x6   per ``s_rsp`` slot: CompAck taken
 ==================================  ========  ===================================
 
@@ -732,14 +739,15 @@ names a taken buffer, that at most ``MEM_READS`` ARs are outstanding, that a
 buffer is never taken twice or completed twice, that a hand-off names a
 buffer its tracker owns, that CompData of a buffer is sent once and only
 after its hand-off, that a CompAck is taken only by a buffer that expects
-one, that a buffer frees only when its transaction has ended and that no two
-detached buffers hold one line. The tracker testbench ``tb_tracker``
-(``make test``, tests ``trk_*``) plays the read unit, the CompData sender and
-the CompAck for detached buffers. It checks that a hand-off comes only after
-the Grant and the snoop responses and carries the entry's fields, that a
-later request to the line waits for the buffer, that the buffer's way counts
-in the busy-way answer, and that a buffer left without its CompAck times out
-with its own htid. ``tb_mem`` checks the buffer side of one hand-off.
+one and only after its CompData (``a_ack_after_data``), that a buffer frees
+only when its transaction has ended and that no two detached buffers hold
+one line. The tracker testbench ``tb_tracker`` (``make test``, tests
+``trk_*``) plays the read unit, the CompData sender and the CompAck for
+detached buffers. It checks that a hand-off comes only after the Grant and
+the snoop responses and carries the entry's fields, that a later request to
+the line waits for the buffer, that the buffer's way counts in the busy-way
+answer, and that a buffer left without its CompAck times out with its own
+htid. ``tb_mem`` checks the buffer side of one hand-off.
 
 ``rtl/chk/cvh_mem_rd_hit_chk.sv`` repeats the line compare from ``lb_held``
 and ``lb_la`` and asserts that ``lb_line_hit`` is high when, and only when, a

@@ -13,7 +13,7 @@ timeout 900
 prove: mode prove
 prove: depth 2
 cover: mode cover
-cover: depth 16
+cover: depth 18
 bmc: mode bmc
 bmc: depth 20
 pdr: mode prove

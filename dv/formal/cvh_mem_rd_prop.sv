@@ -612,7 +612,10 @@ module cvh_mem_rd_prop #(
           && !(buf_la[b] == model_la[b] && handed_la[b] == buf_la[b]
                && u_rd.lb_need_ack_reg[b] == model_need_ack[b]
                && u_rd.lb_sent_reg[b] == model_sent[b]
-               && (!u_rd.lb_acked_reg[b] || model_acked[b]))) begin
+               && (!u_rd.lb_acked_reg[b] || (model_acked[b] && model_sent[b])))) begin
+        buf_held_bad = 1'b1;
+      end
+      if (u_snoop_env.acking_reg[b] && !(buf_det[b] && u_rd.lb_need_ack_reg[b] && u_rd.lb_sent_reg[b])) begin
         buf_held_bad = 1'b1;
       end
       for (int c = b + 1; c < LINE_BUFS; c++) begin

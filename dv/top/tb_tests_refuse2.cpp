@@ -81,6 +81,27 @@ void expect_record(int unit, bool overflow, std::function<int()> htid, const cha
   steps.write(rec_info(kSlice, kErrProto), 1);
 }
 
+// As expect_record with any code. A negative htid expects HTID_VALID clear.
+void expect_coded(int unit, int code, bool overflow, std::function<int()> htid, const char* what) {
+  steps.wait(100);
+  steps.read(rec_info(kSlice, kErrProto), [=](uint32_t data, bool error, int) {
+    int  got_unit = static_cast<int>(data >> 2 & 15);
+    int  syndrome = static_cast<int>(data >> 6 & 255);
+    int  named    = static_cast<int>(data >> 14 & 255);
+    bool valid    = data >> 27 & 1;
+    bool over     = data >> 1 & 1;
+    int  want     = htid();
+    printf("REFUSE %-40s REC_INFO %08x unit %d syndrome %d htid %d%s\n", what, data, got_unit, syndrome, named, valid ? " valid" : "");
+    if (error || !(data & 1) || over != overflow || got_unit != unit || syndrome != code)
+      env->flag("%s: PROTO record %08x, expected valid, overflow %d, unit %d, syndrome %d", what, data, overflow, unit, code);
+    else if (want < 0 && valid)
+      env->flag("%s: PROTO record %08x names htid %d, expected HTID_VALID clear", what, data, named);
+    else if (want >= 0 && (!valid || named != want))
+      env->flag("%s: PROTO record %08x names htid %d%s, expected htid %d", what, data, named, valid ? "" : " (HTID_VALID clear)", want);
+  });
+  steps.write(rec_info(kSlice, kErrProto), 1);
+}
+
 void expect_count(uint32_t want, const char* when) {
   steps.read(err_count(kSlice, kErrProto), [=](uint32_t data, bool error, int) {
     printf("REFUSE PROTO COUNT %u %s, expected %u\n", data, when, want);
@@ -110,6 +131,7 @@ struct Message {
 };
 
 struct Log {
+  std::vector<Message> reads;
   std::vector<Message> snoops;
   std::vector<Message> answers;
   std::vector<Message> firsts;
@@ -125,6 +147,8 @@ void watch_slice() {
   Vcvh_top* top = env->top;
   int       k   = kSlice;
   uint64_t  now = env->cycle;
+  if (PORT_GET(m_axi_arvalid, k, 1) && PORT_GET(m_axi_arready, k, 1))
+    ports->reads.push_back({now, 0, static_cast<int>(PORT_GET(m_axi_arid, k, 7)), -1, PORT_GET(m_axi_araddr, k, 48) >> 6});
   if (PORT_GET(m_snp_valid, k, 1) && PORT_GET(m_snp_ready, k, 1))
     ports->snoops.push_back({now, static_cast<int>(PORT_GET(m_snp_opcode, k, 3)), static_cast<int>(PORT_GET(m_snp_htid, k, kHtidBits)), -1,
                              PORT_GET(m_snp_addr, k, 48) >> 6});
@@ -464,6 +488,100 @@ void setup_two_slots(bool tracker) {
 }
 
 // ----------------------------------------------------------------------------
+// Early CompAck to a line buffer
+// ----------------------------------------------------------------------------
+// A store to a line that no core holds gets its Grant at once, and with the
+// memory read data held its tracker hands the transaction to the line buffer
+// of its read (ARID). The requester then sends a CompAck naming the buffer
+// before any CompData has gone out. It must be refused as code 5 naming the
+// buffer. The buffer must keep the line after its CompData, so a load from
+// another core is snooped only after the requester's own CompAck.
+struct BufferState {
+  uint64_t line      = 0;
+  uint64_t stored    = 0;
+  int      htid      = -1;
+  uint64_t forged_at = 0;
+  uint64_t data_at   = 0;
+  uint64_t acked_at  = 0;
+};
+
+std::shared_ptr<BufferState> buffer;
+
+uint64_t snoop_of_line(uint64_t line, uint64_t after) {
+  for (const Message& m : ports->snoops)
+    if (m.line == line && m.cycle > after) return m.cycle;
+  return 0;
+}
+
+void setup_early_buffer_ack() {
+  buffer         = std::make_shared<BufferState>();
+  buffer->line   = refuse_line(5);
+  buffer->stored = value_of(kRequester);
+  start_log();
+  wait_init();
+  steps.call([] {
+    env->memory[kSlice].r_held             = true;
+    env->cores[kRequester].acks_held_until = kForever;
+    push_op(kRequester, store(buffer->line, 0, buffer->stored));
+  });
+  steps.until(
+      [] {
+        bool granted = false;
+        for (const Message& m : ports->replies)
+          if (m.opcode == kGrant && m.core == kRequester) granted = true;
+        for (const Message& m : ports->reads)
+          if (m.line == buffer->line) buffer->htid = (kHtidBuffer << kHtidIndexBits) | (m.htid & 63);
+        return granted && buffer->htid >= 0;
+      },
+      500, "the store's Grant and memory read");
+  steps.wait(30);
+  steps.call([] {
+    if (!ports->beats.empty()) env->fail("setup: CompData sent with the read data held");
+    printf("REFUSE store granted, read in line buffer htid %d, CompData held\n", buffer->htid);
+    forge_response(kCompAck, buffer->htid, kRequester);
+    buffer->forged_at = env->cycle;
+  });
+  steps.until([] { return answer_at(kRequester, buffer->htid, kCompAck, buffer->forged_at) != 0; }, 200, "the early CompAck at the slice");
+  expect_coded(kResponseUnit, kNotExpected, false, [] { return buffer->htid; }, "proto_ack_early_buffer");
+  expect_count(1, "after the early CompAck");
+
+  // CompData, then a load from another core while the CompAck is held
+  steps.call([] { env->memory[kSlice].r_held = false; });
+  steps.until(
+      [] {
+        for (const Message& m : ports->beats)
+          if (m.opcode == kCompData && m.htid == buffer->htid && m.core == kRequester) buffer->data_at = m.cycle;
+        return buffer->data_at != 0 && env->cores[kRequester].holds_unique(buffer->line);
+      },
+      1000, "the store's CompData");
+  steps.call([] { push_op(kReader, load(buffer->line, 0, 1)); });
+  steps.wait(200);
+  steps.call([] {
+    uint64_t snooped = snoop_of_line(buffer->line, buffer->forged_at);
+    if (snooped)
+      env->flag("load snooped at %llu while the line buffer waits for its CompAck (CompData at %llu)", (unsigned long long)snooped,
+                (unsigned long long)buffer->data_at);
+    env->cores[kRequester].acks_held_until = 0;
+  });
+  steps.until(
+      [] {
+        buffer->acked_at = answer_at(kRequester, buffer->htid, kCompAck, buffer->data_at);
+        return buffer->acked_at != 0 && find_load(kReader, 1) != nullptr;
+      },
+      2000, "the requester's CompAck and the load");
+  steps.call([] {
+    uint64_t snooped = snoop_of_line(buffer->line, buffer->forged_at);
+    printf("REFUSE CompData at %llu, CompAck at %llu, load snooped at %llu\n", (unsigned long long)buffer->data_at,
+           (unsigned long long)buffer->acked_at, (unsigned long long)snooped);
+    if (!snooped || snooped < buffer->acked_at) env->flag("load snooped at %llu, before the CompAck at %llu", (unsigned long long)snooped,
+                                                          (unsigned long long)buffer->acked_at);
+    const LoadResult* result = find_load(kReader, 1);
+    if (result) expect_value("word loaded after the store", result->value, buffer->stored);
+  });
+  expect_quiet_end(1);
+}
+
+// ----------------------------------------------------------------------------
 // Test table
 // ----------------------------------------------------------------------------
 TestCase scenario(const char* name, std::function<void()> setup, bool packed) {
@@ -496,4 +614,5 @@ void add_refuse2_tests(std::vector<TestCase>& tests) {
   tests.push_back(scenario("proto_ack_early_table", setup_early_ack, false));
   tests.push_back(scenario("proto_two_slots", [] { setup_two_slots(false); }, true));
   tests.push_back(scenario("proto_two_slots_tracker", [] { setup_two_slots(true); }, true));
+  tests.push_back(scenario("proto_ack_early_buffer", setup_early_buffer_ack, false));
 }

@@ -475,7 +475,7 @@ module tb_mem #(
 
   // A tracker hands its read off before the data arrives. The buffer keeps
   // the line and the way, asks to send once both beats are in, takes the
-  // CompAck and frees with one freed-way pulse. Its completion never reaches
+  // CompAck only after its CompData and frees with one freed-way pulse. Its completion never reaches
   // the tracker, which may already serve another request.
   task automatic test_handoff;
     logic [LA_W-1:0] la = 42'h0CC_0000_1234;
@@ -502,7 +502,7 @@ module tb_mem #(
     #1;
     check(lb_held[b] && lb_line_hit && lb_line_idx == LB_W'(b), "detached buffer holds its line");
     check(lb_bw_ways == 12'h020 && lb_set_held, $sformatf("detached buffer ways %h", lb_bw_ways));
-    check(!lb_data_req[b] && lb_acking[b], "data request before the beats");
+    check(!lb_data_req[b] && !lb_acking[b], "data request or CompAck taken before the beats");
     check(lb_wait_flags[b*6+2], "waits for the memory read");
     rvalid = 1'b1;
     rid    = id;

@@ -194,6 +194,20 @@ module cvh_mem_rd_chk #(
   assert property (!ack_stray)
   else $error("%m: CompAck accepted for a line buffer that expects none");
 
+  // CompAck only after the buffer's CompData
+  logic ack_early;
+
+  always_comb begin
+    ack_early = 1'b0;
+    for (int j = 0; j < `CVH_RSP_SLOTS; j++) begin
+      if (ack_valid[j] && !lb_sent_reg[ack_buf[j*LB_W+:LB_W]]) ack_early = 1'b1;
+    end
+  end
+
+  a_ack_after_data :
+  assert property (!ack_early && (lb_acked_reg & ~lb_sent_reg) == '0)
+  else $error("%m: CompAck taken by a line buffer whose CompData has not gone out");
+
   a_free_finished :
   assert property (fin_any |-> lb_det_reg[fin_idx] && lb_sent_reg[fin_idx]
                    && (lb_acked_reg[fin_idx] || !lb_need_ack_reg[fin_idx]))

@@ -523,8 +523,10 @@ module cvh_mem_rd #(
   // releases in the next cycle, so the release arbiter stays off this path.
   assign rd_done_valid = rd_done_valid_reg && !lb_det_reg[rd_done_buf_reg];
 
+  // A CompAck is taken only after the buffer's CompData has gone out, so an
+  // early one is refused and the buffer keeps the line
   assign lb_data_req = lb_det_reg & lb_done_reg & ~lb_sent_reg;
-  assign lb_acking   = lb_det_reg & lb_need_ack_reg & ~lb_acked_reg;
+  assign lb_acking   = lb_det_reg & lb_need_ack_reg & lb_sent_reg & ~lb_acked_reg;
   assign lb_held     = lb_det_reg;
 
   // Line, busy-way and set-held compares
