@@ -587,7 +587,9 @@ and the entry keeps waiting.
 
 The report of the tracker's refusals and the report of the response intake
 each take every field (unit, code and htid) from the first refused message
-of the cycle, ``s_rsp`` slot 0 before slot 1.
+of the cycle, ``s_rsp`` slot 0 before slot 1. The count of each report holds
+every message it refused in the cycle, so the PROTO counter grows by one per
+refused message.
 
 CompAck table
 -------------
@@ -1835,8 +1837,8 @@ Slot   Detail
        SnpRecall has not gone out or for SnpRespFwded; for a line buffer 5
        when it holds a transaction but expects no such message, else 4; 4
        for htid kind 3); a code 5 record of a line buffer gives its htid
-13     one report per cycle however many answers or CompAcks were refused,
-       code 4 when one names a tracker that is neither live nor in the
+13     count 1 to 3 (one per refused ``s_rsp`` slot and SnpRespData), code 4
+       when the first names a tracker that is neither live nor in the
        CompAck table, else 5; the htid of the first refused ``s_rsp`` slot,
        else of the SnpRespData, which alone is recorded as unit 9
 14     one error per report, code 6, 7 or 5 (5 for SnpRespData that a recall

@@ -250,6 +250,7 @@ P10    PROTO code 5 recorded                           proto_stray_buffer,      
                                                        proto_ack_stranger_buffer,
                                                        proto_ack_stranger, proto_ack_repeat,
                                                        proto_ack_early_buffer,
+                                                       proto_two_acks_tracker,
                                                        proto_sweep_repeat,
                                                        proto_sweep_late_data,
                                                        proto_recall_stranger,

@@ -305,6 +305,7 @@ module cvh_tracker_prop #(
       .timeout_htid    (),
       .timeout_wait    (),
       .proto_err_valid (),
+      .proto_err_count (),
       .proto_err_code  (),
       .proto_err_htid  (),
       .proto_err_data  (),

@@ -481,10 +481,73 @@ void setup_two_slots(bool tracker) {
     if (!first || !second || first->cycle != second->cycle || first->line != 0 || second->line != 1)
       env->fail("setup: the two SnpResp are not slots 0 and 1 of one transfer");
   });
-  expect_record(kResponseUnit, !tracker, [] { return pair->held; }, tracker ? "proto_two_slots_tracker" : "proto_two_slots");
-  if (!tracker) expect_count(2, "after the transfer");
+  expect_record(kResponseUnit, true, [] { return pair->held; }, tracker ? "proto_two_slots_tracker" : "proto_two_slots");
+  expect_count(2, "after the transfer");
   steps.call([] { env->cores[kEarlyReader].acks_held_until = 0; });
-  expect_quiet_end(tracker ? -1 : 2);
+  expect_quiet_end(2);
+}
+
+// ----------------------------------------------------------------------------
+// Two refused CompAcks to one tracker in one transfer
+// ----------------------------------------------------------------------------
+// A forwarded load keeps its CompAck, so its tracker waits in the CompAck
+// table. A core that is not the requester then sends two CompAcks naming the
+// tracker in one s_rsp transfer. Both are refused as code 5 naming the
+// tracker, the count must grow by two, and the load's own CompAck still ends
+// the transaction.
+void setup_two_acks() {
+  pair          = std::make_shared<PairState>();
+  pair->tracker = true;
+  pair->line    = refuse_line(6);
+  start_log();
+  wait_init();
+  int go = start_signal();
+  steps.then(signalled(run_after(kOwner, go, {store(pair->line, 0, value_of(kOwner)), fence()})));
+  steps.until([] { return env->cores[kOwner].holds_unique(pair->line); }, 500, "the owner's unique copy");
+  steps.call([] {
+    env->cores[kEarlyReader].acks_held_until = kForever;
+    push_op(kEarlyReader, load(pair->line, 0, 1));
+  });
+  steps.until([] { return find_load(kEarlyReader, 1) != nullptr; }, 2000, "the forwarded load");
+  steps.wait(50);
+  steps.call([] {
+    for (const Message& m : ports->snoops)
+      if (m.line == pair->line) pair->held = m.htid;
+    if (htid_class(pair->held) != kHtidTracker) env->fail("setup: snoop of the load names htid %d, not a tracker", pair->held);
+    forge_response(kCompAck, pair->held, kStranger);
+    forge_response(kCompAck, pair->held, kStranger);
+    pair->forged_at = env->cycle;
+  });
+  steps.until(
+      [] {
+        int seen = 0;
+        for (const Message& m : ports->answers)
+          if (m.cycle > pair->forged_at && m.core == kStranger && m.htid == pair->held && m.opcode == kCompAck) seen++;
+        return seen == 2;
+      },
+      200, "the two CompAcks at the slice");
+  steps.call([] {
+    const Message* first  = nullptr;
+    const Message* second = nullptr;
+    for (const Message& m : ports->answers) {
+      if (m.cycle <= pair->forged_at || m.core != kStranger || m.htid != pair->held) continue;
+      if (m.line == 0) first = &m;
+      if (m.line == 1) second = &m;
+    }
+    printf("REFUSE two CompAcks from core %d to tracker htid %d\n", kStranger, pair->held);
+    if (!first || !second || first->cycle != second->cycle) env->fail("setup: the two CompAcks are not slots 0 and 1 of one transfer");
+  });
+  expect_record(kResponseUnit, true, [] { return pair->held; }, "proto_two_acks_tracker");
+  expect_count(2, "after the transfer");
+
+  // The load's own CompAck frees the table entry, and a store to the line follows
+  steps.call([] {
+    env->cores[kEarlyReader].acks_held_until = 0;
+    push_op(kOwner, store(pair->line, 1, value_of(kOwner)));
+  });
+  steps.until([] { return env->cores[kOwner].holds_unique(pair->line) && !env->cores[kOwner].has_store(pair->line); }, 2000,
+              "the owner's store after the CompAck");
+  expect_quiet_end(2);
 }
 
 // ----------------------------------------------------------------------------
@@ -614,5 +677,6 @@ void add_refuse2_tests(std::vector<TestCase>& tests) {
   tests.push_back(scenario("proto_ack_early_table", setup_early_ack, false));
   tests.push_back(scenario("proto_two_slots", [] { setup_two_slots(false); }, true));
   tests.push_back(scenario("proto_two_slots_tracker", [] { setup_two_slots(true); }, true));
+  tests.push_back(scenario("proto_two_acks_tracker", setup_two_acks, true));
   tests.push_back(scenario("proto_ack_early_buffer", setup_early_buffer_ack, false));
 }

@@ -231,6 +231,7 @@ module tb_tracker;
       .timeout_htid    (timeout_htid),
       .timeout_wait    (timeout_wait),
       .proto_err_valid (proto_err_valid),
+      .proto_err_count (),
       .proto_err_code  (),
       .proto_err_htid  (),
       .proto_err_data  (),

@@ -83,6 +83,7 @@ module cvh_tracker_chk #(
     input logic [                    `CVH_CORE_W-1:0] dfirst_src,
     input logic                                         dfirst_taken,
     input logic                                         proto_valid,
+    input logic [                                  1:0] proto_count,
     input logic [                                  3:0] proto_code,
     input logic [               $clog2(TRACKERS)-1:0] proto_trk
 );
@@ -412,13 +413,19 @@ module cvh_tracker_chk #(
   // Protocol error record
   // ==========================================================================
 
-  // Tracker and code of the first refused slot, else of the data answer
+  // Tracker and code of the first refused slot, else of the data answer,
+  // and the number of refused messages
   logic             rec_any;
+  logic [      1:0] rec_count;
   logic [TRK_W-1:0] rec_trk;
   logic             rec_free;
 
   always_comb begin
-    rec_any  = (slot_refused != '0) || (drsp_valid && drsp_refused);
+    rec_any   = (slot_refused != '0) || (drsp_valid && drsp_refused);
+    rec_count = 2'(drsp_valid && drsp_refused);
+    for (int j = 0; j < SLOTS; j++) begin
+      rec_count = rec_count + 2'(slot_refused[j]);
+    end
     rec_trk  = drsp_trk;
     rec_free = !live[drsp_trk] && !trk_acking[drsp_trk];
     for (int j = SLOTS - 1; j >= 0; j--) begin
@@ -434,6 +441,11 @@ module cvh_tracker_chk #(
                    rec_any |=> proto_valid && proto_trk == $past(rec_trk)
                    && proto_code == ($past(rec_free) ? 4'd4 : 4'd5))
   else $error("tracker PROTO record mixes the fields of two answers");
+
+  a_record_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ##1 proto_count == $past(rec_count) && proto_valid == (proto_count != '0))
+  else $error("tracker PROTO record counts %0d refusals, expected %0d", proto_count, $past(rec_count));
 
 endmodule
 
@@ -513,7 +525,8 @@ bind cvh_tracker cvh_tracker_chk #(
     .dfirst_trk     (dfirst_trk),
     .dfirst_src     (dfirst_src),
     .dfirst_taken   (dfirst_taken),
-    .proto_valid    (proto_valid_reg),
+    .proto_valid    (proto_err_valid),
+    .proto_count    (proto_count_reg),
     .proto_code     (proto_code_reg),
     .proto_trk      (proto_trk_reg)
 );

@@ -189,6 +189,7 @@ module cvh_slice #(
   wire                                 err_ingress_proto_valid;
   wire [                          3:0] err_ingress_proto_code;
   wire                                 err_tracker_proto_valid;
+  wire [                          1:0] err_tracker_proto_count;
   wire [                          3:0] err_tracker_proto_code;
   wire [                          1:0] err_snoop_proto_count;
   wire [                          3:0] err_snoop_proto_code;
@@ -694,6 +695,7 @@ module cvh_slice #(
       .timeout_htid    (err_timeout_htid),
       .timeout_wait    (err_timeout_wait),
       .proto_err_valid (err_tracker_proto_valid),
+      .proto_err_count (err_tracker_proto_count),
       .proto_err_code  (err_tracker_proto_code),
       .proto_err_htid  (err_tracker_proto_htid),
       .proto_err_data  (err_tracker_proto_data),
@@ -1539,6 +1541,8 @@ module cvh_slice #(
         unit_report(err_tracker_proto_valid, `CVH_ERR_CLASS_PROTO,
                     err_tracker_proto_data ? `CVH_ERR_UNIT_DAT_INTAKE : `CVH_ERR_UNIT_RSP_INTAKE, 1'b1,
                     err_tracker_proto_htid);
+    reports[`CVH_ERR_SLOT_RSP_TRK*`CVH_ERR_REP_W+`CVH_ERR_REP_COUNT_LSB+:`CVH_ERR_REP_COUNT_W] =
+        {2'b00, err_tracker_proto_count};
     reports[`CVH_ERR_SLOT_RSP_TRK*`CVH_ERR_REP_W+REP_SYNDROME_LSB+:8] = {4'd0, err_tracker_proto_code};
     reports[`CVH_ERR_SLOT_DAT*`CVH_ERR_REP_W+:`CVH_ERR_REP_W] =
         unit_report(err_victim_proto_valid, `CVH_ERR_CLASS_PROTO, `CVH_ERR_UNIT_DAT_INTAKE, 1'b1,

@@ -129,6 +129,7 @@ module cvh_tracker #(
 
     // Errors
     output wire                   proto_err_valid,
+    output wire [            1:0] proto_err_count,
     output wire [            3:0] proto_err_code,
     output wire [`CVH_HTID_W-1:0] proto_err_htid,
     output wire                   proto_err_data,
@@ -526,7 +527,7 @@ module cvh_tracker #(
   // CompAck table names a free tracker (code 4), any other is unexpected (5).
   // The record takes its tracker and code from the first refused slot, else
   // from the data answer, and an s_dat answer alone is recorded for the data
-  // intake.
+  // intake. Its count holds every refused message of the cycle.
   reg             rsp_to_free;
   reg [TRK_W-1:0] refused_trk;
 
@@ -544,16 +545,16 @@ module cvh_tracker #(
     end
   end
 
-  reg             proto_valid_reg;
+  reg [      1:0] proto_count_reg;
   reg [      3:0] proto_code_reg;
   reg [TRK_W-1:0] proto_trk_reg;
   reg             proto_data_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      proto_valid_reg <= 1'b0;
+      proto_count_reg <= 2'd0;
     end else begin
-      proto_valid_reg <= |{slot_refused, drsp_refused};
+      proto_count_reg <= {1'b0, slot_refused[0]} + {1'b0, slot_refused[1]} + {1'b0, drsp_refused};
     end
   end
 
@@ -565,7 +566,8 @@ module cvh_tracker #(
 
   wire [`CVH_TRK_W-1:0] proto_trk_field = {{(`CVH_TRK_W - TRK_W) {1'b0}}, proto_trk_reg};
 
-  assign proto_err_valid = proto_valid_reg;
+  assign proto_err_valid = (proto_count_reg != 2'd0);
+  assign proto_err_count = proto_count_reg;
   assign proto_err_code  = proto_code_reg;
   assign proto_err_htid  = {`CVH_HTID_TRK, proto_trk_field};
   assign proto_err_data  = proto_data_reg;
