@@ -1832,11 +1832,13 @@ Slot   Detail
 9      syndrome {attempts, 00, BRESP of the last attempt}, victim entry
 10     syndrome the six wait flags, tracker or line buffer
 11     one error per report, code 0 (misrouted, checked first), 1 or 2
-12     count 1 or 2 (one per bad ``s_rsp`` slot), code 3, 4 or 5 of the last
-       bad slot (4 for a victim entry that is not recalling, 5 for one whose
-       SnpRecall has not gone out or for SnpRespFwded; for a line buffer 5
-       when it holds a transaction but expects no such message, else 4; 4
-       for htid kind 3); a code 5 record of a line buffer gives its htid
+12     count 1 or 2 (one per bad ``s_rsp`` slot), code 3, 4 or 5 of the first
+       bad slot (3 for opcode 3 alone; for a victim entry 4 when it is not
+       recalling, else 5 for a SnpResp before its SnpRecall has gone out, a
+       SnpRespFwded or a CompAck; for a line buffer 5 when it holds a
+       transaction but expects no such message, a CompAck before its
+       CompData included, else 4; 4 for htid kind 3); a code 5 record of a
+       line buffer gives its htid
 13     count 1 to 3 (one per refused ``s_rsp`` slot and SnpRespData), code 4
        when the first names a tracker that is neither live nor in the
        CompAck table, else 5; the htid of the first refused ``s_rsp`` slot,

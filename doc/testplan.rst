@@ -236,8 +236,8 @@ P4     PROTO counted                                   err_protocol, err_protoco
 P5     PROTO code 0 recorded                           err_protocol_records                    1
 P6     PROTO code 1 recorded                           err_protocol_records                    1
 P7     PROTO code 2 recorded                           atomic_protocol                         1
-P8     PROTO code 3 recorded                           err_protocol_records                    1
-P9     PROTO code 4 recorded                           err_protocol_records                    1
+P8     PROTO code 3 recorded                           err_protocol_records, proto_ack_victim  1
+P9     PROTO code 4 recorded                           err_protocol_records, proto_ack_victim  1
 P10    PROTO code 5 recorded                           proto_stray_buffer,                     1
                                                        proto_invalidate_stranger,
                                                        proto_invalidate_repeat,

@@ -21,6 +21,8 @@ constexpr int      kSlice        = 4;
 constexpr int      kResponseUnit = 8;
 constexpr int      kDataUnit     = 9;
 constexpr int      kNotExpected  = 5;
+constexpr int      kFreeEntry    = 4;
+constexpr int      kOpcodeThree  = 3;
 constexpr int      kHop          = 3;
 constexpr uint64_t kForgedMark   = 0xbad0f00d00000000ull;
 constexpr uint64_t kForever      = ~0ull;
@@ -645,9 +647,32 @@ void setup_early_buffer_ack() {
 }
 
 // ----------------------------------------------------------------------------
+// CompAck and opcode 3 naming a victim entry
+// ----------------------------------------------------------------------------
+// No victim entry takes a CompAck. In an idle slice a CompAck naming a victim
+// entry names a free entry and is recorded as code 4, and a message with
+// opcode 3 naming the same entry as code 3. Neither record gives an htid.
+std::shared_ptr<int> victim_htid;
+
+void setup_victim_ack() {
+  victim_htid  = std::make_shared<int>((kHtidVictim << kHtidIndexBits) | (TB_VICTIMS - 1));
+  start_log();
+  wait_init();
+  steps.wait(50);
+  steps.call([] { forge_response(kCompAck, *victim_htid, kStranger); });
+  steps.until([] { return answer_at(kStranger, *victim_htid, kCompAck, 0) != 0; }, 200, "the CompAck at the slice");
+  expect_coded(kResponseUnit, kFreeEntry, false, [] { return -1; }, "proto_ack_victim");
+  expect_count(1, "after the CompAck");
+  steps.call([] { forge_response(kOpcodeThree, *victim_htid, kStranger); });
+  steps.until([] { return answer_at(kStranger, *victim_htid, kOpcodeThree, 0) != 0; }, 200, "the opcode 3 message at the slice");
+  expect_coded(kResponseUnit, kOpcodeThree, false, [] { return -1; }, "opcode 3 to a victim entry");
+  expect_quiet_end(2);
+}
+
+// ----------------------------------------------------------------------------
 // Test table
 // ----------------------------------------------------------------------------
-TestCase scenario(const char* name, std::function<void()> setup, bool packed) {
+TestCase scenario(const char* name, std::function<void()> setup, bool packed, const char* cover = "PROTO code 5 recorded") {
   TestCase test{};
   test.name      = name;
   test.configure = [packed](Config& config) {
@@ -663,7 +688,7 @@ TestCase scenario(const char* name, std::function<void()> setup, bool packed) {
     hold_until_steps_done(31);
   };
   test.each_cycle = [] { steps.run(); };
-  test.covers     = {"PROTO code 5 recorded"};
+  test.covers     = {cover};
   return test;
 }
 
@@ -679,4 +704,5 @@ void add_refuse2_tests(std::vector<TestCase>& tests) {
   tests.push_back(scenario("proto_two_slots_tracker", [] { setup_two_slots(true); }, true));
   tests.push_back(scenario("proto_two_acks_tracker", setup_two_acks, true));
   tests.push_back(scenario("proto_ack_early_buffer", setup_early_buffer_ack, false));
+  tests.push_back(scenario("proto_ack_victim", setup_victim_ack, false, "PROTO code 4 recorded"));
 }

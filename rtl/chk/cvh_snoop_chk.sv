@@ -212,7 +212,7 @@ module cvh_snoop_chk #(
         end
         `CVH_HTID_VIC: begin
           slot_bad[j] = (opcode == `CVH_RSP_SNP_RESP) ? !open : 1'b1;
-          if (opcode == `CVH_RSP_SNP_RESP || opcode == `CVH_RSP_SNP_FWDED) begin
+          if (opcode <= `CVH_RSP_SNP_FWDED) begin
             slot_code[j*4+:4] = recall ? 4'd5 : 4'd4;
           end
         end

@@ -362,7 +362,8 @@ module cvh_snoop #(
 
       // Only SnpResp answers SnpRecall. A SnpRespFwded is still counted, so
       // that the entry finishes. A response to an entry whose SnpRecall has
-      // not gone out is dropped here and never reaches the recall counts.
+      // not gone out is dropped here and never reaches the recall counts. No
+      // victim entry expects a CompAck, and only opcode 3 is recorded as code 3.
       if (slot_take && slot_to_vic) begin
         case (slot_opcode)
           `CVH_RSP_SNP_RESP: begin
@@ -377,6 +378,12 @@ module cvh_snoop #(
           `CVH_RSP_SNP_FWDED: begin
             vic_rsp_valid_next[j] = slot_vic_open;
             proto_err_next        = proto_err_next + 2'd1;
+            if (slot_first) begin
+              proto_code_next = slot_vic_recall ? 4'd5 : 4'd4;
+            end
+          end
+          `CVH_RSP_COMP_ACK: begin
+            proto_err_next = proto_err_next + 2'd1;
             if (slot_first) begin
               proto_code_next = slot_vic_recall ? 4'd5 : 4'd4;
             end
