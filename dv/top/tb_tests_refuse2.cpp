@@ -21,6 +21,8 @@ constexpr int      kSlice        = 4;
 constexpr int      kResponseUnit = 8;
 constexpr int      kDataUnit     = 9;
 constexpr int      kNotExpected  = 5;
+constexpr int      kFreeEntry    = 4;
+constexpr int      kOpcodeThree  = 3;
 constexpr int      kHop          = 3;
 constexpr uint64_t kForgedMark   = 0xbad0f00d00000000ull;
 constexpr uint64_t kForever      = ~0ull;
@@ -81,6 +83,27 @@ void expect_record(int unit, bool overflow, std::function<int()> htid, const cha
   steps.write(rec_info(kSlice, kErrProto), 1);
 }
 
+// As expect_record with any code. A negative htid expects HTID_VALID clear.
+void expect_coded(int unit, int code, bool overflow, std::function<int()> htid, const char* what) {
+  steps.wait(100);
+  steps.read(rec_info(kSlice, kErrProto), [=](uint32_t data, bool error, int) {
+    int  got_unit = static_cast<int>(data >> 2 & 15);
+    int  syndrome = static_cast<int>(data >> 6 & 255);
+    int  named    = static_cast<int>(data >> 14 & 255);
+    bool valid    = data >> 27 & 1;
+    bool over     = data >> 1 & 1;
+    int  want     = htid();
+    printf("REFUSE %-40s REC_INFO %08x unit %d syndrome %d htid %d%s\n", what, data, got_unit, syndrome, named, valid ? " valid" : "");
+    if (error || !(data & 1) || over != overflow || got_unit != unit || syndrome != code)
+      env->flag("%s: PROTO record %08x, expected valid, overflow %d, unit %d, syndrome %d", what, data, overflow, unit, code);
+    else if (want < 0 && valid)
+      env->flag("%s: PROTO record %08x names htid %d, expected HTID_VALID clear", what, data, named);
+    else if (want >= 0 && (!valid || named != want))
+      env->flag("%s: PROTO record %08x names htid %d%s, expected htid %d", what, data, named, valid ? "" : " (HTID_VALID clear)", want);
+  });
+  steps.write(rec_info(kSlice, kErrProto), 1);
+}
+
 void expect_count(uint32_t want, const char* when) {
   steps.read(err_count(kSlice, kErrProto), [=](uint32_t data, bool error, int) {
     printf("REFUSE PROTO COUNT %u %s, expected %u\n", data, when, want);
@@ -110,6 +133,7 @@ struct Message {
 };
 
 struct Log {
+  std::vector<Message> reads;
   std::vector<Message> snoops;
   std::vector<Message> answers;
   std::vector<Message> firsts;
@@ -125,6 +149,8 @@ void watch_slice() {
   Vcvh_top* top = env->top;
   int       k   = kSlice;
   uint64_t  now = env->cycle;
+  if (PORT_GET(m_axi_arvalid, k, 1) && PORT_GET(m_axi_arready, k, 1))
+    ports->reads.push_back({now, 0, static_cast<int>(PORT_GET(m_axi_arid, k, 7)), -1, PORT_GET(m_axi_araddr, k, 48) >> 6});
   if (PORT_GET(m_snp_valid, k, 1) && PORT_GET(m_snp_ready, k, 1))
     ports->snoops.push_back({now, static_cast<int>(PORT_GET(m_snp_opcode, k, 3)), static_cast<int>(PORT_GET(m_snp_htid, k, kHtidBits)), -1,
                              PORT_GET(m_snp_addr, k, 48) >> 6});
@@ -457,16 +483,196 @@ void setup_two_slots(bool tracker) {
     if (!first || !second || first->cycle != second->cycle || first->line != 0 || second->line != 1)
       env->fail("setup: the two SnpResp are not slots 0 and 1 of one transfer");
   });
-  expect_record(kResponseUnit, !tracker, [] { return pair->held; }, tracker ? "proto_two_slots_tracker" : "proto_two_slots");
-  if (!tracker) expect_count(2, "after the transfer");
+  expect_record(kResponseUnit, true, [] { return pair->held; }, tracker ? "proto_two_slots_tracker" : "proto_two_slots");
+  expect_count(2, "after the transfer");
   steps.call([] { env->cores[kEarlyReader].acks_held_until = 0; });
-  expect_quiet_end(tracker ? -1 : 2);
+  expect_quiet_end(2);
+}
+
+// ----------------------------------------------------------------------------
+// Two refused CompAcks to one tracker in one transfer
+// ----------------------------------------------------------------------------
+// A forwarded load keeps its CompAck, so its tracker waits in the CompAck
+// table. A core that is not the requester then sends two CompAcks naming the
+// tracker in one s_rsp transfer. Both are refused as code 5 naming the
+// tracker, the count must grow by two, and the load's own CompAck still ends
+// the transaction.
+void setup_two_acks() {
+  pair          = std::make_shared<PairState>();
+  pair->tracker = true;
+  pair->line    = refuse_line(6);
+  start_log();
+  wait_init();
+  int go = start_signal();
+  steps.then(signalled(run_after(kOwner, go, {store(pair->line, 0, value_of(kOwner)), fence()})));
+  steps.until([] { return env->cores[kOwner].holds_unique(pair->line); }, 500, "the owner's unique copy");
+  steps.call([] {
+    env->cores[kEarlyReader].acks_held_until = kForever;
+    push_op(kEarlyReader, load(pair->line, 0, 1));
+  });
+  steps.until([] { return find_load(kEarlyReader, 1) != nullptr; }, 2000, "the forwarded load");
+  steps.wait(50);
+  steps.call([] {
+    for (const Message& m : ports->snoops)
+      if (m.line == pair->line) pair->held = m.htid;
+    if (htid_class(pair->held) != kHtidTracker) env->fail("setup: snoop of the load names htid %d, not a tracker", pair->held);
+    forge_response(kCompAck, pair->held, kStranger);
+    forge_response(kCompAck, pair->held, kStranger);
+    pair->forged_at = env->cycle;
+  });
+  steps.until(
+      [] {
+        int seen = 0;
+        for (const Message& m : ports->answers)
+          if (m.cycle > pair->forged_at && m.core == kStranger && m.htid == pair->held && m.opcode == kCompAck) seen++;
+        return seen == 2;
+      },
+      200, "the two CompAcks at the slice");
+  steps.call([] {
+    const Message* first  = nullptr;
+    const Message* second = nullptr;
+    for (const Message& m : ports->answers) {
+      if (m.cycle <= pair->forged_at || m.core != kStranger || m.htid != pair->held) continue;
+      if (m.line == 0) first = &m;
+      if (m.line == 1) second = &m;
+    }
+    printf("REFUSE two CompAcks from core %d to tracker htid %d\n", kStranger, pair->held);
+    if (!first || !second || first->cycle != second->cycle) env->fail("setup: the two CompAcks are not slots 0 and 1 of one transfer");
+  });
+  expect_record(kResponseUnit, true, [] { return pair->held; }, "proto_two_acks_tracker");
+  expect_count(2, "after the transfer");
+
+  // The load's own CompAck frees the table entry, and a store to the line follows
+  steps.call([] {
+    env->cores[kEarlyReader].acks_held_until = 0;
+    push_op(kOwner, store(pair->line, 1, value_of(kOwner)));
+  });
+  steps.until([] { return env->cores[kOwner].holds_unique(pair->line) && !env->cores[kOwner].has_store(pair->line); }, 2000,
+              "the owner's store after the CompAck");
+  expect_quiet_end(2);
+}
+
+// ----------------------------------------------------------------------------
+// Early CompAck to a line buffer
+// ----------------------------------------------------------------------------
+// A store to a line that no core holds gets its Grant at once, and with the
+// memory read data held its tracker hands the transaction to the line buffer
+// of its read (ARID). The requester then sends a CompAck naming the buffer
+// before any CompData has gone out. It must be refused as code 5 naming the
+// buffer. The buffer must keep the line after its CompData, so a load from
+// another core is snooped only after the requester's own CompAck.
+struct BufferState {
+  uint64_t line      = 0;
+  uint64_t stored    = 0;
+  int      htid      = -1;
+  uint64_t forged_at = 0;
+  uint64_t data_at   = 0;
+  uint64_t acked_at  = 0;
+};
+
+std::shared_ptr<BufferState> buffer;
+
+uint64_t snoop_of_line(uint64_t line, uint64_t after) {
+  for (const Message& m : ports->snoops)
+    if (m.line == line && m.cycle > after) return m.cycle;
+  return 0;
+}
+
+void setup_early_buffer_ack() {
+  buffer         = std::make_shared<BufferState>();
+  buffer->line   = refuse_line(5);
+  buffer->stored = value_of(kRequester);
+  start_log();
+  wait_init();
+  steps.call([] {
+    env->memory[kSlice].r_held             = true;
+    env->cores[kRequester].acks_held_until = kForever;
+    push_op(kRequester, store(buffer->line, 0, buffer->stored));
+  });
+  steps.until(
+      [] {
+        bool granted = false;
+        for (const Message& m : ports->replies)
+          if (m.opcode == kGrant && m.core == kRequester) granted = true;
+        for (const Message& m : ports->reads)
+          if (m.line == buffer->line) buffer->htid = (kHtidBuffer << kHtidIndexBits) | (m.htid & 63);
+        return granted && buffer->htid >= 0;
+      },
+      500, "the store's Grant and memory read");
+  steps.wait(30);
+  steps.call([] {
+    if (!ports->beats.empty()) env->fail("setup: CompData sent with the read data held");
+    printf("REFUSE store granted, read in line buffer htid %d, CompData held\n", buffer->htid);
+    forge_response(kCompAck, buffer->htid, kRequester);
+    buffer->forged_at = env->cycle;
+  });
+  steps.until([] { return answer_at(kRequester, buffer->htid, kCompAck, buffer->forged_at) != 0; }, 200, "the early CompAck at the slice");
+  expect_coded(kResponseUnit, kNotExpected, false, [] { return buffer->htid; }, "proto_ack_early_buffer");
+  expect_count(1, "after the early CompAck");
+
+  // CompData, then a load from another core while the CompAck is held
+  steps.call([] { env->memory[kSlice].r_held = false; });
+  steps.until(
+      [] {
+        for (const Message& m : ports->beats)
+          if (m.opcode == kCompData && m.htid == buffer->htid && m.core == kRequester) buffer->data_at = m.cycle;
+        return buffer->data_at != 0 && env->cores[kRequester].holds_unique(buffer->line);
+      },
+      1000, "the store's CompData");
+  steps.call([] { push_op(kReader, load(buffer->line, 0, 1)); });
+  steps.wait(200);
+  steps.call([] {
+    uint64_t snooped = snoop_of_line(buffer->line, buffer->forged_at);
+    if (snooped)
+      env->flag("load snooped at %llu while the line buffer waits for its CompAck (CompData at %llu)", (unsigned long long)snooped,
+                (unsigned long long)buffer->data_at);
+    env->cores[kRequester].acks_held_until = 0;
+  });
+  steps.until(
+      [] {
+        buffer->acked_at = answer_at(kRequester, buffer->htid, kCompAck, buffer->data_at);
+        return buffer->acked_at != 0 && find_load(kReader, 1) != nullptr;
+      },
+      2000, "the requester's CompAck and the load");
+  steps.call([] {
+    uint64_t snooped = snoop_of_line(buffer->line, buffer->forged_at);
+    printf("REFUSE CompData at %llu, CompAck at %llu, load snooped at %llu\n", (unsigned long long)buffer->data_at,
+           (unsigned long long)buffer->acked_at, (unsigned long long)snooped);
+    if (!snooped || snooped < buffer->acked_at) env->flag("load snooped at %llu, before the CompAck at %llu", (unsigned long long)snooped,
+                                                          (unsigned long long)buffer->acked_at);
+    const LoadResult* result = find_load(kReader, 1);
+    if (result) expect_value("word loaded after the store", result->value, buffer->stored);
+  });
+  expect_quiet_end(1);
+}
+
+// ----------------------------------------------------------------------------
+// CompAck and opcode 3 naming a victim entry
+// ----------------------------------------------------------------------------
+// No victim entry takes a CompAck. In an idle slice a CompAck naming a victim
+// entry names a free entry and is recorded as code 4, and a message with
+// opcode 3 naming the same entry as code 3. Neither record gives an htid.
+std::shared_ptr<int> victim_htid;
+
+void setup_victim_ack() {
+  victim_htid  = std::make_shared<int>((kHtidVictim << kHtidIndexBits) | (TB_VICTIMS - 1));
+  start_log();
+  wait_init();
+  steps.wait(50);
+  steps.call([] { forge_response(kCompAck, *victim_htid, kStranger); });
+  steps.until([] { return answer_at(kStranger, *victim_htid, kCompAck, 0) != 0; }, 200, "the CompAck at the slice");
+  expect_coded(kResponseUnit, kFreeEntry, false, [] { return -1; }, "proto_ack_victim");
+  expect_count(1, "after the CompAck");
+  steps.call([] { forge_response(kOpcodeThree, *victim_htid, kStranger); });
+  steps.until([] { return answer_at(kStranger, *victim_htid, kOpcodeThree, 0) != 0; }, 200, "the opcode 3 message at the slice");
+  expect_coded(kResponseUnit, kOpcodeThree, false, [] { return -1; }, "opcode 3 to a victim entry");
+  expect_quiet_end(2);
 }
 
 // ----------------------------------------------------------------------------
 // Test table
 // ----------------------------------------------------------------------------
-TestCase scenario(const char* name, std::function<void()> setup, bool packed) {
+TestCase scenario(const char* name, std::function<void()> setup, bool packed, const char* cover = "PROTO code 5 recorded") {
   TestCase test{};
   test.name      = name;
   test.configure = [packed](Config& config) {
@@ -482,7 +688,7 @@ TestCase scenario(const char* name, std::function<void()> setup, bool packed) {
     hold_until_steps_done(31);
   };
   test.each_cycle = [] { steps.run(); };
-  test.covers     = {"PROTO code 5 recorded"};
+  test.covers     = {cover};
   return test;
 }
 
@@ -496,4 +702,7 @@ void add_refuse2_tests(std::vector<TestCase>& tests) {
   tests.push_back(scenario("proto_ack_early_table", setup_early_ack, false));
   tests.push_back(scenario("proto_two_slots", [] { setup_two_slots(false); }, true));
   tests.push_back(scenario("proto_two_slots_tracker", [] { setup_two_slots(true); }, true));
+  tests.push_back(scenario("proto_two_acks_tracker", setup_two_acks, true));
+  tests.push_back(scenario("proto_ack_early_buffer", setup_early_buffer_ack, false));
+  tests.push_back(scenario("proto_ack_victim", setup_victim_ack, false, "PROTO code 4 recorded"));
 }
