@@ -67,6 +67,11 @@ UNIT_HOLD_MARGIN_cvh_hop_payload  := 10
 UNIT_HOLD_MARGIN_cvh_hop_snpbuf   := 10
 UNIT_HOLD_MARGIN_cvh_databuf      := 10
 
+# cvh_snoop holds no macro, but its run after the first-beat check of snoop
+# data ended at -0.4 ps of hold at BC after detailed routing, with +2.9 ps at
+# WC, so its repair aims at the same margin.
+UNIT_HOLD_MARGIN_cvh_snoop        := 10
+
 # Macro placement by hand; other units leave it to the flow's macro placer.
 # The fakeram7_64x256 has every pin on one short edge. In the third
 # cvh_sf_store run the macro placer turned the pin edges of two macro columns
