@@ -76,6 +76,12 @@ Coherence for Efficient Fences", sections 3.2 and 4.
   register, CompData held until its Grant has been accepted.
 - Multicast snoops, two snoop responses or acknowledgements per `s_rsp`
   transfer, direct core-to-core forwarding with memory fallback.
+- Answers checked against the cores that owe them: trackers, recalls and the
+  set recovery keep a mask of the cores that still owe a snoop answer, a
+  SnpRespData is judged at its first beat, and a tracker or line buffer takes
+  a CompAck only from its requester after its completion has gone out. Every
+  other answer is dropped and recorded as PROTO code 5, and the record's
+  count covers every refused message.
 - The AXI4 memory port with ARID per line buffer, 48 reads in flight, interleaved
   read beats, read and write retries, the failed-line table and the sticky
   poison flag, write ordering per line and read holds against every occupied
@@ -1058,7 +1064,6 @@ figures.
 | Orders the reference model cannot tell | weakness | The reference model takes the order of transactions on a line from the ports. A far atomic and a partial I/O write that both wait on a held line when its SnpUnique goes out may be served in either order, and one that arrives after that SnpUnique is served second. Both send SnpUnique to P with a tracker htid, so the model keeps that SnpUnique open, collects its answers and checks both orders until a message fits one of them only: AtomicData before any write of the line (atomic first), the first write of the line, whose data must be the atomic's new line or the merged I/O line, or the I/O write's BRESP on `s_axi` (I/O first). It fails a run in which that first write fits both orders, and it merges one pending I/O write of the line at a time, not several. `atomic_io_meet` runs 13 rounds in which the holder keeps its SnpRespData about 150 cycles under requester obligation 2, and checks each round's old value and line read back against the two outcomes of the specification, computed in the test, and the order that the arrivals fix. In its run the model kept 12 SnpUnique open, 7 resolved atomic first and 5 I/O first. An atomic on an unheld line reads memory before it sends any message, and AtomicData names its tracker rather than the line buffer of that read. When the I/O line operation also reads the line during the burst, the model cannot tell which read served the atomic and gives it the latest one since the atomic was accepted, which matters only for the retries and poison of a failed read. A request's SnpInvalidate is told from an I/O write's by its targets. `order_class_pass` and `order_io_grant` run the paths of a request served ahead of an earlier request to its line and of a Grant's tracker taken again during an I/O burst. |
 | Recovery timing at the ports | weakness | A recovery found by the scrubber is visible only by `irq_error`, whose delay after the detection the specification does not bound, so its measured time may be short by that delay. `err_recovery` arms its upset through INJ_CTRL while a request to the set is in flight, so its time starts at that register write. No recovery test reads the design's recovery counter. `recover_scrub_third` and `review_sf_count_once` show a set found while both marks were held by an SF_UNCORR count of two, read while the first recovery still waits for a SnpResp, and by the order of the SnpInvalidateSet messages. They take a lookup to follow its `s_req` handshake within 100 cycles and a release to follow the last SnpResp within 64 cycles, which the specification does not bound. To keep the first recovery open they hold one core's snoop answers for 800 and 600 cycles, longer than requester obligation 2 lets a core hold them. |
 | Snoop-filter injection count | weakness | `err_inject_repeat` cannot see snoop-filter writes, so it bounds them from the lookups the reference model places at the ports, taking every pass to write its row at most once and a pass whose request changes the entry to write it. The specification does not say whether a pass that leaves its entry unchanged writes the row. The bound is exact in the run, but it covers one injection per slice. |
-| Forged answer to SnpInvalidateSet | test fails | `proto_sweep_repeat` (listed in `dv/tests/cases/known_failing.txt`) sends a second SnpResp to a SnpInvalidateSet from a core that has already answered. The set recovery counts answers rather than keeping the cores that owe one, so the duplicate counts toward the 32, the set is released and a parked load is served before the last core answers. The specification drops such a response as PROTO code 5. Trackers and recalling victim entries now keep a mask of the cores that owe an answer and refuse the others, but the collect path of the set recovery in `cvh_victim` has not been changed. |
-| Refused answers not driven by a test | weakness | The checkers assert that a SnpRespData to a recall from a core that owes no answer is refused and not written, and that two answers from one core to one recall in one cycle count once, but no test sends either. SnpRespData from a snooped core that arrives before its SnpRecall has gone out is still accepted. If one core sends a SnpResp and a SnpRespData to the same tracker in the same cycle, the snoop data buffer can keep the data of the message the tracker then refuses, because the buffer checks the mask at the first beat and the tracker at the last. While a tracker's previous transaction waits in the CompAck table, a CompAck from the new transaction's requester is accepted before that transaction has sent its completion. When two bad `s_rsp` slots meet in one cycle, the intake record can carry the line buffer of one slot with the code of the other. |
+| Refused answers | weakness | Trackers, recalling victim entries, the set recovery and line buffers keep the cores that owe them an answer or a CompAck, and refuse every other answer as PROTO code 5 (tests `proto_*` and `refuse_*`). Left open: a SnpRespData from a snooped core that arrives before its SnpRecall has gone out is still accepted. A second data beat without its first is judged by the tracker's mask while the snoop data buffer keeps nothing. A SnpResp that arrives with the second beat of the same core's SnpRespData is refused and the data is taken. No top-level test sends it, because the reference model cannot follow the forged data once it is taken, so only the checkers `a_first_one_answer`, `a_first_verdict_kept` and `a_drsp_without_first` cover it, each seen to fire on a broken copy. A clean SnpRespData to the set recovery is dropped with no record, and a SnpRespFwded to it clears its sender's bit and is also recorded as code 4. `cvh_snoop` cannot see whether a victim entry is occupied, so a SnpResp or CompAck naming an occupied entry that is not recalling is recorded as code 4 (free entry) rather than 5. The assertion `a_proto_one_slot` reports a wrong code with the message of mixed slots. |
 | Cost of the answer masks | partial | The answer masks replace counters. At the layout configuration `make synth-layout` gives 185,806 cells for the slice against 174,094 before them, with the worst slack at +640.6 ps, and by unit `cvh_tracker` 34,660 cells against 31,200 and `cvh_victim` 22,365 against 17,925. A generic-gate synthesis of `cvh_tracker_flow` alone at 64 trackers went from 17,736 to 43,446 logic cells and from 4,161 to 3,776 flops, and a unit synthesis of `cvh_victim` at 64 entries from 55,622 to 68,400 cells with the plain `map` script. `make synth` at the release sizes, the layouts and the gate-level run of this README were made before both changes. |
 | Protocol models | partial | The message model's recall size runs without the silent drop of a clean copy, the pipeline model's recovery size leaves out WriteBack, and the write-queue bound is checked with 6 sets in 2 banks. The message model names no tracker or line buffer, so the htid rules are checked only in the pipeline model. Neither covers atomics, I/O or credits. |
