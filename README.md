@@ -772,30 +772,32 @@ test (`GL_NETLIST_LIMIT`, `GL_ICARUS_LIMIT`, `GL_BUILD_LIMIT`,
 is not found also fails the target.
 
 The results of `make gl BUILD=build JOBS=2` are given in the following table.
-The netlist is the layout configuration mapped from the RTL after the
-write-queue change and before the answer masks of the trackers and recalls,
-with 175,699 cells and 54 macros at +712.3 ps before placement. The run,
-mapping included, took 12 min 6 s and 849 CPU-seconds with a peak of
-2,822 MB, pinned to two cores of a machine that carried layout runs on the
-other six, and ended "4 passed, 0 failed". `make gl` writes the times of its
-steps to `run_times.txt` in its build folder.
+The netlist is the layout configuration mapped from the RTL with the answer
+masks, the set recovery's mask and the first-beat and CompAck checks of the
+trackers, and before the CompAck check of the line buffers, the refusal count
+of the tracker record and the code of a CompAck to a victim entry, which
+changed `cvh_mem_rd`, `cvh_tracker` and `cvh_snoop` afterwards. It has 184,143
+cells and 54 macros at +649.2 ps before placement. The run, mapping included,
+took 19 min 42 s and 1,386 CPU-seconds with a peak of 2,988 MB, at low
+priority on a machine that carried layout runs and test builds, and ended
+"4 passed, 0 failed". `make gl` writes the times of its steps to
+`run_times.txt` in its build folder.
 
 | Check or step | Result | Figures | Wall time | Peak memory |
 |---|---|---|---|---|
-| Gate netlist | written | 400,266 cells (193,486 AND, 122,460 OR, 59,934 NOT, 24,332 flops and 54 macros), with 24,332 flop cells in the mapped netlist | 48 s | 2,272 MB |
-| Cell functions | passed | 43 cell types, 854 comparisons, no mismatch | 1 s | 26 MB |
-| Top-level model with the netlist in slice 0 | built | | 273 s | 2,756 MB |
-| `smoke` | passed | 383 cycles and 4 completions, with 4 requests, 1 response and 2 data beats at the netlist slice | 2 s | 29 MB |
-| `random_shared` | passed | 14,087 cycles and 7,263 completions, with 907 requests, 125 responses and 44 data beats at the netlist slice | 83 s | 31 MB |
-| Reset from X, Icarus compile | compiled | | 22 s | 1,792 MB |
-| Reset from X, run | passed | 40,040 control bit checks with none X or Z, and 8 cycles with request credits released; 675 payload output bits are X at the end of reset and still after 1,000 cycles | 99 s | 724 MB |
+| Gate netlist | written | 424,802 cells (204,834 AND, 130,672 OR, 64,383 NOT, 24,859 flops and 54 macros), with 24,859 flop cells in the mapped netlist | 95 s | 2,398 MB |
+| Cell functions | passed | 44 cell types, 856 comparisons, no mismatch | 1 s | 26 MB |
+| Top-level model with the netlist in slice 0 | built | | 484 s | 2,918 MB |
+| `smoke` | passed | 383 cycles and 4 completions, with 4 requests, 1 response and 2 data beats at the netlist slice | 3 s | 30 MB |
+| `random_shared` | passed | 14,087 cycles and 7,263 completions, with 907 requests, 125 responses and 44 data beats at the netlist slice | 92 s | 32 MB |
+| Reset from X, Icarus compile | compiled | | 23 s | 1,884 MB |
+| Reset from X, run | passed | 41,041 control bit checks with none X or Z, and 8 cycles with request credits released; 679 payload output bits are X at the end of reset and still after 1,000 cycles | 104 s | 761 MB |
 
-An earlier run, on a netlist mapped before the snoop-filter banking change
-and the recall fix, took 39 min 58 s on a loaded machine and also passed all
-four checks.
-In that earlier run the output of both top-level tests, figures included, was
-the same line for line as that of the RTL model at the `l16` sizes (`make -C dv/top SIZES=l16`,
-then `smoke` seed 1 and `random_shared` seed 52 with the same options). The
+The output of both top-level tests, figures included, was the same line for
+line, apart from the netlist slice's counts, as that of the RTL model of the
+same tree at the `l16` sizes (`make -C dv/top SIZES=l16`, then `smoke` seed 1
+and `random_shared` seed 52 with the options of `dv/gl/run_gl.sh`). In an
+earlier run, on a netlist mapped before the snoop-filter banking change, the
 same netlist was also built in slice 3, where `random_shared` passed with 901
 requests into the netlist slice and `smoke` passed with none reaching it.
 Verilator is two-state, so the top-level tests do not check X behaviour,
@@ -1057,7 +1059,7 @@ figures.
 | Snoop filter layout size | partial | As one unit the snoop filter mapped to 43,494 cells at the layout configuration, above the 40,000 that one layout run takes. It is two units of the slice, the pipeline `cvh_sf` (19,040 cells) and the banks with their write queue `cvh_sf_store` (22,516 cells), both measured by `make synth-layout`. Three paths cross between them without a register, with budgets from the flat timing of the slice (see Layout). The P4 row missed its store-side budget in the first layouts, because `wr_valid` selected the row into 2,840 write-queue data flops. The write queue now loads every free slot, and the P4 path no longer limits `cvh_sf_store` after placement, but the crossing budgets were not derived again and `cvh_sf_store` has not been routed: its 16 RAM banks take about 24,900 um2 of its 29,765 um2, and global routing left 1,547 overflows, most of them on M6. |
 | Reduced sizes | partial | The layout configuration (256 sets, 16 trackers, 16 victim entries and 12 reads, build `l16`) runs 23 top-level tests in `make test` and 21 more with `LONG=1`. The top-level mutant rows, which run at this size, name nine of the long entries, and five of them (`exhaustion_full_set_l16` and the four `surv_*_l16` entries) are in the list only for those rows. The slice with 8 trackers and 8 reads (build `l8`) is built and run only with `LONG=1`, with 38 entries, which are those of `l16` without `regs_id_l16` and the five entries kept for the mutant rows. Both sizes pass smoke, every transaction-table row, the races, the litmus tests, random traffic with and without recall, exhaustion, exhaustion_axi, retry_saturated, hot_set, full_set, victim_full, recover_random, reset_mid, err_inject, atomic_ops, dma_bursts and latency. The other error, recovery, reset, corner, order and review tests and throughput have not run below the release sizes. The `l16` build costs about 290 CPU seconds without the compiler cache, and its tests took about 530 when it had 22. |
 | Eight-slice synthesis | partial | `make synth` times the whole top level, so the paths between the slices and the I/O bridge, register block and error units are timed together, but each slice instance carries only the interface logic of the 8,192-set slice. The complete slice netlist under all eight instances (`FULL_SLICES=1`) passed 6 GB before linking, with 0.4 GB left on the machine beside a layout, and was stopped, so the interface logic has not been compared with it. `make synth` has not been run from start to end on this tree; its steps were run one at a time, about two hours of synthesis on the loaded machine, and the 256-set slice and the run by unit were not run again. |
-| Gate-level top-level run | partial | `make gl` passes with the gate netlist in slice 0 only, running `smoke` and `random_shared`. Eight netlist slices did not build on the shared machine (Verilator passed 11.7 GB after 7 minutes, and a hierarchical build was stopped for memory). The last run took a netlist mapped after the write-queue change and before the answer masks of the trackers and recalls, so the RTL of this tree has not been run at gate level, and the line-for-line comparison with the RTL model was made only in the earlier run. Verilator is two-state, so X behaviour is checked only by the reset run in Icarus. |
+| Gate-level top-level run | partial | `make gl` passes with the gate netlist in slice 0 only, running `smoke` and `random_shared`. Eight netlist slices did not build on the shared machine (Verilator passed 11.7 GB after 7 minutes, and a hierarchical build was stopped for memory). The last run took a netlist mapped before the CompAck check of the line buffers, the refusal count of the tracker record and the code of a CompAck to a victim entry, so those changes to `cvh_mem_rd`, `cvh_tracker` and `cvh_snoop` have not been run at gate level. Verilator is two-state, so X behaviour is checked only by the reset run in Icarus. |
 | Home operations one at a time | weakness | `cvh_homeop` serves one far atomic or I/O line operation at a time per slice, about 10 to 15 cycles each. No target covers their rate. |
 | Home operation bounds at the ports | partial | The specification bounds a far atomic and a one-line partial I/O write to a line held by no core at 48 cycles from the last R beat of the read to AtomicData or to BRESP on `s_axi`. `hop_sdat_busy` and `hop_mdat_busy` in `tb_homeop` measure the slice's part, and the top-level tests `atomic_mdat_busy` and `io_sdat_busy` measure both bounds at the ports, each at one seed with 8 atomics and 8 DMA accesses. The bounds hold only while no other far atomic or I/O line operation is in progress in the slice, at least five victim entries are free and no completion naming a tracker waits for its CompAck, and the top-level tests check those conditions at the ports. No bound covers a DMA read, which `atomic_mdat_busy` holds only to the absence of a tracker timeout, and `io_sdat_busy` does not check the length of the `s_dat` credit hold. |
 | `s_dat` credit hold | weakness | Once the victim write of a home operation has waited 4 cycles, the slice returns no `s_dat` credit for up to 13 cycles, so a SnpRespData or WriteData of any core can wait that long, and then for the credits held back to be returned one a cycle. No target covers snoop round trips under that load. |
