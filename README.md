@@ -1013,7 +1013,7 @@ Each figure names the target that measured it.
 | Standard cells and worst setup slack at 2604 ps, ASAP7 slow corner, before placement: one slice at 256 sets | slack 260 ps or more (10 % of the period, kept for placement) | 356,645 cells, +333 ps, before the ingress change | `make synth` (256-set configuration) |
 | The same, one slice at 8,192 sets | slack 260 ps or more | 365,194 cells and 120 macros, +235.0 ps, missed, before the ingress change; 364,217 cells and 120 macros, +343.3 ps, met, after it | `make synth` (slice step) |
 | The same, whole top level with eight 8,192-set slices, timed with the interface logic of each slice | slack 260 ps or more | 3,054,363 cells and 979 macros, +334.7 ps, met | `make synth` (whole top level step) |
-| The same, one slice at 256 sets with 16 trackers, 16 victim entries and 12 reads | slack 260 ps or more | 174,094 cells, +607 ps before the answer masks; 185,806 cells and 54 macros, +640.6 ps, met, after them | `make synth-layout` |
+| The same, one slice at 256 sets with 16 trackers, 16 victim entries and 12 reads | slack 260 ps or more | 174,094 cells, +607 ps before the answer masks; 185,806 cells and 54 macros, +640.6 ps, met, after them (`make synth-layout`); 184,143 cells and 54 macros, +649.2 ps, met, with the set recovery's mask and the first-beat and CompAck checks of the trackers | `make synth-layout`, and the mapping step of `make gl` for the last figure |
 | The same, one slice at 256 sets with 8 trackers, 16 victim entries and 8 reads | slack 260 ps or more | 154,257 cells, +660 ps before the answer masks; 163,556 cells and 54 macros, +701.6 ps, met, after them | `make synth-layout` |
 | Largest unit at 16 trackers, 16 victim entries and 12 reads | 40,000 cells (one layout run) | tracker 31,200 cells before the answer masks and 34,660 after them, met; the snoop filter as two units of 19,040 cells (`cvh_sf`) and 22,516 cells (`cvh_sf_store`) | `make synth-layout` |
 | The same, top level without its slices (bridge, register block, eight error units) | slack 0 ps or more | 140,627 cells, +334.7 ps | `make synth` (top level step) |
