@@ -10,6 +10,7 @@
 #include "Vcvh_top.h"
 #include "tb_io.h"
 #include "tb_ports.h"
+#include "tb_proto.h"
 #include "tb_tests.h"
 
 namespace {
@@ -48,181 +49,13 @@ uint64_t probe_line(int index) { return make_line(kSlice, (index * 41 + 17) % TB
 uint64_t stamp = 1;
 uint64_t value_of(int core) { return (static_cast<uint64_t>(core + 0xe0) << 48) | (stamp++ * 0x01000011ull); }
 
-void wait_init() { steps.until([] { return env->crossbar.all_initialized(); }, 20000, "initialization"); }
+const ProtoSlice kProto{kSlice, "PROBE", true, true};
 
-int start_signal() {
-  int id = program_signal();
-  steps.call([id] { env->signals.insert(id); });
-  return id;
-}
-
-const LoadResult* find_load(int core, int tag) {
-  for (const LoadResult& result : env->cores[core].loads)
-    if (result.tag == tag) return &result;
-  return nullptr;
-}
-
-void expect_value(const char* what, uint64_t got, uint64_t want) {
-  if (got != want) env->flag("%s: %016llx, expected %016llx", what, (unsigned long long)got, (unsigned long long)want);
-}
-
-void expect_load(int core, int tag, uint64_t want, const char* what) {
-  const LoadResult* result = find_load(core, tag);
-  if (!result)
-    env->flag("%s: core %d has no load tagged %d", what, core, tag);
-  else
-    expect_value(what, result->value, want);
-}
-
-// Reads the PROTO record, checks it names the entry, then clears it
-void expect_record(int unit, std::function<int()> htid, const char* what) {
-  steps.wait(100);
-  steps.read(rec_info(kSlice, kErrProto), [=](uint32_t data, bool error, int) {
-    int  got_unit = static_cast<int>(data >> 2 & 15);
-    int  syndrome = static_cast<int>(data >> 6 & 255);
-    int  named    = static_cast<int>(data >> 14 & 255);
-    bool valid    = data >> 27 & 1;
-    printf("PROBE %-44s REC_INFO %08x unit %d syndrome %d htid %d%s\n", what, data, got_unit, syndrome, named, valid ? " valid" : "");
-    if (error || !(data & 1) || (data & 2) || got_unit != unit || syndrome != kNotExpected)
-      env->flag("%s: PROTO record %08x, expected valid without overflow, unit %d, syndrome %d", what, data, unit, kNotExpected);
-    else if (!valid || named != htid())
-      env->flag("%s: PROTO record %08x names htid %d%s, expected htid %d", what, data, named, valid ? "" : " (HTID_VALID clear)", htid());
-  });
-  steps.read(kRegIrqRaw, [what](uint32_t data, bool, int) {
-    if (!(data >> kErrProto & 1)) env->flag("%s: IRQ_RAW %03x without the PROTO bit", what, data);
-  });
-  steps.write(rec_info(kSlice, kErrProto), 1);
-}
-
-void expect_count(uint32_t want, const char* when) {
-  steps.read(err_count(kSlice, kErrProto), [=](uint32_t data, bool error, int) {
-    printf("PROBE PROTO COUNT %u %s, expected %u\n", data, when, want);
-    if (error || data != want) env->flag("PROTO count of slice %d is %u %s, expected %u", kSlice, data, when, want);
-  });
-}
-
-// Nothing recorded after the last clear, and every credit back
-void expect_quiet_end(uint32_t count) {
-  steps.until([] { return env->crossbar.idle() && env->memory[kSlice].idle(); }, 5000, "the slice to go idle");
-  steps.wait(40);
-  expect_count(count, "at the end");
-  steps.read(rec_info(kSlice, kErrProto), [](uint32_t data, bool, int) {
-    if (data & 1) env->flag("PROTO record %08x made by the real answers", data);
-  });
-  steps.call([] {
-    const Crossbar& crossbar = env->crossbar;
-    printf("PROBE credits s_req %d s_rsp %d s_dat %d\n", crossbar.request_credits(kSlice), crossbar.response_credits(kSlice),
-           crossbar.data_credits(kSlice));
-    if (crossbar.request_credits(kSlice) != kReqCredits[kClassRead] || crossbar.response_credits(kSlice) != kRspCredits ||
-        crossbar.data_credits(kSlice) != kDatCredits)
-      env->flag("slice %d holds back credits: s_req %d of %d, s_rsp %d of %d, s_dat %d of %d", kSlice, crossbar.request_credits(kSlice),
-                kReqCredits[kClassRead], crossbar.response_credits(kSlice), kRspCredits, crossbar.data_credits(kSlice), kDatCredits);
-  });
-}
-
-// ----------------------------------------------------------------------------
-// Handshakes of the slice
-// ----------------------------------------------------------------------------
-struct Message {
-  uint64_t cycle   = 0;
-  int      opcode  = 0;
-  int      htid    = 0;
-  int      core    = -1;
-  uint64_t line    = 0;
-  uint32_t targets = 0;
-};
-
-struct Log {
-  std::vector<Message> snoops;
-  std::vector<Message> answers;
-  std::vector<Message> data;
-  std::vector<Message> replies;
-  std::vector<Message> beats;
-  std::vector<Message> reads;
-};
-
-std::shared_ptr<Log> ports;
-
-// Inbound messages carry the sender in core, outbound ones the target
-void watch_slice() {
-  if (env->in_reset || !ports) return;
-  Vcvh_top* top = env->top;
-  int       k   = kSlice;
-  uint64_t  now = env->cycle;
-  if (PORT_GET(m_snp_valid, k, 1) && PORT_GET(m_snp_ready, k, 1))
-    ports->snoops.push_back({now, static_cast<int>(PORT_GET(m_snp_opcode, k, 3)), static_cast<int>(PORT_GET(m_snp_htid, k, kHtidBits)), -1,
-                           PORT_GET(m_snp_addr, k, 48) >> 6, static_cast<uint32_t>(PORT_GET(m_snp_targets, k, 32))});
-  if (PORT_GET(s_rsp_valid, k, 1) && PORT_GET(s_rsp_ready, k, 1))
-    for (int slot = 0; slot < 2; slot++) {
-      int lane = k * 2 + slot;
-      if (!get_field(top->s_rsp_slot_valid, lane, 1)) continue;
-      ports->answers.push_back({now, static_cast<int>(get_field(top->s_rsp_opcode, lane * 2, 2)),
-                              static_cast<int>(get_field(top->s_rsp_htid, lane * kHtidBits, kHtidBits)),
-                              static_cast<int>(get_field(top->s_rsp_src, lane * 5, 5))});
-    }
-
-  // A data message counts from its last beat
-  if (PORT_GET(s_dat_valid, k, 1) && PORT_GET(s_dat_ready, k, 1) && PORT_GET(s_dat_beat, k, 1) == 1)
-    ports->data.push_back({now, static_cast<int>(PORT_GET(s_dat_opcode, k, 1)), static_cast<int>(PORT_GET(s_dat_htid, k, kHtidBits)),
-                         static_cast<int>(PORT_GET(s_dat_src, k, 5)), PORT_GET(s_dat_addr, k, 48) >> 6});
-  if (PORT_GET(m_rsp_valid, k, 1) && PORT_GET(m_rsp_ready, k, 1))
-    ports->replies.push_back({now, static_cast<int>(PORT_GET(m_rsp_opcode, k, 3)), static_cast<int>(PORT_GET(m_rsp_htid, k, kHtidBits)),
-                            static_cast<int>(PORT_GET(m_rsp_tgt, k, 5))});
-  if (PORT_GET(m_dat_valid, k, 1) && PORT_GET(m_dat_ready, k, 1) && PORT_GET(m_dat_beat, k, 1) == 0)
-    ports->beats.push_back({now, static_cast<int>(PORT_GET(m_dat_opcode, k, 1)), static_cast<int>(PORT_GET(m_dat_htid, k, kHtidBits)),
-                          static_cast<int>(PORT_GET(m_dat_tgt, k, 5))});
-  if (PORT_GET(m_axi_arvalid, k, 1) && PORT_GET(m_axi_arready, k, 1))
-    ports->reads.push_back({now, 0, static_cast<int>(PORT_GET(m_axi_arid, k, 7)), -1, PORT_GET(m_axi_araddr, k, 48) >> 6});
-}
-
-using Match = std::function<bool(const Message&)>;
-
-// Cycle of the first message that matches, or zero
-uint64_t first_of(const std::vector<Message>& list, const Match& match) {
-  for (const Message& message : list)
-    if (match(message)) return message.cycle;
-  return 0;
-}
-
-uint64_t answer_at(int core, int htid, int opcode, uint64_t after) {
-  return first_of(ports->answers, [=](const Message& m) { return m.core == core && m.htid == htid && m.opcode == opcode && m.cycle > after; });
-}
-
-uint64_t data_at(int core, int htid, uint64_t after) {
-  return first_of(ports->data, [=](const Message& m) { return m.core == core && m.htid == htid && m.opcode == kSnpRespData && m.cycle > after; });
-}
-
-// First message that serves a request from a core, a snoop of its line, a
-// reply or data to the core, or a memory read of the line
-uint64_t served_at(int core, uint64_t line, uint64_t after) {
-  uint64_t first = 0;
-  auto     take  = [&](uint64_t cycle) {
-    if (cycle && (!first || cycle < first)) first = cycle;
-  };
-  take(first_of(ports->replies, [=](const Message& m) { return m.core == core && m.cycle > after; }));
-  take(first_of(ports->beats, [=](const Message& m) { return m.core == core && m.cycle > after; }));
-  take(first_of(ports->snoops, [=](const Message& m) { return m.line == line && m.cycle > after; }));
-  take(first_of(ports->reads, [=](const Message& m) { return m.line == line && m.cycle > after; }));
-  return first;
-}
-
-void start_log() {
-  ports            = std::make_shared<Log>();
-  env->sample_hook = watch_slice;
-}
+std::shared_ptr<SliceLog> ports;
 
 // ----------------------------------------------------------------------------
 // Forged messages
 // ----------------------------------------------------------------------------
-void forge_response(int opcode, int htid, int source) {
-  InResponse response;
-  response.opcode = opcode;
-  response.htid   = htid;
-  response.source = source;
-  response.stray  = true;
-  env->crossbar.send_response(source, kSlice, response);
-}
-
 void forge_data(int htid, int source, uint64_t line) {
   InData data;
   data.opcode = kSnpRespData;
@@ -278,13 +111,13 @@ std::shared_ptr<WaitState> wait_state;
 // Holder's own answer, SnpRespData to SnpUnique and SnpResp to SnpInvalidate
 uint64_t holder_answer(int core, uint64_t after) {
   const WaitState& s = *wait_state;
-  return s.test.request == kAtomic ? data_at(core, s.htid, after) : answer_at(core, s.htid, kSnpResp, after);
+  return s.test.request == kAtomic ? ports->data_done_at(core, s.htid, after) : ports->answer_at(core, s.htid, kSnpResp, after);
 }
 
 uint64_t forged_seen(uint64_t after) {
   const WaitState& s = *wait_state;
-  if (s.test.data) return data_at(s.forger, s.htid, after);
-  return answer_at(s.forger, s.htid, kSnpResp, after);
+  if (s.test.data) return ports->data_done_at(s.forger, s.htid, after);
+  return ports->answer_at(s.forger, s.htid, kSnpResp, after);
 }
 
 // The step the request may take only once both holders have answered
@@ -297,7 +130,7 @@ uint64_t wait_end() {
     case kMakeUnique:
       return first_of(ports->replies, [&](const Message& m) { return m.opcode == kCompUpgrade && m.core == s.requester && m.cycle > after; });
     default:
-      return served_at(kReader, s.line, after);
+      return ports->served_at(kReader, s.line, after);
   }
 }
 
@@ -306,7 +139,7 @@ void forge_wait_answer() {
   if (s.test.data)
     forge_data(s.htid, s.forger, s.line);
   else
-    forge_response(kSnpResp, s.htid, s.forger);
+    forge_response(kSlice, kSnpResp, s.htid, s.forger);
   wait_state->forged_at = env->cycle;
 }
 
@@ -346,7 +179,7 @@ void setup_snoop_wait(const WaitCase& test) {
       s.snoop     = kSnpUnique;
   }
   s.forger = test.forger == Forger::Stranger ? kStranger : s.first;
-  start_log();
+  ports    = watch_slice(kSlice);
   wait_init();
   int go = start_signal();
 
@@ -401,7 +234,7 @@ void setup_snoop_wait(const WaitCase& test) {
     steps.call(forge_wait_answer);
     steps.until([] { return forged_seen(wait_state->forged_at) != 0; }, 200, "the forged answer at the slice");
     steps.call(note_forged);
-    expect_record(test.data ? kDataUnit : kResponseUnit, [] { return wait_state->htid; }, test.name);
+    kProto.expect_record(test.data ? kDataUnit : kResponseUnit, kNotExpected, false, [] { return wait_state->htid; }, test.name);
   }
 
   // First holder answers
@@ -419,9 +252,9 @@ void setup_snoop_wait(const WaitCase& test) {
     steps.call(forge_wait_answer);
     steps.until([] { return forged_seen(wait_state->first_at) != 0; }, 200, "the forged second answer at the slice");
     steps.call(note_forged);
-    expect_record(test.data ? kDataUnit : kResponseUnit, [] { return wait_state->htid; }, test.name);
+    kProto.expect_record(test.data ? kDataUnit : kResponseUnit, kNotExpected, false, [] { return wait_state->htid; }, test.name);
   }
-  expect_count(1, "after the forged answer");
+  kProto.expect_count(1, "after the forged answer");
 
   // Nothing moves while the second holder keeps its answer
   steps.wait(kHoldWindow);
@@ -472,7 +305,7 @@ void setup_snoop_wait(const WaitCase& test) {
       expect_load(kChecker, 4, s.stored, "requester's word read afterwards");
     });
   }
-  expect_quiet_end(1);
+  kProto.expect_quiet_end(1);
   if (test.request == kAtomic)
     steps.call([] {
       const WaitState& s = *wait_state;
@@ -514,8 +347,8 @@ int ack_forger() { return ack->kind == AckCase::Repeat ? kAckRequester : kStrang
 // Message the later store waits for, the requester's CompAck or, in the
 // repeat case, the forwarder's SnpRespFwded
 uint64_t awaited(uint64_t after) {
-  if (ack->kind == AckCase::Repeat) return answer_at(kOwner, ack->htid, kSnpRespFwded, after);
-  return answer_at(kAckRequester, ack->htid, kCompAck, after);
+  if (ack->kind == AckCase::Repeat) return ports->answer_at(kOwner, ack->htid, kSnpRespFwded, after);
+  return ports->answer_at(kAckRequester, ack->htid, kCompAck, after);
 }
 
 void setup_ack(AckCase kind, const char* name) {
@@ -525,7 +358,7 @@ void setup_ack(AckCase kind, const char* name) {
   ack->owned  = value_of(kOwner);
   ack->stored = value_of(kAckWriter);
   bool forwarded = kind != AckCase::StrangerBuffer;
-  start_log();
+  ports          = watch_slice(kSlice);
   wait_init();
   int go = start_signal();
 
@@ -558,27 +391,27 @@ void setup_ack(AckCase kind, const char* name) {
     printf("PROBE load completed at %llu, htid %d\n", (unsigned long long)ack->completed, ack->htid);
   });
   if (kind == AckCase::Repeat)
-    steps.until([] { return answer_at(kAckRequester, ack->htid, kCompAck, 0) != 0; }, 200, "the requester's CompAck");
+    steps.until([] { return ports->answer_at(kAckRequester, ack->htid, kCompAck, 0) != 0; }, 200, "the requester's CompAck");
 
   // Later store to the line, then the forged CompAck
   steps.call([] { push_op(kAckWriter, store(ack->line, kStoredWord, ack->stored)); });
   steps.wait(60);
   steps.call([] {
-    forge_response(kCompAck, ack->htid, ack_forger());
+    forge_response(kSlice, kCompAck, ack->htid, ack_forger());
     ack->forged_at = env->cycle;
   });
-  steps.until([] { return answer_at(ack_forger(), ack->htid, kCompAck, ack->forged_at) != 0; }, 200, "the forged CompAck at the slice");
+  steps.until([] { return ports->answer_at(ack_forger(), ack->htid, kCompAck, ack->forged_at) != 0; }, 200, "the forged CompAck at the slice");
   steps.call([] {
     printf("PROBE forged CompAck from core %d naming htid %d taken at %llu\n", ack_forger(), ack->htid,
-           (unsigned long long)answer_at(ack_forger(), ack->htid, kCompAck, ack->forged_at));
+           (unsigned long long)ports->answer_at(ack_forger(), ack->htid, kCompAck, ack->forged_at));
   });
-  expect_record(kResponseUnit, [] { return ack->htid; }, name);
-  expect_count(1, "after the forged CompAck");
+  kProto.expect_record(kResponseUnit, kNotExpected, false, [] { return ack->htid; }, name);
+  kProto.expect_count(1, "after the forged CompAck");
 
   // The store waits for the held message
   steps.wait(kHoldWindow);
   steps.call([] {
-    uint64_t early = served_at(kAckWriter, ack->line, ack->completed);
+    uint64_t early = ports->served_at(kAckWriter, ack->line, ack->completed);
     if (early)
       env->flag("the later store was served at %llu with the %s still held (forged CompAck at %llu)", (unsigned long long)early,
                 ack->kind == AckCase::Repeat ? "forwarder's SnpRespFwded" : "requester's CompAck", (unsigned long long)ack->forged_at);
@@ -589,11 +422,11 @@ void setup_ack(AckCase kind, const char* name) {
   steps.until(
       [] {
         ack->awaited_at = awaited(ack->released_at);
-        return ack->awaited_at != 0 && served_at(kAckWriter, ack->line, ack->completed) != 0;
+        return ack->awaited_at != 0 && ports->served_at(kAckWriter, ack->line, ack->completed) != 0;
       },
       3000, "the held message and the later store's first message");
   steps.call([] {
-    uint64_t served = served_at(kAckWriter, ack->line, ack->completed);
+    uint64_t served = ports->served_at(kAckWriter, ack->line, ack->completed);
     printf("PROBE forged %llu, held message released %llu arrived %llu, later store served %llu\n", (unsigned long long)ack->forged_at,
            (unsigned long long)ack->released_at, (unsigned long long)ack->awaited_at, (unsigned long long)served);
     if (served <= ack->awaited_at)
@@ -610,7 +443,7 @@ void setup_ack(AckCase kind, const char* name) {
     expect_load(kChecker, 3, owned, "first word read afterwards");
     expect_load(kChecker, 4, ack->stored, "stored word read afterwards");
   });
-  expect_quiet_end(1);
+  kProto.expect_quiet_end(1);
 }
 
 // ----------------------------------------------------------------------------
@@ -653,11 +486,11 @@ void setup_sweep(bool data) {
   sweep         = std::make_shared<SweepState>();
   sweep->stored = value_of(kSweepWriter);
   recovery_log_clear();
-  ports               = std::make_shared<Log>();
   auto recovery_watch = env->sample_hook;
-  env->sample_hook    = [recovery_watch] {
+  ports               = watch_slice(kSlice);
+  env->sample_hook    = [recovery_watch, log = ports] {
     if (recovery_watch) recovery_watch();
-    watch_slice();
+    log->sample();
   };
   wait_init();
   steps.write(kRegScrubRate, 0);
@@ -688,7 +521,7 @@ void setup_sweep(bool data) {
 
   // A core that has answered answers again
   auto forged_seen = [data] {
-    return data ? data_at(kSweepRepeat, sweep->htid, sweep->forged_at) : answer_at(kSweepRepeat, sweep->htid, kSnpResp, sweep->forged_at);
+    return data ? ports->data_done_at(kSweepRepeat, sweep->htid, sweep->forged_at) : ports->answer_at(kSweepRepeat, sweep->htid, kSnpResp, sweep->forged_at);
   };
   steps.call([data] {
     printf("PROBE SnpInvalidateSet htid %d at %llu, 31 SnpResp by %llu\n", sweep->htid, (unsigned long long)sweep->sent,
@@ -697,7 +530,7 @@ void setup_sweep(bool data) {
     if (data)
       forge_data(sweep->htid, kSweepRepeat, sweep_line(2));
     else
-      forge_response(kSnpResp, sweep->htid, kSweepRepeat);
+      forge_response(kSlice, kSnpResp, sweep->htid, kSweepRepeat);
     sweep->forged_at = env->cycle;
   });
   steps.until([forged_seen] { return forged_seen() != 0; }, 200, "the forged answer at the slice");
@@ -705,8 +538,8 @@ void setup_sweep(bool data) {
     printf("PROBE forged %s from core %d naming htid %d taken at %llu\n", data ? "SnpRespData" : "SnpResp", kSweepRepeat, sweep->htid,
            (unsigned long long)forged_seen());
   });
-  expect_record(data ? kDataUnit : kResponseUnit, [] { return sweep->htid; }, data ? "proto_sweep_late_data" : "proto_sweep_repeat");
-  expect_count(1, "after the forged answer");
+  kProto.expect_record(data ? kDataUnit : kResponseUnit, kNotExpected, false, [] { return sweep->htid; }, data ? "proto_sweep_late_data" : "proto_sweep_repeat");
+  kProto.expect_count(1, "after the forged answer");
 
   // Set still in recovery and the load parked
   steps.wait(kHoldWindow);
@@ -714,19 +547,19 @@ void setup_sweep(bool data) {
     if (!(data >> 1 & 1)) env->flag("SLICE_STATUS %08x shows no recovery with core %d's SnpResp still held", data, kSweepHolder);
   });
   steps.call([] {
-    uint64_t early = served_at(kSweepProber, sweep_line(1), sweep->sent);
+    uint64_t early = ports->served_at(kSweepProber, sweep_line(1), sweep->sent);
     if (early) env->flag("the parked load was served at %llu with core %d's SnpResp still held", (unsigned long long)early, kSweepHolder);
     sweep->released_at                         = env->cycle;
     env->cores[kSweepHolder].snoops_held_until = 0;
   });
   steps.until(
       [] {
-        sweep->held_at = answer_at(kSweepHolder, sweep->htid, kSnpResp, sweep->released_at);
+        sweep->held_at = ports->answer_at(kSweepHolder, sweep->htid, kSnpResp, sweep->released_at);
         return sweep->held_at && find_load(kSweepProber, 1);
       },
       3000, "the held SnpResp and the parked load");
   steps.call([] {
-    uint64_t served = served_at(kSweepProber, sweep_line(1), sweep->sent);
+    uint64_t served = ports->served_at(kSweepProber, sweep_line(1), sweep->sent);
     printf("PROBE forged %llu, holder released %llu answered %llu, parked load served %llu\n", (unsigned long long)sweep->forged_at,
            (unsigned long long)sweep->released_at, (unsigned long long)sweep->held_at, (unsigned long long)served);
     if (served <= sweep->held_at)
@@ -742,7 +575,7 @@ void setup_sweep(bool data) {
     expect_load(kSweepChecker, 2, sweep->stored, "stored word read after the recovery");
     expect_load(kSweepChecker, 3, initial_line(sweep_line(2))[0], "clean line read after the recovery");
   });
-  expect_quiet_end(1);
+  kProto.expect_quiet_end(1);
   steps.call([] {
     expect_value("memory word after the recovery", env->backing.read(sweep_line(0))[kStoredWord], sweep->stored);
     expect_value("clean line in memory after the recovery", env->backing.read(sweep_line(2))[0], initial_line(sweep_line(2))[0]);
@@ -753,20 +586,7 @@ void setup_sweep(bool data) {
 // Test table
 // ----------------------------------------------------------------------------
 TestCase scenario(const char* name, std::function<void()> setup, std::vector<const char*> covers = {"PROTO code 5 recorded"}) {
-  TestCase test{};
-  test.name      = name;
-  test.configure = [](Config& config) {
-    config.max_cycles = 100000;
-    config.watchdog   = 20000;
-  };
-  test.setup = [setup] {
-    steps.clear();
-    setup();
-    hold_until_steps_done(31);
-  };
-  test.each_cycle = [] { steps.run(); };
-  test.covers     = covers;
-  return test;
+  return proto_scenario(name, setup, covers);
 }
 
 const WaitCase kWaitCases[] = {

@@ -10,6 +10,7 @@
 #include "Vcvh_top.h"
 #include "tb_io.h"
 #include "tb_ports.h"
+#include "tb_proto.h"
 #include "tb_tests.h"
 
 namespace {
@@ -53,266 +54,38 @@ bool forged(uint64_t word) { return (word >> 32) == (kForgedMark >> 32); }
 uint64_t stamp = 1;
 uint64_t value_of(int core) { return (static_cast<uint64_t>(core + 0xc0) << 48) | (stamp++ * 0x01000101ull); }
 
-void wait_init() { steps.until([] { return env->crossbar.all_initialized(); }, 20000, "initialization"); }
+const ProtoSlice kProto{kSlice, "REFUSE", true, true};
 
-int start_signal() {
-  int id = program_signal();
-  steps.call([id] { env->signals.insert(id); });
-  return id;
-}
+std::shared_ptr<SliceLog> ports;
 
-const LoadResult* find_load(int core, int tag) {
-  for (const LoadResult& result : env->cores[core].loads)
-    if (result.tag == tag) return &result;
-  return nullptr;
-}
-
-void expect_value(const char* what, uint64_t got, uint64_t want) {
-  if (got != want) env->flag("%s: %016llx, expected %016llx", what, (unsigned long long)got, (unsigned long long)want);
-}
-
-void expect_load(int core, int tag, uint64_t want, const char* what) {
-  const LoadResult* result = find_load(core, tag);
-  if (!result)
-    env->flag("%s: core %d has no load tagged %d", what, core, tag);
-  else
-    expect_value(what, result->value, want);
-}
-
-struct Record {
-  uint32_t raw      = 0;
-  int      unit     = 0;
-  int      syndrome = 0;
-  int      htid     = 0;
-  bool     valid    = false;
-  bool     overflow = false;
-  bool     named    = false;
+// Forged words that leave the slice
+struct Marks {
+  bool     allowed = false;
+  uint64_t at      = 0;
 };
 
-Record decode(uint32_t data) {
-  Record record;
-  record.raw      = data;
-  record.valid    = data & 1;
-  record.overflow = data >> 1 & 1;
-  record.unit     = static_cast<int>(data >> 2 & 15);
-  record.syndrome = static_cast<int>(data >> 6 & 255);
-  record.htid     = static_cast<int>(data >> 14 & 255);
-  record.named    = data >> 27 & 1;
-  return record;
-}
-
-void print_record(const char* what, const Record& record) {
-  printf("REFUSE %-40s REC_INFO %08x unit %d syndrome %d htid %d%s%s%s\n", what, record.raw, record.unit, record.syndrome, record.htid,
-         record.valid ? " valid" : "", record.overflow ? " overflow" : "", record.named ? " named" : "");
-}
-
-// One refused message of a known unit: record, interrupt, then cleared
-void expect_record(int unit, std::function<int()> htid, const char* what) {
-  steps.wait(100);
-  steps.read(rec_info(kSlice, kErrProto), [=](uint32_t data, bool error, int) {
-    Record record = decode(data);
-    print_record(what, record);
-    if (error || !record.valid || record.overflow || record.unit != unit || record.syndrome != kNotExpected)
-      env->flag("%s: PROTO record %08x, expected valid without overflow, unit %d, syndrome %d", what, data, unit, kNotExpected);
-    else if (!record.named || record.htid != htid())
-      env->flag("%s: PROTO record %08x names htid %d%s, expected htid %d", what, data, record.htid, record.named ? "" : " (HTID_VALID clear)",
-                htid());
-  });
-  steps.read(kRegIrqRaw, [what](uint32_t data, bool, int) {
-    if (!(data >> kErrProto & 1)) env->flag("%s: IRQ_RAW %03x without the PROTO bit", what, data);
-  });
-  steps.write(rec_info(kSlice, kErrProto), 1);
-}
-
-void expect_count(uint32_t want, const char* when) {
-  steps.read(err_count(kSlice, kErrProto), [=](uint32_t data, bool error, int) {
-    printf("REFUSE PROTO COUNT %u %s, expected %u\n", data, when, want);
-    if (error || data != want) env->flag("PROTO count of slice %d is %u %s, expected %u", kSlice, data, when, want);
-  });
-}
-
-// Nothing recorded after the last clear, and every credit back
-void expect_quiet_end(uint32_t count) {
-  steps.until([] { return env->crossbar.idle() && env->memory[kSlice].idle(); }, 5000, "the slice to go idle");
-  steps.wait(40);
-  expect_count(count, "at the end");
-  steps.read(rec_info(kSlice, kErrProto), [](uint32_t data, bool, int) {
-    if (data & 1) env->flag("PROTO record %08x made by the real answers", data);
-  });
-  steps.call([] {
-    const Crossbar& crossbar = env->crossbar;
-    printf("REFUSE credits s_req %d s_rsp %d s_dat %d\n", crossbar.request_credits(kSlice), crossbar.response_credits(kSlice),
-           crossbar.data_credits(kSlice));
-    if (crossbar.request_credits(kSlice) != kReqCredits[kClassRead] || crossbar.response_credits(kSlice) != kRspCredits ||
-        crossbar.data_credits(kSlice) != kDatCredits)
-      env->flag("slice %d holds back credits: s_req %d of %d, s_rsp %d of %d, s_dat %d of %d", kSlice, crossbar.request_credits(kSlice),
-                kReqCredits[kClassRead], crossbar.response_credits(kSlice), kRspCredits, crossbar.data_credits(kSlice), kDatCredits);
-  });
-}
-
-// ----------------------------------------------------------------------------
-// Handshakes of the slice
-// ----------------------------------------------------------------------------
-struct Message {
-  uint64_t cycle   = 0;
-  int      opcode  = 0;
-  int      htid    = 0;
-  int      core    = -1;
-  uint64_t line    = 0;
-  uint32_t targets = 0;
-  int      slot    = 0;
-  int      slots   = 0;
-  uint64_t last    = 0;
-};
-
-struct Log {
-  std::vector<Message> requests;
-  std::vector<Message> snoops;
-  std::vector<Message> answers;
-  std::vector<Message> data;
-  std::vector<Message> replies;
-  std::vector<Message> beats;
-  std::vector<Message> reads;
-  std::vector<Message> writes;
-  bool                 marks_allowed = false;
-  uint64_t             marked_at     = 0;
-};
-
-std::shared_ptr<Log> ports;
+Marks marks;
 
 void check_marks(const char* where, uint64_t word) {
-  if (!forged(word) || ports->marks_allowed || ports->marked_at) return;
-  ports->marked_at = env->cycle;
+  if (!forged(word) || marks.allowed || marks.at) return;
+  marks.at = env->cycle;
   env->flag("refused data %016llx left the slice on %s at cycle %llu", (unsigned long long)word, where, (unsigned long long)env->cycle);
 }
 
-// Inbound messages carry the sender in core, outbound ones the target
-void watch_slice() {
-  if (env->in_reset || !ports) return;
-  Vcvh_top* top = env->top;
-  int       k   = kSlice;
-  uint64_t  now = env->cycle;
-  if (PORT_GET(s_req_valid, k, 1) && PORT_GET(s_req_ready, k, 1))
-    ports->requests.push_back({now, static_cast<int>(PORT_GET(s_req_opcode, k, 4)), static_cast<int>(PORT_GET(s_req_txn, k, 8)),
-                               static_cast<int>(PORT_GET(s_req_src, k, 5)), PORT_GET(s_req_addr, k, 48) >> 6});
-  if (PORT_GET(m_snp_valid, k, 1) && PORT_GET(m_snp_ready, k, 1))
-    ports->snoops.push_back({now, static_cast<int>(PORT_GET(m_snp_opcode, k, 3)), static_cast<int>(PORT_GET(m_snp_htid, k, kHtidBits)), -1,
-                             PORT_GET(m_snp_addr, k, 48) >> 6, static_cast<uint32_t>(PORT_GET(m_snp_targets, k, 32))});
-  if (PORT_GET(s_rsp_valid, k, 1) && PORT_GET(s_rsp_ready, k, 1)) {
-    int slots = static_cast<int>(get_field(top->s_rsp_slot_valid, k * 2, 2));
-    int count = (slots & 1) + (slots >> 1 & 1);
-    for (int slot = 0; slot < 2; slot++) {
-      int lane = k * 2 + slot;
-      if (!(slots >> slot & 1)) continue;
-      Message message{now, static_cast<int>(get_field(top->s_rsp_opcode, lane * 2, 2)),
-                      static_cast<int>(get_field(top->s_rsp_htid, lane * kHtidBits, kHtidBits)),
-                      static_cast<int>(get_field(top->s_rsp_src, lane * 5, 5))};
-      message.slot  = slot;
-      message.slots = count;
-      ports->answers.push_back(message);
-      printf("REFUSE s_rsp at %llu slot %d of %d: opcode %d htid %d core %d\n", (unsigned long long)now, slot, count, message.opcode, message.htid,
-             message.core);
-      fflush(stdout);
-    }
-    if (count == 2) {
-      const Message& first  = ports->answers[ports->answers.size() - 2];
-      const Message& second = ports->answers.back();
-      if (first.core == second.core && first.htid == second.htid) env->cover("two answers from one core to one entry in one transfer");
-    }
-  }
-
-  // A data message is kept from its first beat, with the cycle of its last
-  if (PORT_GET(s_dat_valid, k, 1) && PORT_GET(s_dat_ready, k, 1)) {
-    if (PORT_GET(s_dat_beat, k, 1) == 0) {
-      Message message{now, static_cast<int>(PORT_GET(s_dat_opcode, k, 1)), static_cast<int>(PORT_GET(s_dat_htid, k, kHtidBits)),
-                      static_cast<int>(PORT_GET(s_dat_src, k, 5)), PORT_GET(s_dat_addr, k, 48) >> 6};
-      ports->data.push_back(message);
-      printf("REFUSE s_dat at %llu: opcode %d htid %d core %d line %011llx dirty %d poison %d\n", (unsigned long long)now, message.opcode,
-             message.htid, message.core, (unsigned long long)message.line, static_cast<int>(PORT_GET(s_dat_dirty, k, 1)),
-             static_cast<int>(PORT_GET(s_dat_poison, k, 1)));
-    } else if (!ports->data.empty()) {
-      ports->data.back().last = now;
-    }
-    const Message& message = ports->data.back();
-    for (const Message& answer : ports->answers)
-      if (answer.cycle == now && answer.core == message.core && answer.htid == message.htid)
-        env->cover("s_rsp and s_dat answers from one core to one entry in one cycle");
-  }
-  if (PORT_GET(m_rsp_valid, k, 1) && PORT_GET(m_rsp_ready, k, 1))
-    ports->replies.push_back({now, static_cast<int>(PORT_GET(m_rsp_opcode, k, 3)), static_cast<int>(PORT_GET(m_rsp_htid, k, kHtidBits)),
-                              static_cast<int>(PORT_GET(m_rsp_tgt, k, 5))});
-  if (PORT_GET(m_dat_valid, k, 1) && PORT_GET(m_dat_ready, k, 1)) {
-    if (PORT_GET(m_dat_beat, k, 1) == 0)
-      ports->beats.push_back({now, static_cast<int>(PORT_GET(m_dat_opcode, k, 1)), static_cast<int>(PORT_GET(m_dat_htid, k, kHtidBits)),
-                              static_cast<int>(PORT_GET(m_dat_tgt, k, 5))});
-    for (int word = 0; word < 4; word++) check_marks("m_dat", get_field(top->m_dat_data, k * 256 + word * 64, 64));
-  }
-  if (PORT_GET(m_axi_arvalid, k, 1) && PORT_GET(m_axi_arready, k, 1))
-    ports->reads.push_back({now, 0, static_cast<int>(PORT_GET(m_axi_arid, k, 7)), -1, PORT_GET(m_axi_araddr, k, 48) >> 6});
-  if (PORT_GET(m_axi_awvalid, k, 1) && PORT_GET(m_axi_awready, k, 1))
-    ports->writes.push_back({now, 0, static_cast<int>(PORT_GET(m_axi_awid, k, 7)), -1, PORT_GET(m_axi_awaddr, k, 48) >> 6});
-  if (PORT_GET(m_axi_wvalid, k, 1) && PORT_GET(m_axi_wready, k, 1))
-    for (int word = 0; word < 4; word++) check_marks("m_axi W", get_field(top->m_axi_wdata, k * 256 + word * 64, 64));
-}
-
-using Match = std::function<bool(const Message&)>;
-
-// Cycle of the first message that matches, or zero
-uint64_t first_of(const std::vector<Message>& list, const Match& match) {
-  for (const Message& message : list)
-    if (match(message)) return message.cycle;
-  return 0;
-}
-
-const Message* find_first(const std::vector<Message>& list, const Match& match) {
-  for (const Message& message : list)
-    if (match(message)) return &message;
-  return nullptr;
-}
-
-uint64_t answer_at(int core, int htid, int opcode, uint64_t after) {
-  return first_of(ports->answers, [=](const Message& m) { return m.core == core && m.htid == htid && m.opcode == opcode && m.cycle > after; });
-}
-
-uint64_t data_at(int core, int htid, uint64_t after) {
-  return first_of(ports->data, [=](const Message& m) { return m.core == core && m.htid == htid && m.opcode == kSnpRespData && m.cycle > after; });
+void start_log() {
+  ports           = watch_slice(kSlice);
+  ports->report   = "REFUSE";
+  ports->outbound = check_marks;
+  marks           = Marks{};
 }
 
 uint64_t written_at(uint64_t line, uint64_t after) {
   return first_of(ports->writes, [=](const Message& m) { return m.line == line && m.cycle > after; });
 }
 
-// First message that serves a request from a core: a snoop of its line, a
-// reply or data to the core, or a memory read of the line
-uint64_t served_at(int core, uint64_t line, uint64_t after) {
-  uint64_t first = 0;
-  auto     take  = [&](uint64_t cycle) {
-    if (cycle && (!first || cycle < first)) first = cycle;
-  };
-  take(first_of(ports->replies, [=](const Message& m) { return m.core == core && m.cycle > after; }));
-  take(first_of(ports->beats, [=](const Message& m) { return m.core == core && m.cycle > after; }));
-  take(first_of(ports->snoops, [=](const Message& m) { return m.line == line && m.cycle > after; }));
-  take(first_of(ports->reads, [=](const Message& m) { return m.line == line && m.cycle > after; }));
-  return first;
-}
-
-void start_log() {
-  ports            = std::make_shared<Log>();
-  env->sample_hook = watch_slice;
-}
-
 // ----------------------------------------------------------------------------
 // Forged messages
 // ----------------------------------------------------------------------------
-void forge_response(int opcode, int htid, int source) {
-  InResponse response;
-  response.opcode = opcode;
-  response.htid   = htid;
-  response.source = source;
-  response.stray  = true;
-  env->crossbar.send_response(source, kSlice, response);
-}
-
 InData forged_data(int htid, int source, uint64_t line) {
   InData data;
   data.opcode = kSnpRespData;
@@ -369,7 +142,7 @@ std::shared_ptr<RecallState> recall;
 
 uint64_t recall_line(int index) { return make_line(kSlice, kRecallSet, static_cast<uint64_t>(9950 + index)); }
 
-uint64_t reader_served() { return served_at(kReader, recall->victim, recall->recall_at); }
+uint64_t reader_served() { return ports->served_at(kReader, recall->victim, recall->recall_at); }
 
 void setup_recall(RecallCase kind, const char* name) {
   recall       = std::make_shared<RecallState>();
@@ -427,9 +200,9 @@ void setup_recall(RecallCase kind, const char* name) {
       env->crossbar.send_data(kStranger, kSlice, forged_data(recall->htid, kStranger, recall->victim));
       recall->forged_at = env->cycle;
     });
-    steps.until([] { return data_at(kStranger, recall->htid, recall->forged_at) != 0; }, 200, "the stranger's SnpRespData at the slice");
-    expect_record(kDataUnit, [] { return recall->htid; }, name);
-    expect_count(1, "after the stranger's data");
+    steps.until([] { return ports->data_at(kStranger, recall->htid, recall->forged_at) != 0; }, 200, "the stranger's SnpRespData at the slice");
+    kProto.expect_record(kDataUnit, kNotExpected, false, [] { return recall->htid; }, name);
+    kProto.expect_count(1, "after the stranger's data");
     steps.wait(kHoldWindow);
     steps.call([] {
       if (uint64_t early = reader_served())
@@ -438,7 +211,7 @@ void setup_recall(RecallCase kind, const char* name) {
     });
     steps.until(
         [] {
-          recall->owner_at = answer_at(kOwner, recall->htid, kSnpResp, recall->recall_at);
+          recall->owner_at = ports->answer_at(kOwner, recall->htid, kSnpResp, recall->recall_at);
           return recall->owner_at != 0;
         },
         500, "the owner's SnpResp");
@@ -450,7 +223,7 @@ void setup_recall(RecallCase kind, const char* name) {
     });
     steps.until([] { return env->crossbar.queued_responses(kSlice) == 1; }, 200, "the owner's SnpResp in the crossbar");
     steps.call([] {
-      forge_response(kSnpResp, recall->htid, kOwner);
+      forge_response(kSlice, kSnpResp, recall->htid, kOwner);
       recall->forged_at = env->cycle;
     });
     steps.then(lanes_due());
@@ -460,7 +233,7 @@ void setup_recall(RecallCase kind, const char* name) {
     });
     steps.until(
         [] {
-          recall->owner_at = answer_at(kOwner, recall->htid, kSnpResp, recall->recall_at);
+          recall->owner_at = ports->answer_at(kOwner, recall->htid, kSnpResp, recall->recall_at);
           return recall->owner_at != 0;
         },
         200, "the owner's two answers at the slice");
@@ -471,8 +244,8 @@ void setup_recall(RecallCase kind, const char* name) {
       printf("REFUSE owner's SnpResp pair at %llu, %d of 2 slots\n", (unsigned long long)recall->owner_at, pair);
       if (pair != 2) env->fail("setup: the owner's answers took %d slots of the transfer at %llu, expected both", pair, (unsigned long long)recall->owner_at);
     });
-    expect_record(kResponseUnit, [] { return recall->htid; }, name);
-    expect_count(1, "after the pair");
+    kProto.expect_record(kResponseUnit, kNotExpected, false, [] { return recall->htid; }, name);
+    kProto.expect_count(1, "after the pair");
   }
 
   // Nothing moves while the sharer keeps its answer
@@ -486,7 +259,7 @@ void setup_recall(RecallCase kind, const char* name) {
   });
   steps.until(
       [] {
-        recall->sharer_at = answer_at(kSharer, recall->htid, kSnpResp, recall->released_at);
+        recall->sharer_at = ports->answer_at(kSharer, recall->htid, kSnpResp, recall->released_at);
         return recall->sharer_at && find_load(kReader, 2) && find_load(kRequester, 1);
       },
       3000, "the sharer's SnpResp and the loads behind the recall");
@@ -504,7 +277,7 @@ void setup_recall(RecallCase kind, const char* name) {
   // Memory kept the clean line
   steps.call([] { push_op(kChecker, load(recall->victim, kOwnedWord, 3)); });
   steps.until([] { return find_load(kChecker, 3) != nullptr; }, 3000, "the load afterwards");
-  expect_quiet_end(1);
+  kProto.expect_quiet_end(1);
   steps.call([] {
     expect_load(kChecker, 3, initial_line(recall->victim)[kOwnedWord], "recalled line read afterwards");
     if (uint64_t write = written_at(recall->victim, recall->recall_at))
@@ -603,7 +376,7 @@ void setup_pair(const PairCase& test) {
   }
   steps.until(
       [] {
-        pair->answer_at = answer_at(kOwner, pair->htid, kSnpResp, pair->snoop_at);
+        pair->answer_at = ports->answer_at(kOwner, pair->htid, kSnpResp, pair->snoop_at);
         const Message* data = find_first(ports->data, [](const Message& m) { return m.core == kOwner && m.htid == pair->htid && m.last; });
         if (data) {
           pair->data_at   = data->cycle;
@@ -623,8 +396,8 @@ void setup_pair(const PairCase& test) {
   // One of the two refused, and the reference told which was taken
   steps.wait(100);
   steps.read(rec_info(kSlice, kErrProto), [name = test.name](uint32_t data, bool error, int) {
-    Record record = decode(data);
-    print_record(name, record);
+    ProtoRecord record = decode_record(data);
+    kProto.print(name, record);
     if (error || !record.valid || record.overflow || record.syndrome != kNotExpected || (record.unit != kResponseUnit && record.unit != kDataUnit)) {
       env->flag("%s: PROTO record %08x, expected one refused answer, valid without overflow, unit %d or %d, syndrome %d", name, data, kResponseUnit,
                 kDataUnit, kNotExpected);
@@ -640,14 +413,14 @@ void setup_pair(const PairCase& test) {
       InData taken = pair->forged;
       taken.stray  = false;
       env->reference.adopt_snoop_data(kSlice, taken);
-      ports->marks_allowed = true;
+      marks.allowed = true;
     }
   });
   steps.read(kRegIrqRaw, [name = test.name](uint32_t data, bool, int) {
     if (!(data >> kErrProto & 1)) env->flag("%s: IRQ_RAW %03x without the PROTO bit", name, data);
   });
   steps.write(rec_info(kSlice, kErrProto), 1);
-  expect_count(1, "after the SnpResp and SnpRespData");
+  kProto.expect_count(1, "after the SnpResp and SnpRespData");
 
   // Result and memory follow the message taken
   steps.call([] {
@@ -657,7 +430,7 @@ void setup_pair(const PairCase& test) {
   steps.until([] { return !env->cores[kRequester].atomics.empty(); }, 3000, "AtomicData");
   int check = start_signal();
   steps.then(signalled(run_after(kChecker, check, {load(pair->line, kAtomicWord, 3)})));
-  expect_quiet_end(1);
+  kProto.expect_quiet_end(1);
   steps.call([] {
     const PairState& s      = *pair;
     const LoadResult& atomic = env->cores[kRequester].atomics.front();
@@ -798,12 +571,12 @@ void setup_reuse() {
 
   // The new requester's CompAck ahead of its Grant
   steps.call([] {
-    forge_response(kCompAck, reuse->htid, reuse->core);
+    forge_response(kSlice, kCompAck, reuse->htid, reuse->core);
     reuse->forged_at = env->cycle;
   });
-  steps.until([] { return answer_at(reuse->core, reuse->htid, kCompAck, reuse->forged_at) != 0; }, 200, "the early CompAck at the slice");
-  expect_record(kResponseUnit, [] { return reuse->htid; }, "refuse_ack_reused");
-  expect_count(1, "after the early CompAck");
+  steps.until([] { return ports->answer_at(reuse->core, reuse->htid, kCompAck, reuse->forged_at) != 0; }, 200, "the early CompAck at the slice");
+  kProto.expect_record(kResponseUnit, kNotExpected, false, [] { return reuse->htid; }, "refuse_ack_reused");
+  kProto.expect_count(1, "after the early CompAck");
   steps.call([] {
     reuse->late_stored = value_of(kLateCore);
     push_op(kLateCore, store(reuse->target, kOwnedWord, reuse->late_stored));
@@ -813,7 +586,7 @@ void setup_reuse() {
     ReuseState& s = *reuse;
     if (uint64_t early = first_of(ports->replies, [&](const Message& m) { return m.core == s.core && m.cycle > s.accepted; }))
       env->flag("core %d got a reply at %llu with the first CompAck still held", s.core, (unsigned long long)early);
-    if (uint64_t early = served_at(kThird, s.line, s.third_at))
+    if (uint64_t early = ports->served_at(kThird, s.line, s.third_at))
       env->flag("the store behind the first CompAck was served at %llu with that CompAck held", (unsigned long long)early);
     s.released_at                       = env->cycle;
     env->cores[kSharer].acks_held_until = 0;
@@ -823,19 +596,19 @@ void setup_reuse() {
   steps.until(
       [] {
         ReuseState& s = *reuse;
-        s.first_ack   = answer_at(kSharer, s.htid, kCompAck, s.released_at);
+        s.first_ack   = ports->answer_at(kSharer, s.htid, kCompAck, s.released_at);
         const Message* grant = find_first(ports->replies, [&](const Message& m) { return m.opcode == kGrant && m.core == s.core && m.cycle > s.accepted; });
         if (!grant) return false;
         s.grant_at   = grant->cycle;
         s.grant_htid = grant->htid;
         const Message* data = find_first(ports->beats, [&](const Message& m) { return m.opcode == kCompData && m.core == s.core && m.cycle > s.grant_at; });
         if (data) s.buffer = data->htid;
-        return s.first_ack && data && served_at(kThird, s.line, s.third_at);
+        return s.first_ack && data && ports->served_at(kThird, s.line, s.third_at);
       },
       3000, "the first CompAck, the new Grant and CompData and the store behind the first CompAck");
   steps.call([] {
     const ReuseState& s = *reuse;
-    uint64_t served     = served_at(kThird, s.line, s.third_at);
+    uint64_t served     = ports->served_at(kThird, s.line, s.third_at);
     printf("REFUSE first CompAck %llu, Grant htid %d at %llu, CompData htid %d, store behind the first CompAck served %llu\n",
            (unsigned long long)s.first_ack, s.grant_htid, (unsigned long long)s.grant_at, s.buffer, (unsigned long long)served);
     if (s.grant_htid != s.htid) env->fail("setup: the stalled store's Grant names htid %d, not the tracker htid %d", s.grant_htid, s.htid);
@@ -850,7 +623,7 @@ void setup_reuse() {
   steps.wait(kHoldWindow);
   steps.call([] {
     ReuseState& s = *reuse;
-    if (uint64_t early = served_at(kLateCore, s.target, s.grant_at))
+    if (uint64_t early = ports->served_at(kLateCore, s.target, s.grant_at))
       env->flag("the store behind the new transaction was served at %llu with its requester's CompAck held", (unsigned long long)early);
     s.released_at                      = env->cycle;
     env->cores[s.core].acks_held_until = 0;
@@ -858,13 +631,13 @@ void setup_reuse() {
   steps.until(
       [] {
         ReuseState& s = *reuse;
-        s.second_ack  = answer_at(s.core, s.buffer, kCompAck, s.released_at);
-        return s.second_ack && served_at(kLateCore, s.target, s.grant_at);
+        s.second_ack  = ports->answer_at(s.core, s.buffer, kCompAck, s.released_at);
+        return s.second_ack && ports->served_at(kLateCore, s.target, s.grant_at);
       },
       3000, "the new CompAck and the store behind it");
   steps.call([] {
     const ReuseState& s = *reuse;
-    uint64_t served     = served_at(kLateCore, s.target, s.grant_at);
+    uint64_t served     = ports->served_at(kLateCore, s.target, s.grant_at);
     printf("REFUSE new CompAck htid %d at %llu, store behind it served %llu\n", s.buffer, (unsigned long long)s.second_ack, (unsigned long long)served);
     if (served <= s.second_ack)
       env->flag("the store behind the new transaction was served at %llu, before its CompAck at %llu", (unsigned long long)served,
@@ -888,7 +661,7 @@ void setup_reuse() {
     expect_load(kChecker, 5, s.late_stored, "late store's word of the new line");
     expect_load(kChecker, 6, s.value, "new requester's word of the new line");
   });
-  expect_quiet_end(1);
+  kProto.expect_quiet_end(1);
 }
 
 // ----------------------------------------------------------------------------
@@ -969,8 +742,8 @@ void setup_faults(const FaultCase& test) {
   // Both faults in one transfer
   steps.call([] {
     env->crossbar.rsp_held[kSlice] = true;
-    auto stranger = [] { forge_response(kSnpResp, fault->htid, kStranger); };
-    auto other    = [] { forge_response(fault->test.other == kFreeEntry ? kSnpResp : kOpcodeThree, fault->other_htid, kReader); };
+    auto stranger = [] { forge_response(kSlice, kSnpResp, fault->htid, kStranger); };
+    auto other    = [] { forge_response(kSlice, fault->test.other == kFreeEntry ? kSnpResp : kOpcodeThree, fault->other_htid, kReader); };
     if (fault->test.other_first) {
       other();
       stranger();
@@ -986,7 +759,7 @@ void setup_faults(const FaultCase& test) {
   });
   steps.until(
       [] {
-        fault->pair_at = answer_at(kStranger, fault->htid, kSnpResp, fault->snoop_at);
+        fault->pair_at = ports->answer_at(kStranger, fault->htid, kSnpResp, fault->snoop_at);
         return fault->pair_at != 0;
       },
       200, "the two faults at the slice");
@@ -1000,8 +773,8 @@ void setup_faults(const FaultCase& test) {
   });
   steps.wait(100);
   steps.read(rec_info(kSlice, kErrProto), [name = test.name](uint32_t data, bool error, int) {
-    Record record = decode(data);
-    print_record(name, record);
+    ProtoRecord record = decode_record(data);
+    kProto.print(name, record);
     const FaultState& s = *fault;
     bool unit_right     = record.unit == kResponseUnit;
     bool from_stranger  = record.syndrome == kNotExpected && record.named && record.htid == s.htid;
@@ -1015,7 +788,7 @@ void setup_faults(const FaultCase& test) {
     if (!(data >> kErrProto & 1)) env->flag("%s: IRQ_RAW %03x without the PROTO bit", name, data);
   });
   steps.write(rec_info(kSlice, kErrProto), 1);
-  expect_count(2, "after two faults in one transfer");
+  kProto.expect_count(2, "after two faults in one transfer");
 
   // The ReadUnique waits for both real answers
   steps.wait(kHoldWindow);
@@ -1026,7 +799,7 @@ void setup_faults(const FaultCase& test) {
   });
   steps.until(
       [] {
-        fault->first_at = answer_at(kSharer, fault->htid, kSnpResp, fault->snoop_at);
+        fault->first_at = ports->answer_at(kSharer, fault->htid, kSnpResp, fault->snoop_at);
         return fault->first_at != 0;
       },
       500, "the first sharer's answer");
@@ -1039,7 +812,7 @@ void setup_faults(const FaultCase& test) {
   });
   steps.until(
       [] {
-        fault->second_at = answer_at(kThird, fault->htid, kSnpResp, fault->released_at);
+        fault->second_at = ports->answer_at(kThird, fault->htid, kSnpResp, fault->released_at);
         return fault->second_at && unique_forward();
       },
       3000, "the second sharer's answer and the SnpUniqueFwd");
@@ -1055,7 +828,7 @@ void setup_faults(const FaultCase& test) {
     expect_load(kChecker, 3, fault->owned, "owner's word read afterwards");
     expect_load(kChecker, 4, fault->stored, "requester's word read afterwards");
   });
-  expect_quiet_end(2);
+  kProto.expect_quiet_end(2);
 }
 
 // ----------------------------------------------------------------------------
@@ -1101,11 +874,11 @@ void setup_sweep(int forger, const char* name) {
   sweep->forger = forger;
   sweep->stored = value_of(kSweepWriter);
   recovery_log_clear();
-  ports               = std::make_shared<Log>();
   auto recovery_watch = env->sample_hook;
-  env->sample_hook    = [recovery_watch] {
+  start_log();
+  env->sample_hook = [recovery_watch, log = ports] {
     if (recovery_watch) recovery_watch();
-    watch_slice();
+    log->sample();
   };
   wait_init();
   steps.write(kRegScrubRate, 0);
@@ -1137,13 +910,13 @@ void setup_sweep(int forger, const char* name) {
     printf("REFUSE SnpInvalidateSet htid %d at %llu, 31 SnpResp by %llu\n", sweep->htid, (unsigned long long)sweep->sent,
            (unsigned long long)env->cycle);
     if (htid_class(sweep->htid) != kHtidVictim) env->fail("setup: SnpInvalidateSet names htid %d, not a victim entry", sweep->htid);
-    if (!data_at(kSweepWriter, sweep->htid, sweep->sent)) env->fail("setup: the writer sent no SnpRespData to SnpInvalidateSet");
+    if (!ports->data_at(kSweepWriter, sweep->htid, sweep->sent)) env->fail("setup: the writer sent no SnpRespData to SnpInvalidateSet");
     env->crossbar.send_data(sweep->forger, kSlice, forged_data(sweep->htid, sweep->forger, sweep_line(0)));
     sweep->forged_at = env->cycle;
   });
-  steps.until([] { return data_at(sweep->forger, sweep->htid, sweep->forged_at) != 0; }, 200, "the late SnpRespData at the slice");
-  expect_record(kDataUnit, [] { return sweep->htid; }, name);
-  expect_count(1, "after the late SnpRespData");
+  steps.until([] { return ports->data_at(sweep->forger, sweep->htid, sweep->forged_at) != 0; }, 200, "the late SnpRespData at the slice");
+  kProto.expect_record(kDataUnit, kNotExpected, false, [] { return sweep->htid; }, name);
+  kProto.expect_count(1, "after the late SnpRespData");
 
   // Set still in recovery and the load parked
   steps.wait(kHoldWindow);
@@ -1151,19 +924,19 @@ void setup_sweep(int forger, const char* name) {
     if (!(data >> 1 & 1)) env->flag("SLICE_STATUS %08x shows no recovery with core %d's SnpResp still held", data, kSweepHolder);
   });
   steps.call([] {
-    if (uint64_t early = served_at(kSweepProber, sweep_line(1), sweep->sent))
+    if (uint64_t early = ports->served_at(kSweepProber, sweep_line(1), sweep->sent))
       env->flag("the parked load was served at %llu with core %d's SnpResp still held", (unsigned long long)early, kSweepHolder);
     sweep->released_at                         = env->cycle;
     env->cores[kSweepHolder].snoops_held_until = 0;
   });
   steps.until(
       [] {
-        sweep->held_at = answer_at(kSweepHolder, sweep->htid, kSnpResp, sweep->released_at);
+        sweep->held_at = ports->answer_at(kSweepHolder, sweep->htid, kSnpResp, sweep->released_at);
         return sweep->held_at && find_load(kSweepProber, 1);
       },
       3000, "the held SnpResp and the parked load");
   steps.call([] {
-    uint64_t served = served_at(kSweepProber, sweep_line(1), sweep->sent);
+    uint64_t served = ports->served_at(kSweepProber, sweep_line(1), sweep->sent);
     printf("REFUSE late data %llu, holder released %llu answered %llu, parked load served %llu\n", (unsigned long long)sweep->forged_at,
            (unsigned long long)sweep->released_at, (unsigned long long)sweep->held_at, (unsigned long long)served);
     if (served <= sweep->held_at)
@@ -1178,7 +951,7 @@ void setup_sweep(int forger, const char* name) {
     expect_load(kSweepChecker, 2, sweep->stored, "stored word read after the recovery");
     expect_load(kSweepChecker, 3, initial_line(sweep_line(0))[kOwnedWord], "other word read after the recovery");
   });
-  expect_quiet_end(1);
+  kProto.expect_quiet_end(1);
   steps.call([] {
     LineData memory = env->backing.read(sweep_line(0));
     expect_value("memory word after the recovery", memory[kStoredWord], sweep->stored);
@@ -1190,21 +963,7 @@ void setup_sweep(int forger, const char* name) {
 // Test table
 // ----------------------------------------------------------------------------
 TestCase scenario(const char* name, std::function<void()> setup, std::vector<const char*> covers, int cache_lines = 8) {
-  TestCase test{};
-  test.name      = name;
-  test.configure = [cache_lines](Config& config) {
-    config.max_cycles  = 100000;
-    config.watchdog    = 20000;
-    config.cache_lines = cache_lines;
-  };
-  test.setup = [setup] {
-    steps.clear();
-    setup();
-    hold_until_steps_done(31);
-  };
-  test.each_cycle = [] { steps.run(); };
-  test.covers     = covers;
-  return test;
+  return proto_scenario(name, setup, covers, [cache_lines](Config& config) { config.cache_lines = cache_lines; });
 }
 
 const PairCase kPairCases[] = {

@@ -10,6 +10,7 @@
 #include "Vcvh_top.h"
 #include "tb_io.h"
 #include "tb_ports.h"
+#include "tb_proto.h"
 #include "tb_tests.h"
 
 namespace {
@@ -47,161 +48,13 @@ uint64_t refuse_line(int index) { return make_line(kSlice, (index * 37 + 11) % T
 uint64_t stamp = 1;
 uint64_t value_of(int core) { return (static_cast<uint64_t>(core + 0xd0) << 48) | (stamp++ * 0x01000101ull); }
 
-void wait_init() { steps.until([] { return env->crossbar.all_initialized(); }, 20000, "initialization"); }
+const ProtoSlice kProto{kSlice, "REFUSE", false, false};
 
-int start_signal() {
-  int id = program_signal();
-  steps.call([id] { env->signals.insert(id); });
-  return id;
-}
-
-const LoadResult* find_load(int core, int tag) {
-  for (const LoadResult& result : env->cores[core].loads)
-    if (result.tag == tag) return &result;
-  return nullptr;
-}
-
-void expect_value(const char* what, uint64_t got, uint64_t want) {
-  if (got != want) env->flag("%s: %016llx, expected %016llx", what, (unsigned long long)got, (unsigned long long)want);
-}
-
-// Reads the PROTO record, checks its unit, code and entry, then clears it
-void expect_record(int unit, bool overflow, std::function<int()> htid, const char* what) {
-  steps.wait(100);
-  steps.read(rec_info(kSlice, kErrProto), [=](uint32_t data, bool error, int) {
-    int  got_unit = static_cast<int>(data >> 2 & 15);
-    int  syndrome = static_cast<int>(data >> 6 & 255);
-    int  named    = static_cast<int>(data >> 14 & 255);
-    bool valid    = data >> 27 & 1;
-    bool over     = data >> 1 & 1;
-    printf("REFUSE %-40s REC_INFO %08x unit %d syndrome %d htid %d%s\n", what, data, got_unit, syndrome, named, valid ? " valid" : "");
-    if (error || !(data & 1) || over != overflow || got_unit != unit || syndrome != kNotExpected)
-      env->flag("%s: PROTO record %08x, expected valid, overflow %d, unit %d, syndrome %d", what, data, overflow, unit, kNotExpected);
-    else if (!valid || named != htid())
-      env->flag("%s: PROTO record %08x names htid %d%s, expected htid %d", what, data, named, valid ? "" : " (HTID_VALID clear)", htid());
-  });
-  steps.write(rec_info(kSlice, kErrProto), 1);
-}
-
-// As expect_record with any code. A negative htid expects HTID_VALID clear.
-void expect_coded(int unit, int code, bool overflow, std::function<int()> htid, const char* what) {
-  steps.wait(100);
-  steps.read(rec_info(kSlice, kErrProto), [=](uint32_t data, bool error, int) {
-    int  got_unit = static_cast<int>(data >> 2 & 15);
-    int  syndrome = static_cast<int>(data >> 6 & 255);
-    int  named    = static_cast<int>(data >> 14 & 255);
-    bool valid    = data >> 27 & 1;
-    bool over     = data >> 1 & 1;
-    int  want     = htid();
-    printf("REFUSE %-40s REC_INFO %08x unit %d syndrome %d htid %d%s\n", what, data, got_unit, syndrome, named, valid ? " valid" : "");
-    if (error || !(data & 1) || over != overflow || got_unit != unit || syndrome != code)
-      env->flag("%s: PROTO record %08x, expected valid, overflow %d, unit %d, syndrome %d", what, data, overflow, unit, code);
-    else if (want < 0 && valid)
-      env->flag("%s: PROTO record %08x names htid %d, expected HTID_VALID clear", what, data, named);
-    else if (want >= 0 && (!valid || named != want))
-      env->flag("%s: PROTO record %08x names htid %d%s, expected htid %d", what, data, named, valid ? "" : " (HTID_VALID clear)", want);
-  });
-  steps.write(rec_info(kSlice, kErrProto), 1);
-}
-
-void expect_count(uint32_t want, const char* when) {
-  steps.read(err_count(kSlice, kErrProto), [=](uint32_t data, bool error, int) {
-    printf("REFUSE PROTO COUNT %u %s, expected %u\n", data, when, want);
-    if (error || data != want) env->flag("PROTO count of slice %d is %u %s, expected %u", kSlice, data, when, want);
-  });
-}
-
-// A negative count leaves the counter unchecked
-void expect_quiet_end(int count) {
-  steps.until([] { return env->crossbar.idle() && env->memory[kSlice].idle(); }, 5000, "the slice to go idle");
-  steps.wait(40);
-  if (count >= 0) expect_count(static_cast<uint32_t>(count), "at the end");
-  steps.read(rec_info(kSlice, kErrProto), [](uint32_t data, bool, int) {
-    if (data & 1) env->flag("PROTO record %08x made after the last expected refusal", data);
-  });
-}
-
-// ----------------------------------------------------------------------------
-// Handshakes of the slice
-// ----------------------------------------------------------------------------
-struct Message {
-  uint64_t cycle  = 0;
-  int      opcode = 0;
-  int      htid   = 0;
-  int      core   = -1;
-  uint64_t line   = 0;
-};
-
-struct Log {
-  std::vector<Message> reads;
-  std::vector<Message> snoops;
-  std::vector<Message> answers;
-  std::vector<Message> firsts;
-  std::vector<Message> replies;
-  std::vector<Message> beats;
-};
-
-std::shared_ptr<Log> ports;
-
-// Inbound messages carry the sender in core, outbound ones the target
-void watch_slice() {
-  if (env->in_reset || !ports) return;
-  Vcvh_top* top = env->top;
-  int       k   = kSlice;
-  uint64_t  now = env->cycle;
-  if (PORT_GET(m_axi_arvalid, k, 1) && PORT_GET(m_axi_arready, k, 1))
-    ports->reads.push_back({now, 0, static_cast<int>(PORT_GET(m_axi_arid, k, 7)), -1, PORT_GET(m_axi_araddr, k, 48) >> 6});
-  if (PORT_GET(m_snp_valid, k, 1) && PORT_GET(m_snp_ready, k, 1))
-    ports->snoops.push_back({now, static_cast<int>(PORT_GET(m_snp_opcode, k, 3)), static_cast<int>(PORT_GET(m_snp_htid, k, kHtidBits)), -1,
-                             PORT_GET(m_snp_addr, k, 48) >> 6});
-  if (PORT_GET(s_rsp_valid, k, 1) && PORT_GET(s_rsp_ready, k, 1))
-    for (int slot = 0; slot < 2; slot++) {
-      int lane = k * 2 + slot;
-      if (!get_field(top->s_rsp_slot_valid, lane, 1)) continue;
-      ports->answers.push_back({now, static_cast<int>(get_field(top->s_rsp_opcode, lane * 2, 2)),
-                                static_cast<int>(get_field(top->s_rsp_htid, lane * kHtidBits, kHtidBits)),
-                                static_cast<int>(get_field(top->s_rsp_src, lane * 5, 5)), static_cast<uint64_t>(slot)});
-    }
-  if (PORT_GET(s_dat_valid, k, 1) && PORT_GET(s_dat_ready, k, 1) && PORT_GET(s_dat_beat, k, 1) == 0)
-    ports->firsts.push_back({now, static_cast<int>(PORT_GET(s_dat_opcode, k, 1)), static_cast<int>(PORT_GET(s_dat_htid, k, kHtidBits)),
-                             static_cast<int>(PORT_GET(s_dat_src, k, 5)), PORT_GET(s_dat_addr, k, 48) >> 6});
-  if (PORT_GET(m_rsp_valid, k, 1) && PORT_GET(m_rsp_ready, k, 1))
-    ports->replies.push_back({now, static_cast<int>(PORT_GET(m_rsp_opcode, k, 3)), static_cast<int>(PORT_GET(m_rsp_htid, k, kHtidBits)),
-                              static_cast<int>(PORT_GET(m_rsp_tgt, k, 5))});
-  if (PORT_GET(m_dat_valid, k, 1) && PORT_GET(m_dat_ready, k, 1) && PORT_GET(m_dat_beat, k, 1) == 0)
-    ports->beats.push_back({now, static_cast<int>(PORT_GET(m_dat_opcode, k, 1)), static_cast<int>(PORT_GET(m_dat_htid, k, kHtidBits)),
-                            static_cast<int>(PORT_GET(m_dat_tgt, k, 5))});
-}
-
-void start_log() {
-  ports            = std::make_shared<Log>();
-  env->sample_hook = watch_slice;
-}
-
-uint64_t answer_at(int core, int htid, int opcode, uint64_t after) {
-  for (const Message& m : ports->answers)
-    if (m.core == core && m.htid == htid && m.opcode == opcode && m.cycle > after) return m.cycle;
-  return 0;
-}
-
-uint64_t first_beat_at(int core, int htid, uint64_t after) {
-  for (const Message& m : ports->firsts)
-    if (m.core == core && m.htid == htid && m.opcode == kSnpRespData && m.cycle > after) return m.cycle;
-  return 0;
-}
+std::shared_ptr<SliceLog> ports;
 
 // ----------------------------------------------------------------------------
 // Forged messages
 // ----------------------------------------------------------------------------
-void forge_response(int opcode, int htid, int source) {
-  InResponse response;
-  response.opcode = opcode;
-  response.htid   = htid;
-  response.source = source;
-  response.stray  = true;
-  env->crossbar.send_response(source, kSlice, response);
-}
-
 void forge_data(int htid, int source, uint64_t line, const LineData& words) {
   InData data;
   data.opcode = kSnpRespData;
@@ -240,7 +93,7 @@ void setup_beside() {
   beside        = std::make_shared<BesideState>();
   beside->line  = refuse_line(0);
   beside->owned = value_of(kOwner);
-  start_log();
+  ports         = watch_slice(kSlice);
   wait_init();
   int go = start_signal();
 
@@ -283,13 +136,13 @@ void setup_beside() {
     LineData words{};
     for (int word = 0; word < kWords; word++) words[word] = kForgedMark | static_cast<uint64_t>(word);
     forge_data(beside->htid, kSharer, beside->line, words);
-    forge_response(kSnpResp, beside->htid, kSharer);
+    forge_response(kSlice, kSnpResp, beside->htid, kSharer);
     beside->forged_at = env->cycle;
   });
   steps.until(
       [] {
-        beside->answer_at = answer_at(kSharer, beside->htid, kSnpResp, beside->forged_at);
-        beside->first_at  = first_beat_at(kSharer, beside->htid, beside->forged_at);
+        beside->answer_at = ports->answer_at(kSharer, beside->htid, kSnpResp, beside->forged_at);
+        beside->first_at  = ports->data_at(kSharer, beside->htid, beside->forged_at);
         return beside->answer_at && beside->first_at;
       },
       200, "the sharer's two answers at the slice");
@@ -299,15 +152,15 @@ void setup_beside() {
     if (beside->answer_at != beside->first_at)
       env->fail("setup: SnpResp at %llu, expected %llu", (unsigned long long)beside->answer_at, (unsigned long long)beside->first_at);
   });
-  expect_record(kDataUnit, false, [] { return beside->htid; }, "proto_beside_first_beat");
-  expect_count(1, "after the sharer's two answers");
+  kProto.expect_record(kDataUnit, kNotExpected, false, [] { return beside->htid; }, "proto_beside_first_beat");
+  kProto.expect_count(1, "after the sharer's two answers");
 
   // The sharer's own answer, which is refused, then the owner's
   steps.call([] { env->cores[kSharer].snoops_held_until = 0; });
-  steps.until([] { return first_beat_at(kSharer, beside->htid, beside->first_at) != 0; }, 500, "the sharer's own SnpRespData");
-  expect_record(kDataUnit, false, [] { return beside->htid; }, "the sharer's own answer");
+  steps.until([] { return ports->data_at(kSharer, beside->htid, beside->first_at) != 0; }, 500, "the sharer's own SnpRespData");
+  kProto.expect_record(kDataUnit, kNotExpected, false, [] { return beside->htid; }, "the sharer's own answer");
   steps.call([] { env->cores[kOwner].snoops_held_until = 0; });
-  steps.until([] { return first_beat_at(kOwner, beside->htid, beside->forged_at) != 0; }, 500, "the owner's SnpRespData");
+  steps.until([] { return ports->data_at(kOwner, beside->htid, beside->forged_at) != 0; }, 500, "the owner's SnpRespData");
 
   // Old value of the answer taken, in AtomicData, in the load behind it and in memory
   steps.until([] { return !env->cores[kRequester].atomics.empty() && find_load(kReader, 2); }, 3000, "the atomic and the load behind it");
@@ -316,7 +169,7 @@ void setup_beside() {
     const LoadResult* result = find_load(kReader, 2);
     if (result) expect_value("word loaded behind the atomic", result->value, beside->owned + kAddend);
   });
-  expect_quiet_end(2);
+  kProto.expect_quiet_end(2);
   steps.call([] { expect_value("memory word after the atomic", env->backing.read(beside->line)[kAtomicWord], beside->owned + kAddend); });
 }
 
@@ -362,7 +215,7 @@ bool store_granted(int index, uint64_t after) {
 void setup_early_ack() {
   early       = std::make_shared<EarlyState>();
   early->line = refuse_line(2);
-  start_log();
+  ports       = watch_slice(kSlice);
   wait_init();
   int go = start_signal();
   steps.then(signalled(run_after(kOwner, go, {store(early->line, 0, value_of(kOwner)), fence()})));
@@ -401,13 +254,13 @@ void setup_early_ack() {
   }
   steps.call([] {
     if (early->found < 0) env->fail("setup: no store took tracker htid %d", early->htid);
-    forge_response(kCompAck, early->htid, writer_of(early->found));
+    forge_response(kSlice, kCompAck, early->htid, writer_of(early->found));
     early->forged_at = env->cycle;
   });
-  steps.until([] { return answer_at(writer_of(early->found), early->htid, kCompAck, early->forged_at) != 0; }, 200,
+  steps.until([] { return ports->answer_at(writer_of(early->found), early->htid, kCompAck, early->forged_at) != 0; }, 200,
               "the early CompAck at the slice");
-  expect_record(kResponseUnit, false, [] { return early->htid; }, "proto_ack_early_table");
-  expect_count(1, "after the early CompAck");
+  kProto.expect_record(kResponseUnit, kNotExpected, false, [] { return early->htid; }, "proto_ack_early_table");
+  kProto.expect_count(1, "after the early CompAck");
 
   // The held CompAck frees the table entry, and the store completes
   steps.call([] { env->cores[kEarlyReader].acks_held_until = 0; });
@@ -415,7 +268,7 @@ void setup_early_ack() {
   steps.call([] {
     if (!store_granted(early->found, early->forged_at)) env->flag("the waiting store completed without its Grant");
   });
-  expect_quiet_end(1);
+  kProto.expect_quiet_end(1);
 }
 
 // ----------------------------------------------------------------------------
@@ -441,7 +294,7 @@ void setup_two_slots(bool tracker) {
   pair          = std::make_shared<PairState>();
   pair->tracker = tracker;
   pair->line    = refuse_line(tracker ? 4 : 3);
-  start_log();
+  ports         = watch_slice(kSlice);
   wait_init();
   if (tracker) {
     int go = start_signal();
@@ -466,11 +319,11 @@ void setup_two_slots(bool tracker) {
       if (htid_class(pair->held) != kHtidBuffer) env->fail("setup: CompData names htid %d, not a line buffer", pair->held);
       pair->free = (kHtidVictim << kHtidIndexBits) | (TB_VICTIMS - 1);
     }
-    forge_response(kSnpResp, pair->held, kStranger);
-    forge_response(kSnpResp, pair->free, kStranger);
+    forge_response(kSlice, kSnpResp, pair->held, kStranger);
+    forge_response(kSlice, kSnpResp, pair->free, kStranger);
     pair->forged_at = env->cycle;
   });
-  steps.until([] { return answer_at(kStranger, pair->free, kSnpResp, pair->forged_at) != 0; }, 200, "the two SnpResp at the slice");
+  steps.until([] { return ports->answer_at(kStranger, pair->free, kSnpResp, pair->forged_at) != 0; }, 200, "the two SnpResp at the slice");
   steps.call([] {
     const Message* first  = nullptr;
     const Message* second = nullptr;
@@ -480,13 +333,13 @@ void setup_two_slots(bool tracker) {
       if (m.htid == pair->free) second = &m;
     }
     printf("REFUSE SnpResp to htid %d and to free htid %d\n", pair->held, pair->free);
-    if (!first || !second || first->cycle != second->cycle || first->line != 0 || second->line != 1)
+    if (!first || !second || first->cycle != second->cycle || first->slot != 0 || second->slot != 1)
       env->fail("setup: the two SnpResp are not slots 0 and 1 of one transfer");
   });
-  expect_record(kResponseUnit, true, [] { return pair->held; }, tracker ? "proto_two_slots_tracker" : "proto_two_slots");
-  expect_count(2, "after the transfer");
+  kProto.expect_record(kResponseUnit, kNotExpected, true, [] { return pair->held; }, tracker ? "proto_two_slots_tracker" : "proto_two_slots");
+  kProto.expect_count(2, "after the transfer");
   steps.call([] { env->cores[kEarlyReader].acks_held_until = 0; });
-  expect_quiet_end(2);
+  kProto.expect_quiet_end(2);
 }
 
 // ----------------------------------------------------------------------------
@@ -501,7 +354,7 @@ void setup_two_acks() {
   pair          = std::make_shared<PairState>();
   pair->tracker = true;
   pair->line    = refuse_line(6);
-  start_log();
+  ports         = watch_slice(kSlice);
   wait_init();
   int go = start_signal();
   steps.then(signalled(run_after(kOwner, go, {store(pair->line, 0, value_of(kOwner)), fence()})));
@@ -516,8 +369,8 @@ void setup_two_acks() {
     for (const Message& m : ports->snoops)
       if (m.line == pair->line) pair->held = m.htid;
     if (htid_class(pair->held) != kHtidTracker) env->fail("setup: snoop of the load names htid %d, not a tracker", pair->held);
-    forge_response(kCompAck, pair->held, kStranger);
-    forge_response(kCompAck, pair->held, kStranger);
+    forge_response(kSlice, kCompAck, pair->held, kStranger);
+    forge_response(kSlice, kCompAck, pair->held, kStranger);
     pair->forged_at = env->cycle;
   });
   steps.until(
@@ -533,14 +386,14 @@ void setup_two_acks() {
     const Message* second = nullptr;
     for (const Message& m : ports->answers) {
       if (m.cycle <= pair->forged_at || m.core != kStranger || m.htid != pair->held) continue;
-      if (m.line == 0) first = &m;
-      if (m.line == 1) second = &m;
+      if (m.slot == 0) first = &m;
+      if (m.slot == 1) second = &m;
     }
     printf("REFUSE two CompAcks from core %d to tracker htid %d\n", kStranger, pair->held);
     if (!first || !second || first->cycle != second->cycle) env->fail("setup: the two CompAcks are not slots 0 and 1 of one transfer");
   });
-  expect_record(kResponseUnit, true, [] { return pair->held; }, "proto_two_acks_tracker");
-  expect_count(2, "after the transfer");
+  kProto.expect_record(kResponseUnit, kNotExpected, true, [] { return pair->held; }, "proto_two_acks_tracker");
+  kProto.expect_count(2, "after the transfer");
 
   // The load's own CompAck frees the table entry, and a store to the line follows
   steps.call([] {
@@ -549,7 +402,7 @@ void setup_two_acks() {
   });
   steps.until([] { return env->cores[kOwner].holds_unique(pair->line) && !env->cores[kOwner].has_store(pair->line); }, 2000,
               "the owner's store after the CompAck");
-  expect_quiet_end(2);
+  kProto.expect_quiet_end(2);
 }
 
 // ----------------------------------------------------------------------------
@@ -582,7 +435,7 @@ void setup_early_buffer_ack() {
   buffer         = std::make_shared<BufferState>();
   buffer->line   = refuse_line(5);
   buffer->stored = value_of(kRequester);
-  start_log();
+  ports          = watch_slice(kSlice);
   wait_init();
   steps.call([] {
     env->memory[kSlice].r_held             = true;
@@ -603,12 +456,12 @@ void setup_early_buffer_ack() {
   steps.call([] {
     if (!ports->beats.empty()) env->fail("setup: CompData sent with the read data held");
     printf("REFUSE store granted, read in line buffer htid %d, CompData held\n", buffer->htid);
-    forge_response(kCompAck, buffer->htid, kRequester);
+    forge_response(kSlice, kCompAck, buffer->htid, kRequester);
     buffer->forged_at = env->cycle;
   });
-  steps.until([] { return answer_at(kRequester, buffer->htid, kCompAck, buffer->forged_at) != 0; }, 200, "the early CompAck at the slice");
-  expect_coded(kResponseUnit, kNotExpected, false, [] { return buffer->htid; }, "proto_ack_early_buffer");
-  expect_count(1, "after the early CompAck");
+  steps.until([] { return ports->answer_at(kRequester, buffer->htid, kCompAck, buffer->forged_at) != 0; }, 200, "the early CompAck at the slice");
+  kProto.expect_record(kResponseUnit, kNotExpected, false, [] { return buffer->htid; }, "proto_ack_early_buffer");
+  kProto.expect_count(1, "after the early CompAck");
 
   // CompData, then a load from another core while the CompAck is held
   steps.call([] { env->memory[kSlice].r_held = false; });
@@ -630,7 +483,7 @@ void setup_early_buffer_ack() {
   });
   steps.until(
       [] {
-        buffer->acked_at = answer_at(kRequester, buffer->htid, kCompAck, buffer->data_at);
+        buffer->acked_at = ports->answer_at(kRequester, buffer->htid, kCompAck, buffer->data_at);
         return buffer->acked_at != 0 && find_load(kReader, 1) != nullptr;
       },
       2000, "the requester's CompAck and the load");
@@ -643,7 +496,7 @@ void setup_early_buffer_ack() {
     const LoadResult* result = find_load(kReader, 1);
     if (result) expect_value("word loaded after the store", result->value, buffer->stored);
   });
-  expect_quiet_end(1);
+  kProto.expect_quiet_end(1);
 }
 
 // ----------------------------------------------------------------------------
@@ -656,40 +509,28 @@ std::shared_ptr<int> victim_htid;
 
 void setup_victim_ack() {
   victim_htid  = std::make_shared<int>((kHtidVictim << kHtidIndexBits) | (TB_VICTIMS - 1));
-  start_log();
+  ports        = watch_slice(kSlice);
   wait_init();
   steps.wait(50);
-  steps.call([] { forge_response(kCompAck, *victim_htid, kStranger); });
-  steps.until([] { return answer_at(kStranger, *victim_htid, kCompAck, 0) != 0; }, 200, "the CompAck at the slice");
-  expect_coded(kResponseUnit, kFreeEntry, false, [] { return -1; }, "proto_ack_victim");
-  expect_count(1, "after the CompAck");
-  steps.call([] { forge_response(kOpcodeThree, *victim_htid, kStranger); });
-  steps.until([] { return answer_at(kStranger, *victim_htid, kOpcodeThree, 0) != 0; }, 200, "the opcode 3 message at the slice");
-  expect_coded(kResponseUnit, kOpcodeThree, false, [] { return -1; }, "opcode 3 to a victim entry");
-  expect_quiet_end(2);
+  steps.call([] { forge_response(kSlice, kCompAck, *victim_htid, kStranger); });
+  steps.until([] { return ports->answer_at(kStranger, *victim_htid, kCompAck, 0) != 0; }, 200, "the CompAck at the slice");
+  kProto.expect_record(kResponseUnit, kFreeEntry, false, nullptr, "proto_ack_victim");
+  kProto.expect_count(1, "after the CompAck");
+  steps.call([] { forge_response(kSlice, kOpcodeThree, *victim_htid, kStranger); });
+  steps.until([] { return ports->answer_at(kStranger, *victim_htid, kOpcodeThree, 0) != 0; }, 200, "the opcode 3 message at the slice");
+  kProto.expect_record(kResponseUnit, kOpcodeThree, false, nullptr, "opcode 3 to a victim entry");
+  kProto.expect_quiet_end(2);
 }
 
 // ----------------------------------------------------------------------------
 // Test table
 // ----------------------------------------------------------------------------
 TestCase scenario(const char* name, std::function<void()> setup, bool packed, const char* cover = "PROTO code 5 recorded") {
-  TestCase test{};
-  test.name      = name;
-  test.configure = [packed](Config& config) {
-    config.max_cycles = 100000;
-    config.watchdog   = 20000;
-    config.hop_min    = kHop;
-    config.hop_max    = kHop;
+  return proto_scenario(name, setup, {cover}, [packed](Config& config) {
+    config.hop_min = kHop;
+    config.hop_max = kHop;
     if (packed) config.pack_rsp = 1.0;
-  };
-  test.setup = [setup] {
-    steps.clear();
-    setup();
-    hold_until_steps_done(31);
-  };
-  test.each_cycle = [] { steps.run(); };
-  test.covers     = {cover};
-  return test;
+  });
 }
 
 }  // namespace
