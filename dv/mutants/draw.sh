@@ -46,6 +46,7 @@ groups=(
   "mem-redraw|rtl/slice/cvh_mem.v|random_backpressure|2|1"
   "dsend-redraw|rtl/slice/cvh_dsend.v|random_shared|0|1"
   "atomic-redraw|rtl/slice/cvh_atomic.v|hop_atomic|1|0"
+  "tracker-flow-redraw|rtl/slice/cvh_tracker_flow.v|trk_random|1|0"
 )
 
 touch "$table"

@@ -833,23 +833,23 @@ that it aims at. With the answer masks `make synth-layout` gives 34,660 cells
 for `cvh_tracker`, 22,365 for `cvh_victim`, 11,010 for `cvh_homeop`, 5,222
 for `cvh_hop_snpbuf` and 4,172 for `cvh_snoop`.
 
-| Unit | Parameters | Cells (`make synth-layout`) | Macros | Utilization | Hold buffers |
-|---|---|---|---|---|---|
-| `cvh_tracker` | TRACKERS 16, VICTIMS 16, SF_SETS 256, ACKS 16, LINE_BUFS 16 | 31,200 | 2 fakeregfile_32x46 | 40 % | 20 % |
-| `cvh_mem` | MEM_READS 12, TRACKERS 16, LINE_BUFS 16, VICTIMS 16, SF_SETS 256 | 24,468 | none | 33 %, set by its 4,147 ports | 20 % |
-| `cvh_sf_store` | SF_SETS 256 | 22,516 | 16 fakeram7_64x256 | 45 % | 20 % |
-| `cvh_ingress` | TRACKERS 16 | 20,618 | none | 40 % | 20 % |
-| `cvh_sf` | SF_SETS 256, TRACKERS 16 | 19,040 | none | 40 % | 20 % |
-| `cvh_victim` | VICTIMS 16, TRACKERS 16 | 17,925 | 2 fakeregfile_32x46 | 40 % | 20 % |
-| `cvh_homeop` | TRACKERS 16, VICTIMS 16 | 10,705 | none | 40 % | 20 % |
-| `cvh_databuf` | LINE_BUFS 16, VICTIMS 16 | 9,552 | 14 fakeregfile_32x46 | 40 % | 100 % |
-| `cvh_dsend` | TRACKERS 16, LINE_BUFS 16 | 8,147 | none | 40 % | 20 % |
-| `cvh_io_in` | none | 5,683 | none | 40 % | 20 % |
-| `cvh_hop_snpbuf` | TRACKERS 16 | 4,353 | 7 fakeregfile_32x46 | 40 % | 100 % |
-| `cvh_snoop` | TRACKERS 16, VICTIMS 16, LINE_BUFS 16 | 3,804 | none | 20 %, set by its 1,869 ports | 20 % |
-| `cvh_hop_payload` | TRACKERS 16 | 2,053 | 13 fakeregfile_32x46 | 40 % | 100 % |
-| `cvh_recover` | SF_SETS 256, TRACKERS 16, VICTIMS 16, ACKS 32 | 1,590 | none | 4 %, set by its 2,922 ports | 20 % |
-| `cvh_egress` | TRACKERS 16, VICTIMS 16 | 1,000 | none | 40 % | 20 % |
+| Unit | Parameters | Cells (`make synth-layout`) | Macros | Utilization | Hold buffers | Hold slack aim |
+|---|---|---|---|---|---|---|
+| `cvh_tracker` | TRACKERS 16, VICTIMS 16, SF_SETS 256, ACKS 16, LINE_BUFS 16 | 31,200 | 2 fakeregfile_32x46 | 40 % | 20 % | 0 ps |
+| `cvh_mem` | MEM_READS 12, TRACKERS 16, LINE_BUFS 16, VICTIMS 16, SF_SETS 256 | 24,468 | none | 33 %, set by its 4,147 ports | 20 % | 0 ps |
+| `cvh_sf_store` | SF_SETS 256 | 22,516 | 16 fakeram7_64x256 | 45 %, banks placed by `syn/pnr/cvh_sf_store_macros.tcl` | 100 % | 0 ps |
+| `cvh_ingress` | TRACKERS 16 | 20,618 | none | 40 % | 20 % | 0 ps |
+| `cvh_sf` | SF_SETS 256, TRACKERS 16 | 19,040 | none | 40 % | 20 % | 0 ps |
+| `cvh_victim` | VICTIMS 16, TRACKERS 16 | 17,925 | 2 fakeregfile_32x46 | 40 % | 20 % | 0 ps |
+| `cvh_homeop` | TRACKERS 16, VICTIMS 16 | 10,705 | none | 40 % | 20 % | 0 ps |
+| `cvh_databuf` | LINE_BUFS 16, VICTIMS 16 | 9,552 | 14 fakeregfile_32x46 | 40 % | 100 % | 10 ps |
+| `cvh_dsend` | TRACKERS 16, LINE_BUFS 16 | 8,147 | none | 40 % | 20 % | 0 ps |
+| `cvh_io_in` | none | 5,683 | none | 40 % | 20 % | 0 ps |
+| `cvh_hop_snpbuf` | TRACKERS 16 | 4,353 | 7 fakeregfile_32x46 | 40 % | 100 % | 10 ps |
+| `cvh_snoop` | TRACKERS 16, VICTIMS 16, LINE_BUFS 16 | 3,804 | none | 20 %, set by its 1,869 ports | 20 % | 10 ps |
+| `cvh_hop_payload` | TRACKERS 16 | 2,053 | 13 fakeregfile_32x46 | 40 % | 100 % | 10 ps |
+| `cvh_recover` | SF_SETS 256, TRACKERS 16, VICTIMS 16, ACKS 32 | 1,590 | none | 4 %, set by its 2,922 ports | 20 % | 0 ps |
+| `cvh_egress` | TRACKERS 16, VICTIMS 16 | 1,000 | none | 40 % | 20 % | 0 ps |
 
 A unit sized by its ports needs a die perimeter long enough for pin placement
 at the flow's spacing of two tracks, about 10.3 pins per micrometre on M4 and
