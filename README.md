@@ -926,41 +926,59 @@ its slot valid and that a matched slot is not loaded again. Loading idle slots
 raises the switching of the write queue, which has not been measured.
 
 The figures below were measured by `make pnr`, one unit a run, up to five
-runs at a time with two flow threads each on six cores of a machine that ran
-builds and tests on the other two (a load of 9 to 16). The units named with
-this tree ran on the tree after the write-queue change and before the answer
-masks, with the hold settings of `syn/pnr/config.mk`. `cvh_recover` and
-`cvh_snoop` were laid out on an earlier tree, before the reference flop and
-the hold buffer limit were introduced, neither of which changes a unit
-without macros, and `cvh_egress` was laid out on both with the same figures.
-The table gives the figures of `syn/pnr/report.py` for every unit whose flow
-finished, with slack in picoseconds at 2604 ps.
+runs at a time with two flow threads each, on a machine of 8 cores and 24 GB
+that ran builds and tests beside them. The RTL of every unit in the first
+table is the RTL of this tree. `cvh_sf`, `cvh_snoop`, `cvh_recover` and
+`cvh_homeop` were laid out on it or on a tree whose RTL of the unit is the
+same. `cvh_ingress`, `cvh_databuf`, `cvh_dsend`, `cvh_io_in`,
+`cvh_hop_payload` and `cvh_egress` were laid out on the tree after the
+write-queue change, and no later change touched their RTL. `cvh_homeop` was
+laid out on both trees with the same figures. The table gives the figures of
+`syn/pnr/report.py` for every unit whose flow finished, with slack in
+picoseconds at 2604 ps.
 
-| Unit | Tree | Cells | Area | Utilization | WC setup | WC hold | BC setup | BC hold | Router DRC | Unrouted nets | Verdict |
-|---|---|---|---|---|---|---|---|---|---|---|---|
-| `cvh_ingress` | this | 24,682 | 3,283.0 um2 | 40.6 % | +45.1 | +23.6 | +627.1 | +7.8 | 0 | 0 | pass |
-| `cvh_homeop` | this | 14,369 | 1,593.6 um2 | 43.8 % | +48.8 | +36.0 | +583.6 | +15.9 | 0 | 0 | pass |
-| `cvh_databuf` | this | 13,041 | 2,928.6 um2 | 44.0 % | +571.3 | +51.1 | +1,162.7 | +5.3 | 0 | 0 | pass |
-| `cvh_dsend` | this | 10,079 | 1,279.8 um2 | 44.5 % | +557.7 | +37.0 | +820.5 | +14.4 | 0 | 0 | pass |
-| `cvh_io_in` | this | 6,964 | 957.1 um2 | 45.8 % | +1,021.9 | +28.0 | +1,398.5 | +14.1 | 0 | 0 | pass |
-| `cvh_hop_payload` | this | 6,048 | 1,847.5 um2 | 46.9 % | +1,122.2 | +49.7 | +1,462.5 | +3.6 | 0 | 0 | pass |
-| `cvh_hop_snpbuf` | this | 5,668 | 1,431.3 um2 | 44.0 % | +1,166.1 | +37.9 | +1,519.9 | +2.7 | 0 | 0 | pass |
-| `cvh_snoop` | earlier | 6,499 | 580.6 um2 | 26.2 % | +478.5 | +29.7 | +786.6 | +12.1 | 0 | 0 | pass |
-| `cvh_recover` | earlier | 2,829 | 262.4 um2 | 5.4 % | +712.2 | +64.6 | +886.8 | +28.6 | 0 | 0 | pass |
-| `cvh_egress` | both | 1,622 | 150.8 um2 | 49.6 % | +735.5 | +51.4 | +903.5 | +25.0 | 0 | 0 | pass |
-The runs took 2 h 5 min and at most 8.2 GB (`cvh_ingress`), 62 min and
-4.6 GB (`cvh_homeop`), 42 min and 4.8 GB (`cvh_databuf`), 34 min and 2.4 GB
-(`cvh_hop_payload`), 40 min and 2.7 GB (`cvh_hop_snpbuf`), 46 min and
-3.4 GB (`cvh_dsend`) and 30 min and 2.5 GB (`cvh_io_in`).
+| Unit | Cells | Area | Utilization | WC setup | WC hold | BC setup | BC hold | Router DRC | Unrouted nets | Verdict |
+|---|---|---|---|---|---|---|---|---|---|---|
+| `cvh_ingress` | 24,682 | 3,283.0 um2 | 40.6 % | +45.1 | +23.6 | +627.1 | +7.8 | 0 | 0 | pass |
+| `cvh_victim` | 24,739 | 3,386.3 um2 | 41.8 % | +355.3 | +17.5 | +731.8 | -10.3 | 0 | 0 | miss, hold at BC |
+| `cvh_sf` | 21,544 | 3,026.8 um2 | 43.6 % | +50.4 | +5.8 | +539.9 | +3.2 | 0 | 0 | pass |
+| `cvh_homeop` | 14,369 | 1,593.6 um2 | 43.8 % | +48.8 | +36.0 | +583.6 | +15.9 | 0 | 0 | pass |
+| `cvh_databuf` | 13,041 | 2,928.6 um2 | 44.0 % | +571.3 | +51.1 | +1,162.7 | +5.3 | 0 | 0 | pass |
+| `cvh_dsend` | 10,079 | 1,279.8 um2 | 44.5 % | +557.7 | +37.0 | +820.5 | +14.4 | 0 | 0 | pass |
+| `cvh_snoop` | 7,124 | 630.7 um2 | 26.0 % | +403.2 | +35.5 | +749.2 | +12.9 | 0 | 0 | pass |
+| `cvh_io_in` | 6,964 | 957.1 um2 | 45.8 % | +1,021.9 | +28.0 | +1,398.5 | +14.1 | 0 | 0 | pass |
+| `cvh_hop_payload` | 6,048 | 1,847.5 um2 | 46.9 % | +1,122.2 | +49.7 | +1,462.5 | +3.6 | 0 | 0 | pass |
+| `cvh_hop_snpbuf` | 5,658 | 1,428.3 um2 | 44.2 % | +1,121.5 | +36.7 | +1,468.9 | -0.3 | 0 | 0 | miss, hold at BC |
+| `cvh_recover` | 2,750 | 253.2 um2 | 5.4 % | +687.3 | +68.3 | +880.5 | +32.1 | 0 | 0 | pass |
+| `cvh_egress` | 1,622 | 150.8 um2 | 49.6 % | +735.5 | +51.4 | +903.5 | +25.0 | 0 | 0 | pass |
+
+The runs took 2 h 5 min and at most 8.2 GB (`cvh_ingress`), 1 h 33 min and
+8.6 GB (`cvh_victim`), 2 h 17 min and 7.7 GB (`cvh_sf`), 62 min and 4.6 GB
+(`cvh_homeop`), 42 min and 4.8 GB (`cvh_databuf`), 46 min and 3.4 GB
+(`cvh_dsend`), 13 min and 2.8 GB (`cvh_snoop`), 30 min and 2.5 GB
+(`cvh_io_in`), 34 min and 2.4 GB (`cvh_hop_payload`), 12 min and 3.7 GB
+(`cvh_hop_snpbuf`) and 15 min and 2.9 GB (`cvh_recover`).
 
 `cvh_hop_payload` and `cvh_hop_snpbuf` missed hold at BC in earlier
 attempts, by -1.7 ps and -0.7 ps after detailed routing. Both misses were at
 the write data of their fakeregfile_32x46 macros (from `io_payload` through
 the write data select, and from the `in_data_reg` flops), where the worst
-hold slack had been +0.2 ps after global routing. Hold repair now aims at
-10 ps of slack in the three units with these macros (`HOLD_SLACK_MARGIN` of
-the flow, set per unit in `config.mk`), and both units pass, `cvh_hop_payload`
-in its third attempt and `cvh_hop_snpbuf` in its second.
+hold slack had been +0.2 ps after global routing. Hold repair aims at 10 ps
+of slack in the three units with these macros and in `cvh_snoop`
+(`HOLD_SLACK_MARGIN` of the flow, set per unit in `config.mk`).
+`cvh_hop_payload` passed in its third attempt, and `cvh_hop_snpbuf` passed
+in its second on the tree before the answer masks. With the first-beat check
+of snoop data, the first `cvh_hop_snpbuf` run was killed by the kernel for
+lack of memory in detailed routing, and the second left one endpoint at
+-0.3 ps of hold at BC (`in_data_reg[229]` to the write data of a macro),
+after +10.1 ps after global routing with 79 hold buffers. `cvh_snoop` ended
+at -0.4 ps of hold at BC before its repair aimed at 10 ps, and passes with
+it. `cvh_victim` misses hold at BC by -10.3 ps (total -477.6 ps) on the paths
+from its input `res_recall_presence` into the write data of the
+fakeregfile_32x46 macros of the recall snoop masks. Its hold repair aimed at
+0 ps, and its run with the 10 ps margin of the other macro units has not
+been made. Its first attempt, on the tree before the answer masks, was
+stopped in detailed routing when the masks changed the unit.
 
 The following units were run but did not finish. Their figures are the
 flow's own from the last step that wrote timing, worst over both corners,
@@ -968,19 +986,26 @@ with the corner of the worst path from that step's report where known.
 
 | Unit | Tree | Last timed step | Cells | Area | Utilization | Worst setup slack | Worst hold slack | Where it stopped |
 |---|---|---|---|---|---|---|---|---|
-| `cvh_tracker` | earlier | global route | 31,666 | 4,451.5 um2 | 43.1 % | +2.5 ps (`rty_room` to `det_txn[2]`, WC) | +2.8 ps (BC) | first attempt: its first detailed-route pass took 79 minutes and ended with 9,326 violations at 9.9 GB, and the second pass had begun when the run was stopped. The second attempt resumed from the same global route and had reached 80 % of its first detailed-route pass with 7,116 violations at 9.9 GB, the last reading before the machine was shut down and the run lost |
-| `cvh_sf` | earlier | global route | 21,544 | 3,026.8 um2 | 43.6 % | +19.4 ps (`rc_entry_ok` to `row_wr_data[701]`, WC) | +3.1 ps (BC) | killed by the kernel when the machine ran out of memory, at 60 % of the first detailed-route pass with 3,635 violations, after 92 minutes of detailed routing and at 6.0 GB |
-| `cvh_sf_store` | this | clock tree | 46,716 | 29,765.3 um2 | 47.3 % | +92.3 ps | +0.0 ps | third run, the first after the write-queue change: after detailed placement the worst setup path was the P2 row (`p2_bank_reg` to `rd_data`, +64.5 ps at WC with an ideal clock) and no longer `wr_valid`. Its clock-tree step stopped on the flow's hold buffer limit after 7,057 buffers with -60.3 ps left at the write data of the banks. With the limit raised the step passed with 11,459 hold buffers, and global routing ended after its 30 extra iterations with 1,547 overflows (1,013 on M6, total usage 28.7 %) and stopped (GRT-0116) after 2 h 26 min |
+| `cvh_tracker` | answer masks, before the first-beat and CompAck checks | global route | 35,721 | 4,838.2 um2 | 42.9 % | -3.8 ps (`trk_home_hold[4]` to `det_txn[4]`, WC) | +8.4 ps (BC) | third attempt: stopped at 30 % of its first detailed-route pass with 3,755 violations at 8.1 GB, when the machine ran out of memory. The first two attempts, on an earlier tree, reached global routing at +2.5 ps and +2.8 ps, and their first detailed-route passes ended with 9,326 violations and reached 80 % with 7,116, at 9.9 GB |
+| `cvh_sf_store` | this | global route | 39,293 | 29,161.6 um2 | 46.3 % | +72.2 ps (WC) | +5.5 ps (BC, `wr_data` to the write-queue data flops) | fourth run, the first with the banks placed by `syn/pnr/cvh_sf_store_macros.tcl`: 393 hold buffers in its clock-tree step against 11,459 in the third run, and global routing with no overflow (22.0 % usage, M6 at 7.3 % against 27.3 %, 970,505 um of wire). Detailed routing was killed by the kernel three times for lack of memory in its first pass, the last time at 12.6 GB with no violation at 10 %. The third run, with the flow's macro placement, stopped in global routing with 1,547 overflows (GRT-0116) |
 | `cvh_mem` | earlier | clock tree | 28,889 | 3,756.3 um2 | 37.0 % | +299.7 ps | +0.0 ps | first run at 40 %: stopped in pin placement (PPL-0024). The second run at 33 % placed its 4,147 pins on 4,308 slots and did not finish global routing |
-| `cvh_victim` | this | global route | 19,053 | 2,720.9 um2 | 42.3 % | +295.7 ps | +0.5 ps | stopped by hand in its second detailed-route pass (3,782 violations, 6.7 GB) when the answer masks changed the unit, to free memory for the other runs |
 
-The worst setup paths of `cvh_tracker` and `cvh_sf` run from an input to an
-output through the unit, so they use the two 781 ps budgets of the neighbours
-on top of the unit's own logic. In the tracker the path from the
-home-operation hold (`trk_home_hold`, from `cvh_homeop`) and the retry room
-(`rty_room`) to the detection toward the memory port (`det_valid`, `det_txn`,
-to `cvh_mem`) crosses three units without a register. In `cvh_sf` the victim
-table's `rc_entry_ok` reaches the P4 row that goes to `cvh_sf_store`.
+The worst setup path of `cvh_tracker` runs from an input to an output
+through the unit, so it uses the two 781 ps budgets of the neighbours on top
+of the unit's own logic. It starts at the home-operation hold
+(`trk_home_hold`, from `cvh_homeop`) and the retry room (`rty_room`) and ends
+at the detection toward the memory port (`det_valid`, `det_txn`, to
+`cvh_mem`), so it crosses three units without a register. It has not been
+registered, and the effect of a register there on the latency and
+throughput tests has not been measured.
+
+The detailed router of `cvh_sf_store` needs more memory than the machine
+had left beside the other runs. Its wire is three to ten times that of the
+other units (98,000 um to 330,000 um), mostly because each write-queue data
+bit runs the height of a stack of four banks. A placement of each RAM column
+as a block of two by two banks around one channel gave 39 % less wire in a
+trial of placement and global routing alone, with no overflow, and has not
+been laid out.
 
 `make pnr` resumes the flow of each unit where its files stop, so a change of
 the floorplan settings in `syn/pnr/config.mk` takes effect only after
@@ -1049,14 +1074,14 @@ figures.
 | Cost of the coverage build | partial | The 256-set model of `make test` carries line, branch and cover-property points. Its tests ran 1.2 to 1.3 times the CPU time of the plain build in the measurement above, and with expression points added 3 to 4 times, so expression points are taken only by `make coverage`, outside CI. Measured at `JOBS=2` without the compiler cache on a machine shared with other builds, synthesis and layout runs (load average 19 to 36 on 8 cores), the build with expression points took 1,552 s and 1,438 CPU-seconds against 644 s and 532 CPU-seconds for the plain build up to its final link. |
 | Uncorrectable data-buffer rows at the top level | partial | `dberr_buffer` and `dberr_victim` upset one row of every slice at a known position, found by holding the slice's R channel or `s_dat` while INJ_CTRL is armed and letting one chosen beat through. The rows are read by CompData, far atomics on lines no core holds, one-line I/O reads and WriteBack memory writes. Recall and set-recovery data, the victim copies of atomics and I/O writes, partial I/O writes, REPEAT and RANDOM injection, the OVERFLOW bit of a second error of one class and the reduced sizes are not covered. The specification counts DB_CORR once per row read and gives no unit for DB_UNCORR, so `dberr_buffer` accepts one or two counts for a far atomic and exactly one for every other reader; the design counted one in every run. |
 | Plan points reached only in this design's order | weakness | `order_class_same` reaches O6 (a request passed by a later one of its class) only by holding `m_rsp_ready` low on every slice while the earlier request's RetryAck waits, and the specification does not require a slice to serve the later request meanwhile. The reference model matches a clean memory write of a line to a pending I/O write when it sees it, so `dma_write_compdata` counts F19 only for lines that keep a poisoned beat, and the model cannot catch a read that overtakes the memory write of an I/O line while its BRESP is outstanding; the test checks the read's AR against that BRESP itself. |
-| `make pnr` | partial | Ten of the 15 units pass: `cvh_ingress`, `cvh_homeop`, `cvh_databuf`, `cvh_dsend`, `cvh_io_in`, `cvh_hop_payload` and `cvh_hop_snpbuf` on the tree after the write-queue change, `cvh_egress` on it and on an earlier one, and `cvh_recover` and `cvh_snoop` on an earlier one. None has been laid out with the answer masks, which changed `cvh_tracker`, `cvh_victim`, `cvh_snoop`, `cvh_homeop` and `cvh_hop_snpbuf`. Five units miss. `cvh_tracker` did not finish detailed routing in two attempts (9.9 GB, more than 7,000 violations after its first pass), and `cvh_mem` did not finish global routing in two. `cvh_sf_store` stopped in global routing with 1,547 overflows in its third run, the first after the write-queue change, whose P4 path it no longer misses. `cvh_sf` was killed by the kernel at 6.0 GB in detailed routing in its only attempt, and `cvh_victim` was stopped in detailed routing in its only attempt on this tree, when the answer masks changed it. The figures of each unit are in section Layout. |
+| `make pnr` | partial | Ten of the 15 units pass with the RTL of this tree: `cvh_ingress`, `cvh_sf`, `cvh_homeop`, `cvh_databuf`, `cvh_dsend`, `cvh_snoop`, `cvh_io_in`, `cvh_hop_payload`, `cvh_recover` and `cvh_egress`. Five miss, each after two attempts or more. `cvh_victim` misses hold at BC by -10.3 ps on the paths from a port into the write data of its fakeregfile_32x46 macros, in its second attempt; the hold margin of 10 ps that the other macro units use has not been tried on it. `cvh_hop_snpbuf` misses hold at BC by -0.3 ps at one endpoint with the first-beat check of snoop data, after passing on the tree before the answer masks. `cvh_tracker` did not finish detailed routing in three attempts (8.1 GB to 9.9 GB, and 3,755 violations at 30 % of the first pass in the third), and its third attempt had -3.8 ps of setup at WC after global routing on a path through three units without a register. `cvh_sf_store` routes globally with no overflow since its banks are placed by hand, but its detailed router was stopped by the kernel for lack of memory at 12.6 GB. `cvh_mem` did not finish global routing in two attempts, on an earlier tree. The figures of each unit are in section Layout. |
 | Formal proofs | partial | Only the read unit's line-buffer hold (`cvh_mem_rd` at 4 trackers, 4 buffers, 2 reads and 4 lines) and the three building blocks have full proofs. The tracker (4 trackers, cores 0 and 1, 4 lines in 2 sets, no atomics or I/O) is proved bounded to depth 7 in `make formal`, below the step 10 at which its cover reaches the other core's request after a Grant, its data and its CompAck; `abc pdr` stopped at 900 s with 3 outputs proved, k-induction at depth 4 with nine lemmas fails on unreachable states, and a depth-12 run got through step 8 in 70 minutes. The snoop filter at 4 sets is proved bounded to depth 12, below the step 17 of its unique-after-shared cover; four k-induction attempts and one `abc pdr` run stayed undecided, and `bmc_deep` reached step 11 in 900 s, so the broken copy `hit_takes_free_way` (step 12) is caught only outside CI. The slice proof keeps its bounded result of steps 0 to 22 and was not run again. The three unit proofs with their covers and simulations take more than the five minutes aimed at (see the measured results). Nothing of `cvh_ingress` itself is proved. |
 | Unit proof assumptions not asserted | weakness | The snoop-filter proof holds injection off and replaces the row decoder by a pass-through, so rows with bit errors are not covered, and no unit guarantees either. Where a driving unit is small, its rule was not proved on it. The line compares and the AXI read rules that the tracker and read unit proofs assume are asserted in simulation only, by the checkers of the driving units, and not proved on those units. |
 | Unit input rules not seen to fail | weakness | The rules of `rtl/chk/cvh_tracker_env_chk.sv` and `rtl/chk/cvh_mem_rd_env_chk.sv` hold in every top-level test, but none of them has been seen to fail on a broken driving unit: a tracker without its line-buffer hazard check tripped the ownership checker and the reference model first. The rules on snoop answers and CompAck are switched off once a slice has recorded a protocol error. |
 | Recall hit not caught by the tests | weakness | A copy of `cvh_victim_recall` whose compare of a new tracker's line against the recalling victim entries skips one entry (0, 1, 2 or 3, one copy each, deliberate test bugs in a build folder) passed `random_recall` at seed 56, or had not failed after 215 s of it. Recalls take the highest free entry, so the low entries are seldom used, and a copy that skips entry 0 also passed `recall_request`. Every lookup also compares its line against the recalling entries again and waits on a match (design review row 2), which may mask the fault. `cvh_victim_recall_hit_chk` now asserts the compare in every top-level test, and fired on copies that skip entry 14 or 15 in `recall_request`, but a skipped entry that no test uses is still not caught. |
 | Read unit R intake | weakness | `cvh_mem_rd` accepts an R beat for a buffer with no outstanding read. A retrying beat then sets the retry bit of a free buffer, which allocation does not clear, and the unit issues a retry AR with a stale line. Only an R beat that breaks AXI reaches it. |
 | Two requester rules not stated | weakness | The specification does not require a core's outstanding transactions to carry distinct `txn` values, and does not say whether a core may send a second request to a line while it still owes the CompAck of the first (design review rows 39 and 40). The ownership checker and the slice proof assume both, and no test breaks either. |
-| Snoop filter layout size | partial | As one unit the snoop filter mapped to 43,494 cells at the layout configuration, above the 40,000 that one layout run takes. It is two units of the slice, the pipeline `cvh_sf` (19,040 cells) and the banks with their write queue `cvh_sf_store` (22,516 cells), both measured by `make synth-layout`. Three paths cross between them without a register, with budgets from the flat timing of the slice (see Layout). The P4 row missed its store-side budget in the first layouts, because `wr_valid` selected the row into 2,840 write-queue data flops. The write queue now loads every free slot, and the P4 path no longer limits `cvh_sf_store` after placement, but the crossing budgets were not derived again and `cvh_sf_store` has not been routed: its 16 RAM banks take about 24,900 um2 of its 29,765 um2, and global routing left 1,547 overflows, most of them on M6. |
+| Snoop filter layout size | partial | As one unit the snoop filter mapped to 43,494 cells at the layout configuration, above the 40,000 that one layout run takes. It is two units of the slice, the pipeline `cvh_sf` (19,040 cells) and the banks with their write queue `cvh_sf_store` (22,516 cells), both measured by `make synth-layout`. Three paths cross between them without a register, with budgets from the flat timing of the slice (see Layout). The P4 row missed its store-side budget in the first layouts, because `wr_valid` selected the row into 2,840 write-queue data flops. The write queue now loads every free slot, and the P4 path no longer limits `cvh_sf_store` after placement, but the crossing budgets were not derived again. `cvh_sf` passes its layout. `cvh_sf_store` routes globally with no overflow since its banks are placed by hand, but it has not finished detailed routing (see Layout). |
 | Reduced sizes | partial | The layout configuration (256 sets, 16 trackers, 16 victim entries and 12 reads, build `l16`) runs 23 top-level tests in `make test` and 21 more with `LONG=1`. The top-level mutant rows, which run at this size, name nine of the long entries, and five of them (`exhaustion_full_set_l16` and the four `surv_*_l16` entries) are in the list only for those rows. The slice with 8 trackers and 8 reads (build `l8`) is built and run only with `LONG=1`, with 38 entries, which are those of `l16` without `regs_id_l16` and the five entries kept for the mutant rows. Both sizes pass smoke, every transaction-table row, the races, the litmus tests, random traffic with and without recall, exhaustion, exhaustion_axi, retry_saturated, hot_set, full_set, victim_full, recover_random, reset_mid, err_inject, atomic_ops, dma_bursts and latency. The other error, recovery, reset, corner, order and review tests and throughput have not run below the release sizes. The `l16` build costs about 290 CPU seconds without the compiler cache, and its tests took about 530 when it had 22. |
 | Eight-slice synthesis | partial | `make synth` times the whole top level, so the paths between the slices and the I/O bridge, register block and error units are timed together, but each slice instance carries only the interface logic of the 8,192-set slice. The complete slice netlist under all eight instances (`FULL_SLICES=1`) passed 6 GB before linking, with 0.4 GB left on the machine beside a layout, and was stopped, so the interface logic has not been compared with it. `make synth` has not been run from start to end on this tree; its steps were run one at a time, about two hours of synthesis on the loaded machine, and the 256-set slice and the run by unit were not run again. |
 | Gate-level top-level run | partial | `make gl` passes with the gate netlist in slice 0 only, running `smoke` and `random_shared`. Eight netlist slices did not build on the shared machine (Verilator passed 11.7 GB after 7 minutes, and a hierarchical build was stopped for memory). The last run took a netlist mapped before the CompAck check of the line buffers, the refusal count of the tracker record and the code of a CompAck to a victim entry, so those changes to `cvh_mem_rd`, `cvh_tracker` and `cvh_snoop` have not been run at gate level. Verilator is two-state, so X behaviour is checked only by the reset run in Icarus. |
@@ -1067,5 +1092,5 @@ figures.
 | Recovery timing at the ports | weakness | A recovery found by the scrubber is visible only by `irq_error`, whose delay after the detection the specification does not bound, so its measured time may be short by that delay. `err_recovery` arms its upset through INJ_CTRL while a request to the set is in flight, so its time starts at that register write. No recovery test reads the design's recovery counter. `recover_scrub_third` and `review_sf_count_once` show a set found while both marks were held by an SF_UNCORR count of two, read while the first recovery still waits for a SnpResp, and by the order of the SnpInvalidateSet messages. They take a lookup to follow its `s_req` handshake within 100 cycles and a release to follow the last SnpResp within 64 cycles, which the specification does not bound. To keep the first recovery open they hold one core's snoop answers for 800 and 600 cycles, longer than requester obligation 2 lets a core hold them. |
 | Snoop-filter injection count | weakness | `err_inject_repeat` cannot see snoop-filter writes, so it bounds them from the lookups the reference model places at the ports, taking every pass to write its row at most once and a pass whose request changes the entry to write it. The specification does not say whether a pass that leaves its entry unchanged writes the row. The bound is exact in the run, but it covers one injection per slice. |
 | Refused answers | weakness | Trackers, recalling victim entries, the set recovery and line buffers keep the cores that owe them an answer or a CompAck, and refuse every other answer as PROTO code 5 (tests `proto_*` and `refuse_*`). Left open: a SnpRespData from a snooped core that arrives before its SnpRecall has gone out is still accepted. A second data beat without its first is judged by the tracker's mask while the snoop data buffer keeps nothing. A SnpResp that arrives with the second beat of the same core's SnpRespData is refused and the data is taken. No top-level test sends it, because the reference model cannot follow the forged data once it is taken, so only the checkers `a_first_one_answer`, `a_first_verdict_kept` and `a_drsp_without_first` cover it, each seen to fire on a broken copy. A clean SnpRespData to the set recovery is dropped with no record, and a SnpRespFwded to it clears its sender's bit and is also recorded as code 4. `cvh_snoop` cannot see whether a victim entry is occupied, so a SnpResp or CompAck naming an occupied entry that is not recalling is recorded as code 4 (free entry) rather than 5. The assertion `a_proto_one_slot` reports a wrong code with the message of mixed slots. |
-| Cost of the answer masks | partial | The answer masks replace counters. At the layout configuration `make synth-layout` gives 185,806 cells for the slice against 174,094 before them, with the worst slack at +640.6 ps, and by unit `cvh_tracker` 34,660 cells against 31,200 and `cvh_victim` 22,365 against 17,925. A generic-gate synthesis of `cvh_tracker_flow` alone at 64 trackers went from 17,736 to 43,446 logic cells and from 4,161 to 3,776 flops, and a unit synthesis of `cvh_victim` at 64 entries from 55,622 to 68,400 cells with the plain `map` script. `make synth` at the release sizes, the layouts and the gate-level run of this README were made before both changes. |
+| Cost of the answer masks | partial | The answer masks replace counters. At the layout configuration `make synth-layout` gives 185,806 cells for the slice against 174,094 before them, with the worst slack at +640.6 ps, and by unit `cvh_tracker` 34,660 cells against 31,200 and `cvh_victim` 22,365 against 17,925. A generic-gate synthesis of `cvh_tracker_flow` alone at 64 trackers went from 17,736 to 43,446 logic cells and from 4,161 to 3,776 flops, and a unit synthesis of `cvh_victim` at 64 entries from 55,622 to 68,400 cells with the plain `map` script. `make synth` at the release sizes was run before both changes. The gate-level run and the layouts of `cvh_victim`, `cvh_snoop`, `cvh_hop_snpbuf` and `cvh_recover` were made with them, and the layout of `cvh_tracker` with the answer masks only. |
 | Protocol models | partial | The message model's recall size runs without the silent drop of a clean copy, the pipeline model's recovery size leaves out WriteBack, and the write-queue bound is checked with 6 sets in 2 banks. The message model names no tracker or line buffer, so the htid rules are checked only in the pipeline model. Neither covers atomics, I/O or credits. |
