@@ -1042,9 +1042,9 @@ Each figure names the target that measured it.
 | The same, one slice at 256 sets with 8 trackers, 16 victim entries and 8 reads | slack 260 ps or more | 154,257 cells, +660 ps before the answer masks; 163,556 cells and 54 macros, +701.6 ps, met, after them | `make synth-layout` |
 | Largest unit at 16 trackers, 16 victim entries and 12 reads | 40,000 cells (one layout run) | tracker 31,200 cells before the answer masks and 34,660 after them, met; the snoop filter as two units of 19,040 cells (`cvh_sf`) and 22,516 cells (`cvh_sf_store`) | `make synth-layout` |
 | The same, top level without its slices (bridge, register block, eight error units) | slack 0 ps or more | 140,627 cells, +334.7 ps | `make synth` (top level step) |
-| Line and branch coverage of the RTL from the 139 passed top-level tests at 256 sets, checkers and testbench left out | 90 % of lines and of branches | 99.7 % of lines (3,110 of 3,120) and 99.1 % of branches (1,225 of 1,236), met | `make test` (check `coverage_rtl_sf256`, in the `.ci/run` of this tree) |
+| Line and branch coverage of the RTL from the 160 passed top-level tests at 256 sets, checkers and testbench left out | 90 % of lines and of branches | 99.6 % of lines (3,160 of 3,174) and 98.5 % of branches (1,245 of 1,264), met | `make test` (check `coverage_rtl_sf256`, in the two-core `.ci/run` below) |
 | Expression coverage of the RTL at 256 sets, from the whole list (120 passed tests at 256 sets) on the tree before the snoop-filter banking change and the recall fix | 90 % of expression points | 98.5 % (4,018 of 4,078), met; lines 99.7 % (3,047 of 3,056) and branches 99.1 % (1,209 of 1,220) in the same run; 148 passed, 0 failed, with every plan point not excluded at that tree reached; 14,457 CPU-seconds and 1 h 42 min on a machine at a load of 25 to 50 on 8 cores | the builds of `make coverage`, then its suite step run as `dv/top/run_tests.py --build build/coverage --jobs 6 --timeout 3000 --coverage sf256`, a longer wall-clock limit than `make coverage` gives, because the machine was loaded |
-| Test plan points reached by the passed top-level tests | every point of `doc/testplan.rst` | 125 of the 125 points, none excluded, from the COVER lines of 164 passed tests | `make test` (check `coverage_plan`, in the `.ci/run` of this tree) |
+| Test plan points reached by the passed top-level tests | every point of `doc/testplan.rst` | 128 of the 128 points, none excluded, from the COVER lines of 191 passed tests | `make test` (check `coverage_plan`, in the two-core `.ci/run` below) |
 | Build of the 256-set model with coverage points against the plain build, `JOBS=2`, no compiler cache, load average 19 to 26 on 8 cores | | 1,552 s and 1,438 CPU-seconds against 644 s and 532 CPU-seconds, the plain build timed up to its final link | `make -C dv/top SIZES=sf256 JOBS=2` with `COVERAGE=sf256` and without |
 | CPU time of single 256-set tests on the plain build, with line and cover-property points (as in `make test`) and with expression points as well (as in `make coverage`), run one after the other on a machine at load average 10 | | `row_ru_many` 2.70, 3.60 and 11.28 CPU-seconds, `race_grant` 10.09, 11.66 and 27.84 | the test binaries of the three builds, from `make -C dv/top SIZES=sf256` with `COVERAGE=sf256` and `COVER_EXPR=1` or without |
 | Build of the 256-set model with line and cover-property points only, `JOBS=3`, load average 10 to 19, testbench objects partly from the compiler cache | | 741 s and 618 CPU-seconds | `make -C dv/top SIZES=sf256 COVERAGE=sf256 JOBS=3` |
@@ -1054,10 +1054,11 @@ Each figure names the target that measured it.
 | The 28 top-level rows on one combined copy, two jobs on a machine at a load of 21 to 24 on 8 cores | | 22 killed and 6 gone in 24 minutes 19 s and 1,282 CPU-seconds: build 425 s, the 11 named tests with no row selected 20 to 241 s each, the rows 1 to 344 s each | `dv/mutants/run.sh` as `make mutants` runs it, with `JOINED=top JOBS=2` |
 | Every mutant row in `.ci/run` on two cores shared with a load of 18 to 36 on 8 cores | | 73 killed, 1 survived (m59, listed), 7 gone, in 6,577 s and 2,996 CPU-seconds | `.ci/run` (mutant step, `make mutants JOBS=2`) |
 | Combined copy against single-row copies, rows m26, m36, m46 and m76 | the same result | killed on both, with test logs identical past the command line | `make mutants-top ROWS="m26 m36 m46 m76"` and the combined run above |
-| Every mutant row in the `.ci/run` of this tree, two cores | | 73 killed, 1 survived (m59, listed), 7 gone, in 1,576 s and 1,116 CPU-seconds, with one combined copy per unit bench and the top-level rows on one combined `l16` copy | `.ci/run` (mutant step, `make mutants`) |
-| `make formal` at `JOBS=1` in the `.ci/run` of this tree, two cores: six proofs with their covers and four wrapper simulations | about five minutes together | every proof and cover passed, 248 s and 275 CPU-seconds (`cvh_sf` 104 s, `cvh_tracker` 42 s, `cvh_mem_rd` 32 s), met | `.ci/run` (formal step) |
-| `.ci/run` on a clean clone with an empty HOME and compiler cache, pinned to two cores (`taskset -c 2,3`) | no more than about 7,000 CPU-seconds, and well inside two hours on two cores | 3,119 s and 5,817 CPU-seconds at a peak of 5.0 GB, "271 passed, 0 failed", met | `.ci/run` |
-| Steps of that run | | `make test` 2,672 s and 3,996 CPU-seconds (unit suite 610 s, register suite 534 s, I/O bridge suite 86 s, top-level builds 1,703 s, top-level suite 969 s, whose tests took 1,833 CPU-seconds), the mutant run 1,576 s and 1,116 CPU-seconds, lint 2,726 s and 278 CPU-seconds at low priority, elab 141 s and 145 CPU-seconds, the formal step 248 s and 275 CPU-seconds | `.ci/run` |
+| Every mutant row in the two-core `.ci/run` below | | 72 killed, 1 survived (m59, listed), 8 gone, in 932 s and 686 CPU-seconds, with one combined copy per unit bench and the top-level rows on one combined `l16` copy | `.ci/run` (mutant step, `make mutants`) |
+| The same with the redrawn row m82 of `cvh_tracker_flow.v`, on this tree, four jobs on an idle machine | | 73 killed (m82 by `trk_random`), 1 survived (m59, listed), 8 gone, in 152 s and 615 CPU-seconds | `make mutants JOBS=4` |
+| `make formal` at `JOBS=1` in the two-core `.ci/run` below: six proofs with their covers and four wrapper simulations | about five minutes together | every proof and cover passed, 175 s and 189 CPU-seconds (`cvh_sf` 57 s, `cvh_mem_rd` 54 s, `cvh_tracker` 23 s), met | `.ci/run` (formal step) |
+| `.ci/run` on a clean clone with an empty HOME and compiler cache, pinned to two cores (`taskset -c 4,5`), on this tree before the redraw of m82 | no more than about 7,000 CPU-seconds, and well inside two hours on two cores | 1,946 s and 3,616 CPU-seconds at a peak of 5.0 GB, "298 passed, 0 failed", met | `.ci/run` |
+| Steps of that run | | `make test` 1,662 s and 2,477 CPU-seconds (unit suite 399 s, register suite 208 s, I/O bridge suite 37 s, top-level builds 1,004 s, top-level suite 658 s, whose tests took 1,229 CPU-seconds), the mutant run 932 s and 686 CPU-seconds, lint 1,679 s and 166 CPU-seconds at low priority, elab 89 s and 91 CPU-seconds, the formal step 175 s and 189 CPU-seconds. The other six cores carried layout runs and the gate-level run for most of it | `.ci/run` |
 
 ## Known issues
 
@@ -1068,7 +1069,7 @@ figures.
 | Item | Kind | Reason |
 |---|---|---|
 | Top-level mutant rows | weakness | In CI the 22 top-level rows that find their line run on one combined copy, not on a copy of their own. The combined copy differs from a single-row copy in that every changed line carries its selector comparison, so Verilator can order and optimize it differently. The two were compared on four rows only (m26, m36, m46 and m76, which cover both rewritten forms, a module instantiated many times and two rows in one block), and each was killed on both with the same test log. No top-level row survives on this tree, so no survivor has been compared. The single-row run stays available as `make mutants-top`. The top-level rows now name tests of the `l16` build, and each was seen killed on its combined copy at that size, with its test passing with no row selected. m26 and m27 survived `exhaustion_l16` there, and m26 also `full_set_l16` and `retry_saturated_l16`, so m26 names `exhaustion_full_set_l16` and m27 `full_set_l16`. CI starts from an empty compiler cache, so the combined build costs a full `l16` build less the testbench objects that it takes from the `l16` model of `make test`, and the tests named by the rows run once more with no row selected. The unit rows share one combined copy per bench, and each had the same result there as on its own copy in the runs made of both. m70 runs a unit test of about 63 CPU-seconds, which passed the former 600 s wall-clock limit on a machine at a load of about 50 and was reported as no kill, so unit rows now take the 900 s limit of the unit suite. Six top-level rows (m30, m32, m33, m34, m35, m42) are gone. m41 survived `random_shared` on an earlier tree, because its text occurs twice in `cvh_dsend.v` and the nearer line is the register that marks a far-atomic beat, so it now names `atomic_ops_l16`, which kills it. |
-| Mutant rows whose line is gone | stale | m30, m32, m33, m34, m35, m42 and m62 no longer find their text after the memory port split, the line buffer table and the area changes. They stay in the table and are reported as gone. The redraw groups of `dv/mutants/draw.sh` replaced them with m76 to m81, six rows rather than seven because `cvh_mem.v` now holds a single control line. All six are killed. m79 (the FLT_USED status of the failed-line table) survived `random_backpressure` and now names `surv_write_retry_l16`, which reads FLT_USED after a failed write. |
+| Mutant rows whose line is gone | stale | m30, m32, m33, m34, m35, m42 and m62 no longer find their text after the memory port split, the line buffer table and the area changes, and m13 (the CompAck condition of a tracker entry) after the CompAck check of the trackers. They stay in the table and are reported as gone. The redraw groups of `dv/mutants/draw.sh` replaced them with m76 to m81, six rows rather than seven because `cvh_mem.v` now holds a single control line, and m13 with m82 (the reset value of the tracker entries' read requests). All seven are killed. m79 (the FLT_USED status of the failed-line table) survived `random_backpressure` and now names `surv_write_retry_l16`, which reads FLT_USED after a failed write. |
 | CI time on 8 cores | not measured | The aims are half an hour on 8 cores, no more than about 7,000 CPU-seconds, and well inside two hours on two cores. The last two are met by the run of this tree pinned to two cores (see the measured results), which shared the machine with another `.ci/run` on two other cores for its first 14 minutes and with the end of a layout run. This tree has not been run on 8 cores. An earlier tree took 3,303 s and 8,578 CPU-seconds on 8 cores of a machine that carried layout runs and other builds (a load of about 17 to 23). The CPU time of the same tests roughly doubles on a loaded machine (`err_timeout_default` took 415 CPU-seconds in that run and 188 when run on its own at a load of about 10), so the CPU figure depends on the load as much as on the tree. Since that run, `race_evict_recall` and `recall_writeback` run their rounds in four chains, lint turns off Verilator's DFG passes, elab lowers processes once, the wrapper simulations unroll loops to four passes, and the unit benches set their optimization level in `OPT_FAST` only. |
 | Coverage | partial | The RTL figures are measured only on the 256-set build at the release tracker, victim and read counts, with the top-level tests at that build that are not marked long and pass. The 8,192-set, `l16` and `l8` builds, the long entries and the unit benches are not measured, and no toggle coverage is taken. Expression points were measured once on the whole list, on the tree before the snoop-filter banking change and the recall fix, and not on the landing tree. Of its 60 unreached points, the first twenty in the order of the design file list are given with their reasons in section Build and test. Fourteen of them, in the failed-line table, have the directed test `err_flt_entries`, and the other six are unreachable at the release sizes or need a forged recall response that no test sends. The other 40 were not looked at. The counts include the first reset, in which the registers hold random power-up values, so an arm or a term can be reached there alone. A trial run with the counts cleared after the first reset, on the tree before expression coverage, lost 10 arms and gave 95.7 % of lines and 98.0 % of branches. In the last full run, of the former `make coverage` on the tree before, the line and branch points left were error and corner paths. In `cvh_snoop` they were the protocol-error arms of the response decode (a SnpRespFwded or an unknown opcode to a victim entry, a SnpResp to a recalling victim entry whose SnpRecall has not gone out, and htid kind 3), in `cvh_err` the saturation of a 32-bit error counter, which needs 2^32 errors between clears, and a RetryAck and a credit grant to one core in one cycle (`cvh_ingress_retry`) and a dirty copy received while an older victim entry of its line is still held (`cvh_victim`). A response to a line buffer other than its CompAck, also left then, is now sent by `proto_stray_buffer`. The plan points outside the gate are given in the next rows. |
 | Cost of the coverage build | partial | The 256-set model of `make test` carries line, branch and cover-property points. Its tests ran 1.2 to 1.3 times the CPU time of the plain build in the measurement above, and with expression points added 3 to 4 times, so expression points are taken only by `make coverage`, outside CI. Measured at `JOBS=2` without the compiler cache on a machine shared with other builds, synthesis and layout runs (load average 19 to 36 on 8 cores), the build with expression points took 1,552 s and 1,438 CPU-seconds against 644 s and 532 CPU-seconds for the plain build up to its final link. |
