@@ -1059,6 +1059,8 @@ Each figure names the target that measured it.
 | `make formal` at `JOBS=1` in the two-core `.ci/run` below: six proofs with their covers and four wrapper simulations | about five minutes together | every proof and cover passed, 175 s and 189 CPU-seconds (`cvh_sf` 57 s, `cvh_mem_rd` 54 s, `cvh_tracker` 23 s), met | `.ci/run` (formal step) |
 | `.ci/run` on a clean clone with an empty HOME and compiler cache, pinned to two cores (`taskset -c 4,5`), on this tree before the redraw of m82 | no more than about 7,000 CPU-seconds, and well inside two hours on two cores | 1,946 s and 3,616 CPU-seconds at a peak of 5.0 GB, "298 passed, 0 failed", met | `.ci/run` |
 | Steps of that run | | `make test` 1,662 s and 2,477 CPU-seconds (unit suite 399 s, register suite 208 s, I/O bridge suite 37 s, top-level builds 1,004 s, top-level suite 658 s, whose tests took 1,229 CPU-seconds), the mutant run 932 s and 686 CPU-seconds, lint 1,679 s and 166 CPU-seconds at low priority, elab 89 s and 91 CPU-seconds, the formal step 175 s and 189 CPU-seconds. The other six cores carried layout runs and the gate-level run for most of it | `.ci/run` |
+| `.ci/run` on a clean clone with an empty HOME and compiler cache on all 8 cores of an otherwise idle machine, this tree | half an hour on 8 cores | 713 s and 3,349 CPU-seconds at a peak of 5.0 GB, "298 passed, 0 failed", met | `.ci/run` |
+| Steps of that run | | `make test` 394 s and 2,305 CPU-seconds (unit suite 115 s, top-level builds 222 s, top-level suite 171 s, whose tests took 1,250 CPU-seconds), the mutant run 221 s and 583 CPU-seconds with 73 killed, 1 survived (m59, listed) and 8 gone, lint 429 s and 146 CPU-seconds at low priority, elab 93 s and 98 CPU-seconds, the formal step 189 s and 212 CPU-seconds | `.ci/run` |
 
 ## Known issues
 
@@ -1070,7 +1072,6 @@ figures.
 |---|---|---|
 | Top-level mutant rows | weakness | In CI the 22 top-level rows that find their line run on one combined copy, not on a copy of their own. The combined copy differs from a single-row copy in that every changed line carries its selector comparison, so Verilator can order and optimize it differently. The two were compared on four rows only (m26, m36, m46 and m76, which cover both rewritten forms, a module instantiated many times and two rows in one block), and each was killed on both with the same test log. No top-level row survives on this tree, so no survivor has been compared. The single-row run stays available as `make mutants-top`. The top-level rows now name tests of the `l16` build, and each was seen killed on its combined copy at that size, with its test passing with no row selected. m26 and m27 survived `exhaustion_l16` there, and m26 also `full_set_l16` and `retry_saturated_l16`, so m26 names `exhaustion_full_set_l16` and m27 `full_set_l16`. CI starts from an empty compiler cache, so the combined build costs a full `l16` build less the testbench objects that it takes from the `l16` model of `make test`, and the tests named by the rows run once more with no row selected. The unit rows share one combined copy per bench, and each had the same result there as on its own copy in the runs made of both. m70 runs a unit test of about 63 CPU-seconds, which passed the former 600 s wall-clock limit on a machine at a load of about 50 and was reported as no kill, so unit rows now take the 900 s limit of the unit suite. Six top-level rows (m30, m32, m33, m34, m35, m42) are gone. m41 survived `random_shared` on an earlier tree, because its text occurs twice in `cvh_dsend.v` and the nearer line is the register that marks a far-atomic beat, so it now names `atomic_ops_l16`, which kills it. |
 | Mutant rows whose line is gone | stale | m30, m32, m33, m34, m35, m42 and m62 no longer find their text after the memory port split, the line buffer table and the area changes, and m13 (the CompAck condition of a tracker entry) after the CompAck check of the trackers. They stay in the table and are reported as gone. The redraw groups of `dv/mutants/draw.sh` replaced them with m76 to m81, six rows rather than seven because `cvh_mem.v` now holds a single control line, and m13 with m82 (the reset value of the tracker entries' read requests). All seven are killed. m79 (the FLT_USED status of the failed-line table) survived `random_backpressure` and now names `surv_write_retry_l16`, which reads FLT_USED after a failed write. |
-| CI time on 8 cores | not measured | The aims are half an hour on 8 cores, no more than about 7,000 CPU-seconds, and well inside two hours on two cores. The last two are met by the run of this tree pinned to two cores (see the measured results), which shared the machine with another `.ci/run` on two other cores for its first 14 minutes and with the end of a layout run. This tree has not been run on 8 cores. An earlier tree took 3,303 s and 8,578 CPU-seconds on 8 cores of a machine that carried layout runs and other builds (a load of about 17 to 23). The CPU time of the same tests roughly doubles on a loaded machine (`err_timeout_default` took 415 CPU-seconds in that run and 188 when run on its own at a load of about 10), so the CPU figure depends on the load as much as on the tree. Since that run, `race_evict_recall` and `recall_writeback` run their rounds in four chains, lint turns off Verilator's DFG passes, elab lowers processes once, the wrapper simulations unroll loops to four passes, and the unit benches set their optimization level in `OPT_FAST` only. |
 | Coverage | partial | The RTL figures are measured only on the 256-set build at the release tracker, victim and read counts, with the top-level tests at that build that are not marked long and pass. The 8,192-set, `l16` and `l8` builds, the long entries and the unit benches are not measured, and no toggle coverage is taken. Expression points were measured once on the whole list, on the tree before the snoop-filter banking change and the recall fix, and not on the landing tree. Of its 60 unreached points, the first twenty in the order of the design file list are given with their reasons in section Build and test. Fourteen of them, in the failed-line table, have the directed test `err_flt_entries`, and the other six are unreachable at the release sizes or need a forged recall response that no test sends. The other 40 were not looked at. The counts include the first reset, in which the registers hold random power-up values, so an arm or a term can be reached there alone. A trial run with the counts cleared after the first reset, on the tree before expression coverage, lost 10 arms and gave 95.7 % of lines and 98.0 % of branches. In the last full run, of the former `make coverage` on the tree before, the line and branch points left were error and corner paths. In `cvh_snoop` they were the protocol-error arms of the response decode (a SnpRespFwded or an unknown opcode to a victim entry, a SnpResp to a recalling victim entry whose SnpRecall has not gone out, and htid kind 3), in `cvh_err` the saturation of a 32-bit error counter, which needs 2^32 errors between clears, and a RetryAck and a credit grant to one core in one cycle (`cvh_ingress_retry`) and a dirty copy received while an older victim entry of its line is still held (`cvh_victim`). A response to a line buffer other than its CompAck, also left then, is now sent by `proto_stray_buffer`. The plan points outside the gate are given in the next rows. |
 | Cost of the coverage build | partial | The 256-set model of `make test` carries line, branch and cover-property points. Its tests ran 1.2 to 1.3 times the CPU time of the plain build in the measurement above, and with expression points added 3 to 4 times, so expression points are taken only by `make coverage`, outside CI. Measured at `JOBS=2` without the compiler cache on a machine shared with other builds, synthesis and layout runs (load average 19 to 36 on 8 cores), the build with expression points took 1,552 s and 1,438 CPU-seconds against 644 s and 532 CPU-seconds for the plain build up to its final link. |
 | Uncorrectable data-buffer rows at the top level | partial | `dberr_buffer` and `dberr_victim` upset one row of every slice at a known position, found by holding the slice's R channel or `s_dat` while INJ_CTRL is armed and letting one chosen beat through. The rows are read by CompData, far atomics on lines no core holds, one-line I/O reads and WriteBack memory writes. Recall and set-recovery data, the victim copies of atomics and I/O writes, partial I/O writes, REPEAT and RANDOM injection, the OVERFLOW bit of a second error of one class and the reduced sizes are not covered. The specification counts DB_CORR once per row read and gives no unit for DB_UNCORR, so `dberr_buffer` accepts one or two counts for a far atomic and exactly one for every other reader; the design counted one in every run. |
