@@ -928,9 +928,9 @@ raises the switching of the write queue, which has not been measured.
 The figures below were measured by `make pnr`, one unit a run, up to five
 runs at a time with two flow threads each, on a machine of 8 cores and 24 GB
 that ran builds and tests beside them. The RTL of every unit in the first
-table is the RTL of this tree. `cvh_sf`, `cvh_snoop`, `cvh_recover` and
-`cvh_homeop` were laid out on it or on a tree whose RTL of the unit is the
-same. `cvh_ingress`, `cvh_databuf`, `cvh_dsend`, `cvh_io_in`,
+table is the RTL of this tree. `cvh_sf`, `cvh_victim`, `cvh_homeop`,
+`cvh_snoop`, `cvh_hop_snpbuf` and `cvh_recover` were laid out on it or on a
+tree whose RTL of the unit is the same. `cvh_ingress`, `cvh_databuf`, `cvh_dsend`, `cvh_io_in`,
 `cvh_hop_payload` and `cvh_egress` were laid out on the tree after the
 write-queue change, and no later change touched their RTL. `cvh_homeop` was
 laid out on both trees with the same figures. The table gives the figures of
