@@ -63,8 +63,11 @@ UNIT_HOLD_BUFFERS_cvh_databuf     := 100
 # macros take their write data from a port through a short select, because
 # detailed routing took up to 1.9 ps of the margin left by global routing
 # (cvh_hop_payload -1.7 ps and cvh_hop_snpbuf -0.7 ps at BC after routing).
+# With the first-beat check of snoop data, cvh_hop_snpbuf left +10.1 ps
+# after global routing and -0.3 ps after detailed routing, so it aims at
+# 20 ps.
 UNIT_HOLD_MARGIN_cvh_hop_payload  := 10
-UNIT_HOLD_MARGIN_cvh_hop_snpbuf   := 10
+UNIT_HOLD_MARGIN_cvh_hop_snpbuf   := 20
 UNIT_HOLD_MARGIN_cvh_databuf      := 10
 
 # cvh_snoop holds no macro, but its run after the first-beat check of snoop
