@@ -940,7 +940,7 @@ picoseconds at 2604 ps.
 | Unit | Cells | Area | Utilization | WC setup | WC hold | BC setup | BC hold | Router DRC | Unrouted nets | Verdict |
 |---|---|---|---|---|---|---|---|---|---|---|
 | `cvh_ingress` | 24,682 | 3,283.0 um2 | 40.6 % | +45.1 | +23.6 | +627.1 | +7.8 | 0 | 0 | pass |
-| `cvh_victim` | 24,739 | 3,386.3 um2 | 41.8 % | +355.3 | +17.5 | +731.8 | -10.3 | 0 | 0 | miss, hold at BC |
+| `cvh_victim` | 24,805 | 3,391.2 um2 | 41.8 % | +354.8 | +38.5 | +730.6 | -3.1 | 0 | 0 | miss, hold at BC |
 | `cvh_sf` | 21,544 | 3,026.8 um2 | 43.6 % | +50.4 | +5.8 | +539.9 | +3.2 | 0 | 0 | pass |
 | `cvh_homeop` | 14,369 | 1,593.6 um2 | 43.8 % | +48.8 | +36.0 | +583.6 | +15.9 | 0 | 0 | pass |
 | `cvh_databuf` | 13,041 | 2,928.6 um2 | 44.0 % | +571.3 | +51.1 | +1,162.7 | +5.3 | 0 | 0 | pass |
@@ -952,8 +952,8 @@ picoseconds at 2604 ps.
 | `cvh_recover` | 2,750 | 253.2 um2 | 5.4 % | +687.3 | +68.3 | +880.5 | +32.1 | 0 | 0 | pass |
 | `cvh_egress` | 1,622 | 150.8 um2 | 49.6 % | +735.5 | +51.4 | +903.5 | +25.0 | 0 | 0 | pass |
 
-The runs took 2 h 5 min and at most 8.2 GB (`cvh_ingress`), 1 h 33 min and
-8.6 GB (`cvh_victim`), 2 h 17 min and 7.7 GB (`cvh_sf`), 62 min and 4.6 GB
+The runs took 2 h 5 min and at most 8.2 GB (`cvh_ingress`),
+9.8 GB (`cvh_victim`, six flow threads on an idle machine, 24 min), 2 h 17 min and 7.7 GB (`cvh_sf`), 62 min and 4.6 GB
 (`cvh_homeop`), 42 min and 4.8 GB (`cvh_databuf`), 46 min and 3.4 GB
 (`cvh_dsend`), 13 min and 2.8 GB (`cvh_snoop`), 30 min and 2.5 GB
 (`cvh_io_in`), 34 min and 2.4 GB (`cvh_hop_payload`), 12 min and 2.9 GB
@@ -974,12 +974,15 @@ lack of memory in detailed routing, and its second left one endpoint at
 after +10.1 ps after global routing with 79 hold buffers. Its third, at
 20 ps, passes with 733 hold buffers. `cvh_snoop` ended
 at -0.4 ps of hold at BC before its repair aimed at 10 ps, and passes with
-it. `cvh_victim` misses hold at BC by -10.3 ps (total -477.6 ps) on the paths
-from its input `res_recall_presence` into the write data of the
-fakeregfile_32x46 macros of the recall snoop masks. Its hold repair aimed at
-0 ps, and its run with the 10 ps margin of the other macro units has not
-been made. Its first attempt, on the tree before the answer masks, was
-stopped in detailed routing when the masks changed the unit.
+it. `cvh_victim` misses hold at BC by -3.1 ps (total -5.3 ps) in its third
+attempt, on the path from its input `vic_snp_rd_vic` into a
+fakeregfile_32x46 macro of the recall snoop masks, after +10.2 ps after
+global routing with its repair aiming at 10 ps. Its second attempt, with
+no margin, missed by -10.3 ps (total -477.6 ps) on the paths from
+`res_recall_presence` into the same macros, in 1 h 33 min at 8.6 GB with two
+flow threads. Its first attempt, on the tree before the answer masks, was
+stopped in detailed routing when the masks changed the unit. A margin of
+20 ps, which made `cvh_hop_snpbuf` pass, has not been tried on it.
 
 The following units were run but did not finish. Their figures are the
 flow's own from the last step that wrote timing, worst over both corners,
@@ -1077,7 +1080,7 @@ figures.
 | Cost of the coverage build | partial | The 256-set model of `make test` carries line, branch and cover-property points. Its tests ran 1.2 to 1.3 times the CPU time of the plain build in the measurement above, and with expression points added 3 to 4 times, so expression points are taken only by `make coverage`, outside CI. Measured at `JOBS=2` without the compiler cache on a machine shared with other builds, synthesis and layout runs (load average 19 to 36 on 8 cores), the build with expression points took 1,552 s and 1,438 CPU-seconds against 644 s and 532 CPU-seconds for the plain build up to its final link. |
 | Uncorrectable data-buffer rows at the top level | partial | `dberr_buffer` and `dberr_victim` upset one row of every slice at a known position, found by holding the slice's R channel or `s_dat` while INJ_CTRL is armed and letting one chosen beat through. The rows are read by CompData, far atomics on lines no core holds, one-line I/O reads and WriteBack memory writes. Recall and set-recovery data, the victim copies of atomics and I/O writes, partial I/O writes, REPEAT and RANDOM injection, the OVERFLOW bit of a second error of one class and the reduced sizes are not covered. The specification counts DB_CORR once per row read and gives no unit for DB_UNCORR, so `dberr_buffer` accepts one or two counts for a far atomic and exactly one for every other reader; the design counted one in every run. |
 | Plan points reached only in this design's order | weakness | `order_class_same` reaches O6 (a request passed by a later one of its class) only by holding `m_rsp_ready` low on every slice while the earlier request's RetryAck waits, and the specification does not require a slice to serve the later request meanwhile. The reference model matches a clean memory write of a line to a pending I/O write when it sees it, so `dma_write_compdata` counts F19 only for lines that keep a poisoned beat, and the model cannot catch a read that overtakes the memory write of an I/O line while its BRESP is outstanding; the test checks the read's AR against that BRESP itself. |
-| `make pnr` | partial | Eleven of the 15 units pass with the RTL of this tree: `cvh_ingress`, `cvh_sf`, `cvh_homeop`, `cvh_databuf`, `cvh_dsend`, `cvh_snoop`, `cvh_io_in`, `cvh_hop_payload`, `cvh_hop_snpbuf`, `cvh_recover` and `cvh_egress`. Four miss, each after two attempts or more. `cvh_victim` misses hold at BC by -10.3 ps on the paths from a port into the write data of its fakeregfile_32x46 macros, in its second attempt; the hold margin of 10 ps that the other macro units use has not been tried on it. `cvh_tracker` did not finish detailed routing in three attempts (8.1 GB to 9.9 GB, and 3,755 violations at 30 % of the first pass in the third), and its third attempt had -3.8 ps of setup at WC after global routing on a path through three units without a register. `cvh_sf_store` routes globally with no overflow since its banks are placed by hand, but its detailed router was stopped by the kernel for lack of memory at 12.6 GB. `cvh_mem` did not finish global routing in two attempts, on an earlier tree. The figures of each unit are in section Layout. |
+| `make pnr` | partial | Eleven of the 15 units pass with the RTL of this tree: `cvh_ingress`, `cvh_sf`, `cvh_homeop`, `cvh_databuf`, `cvh_dsend`, `cvh_snoop`, `cvh_io_in`, `cvh_hop_payload`, `cvh_hop_snpbuf`, `cvh_recover` and `cvh_egress`. Four miss, each after two attempts or more. `cvh_victim` misses hold at BC by -3.1 ps on a path from a port into one of its fakeregfile_32x46 macros, in its third attempt with a hold margin of 10 ps (-10.3 ps without it); a margin of 20 ps has not been tried. `cvh_tracker` did not finish detailed routing in three attempts (8.1 GB to 9.9 GB, and 3,755 violations at 30 % of the first pass in the third), and its third attempt had -3.8 ps of setup at WC after global routing on a path through three units without a register. `cvh_sf_store` routes globally with no overflow since its banks are placed by hand, but its detailed router was stopped by the kernel for lack of memory at 12.6 GB. `cvh_mem` did not finish global routing in two attempts, on an earlier tree. The figures of each unit are in section Layout. |
 | Formal proofs | partial | Only the read unit's line-buffer hold (`cvh_mem_rd` at 4 trackers, 4 buffers, 2 reads and 4 lines) and the three building blocks have full proofs. The tracker (4 trackers, cores 0 and 1, 4 lines in 2 sets, no atomics or I/O) is proved bounded to depth 7 in `make formal`, below the step 10 at which its cover reaches the other core's request after a Grant, its data and its CompAck; `abc pdr` stopped at 900 s with 3 outputs proved, k-induction at depth 4 with nine lemmas fails on unreachable states, and a depth-12 run got through step 8 in 70 minutes. The snoop filter at 4 sets is proved bounded to depth 12, below the step 17 of its unique-after-shared cover; four k-induction attempts and one `abc pdr` run stayed undecided, and `bmc_deep` reached step 11 in 900 s, so the broken copy `hit_takes_free_way` (step 12) is caught only outside CI. The slice proof keeps its bounded result of steps 0 to 22 and was not run again. The three unit proofs with their covers and simulations take more than the five minutes aimed at (see the measured results). Nothing of `cvh_ingress` itself is proved. |
 | Unit proof assumptions not asserted | weakness | The snoop-filter proof holds injection off and replaces the row decoder by a pass-through, so rows with bit errors are not covered, and no unit guarantees either. Where a driving unit is small, its rule was not proved on it. The line compares and the AXI read rules that the tracker and read unit proofs assume are asserted in simulation only, by the checkers of the driving units, and not proved on those units. |
 | Unit input rules not seen to fail | weakness | The rules of `rtl/chk/cvh_tracker_env_chk.sv` and `rtl/chk/cvh_mem_rd_env_chk.sv` hold in every top-level test, but none of them has been seen to fail on a broken driving unit: a tracker without its line-buffer hazard check tripped the ownership checker and the reference model first. The rules on snoop answers and CompAck are switched off once a slice has recorded a protocol error. |
