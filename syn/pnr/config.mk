@@ -75,10 +75,10 @@ UNIT_HOLD_MARGIN_cvh_databuf      := 10
 # WC, so its repair aims at the same margin.
 UNIT_HOLD_MARGIN_cvh_snoop        := 10
 
-# cvh_victim takes its port vic_snp_rd_vic and its recall presence straight
-# into the write address and data of its fakeregfile_32x46 macros. With no
-# margin it ended at -10.3 ps of hold at BC after detailed routing, and with
-# 10 ps at -3.1 ps (+10.2 ps after global routing).
+# cvh_victim takes its ports vic_snp_rd_vic and res_recall_presence into its
+# fakeregfile_32x46 macros through short paths. With no margin it ended at
+# -10.3 ps of hold at BC after detailed routing, and with 10 ps at -3.1 ps
+# (+10.2 ps after global routing).
 UNIT_HOLD_MARGIN_cvh_victim       := 10
 
 # Macro placement by hand; other units leave it to the flow's macro placer.
