@@ -952,12 +952,13 @@ picoseconds at 2604 ps.
 | `cvh_recover` | 2,750 | 253.2 um2 | 5.4 % | +687.3 | +68.3 | +880.5 | +32.1 | 0 | 0 | pass |
 | `cvh_egress` | 1,622 | 150.8 um2 | 49.6 % | +735.5 | +51.4 | +903.5 | +25.0 | 0 | 0 | pass |
 
-The runs took 2 h 5 min and at most 8.2 GB (`cvh_ingress`),
-9.8 GB (`cvh_victim`, six flow threads beside one other run, 24 min), 2 h 17 min and 7.7 GB (`cvh_sf`), 62 min and 4.6 GB
-(`cvh_homeop`), 42 min and 4.8 GB (`cvh_databuf`), 46 min and 3.4 GB
-(`cvh_dsend`), 13 min and 2.8 GB (`cvh_snoop`), 30 min and 2.5 GB
-(`cvh_io_in`), 34 min and 2.4 GB (`cvh_hop_payload`), 12 min and 2.9 GB
-(`cvh_hop_snpbuf`, two flow threads beside one other run) and 15 min and 2.9 GB (`cvh_recover`).
+The runs took 2 h 5 min and at most 8.2 GB (`cvh_ingress`), 24 min and
+9.8 GB (`cvh_victim`, six flow threads beside one other run), 2 h 17 min and
+7.7 GB (`cvh_sf`), 62 min and 4.6 GB (`cvh_homeop`), 42 min and 4.8 GB
+(`cvh_databuf`), 46 min and 3.4 GB (`cvh_dsend`), 13 min and 2.8 GB
+(`cvh_snoop`), 30 min and 2.5 GB (`cvh_io_in`), 34 min and 2.4 GB
+(`cvh_hop_payload`), 12 min and 2.9 GB (`cvh_hop_snpbuf`, beside one other
+run) and 15 min and 2.9 GB (`cvh_recover`).
 
 `cvh_hop_payload` and `cvh_hop_snpbuf` missed hold at BC in earlier
 attempts, by -1.7 ps and -0.7 ps after detailed routing. Both misses were at
