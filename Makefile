@@ -338,10 +338,14 @@ gl: check-files $(GL_NETLIST)
 # time at the layout configuration, largest first, into build/pnr/<unit>.
 # UNITS=... names some of them; NUM_CORES comes from the environment. Every
 # unit runs even when one fails, then the report script judges them all.
-PNR_ALL_UNITS := cvh_tracker cvh_mem cvh_sf_store cvh_ingress cvh_sf \
-                 cvh_victim cvh_homeop cvh_databuf cvh_dsend cvh_io_in \
-                 cvh_hop_snpbuf cvh_snoop cvh_hop_payload cvh_recover cvh_egress
-PNR_UNITS     := $(or $(filter cvh_%,$(UNITS)),$(PNR_ALL_UNITS))
+# cvh_mem has too many ports for one die and runs as its three sub-units,
+# which UNITS=cvh_mem also names.
+PNR_MEM_UNITS := cvh_mem_rd cvh_mem_wr cvh_mem_flt
+PNR_ALL_UNITS := cvh_tracker cvh_sf_store cvh_ingress cvh_sf cvh_victim \
+                 cvh_mem_rd cvh_homeop cvh_databuf cvh_mem_wr cvh_dsend \
+                 cvh_io_in cvh_hop_snpbuf cvh_snoop cvh_mem_flt cvh_hop_payload \
+                 cvh_recover cvh_egress
+PNR_UNITS     := $(or $(filter cvh_%,$(patsubst cvh_mem,$(PNR_MEM_UNITS),$(UNITS))),$(PNR_ALL_UNITS))
 PNR_DIR       := $(BUILD_ABS)/pnr
 
 pnr:

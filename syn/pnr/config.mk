@@ -15,7 +15,9 @@ endif
 # ----------------------------------------------------------------------------
 # Each unit is synthesized with the parameters that cvh_slice passes it at
 # the layout configuration (256 sets, 16 trackers, line buffers and victim
-# entries, 12 reads, 16 acknowledgement slots in the slice).
+# entries, 12 reads, 16 acknowledgement slots in the slice). cvh_mem has too
+# many ports for one die and is laid out as the three sub-units, with the
+# parameters that cvh_mem passes them.
 UNIT_PARAMS_cvh_ingress     := TRACKERS 16
 UNIT_PARAMS_cvh_tracker     := TRACKERS 16 VICTIMS 16 SF_SETS 256 ACKS 16 LINE_BUFS 16
 UNIT_PARAMS_cvh_sf          := SF_SETS 256 TRACKERS 16
@@ -24,7 +26,9 @@ UNIT_PARAMS_cvh_recover     := SF_SETS 256 TRACKERS 16 VICTIMS 16 ACKS 32
 UNIT_PARAMS_cvh_snoop       := TRACKERS 16 VICTIMS 16 LINE_BUFS 16
 UNIT_PARAMS_cvh_egress      := TRACKERS 16 VICTIMS 16
 UNIT_PARAMS_cvh_dsend       := TRACKERS 16 LINE_BUFS 16
-UNIT_PARAMS_cvh_mem         := MEM_READS 12 TRACKERS 16 LINE_BUFS 16 VICTIMS 16 SF_SETS 256
+UNIT_PARAMS_cvh_mem_rd      := MEM_READS 12 TRACKERS 16 LINE_BUFS 16 SF_SETS 256
+UNIT_PARAMS_cvh_mem_wr      := VICTIMS 16
+UNIT_PARAMS_cvh_mem_flt     := LINES 8
 UNIT_PARAMS_cvh_victim      := VICTIMS 16 TRACKERS 16
 UNIT_PARAMS_cvh_databuf     := LINE_BUFS 16 VICTIMS 16
 UNIT_PARAMS_cvh_io_in       :=
@@ -35,15 +39,17 @@ UNIT_PARAMS_cvh_homeop      := TRACKERS 16 VICTIMS 16
 # Core utilization in percent of the core, macros included; units not listed
 # take UNIT_UTIL_DEFAULT. cvh_sf_store holds 16 fakeram7_64x256 banks (about
 # 24,900 um2 of its 28,000), which pack denser than standard cells.
-# cvh_snoop (1,869 ports), cvh_recover (2,922 ports) and cvh_mem (4,147
+# cvh_snoop (1,869 ports), cvh_recover (2,922 ports) and cvh_mem_rd (2,687
 # ports) are sized by their pins (die perimeters of about 190 um, 290 um and
-# 420 um). At 40 % the die of cvh_mem was 382.6 um round, and pin placement
-# asked for 398.1 um (PPL-0024).
+# 330 um). cvh_mem as one unit (4,147 ports) asked for 398.1 um at 40 %
+# (PPL-0024), and at 33 % it filled 4,147 of 4,308 pin slots and did not
+# finish global routing. At 40 % cvh_mem_rd would fill 2,687 of 2,928 slots,
+# at 30 % it has 3,368.
 UNIT_UTIL_DEFAULT        := 40
 UNIT_UTIL_cvh_sf_store   := 45
 UNIT_UTIL_cvh_snoop      := 20
 UNIT_UTIL_cvh_recover    := 4
-UNIT_UTIL_cvh_mem        := 33
+UNIT_UTIL_cvh_mem_rd     := 30
 
 # Hold buffers allowed in timing repair, in percent of the unit's instances;
 # other units keep the flow's limit of 20 %. The fakeregfile and fakeram7

@@ -80,5 +80,58 @@ if { $unit eq "cvh_sf_store" } {
   # Max output: the store's write-queue data select and setup, 655 ps
   set_output_delay -max 655 -clock clk -reference_pin $reference [get_ports {row_wr_valid row_wr_data[*]}]
 }
+
+# ----------------------------------------------------------------------------
+# Crossings between the memory sub-units without a register
+# ----------------------------------------------------------------------------
+# cvh_mem is laid out as cvh_mem_rd, cvh_mem_wr and cvh_mem_flt. Six paths
+# join them with no register between. Each budget is the time the side used
+# in its own netlist from the flow's synthesis (syn/pnr/crossing_mem.tcl)
+# plus an equal share of the path's slack, so the sides of a crossing add up
+# to the period. The update ports of cvh_mem_wr feed the table flops and the
+# presence compare alike, so the presence check keeps the write side of the
+# table update and splits the rest. See README "Layout".
+#   crossing        used by each side, ps          budgets, ps
+#   line check      rd  111.9  flt 417.9  rd 149.8    753  1060   791
+#   table update    wr  160.4  flt 747.6             1008  1596
+#   line presence   wr  104.4  flt 389.5  wr  66.5   1008   960   636
+#   table full      flt 342.0  wr   55.2             1445  1159
+#   table count     flt 103.1  wr  476.2             1115  1489
+#   poison flag     flt 104.4  rd   90.6             1309  1295
+if { $unit eq "cvh_mem_rd" } {
+  # Max output: the table's line compare and the read side's capture, 1851 ps
+  set_output_delay -max 1851 -clock clk -reference_pin $reference [get_ports {hold_la[*]}]
+  # Max input: the read side's check register and the table's compare, 1813 ps
+  set_input_delay -max 1813 -clock clk -reference_pin $reference [get_ports flt_look_hit]
+  # Max input: the table's sticky poison flag, 1309 ps
+  set_input_delay -max 1309 -clock clk -reference_pin $reference [get_ports poison_all]
+} elseif { $unit eq "cvh_mem_wr" } {
+  # Max output: the table's insert, remove and count, 1596 ps
+  set_output_delay -max 1596 -clock clk -reference_pin $reference \
+    [get_ports {flt_update_valid flt_update_fail flt_update_la[*]}]
+  # Max input: the write side's B2 line and the table's compare, 1968 ps
+  set_input_delay -max 1968 -clock clk -reference_pin $reference [get_ports flt_present]
+  # Max input: the table's full flag, 1445 ps
+  set_input_delay -max 1445 -clock clk -reference_pin $reference [get_ports flt_full]
+  # Max input: the table's count of lines, 1115 ps
+  set_input_delay -max 1115 -clock clk -reference_pin $reference [get_ports {flt_used[*]}]
+} elseif { $unit eq "cvh_mem_flt" } {
+  # Max input: the read side's check register, 753 ps
+  set_input_delay -max 753 -clock clk -reference_pin $reference [get_ports {look_la[*]}]
+  # Max output: the read side's capture of the hit, 791 ps
+  set_output_delay -max 791 -clock clk -reference_pin $reference [get_ports look_hit]
+  # Max input: the write side's B2 outcome and line, 1008 ps
+  set_input_delay -max 1008 -clock clk -reference_pin $reference \
+    [get_ports {update_valid update_fail update_la[*]}]
+  # Max output: the write side's error class from the presence, 636 ps
+  set_output_delay -max 636 -clock clk -reference_pin $reference [get_ports update_present]
+  # Max output: the write side's error class from the full flag, 1159 ps
+  set_output_delay -max 1159 -clock clk -reference_pin $reference [get_ports update_full]
+  # Max output: the write side's B1 need for the line, 1489 ps
+  set_output_delay -max 1489 -clock clk -reference_pin $reference [get_ports {used[*]}]
+  # Max output: the read side's poison of the line buffer write, 1295 ps
+  set_output_delay -max 1295 -clock clk -reference_pin $reference [get_ports poison_all]
+}
+
 # The minimum delays of these ports stay at 0 ps as above: both sides of each
 # crossing may be as short as a wire in the fast corner.

@@ -16,6 +16,11 @@ import sys
 PLATFORM = "asap7"
 VARIANT = "base"
 
+# Slice units laid out as several runs, each passing only when all its runs do
+SPLIT_UNITS = {
+    "cvh_mem": ("cvh_mem_rd", "cvh_mem_wr", "cvh_mem_flt"),
+}
+
 
 class ReportError(Exception):
     pass
@@ -205,16 +210,19 @@ def main(argv):
     lines = [head]
     status = 0
     passed = 0
+    verdicts = {}
     for unit in units:
         try:
             fig = unit_figures(pnr_dir, unit)
         except ReportError as err:
             lines.append(f"{unit:<16} ERROR {err}")
             lines.append(f"{'':<16} {last_figures(pnr_dir, unit)}")
+            verdicts[unit] = "error"
             status = 1
             continue
         miss = misses(fig)
         verdict = "pass" if not miss else "MISS " + ", ".join(miss)
+        verdicts[unit] = "pass" if not miss else "miss"
         if miss:
             status = 1
         else:
@@ -225,6 +233,14 @@ def main(argv):
             f"{fig['BC_setup']:>9.1f} {fig['BC_hold']:>8.1f} {fig['drc']:>5} "
             f"{fig['unrouted']:>8}  {verdict}"
         )
+
+    # A split unit is judged only when every one of its runs was named
+    for whole, parts in SPLIT_UNITS.items():
+        if not all(part in verdicts for part in parts):
+            continue
+        failed = [part for part in parts if verdicts[part] != "pass"]
+        verdict = "pass" if not failed else "MISS in " + ", ".join(failed)
+        lines.append(f"{whole:<16} runs {', '.join(parts)}  {verdict}")
     lines.append(f"slack in ps at 2604 ps; {passed} of {len(units)} units pass")
     text = "\n".join(lines) + "\n"
     sys.stdout.write(text)

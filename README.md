@@ -813,7 +813,11 @@ UNIT=<unit>`), from synthesis to the final report, in `build/pnr/<unit>`. The
 runs follow each other, largest first, and `syn/pnr/report.py` then reads the
 flow's reports into one table. A unit passes when every net is routed, the
 detailed router leaves no DRC violation and neither setup nor hold slack is
-negative at the slow (WC) or the fast (BC) corner at 2604 ps. `make pnr` fails
+negative at the slow (WC) or the fast (BC) corner at 2604 ps. `cvh_mem` is
+laid out as its three sub-units (`cvh_mem_rd`, `cvh_mem_wr` and
+`cvh_mem_flt`), a run each, because its 4,147 ports did not fit one die. It
+holds no logic of its own outside them, only their wires, and it passes when
+all three pass. `make pnr` fails
 when a unit misses, when its flow stops, or when a report, section or value is
 missing. For a unit without a final report, the table adds the figures of the
 last step that wrote timing and the step that is still open or that stopped,
@@ -823,30 +827,34 @@ own logic outside its units (2,133 cells) is not laid out.
 The flow synthesizes each unit itself, with the slang frontend, `-noabc` and
 `CVH_ASAP7` defined, so that every array over 4,096 bits becomes fakeram7 or
 fakeregfile macros. The parameters are those that `cvh_slice` passes the unit
-at 256 sets, 16 trackers, 16 victim entries and 12 reads, given to the flow as
-`VERILOG_TOP_PARAMS`. Placement and routing run at WC, and timing is repaired
+at 256 sets, 16 trackers, 16 victim entries and 12 reads, or that `cvh_mem`
+passes its sub-units, given to the flow as `VERILOG_TOP_PARAMS`. Placement and routing run at WC, and timing is repaired
 and reported at both corners. The following table lists the units with their
 size from `make synth-layout` on the tree the layouts ran on, before the
 answer masks of the trackers and recalls, the core utilization of their
 floorplan, the hold buffers that timing repair may add and the hold slack
 that it aims at. With the answer masks `make synth-layout` gives 34,660 cells
 for `cvh_tracker`, 22,365 for `cvh_victim`, 11,010 for `cvh_homeop`, 5,222
-for `cvh_hop_snpbuf` and 4,172 for `cvh_snoop`.
+for `cvh_hop_snpbuf` and 4,172 for `cvh_snoop`. `make synth-layout` does not
+count the memory sub-units apart, so their cells are those of the flow's own
+synthesis on this tree.
 
 | Unit | Parameters | Cells (`make synth-layout`) | Macros | Utilization | Hold buffers | Hold slack aim |
 |---|---|---|---|---|---|---|
 | `cvh_tracker` | TRACKERS 16, VICTIMS 16, SF_SETS 256, ACKS 16, LINE_BUFS 16 | 31,200 | 2 fakeregfile_32x46 | 40 % | 20 % | 0 ps |
-| `cvh_mem` | MEM_READS 12, TRACKERS 16, LINE_BUFS 16, VICTIMS 16, SF_SETS 256 | 24,468 | none | 33 %, set by its 4,147 ports | 20 % | 0 ps |
 | `cvh_sf_store` | SF_SETS 256 | 22,516 | 16 fakeram7_64x256 | 45 %, banks placed by `syn/pnr/cvh_sf_store_macros.tcl` | 100 % | 0 ps |
 | `cvh_ingress` | TRACKERS 16 | 20,618 | none | 40 % | 20 % | 0 ps |
 | `cvh_sf` | SF_SETS 256, TRACKERS 16 | 19,040 | none | 40 % | 20 % | 0 ps |
 | `cvh_victim` | VICTIMS 16, TRACKERS 16 | 17,925 | 2 fakeregfile_32x46 | 40 % | 20 % | 0 ps |
+| `cvh_mem_rd` | MEM_READS 12, TRACKERS 16, LINE_BUFS 16, SF_SETS 256 | 13,761 | none | 30 %, set by its 2,687 ports | 20 % | 0 ps |
 | `cvh_homeop` | TRACKERS 16, VICTIMS 16 | 10,705 | none | 40 % | 20 % | 0 ps |
 | `cvh_databuf` | LINE_BUFS 16, VICTIMS 16 | 9,552 | 14 fakeregfile_32x46 | 40 % | 100 % | 10 ps |
+| `cvh_mem_wr` | VICTIMS 16 | 9,284 | none | 40 % | 20 % | 0 ps |
 | `cvh_dsend` | TRACKERS 16, LINE_BUFS 16 | 8,147 | none | 40 % | 20 % | 0 ps |
 | `cvh_io_in` | none | 5,683 | none | 40 % | 20 % | 0 ps |
 | `cvh_hop_snpbuf` | TRACKERS 16 | 4,353 | 7 fakeregfile_32x46 | 40 % | 100 % | 10 ps |
 | `cvh_snoop` | TRACKERS 16, VICTIMS 16, LINE_BUFS 16 | 3,804 | none | 20 %, set by its 1,869 ports | 20 % | 10 ps |
+| `cvh_mem_flt` | LINES 8 | 2,404 | none | 40 % | 20 % | 0 ps |
 | `cvh_hop_payload` | TRACKERS 16 | 2,053 | 13 fakeregfile_32x46 | 40 % | 100 % | 10 ps |
 | `cvh_recover` | SF_SETS 256, TRACKERS 16, VICTIMS 16, ACKS 32 | 1,590 | none | 4 %, set by its 2,922 ports | 20 % | 0 ps |
 | `cvh_egress` | TRACKERS 16, VICTIMS 16 | 1,000 | none | 40 % | 20 % | 0 ps |
@@ -854,7 +862,16 @@ for `cvh_hop_snpbuf` and 4,172 for `cvh_snoop`.
 A unit sized by its ports needs a die perimeter long enough for pin placement
 at the flow's spacing of two tracks, about 10.3 pins per micrometre on M4 and
 M5. At 40 % the die of `cvh_mem` was 382.6 um round and pin placement stopped
-with PPL-0024, asking for 398.1 um.
+with PPL-0024, asking for 398.1 um. At 33 % it placed its pins on 4,308
+slots and did not finish global routing. Its sub-units have 2,687 ports
+(`cvh_mem_rd`), 1,514 (`cvh_mem_wr`) and 96 (`cvh_mem_flt`). At 40 %
+`cvh_mem_rd` would have 2,928 slots, so it is placed at 30 % to keep a fifth
+of its slots free, on a die of 82.3 um square with 3,368 slots.
+`cvh_mem_wr` has 2,480 slots on 61.0 um and `cvh_mem_flt` 1,352 on 34.0 um.
+The flow places pins only after a first global placement, so the flow's
+`place_pins` command was run on the floorplan of each sub-unit alone, and
+it assigned every port. The sub-units have been run through synthesis and
+floorplan only.
 
 Hold buffers are given in percent of the unit's instances. The flow stops
 hold repair at 20 % (RSZ-0060) and has no variable for the limit, so
@@ -924,6 +941,32 @@ every cycle (`sf_wqueue_idle_data`, 3,226 cycles compared with no difference,
 checker asserts that a drained slot holds zero data, that a bypass read finds
 its slot valid and that a matched slot is not loaded again. Loading idle slots
 raises the switching of the write queue, which has not been measured.
+
+Six paths join the memory sub-units with no register between, all through
+the failed-line table (`cvh_mem_flt`). They are the line check of a read (the
+read side's `hold_la` through the table's compare to `flt_look_hit`), the
+table update by a write outcome, the presence of the written line (the write
+side's `flt_update_la` through the compare to `flt_present`), the full flag,
+the line count and the sticky poison flag. In the flat slice the gates of the
+table's compares are named after nets of the write side, so the boundary
+cannot be read there. The budgets are taken instead from the netlist of the
+flow's own synthesis of each sub-unit, timed alone at WC by
+`syn/pnr/crossing_mem.tcl`. Each side gets the time it used plus an equal
+share of the path's slack. The update ports of the write side feed both the
+table flops and the presence compare, so the presence check keeps the write
+side's budget of the table update and splits the rest. Where a port also
+meets another unit of the slice (`hold_la` and the status flags), its
+crossing budget is the tighter of the two and is kept. The following table
+gives the time used and the budget of each side, in path order.
+
+| Crossing | Time used by each side | Budget of each side |
+|---|---|---|
+| Line check, read to table to read | 111.9 ps, 417.9 ps, 149.8 ps | 753 ps, 1,060 ps, 791 ps |
+| Table update, write to table | 160.4 ps, 747.6 ps | 1,008 ps, 1,596 ps |
+| Line presence, write to table to write | 104.4 ps, 389.5 ps, 66.5 ps | 1,008 ps, 960 ps, 636 ps |
+| Full flag, table to write | 342.0 ps, 55.2 ps | 1,445 ps, 1,159 ps |
+| Line count, table to write | 103.1 ps, 476.2 ps | 1,115 ps, 1,489 ps |
+| Poison flag, table to read | 104.4 ps, 90.6 ps | 1,309 ps, 1,295 ps |
 
 The figures below were measured by `make pnr`, one unit a run, up to five
 runs at a time with two flow threads each, on a machine of 8 cores and 24 GB
