@@ -84,8 +84,12 @@ UNIT_HOLD_MARGIN_cvh_snoop        := 10
 # cvh_victim takes its ports vic_snp_rd_vic and res_recall_presence into its
 # fakeregfile_32x46 macros through short paths. With no margin it ended at
 # -10.3 ps of hold at BC after detailed routing, and with 10 ps at -3.1 ps
-# (+10.2 ps after global routing).
-UNIT_HOLD_MARGIN_cvh_victim       := 10
+# (+10.2 ps after global routing), so it aims at 20 ps like cvh_hop_snpbuf.
+# The macro inputs stay unregistered. The snoop sender reads the recall line
+# and targets in the cycle after it drives vic_snp_rd_vic, so a register on
+# the read address would add a cycle to every SnpRecall. A registered write
+# would land on the edge at which the sender may first read the new entry.
+UNIT_HOLD_MARGIN_cvh_victim       := 20
 
 # Macro placement by hand; other units leave it to the flow's macro placer.
 # The fakeram7_64x256 has every pin on one short edge. In the third

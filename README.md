@@ -845,7 +845,7 @@ synthesis on this tree.
 | `cvh_sf_store` | SF_SETS 256 | 22,516 | 16 fakeram7_64x256 | 45 %, banks placed by `syn/pnr/cvh_sf_store_macros.tcl` | 100 % | 0 ps |
 | `cvh_ingress` | TRACKERS 16 | 20,618 | none | 40 % | 20 % | 0 ps |
 | `cvh_sf` | SF_SETS 256, TRACKERS 16 | 19,040 | none | 40 % | 20 % | 0 ps |
-| `cvh_victim` | VICTIMS 16, TRACKERS 16 | 17,925 | 2 fakeregfile_32x46 | 40 % | 20 % | 0 ps |
+| `cvh_victim` | VICTIMS 16, TRACKERS 16 | 17,925 | 2 fakeregfile_32x46 | 40 % | 20 % | 20 ps |
 | `cvh_mem_rd` | MEM_READS 12, TRACKERS 16, LINE_BUFS 16, SF_SETS 256 | 13,761 | none | 30 %, set by its 2,687 ports | 20 % | 0 ps |
 | `cvh_homeop` | TRACKERS 16, VICTIMS 16 | 10,705 | none | 40 % | 20 % | 0 ps |
 | `cvh_databuf` | LINE_BUFS 16, VICTIMS 16 | 9,552 | 14 fakeregfile_32x46 | 40 % | 100 % | 10 ps |
@@ -1009,7 +1009,7 @@ the write data of their fakeregfile_32x46 macros (from `io_payload` through
 the write data select, and from the `in_data_reg` flops), where the worst
 hold slack had been +0.2 ps after global routing. Hold repair aims at 10 ps
 of slack in `cvh_hop_payload`, `cvh_databuf` and `cvh_snoop`, and at 20 ps
-in `cvh_hop_snpbuf` (`HOLD_SLACK_MARGIN` of the flow, set per unit in
+in `cvh_hop_snpbuf` and `cvh_victim` (`HOLD_SLACK_MARGIN` of the flow, set per unit in
 `config.mk`). `cvh_hop_payload` passed in its third attempt. `cvh_hop_snpbuf`
 passed in its second on the tree before the answer masks. With the
 first-beat check of snoop data, its first run was killed by the kernel for
@@ -1025,8 +1025,13 @@ global routing with its repair aiming at 10 ps. Its second attempt, with
 no margin, missed by -10.3 ps (total -477.6 ps) on the paths from
 `res_recall_presence` into the same macros, in 1 h 33 min at 8.6 GB with two
 flow threads. Its first attempt, on the tree before the answer masks, was
-stopped in detailed routing when the masks changed the unit. A margin of
-20 ps, which made `cvh_hop_snpbuf` pass, has not been tried on it.
+stopped in detailed routing when the masks changed the unit. Its repair now
+aims at 20 ps, which made `cvh_hop_snpbuf` pass, and this has not been laid
+out. The macro inputs are not registered instead, because the snoop sender
+reads the recall line and targets in the cycle after it drives
+`vic_snp_rd_vic`. A register on the read address would add a cycle to every
+SnpRecall, and a registered write would land on the edge at which the sender
+may first read the new entry.
 
 The following units were run but did not finish. Their figures are the
 flow's own from the last step that wrote timing, worst over both corners,
