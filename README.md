@@ -828,9 +828,10 @@ The flow synthesizes each unit itself, with the slang frontend, `-noabc` and
 `CVH_ASAP7` defined, so that every array over 4,096 bits becomes fakeram7 or
 fakeregfile macros. The parameters are those that `cvh_slice` passes the unit
 at 256 sets, 16 trackers, 16 victim entries and 12 reads, or that `cvh_mem`
-passes its sub-units, given to the flow as `VERILOG_TOP_PARAMS`. Placement and routing run at WC, and timing is repaired
-and reported at both corners. The following table lists the units with their
-size from `make synth-layout` on the tree the layouts ran on, before the
+passes its sub-units, given to the flow as `VERILOG_TOP_PARAMS`. Placement
+and routing run at WC, and timing is repaired and reported at both corners.
+The following table lists the units with their size from `make synth-layout`
+on the tree the layouts ran on, before the
 answer masks of the trackers and recalls, the core utilization of their
 floorplan, the hold buffers that timing repair may add and the hold slack
 that it aims at. With the answer masks `make synth-layout` gives 34,660 cells
@@ -1009,9 +1010,10 @@ the write data of their fakeregfile_32x46 macros (from `io_payload` through
 the write data select, and from the `in_data_reg` flops), where the worst
 hold slack had been +0.2 ps after global routing. Hold repair aims at 10 ps
 of slack in `cvh_hop_payload`, `cvh_databuf` and `cvh_snoop`, and at 20 ps
-in `cvh_hop_snpbuf` and `cvh_victim` (`HOLD_SLACK_MARGIN` of the flow, set per unit in
-`config.mk`). `cvh_hop_payload` passed in its third attempt. `cvh_hop_snpbuf`
-passed in its second on the tree before the answer masks. With the
+in `cvh_hop_snpbuf` and `cvh_victim` (`HOLD_SLACK_MARGIN` of the flow, set
+per unit in `config.mk`). `cvh_hop_payload` passed in its third attempt.
+`cvh_hop_snpbuf` passed in its second on the tree before the answer masks.
+With the
 first-beat check of snoop data, its first run was killed by the kernel for
 lack of memory in detailed routing, and its second left one endpoint at
 -0.3 ps of hold at BC (`in_data_reg[229]` to the write data of a macro),
