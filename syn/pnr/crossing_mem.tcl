@@ -3,7 +3,7 @@
 # Port timing of the memory sub-units at their crossings
 # ============================================================================
 # Run from the repository root after the synthesis step of make pnr for
-# cvh_mem_rd, cvh_mem_wr and cvh_mem_flt, with CVH_PNR set to its folder
+# cvh_mem_rd, cvh_mem_wr and cvh_mem_flt, with CVH_PNR set to build/pnr
 # (sta -no_init -no_splash -exit syn/pnr/crossing_mem.tcl). Each sub-unit is
 # timed alone from the netlist that its layout starts from, at WC, with no
 # delay outside its ports, so the boundary of every crossing is exact. A
