@@ -17,19 +17,12 @@ VERILATOR ?= verilator
 TB_DIR     := $(ROOT)/dv/top
 TB_SOURCES := $(TB_DIR)/tb_main.cpp $(TB_DIR)/tb_core.cpp $(TB_DIR)/tb_xbar.cpp \
               $(TB_DIR)/tb_mem.cpp $(TB_DIR)/tb_ref.cpp $(TB_DIR)/tb_tests.cpp
-TB_SOURCES += $(TB_DIR)/tb_tests_perf.cpp $(TB_DIR)/tb_tests_recover.cpp
-TB_SOURCES += $(TB_DIR)/tb_apb.cpp $(TB_DIR)/tb_dma.cpp $(TB_DIR)/tb_tests_err.cpp $(TB_DIR)/tb_tests_io.cpp
-TB_SOURCES += $(TB_DIR)/tb_tests_dpath.cpp $(TB_DIR)/tb_tests_corner.cpp $(TB_DIR)/tb_tests_plan.cpp
-TB_SOURCES += $(TB_DIR)/tb_tests_beat.cpp $(TB_DIR)/tb_tests_surv.cpp $(TB_DIR)/tb_tests_review.cpp
-TB_SOURCES += $(TB_DIR)/tb_tests_order.cpp
-TB_SOURCES += $(TB_DIR)/tb_tests_finding.cpp
-TB_SOURCES += $(TB_DIR)/tb_tests_cover.cpp
-TB_SOURCES += $(TB_DIR)/tb_tests_dberr.cpp
-TB_SOURCES += $(TB_DIR)/tb_tests_plan2.cpp
-TB_SOURCES += $(TB_DIR)/tb_tests_flt.cpp
-TB_SOURCES += $(TB_DIR)/tb_tests_probe.cpp
+TB_SOURCES += $(TB_DIR)/tb_tests_perf.cpp $(TB_DIR)/tb_tests_recovery.cpp
+TB_SOURCES += $(TB_DIR)/tb_apb.cpp $(TB_DIR)/tb_dma.cpp $(TB_DIR)/tb_tests_errors.cpp $(TB_DIR)/tb_tests_io.cpp
+TB_SOURCES += $(TB_DIR)/tb_tests_dpath.cpp $(TB_DIR)/tb_tests_memory.cpp $(TB_DIR)/tb_tests_databuf.cpp
+TB_SOURCES += $(TB_DIR)/tb_tests_ordering.cpp
+TB_SOURCES += $(TB_DIR)/tb_tests_protocol.cpp
 TB_SOURCES += $(TB_DIR)/tb_tests_refuse.cpp
-TB_SOURCES += $(TB_DIR)/tb_tests_refuse2.cpp
 TB_SOURCES += $(TB_DIR)/tb_proto.cpp
 TB_HOOKS   := $(TB_DIR)/tb_hooks.sv
 TB_HEADERS := $(wildcard $(TB_DIR)/*.h)

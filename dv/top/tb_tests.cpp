@@ -704,20 +704,11 @@ std::vector<TestCase> build_tests() {
   add_error_tests(tests);
   add_io_tests(tests);
   add_recover_tests(tests);
-  add_corner_tests(tests);
-  add_plan_tests(tests);
-  add_surv_tests(tests);
-  add_beat_tests(tests);
-  add_review_tests(tests);
+  add_memory_tests(tests);
+  add_databuf_tests(tests);
   add_order_tests(tests);
-  add_finding_tests(tests);
-  add_cover_tests(tests);
-  add_dberr_tests(tests);
-  add_plan2_tests(tests);
-  add_flt_tests(tests);
-  add_probe_tests(tests);
+  add_protocol_tests(tests);
   add_refuse_tests(tests);
-  add_refuse2_tests(tests);
   return tests;
 }
 

@@ -12,7 +12,423 @@
 #include "Vcvh_top.h"
 #include "tb_io.h"
 #include "tb_ports.h"
+#include "tb_scenario.h"
 #include "tb_tests.h"
+
+namespace recovery_poll {
+namespace {
+
+// ----------------------------------------------------------------------------
+// Atomic and partial I/O write to lines whose holders dropped them silently
+// ----------------------------------------------------------------------------
+// One line is left in U with its only holder gone, after a WriteBack put a
+// known word in memory. The other is left in S with both holders gone. The
+// snooped cores answer SnpResp, so the line must come from memory.
+struct Dropped {
+  uint64_t line;
+  uint32_t holders;
+  uint64_t word2;
+};
+
+std::vector<Dropped> dropped_lines(int base_slice, int tag, std::vector<int>& chain) {
+  uint64_t in_u    = make_line(base_slice, 70 % TB_SF_SETS, static_cast<uint64_t>(tag));
+  uint64_t in_s    = make_line(base_slice + 1, 71 % TB_SF_SETS, static_cast<uint64_t>(tag + 1));
+  uint64_t written = value_of(0);
+  int go = program_signal();
+  steps.call([=] { env->signals.insert(go); });
+  int last = run_after(0, go, {store(in_u, 2, written), fence(), write_back(in_u)});
+  last     = run_after(1, last, {load(in_u, 2)});
+  last     = run_after(1, last, {drop(in_u)});
+
+  // U {4}, then O {4, 5} with F = 4, then S {5} once 4 evicts, then S {5, 6}
+  last = run_after(4, last, {load(in_s, 0)});
+  last = run_after(5, last, {load(in_s, 0)});
+  last = run_after(4, last, {write_back(in_s)});
+  last = run_after(6, last, {load(in_s, 0)});
+  last = run_after(5, last, {drop(in_s)});
+  last = run_after(6, last, {drop(in_s)});
+  chain.push_back(last);
+  return {{in_u, 1u << 1, written}, {in_s, 1u << 5 | 1u << 6, initial_line(in_s)[2]}};
+}
+
+// Each line must be snooped with SnpUnique to its dropped holders and then read once
+void check_snooped(const Dropped& entry, int slice, const std::map<uint64_t, int>& reads_before, const char* what) {
+  bool snooped = false;
+  for (const Event& event : events)
+    if (event.kind == kSnpOut && event.slice == slice && event.opcode == kSnpUnique && event.targets == entry.holders) snooped = true;
+  if (!snooped) env->fail("%s: no SnpUnique to cores %08x, which dropped line %011llx", what, entry.holders, (unsigned long long)entry.line);
+  for (int core = 0; core < kCores; core++)
+    if (env->cores[core].holds(entry.line)) env->fail("%s: core %d still holds line %011llx", what, core, (unsigned long long)entry.line);
+  int reads = env->backing.reads_of[entry.line] - reads_before.at(entry.line);
+  if (reads != 1) env->fail("%s: line %011llx read %d times from memory, expected once", what, (unsigned long long)entry.line, reads);
+}
+
+void setup_silent_atomic() {
+  wait_init();
+  std::vector<int> chain;
+  std::vector<Dropped> lines = dropped_lines(1, 3300, chain);
+  steps.then(signalled(chain.back()));
+  auto before = std::make_shared<std::map<uint64_t, int>>();
+  steps.call([=] {
+    for (const Dropped& entry : lines) {
+      if (env->reference.directory_state(entry.line) == kDirI) env->fail("line %011llx is already in I before the atomic", (unsigned long long)entry.line);
+      (*before)[entry.line] = env->backing.reads_of[entry.line];
+    }
+  });
+  const uint64_t operand = 0x1234;
+  int go = program_signal();
+  steps.call([=] { env->signals.insert(go); });
+  int done = run_after(8, go, {atomic_add(lines[0].line, 2, operand, 10), atomic_add(lines[1].line, 2, operand, 11)});
+  steps.then(signalled(done));
+  steps.call([=] {
+    const auto& results = env->cores[8].atomics;
+    if (results.size() != 2) {
+      env->fail("core 8 received %zu AtomicData, expected 2", results.size());
+      return;
+    }
+    // The two atomics go to different slices, so their results may arrive in either order
+    for (const LoadResult& result : results) {
+      if (result.tag != 10 && result.tag != 11) {
+        env->fail("AtomicData for an atomic tagged %d, which was not sent", result.tag);
+        continue;
+      }
+      const Dropped& entry = lines[static_cast<size_t>(result.tag - 10)];
+      if (result.value != entry.word2)
+        env->fail("atomic on line %011llx returned %016llx, expected %016llx from memory", (unsigned long long)entry.line,
+                  (unsigned long long)result.value, (unsigned long long)entry.word2);
+    }
+    for (const Dropped& entry : lines) check_snooped(entry, line_slice(entry.line), *before, "atomic");
+  });
+  int after = run_after(9, done, {load(lines[0].line, 2, 20), load(lines[1].line, 2, 21)});
+  steps.then(signalled(after));
+  expect_load(9, 20, lines[0].word2 + operand, "line in U after the atomic");
+  expect_load(9, 21, lines[1].word2 + operand, "line in S after the atomic");
+}
+
+void setup_silent_dma() {
+  wait_init();
+  std::vector<int> chain;
+  std::vector<Dropped> lines = dropped_lines(4, 3400, chain);
+  steps.then(signalled(chain.back()));
+  auto before = std::make_shared<std::map<uint64_t, int>>();
+  auto merged = std::make_shared<std::vector<LineData>>();
+  steps.call([=] {
+    for (const Dropped& entry : lines) {
+      if (env->reference.directory_state(entry.line) == kDirI) env->fail("line %011llx is already in I before the DMA write", (unsigned long long)entry.line);
+      (*before)[entry.line] = env->backing.reads_of[entry.line];
+    }
+
+    // Bytes 32 to 47 of each line, so word 2 must come from memory
+    for (const Dropped& entry : lines) {
+      DmaBurst burst;
+      burst.write = true;
+      burst.id    = 7;
+      burst.addr  = (entry.line << 6) + 32;
+      burst.len   = 0;
+      burst.size  = 4;
+      std::array<uint8_t, 32> bytes{};
+      for (auto& byte : bytes) byte = static_cast<uint8_t>(env->random.next());
+      burst.data.push_back(bytes);
+      burst.strb.push_back(0x0000ffffu);
+      LineData expected = env->backing.read(entry.line);
+      expected[2]       = entry.word2;
+      for (const auto& [line, write] : dma.lines_of(burst)) expected = Reference::merge(expected, write);
+      merged->push_back(expected);
+      dma.add(burst);
+    }
+  });
+  steps.until([] { return dma.idle(); }, 40000, "completion of the DMA writes");
+  steps.call([=] {
+    for (const Dropped& entry : lines) check_snooped(entry, line_slice(entry.line), *before, "partial DMA write");
+  });
+  int go = program_signal();
+  steps.call([=] { env->signals.insert(go); });
+  int after = run_after(9, go, {load(lines[0].line, 2, 30), load(lines[0].line, 4, 31), load(lines[1].line, 2, 32), load(lines[1].line, 5, 33)});
+  steps.then(signalled(after));
+  steps.call([=] {
+    const int words[4] = {2, 4, 2, 5};
+    for (int i = 0; i < 4; i++) {
+      uint64_t value = 0;
+      uint64_t want  = (*merged)[i / 2][words[i]];
+      if (!loaded(9, 30 + i, value) || value != want)
+        env->fail("line %011llx word %d read %016llx after the partial DMA write, expected %016llx", (unsigned long long)lines[i / 2].line, words[i],
+                  (unsigned long long)value, (unsigned long long)want);
+    }
+  });
+}
+
+void add_tests(std::vector<TestCase>& tests) {
+  tests.push_back(scenario("corner_silent_atomic", setup_silent_atomic, {"AtomicData", "Atomic on a held line"}));
+  tests.push_back(scenario("corner_silent_dma", setup_silent_dma, {"I/O write snoop"}));
+}
+
+}  // namespace
+}  // namespace recovery_poll
+
+namespace single_completion {
+namespace {
+
+// ----------------------------------------------------------------------------
+// Atomic and partial I/O write to lines whose holders dropped them
+// ----------------------------------------------------------------------------
+// The holders of each line drop their clean copies without a message, so
+// every snoop is answered without data and memory must be read once.
+constexpr int kDropLines = 8;
+
+uint64_t drop_line(int index) { return make_line(index % kSlices, (index * 23 + 7) % TB_SF_SETS, static_cast<uint64_t>(7800 + index)); }
+
+void setup_dropped_holders() {
+  steps.until([] { return env->crossbar.all_initialized(); }, 20000, "initialization");
+  int go = program_signal();
+  steps.call([=] { env->signals.insert(go); });
+
+  // Even lines are S in two cores, odd lines U in one core
+  std::vector<int> ready;
+  for (int index = 0; index < kDropLines; index++) {
+    int      holder = 2 * index;
+    uint64_t line   = drop_line(index);
+    int      held   = run_after(holder, go, {load(line, 0)});
+    if (index % 2 == 0) held = run_after(holder + 1, held, {load(line, 0)});
+    int dropped = run_after(holder, held, {flush(line, 2)});
+    if (index % 2 == 0) dropped = run_after(holder + 1, dropped, {flush(line, 2)});
+    ready.push_back(dropped);
+  }
+  for (int id : ready) steps.then(signalled(id));
+
+  auto reads = std::make_shared<std::map<uint64_t, int>>();
+  steps.call([=] {
+    for (int index = 0; index < kDropLines; index++) {
+      uint64_t line                      = drop_line(index);
+      (*reads)[line]                     = env->backing.reads_of[line];
+      if (env->reference.directory_state(line) == kDirI)
+        env->fail("line %d left the snoop filter although its holders sent no message", index);
+      for (int core = 0; core < kCores; core++)
+        if (env->cores[core].holds(line)) env->fail("core %d still holds line %d after dropping it", core, index);
+    }
+    for (int index = 0; index < kDropLines; index += 2) push_op(30, atomic(drop_line(index), 1, 1, 16, 0x55 + static_cast<uint64_t>(index), index));
+    for (int index = 1; index < kDropLines; index += 2) dma.write(3 + index, (drop_line(index) << 6) + 8, 2, 3, kBurstIncr, true);
+  });
+  steps.then([] { return env->cores[30].atomics.size() == kDropLines / 2 && env->cores[30].quiet() && dma.idle(); });
+  steps.call([=] {
+    for (int index = 0; index < kDropLines; index++) {
+      uint64_t line  = drop_line(index);
+      int      count = env->backing.reads_of[line] - (*reads)[line];
+      if (count != 1)
+        env->fail("%s to line %d held by cores that dropped it made %d memory reads, expected 1", index % 2 ? "partial I/O write" : "atomic",
+                  index, count);
+    }
+    for (int index = 0; index < kDropLines; index++) push_op(31, load(drop_line(index), 1 + index % 3));
+  });
+}
+
+// ----------------------------------------------------------------------------
+// Atomic and I/O accesses behind a queued victim write
+// ----------------------------------------------------------------------------
+// Each line is written back dirty, and memory holds every B response for
+// 1,500 cycles, so the atomic, I/O read or partial I/O write that follows
+// needs memory while the write of its line still waits for its BRESP.
+constexpr int kQueuedLines = 9;
+
+uint64_t queued_line(int index) { return make_line(index % kSlices, (index * 31 + 5) % TB_SF_SETS, static_cast<uint64_t>(7990 + index)); }
+
+void setup_race_queued_write() {
+  steps.until([] { return env->crossbar.all_initialized(); }, 20000, "initialization");
+  int go = program_signal();
+  steps.call([=] { env->signals.insert(go); });
+  std::vector<int> written;
+  for (int index = 0; index < kQueuedLines; index++) {
+    uint64_t line = queued_line(index);
+    written.push_back(run_after(index, go, {store(line, 1, value_of(index)), store(line, 5, value_of(index)), fence(), flush(line, 1)}));
+  }
+  for (int id : written) steps.then(signalled(id));
+
+  auto issued = std::make_shared<uint64_t>(0);
+  steps.call([=] {
+    *issued = env->cycle;
+    for (int index = 0; index < kQueuedLines; index++) {
+      uint64_t line = queued_line(index);
+      if (index % 3 == 0)
+        push_op(20, atomic(line, 1, 1, 8, 0x21 + static_cast<uint64_t>(index), index));
+      else if (index % 3 == 1)
+        dma.read(4 + index, line << 6, 1, 5, kBurstIncr);
+      else
+        dma.write(4 + index, (line << 6) + 32, 2, 3, kBurstIncr, true);
+    }
+  });
+  steps.then([] { return env->cores[20].atomics.size() == (kQueuedLines + 2) / 3 && env->cores[20].quiet() && dma.idle(); });
+  steps.call([=] {
+    uint64_t waited = env->cycle - *issued;
+    printf("QUEUED accesses behind queued writes done %llu cycles after issue\n", (unsigned long long)waited);
+    if (waited < 1000) env->fail("accesses finished %llu cycles after issue, before the queued writes could have their BRESP", (unsigned long long)waited);
+    for (int index = 0; index < kQueuedLines; index++) push_op(21, load(queued_line(index), index % 2 ? 5 : 1));
+  });
+}
+
+void add_tests(std::vector<TestCase>& tests) {
+  TestCase dropped{};
+  dropped.name       = "dropped_holders";
+  dropped.configure  = [](Config& config) {
+    config.max_cycles = 200000;
+    config.watchdog   = 30000;
+  };
+  dropped.setup      = [] {
+    steps.clear();
+    setup_dropped_holders();
+    hold_until_steps_done(31);
+  };
+  dropped.each_cycle = [] { steps.run(); };
+  dropped.covers     = {"AtomicData", "Atomic on a held line", "I/O write snoop"};
+  tests.push_back(dropped);
+
+  TestCase queued{};
+  queued.name       = "race_queued_write";
+  queued.configure  = [](Config& config) {
+    config.max_cycles    = 200000;
+    config.watchdog      = 30000;
+    config.write_latency = 1500;
+    config.mem_jitter    = 0;
+  };
+  queued.setup      = [] {
+    steps.clear();
+    setup_race_queued_write();
+    hold_until_steps_done(31);
+  };
+  queued.each_cycle = [] { steps.run(); };
+  queued.covers     = {"AtomicData"};
+  tests.push_back(queued);
+}
+
+}  // namespace
+}  // namespace single_completion
+
+namespace configure_first {
+namespace {
+
+// ----------------------------------------------------------------------------
+// CompData right after an I/O write of the line
+// ----------------------------------------------------------------------------
+// One line of each slice, held by no core, is written through s_axi. BRESP is
+// held back on s_axi and memory answers writes late. A core reads the line as
+// soon as the slice sends the line's write to memory, so its read must wait
+// for that write and its CompData must carry the I/O write's bytes.
+//
+// The reference model matches a clean memory write of the line to the I/O
+// write at once, so only a line that keeps a poisoned beat reaches a core
+// ahead of the model. The upper four slices hold lines poisoned in their
+// upper beat, and their writes fill the lower beat alone.
+constexpr int kIoCoreBase   = 8;
+constexpr int kIoWordLow    = 1;
+constexpr int kIoWordHigh   = 6;
+constexpr int kIoCleanLines = 4;
+
+uint64_t io_line(int slice) { return make_line(slice, (slice * 37 + 11) % TB_SF_SETS, static_cast<uint64_t>(9500 + slice)); }
+bool io_poisoned(int slice) { return slice >= kIoCleanLines; }
+
+struct IoState {
+  int      bursts[kSlices] = {};
+  uint64_t aw_at[kSlices]  = {};
+  int      aw_id[kSlices]  = {};
+  uint64_t b_at[kSlices]   = {};
+  uint64_t ar_at[kSlices]  = {};
+  int      poison[kSlices] = {};
+  int      beats[kSlices]  = {};
+  int      loads_sent      = 0;
+};
+
+std::shared_ptr<IoState> io;
+
+void watch_io() {
+  if (env->in_reset || !io) return;
+  Vcvh_top* top = env->top;
+  for (int k = 0; k < kSlices; k++) {
+    if (PORT_GET(m_axi_awvalid, k, 1) && PORT_GET(m_axi_awready, k, 1) && (PORT_GET(m_axi_awaddr, k, 48) >> 6) == io_line(k) && !io->aw_at[k]) {
+      io->aw_at[k] = env->cycle;
+      io->aw_id[k] = static_cast<int>(PORT_GET(m_axi_awid, k, 7));
+      push_op(kIoCoreBase + k, load(io_line(k), kIoWordLow, 2 * k));
+      if (!io_poisoned(k)) push_op(kIoCoreBase + k, load(io_line(k), kIoWordHigh, 2 * k + 1));
+      io->loads_sent++;
+    }
+    if (io->aw_at[k] && !io->b_at[k] && PORT_GET(m_axi_bvalid, k, 1) && PORT_GET(m_axi_bready, k, 1) &&
+        static_cast<int>(PORT_GET(m_axi_bid, k, 7)) == io->aw_id[k])
+      io->b_at[k] = env->cycle;
+    if (io->aw_at[k] && !io->ar_at[k] && PORT_GET(m_axi_arvalid, k, 1) && PORT_GET(m_axi_arready, k, 1) &&
+        (PORT_GET(m_axi_araddr, k, 48) >> 6) == io_line(k))
+      io->ar_at[k] = env->cycle;
+    if (io->aw_at[k] && PORT_GET(m_dat_valid, k, 1) && PORT_GET(m_dat_ready, k, 1) &&
+        static_cast<int>(PORT_GET(m_dat_tgt, k, 5)) == kIoCoreBase + k) {
+      int beat = static_cast<int>(PORT_GET(m_dat_beat, k, 1));
+      io->beats[k] |= 1 << beat;
+      if (PORT_GET(m_dat_poison, k, 1)) io->poison[k] |= 1 << beat;
+    }
+  }
+}
+
+void setup_io_compdata() {
+  io               = std::make_shared<IoState>();
+  env->sample_hook = watch_io;
+  wait_init();
+  steps.call([] {
+    dma.ready = 0.0;
+    for (int k = 0; k < kSlices; k++) {
+      if (io_poisoned(k)) {
+        env->backing.poisoned.insert(io_line(k));
+        env->backing.poison_beats[io_line(k)] = 2;
+        io->bursts[k] = dma.write(1 + k, io_line(k) << 6, 0, 5, kBurstIncr);
+      } else {
+        io->bursts[k] = dma.write(1 + k, io_line(k) << 6, 1, 5, kBurstIncr, k % 2 == 1);
+      }
+    }
+  });
+  steps.until([] { return io->loads_sent == kSlices; }, 3000, "the memory writes of the I/O lines");
+  steps.until(
+      [] {
+        for (int k = 0; k < kSlices; k++)
+          if (!find_load(kIoCoreBase + k, 2 * k)) return false;
+        return true;
+      },
+      5000, "the reads of the I/O lines");
+  steps.call([] {
+    int held = 0;
+    for (const DmaBurst& burst : dma.bursts) held += burst.done ? 0 : 1;
+    printf("IO %d of %d writes still wait for their BRESP after the reads\n", held, kSlices);
+    if (held != kSlices) env->fail("setup: %d I/O writes completed on s_axi before the reads of their lines", kSlices - held);
+    dma.ready = 1.0;
+  });
+  steps.until([] { return dma.idle(); }, 3000, "the BRESP of every I/O write");
+
+  steps.call([] {
+    for (int k = 0; k < kSlices; k++) {
+      const DmaBurst& burst   = dma.bursts[static_cast<size_t>(io->bursts[k])];
+      LineData        written = initial_line(io_line(k));
+      for (const auto& [line, bytes] : dma.lines_of(burst))
+        if (line == io_line(k)) written = Reference::merge(written, bytes);
+      const char* kind = io_poisoned(k) ? "lower beat over a poisoned line" : (k % 2 ? "partial" : "full");
+      printf("IO slice %d %s write: memory write %llu, BRESP %llu, read %llu, CompData poison %d\n", k, kind, (unsigned long long)io->aw_at[k],
+             (unsigned long long)io->b_at[k], (unsigned long long)io->ar_at[k], io->poison[k]);
+      if (!io->b_at[k] || !io->ar_at[k] || io->ar_at[k] <= io->b_at[k])
+        env->fail("slice %d: read of the line at %llu, the I/O write's memory write had its BRESP at %llu", k, (unsigned long long)io->ar_at[k],
+                  (unsigned long long)io->b_at[k]);
+      int want = io_poisoned(k) ? 2 : 0;
+      if (io->beats[k] != 3 || io->poison[k] != want)
+        env->fail("slice %d: CompData beats %d poisoned %d, expected both beats with poison %d", k, io->beats[k], io->poison[k], want);
+      expect_load(kIoCoreBase + k, 2 * k, written[kIoWordLow], "read after an I/O write");
+      if (!io_poisoned(k)) expect_load(kIoCoreBase + k, 2 * k + 1, written[kIoWordHigh], "read after an I/O write");
+    }
+  });
+}
+
+void configure_io_compdata(Config& config) {
+  config.write_latency = 300;
+  config.mem_jitter    = 0;
+}
+
+void add_tests(std::vector<TestCase>& tests) {
+  tests.push_back(scenario("dma_write_compdata", configure_io_compdata, setup_io_compdata,
+                           {"CompData after an I/O write", "I/O write observed before its BRESP", "poisoned CompData delivered"}));
+}
+
+}  // namespace
+}  // namespace configure_first
 
 namespace {
 
@@ -1254,4 +1670,7 @@ void add_io_tests(std::vector<TestCase>& tests) {
     config.max_cycles = 600000;
   };
   tests.push_back(test);
+  recovery_poll::add_tests(tests);
+  single_completion::add_tests(tests);
+  configure_first::add_tests(tests);
 }

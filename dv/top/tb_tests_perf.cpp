@@ -1,13 +1,244 @@
 // ============================================================================
 // tb_tests_perf.cpp
-// Throughput, recall corner and reset scenarios
+// Throughput, full sets, exhaustion and reset scenarios
 // ============================================================================
 #include <cstdio>
 #include <deque>
+#include <map>
+#include <set>
 
 #include "Vcvh_top.h"
 #include "tb_ports.h"
+#include "tb_scenario.h"
 #include "tb_tests.h"
+
+namespace single_completion {
+namespace {
+
+// ----------------------------------------------------------------------------
+// Tracker exhaustion while a set is full
+// ----------------------------------------------------------------------------
+// Twenty-four cores each store to their own line of one set, twice the ways.
+// The first twelve hold the ways while memory answers, so the other twelve
+// are retried for the full set while trackers are still plentiful, and then
+// wait for a way with their reservations. All 32 cores then flood the slice
+// with misses to other sets, so every tracker is in use while the set is
+// still full.
+constexpr int      kFullSlice  = 0;
+constexpr int      kFullSet    = 40 % TB_SF_SETS;
+constexpr int      kSetCores   = 2 * kWays;
+constexpr int      kFlood      = 40;
+constexpr uint64_t kSetStart   = 150;
+constexpr uint64_t kFloodStart = 300;
+constexpr int      kFewOpen    = 32;
+
+struct FullSetTally {
+  std::map<std::pair<int, int>, std::pair<uint64_t, bool>> open;
+  int set_retries     = 0;
+  int set_retries_few = 0;
+  int other_retries   = 0;
+  int set_resv        = 0;
+  int resv_on_full    = 0;
+  int grants          = 0;
+} tally;
+
+uint64_t full_set_line(int index) { return make_line(kFullSlice, kFullSet, static_cast<uint64_t>(6000 + index)); }
+
+uint64_t flood_line(int core, int index) {
+  int n   = core * kFlood + index;
+  int set = n % TB_SF_SETS;
+  if (set == kFullSet) set = (set + 1) % TB_SF_SETS;
+  return make_line(kFullSlice, set, static_cast<uint64_t>(5000 + n / TB_SF_SETS));
+}
+
+int open_lines_in_full_set(uint64_t except) {
+  int count = 0;
+  for (int index = 0; index < kSetCores; index++)
+    if (full_set_line(index) != except && env->reference.line_active(full_set_line(index))) count++;
+  return count;
+}
+
+void sample_full_set_exhaustion() {
+  if (env->in_reset) return;
+  Vcvh_top* top = env->top;
+  int       k   = kFullSlice;
+  if (PORT_GET(s_req_valid, k, 1) && PORT_GET(s_req_ready, k, 1)) {
+    uint64_t line = PORT_GET(s_req_addr, k, 48) >> 6;
+    int      core = static_cast<int>(PORT_GET(s_req_src, k, 5));
+    int      txn  = static_cast<int>(PORT_GET(s_req_txn, k, 8));
+    bool     resv = PORT_GET(s_req_resv, k, 1) != 0;
+    tally.open[{core, txn}] = {line, resv};
+    if (resv && line_set(line) == kFullSet) {
+      tally.set_resv++;
+      if (open_lines_in_full_set(line) >= kWays) tally.resv_on_full++;
+    }
+  }
+  if (PORT_GET(m_rsp_valid, k, 1) && PORT_GET(m_rsp_ready, k, 1)) {
+    int opcode = static_cast<int>(PORT_GET(m_rsp_opcode, k, 3));
+    int core   = static_cast<int>(PORT_GET(m_rsp_tgt, k, 5));
+    int txn    = static_cast<int>(PORT_GET(m_rsp_txn, k, 8));
+    if (opcode == kPCrdGrant) tally.grants++;
+    if (opcode != kRetryAck) return;
+    auto found = tally.open.find({core, txn});
+    if (found == tally.open.end()) return;
+    if (found->second.second) env->fail("RetryAck to core %d txn %d, which used a reservation", core, txn);
+    if (line_set(found->second.first) != kFullSet) {
+      tally.other_retries++;
+    } else {
+      tally.set_retries++;
+      if (env->reference.active_in_slice(k) < kFewOpen) tally.set_retries_few++;
+    }
+    tally.open.erase(found);
+  }
+}
+
+void setup_full_set_exhaustion() {
+  tally            = FullSetTally{};
+  env->sample_hook = sample_full_set_exhaustion;
+  for (int core = 0; core < kCores; core++) {
+    if (core < kSetCores) {
+      push_op(core, until(kSetStart));
+      push_op(core, store(full_set_line(core), 1, value_of(core)));
+    }
+    push_op(core, until(kFloodStart));
+    for (int i = 0; i < kFlood; i++) {
+      uint64_t line = flood_line(core, i);
+      push_op(core, i % 5 == 4 ? store(line, 0, value_of(core)) : prefetch(line));
+    }
+  }
+  for (int index = 0; index < kSetCores; index++) push_op(31, load(full_set_line(index), 1));
+}
+
+void check_full_set_exhaustion() {
+  printf("FULLSET RetryAck to the full set %d (%d with fewer than %d requests open), to other sets %d; reservations used on the set %d, "
+         "%d of them with %d other lines open; PCrdGrant %d\n",
+         tally.set_retries, tally.set_retries_few, kFewOpen, tally.other_retries, tally.set_resv, tally.resv_on_full, kWays, tally.grants);
+  if (!tally.other_retries) env->fail("no request to another set was retried, so the trackers were never exhausted");
+  if (!tally.set_retries_few) env->fail("no miss to the full set was retried while trackers were free");
+  if (!tally.resv_on_full) env->fail("no reservation was used while %d other lines of the set were open", kWays);
+  check_one_completion_each();
+}
+
+// ----------------------------------------------------------------------------
+// Atomic in the first cycle after reset
+// ----------------------------------------------------------------------------
+// An atomic from core k to slice k waits in the crossbar from the first cycle
+// after reset, so it must be taken in the cycle after the first atomic-class
+// credit of its slice. The reset in mid-traffic cuts atomics, loads and stores
+// of all cores.
+struct FirstAtomic {
+  bool     checked        = true;
+  int      phases         = 0;
+  int      starts         = 0;
+  uint64_t lines[kSlices] = {};
+} first_atomic;
+
+std::vector<uint64_t> mixed_lines;
+int                   mixed_left[kCores] = {};
+
+void mixed_refill(Core& core) {
+  if (mixed_left[core.index] <= 0) return;
+  mixed_left[core.index]--;
+  uint64_t line   = mixed_lines[static_cast<size_t>(env->random.range(0, static_cast<int>(mixed_lines.size()) - 1))];
+  int      choice = env->random.range(0, 99);
+  if (choice < 35)
+    push_op(core.index, load(line, env->random.range(0, kWords - 1)));
+  else if (choice < 70)
+    push_op(core.index, store(line, env->random.range(0, kWords - 1), value_of(core.index)));
+  else if (choice < 85)
+    push_op(core.index, atomic(line, env->random.range(0, 6), 1, 8 * env->random.range(0, 7), env->random.next(), -1));
+  else
+    push_op(core.index, flush(line, env->random.range(0, 2)));
+}
+
+void start_first_atomics() {
+  first_atomic.checked = false;
+  first_atomic.starts++;
+  for (int slice = 0; slice < kSlices; slice++) {
+    first_atomic.lines[slice] = make_line(slice, 90 + 3 * slice, static_cast<uint64_t>(7700 + first_atomic.starts));
+    push_op(slice, atomic(first_atomic.lines[slice], 1, 1, 8, 0x100 + static_cast<uint64_t>(slice), 1));
+  }
+
+  // Other traffic starts after initialization, so that the atomic is the
+  // only request waiting for its slice when the credits arrive
+  for (int core = 0; core < kCores; core++) {
+    push_op(core, until(env->reset_end + TB_SF_SETS / 4 + 60));
+    env->cores[core].refill = mixed_refill;
+  }
+}
+
+void sample_first_atomic() {
+  if (env->in_reset || first_atomic.checked) return;
+  Crossbar& crossbar = env->crossbar;
+  for (int slice = 0; slice < kSlices; slice++)
+    if (!crossbar.first_use_class[slice][kClassAtomic]) return;
+  first_atomic.checked = true;
+  first_atomic.phases++;
+  for (int slice = 0; slice < kSlices; slice++) {
+    uint64_t credit = crossbar.first_credit_class[slice][kClassAtomic];
+    uint64_t use    = crossbar.first_use_class[slice][kClassAtomic];
+    if (!credit || use != credit + 1)
+      env->fail("slice %d: first atomic taken at cycle %llu, the first atomic-class credit came at %llu", slice, (unsigned long long)use,
+                (unsigned long long)credit);
+  }
+  printf("RESET first atomics taken after the reset ending at cycle %llu\n", (unsigned long long)env->reset_end);
+}
+
+void setup_first_atomic() {
+  first_atomic = FirstAtomic{};
+  mixed_lines.clear();
+  for (int i = 0; i < 40; i++) mixed_lines.push_back(make_line(i % kSlices, 130 + i, 7600));
+  for (int core = 0; core < kCores; core++) mixed_left[core] = env->config.ops;
+  env->sample_hook = sample_first_atomic;
+  start_first_atomics();
+}
+
+void restart_first_atomic() {
+  for (int core = 0; core < kCores; core++) mixed_left[core] = env->config.ops / 2;
+  start_first_atomics();
+}
+
+void check_first_atomic() {
+  int expected = env->config.reset_at ? 2 : 1;
+  if (first_atomic.phases != expected) env->fail("first atomics checked after %d of %d resets", first_atomic.phases, expected);
+  for (int slice = 0; slice < kSlices; slice++) {
+    bool answered = false;
+    for (const LoadResult& result : env->cores[slice].atomics)
+      if (result.tag == 1 && result.line == first_atomic.lines[slice]) answered = true;
+    if (!answered) env->fail("core %d: no AtomicData for its first atomic after the last reset", slice);
+  }
+}
+
+void add_tests(std::vector<TestCase>& tests) {
+  TestCase full{};
+  full.name      = "exhaustion_full_set";
+  full.configure = [](Config& config) {
+    config.max_cycles  = 400000;
+    config.outstanding = 16;
+    config.mem_latency = 400;
+    config.cache_lines = 64;
+    config.wb_entries  = 16;
+  };
+  full.setup  = setup_full_set_exhaustion;
+  full.check  = check_full_set_exhaustion;
+  full.covers = {"RetryAck", "PCrdGrant", "request resent with a reservation"};
+  tests.push_back(full);
+
+  TestCase first{};
+  first.name        = "reset_first_atomic";
+  first.configure   = [](Config& config) {
+    config.max_cycles = 400000;
+    config.ops        = 60;
+  };
+  first.setup       = setup_first_atomic;
+  first.after_reset = restart_first_atomic;
+  first.check       = check_first_atomic;
+  first.covers      = {"AtomicData"};
+  tests.push_back(first);
+}
+
+}  // namespace
+}  // namespace single_completion
 
 namespace {
 
@@ -1059,4 +1290,5 @@ void add_perf_tests(std::vector<TestCase>& tests) {
   added            = corner("reset_first_io", setup_first_io, io_sample, {});
   added->setup     = setup_first_io;
   added->configure = [](Config& config) { config.max_cycles = 40000; };
+  single_completion::add_tests(tests);
 }

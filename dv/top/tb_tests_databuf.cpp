@@ -1,15 +1,501 @@
 // ============================================================================
-// tb_tests_dberr.cpp
-// Uncorrectable data-buffer words under random traffic
+// tb_tests_databuf.cpp
+// Data-buffer ECC, syndromes and poison bits
 // ============================================================================
 #include <cstdio>
+#include <map>
 #include <memory>
+#include <tuple>
 #include <vector>
 
 #include "Vcvh_top.h"
 #include "tb_io.h"
 #include "tb_ports.h"
+#include "tb_scenario.h"
 #include "tb_tests.h"
+
+namespace single_beat {
+namespace {
+
+// ----------------------------------------------------------------------------
+// Programs and values
+// ----------------------------------------------------------------------------
+uint64_t stamp = 1;
+uint64_t value_of(int core) { return (static_cast<uint64_t>(core + 0x50) << 48) | (stamp++ * 0x10001ull); }
+
+uint64_t loaded(int core, int tag) {
+  for (const LoadResult& result : env->cores[core].loads)
+    if (result.tag == tag) return result.value;
+  env->fail("core %d has no load tagged %d", core, tag);
+  return 0;
+}
+
+void expect_load(int core, int tag, uint64_t want, const char* what) {
+  steps.call([=] {
+    uint64_t value = loaded(core, tag);
+    if (value != want) env->fail("%s: core %d read %016llx, expected %016llx", what, core, (unsigned long long)value, (unsigned long long)want);
+  });
+}
+
+// ----------------------------------------------------------------------------
+// Handshakes seen on the ports
+// ----------------------------------------------------------------------------
+enum EventKind { kRspOut, kDatOut, kSnpOut };
+
+struct Event {
+  uint64_t  cycle;
+  EventKind kind;
+  int       slice;
+  int       core;
+  int       opcode;
+  int       poison;
+  uint32_t  targets;
+};
+
+std::vector<Event> events;
+
+// CompData is recorded once, at its last beat, with the poison of both beats
+std::map<std::tuple<int, int, int>, int> first_beat_poison;
+
+void record_ports() {
+  if (env->in_reset) return;
+  Vcvh_top* top = env->top;
+  for (int slice = 0; slice < kSlices; slice++) {
+    if (PORT_GET(m_rsp_valid, slice, 1) && PORT_GET(m_rsp_ready, slice, 1))
+      events.push_back({env->cycle, kRspOut, slice, static_cast<int>(PORT_GET(m_rsp_tgt, slice, 5)), static_cast<int>(PORT_GET(m_rsp_opcode, slice, 3)), 0, 0});
+    if (PORT_GET(m_snp_valid, slice, 1) && PORT_GET(m_snp_ready, slice, 1))
+      events.push_back({env->cycle, kSnpOut, slice, static_cast<int>(PORT_GET(m_snp_fwd_core, slice, 5)), static_cast<int>(PORT_GET(m_snp_opcode, slice, 3)), 0,
+                        static_cast<uint32_t>(PORT_GET(m_snp_targets, slice, 32))});
+    if (PORT_GET(m_dat_valid, slice, 1) && PORT_GET(m_dat_ready, slice, 1) && !PORT_GET(m_dat_opcode, slice, 1)) {
+      int  beat   = static_cast<int>(PORT_GET(m_dat_beat, slice, 1));
+      int  poison = static_cast<int>(PORT_GET(m_dat_poison, slice, 1));
+      int  target = static_cast<int>(PORT_GET(m_dat_tgt, slice, 5));
+      auto key    = std::make_tuple(slice, target, static_cast<int>(PORT_GET(m_dat_txn, slice, 8)));
+      if (beat == 0) {
+        first_beat_poison[key] = poison;
+      } else {
+        events.push_back({env->cycle, kDatOut, slice, target, kCompData, first_beat_poison[key] | poison << 1, 0});
+        first_beat_poison.erase(key);
+      }
+    }
+  }
+}
+
+const Event* first(EventKind kind, int slice, int core, int opcode) {
+  for (const Event& event : events)
+    if (event.kind == kind && event.slice == slice && (core < 0 || event.core == core) && (opcode < 0 || event.opcode == opcode)) return &event;
+  return nullptr;
+}
+
+int count(EventKind kind, int slice, int core) {
+  int found = 0;
+  for (const Event& event : events)
+    if (event.kind == kind && event.slice == slice && event.core == core) found++;
+  return found;
+}
+
+// CompData from the home to one core, with its beat mask of poison
+void expect_home_data(int slice, int core, int nth, int poison, const char* what) {
+  steps.call([=] {
+    int seen = 0;
+    for (const Event& event : events) {
+      if (event.kind != kDatOut || event.slice != slice || event.core != core || seen++ != nth) continue;
+      printf("BEAT %-36s CompData to core %d poison mask %d, expected %d\n", what, core, event.poison, poison);
+      if (event.poison != poison) env->fail("%s: CompData to core %d poisoned on beat mask %d, expected %d", what, core, event.poison, poison);
+      return;
+    }
+    env->fail("%s: no CompData %d from slice %d to core %d", what, nth, slice, core);
+  });
+}
+
+// A core's copy: state, poison mask and the words of every clean beat
+void expect_copy(int core, uint64_t line, CacheState state, int poison, std::function<LineData()> data, const char* what) {
+  steps.call([=] {
+    const Core::CacheLine* entry = env->cores[core].find_line(line);
+    if (!entry) {
+      env->fail("%s: core %d holds no copy of line %011llx", what, core, (unsigned long long)line);
+      return;
+    }
+    printf("BEAT %-36s core %d holds %s, poison mask %d, expected %s and %d\n", what, core, cache_state_name(entry->state), entry->poison,
+           cache_state_name(state), poison);
+    if (entry->state != state) env->fail("%s: core %d holds line %011llx in %s, expected %s", what, core, (unsigned long long)line, cache_state_name(entry->state), cache_state_name(state));
+    if (entry->poison != poison) env->fail("%s: core %d holds line %011llx with poison mask %d, expected %d", what, core, (unsigned long long)line, entry->poison, poison);
+    LineData want = data();
+    for (int word = 0; word < kWords; word++) {
+      if (poison >> (word / 4) & 1) continue;
+      if (entry->data[word] != want[word])
+        env->fail("%s: core %d word %d of line %011llx is %016llx, expected %016llx", what, core, word, (unsigned long long)line,
+                  (unsigned long long)entry->data[word], (unsigned long long)want[word]);
+    }
+  });
+}
+
+void expect_register(uint32_t addr, uint32_t mask, uint32_t want, const char* what) {
+  steps.read(addr, [=](uint32_t data, bool error, int) {
+    printf("BEAT %-36s register %04x reads %08x under mask %08x, expected %08x\n", what, addr, data & mask, mask, want);
+    if (error || (data & mask) != want) env->fail("%s: register %04x reads %08x under mask %08x, expected %08x", what, addr, data & mask, mask, want);
+  });
+}
+
+// ----------------------------------------------------------------------------
+// SLVERR on one beat of a ReadShared, of a ReadUnique after Grant, and a forward
+// ----------------------------------------------------------------------------
+constexpr int kSharedSlice = 2;
+constexpr int kUniqueSlice = 4;
+constexpr int kRetries     = 2;
+constexpr int kAttempts    = kRetries + 1;
+
+void setup_beat_poison() {
+  const int reader = 0, writer = 1, sharer = 2, later = 3;
+  uint64_t  shared = make_line(kSharedSlice, 49 % TB_SF_SETS, 4100);
+  uint64_t  unique = make_line(kUniqueSlice, 50 % TB_SF_SETS, 4101);
+  uint64_t  upper  = value_of(writer);
+  uint64_t  lower  = value_of(writer);
+  LineData  shared_initial = initial_line(shared);
+  LineData  unique_initial = initial_line(unique);
+  LineData  unique_written = unique_initial;
+  unique_written[6]        = upper;
+  unique_written[2]        = lower;
+
+  // Every attempt fails on one beat, so the last one delivers the error
+  env->reference.check_retries = true;
+  env->backing.transient_errors[shared] = kAttempts;
+  env->backing.transient_beats[shared]  = 2;
+  env->backing.transient_errors[unique] = kAttempts;
+  env->backing.transient_beats[unique]  = 1;
+  steps.until([] { return env->crossbar.all_initialized(); }, 20000, "initialization");
+  steps.write(kRegMemRetry, kRetries);
+  steps.expect(kRegMemRetry, 0xf, kRetries, "MEM_RETRY");
+
+  // ReadShared and ReadUnique from memory
+  int go = program_signal();
+  steps.call([=] { env->signals.insert(go); });
+  int read  = run_after(reader, go, {load(shared, 1, 10), load(shared, 5, 11)});
+  int owned = run_after(writer, go, {store(unique, 6, upper), store(unique, 2, lower), fence()});
+  steps.then(signalled(read)).then(signalled(owned));
+  steps.call([=] {
+    printf("BEAT reads of the two lines %d and %d, expected %d each\n", env->backing.reads_of[shared], env->backing.reads_of[unique], kAttempts);
+    if (env->backing.reads_of[shared] != kAttempts || env->backing.reads_of[unique] != kAttempts)
+      env->fail("lines read %d and %d times, expected %d each", env->backing.reads_of[shared], env->backing.reads_of[unique], kAttempts);
+    const Event* grant = first(kRspOut, kUniqueSlice, writer, kGrant);
+    const Event* data  = first(kDatOut, kUniqueSlice, writer, -1);
+    if (!grant || !data || grant->cycle >= data->cycle) env->fail("ReadUnique of a line held by no core was not answered Grant, then CompData");
+  });
+  expect_home_data(kSharedSlice, reader, 0, 2, "ReadShared, SLVERR on beat 1");
+  expect_home_data(kUniqueSlice, writer, 0, 1, "ReadUnique after Grant, SLVERR on beat 0");
+  expect_load(reader, 10, shared_initial[1], "clean beat of the ReadShared");
+  expect_copy(reader, shared, CacheState::E, 2, [=] { return shared_initial; }, "ReadShared copy");
+  expect_copy(writer, unique, CacheState::M, 1, [=] { return unique_written; }, "ReadUnique copy after both stores");
+
+  // Forwards of both lines to a third core
+  int forwarded = run_after(sharer, owned, {load(unique, 6, 20), load(unique, 4, 21), load(shared, 2, 22)});
+  steps.then(signalled(forwarded));
+  steps.call([=] {
+    const Event* snoop = first(kSnpOut, kUniqueSlice, sharer, kSnpSharedFwd);
+    if (!snoop || snoop->targets != 1u << writer) env->fail("ReadShared of the owned line was not sent to its owner as SnpSharedFwd");
+    snoop = first(kSnpOut, kSharedSlice, sharer, kSnpSharedFwd);
+    if (!snoop || snoop->targets != 1u << reader) env->fail("ReadShared of the exclusive line was not sent to its holder as SnpSharedFwd");
+    if (count(kDatOut, kUniqueSlice, sharer) || count(kDatOut, kSharedSlice, sharer)) env->fail("the home sent CompData that a holder had forwarded");
+  });
+  expect_load(sharer, 20, upper, "store into the clean beat, forwarded");
+  expect_load(sharer, 21, unique_initial[4], "clean beat, forwarded");
+  expect_load(sharer, 22, shared_initial[2], "clean beat of the shared line, forwarded");
+  expect_copy(sharer, unique, CacheState::S, 1, [=] { return unique_written; }, "forwarded copy of the owned line");
+  expect_copy(sharer, shared, CacheState::S, 2, [=] { return shared_initial; }, "forwarded copy of the shared line");
+  expect_copy(writer, unique, CacheState::O, 1, [=] { return unique_written; }, "owner after SnpSharedFwd");
+  expect_copy(reader, shared, CacheState::S, 2, [=] { return shared_initial; }, "holder after SnpSharedFwd");
+
+  // WriteBack of the owned copy carries the mark of beat 0 only
+  int written = run_after(writer, forwarded, {flush(unique)});
+  steps.then(signalled(written));
+  steps.until([=] { return env->backing.writes_of[unique] > 0 && env->memory[kUniqueSlice].idle(); }, 5000, "the memory write of the owned line");
+  steps.call([=] {
+    int      marks  = env->backing.beats_poisoned(unique);
+    LineData stored = env->backing.read(unique);
+    printf("BEAT memory write of the owned line, poison mask %d, expected 1\n", marks);
+    if (marks != 1) env->fail("WriteBack reached memory with poison mask %d, expected 1", marks);
+    for (int word = 4; word < kWords; word++)
+      if (stored[word] != unique_written[word]) env->fail("word %d of the written-back line is %016llx, expected %016llx", word, (unsigned long long)stored[word], (unsigned long long)unique_written[word]);
+  });
+
+  // A later read from memory finds beat 0 poisoned again
+  int dropped = run_after(sharer, written, {flush(unique)});
+  int reread  = run_after(later, dropped, {load(unique, 6, 30), load(unique, 7, 31)});
+  steps.then(signalled(reread));
+  expect_home_data(kUniqueSlice, later, 0, 1, "memory read after the WriteBack");
+  expect_load(later, 30, upper, "clean beat read back from memory");
+  expect_load(later, 31, unique_initial[7], "clean beat read back from memory");
+  expect_copy(later, unique, CacheState::E, 1, [=] { return unique_written; }, "copy read back from memory");
+
+  // Records: SLVERR last, three attempts, from the memory read unit
+  uint32_t record = 1u | 4u << 2 | static_cast<uint32_t>(kAttempts << 4 | 2) << 6;
+  expect_register(err_count(kSharedSlice, kErrMemRdFail), ~0u, 1, "MEM_RD_FAIL count, shared line");
+  expect_register(err_count(kUniqueSlice, kErrMemRdFail), ~0u, 2, "MEM_RD_FAIL count, owned line");
+  expect_register(rec_info(kSharedSlice, kErrMemRdFail), 0x3fff, record, "MEM_RD_FAIL record, shared line");
+  expect_register(rec_info(kUniqueSlice, kErrMemRdFail), 0x3fff, record | 2u, "MEM_RD_FAIL record and overflow, owned line");
+  expect_register(rec_addr_lo(kSharedSlice, kErrMemRdFail), ~0u, static_cast<uint32_t>(shared), "MEM_RD_FAIL address, shared line");
+  expect_register(rec_addr_lo(kUniqueSlice, kErrMemRdFail), ~0u, static_cast<uint32_t>(unique), "MEM_RD_FAIL address, owned line");
+}
+
+TestCase scenario(const char* name, std::function<void()> setup, std::vector<const char*> covers) {
+  TestCase test{};
+  test.name      = name;
+  test.configure = [](Config& config) {
+    config.max_cycles = 200000;
+    config.watchdog   = 30000;
+  };
+  test.setup = [setup] {
+    steps.clear();
+    events.clear();
+    first_beat_poison.clear();
+    env->sample_hook = record_ports;
+    setup();
+    hold_until_steps_done(31);
+  };
+  test.each_cycle = [] { steps.run(); };
+  test.covers     = covers;
+  return test;
+}
+
+void add_tests(std::vector<TestCase>& tests) {
+  tests.push_back(scenario("beat_poison", setup_beat_poison, {"CompData poisoned on one beat", "poisoned CompData after Grant"}));
+}
+
+}  // namespace
+}  // namespace single_beat
+
+namespace recovery_poll {
+namespace {
+
+// ----------------------------------------------------------------------------
+// Upset of the stored poison bit of a data-buffer row
+// ----------------------------------------------------------------------------
+// Codeword bit 64 of a data-buffer word is the poison bit of its row. Three
+// rows are upset, each in a slice of its own: a clean line-buffer row, a
+// line-buffer row poisoned by a DECERR read, and a victim row of a WriteBack.
+constexpr int kPoisonBit = 64;
+
+void setup_poison_bit() {
+  int      clean_slice = 3, marked_slice = 4, victim_slice = 6;
+  uint64_t clean       = make_line(clean_slice, 33 % TB_SF_SETS, 3200);
+  uint64_t marked      = make_line(marked_slice, 34 % TB_SF_SETS, 3201);
+  uint64_t victim      = make_line(victim_slice, 35 % TB_SF_SETS, 3202);
+  uint64_t written     = value_of(2);
+  env->backing.decode_errors.insert(marked);
+  wait_init();
+  steps.write(kRegInjPos, 1u << 8 | kPoisonBit);
+
+  // Clean row, delivered clean
+  steps.write(kRegInjCtrl, inject(1, false, clean_slice));
+  int read_clean = program_signal();
+  steps.call([=] { env->signals.insert(read_clean); });
+  int clean_done = run_after(0, read_clean, {load(clean, 1, 1)});
+  steps.then(signalled(clean_done));
+  wait_injected("the injection into the clean line-buffer row");
+  expect_load(0, 1, initial_line(clean)[1], "line with an upset poison bit");
+  steps.call([=] {
+    const Core::CacheLine* entry = env->cores[0].find_line(clean);
+    if (!entry || entry->poison) env->fail("line %011llx arrived %s after an upset of its row's poison bit", (unsigned long long)clean, entry ? "poisoned" : "absent");
+  });
+  expect_slice_count(clean_slice, kErrDbCorr, 1, "DB_CORR");
+  steps.read(rec_info(clean_slice, kErrDbCorr), [=](uint32_t data, bool, int) {
+    int unit = data >> 2 & 15;
+    if (!(data & 1) || unit != 2) env->fail("DB_CORR record of slice %d is %08x, expected valid and unit 2", clean_slice, data);
+  });
+  steps.expect(rec_addr_lo(clean_slice, kErrDbCorr), 0xffffffff, 0, "line-buffer DB_CORR record address");
+
+  // Poisoned row, delivered poisoned
+  steps.write(kRegInjCtrl, inject(1, false, marked_slice));
+  int read_marked = program_signal();
+  steps.call([=] { env->signals.insert(read_marked); });
+  int marked_done = run_after(1, read_marked, {load(marked, 2, 2)});
+  steps.then(signalled(marked_done));
+  wait_injected("the injection into the poisoned line-buffer row");
+  steps.call([=] {
+    const Core::CacheLine* entry = env->cores[1].find_line(marked);
+    if (!entry || !entry->poison) env->fail("line %011llx read with DECERR arrived %s after an upset of its row's poison bit", (unsigned long long)marked, entry ? "unpoisoned" : "absent");
+  });
+  expect_slice_count(marked_slice, kErrDbCorr, 1, "DB_CORR");
+  expect_slice_count(marked_slice, kErrMemRdFail, 1, "MEM_RD_FAIL");
+
+  // Victim row of a WriteBack, written to memory clean
+  int owned = run_after(2, marked_done, {store(victim, 3, written), fence()});
+  steps.then(signalled(owned));
+  steps.write(kRegInjCtrl, inject(2, false, victim_slice));
+  int armed = program_signal();
+  steps.call([=] { env->signals.insert(armed); });
+  int flushed = run_after(2, armed, {write_back(victim)});
+  steps.then(signalled(flushed));
+  wait_injected("the injection into the victim row");
+  int reread = run_after(5, flushed, {make_op(Operation::Wait, 0, 0, 0, 300), load(victim, 3, 3)});
+  steps.then(signalled(reread));
+  expect_load(5, 3, written, "line written back through a victim row with an upset poison bit");
+  steps.call([=] {
+    if (env->backing.poisoned.count(victim)) env->fail("line %011llx reached memory poisoned after an upset of its victim row's poison bit", (unsigned long long)victim);
+    if (env->backing.read(victim)[3] != written) env->fail("line %011llx reached memory with a wrong word 3", (unsigned long long)victim);
+    const Core::CacheLine* entry = env->cores[5].find_line(victim);
+    if (!entry || entry->poison) env->fail("line %011llx read back %s", (unsigned long long)victim, entry ? "poisoned" : "absent");
+  });
+  expect_slice_count(victim_slice, kErrDbCorr, 1, "DB_CORR");
+  steps.read(rec_info(victim_slice, kErrDbCorr), [=](uint32_t data, bool, int) {
+    int unit = data >> 2 & 15;
+    if (!(data & 1) || unit != 3) env->fail("DB_CORR record of slice %d is %08x, expected valid and unit 3", victim_slice, data);
+  });
+  for (int error : {kErrDbUncorr, kErrSfCorr, kErrSfUncorr})
+    for (int slice : {clean_slice, marked_slice, victim_slice}) expect_slice_count(slice, error, 0, error == kErrDbUncorr ? "DB_UNCORR" : (error == kErrSfCorr ? "SF_CORR" : "SF_UNCORR"));
+}
+
+void add_tests(std::vector<TestCase>& tests) {
+  tests.push_back(scenario("corner_poison_bit", setup_poison_bit, {"poisoned CompData delivered"}));
+}
+
+}  // namespace
+}  // namespace recovery_poll
+
+namespace single_completion {
+namespace {
+
+// ----------------------------------------------------------------------------
+// Upset of the stored poison bit of a line buffer word
+// ----------------------------------------------------------------------------
+// The injection flips bit 64 of word 0, the poison bit, in the first row the
+// slice writes to its line buffer. A clean line and a poisoned line are read
+// in turn, and each upset must be corrected and counted once. A retried read
+// would write the row again and hide the upset, so MEM_RETRY is 0.
+constexpr int      kInjectSlice = 5;
+constexpr uint32_t kPoisonBit   = 64;
+
+void setup_inject_poison_bit() {
+  steps.until([] { return env->crossbar.all_initialized(); }, 20000, "initialization");
+
+  steps.write(kRegMemRetry, 0);
+  for (int pass = 0; pass < 2; pass++) {
+    uint64_t line = make_line(kInjectSlice, 210 + pass, 7950);
+    if (pass == 1) env->backing.poisoned.insert(line);
+    int go   = program_signal();
+    int done = run_after(20 + pass, go, {load(line, 1)});
+    steps.write(kRegInjPos, kPoisonBit);
+    steps.write(kRegInjCtrl, 1u | 1u << 1 | 1u << (8 + kInjectSlice));
+    steps.call([=] { env->signals.insert(go); });
+    steps.then(signalled(done));
+    steps.expect(kRegInjCtrl, 1, 0, "INJ_CTRL.ARM after the line was read");
+  }
+  steps.expect(err_count(kInjectSlice, kErrDbCorr), 0xffffffffu, 2, "DB_CORR after two poison-bit upsets");
+  steps.expect(err_count(kInjectSlice, kErrDbUncorr), 0xffffffffu, 0, "DB_UNCORR after two poison-bit upsets");
+}
+
+void add_tests(std::vector<TestCase>& tests) {
+  TestCase inject{};
+  inject.name       = "inject_poison_bit";
+  inject.configure  = [](Config& config) {
+    config.max_cycles = 100000;
+    config.watchdog   = 30000;
+  };
+  inject.setup      = [] {
+    steps.clear();
+    setup_inject_poison_bit();
+    hold_until_steps_done(31);
+  };
+  inject.each_cycle = [] { steps.run(); };
+  inject.covers     = {"poisoned CompData delivered"};
+  tests.push_back(inject);
+}
+
+}  // namespace
+}  // namespace single_completion
+
+namespace memory_hold {
+namespace {
+
+// ----------------------------------------------------------------------------
+// Data-buffer syndromes at programmed positions
+// ----------------------------------------------------------------------------
+// A data-buffer word carries an extended Hamming code over its 64 data bits
+// and the poison bit. A flip of codeword bit k gives 0x80 | p, where p is
+// the k-th position from 3 that is not a power of two for the 65 data bits,
+// 2^c for Hamming check bit c, and 0 for the parity bit.
+constexpr int kDataBits  = 65;
+constexpr int kCheckBits = 8;
+
+uint32_t expected_syndrome(int bit) {
+  if (bit >= kDataBits) {
+    int check = bit - kDataBits;
+    return check == kCheckBits - 1 ? 0x80u : 0x80u | 1u << check;
+  }
+  int position = 2, count = -1;
+  while (count < bit) {
+    position++;
+    if (position & (position - 1)) count++;
+  }
+  return 0x80u | static_cast<uint32_t>(position);
+}
+
+const int kSyndromeBits[] = {0, 1, 2, 3, 4, 10, 33, 63, 64, 65, 66, 68, 71, 72};
+
+void check_db_record(int slice, int unit, int bit, int word, uint64_t line, const char* what) {
+  uint32_t want = expected_syndrome(bit);
+  steps.read(rec_info(slice, kErrDbCorr), [=](uint32_t data, bool failed, int) {
+    uint32_t got_unit = data >> 2 & 15, got = data >> 6 & 0xff, way = data >> 22 & 15, beat = data >> 26 & 1;
+    printf("SYNDROME %s bit %2d word %d: %02x, expected %02x\n", what, bit, word, got, want);
+    if (failed || !(data & 1) || got_unit != static_cast<uint32_t>(unit) || got != want || way != static_cast<uint32_t>(word) || beat != 0)
+      env->fail("%s DB_CORR record of slice %d after a flip of bit %d of word %d is %08x (unit %u syndrome %02x word %u beat %u), expected unit %d syndrome %02x",
+                what, slice, bit, word, data, got_unit, got, way, beat, unit, want);
+  });
+  steps.expect(rec_addr_lo(slice, kErrDbCorr), 0xffffffff, static_cast<uint32_t>(line), std::string(what) + " DB_CORR record address");
+  steps.write(rec_info(slice, kErrDbCorr), 1);
+}
+
+void setup_db_syndrome() {
+  const int buffer_slice = 1, victim_slice = 6;
+  wait_init();
+  steps.write(kRegScrubRate, 0);
+  int last = start_signal();
+  int index = 0;
+  for (int bit : kSyndromeBits) {
+    int      word   = index % 4;
+    int      core   = index % 8;
+    uint64_t fetched = make_line(buffer_slice, (130 + index) % TB_SF_SETS, 3500);
+    uint64_t written = make_line(victim_slice, (150 + index) % TB_SF_SETS, 3501);
+    uint64_t value   = value_of(core);
+
+    // Line buffer row filled from memory
+    steps.then(signalled(last));
+    steps.write(kRegInjPos, static_cast<uint32_t>(word) << 8 | static_cast<uint32_t>(bit));
+    steps.write(kRegInjCtrl, inject(1, buffer_slice));
+    int armed = start_signal();
+    int read  = run_after(core, armed, {load(fetched, word, 100 + index)});
+    steps.then(signalled(read));
+    wait_injected("the line-buffer injection");
+    expect_load(core, 100 + index, initial_line(fetched)[word], "line read through an upset line-buffer row");
+    check_db_record(buffer_slice, 2, bit, word, 0, "line buffer");
+
+    // Victim row of a WriteBack
+    int owned = run_after(core, read, {store(written, word, value), fence()});
+    steps.then(signalled(owned));
+    steps.write(kRegInjCtrl, inject(2, victim_slice));
+    int go      = start_signal();
+    int flushed = run_after(core, go, {write_back(written)});
+    steps.then(signalled(flushed));
+    wait_injected("the victim-data injection");
+    steps.until([=] { return env->memory[victim_slice].idle() && env->backing.writes_of[written] == 1; }, 4000, "the WriteBack's memory write");
+    steps.call([=] {
+      if (env->backing.read(written)[word] != value) env->fail("line %011llx reached memory with word %d wrong", (unsigned long long)written, word);
+    });
+    check_db_record(victim_slice, 3, bit, word, written, "victim data");
+    last = flushed;
+    index++;
+  }
+  steps.then(signalled(last));
+  expect_slice_count(buffer_slice, kErrDbUncorr, 0, "DB_UNCORR");
+  expect_slice_count(victim_slice, kErrDbUncorr, 0, "DB_UNCORR");
+}
+
+void add_tests(std::vector<TestCase>& tests) {
+  tests.push_back(scenario("surv_db_syndrome", setup_db_syndrome));
+}
+
+}  // namespace
+}  // namespace memory_hold
 
 namespace {
 
@@ -625,11 +1111,15 @@ TestCase scenario(const char* name, std::function<void()> setup) {
 // ----------------------------------------------------------------------------
 // Registration
 // ----------------------------------------------------------------------------
-void add_dberr_tests(std::vector<TestCase>& tests) {
+void add_databuf_tests(std::vector<TestCase>& tests) {
   TestCase buffer = scenario("dberr_buffer", setup_buffer);
   buffer.covers.insert(buffer.covers.end(), {"poisoned CompData delivered", "atomic on a poisoned operand", "I/O read of a poisoned beat answered SLVERR"});
   tests.push_back(buffer);
   TestCase victim = scenario("dberr_victim", setup_victim);
   victim.covers.push_back("poisoned beat written to memory");
   tests.push_back(victim);
+  single_beat::add_tests(tests);
+  recovery_poll::add_tests(tests);
+  single_completion::add_tests(tests);
+  memory_hold::add_tests(tests);
 }

@@ -1,6 +1,6 @@
 // ============================================================================
-// tb_tests_review.cpp
-// Read retries, WriteDataGo and snoop-filter error counts
+// tb_tests_memory.cpp
+// Memory read and write path scenarios
 // ============================================================================
 #include <cstdio>
 #include <map>
@@ -10,56 +10,267 @@
 #include "Vcvh_top.h"
 #include "tb_io.h"
 #include "tb_ports.h"
+#include "tb_scenario.h"
 #include "tb_tests.h"
 
+namespace memory_hold {
 namespace {
 
 // ----------------------------------------------------------------------------
-// Programs and values
+// WriteBacks under long W and AW stalls
 // ----------------------------------------------------------------------------
-uint64_t stamp = 1;
-uint64_t value_of(int core) { return (static_cast<uint64_t>(core + 0x90) << 48) | (stamp++ * 0x100000001ull); }
+// Each of 24 cores writes back four lines of one slice three times. The
+// memory holds W low for 1,500 cycles of every 3,000 and AW low for 700 of
+// them, overlapping the W stall by 500, so W beats queue behind accepted AWs.
+constexpr int kStallSlice  = 2;
+constexpr int kStallCores  = 24;
+constexpr int kStallLines  = 4;
+constexpr int kStallRounds = 3;
 
-Operation load_ahead(uint64_t line) { return make_op(Operation::LoadAhead, line); }
-Operation write_back(uint64_t line) { return make_op(Operation::Flush, line, 0, 1); }
-Operation pause(int cycles) { return make_op(Operation::Wait, 0, 0, 0, cycles); }
+void setup_w_stall() {
+  auto lines  = std::make_shared<std::vector<uint64_t>>();
+  auto values = std::make_shared<std::map<std::pair<uint64_t, int>, uint64_t>>();
+  wait_init();
+  int go = start_signal();
+  std::vector<int> done;
+  for (int core = 0; core < kStallCores; core++) {
+    std::vector<Operation> program;
+    std::vector<uint64_t>  own;
+    for (int k = 0; k < kStallLines; k++) {
+      uint64_t line = make_line(kStallSlice, (core * kStallLines + k) * 2 % TB_SF_SETS, static_cast<uint64_t>(3800 + core));
+      own.push_back(line);
+      lines->push_back(line);
+    }
+    for (int round = 0; round < kStallRounds; round++)
+      for (uint64_t line : own) {
+        uint64_t value           = value_of(core);
+        (*values)[{line, round}] = value;
+        program.push_back(store(line, round, value));
+        program.push_back(fence());
+        program.push_back(write_back(line));
+      }
+    for (int k = 0; k < kStallLines; k++)
+      for (int round = 0; round < kStallRounds; round++) program.push_back(load(own[k], round, k * kStallRounds + round));
+    done.push_back(run_after(core, go, program));
+  }
+  steps.call([] {
+    cycle_hook = [] {
+      uint64_t phase = env->cycle % 3000;
+      hold_memory(kStallSlice, phase >= 1000 && phase < 1700, phase < 1500);
+    };
+  });
+  for (int id : done) steps.then(signalled(id));
+  steps.call([] {
+    cycle_hook = nullptr;
+    hold_memory(kStallSlice, false, false);
+  });
+  steps.until([] { return env->memory[kStallSlice].idle(); }, 20000, "the last memory write");
 
-void wait_init() { steps.until([] { return env->crossbar.all_initialized(); }, 20000, "initialization"); }
-
-void expect_total(int error, std::function<int()> expected, const char* name) {
-  auto sum = std::make_shared<uint32_t>(0);
-  for (int slice = 0; slice < kSlices; slice++)
-    steps.read(err_count(slice, error), [=](uint32_t data, bool, int) {
-      *sum += data;
-      if (slice != kSlices - 1) return;
-      int want = expected();
-      printf("COUNT %-14s %u, expected %d\n", name, *sum, want);
-      if (static_cast<int>(*sum) != want) env->fail("%s count %u, expected %d", name, *sum, want);
-    });
+  // Every WriteBack reaches memory once, and the last round is what stays
+  steps.call([=] {
+    for (uint64_t line : *lines) {
+      int writes = env->backing.writes_of[line];
+      if (writes != kStallRounds) env->fail("line %011llx written %d times, expected %d", (unsigned long long)line, writes, kStallRounds);
+      LineData stored = env->backing.read(line);
+      for (int round = 0; round < kStallRounds; round++)
+        if (stored[round] != values->at({line, round}))
+          env->fail("line %011llx word %d in memory is %016llx, expected %016llx", (unsigned long long)line, round,
+                    (unsigned long long)stored[round], (unsigned long long)values->at({line, round}));
+    }
+  });
+  for (int core = 0; core < kStallCores; core++)
+    for (int k = 0; k < kStallLines; k++)
+      for (int round = 0; round < kStallRounds; round++) {
+        uint64_t line = make_line(kStallSlice, (core * kStallLines + k) * 2 % TB_SF_SETS, static_cast<uint64_t>(3800 + core));
+        steps.call([=] {
+          uint64_t value = 0;
+          uint64_t want  = values->at({line, round});
+          if (!loaded(core, k * kStallRounds + round, value)) env->fail("core %d has no load of line %011llx word %d", core, (unsigned long long)line, round);
+          else if (value != want)
+            env->fail("core %d read %016llx from line %011llx word %d, expected %016llx", core, (unsigned long long)value, (unsigned long long)line, round,
+                      (unsigned long long)want);
+        });
+      }
 }
 
 // ----------------------------------------------------------------------------
-// Scenario frame
+// Write retries and the failed-line table
 // ----------------------------------------------------------------------------
-TestCase scenario(const char* name, std::function<void()> setup, std::function<void()> each_cycle, std::vector<const char*> covers) {
-  TestCase test{};
-  test.name      = name;
-  test.configure = [](Config& config) {
-    config.max_cycles = 400000;
-    config.watchdog   = 30000;
-  };
-  test.setup = [setup] {
-    steps.clear();
-    setup();
-    hold_until_steps_done(31);
-  };
-  test.each_cycle = [each_cycle] {
-    steps.run();
-    each_cycle();
-  };
-  test.covers = covers;
-  return test;
+// With MEM_RETRY at 1, a write that fails once is recovered on its retry and
+// must not touch the table, while a write that gets OKAY on its first attempt
+// takes its line out of the table.
+constexpr int kRetrySlice = 3;
+
+void check_write_record(int error, uint32_t syndrome, uint64_t line, const char* name) {
+  steps.read(rec_info(kRetrySlice, error), [=](uint32_t data, bool failed, int) {
+    uint32_t unit = data >> 2 & 15, got = data >> 6 & 0xff;
+    if (failed || !(data & 1) || unit != 5 || got != syndrome)
+      env->fail("%s record of slice %d is %08x (valid %u unit %u syndrome %02x), expected valid, unit 5 and syndrome %02x", name, kRetrySlice, data, data & 1, unit,
+                got, syndrome);
+  });
+  steps.expect(rec_addr_lo(kRetrySlice, error), 0xffffffff, static_cast<uint32_t>(line), std::string(name) + " record address low");
+  steps.expect(rec_addr_hi(kRetrySlice, error), 0x3ff, static_cast<uint32_t>(line >> 32) & 0x3ff, std::string(name) + " record address high");
+  steps.write(rec_info(kRetrySlice, error), 1);
 }
+
+void expect_poison(int core, uint64_t line, int want, const char* what) {
+  steps.call([=] {
+    const Core::CacheLine* entry = env->cores[core].find_line(line);
+    if (!entry) env->fail("%s: core %d does not hold line %011llx", what, core, (unsigned long long)line);
+    else if (entry->poison != want) env->fail("%s: line %011llx arrived with poison %d, expected %d", what, (unsigned long long)line, entry->poison, want);
+  });
+}
+
+void setup_write_retry() {
+  env->reference.check_retries = true;
+  uint64_t recovered = error_line(kRetrySlice, 100);
+  uint64_t failed    = error_line(kRetrySlice, 101);
+  uint64_t later     = error_line(kRetrySlice, 102);
+  uint64_t first_value = value_of(0), failed_value = value_of(1), later_value = value_of(2), clean_value = value_of(3);
+  wait_init();
+  int go = start_signal();
+
+  // Transient error with the table empty
+  int owned = run_after(0, go, {store(recovered, 1, first_value), fence()});
+  steps.then(signalled(owned));
+  int armed = start_signal();
+  steps.call([=] { env->backing.transient_write_errors[recovered] = 1; });
+  int flushed = run_after(0, armed, {write_back(recovered)});
+  int read    = run_after(5, flushed, {pause(400), load(recovered, 1, 1)});
+  steps.then(signalled(read));
+  expect_load(5, 1, first_value, "line recovered by a write retry");
+  expect_poison(5, recovered, 0, "line recovered by a write retry");
+  steps.call([=] {
+    if (env->backing.writes_of[recovered] != 2) env->fail("write with one transient error made %d attempts, expected 2", env->backing.writes_of[recovered]);
+  });
+  expect_flt_used(kRetrySlice, 0, "FLT_USED after a recovered write");
+  check_write_record(kErrMemRecovered, 0x20, recovered, "MEM_RECOVERED");
+
+  // Write that fails on both attempts enters the table
+  steps.call([=] { env->backing.write_errors.insert(failed); });
+  int lost = run_after(1, read, {store(failed, 2, failed_value), fence(), write_back(failed)});
+  int poisoned = run_after(6, lost, {pause(400), load(failed, 2)});
+  steps.then(signalled(poisoned));
+  steps.call([=] {
+    if (env->backing.writes_of[failed] != 2) env->fail("failing write made %d attempts, expected 2", env->backing.writes_of[failed]);
+  });
+  expect_poison(6, failed, 3, "line in the failed-line table");
+  expect_flt_used(kRetrySlice, 1, "FLT_USED after a failed write");
+  check_write_record(kErrMemWrFail, 0x22, failed, "MEM_WR_FAIL");
+
+  // Transient error with the table in use
+  int owned_later = run_after(2, poisoned, {store(later, 3, later_value), fence()});
+  steps.then(signalled(owned_later));
+  int armed_later = start_signal();
+  steps.call([=] { env->backing.transient_write_errors[later] = 1; });
+  int flushed_later = run_after(2, armed_later, {write_back(later)});
+  int read_later    = run_after(7, flushed_later, {pause(400), load(later, 3, 3)});
+  steps.then(signalled(read_later));
+  expect_load(7, 3, later_value, "line recovered by a write retry with the table in use");
+  expect_poison(7, later, 0, "line recovered by a write retry with the table in use");
+  expect_flt_used(kRetrySlice, 1, "FLT_USED after a recovered write with the table in use");
+  check_write_record(kErrMemRecovered, 0x20, later, "MEM_RECOVERED");
+
+  // A first-attempt OKAY removes the failed line, so a later read is clean
+  steps.call([=] { env->backing.write_errors.erase(failed); });
+  int cleaned = run_after(6, read_later, {store(failed, 0, clean_value), fence()});
+  steps.then(signalled(cleaned));
+  int rewritten = run_after(6, cleaned, {write_back(failed)});
+  steps.then(signalled(rewritten));
+  steps.until([] { return env->memory[kRetrySlice].idle(); }, 4000, "the rewrite of the failed line");
+  steps.call([=] {
+    if (env->backing.writes_of[failed] != 3) env->fail("failed line written %d times in all, expected 3", env->backing.writes_of[failed]);
+  });
+
+  // The table may be updated some cycles after the BRESP, for which the
+  // specification gives no bound, so the status is polled and the delay shown
+  auto since = std::make_shared<uint64_t>(0);
+  auto state = std::make_shared<int>(0);
+  steps.call([=] { *since = env->cycle; });
+  steps.until(
+      [=] {
+        if (*state == 2) return true;
+        if (*state == 0) {
+          *state = 1;
+          apb.read(slice_reg(kRetrySlice, kRegSliceStatus), [=](uint32_t data, bool, int) { *state = (data >> 4 & 15) == 0 ? 2 : 0; });
+        }
+        return false;
+      },
+      2000, "FLT_USED clear after the failed line was written");
+  steps.call([=] { printf("FLT_USED clear %llu cycles after the last BRESP of the slice\n", (unsigned long long)(env->cycle - *since)); });
+  int reread = run_after(4, rewritten, {load(failed, 0, 4)});
+  steps.then(signalled(reread));
+  expect_load(4, 4, clean_value, "failed line after a successful write");
+  steps.call([=] {
+    const Core::CacheLine* entry = env->cores[4].find_line(failed);
+    int                    want  = env->backing.beats_poisoned(failed);
+    if (!entry) env->fail("core 4 does not hold line %011llx", (unsigned long long)failed);
+    else if (entry->poison != want)
+      env->fail("line %011llx taken out of the table arrived with poison %d, memory holds %d", (unsigned long long)failed, entry->poison, want);
+  });
+  expect_slice_count(kRetrySlice, kErrMemRecovered, 2, "MEM_RECOVERED");
+  expect_slice_count(kRetrySlice, kErrMemWrFail, 1, "MEM_WR_FAIL");
+  expect_slice_count(kRetrySlice, kErrFltFull, 0, "FLT_FULL");
+}
+
+// ----------------------------------------------------------------------------
+// One line written back five times while its writes are held
+// ----------------------------------------------------------------------------
+// Each WriteBack but the last leaves from state O after the next core has read
+// the line by forwarding, and the next core then upgrades its shared copy, so
+// no memory read of the line is needed while its writes are queued.
+constexpr int kChainSlice = 4;
+constexpr int kChainCores = 5;
+
+void configure_chain(Config& config) {
+  common_configure(config);
+  config.write_latency = 300;
+}
+
+void setup_victim_chain() {
+  uint64_t line = make_line(kChainSlice, 120 % TB_SF_SETS, 3400);
+  std::vector<uint64_t> values;
+  for (int core = 0; core < kChainCores; core++) values.push_back(value_of(core));
+  wait_init();
+  steps.call([] { hold_memory(kChainSlice, true, true); });
+  int last = start_signal();
+  last     = run_after(0, last, {store(line, 0, values[0]), fence()});
+  for (int core = 1; core < kChainCores; core++) {
+    last = run_after(core, last, {load(line, 0, 10 + core)});
+    last = run_after(core - 1, last, {write_back(line)});
+    last = run_after(core, last, {store(line, 0, values[core]), fence()});
+  }
+  last = run_after(kChainCores - 1, last, {write_back(line)});
+  steps.then(signalled(last));
+  steps.call([=] {
+    printf("CHAIN %d WriteBacks of line %011llx queued, %d written\n", kChainCores, (unsigned long long)line, env->backing.writes_of[line]);
+    hold_memory(kChainSlice, false, false);
+  });
+  steps.until([=] { return env->memory[kChainSlice].idle() && env->backing.writes_of[line] >= kChainCores; }, 20000, "the queued writes");
+  steps.call([=] {
+    if (env->backing.writes_of[line] != kChainCores) env->fail("line written %d times, expected %d", env->backing.writes_of[line], kChainCores);
+    if (env->backing.read(line)[0] != values.back())
+      env->fail("memory ends with %016llx, expected the last value %016llx", (unsigned long long)env->backing.read(line)[0], (unsigned long long)values.back());
+  });
+  for (int core = 1; core < kChainCores; core++) expect_load(core, 10 + core, values[core - 1], "forwarded read in the chain");
+  int reread = run_after(20, last, {load(line, 0, 20)});
+  steps.then(signalled(reread));
+  expect_load(20, 20, values.back(), "read after the queued writes");
+}
+
+void add_tests(std::vector<TestCase>& tests) {
+  tests.push_back(scenario("surv_w_stall", setup_w_stall));
+  tests.push_back(scenario("surv_write_retry", setup_write_retry, {"memory write retried", "failed line written again"}));
+  TestCase test  = scenario("surv_victim_chain", setup_victim_chain);
+  test.configure = configure_chain;
+  tests.push_back(test);
+}
+
+}  // namespace
+}  // namespace memory_hold
+
+namespace cycle_sample {
+namespace {
 
 // ----------------------------------------------------------------------------
 // Read retries with the read limit full
@@ -453,115 +664,7 @@ void setup_wdgo_copy() {
   });
 }
 
-// ----------------------------------------------------------------------------
-// Snoop-filter error counts with both recovery slots held
-// ----------------------------------------------------------------------------
-constexpr int kCountSlice   = 5;
-constexpr int kCountSets[3] = {40 % TB_SF_SETS, 41 % TB_SF_SETS, 42 % TB_SF_SETS};
-constexpr int kCountLines   = 8;
-
-// Core 27 holds its snoop answers for kCountHold cycles from the start, so
-// the first recovery is still under way when SF_UNCORR is read at kCountRead.
-// The lookup of a request with nothing ahead of it on its line is taken to be
-// done kLookupTime cycles after its s_req handshake.
-constexpr int      kCountSlow  = 27;
-constexpr uint64_t kCountHold  = 600;
-constexpr uint64_t kCountRead  = 200;
-constexpr uint64_t kLookupTime = 100;
-
-// Three sets of one slice each hold an uncorrectable and a corrected entry.
-// Lookups to the first two take both recovery slots. Lookups to the third
-// arrive while both are held, so the sequencer refuses it until the first
-// release, and later lookups to the first two are parked on their marks.
-// Each of the six entries must be counted once. The refusal shows at the
-// ports as an SF_UNCORR count of two, read after the third set's lookups and
-// before the first release, and as the third set recovered last.
-void setup_sf_count_once() {
-  std::vector<std::vector<uint64_t>> lines(3);
-  for (int set = 0; set < 3; set++)
-    for (int tag = 0; tag < kCountLines; tag++)
-      lines[static_cast<size_t>(set)].push_back(make_line(kCountSlice, kCountSets[set], static_cast<uint64_t>(3000 + 10 * set + tag)));
-  recovery_log_clear();
-  wait_init();
-  steps.write(kRegScrubRate, 0);
-
-  // Two dirty lines in each set
-  std::vector<int> stored;
-  for (int set = 0; set < 3; set++)
-    for (int k = 0; k < 2; k++) {
-      int core = 2 * set + k;
-      stored.push_back(run_after(core, 0, {store(lines[static_cast<size_t>(set)][static_cast<size_t>(k)], 1, value_of(core)), fence()}));
-    }
-  steps.then(all_signalled(stored));
-  steps.wait(200);
-
-  // Upsets on idle rows
-  steps.call([] {
-    for (int set = 0; set < 3; set++) {
-      upset_sf_entry(kCountSlice, kCountSets[set], 2 + set);
-      upset_sf_bit(kCountSlice, kCountSets[set], 7 + set);
-    }
-  });
-  steps.wait(20);
-
-  // The first two sets at once, then the third and more of the first two
-  // spread over the first recovery
-  int  go      = program_signal();
-  auto go_at   = std::make_shared<uint64_t>(0);
-  auto held    = std::make_shared<uint32_t>(0);
-  auto held_at = std::make_shared<uint64_t>(0);
-  auto read_at = std::make_shared<uint64_t>(0);
-  steps.call([=] {
-    *go_at = env->cycle;
-    env->cores[kCountSlow].snoops_held_until = env->cycle + kCountHold;
-    env->signals.insert(go);
-  });
-  std::vector<int> loads;
-  loads.push_back(run_after(8, go, {load(lines[0][2], 0)}));
-  loads.push_back(run_after(9, go, {load(lines[1][2], 0)}));
-  for (int k = 0; k < 6; k++) loads.push_back(run_after(10 + k, go, {pause(10 + 8 * k), load(lines[2][static_cast<size_t>(2 + k)], 0)}));
-  for (int k = 0; k < 4; k++) loads.push_back(run_after(16 + k, go, {pause(20 + 10 * k), load(lines[static_cast<size_t>(k % 2)][static_cast<size_t>(3 + k)], 0)}));
-  steps.until([=] { return env->cycle >= *go_at + kCountRead; }, kCountRead + 10, "the count read time");
-  steps.call([=] { *read_at = env->cycle; });
-  steps.read(err_count(kCountSlice, kErrSfUncorr), [=](uint32_t data, bool error, int) {
-    *held    = error ? 0xffffffffu : data;
-    *held_at = env->cycle;
-  });
-  steps.then(all_signalled(loads));
-  steps.until([] { return recovery_releases(kCountSlice) >= 3; }, 20000, "release of the three sets");
-  steps.wait(100);
-  steps.call([=] {
-    std::vector<std::pair<int, uint64_t>> sweeps = recovery_sweeps(kCountSlice);
-    uint64_t third = recovery_first_request(kCountSlice, kCountSets[2], *go_at);
-    printf("REVIEW SF_UNCORR %u read at %llu, third set first requested at %llu, first release at %llu, %d sets released\n", *held,
-           (unsigned long long)*held_at, (unsigned long long)third, (unsigned long long)(sweeps.empty() ? 0 : sweeps[0].second),
-           recovery_releases(kCountSlice));
-    if (recovery_releases(kCountSlice) != 3) env->fail("%d releases for three failing sets", recovery_releases(kCountSlice));
-    if (!third || third + kLookupTime > *read_at) env->fail("the third set was not requested %llu cycles before the count read", (unsigned long long)kLookupTime);
-    if (sweeps.empty() || !sweeps[0].second || sweeps[0].second <= *held_at)
-      env->fail("the first recovery was released before the count read ended at %llu", (unsigned long long)*held_at);
-    if (*held != 2) env->fail("SF_UNCORR %u after lookups found the third set while both recovery slots were held, expected 2", *held);
-    if (sweeps.size() == 3 && sweeps[2].first != kCountSets[2]) env->fail("set %d recovered last, expected the third set %d", sweeps[2].first, kCountSets[2]);
-  });
-  expect_total(kErrSfUncorr, [] { return 3; }, "SF_UNCORR");
-  expect_total(kErrSfCorr, [] { return 3; }, "SF_CORR");
-
-  // The dirty lines read back from memory
-  int again = program_signal();
-  steps.call([=] { env->signals.insert(again); });
-  std::vector<int> readers;
-  for (int set = 0; set < 3; set++)
-    for (int k = 0; k < 2; k++)
-      readers.push_back(run_after(20 + 2 * set + k, again, {load(lines[static_cast<size_t>(set)][static_cast<size_t>(k)], 1)}));
-  steps.then(all_signalled(readers));
-}
-
-}  // namespace
-
-// ----------------------------------------------------------------------------
-// Registration
-// ----------------------------------------------------------------------------
-void add_review_tests(std::vector<TestCase>& tests) {
+void add_tests(std::vector<TestCase>& tests) {
   TestCase test  = scenario("review_read_retry_full", setup_read_retry_full, retry_cycle,
                             {"read failed with the read limit full and a miss waiting"});
   test.configure = [](Config& config) {
@@ -573,5 +676,15 @@ void add_review_tests(std::vector<TestCase>& tests) {
   };
   tests.push_back(test);
   tests.push_back(scenario("review_wdgo_copy", setup_wdgo_copy, go_cycle, {"WriteDataGo held while an atomic or I/O write took a victim entry"}));
-  tests.push_back(scenario("review_sf_count_once", setup_sf_count_once, [] {}, {}));
+}
+
+}  // namespace
+}  // namespace cycle_sample
+
+// ----------------------------------------------------------------------------
+// Registration
+// ----------------------------------------------------------------------------
+void add_memory_tests(std::vector<TestCase>& tests) {
+  memory_hold::add_tests(tests);
+  cycle_sample::add_tests(tests);
 }
