@@ -346,7 +346,7 @@ void setup_poison_bit() {
 }
 
 void add_tests(std::vector<TestCase>& tests) {
-  tests.push_back(scenario("corner_poison_bit", setup_poison_bit, {"poisoned CompData delivered"}));
+  tests.push_back(scenario("dberr_poison_bit_rows", setup_poison_bit, {"poisoned CompData delivered"}));
 }
 
 }  // namespace
@@ -491,7 +491,7 @@ void setup_db_syndrome() {
 }
 
 void add_tests(std::vector<TestCase>& tests) {
-  tests.push_back(scenario("surv_db_syndrome", setup_db_syndrome));
+  tests.push_back(scenario("dberr_syndrome_bits", setup_db_syndrome));
 }
 
 }  // namespace

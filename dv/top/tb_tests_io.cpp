@@ -158,8 +158,8 @@ void setup_silent_dma() {
 }
 
 void add_tests(std::vector<TestCase>& tests) {
-  tests.push_back(scenario("corner_silent_atomic", setup_silent_atomic, {"AtomicData", "Atomic on a held line"}));
-  tests.push_back(scenario("corner_silent_dma", setup_silent_dma, {"I/O write snoop"}));
+  tests.push_back(scenario("atomic_dropped_holders", setup_silent_atomic, {"AtomicData", "Atomic on a held line"}));
+  tests.push_back(scenario("dma_dropped_holders", setup_silent_dma, {"I/O write snoop"}));
 }
 
 }  // namespace

@@ -259,9 +259,9 @@ void setup_victim_chain() {
 }
 
 void add_tests(std::vector<TestCase>& tests) {
-  tests.push_back(scenario("surv_w_stall", setup_w_stall));
-  tests.push_back(scenario("surv_write_retry", setup_write_retry, {"memory write retried", "failed line written again"}));
-  TestCase test  = scenario("surv_victim_chain", setup_victim_chain);
+  tests.push_back(scenario("mem_write_stall", setup_w_stall));
+  tests.push_back(scenario("flt_used_after_write_retry", setup_write_retry, {"memory write retried", "failed line written again"}));
+  TestCase test  = scenario("mem_writeback_chain", setup_victim_chain);
   test.configure = configure_chain;
   tests.push_back(test);
 }
@@ -665,7 +665,7 @@ void setup_wdgo_copy() {
 }
 
 void add_tests(std::vector<TestCase>& tests) {
-  TestCase test  = scenario("review_read_retry_full", setup_read_retry_full, retry_cycle,
+  TestCase test  = scenario("mem_read_retry_limit_full", setup_read_retry_full, retry_cycle,
                             {"read failed with the read limit full and a miss waiting"});
   test.configure = [](Config& config) {
     config.max_cycles  = 400000;
@@ -675,7 +675,7 @@ void add_tests(std::vector<TestCase>& tests) {
     config.mem_jitter  = 40;
   };
   tests.push_back(test);
-  tests.push_back(scenario("review_wdgo_copy", setup_wdgo_copy, go_cycle, {"WriteDataGo held while an atomic or I/O write took a victim entry"}));
+  tests.push_back(scenario("victim_write_data_go_held", setup_wdgo_copy, go_cycle, {"WriteDataGo held while an atomic or I/O write took a victim entry"}));
 }
 
 }  // namespace

@@ -441,7 +441,7 @@ void configure_atomic_ack(Config& config) {
 }
 
 void add_tests(std::vector<TestCase>& tests) {
-  tests.push_back(scenario("review_atomic_ack", setup_atomic_ack, nullptr, configure_atomic_ack,
+  tests.push_back(scenario("atomic_tracker_ack_due", setup_atomic_ack, nullptr, configure_atomic_ack,
                            {"AtomicData", "atomic on a tracker whose CompAck was due"}));
 }
 

@@ -225,10 +225,10 @@ void configure_uncorr_count(Config& config) {
 }
 
 void add_tests(std::vector<TestCase>& tests) {
-  TestCase test  = scenario("corner_recover_live", setup_recover_live, {"SnpInvalidateSet", "dirty line returned by set recovery"});
+  TestCase test  = scenario("recover_live_transactions", setup_recover_live, {"SnpInvalidateSet", "dirty line returned by set recovery"});
   test.configure = configure_recover_live;
   tests.push_back(test);
-  test           = scenario("corner_uncorr_count", setup_uncorr_count, {"SnpInvalidateSet"});
+  test           = scenario("recover_uncorr_two_lookups", setup_uncorr_count, {"SnpInvalidateSet"});
   test.configure = configure_uncorr_count;
   tests.push_back(test);
 }
@@ -343,7 +343,7 @@ void setup_sf_count_once() {
 }
 
 void add_tests(std::vector<TestCase>& tests) {
-  tests.push_back(scenario("review_sf_count_once", setup_sf_count_once, [] {}, {}));
+  tests.push_back(scenario("recover_sf_uncorr_counted_once", setup_sf_count_once, [] {}, {}));
 }
 
 }  // namespace
@@ -508,7 +508,7 @@ void setup_recover_drain() {
 }
 
 void add_tests(std::vector<TestCase>& tests) {
-  TestCase test  = scenario("surv_recover_drain", setup_recover_drain, {"SnpInvalidateSet", "SnpRecall"});
+  TestCase test  = scenario("recover_live_victims", setup_recover_drain, {"SnpInvalidateSet", "SnpRecall"});
   test.configure = configure_drain;
   tests.push_back(test);
 }
@@ -773,7 +773,7 @@ void configure_invset_delay(Config& config) {
 }
 
 void add_tests(std::vector<TestCase>& tests) {
-  tests.push_back(scenario("review_ack_drain", setup_ack_drain, drain_cycle, configure_ack_drain,
+  tests.push_back(scenario("recover_ack_table_drain", setup_ack_drain, drain_cycle, configure_ack_drain,
                            {"SnpInvalidateSet", "dirty line returned by set recovery"}));
   tests.push_back(scenario("snoop_delay_invset", setup_invset_delay, delay_cycle, configure_invset_delay,
                            {"SnpInvalidateSet", "SnpInvalidateSet held by a delayed core for a store with permission"}));
