@@ -1594,13 +1594,14 @@ lines read back afterwards were checked. In test ``recover_scrub_third`` the
 scrubber finds a third set while lookups hold both marks. The sequencer
 answered ``det_drop``, the scrubber read the set again at its next read, and
 the three sets were released after 58, 115 and 60 cycles, the third about
-1,000 cycles after the first read. In test ``review_sf_count_once`` three
-sets of one slice each hold an uncorrectable and a corrected entry, and six
-lookups of the third arrive while both slots are held. The counters read 3
-for SF_UNCORR and 3 for SF_CORR afterwards, against 9 for SF_UNCORR before
-the refused and parked reads stopped counting. The unit test
-``sf_count_once`` does the same with the slots modelled by the testbench and
-also covers the scrub reads of a refused set.
+1,000 cycles after the first read. In test
+``recover_sf_uncorr_counted_once`` three sets of one slice each hold an
+uncorrectable and a corrected entry, and six lookups of the third arrive
+while both slots are held. The counters read 3 for SF_UNCORR and 3 for
+SF_CORR afterwards, against 9 for SF_UNCORR before the refused and parked
+reads stopped counting. The unit test ``sf_count_once`` does the same with
+the slots modelled by the testbench and also covers the scrub reads of a
+refused set.
 
 Full sets
 =========

@@ -212,8 +212,8 @@ following table.
 ====  ============================================  ========  ========================================  ==================================
 No.   Failing case                                  Severity  Fix                                       Covering test or run
 ====  ============================================  ========  ========================================  ==================================
-26    A ReadUnique is forwarded, its tracker moves  high      The drain of set recovery also waits      review_ack_drain, recover_random,
-      to the CompAck table, and an uncorrectable              until no CompAck table entry holds a
+26    A ReadUnique is forwarded, its tracker moves  high      The drain of set recovery also waits      recover_ack_table_drain,
+      to the CompAck table, and an uncorrectable              until no CompAck table entry holds a      recover_random,
       entry in the same set starts recovery. The              line of the set.
       drain sees no looked-up tracker, and
       SnpInvalidateSet overtakes the forwarded
@@ -234,7 +234,7 @@ No.   Failing case                                  Severity  Fix               
                                                                                                         proof (bounded, depth 7):
                                                                                                         a_head_lb and the Grant window
                                                                                                         assertions
-28    A tracker in the CompAck table is reused for  low       AtomicData waits while its tracker's      review_atomic_ack
+28    A tracker in the CompAck table is reused for  low       AtomicData waits while its tracker's      atomic_tracker_ack_due
       an Atomic, whose AtomicData names the                   previous transaction expects a CompAck,
       tracker before the earlier CompAck arrives.             like every other message that names a
                                                               tracker.
@@ -266,7 +266,7 @@ No.   Failing case                                  Severity  Fix               
 ====  ============================================  ========  ========================================  ==================================
 32    ReadUnique to a line held by no core. The     high      The drain of set recovery also waits      cex_recover_buffers (model run),
       Grant is accepted and the read issued, so               until no line buffer holds a line of the  pipe_recover (model run),
-      the tracker frees and the line buffer holds             set.                                      corner_recover_live
+      the tracker frees and the line buffer holds             set.                                      recover_live_transactions
       the line. An uncorrectable entry in the set             The recovery sequence of the interface
       then starts recovery. The drain, as the                 specification (step 2) and the DRAIN
       recovery sequence states it, sees no                    state of the microarchitecture name only
@@ -291,7 +291,7 @@ throughput target. It found the faults given in the following table.
 ====  ============================================  ========  ========================================  ==================================
 No.   Failing case                                  Severity  Fix                                       Covering test or run
 ====  ============================================  ========  ========================================  ==================================
-33    A WriteDataGo waits in the ``m_rsp`` output   high      The home sequencer sees the victim        review_wdgo_copy,
+33    A WriteDataGo waits in the ``m_rsp`` output   high      The home sequencer sees the victim        victim_write_data_go_held,
       register under back-pressure while an                   offer only while no WriteDataGo waits     hop_wdgo_copy (unit)
       atomic's copy becomes ready. The sequencer              in the output register, and a checker
       takes the entry the WriteDataGo names, the              asserts that the two allocations never
@@ -299,13 +299,13 @@ No.   Failing case                                  Severity  Fix               
       WriteData is dropped and the line stays in
       the write hold, so every later access to it
       hangs.
-34    The read limit is full and a new read waits   high      A new read that finds the limit full      review_read_retry_full,
+34    The read limit is full and a new read waits   high      A new read that finds the limit full      mem_read_retry_limit_full,
       in the check stage of the read unit. Every              leaves the check stage as on a hold       mem_retry_full (unit)
       counted read then fails its first attempt.              hit, and is picked again later. A
       The retries cannot enter the check stage                checker asserts that a waiting retry
       behind the new read, no read completes, so              enters the check stage within two
       the limit never frees and the slice hangs.              cycles.
-35    Three sets of one slice fail together and     low       A read of a set that the sequencer        review_sf_count_once,
+35    Three sets of one slice fail together and     low       A read of a set that the sequencer        recover_sf_uncorr_counted_once,
       the third is found while both recovery slots            refuses counts nothing, and a read        sf_count_once,
       are held. It is not marked, so the lookup               parked on a mark counts no corrected      sf_count_slots_full,
       that finds it again after the first release,            entry either, so both entries are         sf_count_corrected_row (unit)

@@ -166,14 +166,17 @@ The points are given in the following table.
 =====  ==============================================  ======================================  ======
 Point  Cover name                                      Tests                                   Count
 =====  ==============================================  ======================================  ======
-V1     SnpInvalidateSet                                recover_set, review_sf_count_once       1
-V2     request to a set in recovery                    recover_random, review_sf_count_once    1
+V1     SnpInvalidateSet                                recover_set,                            1
+                                                       recover_sf_uncorr_counted_once
+V2     request to a set in recovery                    recover_random,                         1
+                                                       recover_sf_uncorr_counted_once
 V3     uncorrectable entry in a set under a Grant      recover_races                           1
 V4     SnpInvalidateSet answered from the writeback    recover_races                           1
        buffer
 V5     WriteBack stale after set recovery              recover_races                           1
 V6     Evict after set recovery                        recover_races                           1
-V7     dirty line returned by set recovery             recover_races, corner_recover_live      1
+V7     dirty line returned by set recovery             recover_races,                          1
+                                                       recover_live_transactions
 =====  ==============================================  ======================================  ======
 
 Errors and poison
@@ -189,8 +192,8 @@ table, in the order of the error response table of the specification.
 Point  Cover name                                      Tests                                   Count
 =====  ==============================================  ======================================  ======
 E1     SF_CORR counted                                 err_inject, err_inject_repeat           1
-E2     SF_UNCORR counted                               review_sf_count_once,                   1
-                                                       corner_uncorr_count
+E2     SF_UNCORR counted                               recover_sf_uncorr_counted_once,         1
+                                                       recover_uncorr_two_lookups
 E3     DB_CORR counted                                 err_inject, inject_poison_bit           1
 E4     DB_UNCORR counted                               dberr_buffer, dberr_victim              1
 E5     poisoned CompData delivered                     inject_poison_bit                       1
@@ -201,11 +204,14 @@ E9     memory read SLVERR delivered poisoned after     err_slverr_grant, mem_rea
        its retries
 E10    memory read DECERR delivered poisoned           err_decerr                              1
 E11    MEM_RD_FAIL counted                             err_decerr                              1
-E12    memory write retried                            surv_write_retry, err_table_full        1
-E13    memory write error cleared by a retry           surv_write_retry, err_transient         1
+E12    memory write retried                            flt_used_after_write_retry,             1
+                                                       err_table_full
+E13    memory write error cleared by a retry           flt_used_after_write_retry,             1
+                                                       err_transient
 E14    memory write failed into the failed-line table  err_write_fail                          1
 E15    MEM_WR_FAIL counted                             err_write_fail                          1
-E16    failed line written again                       err_write_fail, surv_write_retry        1
+E16    failed line written again                       err_write_fail,                         1
+                                                       flt_used_after_write_retry
 E17    memory write failed with the failed-line table  err_table_full                          1
        full
 E18    FLT_FULL counted                                err_table_full                          1
@@ -350,7 +356,8 @@ F1     RetryAck                                        full_set_retry, exhaustio
 F2     PCrdGrant                                       exhaustion_full_set, hot_set            1
 F3     request resent with a reservation               exhaustion_full_set, hot_set            1
 F4     two responses to one tracker in one transfer    rsp_pair, random_shared                 1
-F5     tracker free before the CompAck                 random_recall_hot, review_ack_drain,    1
+F5     tracker free before the CompAck                 random_recall_hot,                      1
+                                                       recover_ack_table_drain,
                                                        err_inject_repeat
 F6     every victim entry in use                       victim_full                             1
 F7     posted writes hold all entries open to them     victim_full                             1
@@ -360,15 +367,15 @@ F9     memory read claimed by the completion that                               
        followed it
 F10    memory read before the request it serves is                                             1
        known
-F11    read failed with the read limit full and a      review_read_retry_full                  1
+F11    read failed with the read limit full and a      mem_read_retry_limit_full               1
        miss waiting
 F12    SnpInvalidateSet held for a store with          recover_invset_hold                     1
        permission
 F13    SnpInvalidateSet held by a delayed core for a   snoop_delay_invset                      1
        store with permission
-F14    WriteDataGo held while an atomic or I/O write   review_wdgo_copy                        1
+F14    WriteDataGo held while an atomic or I/O write   victim_write_data_go_held               1
        took a victim entry
-F15    atomic on a tracker whose CompAck was due       review_atomic_ack                       1
+F15    atomic on a tracker whose CompAck was due       atomic_tracker_ack_due                  1
 F16    SnpRespData to SnpUnique of an atomic           atomic_ops                              1
 F17    SnpCopy of an I/O read                          dma_states, dma_cross                   1
 F18    I/O write snoop                                 dropped_holders, dma_producer           1

@@ -1027,7 +1027,7 @@ Each figure names the target that measured it.
 | Data latency after the last R beat, idle slice | 6 cycles | 6 cycles | `make test` (test `latency`) |
 | Requests accepted per cycle per slice under the specification's throughput conditions, slowest slice and mean of eight | 0.9 | 0.944 and 0.960, met | `make test` (test `throughput`) |
 | Tracker life by opcode and phase in the throughput run | | printed by the test; summarized in the microarchitecture document | `make test` (test `throughput`) |
-| Set recovery, timed at the ports from the first sign of the detection to the first service of a parked request | 2,000 cycles | 504 cycles at most over 15 recoveries under random traffic (`recover_random`), 61 to 284 cycles in the directed tests, 349 cycles in `err_recovery` from the register write that arms its upset | `make test` (tests `recover_random`, `recover_set`, `recover_two_sets`, `recover_scrub`, `corner_recover_live`, `err_recovery`) |
+| Set recovery, timed at the ports from the first sign of the detection to the first service of a parked request | 2,000 cycles | 504 cycles at most over 15 recoveries under random traffic (`recover_random`), 61 to 284 cycles in the directed tests, 349 cycles in `err_recovery` from the register write that arms its upset | `make test` (tests `recover_random`, `recover_set`, `recover_two_sets`, `recover_scrub`, `recover_live_transactions`, `err_recovery`) |
 | Far atomic on an unheld line, last R beat to AtomicData, with CompData streaming on `m_dat` | 48 cycles | 16 to 18 cycles over 10 atomics | `make test` (unit test `hop_mdat_busy`) |
 | Far atomic and one-line partial I/O write on an unheld line, last R beat to AtomicData or to the `io_cpl` completion, against a burst of 96 WriteData beats on `s_dat` | 48 cycles (to BRESP for the write) | 29 and 27 cycles | `make test` (unit test `hop_sdat_busy`) |
 | AtomicData after the last R beat of a far atomic's read, `m_dat` busy in 0.954 of the cycles | 48 cycles | 18 cycles at most over 8 atomics, no tracker timeout | `make test` (test `atomic_mdat_busy`) |
@@ -1076,7 +1076,7 @@ figures.
 | Item | Kind | Reason |
 |---|---|---|
 | Top-level mutant rows | weakness | In CI the 22 top-level rows that find their line run on one combined copy, not on a copy of their own. The combined copy differs from a single-row copy in that every changed line carries its selector comparison, so Verilator can order and optimize it differently. The two were compared on four rows only (m26, m36, m46 and m76, which cover both rewritten forms, a module instantiated many times and two rows in one block), and each was killed on both with the same test log. No top-level row survives on this tree, so no survivor has been compared. The single-row run stays available as `make mutants-top`. The top-level rows now name tests of the `l16` build, and each was seen killed on its combined copy at that size, with its test passing with no row selected. m26 and m27 survived `exhaustion_l16` there, and m26 also `full_set_l16` and `retry_saturated_l16`, so m26 names `exhaustion_full_set_l16` and m27 `full_set_l16`. CI starts from an empty compiler cache, so the combined build costs a full `l16` build less the testbench objects that it takes from the `l16` model of `make test`, and the tests named by the rows run once more with no row selected. The unit rows share one combined copy per bench, and each had the same result there as on its own copy in the runs made of both. m70 runs a unit test of about 63 CPU-seconds, which passed the former 600 s wall-clock limit on a machine at a load of about 50 and was reported as no kill, so unit rows now take the 900 s limit of the unit suite. Six top-level rows (m30, m32, m33, m34, m35, m42) are gone. m41 survived `random_shared` on an earlier tree, because its text occurs twice in `cvh_dsend.v` and the nearer line is the register that marks a far-atomic beat, so it now names `atomic_ops_l16`, which kills it. |
-| Mutant rows whose line is gone | stale | m30, m32, m33, m34, m35, m42 and m62 no longer find their text after the memory port split, the line buffer table and the area changes, and m13 (the CompAck condition of a tracker entry) after the CompAck check of the trackers. They stay in the table and are reported as gone. The redraw groups of `dv/mutants/draw.sh` replaced them with m76 to m81, six rows rather than seven because `cvh_mem.v` now holds a single control line, and m13 with m82 (the reset value of the tracker entries' read requests). All seven are killed. m79 (the FLT_USED status of the failed-line table) survived `random_backpressure` and now names `surv_write_retry_l16`, which reads FLT_USED after a failed write. |
+| Mutant rows whose line is gone | stale | m30, m32, m33, m34, m35, m42 and m62 no longer find their text after the memory port split, the line buffer table and the area changes, and m13 (the CompAck condition of a tracker entry) after the CompAck check of the trackers. They stay in the table and are reported as gone. The redraw groups of `dv/mutants/draw.sh` replaced them with m76 to m81, six rows rather than seven because `cvh_mem.v` now holds a single control line, and m13 with m82 (the reset value of the tracker entries' read requests). All seven are killed. m79 (the FLT_USED status of the failed-line table) survived `random_backpressure` and now names `flt_used_after_write_retry_l16`, which reads FLT_USED after a failed write. |
 | Coverage | partial | The RTL figures are measured only on the 256-set build at the release tracker, victim and read counts, with the top-level tests at that build that are not marked long and pass. The 8,192-set, `l16` and `l8` builds, the long entries and the unit benches are not measured, and no toggle coverage is taken. Expression points were measured once on the whole list, on the tree before the snoop-filter banking change and the recall fix, and not on the landing tree. Of its 60 unreached points, the first twenty in the order of the design file list are given with their reasons in section Build and test. Fourteen of them, in the failed-line table, have the directed test `err_flt_entries`, and the other six are unreachable at the release sizes or need a forged recall response that no test sends. The other 40 were not looked at. The counts include the first reset, in which the registers hold random power-up values, so an arm or a term can be reached there alone. A trial run with the counts cleared after the first reset, on the tree before expression coverage, lost 10 arms and gave 95.7 % of lines and 98.0 % of branches. In the last full run, of the former `make coverage` on the tree before, the line and branch points left were error and corner paths. In `cvh_snoop` they were the protocol-error arms of the response decode (a SnpRespFwded or an unknown opcode to a victim entry, a SnpResp to a recalling victim entry whose SnpRecall has not gone out, and htid kind 3), in `cvh_err` the saturation of a 32-bit error counter, which needs 2^32 errors between clears, and a RetryAck and a credit grant to one core in one cycle (`cvh_ingress_retry`) and a dirty copy received while an older victim entry of its line is still held (`cvh_victim`). A response to a line buffer other than its CompAck, also left then, is now sent by `proto_stray_buffer`. The plan points outside the gate are given in the next rows. |
 | Cost of the coverage build | partial | The 256-set model of `make test` carries line, branch and cover-property points. Its tests ran 1.2 to 1.3 times the CPU time of the plain build in the measurement above, and with expression points added 3 to 4 times, so expression points are taken only by `make coverage`, outside CI. Measured at `JOBS=2` without the compiler cache on a machine shared with other builds, synthesis and layout runs (load average 19 to 36 on 8 cores), the build with expression points took 1,552 s and 1,438 CPU-seconds against 644 s and 532 CPU-seconds for the plain build up to its final link. |
 | Uncorrectable data-buffer rows at the top level | partial | `dberr_buffer` and `dberr_victim` upset one row of every slice at a known position, found by holding the slice's R channel or `s_dat` while INJ_CTRL is armed and letting one chosen beat through. The rows are read by CompData, far atomics on lines no core holds, one-line I/O reads and WriteBack memory writes. Recall and set-recovery data, the victim copies of atomics and I/O writes, partial I/O writes, REPEAT and RANDOM injection, the OVERFLOW bit of a second error of one class and the reduced sizes are not covered. The specification counts DB_CORR once per row read and gives no unit for DB_UNCORR, so `dberr_buffer` accepts one or two counts for a far atomic and exactly one for every other reader; the design counted one in every run. |
@@ -1089,14 +1089,14 @@ figures.
 | Read unit R intake | weakness | `cvh_mem_rd` accepts an R beat for a buffer with no outstanding read. A retrying beat then sets the retry bit of a free buffer, which allocation does not clear, and the unit issues a retry AR with a stale line. Only an R beat that breaks AXI reaches it. |
 | Two requester rules not stated | weakness | The specification does not require a core's outstanding transactions to carry distinct `txn` values, and does not say whether a core may send a second request to a line while it still owes the CompAck of the first (design review rows 39 and 40). The ownership checker and the slice proof assume both, and no test breaks either. |
 | Snoop filter layout size | partial | As one unit the snoop filter mapped to 43,494 cells at the layout configuration, above the 40,000 that one layout run takes. It is two units of the slice, the pipeline `cvh_sf` (19,040 cells) and the banks with their write queue `cvh_sf_store` (22,516 cells), both measured by `make synth-layout`. Three paths cross between them without a register, with budgets from the flat timing of the slice (see Layout). The P4 row missed its store-side budget in the first layouts, because `wr_valid` selected the row into 2,840 write-queue data flops. The write queue now loads every free slot, and the P4 path no longer limits `cvh_sf_store` after placement, but the crossing budgets were not derived again. `cvh_sf` passes its layout. `cvh_sf_store` routes globally with no overflow since its banks are placed by hand, but it has not finished detailed routing (see Layout). |
-| Reduced sizes | partial | The layout configuration (256 sets, 16 trackers, 16 victim entries and 12 reads, build `l16`) runs 23 top-level tests in `make test` and 21 more with `LONG=1`. The top-level mutant rows, which run at this size, name nine of the long entries, and five of them (`exhaustion_full_set_l16` and the four `surv_*_l16` entries) are in the list only for those rows. The slice with 8 trackers and 8 reads (build `l8`) is built and run only with `LONG=1`, with 38 entries, which are those of `l16` without `regs_id_l16` and the five entries kept for the mutant rows. Both sizes pass smoke, every transaction-table row, the races, the litmus tests, random traffic with and without recall, exhaustion, exhaustion_axi, retry_saturated, hot_set, full_set, victim_full, recover_random, reset_mid, err_inject, atomic_ops, dma_bursts and latency. The other error, recovery, reset, corner, order and review tests and throughput have not run below the release sizes. The `l16` build costs about 290 CPU seconds without the compiler cache, and its tests took about 530 when it had 22. |
+| Reduced sizes | partial | The layout configuration (256 sets, 16 trackers, 16 victim entries and 12 reads, build `l16`) runs 23 top-level tests in `make test` and 21 more with `LONG=1`. The top-level mutant rows, which run at this size, name nine of the long entries, and five of them (`exhaustion_full_set_l16`, `flt_used_after_write_retry_l16`, `mem_writeback_chain_l16`, `dberr_syndrome_bits_l16` and `recover_live_victims_l16`) are in the list only for those rows. The slice with 8 trackers and 8 reads (build `l8`) is built and run only with `LONG=1`, with 38 entries, which are those of `l16` without `regs_id_l16` and the five entries kept for the mutant rows. Both sizes pass smoke, every transaction-table row, the races, the litmus tests, random traffic with and without recall, exhaustion, exhaustion_axi, retry_saturated, hot_set, full_set, victim_full, recover_random, reset_mid, err_inject, atomic_ops, dma_bursts and latency. The other error, recovery, reset, corner, order and review tests and throughput have not run below the release sizes. The `l16` build costs about 290 CPU seconds without the compiler cache, and its tests took about 530 when it had 22. |
 | Eight-slice synthesis | partial | `make synth` times the whole top level, so the paths between the slices and the I/O bridge, register block and error units are timed together, but each slice instance carries only the interface logic of the 8,192-set slice. The complete slice netlist under all eight instances (`FULL_SLICES=1`) passed 6 GB before linking, with 0.4 GB left on the machine beside a layout, and was stopped, so the interface logic has not been compared with it. `make synth` has not been run from start to end on this tree; its steps were run one at a time, about two hours of synthesis on the loaded machine, and the 256-set slice and the run by unit were not run again. |
 | Gate-level top-level run | partial | `make gl` passes with the gate netlist in slice 0 only, running `smoke` and `random_shared`. Eight netlist slices did not build on the shared machine (Verilator passed 11.7 GB after 7 minutes, and a hierarchical build was stopped for memory). The last run took a netlist mapped before the CompAck check of the line buffers, the refusal count of the tracker record and the code of a CompAck to a victim entry, so those changes to `cvh_mem_rd`, `cvh_tracker` and `cvh_snoop` have not been run at gate level. Verilator is two-state, so X behaviour is checked only by the reset run in Icarus. |
 | Home operations one at a time | weakness | `cvh_homeop` serves one far atomic or I/O line operation at a time per slice, about 10 to 15 cycles each. No target covers their rate. |
 | Home operation bounds at the ports | partial | The specification bounds a far atomic and a one-line partial I/O write to a line held by no core at 48 cycles from the last R beat of the read to AtomicData or to BRESP on `s_axi`. `hop_sdat_busy` and `hop_mdat_busy` in `tb_homeop` measure the slice's part, and the top-level tests `atomic_mdat_busy` and `io_sdat_busy` measure both bounds at the ports, each at one seed with 8 atomics and 8 DMA accesses. The bounds hold only while no other far atomic or I/O line operation is in progress in the slice, at least five victim entries are free and no completion naming a tracker waits for its CompAck, and the top-level tests check those conditions at the ports. No bound covers a DMA read, which `atomic_mdat_busy` holds only to the absence of a tracker timeout, and `io_sdat_busy` does not check the length of the `s_dat` credit hold. |
 | `s_dat` credit hold | weakness | Once the victim write of a home operation has waited 4 cycles, the slice returns no `s_dat` credit for up to 13 cycles, so a SnpRespData or WriteData of any core can wait that long, and then for the credits held back to be returned one a cycle. No target covers snoop round trips under that load. |
 | Orders the reference model cannot tell | weakness | The reference model takes the order of transactions on a line from the ports. A far atomic and a partial I/O write that both wait on a held line when its SnpUnique goes out may be served in either order, and one that arrives after that SnpUnique is served second. Both send SnpUnique to P with a tracker htid, so the model keeps that SnpUnique open, collects its answers and checks both orders until a message fits one of them only: AtomicData before any write of the line (atomic first), the first write of the line, whose data must be the atomic's new line or the merged I/O line, or the I/O write's BRESP on `s_axi` (I/O first). It fails a run in which that first write fits both orders, and it merges one pending I/O write of the line at a time, not several. `atomic_io_meet` runs 13 rounds in which the holder keeps its SnpRespData about 150 cycles under requester obligation 2, and checks each round's old value and line read back against the two outcomes of the specification, computed in the test, and the order that the arrivals fix. In its run the model kept 12 SnpUnique open, 7 resolved atomic first and 5 I/O first. An atomic on an unheld line reads memory before it sends any message, and AtomicData names its tracker rather than the line buffer of that read. When the I/O line operation also reads the line during the burst, the model cannot tell which read served the atomic and gives it the latest one since the atomic was accepted, which matters only for the retries and poison of a failed read. A request's SnpInvalidate is told from an I/O write's by its targets. `order_class_pass` and `order_io_grant` run the paths of a request served ahead of an earlier request to its line and of a Grant's tracker taken again during an I/O burst. |
-| Recovery timing at the ports | weakness | A recovery found by the scrubber is visible only by `irq_error`, whose delay after the detection the specification does not bound, so its measured time may be short by that delay. `err_recovery` arms its upset through INJ_CTRL while a request to the set is in flight, so its time starts at that register write. No recovery test reads the design's recovery counter. `recover_scrub_third` and `review_sf_count_once` show a set found while both marks were held by an SF_UNCORR count of two, read while the first recovery still waits for a SnpResp, and by the order of the SnpInvalidateSet messages. They take a lookup to follow its `s_req` handshake within 100 cycles and a release to follow the last SnpResp within 64 cycles, which the specification does not bound. To keep the first recovery open they hold one core's snoop answers for 800 and 600 cycles, longer than requester obligation 2 lets a core hold them. |
+| Recovery timing at the ports | weakness | A recovery found by the scrubber is visible only by `irq_error`, whose delay after the detection the specification does not bound, so its measured time may be short by that delay. `err_recovery` arms its upset through INJ_CTRL while a request to the set is in flight, so its time starts at that register write. No recovery test reads the design's recovery counter. `recover_scrub_third` and `recover_sf_uncorr_counted_once` show a set found while both marks were held by an SF_UNCORR count of two, read while the first recovery still waits for a SnpResp, and by the order of the SnpInvalidateSet messages. They take a lookup to follow its `s_req` handshake within 100 cycles and a release to follow the last SnpResp within 64 cycles, which the specification does not bound. To keep the first recovery open they hold one core's snoop answers for 800 and 600 cycles, longer than requester obligation 2 lets a core hold them. |
 | Snoop-filter injection count | weakness | `err_inject_repeat` cannot see snoop-filter writes, so it bounds them from the lookups the reference model places at the ports, taking every pass to write its row at most once and a pass whose request changes the entry to write it. The specification does not say whether a pass that leaves its entry unchanged writes the row. The bound is exact in the run, but it covers one injection per slice. |
 | Refused answers | weakness | Trackers, recalling victim entries, the set recovery and line buffers keep the cores that owe them an answer or a CompAck, and refuse every other answer as PROTO code 5 (tests `proto_*` and `refuse_*`). Left open: a SnpRespData from a snooped core that arrives before its SnpRecall has gone out is still accepted. A second data beat without its first is judged by the tracker's mask while the snoop data buffer keeps nothing. A SnpResp that arrives with the second beat of the same core's SnpRespData is refused and the data is taken. No top-level test sends it, because the reference model cannot follow the forged data once it is taken, so only the checkers `a_first_one_answer`, `a_first_verdict_kept` and `a_drsp_without_first` cover it, each seen to fire on a broken copy. A clean SnpRespData to the set recovery is dropped with no record, and a SnpRespFwded to it clears its sender's bit and is also recorded as code 4. `cvh_snoop` cannot see whether a victim entry is occupied, so a SnpResp or CompAck naming an occupied entry that is not recalling is recorded as code 4 (free entry) rather than 5. The assertion `a_proto_one_slot` reports a wrong code with the message of mixed slots. |
 | Cost of the answer masks | partial | The answer masks replace counters. At the layout configuration `make synth-layout` gives 185,806 cells for the slice against 174,094 before them, with the worst slack at +640.6 ps, and by unit `cvh_tracker` 34,660 cells against 31,200 and `cvh_victim` 22,365 against 17,925. A generic-gate synthesis of `cvh_tracker_flow` alone at 64 trackers went from 17,736 to 43,446 logic cells and from 4,161 to 3,776 flops, and a unit synthesis of `cvh_victim` at 64 entries from 55,622 to 68,400 cells with the plain `map` script. `make synth` at the release sizes was run before both changes. The gate-level run and the layouts of `cvh_victim`, `cvh_snoop`, `cvh_hop_snpbuf` and `cvh_recover` were made with them, and the layout of `cvh_tracker` with the answer masks only. |
