@@ -509,7 +509,7 @@ inline uint64_t total(const uint64_t (&counts)[kSlices]) {
 inline void check_one_completion_each() {
   uint64_t accepted = total(env->stats.accepted);
   uint64_t retried  = total(env->stats.retried);
-  printf("PLAN %llu requests taken, %llu answered with RetryAck, %llu completions\n", (unsigned long long)accepted,
+  printf("COMPLETION %llu requests taken, %llu answered with RetryAck, %llu completions\n", (unsigned long long)accepted,
          (unsigned long long)retried, (unsigned long long)env->stats.completions);
   if (env->stats.completions != accepted - retried)
     env->fail("%llu completions for %llu accepted requests", (unsigned long long)env->stats.completions,

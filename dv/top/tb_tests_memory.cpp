@@ -351,7 +351,7 @@ void retry_cycle() {
   // Progress of the retries, for a run that stalls afterwards
   if (state.window_over) {
     if (env->cycle == state.window_start + 10000)
-      printf("REVIEW cycle %llu: %d reads in flight, %zu failed reads awaiting their retry, %d requests queued at the crossbar\n",
+      printf("MEM cycle %llu: %d reads in flight, %zu failed reads awaiting their retry, %d requests queued at the crossbar\n",
              (unsigned long long)env->cycle, env->memory[kRetrySlice].reads_in_flight(), state.awaiting_retry.size(),
              env->crossbar.queued_requests(kRetrySlice));
     return;
@@ -361,14 +361,14 @@ void retry_cycle() {
   if (!state.window_start) {
     if (env->memory[kRetrySlice].reads_in_flight() < TB_MEM_READS) return;
     state.window_start = env->cycle;
-    printf("REVIEW error window opens at cycle %llu with %d reads in flight\n", (unsigned long long)env->cycle, TB_MEM_READS);
+    printf("MEM error window opens at cycle %llu with %d reads in flight\n", (unsigned long long)env->cycle, TB_MEM_READS);
   }
 
   if (env->cycle >= state.window_start + kRetryWindow) {
     for (uint64_t line : state.armed) env->backing.transient_errors[line] = 0;
     state.armed.clear();
     state.window_over = true;
-    printf("REVIEW error window closes at cycle %llu: %d attempts failed, %d retried\n", (unsigned long long)env->cycle, state.failed, state.retries);
+    printf("MEM error window closes at cycle %llu: %d attempts failed, %d retried\n", (unsigned long long)env->cycle, state.failed, state.retries);
     return;
   }
 
@@ -435,7 +435,7 @@ void setup_read_retry_full() {
 
   // Every failed attempt was retried
   steps.call([state] {
-    printf("REVIEW attempts failed %d, retried %d, recovered %d, failed with the limit full and a miss waiting %d\n", state->failed,
+    printf("MEM attempts failed %d, retried %d, recovered %d, failed with the limit full and a miss waiting %d\n", state->failed,
            state->retries, state->recovered, state->failed_full);
     if (!state->awaiting_retry.empty())
       env->fail("%zu reads failed on their first attempt and were never retried, first line %011llx", state->awaiting_retry.size(),
@@ -659,7 +659,7 @@ void setup_wdgo_copy() {
   steps.then(all_signalled(readers));
   steps.wait(40);
   steps.call([state] {
-    printf("REVIEW WriteDataGo %d, held by back-pressure %d, held while an atomic or I/O write took an entry %d, AtomicData %d\n", state->gos,
+    printf("MEM WriteDataGo %d, held by back-pressure %d, held while an atomic or I/O write took an entry %d, AtomicData %d\n", state->gos,
            state->gos_held, state->held_copy, state->atomic_data);
   });
 }

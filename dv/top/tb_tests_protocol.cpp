@@ -51,7 +51,7 @@ uint64_t probe_line(int index) { return make_line(kSlice, (index * 41 + 17) % TB
 uint64_t stamp = 1;
 uint64_t value_of(int core) { return (static_cast<uint64_t>(core + 0xe0) << 48) | (stamp++ * 0x01000011ull); }
 
-const ProtoSlice kProto{kSlice, "PROBE", true, true};
+const ProtoSlice kProto{kSlice, "ANSWER", true, true};
 
 std::shared_ptr<SliceLog> ports;
 
@@ -147,7 +147,7 @@ void forge_wait_answer() {
 
 void note_forged() {
   const WaitState& s = *wait_state;
-  printf("PROBE forged %s from core %d naming htid %d taken at %llu\n", s.test.data ? "SnpRespData" : "SnpResp", s.forger, s.htid,
+  printf("ANSWER forged %s from core %d naming htid %d taken at %llu\n", s.test.data ? "SnpRespData" : "SnpResp", s.forger, s.htid,
          (unsigned long long)forged_seen(s.forged_at));
 }
 
@@ -223,7 +223,7 @@ void setup_snoop_wait(const WaitCase& test) {
       2000, "the request's snoop to the holders");
   steps.call([] {
     WaitState& s = *wait_state;
-    printf("PROBE %s to %08x htid %d at %llu\n", snoop_name(s.snoop), s.targets, s.htid, (unsigned long long)s.snoop_at);
+    printf("ANSWER %s to %08x htid %d at %llu\n", snoop_name(s.snoop), s.targets, s.htid, (unsigned long long)s.snoop_at);
     if (s.targets != (1u << s.first | 1u << s.second))
       env->fail("setup: %s to %08x, expected cores %d and %d", snoop_name(s.snoop), s.targets, s.first, s.second);
     if (htid_class(s.htid) != kHtidTracker) env->fail("setup: %s names htid %d, not a tracker", snoop_name(s.snoop), s.htid);
@@ -282,7 +282,7 @@ void setup_snoop_wait(const WaitCase& test) {
   steps.call([] {
     const WaitState& s   = *wait_state;
     uint64_t         end = wait_end();
-    printf("PROBE forged %llu, core %d answered %llu, core %d released %llu answered %llu, request went on %llu\n", (unsigned long long)s.forged_at,
+    printf("ANSWER forged %llu, core %d answered %llu, core %d released %llu answered %llu, request went on %llu\n", (unsigned long long)s.forged_at,
            s.first, (unsigned long long)s.first_at, s.second, (unsigned long long)s.released_at, (unsigned long long)s.second_at,
            (unsigned long long)end);
     if (end <= s.second_at)
@@ -390,7 +390,7 @@ void setup_ack(AckCase kind, const char* name) {
       if (htid_class(ack->htid) != kHtidBuffer) env->fail("setup: CompData of the load names htid %d, not a line buffer", ack->htid);
     }
     ack->completed = env->cycle;
-    printf("PROBE load completed at %llu, htid %d\n", (unsigned long long)ack->completed, ack->htid);
+    printf("ANSWER load completed at %llu, htid %d\n", (unsigned long long)ack->completed, ack->htid);
   });
   if (kind == AckCase::Repeat)
     steps.until([] { return ports->answer_at(kAckRequester, ack->htid, kCompAck, 0) != 0; }, 200, "the requester's CompAck");
@@ -404,7 +404,7 @@ void setup_ack(AckCase kind, const char* name) {
   });
   steps.until([] { return ports->answer_at(ack_forger(), ack->htid, kCompAck, ack->forged_at) != 0; }, 200, "the forged CompAck at the slice");
   steps.call([] {
-    printf("PROBE forged CompAck from core %d naming htid %d taken at %llu\n", ack_forger(), ack->htid,
+    printf("ANSWER forged CompAck from core %d naming htid %d taken at %llu\n", ack_forger(), ack->htid,
            (unsigned long long)ports->answer_at(ack_forger(), ack->htid, kCompAck, ack->forged_at));
   });
   kProto.expect_record(kResponseUnit, kNotExpected, false, [] { return ack->htid; }, name);
@@ -429,7 +429,7 @@ void setup_ack(AckCase kind, const char* name) {
       3000, "the held message and the later store's first message");
   steps.call([] {
     uint64_t served = ports->served_at(kAckWriter, ack->line, ack->completed);
-    printf("PROBE forged %llu, held message released %llu arrived %llu, later store served %llu\n", (unsigned long long)ack->forged_at,
+    printf("ANSWER forged %llu, held message released %llu arrived %llu, later store served %llu\n", (unsigned long long)ack->forged_at,
            (unsigned long long)ack->released_at, (unsigned long long)ack->awaited_at, (unsigned long long)served);
     if (served <= ack->awaited_at)
       env->flag("the later store was served at %llu, before the held message at %llu", (unsigned long long)served, (unsigned long long)ack->awaited_at);
@@ -526,7 +526,7 @@ void setup_sweep(bool data) {
     return data ? ports->data_done_at(kSweepRepeat, sweep->htid, sweep->forged_at) : ports->answer_at(kSweepRepeat, sweep->htid, kSnpResp, sweep->forged_at);
   };
   steps.call([data] {
-    printf("PROBE SnpInvalidateSet htid %d at %llu, 31 SnpResp by %llu\n", sweep->htid, (unsigned long long)sweep->sent,
+    printf("ANSWER SnpInvalidateSet htid %d at %llu, 31 SnpResp by %llu\n", sweep->htid, (unsigned long long)sweep->sent,
            (unsigned long long)env->cycle);
     if (htid_class(sweep->htid) != kHtidVictim) env->fail("setup: SnpInvalidateSet names htid %d, not a victim entry", sweep->htid);
     if (data)
@@ -537,7 +537,7 @@ void setup_sweep(bool data) {
   });
   steps.until([forged_seen] { return forged_seen() != 0; }, 200, "the forged answer at the slice");
   steps.call([data, forged_seen] {
-    printf("PROBE forged %s from core %d naming htid %d taken at %llu\n", data ? "SnpRespData" : "SnpResp", kSweepRepeat, sweep->htid,
+    printf("ANSWER forged %s from core %d naming htid %d taken at %llu\n", data ? "SnpRespData" : "SnpResp", kSweepRepeat, sweep->htid,
            (unsigned long long)forged_seen());
   });
   kProto.expect_record(data ? kDataUnit : kResponseUnit, kNotExpected, false, [] { return sweep->htid; }, data ? "proto_sweep_late_data" : "proto_sweep_repeat");
@@ -562,7 +562,7 @@ void setup_sweep(bool data) {
       3000, "the held SnpResp and the parked load");
   steps.call([] {
     uint64_t served = ports->served_at(kSweepProber, sweep_line(1), sweep->sent);
-    printf("PROBE forged %llu, holder released %llu answered %llu, parked load served %llu\n", (unsigned long long)sweep->forged_at,
+    printf("ANSWER forged %llu, holder released %llu answered %llu, parked load served %llu\n", (unsigned long long)sweep->forged_at,
            (unsigned long long)sweep->released_at, (unsigned long long)sweep->held_at, (unsigned long long)served);
     if (served <= sweep->held_at)
       env->flag("the parked load was served at %llu, before the held SnpResp at %llu", (unsigned long long)served, (unsigned long long)sweep->held_at);

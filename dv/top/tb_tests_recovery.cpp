@@ -319,7 +319,7 @@ void setup_sf_count_once() {
   steps.call([=] {
     std::vector<std::pair<int, uint64_t>> sweeps = recovery_sweeps(kCountSlice);
     uint64_t third = recovery_first_request(kCountSlice, kCountSets[2], *go_at);
-    printf("REVIEW SF_UNCORR %u read at %llu, third set first requested at %llu, first release at %llu, %d sets released\n", *held,
+    printf("RECOVER SF_UNCORR %u read at %llu, third set first requested at %llu, first release at %llu, %d sets released\n", *held,
            (unsigned long long)*held_at, (unsigned long long)third, (unsigned long long)(sweeps.empty() ? 0 : sweeps[0].second),
            recovery_releases(kCountSlice));
     if (recovery_releases(kCountSlice) != 3) env->fail("%d releases for three failing sets", recovery_releases(kCountSlice));
