@@ -59,6 +59,10 @@ module cvh_tracker_chk #(
     input logic [             $clog2(TRACKERS)-1:0] ack_wr_trk,
     input logic [                     TRACKERS-1:0] retry_reg,
     input logic [                     TRACKERS-1:0] live,
+    input logic [                     TRACKERS-1:0] leaving,
+    input logic [                     TRACKERS-1:0] home_hold,
+    input logic                                     retry_rel,
+    input logic                                     rty_room,
     input logic [                     TRACKERS-1:0] wack_reg,
     input logic [                     TRACKERS-1:0] wlb_reg,
     input logic [                         ACKS-1:0] ack_valid_reg,
@@ -190,6 +194,16 @@ module cvh_tracker_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
                    rel_valid |-> resolved_reg[rel_trk] || retry_reg[rel_trk])
   else $error("entry released before its lookup result");
+
+  // The hold and the retry room reach the release a cycle late. The port
+  // values must still block what they blocked when used directly.
+  a_hold_blocks_release :
+  assert property (@(posedge clk) disable iff (!rst_n) (live & leaving & home_hold) == '0)
+  else $error("entry ready to leave while its home operation holds it");
+
+  a_retry_room :
+  assert property (@(posedge clk) disable iff (!rst_n) retry_rel |-> rty_room)
+  else $error("retried entry released while the retry queue has no room");
 
   a_timeout_once :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -504,6 +518,10 @@ bind cvh_tracker cvh_tracker_chk #(
     .ack_wr_trk     (rel_idx),
     .retry_reg      (u_entry.retry_reg),
     .live           (live),
+    .leaving        (done | handoff | ack_only),
+    .home_hold      (trk_home_hold),
+    .retry_rel      (rel_any && entry_retry[rel_idx]),
+    .rty_room       (rty_room),
     .wack_reg       (u_entry.wack_reg),
     .wlb_reg        (u_entry.wlb_reg),
     .ack_valid_reg  (u_ack.valid_reg),

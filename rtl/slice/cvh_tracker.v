@@ -432,6 +432,19 @@ module cvh_tracker #(
   wire [TRACKERS*6-1:0] flow_wait_flags;
   wire                res_wait = res_wait_way || res_wait_free || res_wait_recall || res_wait_park;
 
+  // The home-operation hold is taken a cycle late to keep the port off the
+  // release arbiter. It rises the cycle after allocation, long before the
+  // entry can have its lookup result, so no entry settles under it.
+  reg  [TRACKERS-1:0] home_hold_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      home_hold_reg <= {TRACKERS{1'b0}};
+    end else begin
+      home_hold_reg <= trk_home_hold;
+    end
+  end
+
   cvh_tracker_flow #(
       .TRACKERS(TRACKERS)
   ) u_flow (
@@ -481,7 +494,7 @@ module cvh_tracker #(
       .wdata_done_valid(wdata_done_valid),
       .wdata_done_trk  (wdata_done_trk),
       .home            (trk_home),
-      .home_hold       (trk_home_hold),
+      .home_hold       (home_hold_reg),
       .rsp_done        (trk_rsp_done),
       .trk_gstate      (flow_gstate),
       .trk_dirty       (trk_dirty),
@@ -578,6 +591,7 @@ module cvh_tracker #(
 
   wire              rel_any;
   wire [PICK_W-1:0] rel_idx;
+  reg               rel_retry_reg;
   wire              ack_room;
   wire [ ACK_W-1:0] ack_wr_idx;
 
@@ -597,6 +611,21 @@ module cvh_tracker #(
 
   wire ack_wr_valid = rel_any && rel_ack_now;
 
+  // Retry queue room, a cycle late for the same reason. A retried entry is
+  // released only when the last cycle released none, so the queue still
+  // has room for it.
+  reg  rty_room_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rty_room_reg <= 1'b0;
+    end else begin
+      rty_room_reg <= rty_room;
+    end
+  end
+
+  wire retry_room = rty_room_reg && !rel_retry_reg;
+
   /* verilator lint_off PINCONNECTEMPTY */
   cvh_rr_arb #(
       .N(TRACKERS)
@@ -604,7 +633,7 @@ module cvh_tracker #(
       .clk        (clk),
       .rst_n      (rst_n),
       .req        (live & (done | handoff | (ack_only & {TRACKERS{ack_room}})
-                           | (entry_retry & {TRACKERS{rty_room}}))),
+                           | (entry_retry & {TRACKERS{retry_room}}))),
       .advance    (rel_any),
       .grant_valid(rel_any),
       .grant      (),
@@ -695,7 +724,6 @@ module cvh_tracker #(
   assign rel_class = rel_class_reg;
 
   // Retried entry: its requester gets RetryAck from the ingress
-  reg              rel_retry_reg;
   reg [CORE_W-1:0] rel_src_reg;
   reg [ TXN_W-1:0] rel_txn_reg;
 
