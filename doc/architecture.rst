@@ -187,6 +187,58 @@ Area, and have two flops more, the copy of the P2 bank in
 their cells are the row-wide paths of the write queue and of P2 to P4 (12
 ways of 78 bits), which section Area keeps.
 
+Paths through a unit
+--------------------
+
+The constraints of a unit (``syn/pnr/cvh_unit.sdc``) leave 781 ps of the
+period to the neighbouring unit at each port. A path from an input to an
+output with no register between them uses the budgets of two neighbours and
+must therefore stay within 1,042 ps inside the unit. Such a path also runs
+through three units of the layout, so it is kept short or registered.
+
+Before the change of section `Tracker flags`_ the worst path of the tracker
+ran from ``trk_home_hold`` and ``rty_room`` through the release arbiter to
+the hand-off outputs (``det_valid``, ``det_txn`` and the other ``det_``
+fields), from ``cvh_homeop`` and ``cvh_ingress`` to ``cvh_mem`` and
+``cvh_recover``. It took 1,025.7 ps after synthesis and missed setup by
+-3.8 ps after global routing. Both inputs are now registered in the tracker
+(section `Full sets`_ for the retry room). The tracker then maps to 32,312
+cells with a worst slack of +387.5 ps, against 32,284 cells and +15.9 ps
+before.
+
+The worst input-to-output path of each unit is given in the following table.
+Each unit was synthesized alone by the flow's synthesis step with the
+parameters of ``syn/pnr/config.mk`` and timed with OpenSTA at the slow corner
+by ``syn/pnr/unit_ports.tcl``. The delay is the part of the path inside the
+unit, and the slack is taken against the unit's own constraints.
+
+====================  ========================  ======================  ========  ========
+Unit                  From                      To                      Delay     Slack
+====================  ========================  ======================  ========  ========
+``cvh_tracker``       ``dfirst_src``            ``dfirst_taken``        654 ps    +388 ps
+``cvh_sf``            ``rc_entry_ok``           ``row_wr_data``         858 ps    +310 ps
+``cvh_homeop``        ``vic_free_valid``        ``vic_alloc_valid``     807 ps    +234 ps
+``cvh_ingress``       ``trk_free``              ``atomic_take``         694 ps    +348 ps
+``cvh_mem``           ``alloc_la``              ``lb_line_idx``         619 ps    +423 ps
+``cvh_snoop``         ``vic_snp_req``           ``vic_snp_rd_vic``      507 ps    +535 ps
+``cvh_victim``        ``rc_alloc_la``           ``rc_alloc_hit``        461 ps    +581 ps
+``cvh_dsend``         ``lb_data_req``           ``lb_rd_row``           398 ps    +643 ps
+``cvh_egress``        ``fg_trk``                ``fg_ready``            309 ps    +733 ps
+``cvh_recover``       ``row_done``              ``det_drop``            242 ps    +800 ps
+``cvh_sf_store``      none
+``cvh_databuf``       none
+``cvh_io_in``         none
+``cvh_hop_snpbuf``    none
+``cvh_hop_payload``   none
+====================  ========================  ======================  ========  ========
+
+No path is left above 1,042 ps, so no other unit was changed. The path of
+``cvh_sf`` ends at the P4 row, one of the three crossings of section
+`Banks and write queue`_, whose output is given 655 ps for the write queue of
+``cvh_sf_store``. The crossings keep their own budgets and are left as they
+are. The worst path of ``cvh_sf`` to any other output takes 519 ps
+(``rep_la`` to ``rep_ready``).
+
 Area
 ----
 
@@ -1613,6 +1665,15 @@ the ingress has room (``rty_room``), with ``rel_retry``, ``rel_src`` and
 RetryAck in a cycle when its message queue takes nothing else, entering the
 core in the age order of its class.
 
+The tracker registers ``rty_room`` for the same reason as the home-operation
+hold. A retried entry is released only when no retried entry was released
+in the previous cycle, because the registered room does not yet count that
+entry's push. The FIFO then still has a free entry when the new one is
+pushed, and
+``cvh_tracker_chk`` asserts that ``rty_room`` is asserted at every retry
+release (``a_retry_room``). Retries therefore leave at most every other
+cycle.
+
 A request with a reservation that finds the set full waits for a way as
 before and marks itself as a waiting holder (``hwait_reg``) until it gets a
 result that is not a wait. The busy-way query then answers ``bw_full`` for a
@@ -1948,6 +2009,15 @@ Signal             Width  Dir   Meaning
 ``trk_rsp_done``   64     out   entry has been looked up and every snoop
                                 response has arrived
 =================  =====  ====  ==================================================
+
+The tracker registers ``trk_home_hold`` before its release logic, so that no
+path runs from ``cvh_homeop`` through the release arbiter to the hand-off
+outputs. The hold is asserted in the cycle after allocation, while the entry
+still waits for its lookup result, so an entry never settles under a hold
+that the tracker has not yet seen. An operation that ends is released one
+cycle later than the port alone would allow. ``cvh_tracker_chk`` asserts that
+no live entry is ready to leave while ``trk_home_hold`` is asserted
+(``a_hold_blocks_release``).
 
 Snoop data
 ----------
