@@ -432,9 +432,10 @@ module cvh_tracker #(
   wire [TRACKERS*6-1:0] flow_wait_flags;
   wire                res_wait = res_wait_way || res_wait_free || res_wait_recall || res_wait_park;
 
-  // The home-operation hold is taken a cycle late to keep the port off the
-  // release arbiter. It rises the cycle after allocation, long before the
-  // entry can have its lookup result, so no entry settles under it.
+  // The home-operation hold is registered so that no path runs from
+  // cvh_homeop through the release arbiter to the hand-off outputs. It rises
+  // in the cycle after allocation, well before the lookup result, so no entry
+  // settles under a hold not yet seen.
   reg  [TRACKERS-1:0] home_hold_reg;
 
   always @(posedge clk) begin
@@ -611,9 +612,9 @@ module cvh_tracker #(
 
   wire ack_wr_valid = rel_any && rel_ack_now;
 
-  // Retry queue room, a cycle late for the same reason. A retried entry is
-  // released only when the last cycle released none, so the queue still
-  // has room for it.
+  // Retry queue room, registered for the same reason. It does not yet count
+  // the push of a retry released in the last cycle, so retries are released
+  // at most every other cycle.
   reg  rty_room_reg;
 
   always @(posedge clk) begin
