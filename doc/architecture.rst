@@ -1674,6 +1674,12 @@ pushed, and
 release (``a_retry_room``). Retries therefore leave at most every other
 cycle.
 
+No test of the suite fills the retry queue, because the ingress sends each
+RetryAck within a few cycles. The rule was checked on a copy of the tree in a
+build folder whose ingress pops the queue once in 64 cycles (deliberate test
+bugs). There ``full_set_retry`` passes at the layout configuration, and
+``a_retry_room`` fires when the tracker drops the rule or ignores the room.
+
 A request with a reservation that finds the set full waits for a way as
 before and marks itself as a waiting holder (``hwait_reg``) until it gets a
 result that is not a wait. The busy-way query then answers ``bw_full`` for a
@@ -2017,7 +2023,9 @@ still waits for its lookup result, so an entry never settles under a hold
 that the tracker has not yet seen. An operation that ends is released one
 cycle later than the port alone would allow. ``cvh_tracker_chk`` asserts that
 no live entry is ready to leave while ``trk_home_hold`` is asserted
-(``a_hold_blocks_release``).
+(``a_hold_blocks_release``). The assertion fires in the unit tests
+``hop_atomic`` and ``hop_io`` on a copy of the tracker that ignores the hold
+(a deliberate test bug in a build folder).
 
 Snoop data
 ----------
