@@ -23,7 +23,7 @@ export TMPDIR ?= /tmp
 # Wall-clock and CPU time of one command, printed after it
 timed = TIMEFORMAT="time $(1): %0R s, cpu %0U s user %0S s system" && time
 
-.PHONY: all lint lint-size test elab formal formal-sim formal-slice formal-slice-induction formal-slice-sim formal-slice-faults formal-tracker-prove formal-faults model mutants mutants-top synth synth-layout gl pnr clean unit-build top-build top-suite check-files coverage coverage-report
+.PHONY: all lint lint-size test elab formal formal-sim formal-slice formal-slice-induction formal-slice-sim formal-slice-faults formal-tracker-prove formal-faults model mutants synth synth-layout gl pnr clean unit-build top-build top-suite check-files coverage coverage-report
 
 all: lint test elab
 
@@ -363,9 +363,6 @@ pnr:
 	done; \
 	python3 syn/pnr/report.py $(PNR_DIR) $(PNR_UNITS) || status=1; \
 	exit $$status
-
-mutants-top: check-files
-	TOP_MODE=single JOINED=top JOBS=$(JOBS) dv/mutants/run.sh $(BUILD_ABS)/mutants-top
 
 clean:
 	rm -rf $(BUILD)

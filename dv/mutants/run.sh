@@ -10,7 +10,7 @@ out=${1:-$root/build/mutants}
 jobs=${JOBS:-2}
 table=$root/dv/mutants/table.tsv
 
-# Benches whose rows are run; make mutants-top names top alone
+# Benches whose rows are run
 joined=${JOINED:-sf sf_full tracker homeop mem regs iobridge top}
 
 # Rows to run, by index (m25 m28), else every row
@@ -25,8 +25,7 @@ rows=${ROWS:-}
 # line is written behind a selector set from +mutant_select, and each row runs
 # its test with its own index. A row whose line has a form that combine.py
 # does not handle gets a build of its own. TOP_MODE=single gives every
-# top-level row its own build, as make mutants-top does to check the
-# combined copy against single-row copies.
+# top-level row its own build.
 top_mode=${TOP_MODE:-combined}
 
 # Unit rows share one combined copy per bench in the same way, built once at
