@@ -41,9 +41,9 @@ The Count column gives the hits that the check requires of each point, one
 for every point today. The Tests column names the tests planned to reach each
 point: the directed test that lists the point among those it must reach where
 there is one, the tests whose scenario is expected to reach it, and a test
-that reached it in the partial run given in the README's measured results.
-A point with no test named has none known to reach it, because its expected
-test ran in that partial run and passed without reaching it.
+that reached it in an earlier partial run of the list. A point with no test
+named has none known to reach it, because its expected test ran in that
+partial run and passed without reaching it.
 The check prints each point with its hits, its count and the number of tests
 that reached it, and names a point that was reached only by tests other than
 its planned ones, without failing.
@@ -404,4 +404,4 @@ threads at most 9 cycles apart and every round of its run saw both stores.
 Each plan point is taken from the testbench models, so a point can be reached
 while the RTL path behind it is not, and the reverse. The RTL figures of the
 256-set build, their exclusions and the first unreached expression points are
-given with the build instructions in the README.
+given in the Corcovado-HN Verification, section RTL coverage.

@@ -1,0 +1,574 @@
+============================
+Corcovado-HN Implementation
+============================
+
+.. sectnum::
+
+Synthesis
+=========
+
+Runs
+----
+
+``make synth`` maps the design with Yosys to ASAP7 RVT cells of the slow
+corner and times it with OpenSTA at 2604 ps before placement. The
+snoop-filter arrays, data buffers and register files are placed on the ASAP7
+fake macros through the RAM wrappers under ``-D CVH_ASAP7``. Every path must
+keep 260 ps of slack (10 % of the period) for placement. The steps run in
+the following order:
+
+1. One slice at 8,192 sets and at 256 sets.
+2. The top level at the release sizes with its slices as one black box
+   ``cvh_slice``, timed alone.
+3. The interface logic of the 8,192-set slice (``syn/interface.tcl``). It
+   holds the cells from the data inputs to the first flop or macro and from
+   the last flop or macro to the outputs, those flops and macros, and every
+   other cell on a net of the output side as a load.
+4. The whole top level, with the interface logic linked under each of the
+   eight slice instances, so that the paths between the slices and the I/O
+   bridge, the register block and the error units are timed together.
+5. One slice at 256 sets by unit, each unit kept as a module.
+
+Every slice is the same module, so it is mapped once. A path that crosses a
+slice boundary runs only through the interface logic, so step 4 times it as
+the complete netlist would. Without the output-side loads the same interface
+logic gave 11.5 ps more slack on the worst path out of a slice. With
+``FULL_SLICES=1`` the complete slice netlist is linked under every instance
+instead. That run passed 6 GB before linking, beside a layout, and was
+stopped, so the interface logic has not been compared with the complete
+netlist.
+
+``make synth-layout`` maps the two reduced slices (16 trackers, 16 victim
+entries and 12 reads, and 8 trackers, 16 victim entries and 8 reads, both at
+256 sets) and runs the report by unit at the first of them. Each timing step
+writes ``worst_paths.txt``, ``worst_endpoints.txt`` and
+``paths_by_unit.txt``, which groups the worst 20,000 endpoints by the units of
+their start and end points. The whole top level also writes
+``slice_boundary.txt``, the ten worst paths through the inputs and outputs of
+each slice instance. ``run_times.txt`` holds the time and peak memory of each
+step.
+
+Results
+-------
+
+The results are given in the following table, in which the ``l16`` sizes
+are 16 trackers, 16 victim entries and 12 reads and the ``l8`` sizes 8, 16
+and 8, both at 256 sets. No run of ``make synth`` has been made on this tree,
+and its steps were last run one at a time, before the answer masks of the
+trackers and recalls. Every run keeps the 260 ps placement margin.
+
+====================  =========  ======  ==========  ======================  ========================
+Run                   Cells      Macros  Worst       Make target             Tree
+                                         slack
+====================  =========  ======  ==========  ======================  ========================
+Slice, 8,192 sets     364,217    120     +343.3 ps   ``make synth``, slice   before the answer masks
+                                                     step
+Slice, 256 sets       356,645    not     +333 ps     ``make synth``, slice   before the ingress
+                                 kept                step                    change and the answer
+                                                                             masks
+Top level, no slices  140,627    19      +334.7 ps   ``make synth``, top     before the answer masks
+                                                     level step
+Whole top level       3,054,363  979     +334.7 ps   ``make synth``, whole   before the answer masks
+                                                     top level step
+Slice, ``l16`` sizes  184,143    54      +649.2 ps   mapping step of         before the CompAck check
+                                                     ``make gl``             of the line buffers
+Slice, ``l8`` sizes   163,556    54      +701.6 ps   ``make synth-layout``   with the answer masks,
+                                                                             before the answer checks
+====================  =========  ======  ==========  ======================  ========================
+
+The standard-cell area of the 8,192-set slice is 47,871 um2, and its macros
+take 315,664 um2. The whole top level counts eight slices and the top level,
+and its timing linked 1,080,742 instances, of which each copy of the interface
+logic holds 117,511 of the slice's cells.
+
+The 8,192-set slice first missed the placement margin by 25 ps (+235.0 ps),
+on a path of 44 cells inside the ingress from the allocation register through
+the decode of the tracker in flight, the free tracker pick and the class
+arbiter to a retry queue. The tracker in flight is now also held one-hot
+(``inflight_reg``), which takes the decode off the path without changing
+latency. After the change its worst path runs from the reservation count of
+the victim unit to the line register of a victim entry, 45 cells deep.
+
+Worst paths
+-----------
+
+The worst paths of the 8,192-set slice, grouped by the units of their start
+and end points, are given in the following table. A port is a slice port.
+
+=============  ==============  ==================  ====================
+Start          End             Worst slack         Endpoints of the
+                                                   worst 20,000
+=============  ==============  ==================  ====================
+``u_victim``   ``u_victim``    +343.3 ps           4,346
+``u_tracker``  ``u_tracker``   +402.5 ps           1,558
+``u_tracker``  ``u_mem``       +437.1 ps           2,304
+``u_sf``       port            +553.5 ps           266
+``u_snoop``    ``u_snoop``     +564.7 ps           83
+``u_tracker``  ``u_ingress``   +587.1 ps           2,257
+port           ``u_databuf``   +592.9 ps           614
+``u_victim``   ``u_egress``    +633.8 ps           71
+port           ``u_sf_store``  +676.7 ps           2,628
+``u_victim``   ``u_homeop``    +728.2 ps           116
+=============  ==============  ==================  ====================
+
+The worst paths of the whole top level are given in the following table. A
+unit is marked as a slice or top-level unit, and a port is a top-level port.
+Each endpoint counts only its own worst path.
+
+==================  ======================  ==================  ====================
+Start               End                     Worst slack         Endpoints of the
+                                                                worst 20,000
+==================  ======================  ==================  ====================
+top ``u_iobridge``  top port                +334.7 ps           1
+slice ``u_mem``     top ``u_iobridge``      +400.3 ps           179
+top port            top port                +573.7 ps           34
+top ``u_iobridge``  top ``u_iobridge``      +676.1 ps           5,049
+top ``u_err``       top ``u_err``           +711.6 ps           480
+top ``u_regs``      top ``u_err``           +936.1 ps           2,079
+top port            slice ``u_snoop``       +984.1 ps           104
+top port            top ``u_regs``          +1,073.3 ps         96
+top port            slice ``u_mem``         +1,117.6 ps         184
+top port            slice ``u_egress``      +1,160.4 ps         176
+top ``u_regs``      slice ``u_databuf``     +1,187.1 ps         4,520
+==================  ======================  ==================  ====================
+
+The worst path out of every slice runs from the read-ready register of the
+read unit (``u_mem.u_rd.rready_reg``) into the issue register of the I/O
+bridge, with 400.3 to 447.4 ps over the eight slices. The worst path into
+every slice runs from ``s_rsp_htid`` to the protocol error register of the
+snoop unit.
+
+Run times
+---------
+
+The run time and peak memory of each step of the last run are given in the
+following table. They were measured with ``/usr/bin/time -v`` on a machine
+shared with a layout run, at a load of about 32 on 8 cores.
+
+====================================  ==============  ============
+Step                                  Wall-clock      Peak memory
+====================================  ==============  ============
+Slice at 8,192 sets, synthesis        56 min 31 s     1,504 MB
+Slice at 8,192 sets, timing           1 min 30 s      1,599 MB
+Top level, synthesis                  40 min 39 s     1,360 MB
+Top level without its slices, timing  5 min 8 s       716 MB
+Interface logic of the slice          3 min 24 s      4,058 MB
+Whole top level, timing               8 min 29 s      4,264 MB
+====================================  ==============  ============
+
+Timing constraints
+==================
+
+Slice and top level
+-------------------
+
+``syn/cvh.sdc`` sets one clock of 2604 ps on ``clk`` and input and output
+delays of 30 % of the period on every other port. Paths from ``rst_n`` are not
+timed, because the reset tree is built at placement.
+
+Layout units
+------------
+
+Every layout unit takes the constraints of ``syn/pnr/cvh_unit.sdc``. Each port
+meets a neighbouring unit, so its delays are the neighbour's share of the
+period. An input may use up to 781 ps before the port (30 %, as at the slice
+ports), and an output leaves 781 ps to the neighbour. The minimum delays are 0
+ps, because a neighbour's flop may drive or capture a port through a wire
+alone.
+
+The delays are taken from the clock at one of the unit's own flops
+(``-reference_pin``), because the neighbours hang on the same clock tree of
+the slice. Without it the hold check at every input would have to cover the
+unit's whole insertion delay, and the first tracker run inserted hold buffers
+at 3,087 endpoints in its clock-tree step. The reference is never a RAM macro,
+which sits on its own branch of the clock tree. With a macro clock pin as
+reference, the setup repair of the first ``cvh_sf_store`` run began at -318.8
+ps on 2,840 endpoints, against -132.9 ps on 2,365 endpoints with a flop.
+
+Crossing budgets
+================
+
+Snoop filter
+------------
+
+Three paths run between ``cvh_sf`` and ``cvh_sf_store`` with no register, the
+P2 row (the store's ``rd_data`` into the decode and correction of the
+pipeline), the P4 row (the pipeline's ``row_wr_valid`` and ``row_wr_data``
+into the write queue) and the queue counts (the store's ``queue_count`` into
+P0). Their budgets come from the flat slice at the layout configuration in
+``make synth-layout``, read with ``syn/pnr/crossing.tcl``, which reports the
+worst path to every endpoint of one unit that starts in the other. Each side
+gets the time it used plus half of the path's slack, so the two sides add up
+to the period.
+
+Synthesis flattens the slice, so gates at the boundary can carry the name of
+either unit. The P4 row splits at the store's write-queue data select. The
+P2 row was split at the output of the store's bypass select, where the
+syndrome tree of the pipeline begins. For the queue counts the compare and
+count of the store merge into the logic of P0, so the store side is the
+clock-to-q of its queue registers, and its budget of 979 ps is left for its
+count logic. The budgets are given in the following table.
+
+============  ==============================  ========  ================  ================
+Crossing      Worst path in the flat slice    Slack     Store side used,  Pipeline side
+                                                        budget            used, budget
+============  ==============================  ========  ================  ================
+P2 row        ``p2_set_reg`` to               1,220 ps  626 ps, 1,236 ps  758 ps, 1,368 ps
+              ``p3_row_reg``, 1,384 ps
+P4 row        ``p4_op_reg`` to the            1,190 ps  60 ps, 655 ps     1,354 ps, 1,949
+              write-queue data, 1,414 ps                                  ps
+Queue counts  write-queue ``bank_reg`` to     1,742 ps  108 ps, 979 ps    754 ps, 1,625 ps
+              the scrub set, 862 ps
+============  ==============================  ========  ================  ================
+
+In the first layouts the push valid (``wr_valid``) selected the new row into
+all 2,840 data flops of the free write-queue slot, which took 723 ps after
+placement against the 655 ps budget. The write queue now loads the pushed row
+into the data flops of every free slot in every cycle, and the push valid
+sets only the slot's valid, bank, row and age flops. A slot's data is read
+only while the slot is valid. The unit bench compares the store with a twin
+that loads its data on a push only (``sf_wqueue_idle_data``, 3,226 cycles
+with no difference), and the store checker asserts that a drained slot holds
+zero data. The budgets were not derived again after the change, and the
+added switching of the write queue has not been measured.
+
+Memory sub-units
+----------------
+
+Six paths join the memory sub-units with no register, all through the
+failed-line table (``cvh_mem_flt``). They are the line check of a read (``hold_la``
+through the table's compare to ``flt_look_hit``), the table update by a write
+outcome, the presence of the written line (``flt_update_la`` through the
+compare to ``flt_present``), the full flag, the line count and the sticky
+poison flag. In the flat slice the gates of the table's compares carry names
+of the write side, so the budgets are taken from the flow's own synthesis of
+each sub-unit, timed alone at WC by ``syn/pnr/crossing_mem.tcl``. Each side
+gets the time it used plus an equal share of the slack. The presence check
+keeps the write side's budget of the table update, because the same ports
+feed both. Where a port also meets another unit of the slice (``hold_la`` and
+the status flags), the tighter budget is kept. The budgets are given in the
+following table, in path order.
+
+=============  ==================  ==========================  ========================
+Crossing       Sides               Time used (ps)              Budget (ps)
+=============  ==================  ==========================  ========================
+Line check     read, table, read   111.9, 417.9, 149.8         753, 1,060, 791
+Table update   write, table        160.4, 747.6                1,008, 1,596
+Line presence  write, table,       104.4, 389.5, 66.5          1,008, 960, 636
+               write
+Full flag      table, write        342.0, 55.2                 1,445, 1,159
+Line count     table, write        103.1, 476.2                1,115, 1,489
+Poison flag    table, read         104.4, 90.6                 1,309, 1,295
+=============  ==================  ==========================  ========================
+
+Layout
+======
+
+Flow
+----
+
+The slice at the layout configuration maps to more cells than one layout run
+takes, so ``make pnr`` lays it out unit by unit. Each unit that ``cvh_slice``
+instantiates is a run of its own of the stock OpenROAD flow at
+``$FLOW_HOME`` on ASAP7, from synthesis to the final report, in
+``build/pnr/<unit>``. The runs follow each other, largest first, and
+``syn/pnr/report.py`` reads the flow's reports into one table. ``cvh_mem`` is
+laid out as its three sub-units (``cvh_mem_rd``, ``cvh_mem_wr`` and
+``cvh_mem_flt``), because its 4,147 ports did not fit one die. It holds only
+their wires and passes when all three pass. The slice's own logic outside
+its units (2,133 cells) is not laid out.
+
+A unit passes when every net is routed, the detailed router leaves no DRC
+violation, and neither setup nor hold slack is negative at the slow (WC) or
+the fast (BC) corner at 2604 ps. ``make pnr`` fails when a unit misses, when
+its flow stops, or when a report, section or value is missing. For a unit
+without a final report, the table adds the figures of the last step that
+wrote timing and the step that stopped, and those figures never make a unit
+pass. ``make pnr`` resumes each unit where its files stop, so a change of the
+floorplan settings takes effect only after ``build/pnr/<unit>`` is removed. A
+change of the constraints starts the unit again from synthesis.
+
+The flow synthesizes each unit with the slang frontend, ``-noabc`` and
+``CVH_ASAP7`` defined, so that every array over 4,096 bits becomes a
+fakeram7 or fakeregfile macro. Placement and routing run at WC, and timing is
+repaired and reported at both corners.
+
+Floorplans
+----------
+
+The units are given in the following table with the parameters that
+``cvh_slice`` or ``cvh_mem`` passes them at the layout configuration and
+their size. The cells are those of ``make synth-layout`` before the answer
+masks, except for the memory sub-units, which it does not count apart and
+whose cells come from the flow's own synthesis on this tree. With the answer
+masks ``make synth-layout`` gives 34,660 cells for ``cvh_tracker``, 22,365 for
+``cvh_victim``, 11,010 for ``cvh_homeop``, 5,222 for ``cvh_hop_snpbuf`` and
+4,172 for ``cvh_snoop``.
+
+===================  ==============================  =======  ========================
+Unit                 Parameters                      Cells    Macros
+===================  ==============================  =======  ========================
+``cvh_tracker``      TRACKERS 16, VICTIMS 16,        31,200   2 fakeregfile_32x46
+                     SF_SETS 256, ACKS 16,
+                     LINE_BUFS 16
+``cvh_sf_store``     SF_SETS 256                     22,516   16 fakeram7_64x256
+``cvh_ingress``      TRACKERS 16                     20,618   none
+``cvh_sf``           SF_SETS 256, TRACKERS 16        19,040   none
+``cvh_victim``       VICTIMS 16, TRACKERS 16         17,925   2 fakeregfile_32x46
+``cvh_mem_rd``       MEM_READS 12, TRACKERS 16,      13,761   none
+                     LINE_BUFS 16, SF_SETS 256
+``cvh_homeop``       TRACKERS 16, VICTIMS 16         10,705   none
+``cvh_databuf``      LINE_BUFS 16, VICTIMS 16        9,552    14 fakeregfile_32x46
+``cvh_mem_wr``       VICTIMS 16                      9,284    none
+``cvh_dsend``        TRACKERS 16, LINE_BUFS 16       8,147    none
+``cvh_io_in``        none                            5,683    none
+``cvh_hop_snpbuf``   TRACKERS 16                     4,353    7 fakeregfile_32x46
+``cvh_snoop``        TRACKERS 16, VICTIMS 16,        3,804    none
+                     LINE_BUFS 16
+``cvh_mem_flt``      LINES 8                         2,404    none
+``cvh_hop_payload``  TRACKERS 16                     2,053    13 fakeregfile_32x46
+``cvh_recover``      SF_SETS 256, TRACKERS 16,       1,590    none
+                     VICTIMS 16, ACKS 32
+``cvh_egress``       TRACKERS 16, VICTIMS 16         1,000    none
+===================  ==============================  =======  ========================
+
+The floorplan of each unit is given in the following table: the core
+utilization, the hold buffers that timing repair may add, in percent of the
+unit's instances, and the hold slack that repair aims at.
+
+===================  ====================================  ========  ======
+Unit                 Utilization                           Hold      Hold
+                                                           buffers   slack
+                                                                     aim
+===================  ====================================  ========  ======
+``cvh_tracker``      40 %                                  20 %      0 ps
+``cvh_sf_store``     45 %, banks placed by                 100 %     0 ps
+                     ``cvh_sf_store_macros.tcl``
+``cvh_ingress``      40 %                                  20 %      0 ps
+``cvh_sf``           40 %                                  20 %      0 ps
+``cvh_victim``       40 %                                  20 %      20 ps
+``cvh_mem_rd``       30 %, set by its 2,687 ports          20 %      0 ps
+``cvh_homeop``       40 %                                  20 %      0 ps
+``cvh_databuf``      40 %                                  100 %     10 ps
+``cvh_mem_wr``       40 %                                  20 %      0 ps
+``cvh_dsend``        40 %                                  20 %      0 ps
+``cvh_io_in``        40 %                                  20 %      0 ps
+``cvh_hop_snpbuf``   40 %                                  100 %     20 ps
+``cvh_snoop``        20 %, set by its 1,869 ports          20 %      10 ps
+``cvh_mem_flt``      40 %                                  20 %      0 ps
+``cvh_hop_payload``  40 %                                  100 %     10 ps
+``cvh_recover``      4 %, set by its 2,922 ports           20 %      0 ps
+``cvh_egress``       40 %                                  20 %      0 ps
+===================  ====================================  ========  ======
+
+A unit sized by its ports needs a die perimeter long enough for pin placement
+at the flow's spacing of two tracks, about 10.3 pins per micrometre on M4 and
+M5. ``cvh_mem_rd`` would have 2,928 slots for its 2,687 ports at 40 %, so it
+is placed at 30 % on a die of 82.3 um square with 3,368 slots. ``cvh_mem_wr``
+has 2,480 slots for 1,514 ports on 61.0 um, and ``cvh_mem_flt`` 1,352 slots
+for 96 ports on 34.0 um. The flow's ``place_pins`` command, run on the
+floorplan of each sub-unit alone, assigned every port.
+
+The flow stops hold repair at 20 % of the instances (RSZ-0060) and has no
+variable for the limit, so ``syn/pnr/hold_repair.tcl`` passes
+``-max_buffer_percent`` to the repair of the clock-tree and global-route steps
+of the units that ``syn/pnr/config.mk`` names. The fakeregfile and fakeram7
+macros ask 50 ps of hold at every input pin, so each short path into them is
+padded with buffers. The hold slack aim is the flow's ``HOLD_SLACK_MARGIN``,
+set per unit in ``syn/pnr/config.mk``.
+
+Results
+-------
+
+The figures of ``syn/pnr/report.py`` for every unit whose flow finished are
+given in the following table, with slack in picoseconds. The RTL of every
+unit in the table is that of this tree. Every unit in it has all nets routed
+and no DRC violation left by the detailed router.
+
+===================  ======  =======  ===========  ========  ======  ========  ======  =======
+Unit                 Cells   Area     Utilization  WC setup  WC      BC setup  BC      Verdict
+                             (um2)                           hold              hold
+===================  ======  =======  ===========  ========  ======  ========  ======  =======
+``cvh_ingress``      24,682  3,283.0  40.6 %       +45.1     +23.6   +627.1    +7.8    pass
+``cvh_victim``       24,805  3,391.2  41.8 %       +354.8    +38.5   +730.6    -3.1    miss
+``cvh_sf``           21,544  3,026.8  43.6 %       +50.4     +5.8    +539.9    +3.2    pass
+``cvh_homeop``       14,369  1,593.6  43.8 %       +48.8     +36.0   +583.6    +15.9   pass
+``cvh_databuf``      13,041  2,928.6  44.0 %       +571.3    +51.1   +1,162.7  +5.3    pass
+``cvh_dsend``        10,079  1,279.8  44.5 %       +557.7    +37.0   +820.5    +14.4   pass
+``cvh_snoop``        7,124   630.7    26.0 %       +403.2    +35.5   +749.2    +12.9   pass
+``cvh_io_in``        6,964   957.1    45.8 %       +1,021.9  +28.0   +1,398.5  +14.1   pass
+``cvh_hop_payload``  6,048   1,847.5  46.9 %       +1,122.2  +49.7   +1,462.5  +3.6    pass
+``cvh_hop_snpbuf``   5,885   1,444.8  44.7 %       +1,131.4  +43.6   +1,479.2  +10.9   pass
+``cvh_recover``      2,750   253.2    5.4 %        +687.3    +68.3   +880.5    +32.1   pass
+``cvh_egress``       1,622   150.8    49.6 %       +735.5    +51.4   +903.5    +25.0   pass
+===================  ======  =======  ===========  ========  ======  ========  ======  =======
+
+The runs were made one unit a run, up to five at a time with two flow threads
+each, on a machine of 8 cores and 24 GB that ran builds and tests beside
+them. The longest took 2 h 17 min (``cvh_sf``), and the largest peak was 9.8
+GB (``cvh_victim``, with six flow threads).
+
+``cvh_hop_payload`` passed in its third attempt and ``cvh_hop_snpbuf`` in its
+third with the first-beat check, both after misses of under 2 ps of hold at
+BC at the write data of their register-file macros. Their repair now aims at
+10 ps and 20 ps. ``cvh_snoop`` missed hold at BC by 0.4 ps before its repair
+aimed at 10 ps.
+
+Units that miss
+---------------
+
+The units that miss are given in the following table with their best run.
+The figures of a unit whose flow did not finish are the flow's own from the
+last step that wrote timing, worst over both corners.
+
+================  ====================  ============  ============================================
+Unit              Tree of the run       Last timed    Figures
+                                        step
+================  ====================  ============  ============================================
+``cvh_victim``    this tree             final report  hold at BC -3.1 ps (total -5.3 ps), from the
+                                                      input ``vic_snp_rd_vic`` into a
+                                                      fakeregfile_32x46 macro of the recall snoop
+                                                      masks
+``cvh_tracker``   with the answer       global route  35,721 cells at 42.9 %, setup -3.8 ps at WC
+                  masks, before the                   (``trk_home_hold[4]`` to ``det_txn[4]``),
+                  first-beat and                      hold +8.4 ps at BC
+                  CompAck checks
+``cvh_sf_store``  this tree             global route  39,293 cells at 46.3 %, setup +72.2 ps at
+                                                      WC, hold +5.5 ps at BC (``wr_data`` to the
+                                                      write-queue data flops)
+``cvh_mem``       earlier tree, as one  clock tree    28,889 cells at 37.0 %, setup +299.7 ps,
+                  unit                                hold +0.0 ps
+================  ====================  ============  ============================================
+
+``cvh_victim`` was run three times. The third run, with its repair aiming at
+10 ps, had +10.2 ps of hold after global routing. The second, with no margin,
+missed by -10.3 ps on the paths from ``res_recall_presence`` into the same
+macros, and the first was stopped when the answer masks changed the unit.
+Its repair now aims at 20 ps, which has not been laid out. The macro inputs
+are not registered, because the snoop sender reads the recall line and
+targets in the cycle after it drives ``vic_snp_rd_vic``. A register on the
+read address would add a cycle to every SnpRecall, and a registered write
+would land on the edge at which the sender may first read the new entry.
+
+``cvh_tracker`` was run three times, and none finished detailed routing. The
+third was stopped at 30 % of its first pass with 3,755 violations at 8.1 GB,
+when the machine ran out of memory. The first two reached global routing at
++2.5 ps and +2.8 ps of setup, and their first passes ended with 9,326
+violations and at 80 % with 7,116, at up to 9.9 GB.
+
+``cvh_sf_store`` was run four times. The fourth, with the banks placed by hand
+in stacks, took 393 hold buffers in its clock-tree step, against 11,459 in the third,
+and routed globally with no
+overflow, but its detailed router was stopped by the kernel three times for
+lack of memory, the last time at 12.6 GB. The third, with the flow's macro
+placement, stopped in global routing with 1,547 overflows.
+
+``cvh_mem`` was run twice as one unit. At 40 % pin placement stopped
+(PPL-0024), and at 33 % global routing did not finish. Its three sub-units
+have been run through synthesis and floorplan only.
+
+The worst setup path of ``cvh_tracker`` runs from an input to an output, from
+the home-operation hold (``trk_home_hold``) and the retry room
+(``rty_room``) to the detection toward the memory port (``det_valid``,
+``det_txn``). It crosses three units without a register and uses two 781 ps
+neighbour budgets on top of the unit's own logic.
+
+The wire of ``cvh_sf_store`` is three to ten times that of the other units,
+mostly because each write-queue data bit runs the height of a stack of four
+banks. ``syn/pnr/cvh_sf_store_macros.tcl`` now places each RAM column as a
+block of two by two banks around one channel, which gave 39 % less wire in a
+trial of placement and global routing alone, with no overflow. This placement
+has not been laid out to the end.
+
+Gate level
+==========
+
+Checks
+------
+
+``make gl`` takes the slice netlist of the layout configuration as mapped by
+``make synth-layout``, and maps it again first when the RTL or the mapping
+scripts are newer. ``dv/gl/gate_netlist.tcl`` reads the standard-cell Liberty
+files of the mapping into Yosys without ``-lib``, so that every cell becomes a
+module of gates and flops built from its ``function`` and ``ff`` groups, and
+flattens the netlist onto them while the fake macros stay instances. Nothing
+is optimized across cells. Clock-gate cells have no function in the Liberty
+files, so a netlist that used one would fail the step, as would a cell
+instance left over, an undriven or doubly driven net, or a flop count that
+differs from the mapped netlist.
+
+The target passes only when the four checks below pass:
+
+1. Cell functions. ``dv/gl/cell_check.py`` compares every cell type of the
+   netlist, as the platform's Verilog model and as its Liberty module, on
+   every input combination in Icarus. A flop is clocked with 64 cycles of
+   random data.
+2. ``smoke`` in the top-level testbench at the ``l16`` sizes, with the gate
+   netlist in slice 0 and the seven other slices in RTL.
+3. ``random_shared`` (300 operations on 48 lines, seed 52) on the same model.
+4. Reset from X. ``dv/gl/tb_reset_x.v`` runs the mapped netlist in Icarus with
+   the ASAP7 RVT models from X, holds ``rst_n`` low for 32 cycles with every
+   input valid low, every sink ready and every payload input X, and runs 1,000
+   cycles after it. Every handshake, credit and status output and the valid
+   bit of each of the 15 error reports must be 0 or 1 from the end of reset
+   on, and at least one request credit must be released.
+
+The fake macros are modelled by ``dv/gl/cvh_gl_fakeram.v`` and
+``dv/gl/cvh_gl_fakeregfile.v``, whose read output is unknown after a cycle
+without a read. ``dv/gl/prep_netlist.py`` renames the netlist module, declares
+the slice parameters with the values it was mapped at and writes a copy of
+``cvh_top`` whose slices named in ``GL_SLICES`` take the netlist. A top-level
+test passes only when the netlist slices accepted requests. Every step has a
+time limit (``GL_NETLIST_LIMIT``, ``GL_ICARUS_LIMIT``, ``GL_BUILD_LIMIT`` and
+``GL_RUN_LIMIT``), and a step stopped at its limit fails.
+
+Results
+-------
+
+The results of ``make gl BUILD=build JOBS=2`` are given in the following
+table. The netlist has 184,143 cells and 54 macros and was mapped before the
+CompAck check of the line buffers, the refusal count of the tracker record and
+the code of a CompAck to a victim entry, so these changes to ``cvh_mem_rd``,
+``cvh_tracker`` and ``cvh_snoop`` have not been run at gate level. The run
+ended "4 passed, 0 failed" in 19 min 42 s with a peak of 2,988 MB.
+
+=================  ==========  ============================================================
+Check or step      Result      Figures
+=================  ==========  ============================================================
+Gate netlist       written     424,802 cells (204,834 AND, 130,672 OR, 64,383 NOT, 24,859
+                               flops and 54 macros), with 24,859 flop cells in the mapped
+                               netlist
+Cell functions     passed      44 cell types, 856 comparisons, no mismatch
+``smoke``          passed      383 cycles and 4 completions, with 4 requests, 1 response
+                               and 2 data beats at the netlist slice
+``random_shared``  passed      14,087 cycles and 7,263 completions, with 907 requests, 125
+                               responses and 44 data beats at the netlist slice
+Reset from X       passed      41,041 control bit checks with none X or Z, and 8 cycles
+                               with request credits released, and 679 payload output bits
+                               are X after reset and still after 1,000 cycles
+=================  ==========  ============================================================
+
+The output of both top-level tests matched that of the RTL model of the same
+tree at the ``l16`` sizes line for line, apart from the counts of the netlist
+slice. Verilator is two-state, so only the reset run in Icarus checks X
+behaviour.
+
+One netlist slice is the default, because Verilator elaborates each instance
+of the netlist on its own. With the netlist in all eight slices Verilator
+passed 11.7 GB after 7 minutes and was stopped, and a hierarchical build was
+stopped for lack of memory before it wrote any output. Slice 0 takes the
+netlist because ``smoke`` sends every request to slice 0.
+
+Not run
+=======
+
+The following were not run on this tree:
+
+- ``make synth`` at the release sizes, and the run by unit at 256 sets.
+- ``make synth-layout`` and ``make gl``, whose last runs predate the CompAck
+  check of the line buffers.
+- The layout of ``cvh_victim`` with its repair aiming at 20 ps, of the three
+  memory sub-units past their floorplan, of ``cvh_sf_store`` with the banks
+  as blocks of two by two, and of ``cvh_tracker`` with its answer checks.
+- The complete slice netlist under all eight slices (``FULL_SLICES=1``), and
+  the gate netlist in more than one slice.

@@ -1,0 +1,785 @@
+==========================
+Corcovado-HN Verification
+==========================
+
+.. sectnum::
+
+Testbenches
+===========
+
+Unit testbenches
+----------------
+
+Each unit bench is a SystemVerilog testbench built with Verilator from
+``dv/unit``. Its tests are listed in ``dv/unit/tests.txt`` by bench, test,
+seed and plusargs, except for the register block and the I/O bridge, which
+keep lists of their own. The benches are given in the following table.
+
+======================  ====================================  ========
+Bench                   Design under test                     Entries
+======================  ====================================  ========
+``sf``                  ``cvh_sf`` with ``cvh_sf_store`` at   17
+                        256 sets, with a twin of the write
+                        queue that loads its data on a push
+                        only
+``sf_full``             the same at 8,192 sets                3
+``tracker``             ``cvh_tracker`` with its flow,        9
+                        entry, CompAck table and timers
+``homeop``              one slice with a memory model, a      8
+                        holding core and the bridge port,
+                        for far atomics and I/O line
+                        operations
+``mem``, ``mem_pool2``  ``cvh_mem``, the second with a pool   3
+                        of two reads
+``regs``                ``cvh_regs`` with the error units at  own list
+                        256 sets, 8,192 sets and the ``l8``
+                        sizes, and the check of the
+                        generated headers
+``iobridge``            ``cvh_iobridge``                      19
+======================  ====================================  ========
+
+Top-level testbench
+-------------------
+
+The top-level testbench, its reference model and its cover points are
+described in the Corcovado-HN Test Plan, section Suite. Its entries are
+listed in ``dv/tests/cases/top_tests.txt`` by name, scenario, seed, build and
+options, and ``dv/top/run_tests.py`` runs them. An entry marked ``long`` runs
+only with ``LONG=1``. The builds are given in the following table.
+
+=========  ====================================  ========  ================
+Build      Sizes                                 Entries   With ``LONG=1``
+=========  ====================================  ========  ================
+``sf256``  256 sets, 64 trackers, 64 victim      160       162
+           entries, 48 reads, with line, branch
+           and cover-property points
+``full``   8,192 sets, release sizes, built at   3         3
+           ``-Og``
+``l16``    256 sets, 16 trackers, 16 victim      29        50
+           entries, 12 reads (layout
+           configuration)
+``l8``     256 sets, 8 trackers, 16 victim       not       38
+           entries, 8 reads                      built
+=========  ====================================  ========  ================
+
+Five ``l16`` entries (``exhaustion_full_set_l16`` and the four ``surv_*_l16``
+entries) are in the list only for the mutant rows that name them. The ``l8``
+entries are those of ``l16`` without ``regs_id_l16`` and those five. At both
+reduced sizes the list holds smoke, every transaction-table row, the races,
+the litmus tests, random traffic with and without recall, ``exhaustion``,
+``exhaustion_axi``, ``retry_saturated``, ``hot_set``, ``full_set``,
+``victim_full``, ``recover_random``, ``reset_mid``, ``err_inject``,
+``atomic_ops``, ``dma_bursts`` and ``latency``. The other error, recovery,
+reset, corner, order and review tests and ``throughput`` run at the release
+sizes only.
+
+Each test has a cycle watchdog, and the runner gives it a wall-clock limit,
+five times longer on a build with coverage points. Tests that fail today are
+listed with their reason in ``dv/tests/cases/known_failing.txt``, which is
+empty on this tree. The long entries are not part of CI, and no run of them
+on this tree is recorded. On a tree before the CompAck check of the line
+buffers, thirteen directed protocol tests were run at other seeds on the
+``sf256`` model, ``proto_second_dirty`` at seeds 1 to 30 and
+``proto_recall_stranger`` with the eleven forged tracker answer and CompAck
+tests at seeds 1 to 10 each, and all 150 runs passed.
+
+Reference model
+---------------
+
+The reference model takes the order of transactions on a line from the
+ports. A far atomic and a partial I/O write that both wait on a held line when
+its SnpUnique goes out may be served in either order, and one that arrives
+after that SnpUnique is served second. The model keeps such a SnpUnique open,
+collects its answers and checks both orders until a message fits only one of
+them. The deciding messages are AtomicData before any write of the line
+(atomic first), the first write of the line, whose data must be the atomic's
+new line or the merged I/O line, and the BRESP of the I/O write on ``s_axi``
+(I/O first). A run in which that first write fits both orders fails. The
+model merges one pending I/O write of a line at a time.
+
+An atomic on an unheld line reads memory before it sends any message. When an
+I/O line operation also reads the line during the burst, the model gives the
+atomic the latest read since it was accepted, which matters only for the
+retries and poison of a failed read. A request's SnpInvalidate is told from
+that of an I/O write by its targets. ``atomic_io_meet`` runs 13 rounds in
+which the holder keeps its SnpRespData about 150 cycles, and checks each
+round against the two outcomes of the specification.
+
+Bound checkers
+--------------
+
+The checkers of ``rtl/chk`` are bound to every slice by ``rtl/cvh_chk.f``, so
+every top-level test of every build runs with them, as do the mutant copies.
+The checkers that stand in for proof assumptions are given in the following
+table.
+
+=============================  ==================================================
+Checker                        Assertions
+=============================  ==================================================
+``cvh_owner_chk``              single ownership of a line and the Grant hazard,
+                               the properties of the slice proof (section `Slice
+                               proof`_)
+``cvh_tracker_env_chk``        the input rules of the tracker proof
+                               (``a_env_*``), on each unit that drives the
+                               tracker
+``cvh_mem_rd_env_chk``         the input rules of the read unit proof, on the
+                               tracker, the CompData sender and the response
+                               decode
+``cvh_mem_rd_hit_chk``         the line compare ``lb_line_hit``, repeated with
+                               the hit and the index it names
+``cvh_victim_recall_hit_chk``  the line compare ``rc_alloc_hit``, repeated in the
+                               same way
+``cvh_mem_axi_rd_chk``         every R beat answers an accepted AR of its ID, two
+                               beats an AR with RLAST on the second, counted per
+                               ID because bursts of different IDs may interleave
+=============================  ==================================================
+
+In simulation ``cvh_owner_chk`` compares only the owners that changed since
+the last edge against all others, and every pair again after reset and after
+a clash. The proofs keep the all-pairs compare (``FORMAL``). Both forms gave
+the same flags over 300,000 cycles at 16 entries for each of two seeds and
+200,000 at 64. The rules on snoop answers and CompAck are obligations of the
+cores, so they are no longer asserted once a slice has recorded a protocol
+error. Each of the eight assertions of the hit and AXI read checkers was seen
+to fire on a broken copy of the tree (a wrong ARLEN, a reused ARID, an RID or
+RLAST corrupted by the memory model, a compare that skips or misnames an
+entry). These copies were deliberate test bugs in a build folder.
+
+Test limits
+-----------
+
+The top-level tests leave the gaps below, which the known issues of the
+README list in short.
+
+The 48-cycle bounds of a far atomic and of a one-line partial I/O write on a
+line held by no core are measured at the ports by ``atomic_mdat_busy``,
+``atomic_read_storm`` and ``io_sdat_busy``, and for the slice alone by the
+unit tests ``hop_mdat_busy`` and ``hop_sdat_busy``. The bounds hold only while
+no other home operation is in progress in the slice, at least five victim
+entries are free and no completion naming a tracker waits for its CompAck,
+and the tests check these conditions at the ports. No bound covers a DMA
+read, and ``io_sdat_busy`` does not check the length of the ``s_dat`` credit
+hold. Once the victim write of a home operation has waited 4 cycles, the
+slice returns no ``s_dat`` credit for up to 13 cycles.
+
+A recovery found by the scrubber is seen at the ports only by ``irq_error``,
+so its measured time may be short by that delay. ``err_recovery`` arms its
+upset through INJ_CTRL while a request to the set is in flight, and its time
+starts at that register write. ``recover_scrub_third`` and
+``review_sf_count_once`` take a lookup to follow its ``s_req`` handshake
+within 100 cycles and a release to follow the last SnpResp within 64 cycles,
+and they hold one core's snoop answers for 800 and 600 cycles, longer than
+requester obligation 2 allows. No recovery test reads the recovery counter.
+
+``err_inject_repeat`` cannot see snoop-filter writes, so it bounds them from
+the lookups at the ports, taking every pass to write its row at most once.
+The bound is exact in the run but covers one injection per slice.
+``dberr_buffer`` and ``dberr_victim`` upset one row of every slice at a known
+position, read by CompData, far atomics on unheld lines, one-line I/O reads
+and WriteBack memory writes. Recall and recovery data, the victim copies of
+atomics and I/O writes, partial I/O writes, REPEAT and RANDOM injection, the
+OVERFLOW bit and the reduced sizes are not covered. The specification gives
+no unit for DB_UNCORR, so ``dberr_buffer`` accepts one or two counts for a far
+atomic and exactly one for every other reader.
+
+Trackers, recalling victim entries, the set recovery and line buffers keep
+the cores that owe them an answer or a CompAck and refuse every other answer
+as PROTO code 5 (tests ``proto_*`` and ``refuse_*``). The following cases stay
+open. A SnpRespData from a snooped core that arrives before its SnpRecall has
+gone out is accepted. A second data beat without its first is judged by the
+tracker's mask. A SnpResp that arrives with the second beat of the same core's
+SnpRespData is refused and the data is taken, and no top-level test sends it,
+because the reference model cannot follow the forged data, so only the
+checker assertions ``a_first_one_answer``, ``a_first_verdict_kept`` and
+``a_drsp_without_first`` cover it. A clean SnpRespData to the set recovery is
+dropped with no record. A SnpResp or CompAck naming an occupied victim entry
+that is not recalling is recorded as code 4 rather than 5, because
+``cvh_snoop`` cannot see which entries are occupied.
+
+A copy of ``cvh_victim_recall`` whose recall compare skips entry 0, 1, 2 or
+3 (deliberate test bugs in a build folder) passed ``random_recall`` at seed
+56, and the copy that skips entry 0 also passed ``recall_request``. Recalls
+take the highest free entry, so the low entries are seldom used, and every
+lookup compares its line against the recalling entries again.
+``cvh_victim_recall_hit_chk`` fired on copies that skip entry 14 or 15.
+``cvh_mem_rd`` accepts an R beat for a buffer with no outstanding read, so a
+retrying beat would set the retry bit of a free buffer. Only a memory that
+breaks AXI reaches it, and no test sends one.
+
+RTL coverage
+============
+
+Method
+------
+
+The ``sf256`` model of ``make test`` is verilated with ``--coverage-line``
+and ``--coverage-user``, and its testbench is compiled with ``TB_COVERAGE``.
+``make coverage`` builds the same model into ``build/coverage`` with
+``--coverage-expr`` as well. Expression points make a test about three times
+slower than line points alone (``row_ru_many`` 11.28 against 3.60
+CPU-seconds, ``race_grant`` 27.84 against 11.66), so they stay out of CI. The
+other builds, the unit benches and the mutant copies carry no coverage
+points, and no toggle coverage is taken.
+
+Each test writes one data file into ``build/top/coverage/data``. After a run
+of the whole list, ``dv/top/run_tests.py`` merges the files of the tests that
+passed with ``verilator_coverage``, and ``dv/top/coverage.py`` prints the
+figures by file and in total and checks them. The check fails when a figure
+is below its target, when a passed test wrote no data file or when the merge
+fails, and it counts as one test in the summary of the top-level suite. It
+does not run for part of the list (``--only``). ``make coverage-report``
+prints the figures again from the last run.
+
+A line is reached when a procedural statement on it ran in any instance of
+its module. A branch is one arm of an ``if``, ``case`` or ``?:``. A
+continuous assignment carries no line point, only the arms of its ``?:``.
+For each logical expression of one-bit terms, Verilator 5.052 makes one
+expression point for each smallest set of term values that fixes the result,
+up to 32 an expression (for example ``(a==1 && b==1) => 1`` and ``(c==1) =>
+1`` for ``a & b | c``). The checkers and the testbench files are left out of
+the figures. The annotated sources are written to
+``build/top/coverage/annotate``, with unreached points marked ``%000000``.
+
+The points in the following table cannot be reached at 256 sets with the
+release tracker, victim and line buffer counts, and are excluded from the
+figures.
+
+====================  ==============================  ==============================
+File                  Point                           Reason
+====================  ==============================  ==============================
+``cvh_secded_enc.v``  functions ``data_pos`` and      constant functions, called
+                      ``check_mask``                  only during elaboration
+``cvh_secded_dec.v``  function ``code_pos``           constant function
+``cvh_secded_w.vh``   function                        constant function
+                      ``cvh_secded_check_w``
+``cvh_ingress.v``     function ``depth_of``           constant function
+``cvh_err.v``         function ``class_slots``        constant function
+``cvh_snoop.v``       the arm of a response whose     every 6-bit index names one of
+                      htid is past the last tracker   the 64 trackers
+====================  ==============================  ==============================
+
+Results
+-------
+
+Lines and branches must each reach 90 %, and so must expression points in
+the build of ``make coverage``. The results are given in the following
+table.
+
+===========  ============================  ======================  ========================
+Figure       Run                           Result                  Tree
+===========  ============================  ======================  ========================
+Lines        ``make test`` in              99.6 % (3,160 of        this tree
+             ``.ci/run``, 160 passed       3,174), met
+             tests
+Branches     the same                      98.5 % (1,245 of        this tree
+                                           1,264), met
+Expressions  ``make coverage``, 120        98.5 % (4,018 of        before the snoop-filter
+             passed tests                  4,078), met             banking change and the
+                                                                   recall fix
+===========  ============================  ======================  ========================
+
+The counts include the first reset, in which the registers hold random
+power-up values, so an arm or a term can be reached there alone. A trial with
+the counts cleared after the first reset lost 10 arms and gave 95.7 % of
+lines and 98.0 % of branches, on a tree before expression coverage.
+
+The expression run left 60 points unreached. The first twenty, in the order
+of ``rtl/cvh_top.f`` and then by line, are given in the following table with
+the line numbers of that tree. The other 40 were not examined.
+
+==============================  ==============================  ==================================
+File and line                   Points                          Reason
+==============================  ==============================  ==================================
+``cvh_mem_flt.v:53``            ``look_match[k]`` true for k =  a read of a line held in entry 1
+                                1 to 7 (7 points)               to 7 of the failed-line table,
+                                                                which ``err_flt_entries`` now
+                                                                reaches
+``cvh_mem_flt.v:54``            ``update_match[k]`` true for k  a later write of a line held in
+                                = 1 to 7 (7 points)             entry 1 to 7, also
+                                                                ``err_flt_entries``
+``cvh_mem_rd.v:340``            ``r_buf_id < LINE_BUFS`` false  an R beat whose ID names no line
+                                                                buffer, reached only by a reduced
+                                                                slice or a memory that breaks AXI
+``cvh_mem_wr.v:344``            ``b_vic_id < VICTIMS`` false    a B response whose ID names no
+                                                                victim entry, as above
+``cvh_victim.v:353``, ``:356``  ``in_entry_known`` false (2     ``s_dat`` data whose htid names no
+                                points)                         victim entry, unreachable at 64
+                                                                entries
+``cvh_victim.v:354``            ``in_trk_known`` false          ``s_dat`` data whose htid names no
+                                                                tracker, unreachable at 64
+                                                                trackers
+``cvh_victim.v:384``            ``rc_proto_err`` true           a refused recall response, which
+                                                                ``proto_recall_stranger`` now
+                                                                sends
+==============================  ==============================  ==================================
+
+Test plan gate
+==============
+
+The plan check counts the cover points of the Corcovado-HN Test Plan from
+the ``COVER`` lines of every passed top-level test after a run of the whole
+list. A point with fewer hits than its count fails the check, which counts as
+one test of the top-level suite. In the ``make test`` of ``.ci/run`` on this
+tree, 191 passed tests reached all 128 points, with none excluded.
+
+Every point is taken from the testbench models, so a point can be reached
+while the RTL path behind it is not. ``order_class_same`` reaches O6 only by
+holding ``m_rsp_ready`` low on every slice while the earlier request's
+RetryAck waits, because the specification does not require a slice to serve
+the later request meanwhile. The reference model matches a clean memory write
+of a line to a pending I/O write at once, so ``dma_write_compdata`` counts F19
+only for lines that keep a poisoned beat.
+
+Mutants
+=======
+
+Method
+------
+
+Each row of ``dv/mutants/table.tsv`` is a deliberate test bug. It names a
+line of the RTL, its original and its faulty text, and the test that must
+fail on it.
+``dv/mutants/draw.sh`` draws the lines by unit group, ``dv/mutants/faults.py``
+picks the fault, and later draws only add rows. A row's text is looked for at
+its line, else at the nearest line with exactly that text, and a row whose
+text is found nowhere is reported as gone and kept in the table. A row is
+killed only when its test fails on the faulty copy, the cycle watchdog
+included. A build error, a wall-clock time-out or a missing result is no
+kill and fails the run, as does a survivor not listed with its reason in
+``dv/mutants/survivors.txt``.
+
+``make mutants`` runs ``dv/mutants/run.sh`` on every row. A fault in any unit
+renames code throughout the generated slice model, so a top-level copy of one
+row would rebuild the whole model. The top-level rows therefore share one
+combined copy at the ``l16`` sizes, and the unit rows one combined copy per
+bench. ``dv/mutants/combine.py`` writes each row's line so that the faulty
+text applies only when a selector equals the row's index, and the selector is
+read from ``+mutant_select`` at time zero. It rewrites assignments and
+conditions as in the following examples, for row K. A row whose line has
+another form gets a build of its own.
+
+::
+
+   x = old;          x = (mutant_select == K) ? (new) : (old);
+   if (old) begin    if (((mutant_select == K) && (new)) || ((mutant_select != K) && (old))) begin
+
+Each test named by a combined row first runs with no row selected, and a row
+whose test fails there is no kill. The copies and the selector exist only in
+the build folder. In ``.ci/run`` the combined ``l16`` build waits for the
+``l16`` model of ``make test`` to take its testbench objects from the
+compiler cache. Verilator output depends on its thread count, so builds with
+different ``JOBS`` share no model objects in the cache.
+
+Results
+-------
+
+The results of ``make mutants`` in the ``.ci/run`` of this tree on 8 cores
+are given in the following table.
+
+========  ======  ======================================================================
+Result    Rows    Note
+========  ======  ======================================================================
+killed    73      including m76 to m81, drawn again for the rows gone after the memory
+                  port split, and m82 for m13
+survived  1       m59, the reset value of the snoop buffer's read-result valid, listed
+                  with its reason
+gone      8       m30, m32, m33, m34, m35, m42 and m62 after the memory port split and
+                  the area changes, m13 after the CompAck check of the trackers
+========  ======  ======================================================================
+
+The run took 221 s and 583 CPU-seconds. The combined top-level copy was
+checked against single-row copies on four rows only (m26, m36, m46 and m76),
+which cover both rewritten forms, a module instantiated many times and two
+rows in one block. Each was killed on both with the same test log.
+
+Formal proofs
+=============
+
+Building blocks
+---------------
+
+Three building blocks are proved with SymbiYosys by k-induction with yices
+through smtbmc. Each wrapper (``dv/formal/*_prop.sv``) holds the properties as
+assertions, the environment as assumptions and cover statements, which run as
+a task of their own to show that the states of interest are reached. The
+proofs run in ``make formal`` and are given in the following table.
+
+=====================  ==================  ==============================================  ======
+Unit                   Size                Properties                                      Depth
+=====================  ==================  ==============================================  ======
+``cvh_fifo``           4 bits wide, 4 and  two tagged entries leave exactly once, in       4
+                       3 entries           order and after the entries ahead of them,
+                                           ``full``, ``empty`` and ``count`` agree, and a
+                                           push while full is refused
+``cvh_rr_arb``         4 requesters        the grant is one-hot, only to a requester and   4
+                                           named by ``grant_idx``, and a held request is
+                                           granted within 4 grants
+``cvh_ingress_retry``  4 cores             waiting flags, head core, retry counts,         4
+                                           reservation counts and ``resv_held`` equal
+                                           those of a reference queue in age order
+=====================  ==================  ==============================================  ======
+
+All three pass in under two seconds each. The tagged-entry proof is
+independent of the data width. The retry queue proof assumes what
+``cvh_ingress`` guarantees. A core uses only a reservation it holds, has at
+most 256 retries of a class, and the slice reserves at most 64 trackers.
+When a grant and the first retry of another core fall in one cycle, the
+reference puts the granted core back first, which the specification leaves
+open. No property of ``cvh_ingress`` itself, such as the credit limits, is
+proved.
+
+Every assertion was seen to fail on a copy of its unit broken on purpose in
+the build folder (a FIFO that skips the write to one slot or pops in LIFO
+order, an arbiter whose mask keeps the last winner, a retry queue that puts a
+new core ahead of the granted one). The lemmas ``a_tag_order``,
+``a_queued_once`` and ``a_slot_range`` concern the wrappers' own bookkeeping
+and were shown to fail on a copy of the wrapper with one assumption removed.
+
+Unit proofs of hazard and ownership
+-----------------------------------
+
+The hazard and ownership properties are proved on the three units that
+decide them, the tracker (``cvh_tracker``), the snoop-filter pipeline with
+its banks (``cvh_sf`` with ``cvh_sf_store``) and the read unit that holds the
+detached line buffers (``cvh_mem_rd``). Each is proved alone, at a small
+size, with its inputs free under assumptions. Data values reach none of these
+properties, so timers, payload registers, line data, attempt counts and the
+row decoder's check bits are cut. The proofs and their covers run in ``make
+formal``. The results are given in the following table, with the wall-clock
+time of each unit in the ``make formal`` step of ``.ci/run`` on two cores.
+
+===============  ====================  ====================  =====  ==============================
+Unit             Size                  Kind                  Time   Result
+===============  ====================  ====================  =====  ==============================
+``cvh_mem_rd``   4 trackers, 4 line    full proof,           54 s   pass, with covers reaching a
+                 buffers, 2 reads, 8   k-induction at depth         hand-off, its CompData and
+                 sets, 4 lines         2 with five                  CompAck, the free and a new
+                                       invariants, smtbmc           read of the line in step 15
+                                       with yices
+``cvh_tracker``  4 trackers, 2         bounded to depth 7,   23 s   pass to step 7, with covers
+                 CompAck entries, 2    abc bmc3                     reaching a Grant in step 4,
+                 line buffers, 2                                    its hand-off in 7, the free
+                 victim entries, 4                                  after CompAck in 9 and the
+                 sets, cores 0 and 1,                               other core's lookup of the
+                 4 lines in 2 sets                                  line in 10
+``cvh_sf``       with                  bounded to depth 12,  57 s   pass to step 11, with the
+                 ``cvh_sf_store``, 4   smtbmc with yices            cover of a unique write after
+                 sets (one row per                                  a shared one on the same line
+                 bank), 8 trackers                                  reached in step 17
+===============  ====================  ====================  =====  ==============================
+
+Two proofs are bounded below the depth of their last cover. For the tracker,
+``abc pdr`` stopped at its 900 s limit with 3 outputs proved, k-induction at
+depth 4 with nine lemmas fails its step on states that reset cannot reach,
+and a bounded run to depth 12 found no failure in steps 0 to 8 in 70
+minutes. ``make formal-tracker-prove`` runs these three attempts. For the
+snoop filter, four k-induction attempts at depths 2 and 3 and one ``abc pdr``
+run stayed undecided, and a bounded run to depth 18 (``bmc_deep``) found no
+failure in steps 0 to 11 within 900 s. For the read unit, ``abc pdr`` did not
+decide the proof in 20 minutes without the invariants or in 300 s with them.
+
+The properties are given in the following table.
+
+===============  ==============================  ==============================================
+Unit             Assertion                       Property
+===============  ==============================  ==============================================
+``cvh_tracker``  ``a_one_head``                  at most one head per line among the trackers
+                                                 and the CompAck table entries
+``cvh_tracker``  ``a_head_lb``                   no head and no CompAck entry on a line held by
+                                                 a detached line buffer
+``cvh_tracker``  ``a_head_recall``,              no looked-up head and no CompAck entry on a
+                 ``a_head_recover``              recalling line or in a set past the drain of
+                                                 its recovery
+``cvh_tracker``  ``a_ack_line_held``             no head on a line whose completion still waits
+                                                 for its CompAck
+``cvh_tracker``  ``a_grant_one_head``,           from the acceptance of a Grant until its line
+                 ``a_grant_no_snoop``,           buffer frees, the line has no other head, no
+                 ``a_grant_no_msg``              snoop and no message of another transaction
+``cvh_tracker``  ``a_grant_handoff``,            a tracker with a Grant out leaves only by its
+                 ``a_handoff_after_grant``       hand-off, and only after the Grant is accepted
+``cvh_tracker``  ``a_excl_after_inval``          no Grant, CompUpgrade, fast Grant or hand-off
+                                                 in E or M while an invalidating snoop of the
+                                                 line is unanswered
+``cvh_sf``       ``a_unique_owner``              a ReadShared, ReadUnique or MakeUnique lookup
+                                                 that writes U records the requester alone
+``cvh_sf``       ``a_write_u_single``            a row written to the queue holds no U entry
+                                                 with other than one core present
+``cvh_sf``       ``a_write_line_once``           a row written to the queue holds no line in
+                                                 two valid ways
+``cvh_sf``       ``a_one_pass_per_set``,         no two passes of one set are in P1 to P4, and
+                 ``a_queue_room``                a written row always finds a free queue slot
+``cvh_mem_rd``   ``a_det_owner``,                a hand-off detaches the buffer of the
+                 ``a_hold_start``                tracker's own issued read, which holds its
+                                                 line, and no held buffer has the line already
+``cvh_mem_rd``   ``a_hold_line``,                a held buffer keeps its line and frees only
+                 ``a_hold_until_ack``            after its CompData and, when asked for, its
+                                                 CompAck
+``cvh_mem_rd``   ``a_data_held``,                only a held buffer that has not sent asks for
+                 ``a_line_alone``,               CompData, no other buffer holds a held line,
+                 ``a_ar_holder``,                and an AR of a held line names its holder
+                 ``a_issue_line``,
+                 ``a_det_once``
+===============  ==============================  ==============================================
+
+The tracker's records of detached line buffers, recalling victim entries and
+sets past their drain are free inputs. Against a recall or a recovery only
+looked-up heads count, as in ``cvh_owner_chk``, because a head not yet looked
+up meets the recall or the parked set at its lookup and waits. The end of a
+Grant's window is taken from the free of the line buffer of its hand-off. Far
+atomics and I/O line operations are not modelled in the tracker proof.
+
+The input rules of the read unit proof are written once, in the checker
+modules of ``rtl/chk/cvh_mem_rd_env_chk.sv``, which the wrapper instantiates
+with ``ASSUME`` set. The tracker wrapper states its input rules again as
+assumptions of its own (``m_*``), and ``rtl/chk/cvh_tracker_env_chk.sv``
+asserts a matching rule (``a_env_*``) on each unit that drives the tracker.
+The two lists are kept in step by hand, and two pairs carry different names
+(``m_recall_waits`` and ``a_env_res_recall``, ``m_recover_parks`` and
+``a_env_res_recover``). The snoop-filter proof needs no assumption on its
+tracker, victim, recovery or register inputs, but it holds injection off and
+replaces the row decoder by a pass-through with free error flags, and no unit
+guarantees either.
+
+Every property was seen to fail on a broken copy of its unit, listed in
+``dv/formal/unit_faults.tsv`` as deliberate test bugs and run by ``make
+formal-faults`` with only the listed assertions kept. The tracker rows were
+caught by the depth-12 run in 100 to 1,469 s each, the read unit rows by a
+bounded run of depth 20 in 110 s together, and the snoop-filter rows by
+``bmc_deep`` in steps 7 and 12. The copy ``hit_takes_free_way`` fails in step
+12, past the depth of the bounded run in ``make formal``. No broken copy was
+seen to fail first on ``a_grant_handoff``, ``a_lookup_once``,
+``a_ack_one_open``, the tracker's ``a_inv_*`` and the read unit's
+``i_held`` and ``i_lines``.
+
+Slice proof
+-----------
+
+``make formal-slice`` runs a bounded proof of ``cvh_slice``
+(``dv/formal/cvh_slice_prop.sv``) outside CI, at 8 snoop-filter sets with 8
+trackers, 8 line buffers, 16 victim entries, 8 reads and the 16-entry CompAck
+table. The wrapper reads the RTL with ``read_slang``, and ``memory_map``
+turns the RAMs and register arrays into flops, because a run with SMT arrays
+spent more than five minutes in its fifth step. The slice has not been tried
+at 4 sets, and the top-level suite does not run at 8 sets.
+
+The wrapper plays cores 0 and 1 and the memory controller as a model whose
+choices are free inputs, and it drives the slice only as the specification
+allows a core or the memory to. Both lines used sit in set 0 (tags 0 and 1).
+The limits of the model in the following table narrow the proof and are not
+stated by the specification.
+
+===============  ====================================  ==========================================
+Item             Limit                                 Effect
+===============  ====================================  ==========================================
+Transactions     one per core and line, from the       the specification does not say whether a
+                 request to its CompAck                core may send a second request to a line
+                                                       while it owes the CompAck of the first
+``txn``          the line number                       a core's outstanding ``txn`` values must
+                                                       be distinct, which the specification does
+                                                       not state
+Operations       no atomics or I/O line operations,    far atomics and the I/O bridge are not
+                 data and poison zero                  covered
+Errors           scrubber, injection and timeouts      no set recovery is reached
+                 off, one memory retry
+Write responses  in AW order                           AXI allows responses to different IDs out
+                                                       of order
+Snoops           held back while the target still has  one waiting snoop per core and line
+                 one waiting for the same line
+Lines            two, in set 0                         no recall is reached, which needs 13 lines
+                                                       in a set
+===============  ====================================  ==========================================
+
+At 8 trackers the class minimums of the other classes leave one tracker to the
+read class, so a second read of a line is accepted only once the first has
+handed its transaction to its line buffer or moved to the CompAck table,
+which is the case the Grant hazard concerns.
+
+The properties are the assertions of ``rtl/chk/cvh_owner_chk.sv``, which the
+wrapper instantiates with the connections of its ``bind``, and four port
+assertions of the wrapper. They are given in the following table.
+
+=======  ===========================  ====================================================
+Where    Assertions                   Property
+=======  ===========================  ====================================================
+checker  ``a_line_one_owner``         no two of a tracker with no hazard wait left, a
+                                      CompAck table entry and a detached line buffer hold
+                                      one line, and against a recalling victim entry or a
+                                      set past its drain, no looked-up tracker does
+checker  ``a_grant_line_unsnooped``,  from the acceptance of a Grant to the CompAck of its
+         ``a_grant_line_no_msg``,     CompData, no snoop names the line or its set and no
+         ``a_grant_line_no_data``     ``m_rsp`` or ``m_dat`` message of another
+                                      transaction of the line is accepted
+checker  ``a_grant_table_room``       the checker's table of Grants waiting for CompAck
+                                      never overflows
+checker  ``a_excl_after_inval``       no Grant, CompUpgrade or CompData in E or M is
+                                      accepted while another core has not answered an
+                                      invalidating snoop of the line
+checker  ``a_sf_unique_owner``        a ReadShared, ReadUnique or MakeUnique lookup that
+                                      writes U writes the requester's presence bit alone
+wrapper  ``a_excl_port``              no exclusive grant reaches a core while the other
+                                      core holds the line or owes an invalidating snoop
+                                      answer
+wrapper  ``a_grant_port_unsnooped``,  the Grant hazard at the ports, with the line and the
+         ``a_grant_port_no_rsp``,     CompAck taken from the model
+         ``a_grant_port_no_data``
+=======  ===========================  ====================================================
+
+The wrapper also asserts that every ``m_rsp``, ``m_dat`` and ``m_snp``
+message is one the model expects and that no ID has more than three reads
+open. Its covers are a Grant (``c_grant``), a ReadUnique Grant whose CompData
+came from a line buffer and whose CompAck was sent (``c_grant_data_ack``), and
+after that a message of the other core's transaction on the line
+(``c_other_after_ack``). ``make formal-slice`` runs the ``bmc`` and
+``cover`` tasks, and ``make formal-slice-induction`` the ``prove`` and
+``prove_inv`` tasks. The results are given in the following table. They were
+taken on an earlier tree, which lacked the answer masks and the answer
+checks, and were not run again.
+
+=============  ==============================  ========================================  ==========
+Task           Kind                            Result                                    Time
+=============  ==============================  ========================================  ==========
+``bmc``        bounded, 40 steps set           no assertion fails in steps 0 to 22,      64 min
+                                               stopped in step 23
+``cover``      reachability, 40 steps set      ``c_grant`` in step 15 and                68 min
+                                               ``c_grant_data_ack`` in step 29,
+                                               ``c_other_after_ack`` not reached by
+                                               step 29, stopped in step 30
+``prove``      k-induction, depth 3            base case passed, the step fails          9 min 15 s
+                                               ``a_line_one_owner`` from an unreachable
+                                               state with three trackers of one line as
+                                               heads, undecided
+``prove_inv``  k-induction, depth 3, with the  base case passed, the step fails          11 min 21
+               invariants of                   ``a_line_one_owner`` from an unreachable  s
+               ``dv/formal/cvh_slice_inv.sv``  state with two CompAck table entries of
+                                               one line, undecided
+=============  ==============================  ========================================  ==========
+
+The bounded proof says nothing about later cycles, the other 7 sets, more
+than two lines or two cores, or the limits above. It does not reach the
+depth of a ReadUnique miss from its Grant through its data and CompAck to the
+other core's request, which its third cover would show. Closing the
+induction would need invariants for the CompAck table, the line buffers, the
+snoop-filter rows and the core model, which were not written. The largest
+solver process, that of the cover run, peaked at 2.7 GB.
+
+The broken copies of ``dv/formal/slice_faults.tsv`` are deliberate test bugs,
+applied to a copy of the tree in the build folder. ``make
+formal-slice-faults`` runs them with only the listed assertions kept. Their
+results are given in the following table.
+
+======================  ============================  =======================  ==================
+Copy                    Fault                         Expected to fail         Result
+======================  ============================  =======================  ==================
+``unique_two_bits``     a ReadUnique writes U with    ``a_sf_unique_owner``    caught in step 14
+                        the next core's presence bit                           (10 min 26 s)
+                        set as well
+``lb_wait_dropped``     a request to a line held by   ``a_line_one_owner``     not caught in
+                        a detached line buffer                                 steps 0 to 23,
+                        neither waits nor looks up                             stopped after 55
+                                                                               min
+``lb_hazard_skipped``   a request to a line held by   the six Grant hazard     not caught in
+                        a detached line buffer is     assertions               steps 0 to 23,
+                        looked up at once                                      stopped after 40
+                                                                               min
+``lb_free_before_ack``  a detached line buffer frees  the six Grant hazard     not run
+                        after its CompData without    assertions
+                        its CompAck
+``rsp_count_ignored``   a tracker counts its snoop    ``a_excl_after_inval``,  not run
+                        responses as in once the      ``a_excl_port``
+                        snoop is sent
+``grant_table_full``    the checker's Grant table     ``a_grant_table_room``   not run
+                        never finds a free slot
+======================  ============================  =======================  ==================
+
+``make formal-slice-faults`` has therefore not passed, and apart from
+``a_sf_unique_owner`` no slice assertion has been seen to fail on a broken
+copy.
+
+Wrapper simulations
+-------------------
+
+``make formal-sim`` runs the wrappers of the building blocks and of the
+three unit proofs in Verilator with random inputs that keep their
+assumptions, which Verilator checks as assertions. The building blocks run
+4,000 cycles from a fixed seed with a reset every 200 cycles. A run fails on
+any assertion and when the events of its covers are never seen. The wrappers
+are verilated with ``--unroll-count 4``. The assumptions that hold tags and
+the watched requester stable are disabled in reset, because the first
+``$past`` sample of a simulation is zero.
+
+``make formal-slice-sim`` runs the slice wrapper with the checkers of every
+slice unit for 20,000 cycles at seed 7. It passes with 59 Grants, 144 snoops
+and 288 data beats, and both lines complete a Grant, its data and its
+CompAck. Its first run failed ``a_excl_port`` in cycle 19,512 on a fault of
+the core model, which had answered a snoop and sent a WriteBack of the same
+line in one cycle. The model now keeps them a cycle apart. This only forbids
+input sequences, so the bounded result above, taken before the change, holds
+for the current model as well.
+
+Protocol models
+===============
+
+The two rumur models, their sizes, decisions and counterexamples are
+described in the Corcovado-HN Protocol Models. ``make model`` runs both,
+outside CI, in about five minutes. The message model's recall size runs
+without the silent drop of a clean copy, the pipeline model's recovery size
+leaves out WriteBack, and the write-queue bound is checked with 6 sets in 2
+banks. The message model names no tracker or line buffer, so the htid rules
+are checked only in the pipeline model. Neither model covers atomics, I/O or
+credits.
+
+Continuous integration
+======================
+
+``.ci/run`` installs what it needs and runs ``make test``, and beside it
+``make lint``, ``make elab`` and ``make formal`` one after the other at low
+priority, and ``make mutants``. Lint, elab, the proofs and the mutant run each
+count as one test in its last line, and every step prints its wall-clock and
+CPU time. ``JOBS`` defaults to 2 in the Makefile, and ``.ci/run`` passes the
+number of cores. The CI budget is no more than about 7,000 CPU-seconds, well
+inside two hours on two cores and about half an hour on 8 cores.
+
+The results of ``.ci/run`` on a clean clone with an empty HOME and compiler
+cache are given in the following table.
+
+======================  ================  ========================  ==========================
+Cores                   Machine           Tree                      Result
+======================  ================  ========================  ==========================
+8                       otherwise idle    this tree                 "298 passed, 0 failed",
+                                                                    713 s and 3,349
+                                                                    CPU-seconds, peak 5.0 GB
+2 (``taskset -c 4,5``)  the other six     this tree before the      "298 passed, 0 failed",
+                        cores carrying    redraw of mutant row      1,946 s and 3,616
+                        layout runs       m82, with the same RTL    CPU-seconds, peak 5.0 GB
+                                          and tests
+======================  ================  ========================  ==========================
+
+The steps of the 8-core run are given in the following table.
+
+================  ==========  ==========  ============================================
+Step              Wall-clock  CPU         Note
+================  ==========  ==========  ============================================
+``make test``     394 s       2,305 s     unit suite 115 s, top-level builds 222 s,
+                                          top-level suite 171 s
+``make mutants``  221 s       583 s       82 rows
+``make lint``     429 s       146 s       at low priority
+``make elab``     93 s        98 s        at low priority
+``make formal``   189 s       212 s       six proofs with their covers and four
+                                          wrapper simulations, ``JOBS=1``
+================  ==========  ==========  ============================================
+
+Not run
+=======
+
+The following checks were not run on this tree:
+
+- ``make coverage`` with expression points (last run before the snoop-filter
+  banking change and the recall fix).
+- ``make formal-slice``, ``make formal-slice-induction`` and ``make
+  formal-slice-faults`` (last run before the answer masks, and three slice
+  fault copies never run).
+- ``make formal-faults`` and ``make formal-tracker-prove`` (last run before
+  the first-beat and CompAck checks of the trackers).
+- ``make model``.
+- The top-level suite at 8 snoop-filter sets, and the long entries of the
+  reduced sizes.
