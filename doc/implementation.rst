@@ -53,9 +53,10 @@ Results
 
 The results are given in the following table, in which the ``l16`` sizes
 are 16 trackers, 16 victim entries and 12 reads and the ``l8`` sizes 8, 16
-and 8, both at 256 sets. No run of ``make synth`` has been made on this tree,
-and its steps were last run one at a time, before the answer masks of the
-trackers and recalls. Every run keeps the 260 ps placement margin.
+and 8, both at 256 sets. ``make synth-layout`` was run on this tree. No run of
+``make synth`` has been made on this tree, and its steps were last run one at
+a time, before the answer masks of the trackers and recalls. Every run keeps
+the 260 ps placement margin.
 
 ====================  =========  ======  ==========  ======================  ========================
 Run                   Cells      Macros  Worst       Make target             Tree
@@ -70,16 +71,17 @@ Top level, no slices  140,627    19      +334.7 ps   ``make synth``, top     bef
                                                      level step
 Whole top level       3,054,363  979     +334.7 ps   ``make synth``, whole   before the answer masks
                                                      top level step
-Slice, ``l16`` sizes  184,143    54      +649.2 ps   mapping step of         before the CompAck check
-                                                     ``make gl``             of the line buffers
-Slice, ``l8`` sizes   163,556    54      +701.6 ps   ``make synth-layout``   with the answer masks,
-                                                                             before the answer checks
+Slice, ``l16`` sizes  183,753    54      +686.3 ps   ``make synth-layout``   this tree
+Slice, ``l8`` sizes   164,340    54      +618.1 ps   ``make synth-layout``   this tree
 ====================  =========  ======  ==========  ======================  ========================
 
 The standard-cell area of the 8,192-set slice is 47,871 um2, and its macros
-take 315,664 um2. The whole top level counts eight slices and the top level,
-and its timing linked 1,080,742 instances, of which each copy of the interface
-logic holds 117,511 of the slice's cells.
+take 315,664 um2. In both reduced slices the worst path runs from the
+``inj_interval`` input to the write data of a line buffer RAM macro. The
+``l16`` slice has 25,257 um2 of standard cells and 27,410 um2 of macros. The
+whole top level counts eight slices and the top level, and its timing linked
+1,080,742 instances, of which each copy of the interface logic holds 117,511
+of the slice's cells.
 
 The 8,192-set slice first missed the placement margin by 25 ps (+235.0 ps),
 on a path of 44 cells inside the ingress from the allocation register through
@@ -141,13 +143,17 @@ snoop unit.
 Run times
 ---------
 
-The run time and peak memory of each step of the last run are given in the
+The run time and peak memory of each step of the last runs are given in the
 following table. They were measured with ``/usr/bin/time -v`` on a machine
-shared with a layout run, at a load of about 32 on 8 cores.
+shared with a layout run, at a load of about 32 on 8 cores for ``make synth``
+and about 25 for ``make synth-layout``.
 
 ====================================  ==============  ============
 Step                                  Wall-clock      Peak memory
 ====================================  ==============  ============
+``l16`` slice, synthesis and timing   6 min 40 s      904 MB
+``l8`` slice, synthesis and timing    3 min 29 s      806 MB
+Run by unit at the ``l16`` sizes      3 min 0 s       635 MB
 Slice at 8,192 sets, synthesis        56 min 31 s     1,504 MB
 Slice at 8,192 sets, timing           1 min 30 s      1,599 MB
 Top level, synthesis                  40 min 39 s     1,360 MB
@@ -236,18 +242,18 @@ Memory sub-units
 ----------------
 
 Six paths join the memory sub-units with no register, all through the
-failed-line table (``cvh_mem_flt``). They are the line check of a read (``hold_la``
-through the table's compare to ``flt_look_hit``), the table update by a write
-outcome, the presence of the written line (``flt_update_la`` through the
-compare to ``flt_present``), the full flag, the line count and the sticky
-poison flag. In the flat slice the gates of the table's compares carry names
-of the write side, so the budgets are taken from the flow's own synthesis of
-each sub-unit, timed alone at WC by ``syn/pnr/crossing_mem.tcl``. Each side
-gets the time it used plus an equal share of the slack. The presence check
-keeps the write side's budget of the table update, because the same ports
-feed both. Where a port also meets another unit of the slice (``hold_la`` and
-the status flags), the tighter budget is kept. The budgets are given in the
-following table, in path order.
+failed-line table (``cvh_mem_flt``). They are the line check of a read
+(``hold_la`` through the table's compare to ``flt_look_hit``), the table
+update by a write outcome, the presence of the written line (``flt_update_la``
+through the compare to ``flt_present``), the full flag, the line count and the
+sticky poison flag. In the flat slice the gates of the table's compares carry
+names of the write side, so the budgets are taken from the flow's own
+synthesis of each sub-unit, timed alone at WC by ``syn/pnr/crossing_mem.tcl``.
+Each side gets the time it used plus an equal share of the slack. The presence
+check keeps the write side's budget of the table update, because the same
+ports feed both. Where a port also meets another unit of the slice
+(``hold_la`` and the status flags), the tighter budget is kept. The budgets
+are given in the following table, in path order.
 
 =============  ==================  ==========================  ========================
 Crossing       Sides               Time used (ps)              Budget (ps)
@@ -296,40 +302,39 @@ repaired and reported at both corners.
 Floorplans
 ----------
 
-The units are given in the following table with the parameters that
-``cvh_slice`` or ``cvh_mem`` passes them at the layout configuration and
-their size. The cells are those of ``make synth-layout`` before the answer
-masks, except for the memory sub-units, which it does not count apart and
-whose cells come from the flow's own synthesis on this tree. With the answer
-masks ``make synth-layout`` gives 34,660 cells for ``cvh_tracker``, 22,365 for
-``cvh_victim``, 11,010 for ``cvh_homeop``, 5,222 for ``cvh_hop_snpbuf`` and
-4,172 for ``cvh_snoop``.
+The units are given in the following table, in the order in which ``make pnr``
+runs them, with the parameters that ``cvh_slice`` or ``cvh_mem`` passes them
+at the layout configuration and their size. The cells are those of the run by
+unit of ``make synth-layout`` on this tree, except for the memory sub-units,
+which it does not count apart (24,402 cells together) and whose cells come
+from the flow's own synthesis. The largest unit, ``cvh_tracker``, keeps below
+the 40,000 cells that one layout run takes.
 
 ===================  ==============================  =======  ========================
 Unit                 Parameters                      Cells    Macros
 ===================  ==============================  =======  ========================
-``cvh_tracker``      TRACKERS 16, VICTIMS 16,        31,200   2 fakeregfile_32x46
+``cvh_tracker``      TRACKERS 16, VICTIMS 16,        35,706   2 fakeregfile_32x46
                      SF_SETS 256, ACKS 16,
                      LINE_BUFS 16
-``cvh_sf_store``     SF_SETS 256                     22,516   16 fakeram7_64x256
-``cvh_ingress``      TRACKERS 16                     20,618   none
-``cvh_sf``           SF_SETS 256, TRACKERS 16        19,040   none
-``cvh_victim``       VICTIMS 16, TRACKERS 16         17,925   2 fakeregfile_32x46
+``cvh_sf_store``     SF_SETS 256                     22,432   16 fakeram7_64x256
+``cvh_ingress``      TRACKERS 16                     21,138   none
+``cvh_sf``           SF_SETS 256, TRACKERS 16        18,978   none
+``cvh_victim``       VICTIMS 16, TRACKERS 16         22,238   2 fakeregfile_32x46
 ``cvh_mem_rd``       MEM_READS 12, TRACKERS 16,      13,761   none
                      LINE_BUFS 16, SF_SETS 256
-``cvh_homeop``       TRACKERS 16, VICTIMS 16         10,705   none
+``cvh_homeop``       TRACKERS 16, VICTIMS 16         10,717   none
 ``cvh_databuf``      LINE_BUFS 16, VICTIMS 16        9,552    14 fakeregfile_32x46
 ``cvh_mem_wr``       VICTIMS 16                      9,284    none
-``cvh_dsend``        TRACKERS 16, LINE_BUFS 16       8,147    none
+``cvh_dsend``        TRACKERS 16, LINE_BUFS 16       8,164    none
 ``cvh_io_in``        none                            5,683    none
-``cvh_hop_snpbuf``   TRACKERS 16                     4,353    7 fakeregfile_32x46
-``cvh_snoop``        TRACKERS 16, VICTIMS 16,        3,804    none
+``cvh_hop_snpbuf``   TRACKERS 16                     4,355    7 fakeregfile_32x46
+``cvh_snoop``        TRACKERS 16, VICTIMS 16,        4,195    none
                      LINE_BUFS 16
 ``cvh_mem_flt``      LINES 8                         2,404    none
 ``cvh_hop_payload``  TRACKERS 16                     2,053    13 fakeregfile_32x46
-``cvh_recover``      SF_SETS 256, TRACKERS 16,       1,590    none
+``cvh_recover``      SF_SETS 256, TRACKERS 16,       1,531    none
                      VICTIMS 16, ACKS 32
-``cvh_egress``       TRACKERS 16, VICTIMS 16         1,000    none
+``cvh_egress``       TRACKERS 16, VICTIMS 16         959      none
 ===================  ==============================  =======  ========================
 
 The floorplan of each unit is given in the following table: the core
@@ -457,11 +462,11 @@ when the machine ran out of memory. The first two reached global routing at
 violations and at 80 % with 7,116, at up to 9.9 GB.
 
 ``cvh_sf_store`` was run four times. The fourth, with the banks placed by hand
-in stacks, took 393 hold buffers in its clock-tree step, against 11,459 in the third,
-and routed globally with no
-overflow, but its detailed router was stopped by the kernel three times for
-lack of memory, the last time at 12.6 GB. The third, with the flow's macro
-placement, stopped in global routing with 1,547 overflows.
+in stacks, took 393 hold buffers in its clock-tree step, against 11,459 in the
+third, and routed globally with no overflow, but its detailed router was
+stopped by the kernel three times for lack of memory, the last time at 12.6
+GB. The third, with the flow's macro placement, stopped in global routing with
+1,547 overflows.
 
 ``cvh_mem`` was run twice as one unit. At 40 % pin placement stopped
 (PPL-0024), and at 33 % global routing did not finish. Its three sub-units
@@ -565,8 +570,8 @@ Not run
 The following were not run on this tree:
 
 - ``make synth`` at the release sizes, and the run by unit at 256 sets.
-- ``make synth-layout`` and ``make gl``, whose last runs predate the CompAck
-  check of the line buffers.
+- ``make gl``, whose last run predates the CompAck check of the line
+  buffers.
 - The layout of ``cvh_victim`` with its repair aiming at 20 ps, of the three
   memory sub-units past their floorplan, of ``cvh_sf_store`` with the banks
   as blocks of two by two, and of ``cvh_tracker`` with its answer checks.

@@ -12,8 +12,9 @@ Unit testbenches
 
 Each unit bench is a SystemVerilog testbench built with Verilator from
 ``dv/unit``. Its tests are listed in ``dv/unit/tests.txt`` by bench, test,
-seed and plusargs, except for the register block and the I/O bridge, which
-keep lists of their own. The benches are given in the following table.
+seed and plusargs. The I/O bridge bench keeps a list of its own, and the
+register bench is run by ``dv/unit/regs/run.sh``. The benches are given in the
+following table.
 
 ======================  ====================================  ========
 Bench                   Design under test                     Entries
@@ -31,7 +32,7 @@ Bench                   Design under test                     Entries
                         operations
 ``mem``, ``mem_pool2``  ``cvh_mem``, the second with a pool   3
                         of two reads
-``regs``                ``cvh_regs`` with the error units at  own list
+``regs``                ``cvh_regs`` with the error units at  script
                         256 sets, 8,192 sets and the ``l8``
                         sizes, and the check of the
                         generated headers
@@ -230,15 +231,15 @@ fails, and it counts as one test in the summary of the top-level suite. It
 does not run for part of the list (``--only``). ``make coverage-report``
 prints the figures again from the last run.
 
-A line is reached when a procedural statement on it ran in any instance of
-its module. A branch is one arm of an ``if``, ``case`` or ``?:``. A
-continuous assignment carries no line point, only the arms of its ``?:``.
-For each logical expression of one-bit terms, Verilator 5.052 makes one
-expression point for each smallest set of term values that fixes the result,
-up to 32 an expression (for example ``(a==1 && b==1) => 1`` and ``(c==1) =>
-1`` for ``a & b | c``). The checkers and the testbench files are left out of
-the figures. The annotated sources are written to
-``build/top/coverage/annotate``, with unreached points marked ``%000000``.
+A line is reached when a procedural statement on it ran in any instance of its
+module. A branch is one arm of an ``if``, ``case`` or ``?:``. A continuous
+assignment carries no line point, only the arms of its ``?:``. For each
+logical expression of one-bit terms, Verilator 5.052 makes one expression
+point for each smallest set of term values that fixes the result, up to 32 an
+expression. For ``a & b | c`` the points include ``(a==1 && b==1) => 1`` and
+``(c==1) => 1``. The checkers and the testbench files are left out of the
+figures. The annotated sources are written to ``build/top/coverage/annotate``,
+with unreached points marked ``%000000``.
 
 The points in the following table cannot be reached at 256 sets with the
 release tracker, victim and line buffer counts, and are excluded from the
@@ -400,9 +401,10 @@ Building blocks
 
 Three building blocks are proved with SymbiYosys by k-induction with yices
 through smtbmc. Each wrapper (``dv/formal/*_prop.sv``) holds the properties as
-assertions, the environment as assumptions and cover statements, which run as
-a task of their own to show that the states of interest are reached. The
-proofs run in ``make formal`` and are given in the following table.
+assertions and the environment as assumptions. Its cover statements run as a
+task of their own to show that the states of interest are reached, because a
+proof under too strong an assumption would pass without checking anything.
+The proofs run in ``make formal`` and are given in the following table.
 
 =====================  ==================  ==============================================  ======
 Unit                   Size                Properties                                      Depth
@@ -419,7 +421,7 @@ Unit                   Size                Properties                           
                                            those of a reference queue in age order
 =====================  ==================  ==============================================  ======
 
-All three pass in under two seconds each. The tagged-entry proof is
+Each passes in about a second. The tagged-entry proof is
 independent of the data width. The retry queue proof assumes what
 ``cvh_ingress`` guarantees. A core uses only a reservation it holds, has at
 most 256 retries of a class, and the slice reserves at most 64 trackers.
@@ -445,8 +447,8 @@ detached line buffers (``cvh_mem_rd``). Each is proved alone, at a small
 size, with its inputs free under assumptions. Data values reach none of these
 properties, so timers, payload registers, line data, attempt counts and the
 row decoder's check bits are cut. The proofs and their covers run in ``make
-formal``. The results are given in the following table, with the wall-clock
-time of each unit in the ``make formal`` step of ``.ci/run`` on two cores.
+formal``. The results are given in the following table, with the time of
+each unit in the ``make formal`` step of the two-core ``.ci/run``.
 
 ===============  ====================  ====================  =====  ==============================
 Unit             Size                  Kind                  Time   Result
@@ -739,6 +741,16 @@ CPU time. ``JOBS`` defaults to 2 in the Makefile, and ``.ci/run`` passes the
 number of cores. The CI budget is no more than about 7,000 CPU-seconds, well
 inside two hours on two cores and about half an hour on 8 cores.
 
+``make lint`` runs Verilator ``-Wall`` and slang with ``-Werror`` on the
+design and its checkers at the release sizes and at both reduced sizes, with
+the waivers of ``dv/lint/waivers.vlt``, each of which gives its reason.
+Verilator runs with its DFG passes off (``-fno-dfg``). They only simplify
+logic and took about 40 % of the release-size run, and without them a loop
+that is circular as a word but not bit by bit is also reported as UNOPTFLAT.
+``make elab`` reads the whole design and one slice at 256 sets into Yosys
+with ``read_slang --no-proc``, lowers the processes once with ``proc``, and
+fails on latches, loops, and undriven or multiply driven nets.
+
 The results of ``.ci/run`` on a clean clone with an empty HOME and compiler
 cache are given in the following table.
 
@@ -780,6 +792,6 @@ The following checks were not run on this tree:
   fault copies never run).
 - ``make formal-faults`` and ``make formal-tracker-prove`` (last run before
   the first-beat and CompAck checks of the trackers).
-- ``make model``.
-- The top-level suite at 8 snoop-filter sets, and the long entries of the
-  reduced sizes.
+- The long entries of the top-level list (``LONG=1``).
+- The top-level suite at 8 snoop-filter sets, at which only the slice proof
+  and its wrapper simulation run.
