@@ -30,6 +30,8 @@ module tb_mem #(
   localparam C_FLT_FULL = 7;
   localparam U_MEM_READ = 4;
   localparam U_MEM_WRITE = 5;
+  localparam C_PROTO = 8;
+  localparam PROTO_STRAY_R = 8;
 
   // ==========================================================================
   // Design under test
@@ -240,6 +242,9 @@ module tb_mem #(
   logic [1:0] poison_seen;
   logic [REP_W-1:0] last_report;
   int reports;
+  int lb_writes;
+  logic [REP_W-1:0] rd_reports[$];
+  logic [255:0] row_seen[int];
 
   function automatic void check(input bit ok, input string text);
     if (!ok) begin
@@ -258,7 +263,12 @@ module tb_mem #(
     if (lb_free_hold) free_pulses <= free_pulses + 1;
     if (rd_issue_valid) issue_count <= issue_count + 1;
     if (wr_done_valid && wr_done_retry) retry_count <= retry_count + 1;
-    if (lb_wr_valid) poison_seen[lb_wr_row[0]] <= lb_wr_poison;
+    if (lb_wr_valid) begin
+      poison_seen[lb_wr_row[0]] <= lb_wr_poison;
+      row_seen[int'(lb_wr_row)] = lb_wr_data;
+      lb_writes <= lb_writes + 1;
+    end
+    if (rd_err_report[0]) rd_reports.push_back(rd_err_report);
     if (rd_err_report[0] || wr_err_report[0]) begin
       last_report <= rd_err_report[0] ? rd_err_report : wr_err_report;
       reports     <= reports + 1;
@@ -274,6 +284,9 @@ module tb_mem #(
     reports     = 0;
     free_pulses = 0;
     last_report = '0;
+    lb_writes   = 0;
+    rd_reports.delete();
+    row_seen.delete();
   endtask
 
   function automatic logic [7:0] syndrome_of(input int attempts, input logic [1:0] resp);
@@ -712,6 +725,151 @@ module tb_mem #(
     end
   endtask
 
+  // R beats of one burst on consecutive cycles, the last with RLAST
+  task automatic send_beats(input logic [6:0] id, input logic [1:0] resps[$], input logic [31:0] tag);
+    foreach (resps[i]) begin
+      rvalid = 1'b1;
+      rid    = id;
+      rresp  = resps[i];
+      rlast  = (i == resps.size() - 1);
+      rdata  = {8{tag + 32'(i)}};
+      @(negedge clk);
+    end
+    rvalid = 1'b0;
+    rlast  = 1'b0;
+  endtask
+
+  // Report i of the read unit is the PROTO record of a stray beat with RID id
+  task automatic check_stray_report(input int i, input logic [6:0] id, input string what);
+    logic [REP_W-1:0] rep;
+    bit named;
+    if (i >= rd_reports.size()) begin
+      check(1'b0, $sformatf("%s: report %0d missing", what, i));
+      return;
+    end
+    rep   = rd_reports[i];
+    named = !id[6] && int'(id[5:0]) < LINE_BUFS;
+    check(rep[`CVH_ERR_REP_CLASS] == 4'(C_PROTO) && rep[`CVH_ERR_REP_UNIT] == 4'(U_MEM_READ)
+          && rep[`CVH_ERR_REP_COUNT] == 4'd1,
+          $sformatf("%s: class %0d unit %0d count %0d", what, rep[`CVH_ERR_REP_CLASS],
+                    rep[`CVH_ERR_REP_UNIT], rep[`CVH_ERR_REP_COUNT]));
+    check(rep[`CVH_ERR_REP_SYNDROME] == 8'(PROTO_STRAY_R),
+          $sformatf("%s: syndrome %h", what, rep[`CVH_ERR_REP_SYNDROME]));
+    check(rep[`CVH_ERR_REP_HTID_VALID] == named && (!named || rep[`CVH_ERR_REP_HTID] == {2'b10, id[5:0]}),
+          $sformatf("%s: htid %h valid %b for RID %h", what, rep[`CVH_ERR_REP_HTID],
+                    rep[`CVH_ERR_REP_HTID_VALID], id));
+    check(rep[`CVH_ERR_REP_LA] == '0, $sformatf("%s: line %h", what, rep[`CVH_ERR_REP_LA]));
+  endtask
+
+  // R beats whose RID names no read in flight are dropped: no buffer write,
+  // no retry or AR, one PROTO record per beat. The bench runs with
+  // +allow_stray_r_beats so that the AXI checker lets them through.
+  task automatic test_stray;
+    logic [LA_W-1:0] la = 42'h0DD_0000_0040;
+    logic [6:0] strays[$];
+    logic [6:0] ids[$];
+    logic [6:0] id;
+    int b;
+
+    mem_retry = 4'd1;
+    clear_counts();
+    read_line(0, la, '{OKAY}, '{OKAY});
+    check(reports == 0, "clean read before the stray beats reported");
+
+    // Free buffers, with and without SLVERR, then RIDs past the last buffer
+    // and one from the write ID space, some back to back
+    clear_counts();
+    send_beats(7'h00, '{OKAY}, 32'h5700_0000);
+    strays.push_back(7'h00);
+    send_beats(7'h01, '{SLVERR, SLVERR}, 32'h5701_0000);
+    strays.push_back(7'h01);
+    strays.push_back(7'h01);
+    repeat (2) @(negedge clk);
+    send_beats(7'h00, '{SLVERR}, 32'h5702_0000);
+    strays.push_back(7'h00);
+    send_beats(7'(LINE_BUFS), '{SLVERR}, 32'h5703_0000);
+    strays.push_back(7'(LINE_BUFS));
+    send_beats(7'h3F, '{OKAY, SLVERR}, 32'h5704_0000);
+    strays.push_back(7'h3F);
+    strays.push_back(7'h3F);
+    send_beats(7'h41, '{SLVERR}, 32'h5705_0000);
+    strays.push_back(7'h41);
+    repeat (40) @(negedge clk);
+    check(ar_count == 0, $sformatf("stray beats: %0d ARs", ar_count));
+    check(lb_writes == 0, $sformatf("stray beats: %0d line buffer writes", lb_writes));
+    check(done_count == 0 && issue_count == 0, "stray beats: a read completed or issued");
+    check(rd_reports.size() == strays.size(),
+          $sformatf("stray beats: %0d reports, expected %0d", rd_reports.size(), strays.size()));
+    foreach (strays[i]) check_stray_report(i, strays[i], $sformatf("stray beat %0d", i));
+
+    // Strays around a read that is retried: one to a free buffer, one between
+    // its beats and one to its own buffer between the attempts
+    clear_counts();
+    trk_la[1*LA_W+:LA_W] = la + 1;
+    trk_rd_req[1] = 1'b1;
+    for (int wait_cycles = 0; wait_cycles < 40 && !arvalid; wait_cycles++) @(negedge clk);
+    check(arvalid, "read among strays: no AR");
+    id = arid;
+    b  = int'(id[LB_W-1:0]);
+    repeat (2) @(negedge clk);
+    send_beats(7'(LB_W'(b + 1)), '{SLVERR}, 32'h5710_0000);
+    rvalid = 1'b1;
+    rid    = id;
+    rresp  = OKAY;
+    rlast  = 1'b0;
+    rdata  = {8{32'h5711_0000}};
+    @(negedge clk);
+    send_beats(7'h06, '{OKAY}, 32'h5712_0000);
+    rvalid = 1'b1;
+    rid    = id;
+    rresp  = SLVERR;
+    rlast  = 1'b1;
+    rdata  = {8{32'h5713_0000}};
+    @(negedge clk);
+    send_beats(id, '{SLVERR}, 32'h5714_0000);
+    for (int wait_cycles = 0; wait_cycles < 40 && ar_count < 2; wait_cycles++) @(negedge clk);
+    check(ar_count == 2 && arid == id && araddr == {la + 1, 6'd0},
+          $sformatf("retry after the strays: %0d ARs, id %h", ar_count, arid));
+    repeat (3) @(negedge clk);
+    send_beats(id, '{OKAY, OKAY}, 32'h5720_0000);
+    repeat (8) @(negedge clk);
+    check(ar_count == 2 && done_count == 1 && done_trk == 1,
+          $sformatf("read among strays: %0d ARs, %0d done", ar_count, done_count));
+    check(lb_writes == 4 && poison_seen == 2'b00,
+          $sformatf("read among strays: %0d writes, poison %b", lb_writes, poison_seen));
+    check(row_seen.exists(2 * b) && row_seen[2 * b] == {8{32'h5720_0000}}
+          && row_seen.exists(2 * b + 1) && row_seen[2 * b + 1] == {8{32'h5720_0001}},
+          "read among strays: rows do not hold the retry data");
+    check(rd_reports.size() == 4, $sformatf("read among strays: %0d reports, expected 4", rd_reports.size()));
+    check_stray_report(0, 7'(LB_W'(b + 1)), "stray to a free buffer");
+    check_stray_report(1, 7'h06, "stray between the beats");
+    check_stray_report(2, id, "stray between the attempts");
+    if (rd_reports.size() > 3) begin
+      check(rd_reports[3][`CVH_ERR_REP_CLASS] == 4'(C_MEM_RECOVERED)
+            && rd_reports[3][`CVH_ERR_REP_HTID] == {2'b10, 6'(b)},
+            "read among strays: MEM_RECOVERED record");
+    end
+    release_trk(1);
+
+    // Every buffer takes one read afterwards, with one AR each
+    clear_counts();
+    for (int t = 0; t < TRACKERS; t++) trk_la[t*LA_W+:LA_W] = la + 42'(16 + t);
+    trk_rd_req = '1;
+    repeat (16) begin
+      @(negedge clk);
+      if (arvalid) ids.push_back(arid);
+    end
+    check(ids.size() == TRACKERS, $sformatf("reads after the strays: %0d ARs", ids.size()));
+    foreach (ids[i]) send_beats(ids[i], '{OKAY, OKAY}, 32'h5730_0000 + 32'(i << 4));
+    repeat (8) @(negedge clk);
+    check(ar_count == TRACKERS && done_count == TRACKERS && rd_reports.size() == 0,
+          $sformatf("reads after the strays: %0d ARs, %0d done, %0d reports", ar_count, done_count,
+                    rd_reports.size()));
+    check(lb_writes == 2 * TRACKERS && poison_seen == 2'b00,
+          $sformatf("reads after the strays: %0d writes", lb_writes));
+    for (int t = 0; t < TRACKERS; t++) release_trk(t);
+  endtask
+
   initial begin
     string only;
     rst_n      = 1'b0;
@@ -757,6 +915,7 @@ module tb_mem #(
       end
       "mem_flt_refail": test_flt_refail();
       "mem_retry_full": test_retry_full();
+      "mem_stray_beat": test_stray();
       default: check(1'b0, {"unknown test ", only});
     endcase
     if (errors == 0) $display("PASS %s seed=1", only);

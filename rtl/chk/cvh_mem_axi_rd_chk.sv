@@ -25,9 +25,12 @@ module cvh_mem_axi_rd_chk (
   endclocking
   default disable iff (!rst_n);
 
-  wire ar_take = m_axi_arvalid && m_axi_arready;
-  wire r_take = m_axi_rvalid && m_axi_rready;
-  wire r_end = r_take && m_axi_rlast;
+  // A test that sends R beats with no read in flight on purpose gives
+  // +allow_stray_r_beats. It turns off a_r_id_open only, and such beats are
+  // then left out of the counts below.
+  bit stray_allowed;
+
+  initial stray_allowed = $test$plusargs("allow_stray_r_beats");
 
   // ==========================================================================
   // Outstanding reads and beats per ID
@@ -37,6 +40,10 @@ module cvh_mem_axi_rd_chk (
   // oldest open AR of the ID
   logic [COUNT_W-1:0] open_reg [IDS];
   logic [        7:0] beats_reg[IDS];
+
+  wire ar_take = m_axi_arvalid && m_axi_arready;
+  wire r_take = m_axi_rvalid && m_axi_rready && open_reg[m_axi_rid] != '0;
+  wire r_end = r_take && m_axi_rlast;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -80,7 +87,7 @@ module cvh_mem_axi_rd_chk (
   // RVALID may rise only after the AR of its burst has been accepted, so the
   // rule holds whether or not RREADY is high
   a_r_id_open :
-  assert property (m_axi_rvalid |-> open_reg[m_axi_rid] != '0)
+  assert property (m_axi_rvalid && !stray_allowed |-> open_reg[m_axi_rid] != '0)
   else $error("%m: R beat with ID %0d, which has no accepted AR open", m_axi_rid);
 
   a_r_last :

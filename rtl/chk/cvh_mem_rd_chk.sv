@@ -3,6 +3,7 @@
 // Read unit and line buffer table checks
 // ============================================================================
 `include "cvh_defs.vh"
+`include "cvh_regs.vh"
 
 module cvh_mem_rd_chk #(
     parameter MEM_READS = 48,
@@ -17,8 +18,12 @@ module cvh_mem_rd_chk #(
     input logic [                       `CVH_PA_W-1:0] m_axi_araddr,
     input logic                                        m_axi_rvalid,
     input logic                                        m_axi_rready,
-    input logic                                        m_axi_rid_rd,
+    input logic [                   `CVH_AXI_ID_W-1:0] m_axi_rid,
     input logic                                        m_axi_rlast,
+    input logic                                        lb_wr_valid_reg,
+    input logic [                 $clog2(LINE_BUFS):0] lb_wr_row_reg,
+    input logic [                  `CVH_ERR_REP_W-1:0] rd_err_report,
+    input logic                                        chk_issue,
     input logic [                        TRACKERS-1:0] trk_rd_req,
     input logic                                        chk_valid_reg,
     input logic                                        chk_again_reg,
@@ -30,6 +35,8 @@ module cvh_mem_rd_chk #(
     input logic [               $clog2(LINE_BUFS)-1:0] lb_free_idx,
     input logic [                       LINE_BUFS-1:0] lb_valid_reg,
     input logic [                       LINE_BUFS-1:0] lb_again_reg,
+    input logic [                       LINE_BUFS-1:0] lb_rd_open_reg,
+    input logic [                       LINE_BUFS-1:0] lb_flt_reg,
     input logic [                       LINE_BUFS-1:0] lb_det_reg,
     input logic [                       LINE_BUFS-1:0] lb_done_reg,
     input logic [                       LINE_BUFS-1:0] lb_sent_reg,
@@ -70,15 +77,27 @@ module cvh_mem_rd_chk #(
   assert property (m_axi_arvalid |-> lb_valid_reg[m_axi_arid[LB_W-1:0]])
   else $error("%m: AR for line buffer %0d, which is free", m_axi_arid[LB_W-1:0]);
 
-  int ars_open;
+  // Reads in flight per buffer, from the AR handshake to the last beat. A
+  // beat whose RID names no read in flight is a stray and counts nowhere.
+  logic [LINE_BUFS-1:0] open_model;
+  int                   ars_open;
+
+  wire [LB_W-1:0] r_buf = m_axi_rid[LB_W-1:0];
+  wire            r_named = m_axi_rid[`CVH_AXI_ID_W-1] == `CVH_AXI_ID_RD
+                            && int'(m_axi_rid[`CVH_AXI_ID_W-2:0]) < LINE_BUFS;
+  wire            r_beat = m_axi_rvalid && m_axi_rready;
+  wire            r_known = r_beat && r_named && open_model[r_buf];
+  wire            r_stray = r_beat && !r_known;
+  wire            ar_take = m_axi_arvalid && m_axi_arready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ars_open <= 0;
+      open_model <= '0;
+      ars_open   <= 0;
     end else begin
-      ars_open <= ars_open + int'(m_axi_arvalid && m_axi_arready)
-                  - int'(m_axi_rvalid && m_axi_rready && m_axi_rlast
-                         && m_axi_rid_rd);
+      if (r_known && m_axi_rlast) open_model[r_buf] <= 1'b0;
+      if (ar_take) open_model[m_axi_arid[LB_W-1:0]] <= 1'b1;
+      ars_open <= ars_open + int'(ar_take) - int'(r_known && m_axi_rlast);
     end
   end
 
@@ -103,6 +122,54 @@ module cvh_mem_rd_chk #(
   a_retry_taken :
   assert property (retry_wait <= RETRY_WAIT_MAX)
   else $error("%m: a read retry has waited %0d cycles for the check stage", retry_wait);
+
+  a_open_model :
+  assert property (lb_rd_open_reg == open_model)
+  else $error("%m: reads open %b, expected %b", lb_rd_open_reg, open_model);
+
+  // ==========================================================================
+  // R beats with no read in flight
+  // ==========================================================================
+  localparam [`CVH_HTID_W-1:0] HTID_LB = {`CVH_HTID_LB, {(`CVH_HTID_W - 2) {1'b0}}};
+
+  wire [`CVH_ERR_REP_W-1:0] report = rd_err_report;
+  wire report_proto = report[`CVH_ERR_REP_VALID]
+                      && report[`CVH_ERR_REP_CLASS] == `CVH_ERR_CLASS_PROTO;
+
+  a_beat_written :
+  assert property (r_known |=> lb_wr_valid_reg && lb_wr_row_reg == $past({r_buf, m_axi_rlast}))
+  else $error("%m: R beat of an open read on line buffer %0d not written", $past(r_buf));
+
+  a_stray_dropped :
+  assert property (r_stray |=> !lb_wr_valid_reg)
+  else $error("%m: stray R beat with ID %0d written to line buffer %0d", $past(m_axi_rid),
+                lb_wr_row_reg[LB_W:1]);
+
+  a_stray_reported :
+  assert property (r_stray |-> ##3 report_proto
+                   && report[`CVH_ERR_REP_UNIT] == `CVH_ERR_UNIT_MEM_READ
+                   && report[`CVH_ERR_REP_COUNT] == 4'd1
+                   && report[`CVH_ERR_REP_SYNDROME] == 8'd8
+                   && report[`CVH_ERR_REP_HTID_VALID] == $past(r_named, 3)
+                   && (!$past(r_named, 3) || report[`CVH_ERR_REP_HTID] == (HTID_LB | $past(r_buf, 3)))
+                   && report[`CVH_ERR_REP_LA] == '0)
+  else $error("%m: stray R beat not recorded as PROTO code 8");
+
+  a_proto_from_stray :
+  assert property (report_proto |-> $past(r_stray, 3))
+  else $error("%m: PROTO report of the read unit without a stray R beat");
+
+  // Retry and poison state of a buffer move only with its own read
+  for (genvar b = 0; b < LINE_BUFS; b++) begin : g_buf_state
+    a_retry_from_beat :
+    assert property ($rose(lb_again_reg[b]) |->
+                     $past(lb_wr_valid_reg && lb_wr_row_reg == {LB_W'(b), 1'b1}))
+    else $error("%m: retry of line buffer %0d set without its last beat", b);
+  end
+
+  a_flt_at_issue :
+  assert property (!$past(chk_issue) |-> $stable(lb_flt_reg))
+  else $error("%m: failed-line flag of a line buffer changed outside an issue");
 
   // ==========================================================================
   // Read wait
@@ -164,6 +231,10 @@ module cvh_mem_rd_chk #(
   a_states_valid :
   assert property (((lb_again_reg | lb_det_reg) & ~lb_valid_reg) == '0)
   else $error("%m: a free line buffer retries or holds a transaction");
+
+  a_free_closed :
+  assert property ((lb_rd_open_reg & ~lb_valid_reg) == '0)
+  else $error("%m: a free line buffer has a read in flight");
 
   a_done_once :
   assert property (rd_done_valid_reg |-> lb_valid_reg[rd_done_buf_reg] && !lb_done_reg[rd_done_buf_reg])
@@ -245,8 +316,12 @@ bind cvh_mem_rd cvh_mem_rd_chk #(
     .m_axi_araddr     (m_axi_araddr),
     .m_axi_rvalid     (m_axi_rvalid),
     .m_axi_rready     (m_axi_rready),
-    .m_axi_rid_rd     (m_axi_rid[`CVH_AXI_ID_W-1] == `CVH_AXI_ID_RD),
+    .m_axi_rid        (m_axi_rid),
     .m_axi_rlast      (m_axi_rlast),
+    .lb_wr_valid_reg  (lb_wr_valid_reg),
+    .lb_wr_row_reg    (lb_wr_row_reg),
+    .rd_err_report    (rd_err_report),
+    .chk_issue        (chk_issue),
     .trk_rd_req       (trk_rd_req),
     .chk_valid_reg    (chk_valid_reg),
     .chk_again_reg    (chk_again_reg),
@@ -258,6 +333,8 @@ bind cvh_mem_rd cvh_mem_rd_chk #(
     .lb_free_idx      (lb_free_idx),
     .lb_valid_reg     (lb_valid_reg),
     .lb_again_reg     (lb_again_reg),
+    .lb_rd_open_reg   (lb_rd_open_reg),
+    .lb_flt_reg       (lb_flt_reg),
     .lb_det_reg       (lb_det_reg),
     .lb_done_reg      (lb_done_reg),
     .lb_sent_reg      (lb_sent_reg),

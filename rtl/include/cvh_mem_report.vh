@@ -1,6 +1,6 @@
 // ============================================================================
 // cvh_mem_report.vh
-// Error report of a memory read or write
+// Error reports of the memory read and write units
 // ============================================================================
 
 // Included inside module bodies, so there is no include guard. The syndrome
@@ -25,6 +25,28 @@ function automatic [`CVH_ERR_REP_W-1:1] cvh_mem_report;
       unit_code,
       4'd1,
       class_code
+    };
+  end
+endfunction
+
+// Protocol error of the memory port, with no line address
+function automatic [`CVH_ERR_REP_W-1:1] cvh_mem_proto_report;
+  input [`CVH_ERR_UNIT_W-1:0] unit_code;
+  input [3:0] proto_code;
+  input htid_valid;
+  input [`CVH_HTID_W-1:0] htid;
+  begin
+    cvh_mem_proto_report = {
+      {`CVH_LA_W{1'b0}},
+      1'b0,
+      4'd0,
+      htid_valid,
+      htid,
+      4'd0,
+      proto_code,
+      unit_code,
+      4'd1,
+      `CVH_ERR_CLASS_PROTO
     };
   end
 endfunction

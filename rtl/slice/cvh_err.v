@@ -113,6 +113,7 @@ module cvh_err (
         5: class_slots[`CVH_ERR_SLOT_MEM_READ] = 1'b1;
         6, 7: class_slots[`CVH_ERR_SLOT_MEM_WRITE] = 1'b1;
         8: begin
+          class_slots[`CVH_ERR_SLOT_MEM_READ]  = 1'b1;
           class_slots[`CVH_ERR_SLOT_INGRESS]   = 1'b1;
           class_slots[`CVH_ERR_SLOT_RSP_SNOOP] = 1'b1;
           class_slots[`CVH_ERR_SLOT_RSP_TRK]   = 1'b1;

@@ -114,6 +114,7 @@ module cvh_mem_rd #(
   localparam [ATT_W-1:0] ATT_ONE = {{(ATT_W - 1) {1'b0}}, 1'b1};
   localparam [TRACKERS-1:0] TRK_ONE = {{(TRACKERS - 1) {1'b0}}, 1'b1};
   localparam [LINE_BUFS-1:0] LB_ONE = {{(LINE_BUFS - 1) {1'b0}}, 1'b1};
+  localparam [3:0] PROTO_STRAY_R = 4'd8;
 
   `include "cvh_mem_report.vh"
 
@@ -122,6 +123,7 @@ module cvh_mem_rd #(
   // ==========================================================================
   reg  [LINE_BUFS-1:0] lb_valid_reg;
   reg  [LINE_BUFS-1:0] lb_again_reg;
+  reg  [LINE_BUFS-1:0] lb_rd_open_reg;
   reg  [LINE_BUFS-1:0] lb_flt_reg;
   reg  [     LA_W-1:0] lb_la_reg   [0:LINE_BUFS-1];
   reg  [    TRK_W-1:0] lb_trk_reg  [0:LINE_BUFS-1];
@@ -332,13 +334,22 @@ module cvh_mem_rd #(
   reg  [`CVH_DATA_W-1:0] lb_wr_data_reg;
   reg                    lb_wr_poison_reg;
   reg  [            1:0] lb_wr_resp_reg;
+  reg                    r1_stray_reg;
+  reg                    r1_named_reg;
   reg                    rd_done_valid_reg;
   reg  [     LB_W-1:0]   rd_done_buf_reg;
 
   wire [`CVH_AXI_ID_W-1:0] r_buf_id = {1'b0, m_axi_rid[`CVH_AXI_ID_W-2:0]};
   wire                     r_to_buf = (m_axi_rid[`CVH_AXI_ID_W-1] == `CVH_AXI_ID_RD)
                                     && (r_buf_id < LINE_BUFS[`CVH_AXI_ID_W-1:0]);
-  wire                   r_take = m_axi_rvalid && rready_reg && r_to_buf;
+  wire                   r_beat = m_axi_rvalid && rready_reg;
+
+  // A beat whose RID names no read in flight is taken off the bus and
+  // dropped. The open-bit lookup feeds only the write-valid and stray flops,
+  // like the poison lookup below, so the beat registers keep their short enable.
+  wire                   r_open = r_to_buf && lb_rd_open_reg[m_axi_rid[LB_W-1:0]];
+  wire                   r_take = r_beat && r_open;
+  wire                   r_stray = r_beat && !r_open;
 
   // An error beat, a line in the failed-line table and the slice poison flag
   // all poison the beat. A beat of an attempt that is retried is overwritten.
@@ -362,20 +373,23 @@ module cvh_mem_rd #(
     if (!rst_n) begin
       rready_reg        <= 1'b0;
       lb_wr_valid_reg   <= 1'b0;
+      r1_stray_reg      <= 1'b0;
       rd_done_valid_reg <= 1'b0;
     end else begin
       rready_reg        <= init_done;
       lb_wr_valid_reg   <= r_take;
+      r1_stray_reg      <= r_stray;
       rd_done_valid_reg <= r1_last && !r1_retry;
     end
   end
 
   always @(posedge clk) begin
-    if (r_take) begin
+    if (r_beat) begin
       lb_wr_row_reg    <= {m_axi_rid[LB_W-1:0], m_axi_rlast};
       lb_wr_data_reg   <= m_axi_rdata;
       lb_wr_poison_reg <= r_poison;
       lb_wr_resp_reg   <= m_axi_rresp;
+      r1_named_reg     <= r_to_buf;
     end
   end
 
@@ -555,38 +569,56 @@ module cvh_mem_rd #(
   // ==========================================================================
   reg                        rd_rep_valid_reg;
   reg  [         LB_W-1:0]   rd_rep_buf_reg;
+  reg                        rd_rep_stray_reg;
+  reg                        rd_rep_named_reg;
   reg                        rd_rep_fail_reg;
   reg  [        ATT_W-1:0]   rd_rep_att_reg;
   reg  [              1:0]   rd_rep_resp_reg;
   reg                        rd_report_valid_reg;
   reg  [`CVH_ERR_REP_W-1:1]  rd_report_reg;
 
+  // A stray beat takes the stage its cycle on the bus would have given a
+  // read's last beat, so the two reports never meet and each stray beat is
+  // reported alone.
   always @(posedge clk) begin
     if (!rst_n) begin
       rd_rep_valid_reg    <= 1'b0;
       rd_report_valid_reg <= 1'b0;
     end else begin
-      rd_rep_valid_reg    <= r1_last && r1_report;
+      rd_rep_valid_reg    <= (r1_last && r1_report) || r1_stray_reg;
       rd_report_valid_reg <= rd_rep_valid_reg;
     end
   end
 
   always @(posedge clk) begin
-    rd_rep_buf_reg  <= r1_buf;
-    rd_rep_fail_reg <= r1_err;
-    rd_rep_att_reg  <= r1_att;
-    rd_rep_resp_reg <= r1_worst;
+    rd_rep_buf_reg   <= r1_buf;
+    rd_rep_stray_reg <= r1_stray_reg;
+    rd_rep_named_reg <= r1_named_reg;
+    rd_rep_fail_reg  <= r1_err;
+    rd_rep_att_reg   <= r1_att;
+    rd_rep_resp_reg  <= r1_worst;
   end
 
+  wire [`CVH_HTID_W-1:0] rd_rep_htid = {`CVH_HTID_LB, {(`CVH_LB_W - LB_W) {1'b0}}, rd_rep_buf_reg};
+
   always @(posedge clk) begin
-    rd_report_reg <= cvh_mem_report(
-        `CVH_ERR_UNIT_MEM_READ,
-        rd_rep_fail_reg ? `CVH_ERR_CLASS_MEM_RD_FAIL : `CVH_ERR_CLASS_MEM_RECOVERED,
-        {`CVH_HTID_LB, {(`CVH_LB_W - LB_W) {1'b0}}, rd_rep_buf_reg},
-        rd_rep_att_reg,
-        rd_rep_resp_reg,
-        lb_la_reg[rd_rep_buf_reg]
-    );
+    if (rd_rep_stray_reg) begin
+      rd_report_reg <= cvh_mem_proto_report(
+          `CVH_ERR_UNIT_MEM_READ,
+          PROTO_STRAY_R,
+          rd_rep_named_reg,
+          rd_rep_htid
+      );
+    end else begin
+      rd_report_reg <= cvh_mem_report(
+          `CVH_ERR_UNIT_MEM_READ,
+          rd_rep_fail_reg ? `CVH_ERR_CLASS_MEM_RD_FAIL : `CVH_ERR_CLASS_MEM_RECOVERED,
+          rd_rep_htid,
+          rd_rep_att_reg,
+          rd_rep_resp_reg,
+          lb_la_reg[rd_rep_buf_reg]
+      );
+    end
   end
 
   assign rd_err_report = {rd_report_reg, rd_report_valid_reg};
@@ -602,6 +634,13 @@ module cvh_mem_rd #(
   wire [LINE_BUFS-1:0] again_pick_mask = {LINE_BUFS{pick_again}} & again_grant;
   wire [LINE_BUFS-1:0] again_mask = {LINE_BUFS{r1_last && r1_retry}} & (LB_ONE << r1_buf);
   wire [LINE_BUFS-1:0] alloc_mask = {LINE_BUFS{chk_new}} & (LB_ONE << lb_free_idx);
+  wire [LINE_BUFS-1:0] ar_open_mask = {LINE_BUFS{arvalid_reg && m_axi_arready}}
+                                      & (LB_ONE << arid_reg[LB_W-1:0]);
+
+  // A stray last beat may clear a bit that is already clear, which keeps the
+  // open-bit lookup out of this decode
+  wire [LINE_BUFS-1:0] r_close_mask = {LINE_BUFS{r_beat && r_to_buf && m_axi_rlast}}
+                                      & (LB_ONE << m_axi_rid[LB_W-1:0]);
 
   assign lb_new_mask = alloc_mask;
   wire                 rel_frees = rel_valid && trk_has_buf_reg[rel_trk];
@@ -629,12 +668,14 @@ module cvh_mem_rd #(
       trk_has_buf_reg <= {TRACKERS{1'b0}};
       lb_valid_reg    <= {LINE_BUFS{1'b0}};
       lb_again_reg    <= {LINE_BUFS{1'b0}};
+      lb_rd_open_reg  <= {LINE_BUFS{1'b0}};
       reads_reg       <= {READS_W{1'b0}};
     end else begin
       rd_busy_reg     <= (rd_busy_reg | pick_mask) & ~drop_mask & ~issue_mask;
       trk_has_buf_reg <= (trk_has_buf_reg & ~rel_mask & ~det_mask) | new_mask;
       lb_valid_reg    <= (lb_valid_reg & ~free_mask) | alloc_mask;
-      lb_again_reg    <= (lb_again_reg & ~again_pick_mask) | again_mask;
+      lb_again_reg    <= ((lb_again_reg & ~again_pick_mask) | again_mask) & ~alloc_mask;
+      lb_rd_open_reg  <= (lb_rd_open_reg & ~r_close_mask & ~alloc_mask) | ar_open_mask;
       if (chk_new && !read_ends) begin
         reads_reg <= reads_reg + 1'b1;
       end else if (read_ends && !chk_new) begin
