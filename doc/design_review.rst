@@ -429,3 +429,25 @@ No.   Failing case                                  Severity  Fix               
       sharer's SnpResp, memory gets the second                returned as for any message.
       line, and no PROTO record is made.
 ====  ============================================  ========  ========================================  ==================================
+
+
+R beat with no read in flight
+=============================
+
+The read unit of the memory port had the fault given in the following table.
+The unit test ``mem_stray_beat`` was seen to fail with 30 errors on a copy of
+the RTL without the fix in the build folder (a deliberate test bug), with the
+bound checkers left out so that the test ran to its end.
+
+====  ============================================  ========  ========================================  ==================================
+No.   Failing case                                  Severity  Fix                                       Covering test or run
+====  ============================================  ========  ========================================  ==================================
+42    Memory sends an R beat with SLVERR and RLAST  medium    Each line buffer has a flag for a read    mem_stray_beat (unit),
+      whose RID names a free line buffer. The read            in flight, set at the AR handshake and    mem_stray_rbeat, and the
+      unit takes it as the end of a read, sets the            cleared by the beat with RLAST. A beat    assertions that a stray beat
+      retry bit of the free buffer, which                     whose RID names no read in flight is      writes no buffer and is recorded
+      allocation does not clear, and later sends a            accepted, dropped and recorded as PROTO   once, that a retry is set only by
+      retry AR with the stale line of that buffer.            code 8 in unit 4. Allocation clears the   its buffer's last beat and that a
+      An OKAY beat to a free buffer reports a                 retry bit.                                free buffer has no read in flight
+      completion to the buffer's former tracker.                                                        or retry
+====  ============================================  ========  ========================================  ==================================

@@ -1249,7 +1249,19 @@ Code    Error                                               Handling
 5       Response or CompAck not expected by its target      dropped
 6       Data naming an entry that expects no data           dropped, credit returned
 7       Second dirty SnpRespData for one recall             dropped
+8       R beat with no read in flight                       dropped
 ======  ==================================================  ==========================
+
+A memory read is in flight from the handshake of its AR to its beat with
+RLAST. An R beat whose RID names no read in flight, either a line buffer with
+no outstanding AR or an RID at or past the number of line buffers, is found by
+unit 4 (memory read). It is accepted with ``m_axi_rready`` as for any beat, so
+memory is not stalled, and then dropped. It writes no line buffer, changes no
+retry, poison or attempt state and issues no AR. Its record gives in HTID the
+line buffer named by the RID with HTID_VALID set, or HTID_VALID clear when the
+RID names no line buffer, and its line address is zero. Each such beat counts
+once in the PROTO counter. A line buffer taken for a new read starts with no
+retry pending, so a retry never carries the line of an earlier read.
 
 Error injection
 ---------------
@@ -1515,7 +1527,8 @@ Unit    Name                  SYNDROME
 1       scrubber              decoder syndrome of the entry
 2       line buffer           decoder syndrome of the word
 3       victim data           decoder syndrome of the word
-4       memory read           bits 1:0 the last RRESP, bits 7:4 the attempts made
+4       memory read           bits 1:0 the last RRESP, bits 7:4 the attempts made,
+                              or in a PROTO record the protocol error code
 5       memory write          bits 1:0 the last BRESP, bits 7:4 the attempts made
 6       tracker               wait flags: bit 0 lookup, 1 snoop responses, 2 memory
                               read, 3 data to send, 4 write data, 5 CompAck

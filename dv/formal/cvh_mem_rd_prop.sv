@@ -599,6 +599,7 @@ module cvh_mem_rd_prop #(
       steps = busy_steps + 3'(buf_done[b]);
       if (buf_valid[b] ? steps != 3'd1 : busy_steps != 3'd0) buf_phase_bad = 1'b1;
       if (!r_open_reg[b] && r_second_reg[b]) buf_phase_bad = 1'b1;
+      if (u_rd.lb_rd_open_reg[b] != r_open_reg[b]) buf_phase_bad = 1'b1;
       if (r1_valid && r1_row[LB_W:1] == b && !buf_valid[b]) buf_phase_bad = 1'b1;
       if ((buf_det[b] || buf_again[b]) && !buf_valid[b]) buf_owner_bad = 1'b1;
       if (buf_valid[b] && u_rd.lb_sent_reg[b] && !(buf_det[b] && buf_done[b])) buf_owner_bad = 1'b1;

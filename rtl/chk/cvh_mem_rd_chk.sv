@@ -130,8 +130,10 @@ module cvh_mem_rd_chk #(
   // ==========================================================================
   // R beats with no read in flight
   // ==========================================================================
-  localparam [`CVH_HTID_W-1:0] HTID_LB = {`CVH_HTID_LB, {(`CVH_HTID_W - 2) {1'b0}}};
+  localparam HTID_W = `CVH_HTID_W;
+  localparam [HTID_W-1:0] HTID_LB = {`CVH_HTID_LB, {(HTID_W - 2) {1'b0}}};
 
+  wire [HTID_W-1:0] r_htid = HTID_LB | HTID_W'(r_buf);
   wire [`CVH_ERR_REP_W-1:0] report = rd_err_report;
   wire report_proto = report[`CVH_ERR_REP_VALID]
                       && report[`CVH_ERR_REP_CLASS] == `CVH_ERR_CLASS_PROTO;
@@ -151,7 +153,8 @@ module cvh_mem_rd_chk #(
                    && report[`CVH_ERR_REP_COUNT] == 4'd1
                    && report[`CVH_ERR_REP_SYNDROME] == 8'd8
                    && report[`CVH_ERR_REP_HTID_VALID] == $past(r_named, 3)
-                   && (!$past(r_named, 3) || report[`CVH_ERR_REP_HTID] == (HTID_LB | $past(r_buf, 3)))
+                   && (!$past(r_named, 3) || report[`CVH_ERR_REP_HTID] == $past(r_htid, 3))
+                   && report[`CVH_ERR_REP_WAY] == '0 && !report[`CVH_ERR_REP_BEAT]
                    && report[`CVH_ERR_REP_LA] == '0)
   else $error("%m: stray R beat not recorded as PROTO code 8");
 
