@@ -577,9 +577,9 @@ module cvh_mem_rd #(
   reg                        rd_report_valid_reg;
   reg  [`CVH_ERR_REP_W-1:1]  rd_report_reg;
 
-  // A stray beat takes the stage its cycle on the bus would have given a
-  // read's last beat, so the two reports never meet and each stray beat is
-  // reported alone.
+  // A stray beat reaches this stage with the delay of a last beat, and the
+  // bus carries one beat a cycle, so a stray report and a read report never
+  // fall in one cycle.
   always @(posedge clk) begin
     if (!rst_n) begin
       rd_rep_valid_reg    <= 1'b0;
