@@ -1871,7 +1871,7 @@ Slot   Source                       Classes
 5      line buffer read             DB_UNCORR
 6      victim data read             DB_CORR
 7      victim data read             DB_UNCORR
-8      memory read                  MEM_RECOVERED, MEM_RD_FAIL
+8      memory read                  MEM_RECOVERED, MEM_RD_FAIL, PROTO
 9      memory write                 MEM_RECOVERED, MEM_WR_FAIL, FLT_FULL
 10     tracker timeout              TIMEOUT
 11     ingress                      PROTO
@@ -1896,7 +1896,8 @@ Slot   Detail
        line buffer or victim entry as htid; the line address for victim data
        only, taken from the write being sent
 8      syndrome {attempts, 00, worst response of the last attempt}, line
-       buffer and its line
+       buffer and its line, or for an R beat with no read in flight PROTO
+       with syndrome 8, the line buffer named by the RID and line zero
 9      syndrome {attempts, 00, BRESP of the last attempt}, victim entry
 10     syndrome the six wait flags, tracker or line buffer
 11     one error per report, code 0 (misrouted, checked first), 1 or 2
