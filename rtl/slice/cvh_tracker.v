@@ -31,7 +31,7 @@ module cvh_tracker #(
 
     // Recalling victim entries
     input wire                       rc_alloc_hit,
-    input wire [$clog2(VICTIMS)-1:0] rc_alloc_vic,
+    input wire [((VICTIMS > 1) ? $clog2(VICTIMS) : 1)-1:0] rc_alloc_vic,
     input wire [        VICTIMS-1:0] vic_recalling,
     input wire                       rc_entry_ok,
 
@@ -59,7 +59,7 @@ module cvh_tracker #(
     input wire                        res_wait_way,
     input wire                        res_wait_free,
     input wire                        res_wait_recall,
-    input wire [ $clog2(VICTIMS)-1:0] res_wait_vic,
+    input wire [((VICTIMS > 1) ? $clog2(VICTIMS) : 1)-1:0] res_wait_vic,
     input wire                        res_hold_way,
     input wire [ $clog2(SF_SETS)-1:0] res_set,
     input wire [                 3:0] res_way,
@@ -142,7 +142,7 @@ module cvh_tracker #(
     output wire [ACKS*`CVH_LA_W-1:0] acking_la,
 
     // Hand-off to the line buffer of the read
-    input  wire [TRACKERS*$clog2(LINE_BUFS)-1:0] trk_buf,
+    input  wire [TRACKERS*((LINE_BUFS > 1) ? $clog2(LINE_BUFS) : 1)-1:0] trk_buf,
     output wire                                  det_valid,
     output wire [          $clog2(TRACKERS)-1:0] det_trk,
     output wire [               `CVH_CORE_W-1:0] det_src,
@@ -155,7 +155,7 @@ module cvh_tracker #(
     input  wire [                 LINE_BUFS-1:0] lb_held,
     input  wire [               LINE_BUFS*6-1:0] lb_wait_flags,
     input  wire                                  lb_line_hit,
-    input  wire [         $clog2(LINE_BUFS)-1:0] lb_line_idx,
+    input  wire [((LINE_BUFS > 1) ? $clog2(LINE_BUFS) : 1)-1:0] lb_line_idx,
     input  wire [                          11:0] lb_bw_ways,
     input  wire                                  lb_set_held,
     input  wire                                  lb_free_hold,
@@ -180,8 +180,8 @@ module cvh_tracker #(
   localparam SET_W = $clog2(SF_SETS);
   localparam WAY_W = 4;
   localparam PICK_W = (TRACKERS > 1) ? $clog2(TRACKERS) : 1;
-  localparam ACK_W = $clog2(ACKS);
-  localparam LB_W = $clog2(LINE_BUFS);
+  localparam ACK_W = (ACKS > 1) ? $clog2(ACKS) : 1;
+  localparam LB_W = (LINE_BUFS > 1) ? $clog2(LINE_BUFS) : 1;
   localparam SLOTS = `CVH_RSP_SLOTS;
 
   // ==========================================================================

@@ -21,7 +21,7 @@ module cvh_tracker_ack #(
     input  wire [ $clog2(SF_SETS)-1:0] wr_set,
     input  wire [                 3:0] wr_way,
     output wire                        room,
-    output wire [    $clog2(ACKS)-1:0] wr_idx,
+    output wire [((ACKS > 1) ? $clog2(ACKS) : 1)-1:0] wr_idx,
 
     // CompAck intake, per s_rsp slot
     input  wire [                 `CVH_RSP_SLOTS-1:0] ack_valid,
@@ -33,7 +33,7 @@ module cvh_tracker_ack #(
     // Allocation compare
     input  wire [  `CVH_LA_W-1:0] alloc_la,
     output reg                    line_hit,
-    output reg [$clog2(ACKS)-1:0] line_idx,
+    output reg [((ACKS > 1) ? $clog2(ACKS) : 1)-1:0] line_idx,
 
     // Way holds
     input  wire [$clog2(SF_SETS)-1:0] bw_set,
@@ -51,7 +51,7 @@ module cvh_tracker_ack #(
   localparam CORE_W = `CVH_CORE_W;
   localparam LA_W = `CVH_LA_W;
   localparam SET_W = $clog2(SF_SETS);
-  localparam IDX_W = $clog2(ACKS);
+  localparam IDX_W = (ACKS > 1) ? $clog2(ACKS) : 1;
   localparam SLOTS = `CVH_RSP_SLOTS;
   localparam WAYS = 12;
 

@@ -21,11 +21,11 @@ module cvh_tracker_entry #(
     input  wire                          alloc_resv,
     input  wire [TRACKERS*`CVH_LA_W-1:0] la,
     input  wire                          rc_alloc_hit,
-    input  wire [   $clog2(VICTIMS)-1:0] rc_alloc_vic,
+    input  wire [((VICTIMS > 1) ? $clog2(VICTIMS) : 1)-1:0] rc_alloc_vic,
     input  wire                          ack_line_hit,
-    input  wire [      $clog2(ACKS)-1:0] ack_line_idx,
+    input  wire [((ACKS > 1) ? $clog2(ACKS) : 1)-1:0] ack_line_idx,
     input  wire                          lb_line_hit,
-    input  wire [ $clog2(LINE_BUFS)-1:0] lb_line_idx,
+    input  wire [((LINE_BUFS > 1) ? $clog2(LINE_BUFS) : 1)-1:0] lb_line_idx,
     output wire                          alloc_lookup,
 
     // Release
@@ -35,9 +35,9 @@ module cvh_tracker_entry #(
     input wire                         rel_hold,
     input wire [  $clog2(SF_SETS)-1:0] rel_set,
     input wire                         rel_ack,
-    input wire [     $clog2(ACKS)-1:0] rel_ack_idx,
+    input wire [((ACKS > 1) ? $clog2(ACKS) : 1)-1:0] rel_ack_idx,
     input wire                         rel_lb,
-    input wire [$clog2(LINE_BUFS)-1:0] rel_lb_idx,
+    input wire [((LINE_BUFS > 1) ? $clog2(LINE_BUFS) : 1)-1:0] rel_lb_idx,
 
     // Lookup offers
     input wire                                               new_valid,
@@ -52,7 +52,7 @@ module cvh_tracker_entry #(
     input wire                        res_wait_way,
     input wire                        res_wait_free,
     input wire                        res_wait_recall,
-    input wire [ $clog2(VICTIMS)-1:0] res_wait_vic,
+    input wire [((VICTIMS > 1) ? $clog2(VICTIMS) : 1)-1:0] res_wait_vic,
     input wire                        res_wait_park,
     input wire                        res_hold_way,
     input wire [ $clog2(SF_SETS)-1:0] res_set,
@@ -91,13 +91,13 @@ module cvh_tracker_entry #(
 );
 
   localparam TRK_W = $clog2(TRACKERS);
-  localparam VIC_W = $clog2(VICTIMS);
+  localparam VIC_W = (VICTIMS > 1) ? $clog2(VICTIMS) : 1;
   localparam LA_W = `CVH_LA_W;
   localparam SET_W = $clog2(SF_SETS);
   localparam WAY_W = 4;
   localparam WAYS = 12;
-  localparam ACK_W = $clog2(ACKS);
-  localparam LB_W = $clog2(LINE_BUFS);
+  localparam ACK_W = (ACKS > 1) ? $clog2(ACKS) : 1;
+  localparam LB_W = (LINE_BUFS > 1) ? $clog2(LINE_BUFS) : 1;
   localparam SLOTS = `CVH_RSP_SLOTS;
 
   // ==========================================================================

@@ -15,17 +15,17 @@ module cvh_tracker_timer #(
     input  wire                            timeout_en,
     input  wire [`CVH_TIMEOUT_LIMIT_W-1:0] timeout_limit,
     input  wire                            alloc_valid,
-    input  wire [    $clog2(TRACKERS)-1:0] alloc_trk,
+    input  wire [((TRACKERS > 1) ? $clog2(TRACKERS) : 1)-1:0] alloc_trk,
     input  wire [            TRACKERS-1:0] live,
     input  wire [          TRACKERS*6-1:0] wait_flags,
     input  wire                            report_ready,
     output wire                            report_due,
     output wire                            timeout_valid,
-    output wire [    $clog2(TRACKERS)-1:0] timeout_trk,
+    output wire [((TRACKERS > 1) ? $clog2(TRACKERS) : 1)-1:0] timeout_trk,
     output wire [                     5:0] timeout_wait
 );
 
-  localparam TRK_W = $clog2(TRACKERS);
+  localparam TRK_W = (TRACKERS > 1) ? $clog2(TRACKERS) : 1;
   localparam AGE_W = `CVH_TIMEOUT_LIMIT_W;
   localparam PRE_W = (TICK_LOG2 > 0) ? TICK_LOG2 : 1;
   localparam PTR_W = (TRACKERS > 1) ? $clog2(TRACKERS) : 1;
