@@ -23,7 +23,7 @@ export TMPDIR ?= /tmp
 # Wall-clock and CPU time of one command, printed after it
 timed = TIMEFORMAT="time $(1): %0R s, cpu %0U s user %0S s system" && time
 
-.PHONY: all lint lint-size test elab formal formal-sim formal-slice formal-slice-induction formal-slice-sim formal-slice-faults formal-tracker-prove formal-faults model mutants mutants-top synth synth-layout gl pnr clean unit-build top-build top-suite check-files coverage coverage-report
+.PHONY: all lint lint-size test elab formal formal-sim formal-slice formal-slice-induction formal-slice-sim formal-slice-faults formal-faults model mutants mutants-top synth synth-layout gl pnr clean unit-build top-build top-suite check-files coverage coverage-report
 
 all: lint test elab
 
@@ -174,15 +174,13 @@ elab: check-files
 # ----------------------------------------------------------------------------
 # Each .sby file runs its own tasks, and any status other than PASS (FAIL,
 # UNKNOWN, TIMEOUT or ERROR) fails the target. The slice proof is too slow for
-# CI and runs from formal-slice, and the open tracker proof attempts run from
-# formal-tracker-prove. sby can hang after a task time-out with a defunct
-# solver child, so each .sby run has a wall-clock limit of its own, and a run
-# stopped there fails.
+# CI and runs from formal-slice. sby can hang after a task time-out with a
+# defunct solver child, so each .sby run has a wall-clock limit of its own,
+# and a run stopped there fails.
 SBY         ?= sby
 SBY_LIMIT   ?= 1800
 SLICE_SBY   := cvh_slice.sby
-TRACKER_SBY := cvh_tracker_prove.sby
-FORMAL_SBY  := $(filter-out $(SLICE_SBY) $(TRACKER_SBY),$(notdir $(wildcard dv/formal/*.sby)))
+FORMAL_SBY  := $(filter-out $(SLICE_SBY),$(notdir $(wildcard dv/formal/*.sby)))
 PROP_SIM    := rtl/common/cvh_fifo.v rtl/common/cvh_rr_arb.v rtl/slice/cvh_ingress_retry.v \
                dv/formal/cvh_fifo_prop.sv dv/formal/cvh_rr_arb_prop.sv \
                dv/formal/cvh_ingress_retry_prop.sv dv/formal/cvh_prop_sim.sv
@@ -279,17 +277,6 @@ formal-slice-sim:
 # Slice properties against their broken copies (outside CI)
 formal-slice-faults:
 	python3 dv/formal/run_slice_faults.py --build $(BUILD_ABS)/formal/faults
-
-# The tracker proof by PDR and by k-induction, both open, and the deep
-# bounded run (outside CI)
-formal-tracker-prove:
-	@command -v $(SBY) > /dev/null || { echo "missing tool: $(SBY)"; exit 1; }
-	@mkdir -p $(BUILD_ABS)/formal
-	@failed=0; job=$(TRACKER_SBY); \
-	for task in deep pdr induction; do \
-	  $(call run_sby,$$task,_$$task); \
-	done; \
-	[ $$failed -eq 0 ] && echo "formal-tracker-prove: every task passed"
 
 # Unit proofs against the broken copies of dv/formal/unit_faults.tsv (outside CI)
 formal-faults:

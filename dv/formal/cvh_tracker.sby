@@ -1,19 +1,22 @@
 # ============================================================================
 # cvh_tracker.sby
-# Tracker line ownership and Grant hazard, bounded proof and covers
+# Tracker line ownership and Grant hazard, proofs and covers
 # ============================================================================
 [tasks]
-bmc
+prove
+pdr
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 7
+prove: mode prove
+prove: depth 3
+pdr: mode prove
 cover: mode cover
 cover: depth 11
 
 [engines]
-bmc: abc bmc3
+prove: smtbmc yices
+pdr: abc pdr
 cover: smtbmc yices
 
 [script]

@@ -16,11 +16,11 @@
 `endif
 
 module cvh_tracker_prop #(
-    parameter TRACKERS  = 4,
-    parameter ACKS      = 2,
-    parameter LINE_BUFS = 2,
-    parameter VICTIMS   = 2,
-    parameter SF_SETS   = 4
+    parameter TRACKERS  = 2,
+    parameter ACKS      = 1,
+    parameter LINE_BUFS = 1,
+    parameter VICTIMS   = 1,
+    parameter SF_SETS   = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -46,7 +46,7 @@ module cvh_tracker_prop #(
     input logic                        res_wait_way,
     input logic                        res_wait_free,
     input logic                        res_wait_recall,
-    input logic [ $clog2(VICTIMS)-1:0] res_wait_vic,
+    input logic [((VICTIMS > 1) ? $clog2(VICTIMS) : 1)-1:0] res_wait_vic,
     input logic                        res_wait_park,
     input logic                        res_hold_way,
     input logic [ $clog2(SF_SETS)-1:0] res_set,
@@ -95,7 +95,7 @@ module cvh_tracker_prop #(
     input logic                                   rcv_own,
     input logic [            $clog2(SF_SETS)-1:0] rcv_set,
     input logic                                   rcv_wake,
-    input logic [TRACKERS*$clog2(LINE_BUFS)-1:0]  trk_buf,
+    input logic [TRACKERS*((LINE_BUFS > 1) ? $clog2(LINE_BUFS) : 1)-1:0] trk_buf,
     input logic [                  LINE_BUFS-1:0] lb_det,
     input logic [                LINE_BUFS*2-1:0] lb_line,
     input logic [                LINE_BUFS*6-1:0] lb_wait_flags,
@@ -107,8 +107,9 @@ module cvh_tracker_prop #(
 
   localparam LA_W = `CVH_LA_W;
   localparam TRK_W = $clog2(TRACKERS);
-  localparam LB_W = $clog2(LINE_BUFS);
-  localparam VIC_W = $clog2(VICTIMS);
+  localparam LB_W = (LINE_BUFS > 1) ? $clog2(LINE_BUFS) : 1;
+  localparam VIC_W = (VICTIMS > 1) ? $clog2(VICTIMS) : 1;
+  localparam ACK_W = (ACKS > 1) ? $clog2(ACKS) : 1;
   localparam SET_W = $clog2(SF_SETS);
   localparam SLOTS = `CVH_RSP_SLOTS;
   localparam MOP_W = `CVH_MRSP_OP_W;
@@ -624,6 +625,7 @@ module cvh_tracker_prop #(
                                || (!res_snp_valid && !res_fwd_valid && res_rd_now
                                    && res_reply == 2'd0 && res_need_ack))
   `CVH_TRK_ASSUME(m_res_targets, !res_done || !res_snoops_requester)
+  `CVH_TRK_ASSUME(m_res_snoop_some, !res_done || !res_snp_valid || res_snp_cores != 2'd0)
 
   // Forwarded data makes a memory read wait for the answers
   logic res_forwards;
@@ -684,6 +686,17 @@ module cvh_tracker_prop #(
 
   `CVH_TRK_ASSUME(m_lb_handoff, lb_rule)
   `CVH_TRK_ASSUME(m_lb_free, !det_valid || !lb_det[trk_buf[det_trk*LB_W+:LB_W]])
+
+  // Buffer and victim numbers name existing entries
+  logic index_range;
+  always_comb begin
+    index_range = !res_valid || int'(res_wait_vic) < VICTIMS;
+    for (int t = 0; t < TRACKERS; t++) begin
+      if (int'(trk_buf[t*LB_W+:LB_W]) >= LINE_BUFS) index_range = 1'b0;
+    end
+  end
+
+  `CVH_TRK_ASSUME(m_index_range, index_range)
 
   // Recalls: a recall of a line starts only when no looked-up tracker,
   // CompAck entry or line buffer holds it and no lookup ended on it in the
@@ -994,7 +1007,7 @@ module cvh_tracker_prop #(
       for (int k = 0; k < ACKS; k++) begin
         if (acking_valid[k] && root[a] && trk_line(a) == ack_line(k)
             && !(u_tracker.u_entry.wack_reg[a]
-                 && u_tracker.u_entry.wack_idx_reg[a*$clog2(ACKS)+:$clog2(ACKS)] == $clog2(ACKS)'(k))) begin
+                 && u_tracker.u_entry.wack_idx_reg[a*ACK_W+:ACK_W] == ACK_W'(k))) begin
           inv_holder = 1'b0;
         end
       end
@@ -1033,7 +1046,7 @@ module cvh_tracker_prop #(
       end
       for (int k = 0; k < ACKS; k++) begin
         if (valid[a] && u_tracker.u_entry.wack_reg[a] && acking_valid[k]
-            && u_tracker.u_entry.wack_idx_reg[a*$clog2(ACKS)+:$clog2(ACKS)] == $clog2(ACKS)'(k)
+            && u_tracker.u_entry.wack_idx_reg[a*ACK_W+:ACK_W] == ACK_W'(k)
             && ack_line(k) != trk_line(a)) begin
           inv_wait_line = 1'b0;
         end
@@ -1055,6 +1068,286 @@ module cvh_tracker_prop #(
   `CVH_TRK_ASSERT(a_inv_root, inv_root)
   `CVH_TRK_ASSERT(a_inv_wait, inv_wait)
   `CVH_TRK_ASSERT(a_inv_holder, inv_holder)
+
+  // ==========================================================================
+  // Flow invariants
+  // ==========================================================================
+
+  logic [      TRACKERS-1:0] resolved;
+  logic [      TRACKERS-1:0] snp_req;
+  logic [      TRACKERS-1:0] fwd_pend;
+  logic [      TRACKERS-1:0] rd_req;
+  logic [      TRACKERS-1:0] rd_wait;
+  logic [      TRACKERS-1:0] rd_busy;
+  logic [      TRACKERS-1:0] lb_read;
+  logic [      TRACKERS-1:0] msg_req;
+  logic [      TRACKERS-1:0] upg_wait;
+  logic [      TRACKERS-1:0] comp_wait;
+  logic [      TRACKERS-1:0] ack_wait;
+  logic [      TRACKERS-1:0] comp_out;
+  logic [      TRACKERS-1:0] fast_wait;
+  logic [TRACKERS*MOP_W-1:0] msg_op;
+  logic [TRACKERS*SOP_W-1:0] snp_op;
+  assign resolved  = u_tracker.u_flow.resolved_reg;
+  assign snp_req   = u_tracker.u_flow.snp_req_reg;
+  assign fwd_pend  = u_tracker.u_flow.fwd_pend_reg;
+  assign rd_req    = u_tracker.u_flow.rd_req_reg;
+  assign rd_wait   = u_tracker.u_flow.rd_wait_reg;
+  assign rd_busy   = u_tracker.u_flow.rd_busy_reg;
+  assign lb_read   = u_tracker.u_flow.lb_reg;
+  assign msg_req   = u_tracker.u_flow.msg_req_reg;
+  assign upg_wait  = u_tracker.u_flow.upg_wait_reg;
+  assign comp_wait = u_tracker.u_flow.comp_wait_reg;
+  assign ack_wait  = u_tracker.u_flow.ack_wait_reg;
+  assign comp_out  = u_tracker.u_flow.comp_out_reg;
+  assign fast_wait = u_tracker.u_flow.fast_wait_reg;
+  assign msg_op    = u_tracker.u_flow.msg_op_reg;
+  assign snp_op    = u_tracker.u_flow.snp_op_reg;
+
+  // Each entry is in at most one step of its lookup, and a free entry in none
+  logic [TRACKERS-1:0] offered;
+  logic                inv_state_one;
+  logic                inv_state_free;
+
+  always_comb begin
+    offered = '0;
+    if (u_tracker.new_valid_reg) offered[u_tracker.new_trk_reg] = 1'b1;
+    inv_state_one  = 1'b1;
+    inv_state_free = 1'b1;
+    for (int a = 0; a < TRACKERS; a++) begin
+      logic [12:0] step;
+      step = {u_tracker.u_entry.retry_reg[a], chain[a], u_tracker.u_entry.wack_reg[a],
+              u_tracker.u_entry.wlb_reg[a], u_tracker.u_entry.wvic_reg[a],
+              u_tracker.u_entry.wway_reg[a], u_tracker.u_entry.wfree_reg[a],
+              u_tracker.u_entry.park_reg[a], u_tracker.u_entry.pend_reg[a], offered[a],
+              u_tracker.rep_valid_reg && u_tracker.rep_trk_reg == TRK_W'(a), inflight_reg[a],
+              resolved[a]};
+      if ((step & (step - 13'd1)) != 13'd0) inv_state_one = 1'b0;
+      if (!valid[a] && step != '0) inv_state_free = 1'b0;
+    end
+  end
+
+  `CVH_TRK_ASSERT(a_inv_state_one, inv_state_one)
+  `CVH_TRK_ASSERT(a_inv_state_free, inv_state_free)
+
+  // Service requests and waits start only with the lookup result
+  logic inv_flow_idle;
+  always_comb begin
+    inv_flow_idle = 1'b1;
+    for (int a = 0; a < TRACKERS; a++) begin
+      if (!resolved[a] && (snp_req[a] || fwd_pend[a] || rd_wait[a] || rd_req[a] || rd_busy[a]
+                           || lb_read[a] || msg_req[a] || upg_wait[a] || comp_wait[a]
+                           || ack_wait[a] || comp_out[a] || fast_wait[a])) begin
+        inv_flow_idle = 1'b0;
+      end
+      if (valid[a] && resolved[a] && !u_tracker.u_entry.looked_reg[a]) inv_flow_idle = 1'b0;
+      if (fast_open_reg[a] != fast_wait[a]) inv_flow_idle = 1'b0;
+    end
+  end
+
+  `CVH_TRK_ASSERT(a_inv_flow_idle, inv_flow_idle)
+
+  // An issued read fills the requester's own buffer
+  logic inv_read;
+  always_comb begin
+    inv_read = 1'b1;
+    for (int a = 0; a < TRACKERS; a++) begin
+      if (read_open_reg[a] && (!valid[a] || !rd_busy[a] || !lb_read[a])) inv_read = 1'b0;
+      if ((rd_busy[a] && !lb_read[a]) || (rd_req[a] && rd_wait[a])) inv_read = 1'b0;
+    end
+  end
+
+  `CVH_TRK_ASSERT(a_inv_read, inv_read)
+
+  // A Grant, fast or not, reads the line and has no snoop and no other reply
+  logic inv_grant_alone;
+  always_comb begin
+    inv_grant_alone = 1'b1;
+    for (int a = 0; a < TRACKERS; a++) begin
+      if ((fast_open_reg[a] || (msg_req[a] && msg_op[a*MOP_W+:MOP_W] == `CVH_MRSP_GRANT))
+          && (!(rd_req[a] || lb_read[a]) || snp_req[a] || fwd_pend[a] || rd_wait[a]
+              || owed_reg[a*2+:2] != 2'd0 || upg_wait[a] || comp_wait[a])) begin
+        inv_grant_alone = 1'b0;
+      end
+      if (fast_open_reg[a] && msg_req[a]) inv_grant_alone = 1'b0;
+    end
+  end
+
+  `CVH_TRK_ASSERT(a_inv_grant_alone, inv_grant_alone)
+
+  // Replies of the home come one at a time, and a write reads nothing
+  logic inv_reply;
+  always_comb begin
+    inv_reply = 1'b1;
+    for (int a = 0; a < TRACKERS; a++) begin
+      logic upgrade;
+      upgrade = upg_wait[a] || (msg_req[a] && msg_op[a*MOP_W+:MOP_W] == `CVH_MRSP_COMP_UPG);
+      if (msg_req[a] && msg_op[a*MOP_W+:MOP_W] > `CVH_MRSP_WDATA_GO) inv_reply = 1'b0;
+      if (upg_wait[a] && (comp_wait[a] || msg_req[a])) inv_reply = 1'b0;
+      if (comp_wait[a] && msg_req[a] && msg_op[a*MOP_W+:MOP_W] != `CVH_MRSP_WDATA_GO) begin
+        inv_reply = 1'b0;
+      end
+      if (comp_wait[a] && (rd_req[a] || lb_read[a] || rd_wait[a] || rd_busy[a])) inv_reply = 1'b0;
+      if (upgrade && (!ack_wait[a] || rd_req[a] || lb_read[a] || rd_wait[a] || comp_out[a])) begin
+        inv_reply = 1'b0;
+      end
+      if (msg_req[a] && msg_op[a*MOP_W+:MOP_W] == `CVH_MRSP_COMP_UPG
+          && (snp_req[a] || owed_reg[a*2+:2] != 2'd0)) begin
+        inv_reply = 1'b0;
+      end
+    end
+  end
+
+  `CVH_TRK_ASSERT(a_inv_reply, inv_reply)
+
+  // A forward is the only source of the data and asks for CompAck
+  logic inv_forward;
+  always_comb begin
+    inv_forward = 1'b1;
+    for (int a = 0; a < TRACKERS; a++) begin
+      if (((snp_req[a] && forwards(snp_op[a*SOP_W+:SOP_W])) || fwd_pend[a])
+          && (!ack_wait[a] || rd_req[a] || lb_read[a] || msg_req[a] || upg_wait[a]
+              || comp_wait[a] || fast_wait[a] || comp_out[a])) begin
+        inv_forward = 1'b0;
+      end
+      if (fwd_pend[a] && snp_req[a] && forwards(snp_op[a*SOP_W+:SOP_W])) inv_forward = 1'b0;
+    end
+  end
+
+  `CVH_TRK_ASSERT(a_inv_forward, inv_forward)
+
+  // Answers owed to an entry are its snoop targets once the snoop is out
+  logic inv_owed;
+  always_comb begin
+    inv_owed = 1'b1;
+    for (int t = 0; t < TRACKERS; t++) begin
+      logic                  open;
+      logic [`CVH_CORES-1:0] targets;
+      open    = valid[t] && resolved[t] && !snp_req[t];
+      targets = u_tracker.u_flow.targets_reg[t*`CVH_CORES+:`CVH_CORES];
+      if (owed_reg[t*2+:2] != 2'd0 && !open) inv_owed = 1'b0;
+      if (open && targets != `CVH_CORES'(owed_reg[t*2+:2])) inv_owed = 1'b0;
+      if (valid[t] && resolved[t] && targets[`CVH_CORES-1:2] != '0) inv_owed = 1'b0;
+      if (valid[t] && snp_req[t] && targets == '0) inv_owed = 1'b0;
+      if (owed_reg[t*2+:2] != 2'd0 && inval_reg[t] && inval_la_reg[t*LA_W+:LA_W] != trk_line(t)) begin
+        inv_owed = 1'b0;
+      end
+    end
+  end
+
+  `CVH_TRK_ASSERT(a_inv_owed, inv_owed)
+
+  // An owed CompAck of a live entry is the one its flow waits for
+  logic inv_ack_owed;
+  always_comb begin
+    inv_ack_owed = 1'b1;
+    for (int t = 0; t < TRACKERS; t++) begin
+      if (ack_open_reg[t] && !ack_left_reg[t]
+          && (!valid[t] || !resolved[t] || !comp_out[t] || !ack_wait[t] || snp_req[t]
+              || fwd_pend[t] || lb_read[t] || rd_req[t] || ack_la_reg[t*LA_W+:LA_W] != trk_line(t)
+              || u_tracker.src_reg[t*`CVH_CORE_W+:`CVH_CORE_W] != `CVH_CORE_W'(ack_core_reg[t]))) begin
+        inv_ack_owed = 1'b0;
+      end
+    end
+  end
+
+  `CVH_TRK_ASSERT(a_inv_ack_owed, inv_ack_owed)
+
+  // A CompAck table entry is the one record of its tracker's owed CompAck.
+  // An entry that no core owes a CompAck is allowed, because the wrapper
+  // lets a plain Comp ask for one.
+  logic inv_ack_entry;
+  always_comb begin
+    inv_ack_entry = 1'b1;
+    for (int t = 0; t < TRACKERS; t++) begin
+      logic held;
+      held = 1'b0;
+      for (int k = 0; k < ACKS; k++) begin
+        if (acking_valid[k] && u_tracker.u_ack.trk_reg[k*TRK_W+:TRK_W] == TRK_W'(t)) begin
+          if (held || (ack_open_reg[t]
+                       && (!(ack_left_reg[t] || (rel_valid && rel_trk == TRK_W'(t)))
+                           || ack_la_reg[t*LA_W+:LA_W] != ack_line(k)
+                           || u_tracker.u_ack.src_reg[k*`CVH_CORE_W+:`CVH_CORE_W]
+                              != `CVH_CORE_W'(ack_core_reg[t])))) begin
+            inv_ack_entry = 1'b0;
+          end
+          held = 1'b1;
+        end
+      end
+      if (held != trk_acking[t] || (held && owed_reg[t*2+:2] != 2'd0)) inv_ack_entry = 1'b0;
+      if (ack_open_reg[t] && ack_left_reg[t] && !held) inv_ack_entry = 1'b0;
+    end
+  end
+
+  `CVH_TRK_ASSERT(a_inv_ack_entry, inv_ack_entry)
+
+  // The tail of a line is the entry that nothing is chained behind
+  logic inv_tail_last;
+  always_comb begin
+    inv_tail_last = 1'b1;
+    for (int a = 0; a < TRACKERS; a++) begin
+      logic followed;
+      followed = 1'b0;
+      for (int b = 0; b < TRACKERS; b++) begin
+        if (valid[b] && chain[b] && u_tracker.u_entry.pred_reg[b*TRK_W+:TRK_W] == TRK_W'(a)) begin
+          followed = 1'b1;
+        end
+      end
+      if (valid[a] && tail[a] == followed) inv_tail_last = 1'b0;
+    end
+  end
+
+  `CVH_TRK_ASSERT(a_inv_tail_last, inv_tail_last)
+
+  // Every recorded address is one of the modelled lines
+  function automatic logic modelled(input logic [LA_W-1:0] la);
+    return la == la_of({la[SET_LSB+SET_W], la[SET_LSB]});
+  endfunction
+
+  logic inv_lines;
+  always_comb begin
+    inv_lines = 1'b1;
+    for (int t = 0; t < TRACKERS; t++) begin
+      if (valid[t] && !modelled(trk_line(t))) inv_lines = 1'b0;
+      if (ack_open_reg[t] && !modelled(ack_la_reg[t*LA_W+:LA_W])) inv_lines = 1'b0;
+      if (inval_reg[t] && !modelled(inval_la_reg[t*LA_W+:LA_W])) inv_lines = 1'b0;
+    end
+    for (int k = 0; k < ACKS; k++) begin
+      if (acking_valid[k] && !modelled(ack_line(k))) inv_lines = 1'b0;
+    end
+  end
+
+  `CVH_TRK_ASSERT(a_inv_lines, inv_lines)
+
+  // A Grant window belongs to a looked-up entry of its line with its Grant out
+  // and its read pending, or to a detached buffer of the line
+  logic inv_window;
+  always_comb begin
+    inv_window = 1'b1;
+    for (int n = 0; n < LINES; n++) begin
+      logic [      1:0] phase;
+      logic [TRK_W-1:0] owner_trk;
+      logic [ LB_W-1:0] owner_buf;
+      phase     = gw_phase_reg[n*2+:2];
+      owner_trk = gw_trk_reg[n*TRK_W+:TRK_W];
+      owner_buf = gw_buf_reg[n*LB_W+:LB_W];
+      if (phase == GW_TRK
+          && (!valid[owner_trk] || !resolved[owner_trk] || trk_line(int'(owner_trk)) != la_of(2'(n))
+              || fast_open_reg[owner_trk] || !(lb_read[owner_trk] || rd_req[owner_trk])
+              || snp_req[owner_trk] || owed_reg[owner_trk*2+:2] != 2'd0 || trk_acking[owner_trk]
+              || (msg_req[owner_trk] && msg_op[owner_trk*MOP_W+:MOP_W] == `CVH_MRSP_GRANT))) begin
+        inv_window = 1'b0;
+      end
+      if (phase == GW_LB && (int'(owner_buf) >= LINE_BUFS
+                             || (lb_det[owner_buf] && lb_line[owner_buf*2+:2] != 2'(n)))) begin
+        inv_window = 1'b0;
+      end
+      if (phase == 2'd3) inv_window = 1'b0;
+    end
+    if (det_prev_reg && int'(det_buf_prev_reg) >= LINE_BUFS) inv_window = 1'b0;
+  end
+
+  `CVH_TRK_ASSERT(a_inv_window, inv_window)
 
   // ==========================================================================
   // Reachability

@@ -10,18 +10,20 @@
 // three steps, because some assumptions relate an input to outputs that
 // depend on other inputs of the same cycle.
 module cvh_tracker_sim #(
-    parameter CYCLES = 20000,
+    parameter CYCLES = 200000,
     parameter EPOCH  = 2000,
     parameter SEED   = 11
 );
 
-  localparam TRACKERS = 4;
-  localparam ACKS = 2;
-  localparam LINE_BUFS = 2;
-  localparam VICTIMS = 2;
-  localparam SF_SETS = 4;
-  localparam TRK_W = 2;
+  localparam TRACKERS = 2;
+  localparam ACKS = 1;
+  localparam LINE_BUFS = 1;
+  localparam VICTIMS = 1;
+  localparam SF_SETS = 2;
+  localparam TRK_W = 1;
   localparam LB_W = 1;
+  localparam VIC_W = 1;
+  localparam SET_W = 1;
   localparam SLOTS = `CVH_RSP_SLOTS;
   localparam MOP_W = `CVH_MRSP_OP_W;
 
@@ -53,10 +55,10 @@ module cvh_tracker_sim #(
   logic                       res_wait_way;
   logic                       res_wait_free;
   logic                       res_wait_recall;
-  logic                       res_wait_vic;
+  logic [          VIC_W-1:0] res_wait_vic;
   logic                       res_wait_park;
   logic                       res_hold_way;
-  logic [               1:0]  res_set;
+  logic [          SET_W-1:0] res_set;
   logic [               3:0]  res_way;
   logic                       res_snp_valid;
   logic [`CVH_SNP_OP_W-1:0]   res_snp_op;
@@ -93,7 +95,7 @@ module cvh_tracker_sim #(
   logic [      VICTIMS*2-1:0] vic_line;
   logic                       rc_entry_ok;
   logic                       rcv_own;
-  logic [               1:0]  rcv_set;
+  logic [          SET_W-1:0] rcv_set;
   logic                       rcv_wake;
   logic [ TRACKERS*LB_W-1:0]  trk_buf;
   logic [      LINE_BUFS-1:0] lb_det;
@@ -120,8 +122,8 @@ module cvh_tracker_sim #(
       .rty_room        (rty_room),
       .new_ready       (new_ready),
       .rep_ready       (rep_ready),
-      .bw_set          (2'd0),
-      .bw_trk          (2'd0),
+      .bw_set          ('0),
+      .bw_trk          ('0),
       .res_valid       (res_valid),
       .res_trk         (res_trk),
       .res_wait_way    (res_wait_way),
@@ -179,7 +181,7 @@ module cvh_tracker_sim #(
       .lb_bw_ways      (12'd0),
       .lb_set_held     (1'b0),
       .lb_free_hold    (1'b0),
-      .lb_free_set     (2'd0)
+      .lb_free_set     ('0)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -229,7 +231,7 @@ module cvh_tracker_sim #(
     rcv_wake     = draw(8) == 0;
     alloc_resv   = draw(8) == 0;
     res_hold_way = draw(2) == 0;
-    res_set      = 2'(draw(4));
+    res_set      = SET_W'(draw(SF_SETS));
     res_way      = 4'(draw(12));
 
     for (int b = 0; b < LINE_BUFS; b++) begin
@@ -264,20 +266,13 @@ module cvh_tracker_sim #(
     if (rcv_own) begin
       if (draw(32) == 0) rcv_own = 1'b0;
     end else if (rst_n && draw(128) == 0) begin
-      rcv_set = 2'(draw(2));
+      rcv_set = SET_W'(draw(SF_SETS));
       rcv_own = !u_prop.set_held[rcv_set] && !u_prop.set_done_prev_reg[rcv_set];
     end
 
-    // Every tracker reads into a buffer that is not detached. If both are
-    // held, the one not detached in this cycle frees.
-    if (lb_det == '1) begin
-      for (int b = 0; b < LINE_BUFS; b++) begin
-        if (!(u_prop.det_prev_reg && u_prop.det_buf_prev_reg == LB_W'(b))) lb_det[b] = 1'b0;
-      end
-    end
-    for (int t = 0; t < TRACKERS; t++) begin
-      trk_buf[t*LB_W+:LB_W] = lb_det[0] ? LB_W'(1) : (lb_det[1] ? LB_W'(0) : LB_W'(draw(2)));
-    end
+    // The one line buffer serves every read, and a read is issued only
+    // while no tracker holds the buffer and it is not detached
+    trk_buf = '0;
     #1;
 
     // Step 2: allocation and lookups
@@ -295,7 +290,7 @@ module cvh_tracker_sim #(
     res_wait_free   = pick == 1;
     res_wait_recall = pick == 2;
     res_wait_park   = pick == 3;
-    res_wait_vic    = 1'(draw(2));
+    res_wait_vic    = VIC_W'(draw(VICTIMS));
     #1;
     if (res_valid && u_prop.res_done && (u_prop.res_recalling || u_prop.res_parked)) begin
       res_wait_recall = 1'b1;
@@ -348,7 +343,8 @@ module cvh_tracker_sim #(
     drsp_valid = rst_n && owed_left[drsp_trk] != 2'd0 && draw(8) == 0;
 
     rd_issue_trk   = TRK_W'(draw(TRACKERS));
-    rd_issue_valid = rst_n && u_prop.trk_rd_req[rd_issue_trk] && draw(2) == 0;
+    rd_issue_valid = rst_n && u_prop.trk_rd_req[rd_issue_trk] && lb_det == '0
+                     && u_prop.u_tracker.u_flow.lb_reg == '0 && draw(2) == 0;
     rd_done_trk    = TRK_W'(draw(TRACKERS));
     rd_done_valid  = rst_n && u_prop.read_open_reg[rd_done_trk] && draw(6) == 0;
     wdata_done_trk   = TRK_W'(draw(TRACKERS));

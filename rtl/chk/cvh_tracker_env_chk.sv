@@ -133,6 +133,10 @@ module cvh_tracker_env_sf_chk #(
                         || (res_fwd_valid && res_fwd_core == res_src)))
   else $error("%m: lookup of tracker %0d snoops its own requester %0d", res_trk, res_src);
 
+  a_env_res_snoop_some :
+  assert property (!res_done || !res_snp_valid || res_snp_targets != '0)
+  else $error("%m: lookup of tracker %0d snoops no core", res_trk);
+
   a_env_res_fwd_read :
   assert property (!res_done || !res_rd_now || !res_forwards)
   else $error("%m: lookup of tracker %0d reads memory at once and forwards", res_trk);
