@@ -44,7 +44,8 @@ No.   Failing case                                  Severity  Fix               
       is granted while the old owner still holds              waits for that entry.                     line has no looked-up tracker,
       the line in M.
                                                                                                         and the cvh_tracker unit proof
-                                                                                                        (bounded, depth 7): a_head_recall
+                                                                                                        (full, k-induction depth 3):
+                                                                                                        a_head_recall
 3     A core sends Evict of a line and then         high      Requester obligation 3: no new request    the crossbar-side assertion, on in
       ReadUnique of it on another credit. The read            for a line while its WriteBack or Evict   every top-level test
       is served first, and the late Evict removes             waits for Comp.
@@ -172,7 +173,7 @@ No.   Failing case                                  Severity  Fix               
       Grant can then be taken as permission for a             11).
       later request of the same core.
                                                                                                         and the cvh_tracker unit proof
-                                                                                                        (bounded, depth 7):
+                                                                                                        (full, k-induction depth 3):
                                                                                                         a_handoff_after_grant
 23    A request is allocated in the cycle in which  high      The CAM ignores the entry that releases   cex_cam_release (model run),
       the tracker ahead of it on the line                     in the same cycle, so the request is not  chain_at_release (unit),
@@ -180,7 +181,8 @@ No.   Failing case                                  Severity  Fix               
       chains the request behind it, and the
       release wakes nobody.
                                                                                                         and the cvh_tracker unit proof
-                                                                                                        (bounded, depth 7): a_one_head
+                                                                                                        (full, k-induction depth 3):
+                                                                                                        a_one_head
                                                                                                         and its lemmas
 24    A miss finds its set full while the last      high      A tracker that receives a wait result     cex_wait_recheck (model run),
       tracker holding a way of the set releases               goes on at once when nothing it could     way_wait_release (unit) for the
@@ -220,7 +222,7 @@ No.   Failing case                                  Severity  Fix               
       CompData at the requester, which then holds
       the line dirty with no filter entry.
                                                                                                         and the cvh_tracker unit proof
-                                                                                                        (bounded, depth 7):
+                                                                                                        (full, k-induction depth 3):
                                                                                                         a_head_recover
 27    With the specified mix, misses alone hold     medium    A tracker whose read has been issued      throughput,
       about 53 trackers at 0.9 requests per cycle,            hands its transaction to the line buffer
@@ -231,7 +233,7 @@ No.   Failing case                                  Severity  Fix               
                                                                                                         and the cvh_mem_rd unit proof
                                                                                                         (full) of the line hold to the
                                                                                                         CompAck, and the cvh_tracker unit
-                                                                                                        proof (bounded, depth 7):
+                                                                                                        proof (full, k-induction depth 3):
                                                                                                         a_head_lb and the Grant window
                                                                                                         assertions
 28    A tracker in the CompAck table is reused for  low       AtomicData waits while its tracker's      review_atomic_ack

@@ -129,7 +129,6 @@ make test
 | `make pnr` | the OpenROAD flow on ASAP7 for each unit of one slice at the layout configuration, largest first, then the table of figures by unit; `UNITS=...` names some units and `NUM_CORES` sets the flow's threads (outside CI, hours) |
 | `make formal` | the SymbiYosys proofs and reachability covers of the unit wrappers in `dv/formal/` (the FIFO, arbiter and retry queue, and the hazard and ownership proofs of the tracker, the snoop filter and the read unit) and their Verilator simulations (`formal-sim`), failing on any status other than a pass or on a run past its time limit (in CI) |
 | `make formal-faults` | the unit proofs against each broken copy of `dv/formal/unit_faults.tsv` (deliberate test bugs), failing unless every copy is caught (outside CI, about an hour and a half) |
-| `make formal-tracker-prove` | the open attempts of the tracker proof: a bounded run to depth 12, `abc pdr` and k-induction, which do not pass (outside CI) |
 | `make formal-slice` | the bounded proof and the covers of one slice (`dv/formal/cvh_slice.sby`), failing on any status other than a pass (outside CI, see section Slice proof for its time) |
 | `make formal-slice-induction` | the two k-induction attempts of the slice proof (`prove` and `prove_inv` tasks), which fail (outside CI) |
 | `make formal-slice-sim` | the slice proof wrapper in a random Verilator run of 20,000 cycles with the slice's checkers, failing on any assertion or when no Grant, snoop or completed Grant sequence is seen (outside CI) |
@@ -316,22 +315,40 @@ simulation in `formal-sim`. The results are given in the following table.
 | Unit | Size | Kind | Depth | Engine | CPU time | Result |
 |---|---|---|---|---|---|---|
 | `cvh_mem_rd` | 4 trackers, 4 line buffers, 2 reads, 8 sets, 4 lines | full proof, k-induction with five invariants | 2 | smtbmc with yices | 33 s, covers 26 s | PASS; covers reach a hand-off, its CompData, its CompAck, the free and a new read of the line in step 15 |
-| `cvh_tracker` | 4 trackers, 2 CompAck entries, 2 line buffers, 2 victim entries, 4 sets, cores 0 and 1, 4 lines in 2 sets | bounded | 7 | abc bmc3 | 29 s, covers 58 s | PASS to step 7; covers reach a Grant in step 4, its hand-off in 7, the free after CompAck in 9 and the other core's lookup of the line in 10 |
+| `cvh_tracker` | 2 trackers, 1 CompAck entry, 1 line buffer, 1 victim entry, 2 sets, cores 0 and 1, 4 lines in 2 sets | full proof, k-induction with 20 invariants, and again by `abc pdr` | 3 | smtbmc with yices, abc pdr | 6 s, pdr 16 s, covers 9 s | PASS; covers reach a Grant in step 4, its hand-off in 7, the free after CompAck in 9 and the other core's lookup of the line in 10 |
 | `cvh_sf` with `cvh_sf_store` | 4 sets (one row per bank), 8 trackers | bounded | 12 | smtbmc with yices | 80 s, covers about 83 s | PASS to step 11; the cover of a unique write after a shared one on the same line is reached in step 17 |
 
 The CPU times are the process times of sby measured on a machine with a load
-of 30 to 55 on 8 cores (`sby` on the task, and `make formal` at `JOBS=1`).
-Two of the proofs are bounded, and neither bound reaches the depth of its
-last cover. For the tracker, `abc pdr` stopped at its 900 s limit with 3 of
-the outputs proved, and k-induction at depth 4 with nine lemmas fails its
-induction step on states that reset cannot reach. `make formal-tracker-prove`
-runs these two attempts and a bounded run to depth 12, which found no
-failure in steps 0 to 8 when it was stopped after 70 minutes. For the snoop
-filter, four k-induction attempts at depths 2 and 3 and one `abc pdr` run
-stayed undecided, and a bounded run to depth 18 (`bmc_deep`) found no failure
-in steps 0 to 11 before its 900 s limit. For the read unit, `abc pdr` did not
-decide the proof without the invariants in 20 minutes or with them in 300 s,
-and k-induction closes with the invariants.
+of 20 to 55 on 8 cores (`sby` on the task, and `make formal` at `JOBS=1`).
+The snoop-filter proof is bounded, and its bound does not reach the depth of
+its last cover. Four k-induction attempts at depths 2 and 3 and one `abc pdr`
+run stayed undecided, and a bounded run to depth 18 (`bmc_deep`) found no
+failure in steps 0 to 11 before its 900 s limit. For the read unit, `abc pdr`
+did not decide the proof without the invariants in 20 minutes or with them
+in 300 s, and k-induction closes with the invariants.
+
+The tracker is proved at the smallest size at which requests of two cores
+meet on one line. Its class minimums are kept by the ingress, not by the
+tracker, so two trackers are enough. The index fields of a single CompAck
+entry, line buffer or victim entry are one bit wide, because a width of
+`$clog2(1)` does not elaborate. A Yosys equivalence check of the flattened
+`cvh_tracker` (`equiv_make`, `equiv_simple`, `equiv_induct`) against the
+previous RTL proved all 43,759 points at the release sizes and all 14,300 at
+the layout sizes. The 20 invariants (`a_inv_*`) were taken one by one from
+the failing induction steps. They tie the entry, flow and CompAck table
+registers to each other and to the wrapper's records of owed answers,
+CompAcks and Grant windows, and each is asserted, not assumed. At the earlier
+size of 4 trackers, 2 CompAck entries and 2 line buffers, `abc pdr` stopped
+at 900 s and k-induction at depth 4 with nine lemmas failed its induction
+step. Two assumptions were added with the new size. A snoop of a result
+names at least one core (`m_res_snoop_some`, asserted on the snoop filter as
+`a_env_res_snoop_some`), and a buffer or victim number names an existing
+entry (`m_index_range`), which matters only where an index field can count
+past its entries, as with one entry. With one line buffer, a hand-off waits
+until the buffer of the previous one frees. The random simulation of the
+wrapper issues a read only while that buffer is free and runs 200,000
+cycles, in which it saw 161 Grants, 158 hand-offs and 8 CompUpgrades after
+an invalidation.
 
 The properties are given in the following table.
 
@@ -398,7 +415,7 @@ before the Grant is accepted, a hidden recall or recovery, a line buffer that
 frees before its CompAck or its CompData, a detach from a tracker that does
 not own the line, stale lines on a new read or a retry, a unique write with a
 second presence bit, and a hit that takes a free way. The tracker rows were
-caught by the depth-12 run in 100 to 1,469 s each, the read unit rows by a
+caught by the `pdr` task in 12 to 127 s each, the read unit rows by a
 bounded run of depth 20 in 110 s together, and the snoop-filter rows by
 `bmc_deep` in steps 7 and 12. Of the lemmas and some assertions
 (`a_grant_handoff`, `a_lookup_once`, `a_ack_one_open`, the tracker's
