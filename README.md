@@ -334,21 +334,27 @@ entry, line buffer or victim entry are one bit wide, because a width of
 `$clog2(1)` does not elaborate. A Yosys equivalence check of the flattened
 `cvh_tracker` (`equiv_make`, `equiv_simple`, `equiv_induct`) against the
 previous RTL proved all 43,759 points at the release sizes and all 14,300 at
-the layout sizes. The 20 invariants (`a_inv_*`) were taken one by one from
-the failing induction steps. They tie the entry, flow and CompAck table
-registers to each other and to the wrapper's records of owed answers,
-CompAcks and Grant windows, and each is asserted, not assumed. At the earlier
-size of 4 trackers, 2 CompAck entries and 2 line buffers, `abc pdr` stopped
-at 900 s and k-induction at depth 4 with nine lemmas failed its induction
-step. Two assumptions were added with the new size. A snoop of a result
-names at least one core (`m_res_snoop_some`, asserted on the snoop filter as
-`a_env_res_snoop_some`), and a buffer or victim number names an existing
-entry (`m_index_range`), which matters only where an index field can count
-past its entries, as with one entry. With one line buffer, a hand-off waits
-until the buffer of the previous one frees. The random simulation of the
-wrapper issues a read only while that buffer is free and runs 200,000
-cycles, in which it saw 161 Grants, 158 hand-offs and 8 CompUpgrades after
-an invalidation.
+the layout sizes. Two assumptions were added with the new size. A snoop of a
+result names at least one core (`m_res_snoop_some`, asserted on the snoop
+filter as `a_env_res_snoop_some`), and a buffer or victim number names an
+existing entry (`m_index_range`), which matters only where an index field
+can count past its entries, as with one entry. With one line buffer, a
+hand-off waits until the buffer of the previous one frees. The random
+simulation of the wrapper issues a read only while that buffer is free and
+runs 200,000 cycles, in which it saw 161 Grants, 158 hand-offs and 8
+CompUpgrades after an invalidation.
+
+The 20 invariants (`a_inv_*`) were taken one by one from the failing
+induction steps. They tie the entry, flow and CompAck table registers to
+each other and to the wrapper's records of owed answers, CompAcks and Grant
+windows, and each is asserted, not assumed. At the earlier size of 4
+trackers, 2 CompAck entries and 2 line buffers, `abc pdr` stopped at 900 s
+and k-induction at depth 4 with nine lemmas failed its induction step. With
+the present wrapper at that size, the induction step at depth 3 fails on
+`a_inv_holder`, and `abc pdr` finds `a_inv_ack_entry` false in step 54. The
+wrapper lets a result ask for a CompAck with no completion that leads to
+one, so with two CompAck entries a tracker can enter the table twice. With
+one entry the second write waits for room.
 
 The properties are given in the following table.
 
