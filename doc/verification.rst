@@ -458,27 +458,53 @@ Unit             Size                  Kind                  Time   Result
                  sets, 4 lines         2 with five                  CompAck, the free and a new
                                        invariants, smtbmc           read of the line in step 15
                                        with yices
-``cvh_tracker``  4 trackers, 2         bounded to depth 7,   23 s   pass to step 7, with covers
-                 CompAck entries, 2    abc bmc3                     reaching a Grant in step 4,
-                 line buffers, 2                                    its hand-off in 7, the free
-                 victim entries, 4                                  after CompAck in 9 and the
-                 sets, cores 0 and 1,                               other core's lookup of the
-                 4 lines in 2 sets                                  line in 10
+``cvh_tracker``  2 trackers, 1         full proof,           34 s   pass, with covers reaching a
+                 CompAck entry, 1      k-induction at depth         Grant in step 4, its hand-off
+                 line buffer, 1        3 with 20                    in 7, a CompUpgrade after an
+                 victim entry, 2       invariants, smtbmc           invalidation in 8, the free
+                 sets, cores 0 and 1,  with yices, and              after CompAck in 9 and the
+                 4 lines in 2 sets     again by abc pdr             other core's lookup of the
+                                                                    line in 10
 ``cvh_sf``       with                  bounded to depth 12,  57 s   pass to step 11, with the
                  ``cvh_sf_store``, 4   smtbmc with yices            cover of a unique write after
                  sets (one row per                                  a shared one on the same line
                  bank), 8 trackers                                  reached in step 17
 ===============  ====================  ====================  =====  ==============================
 
-Two proofs are bounded below the depth of their last cover. For the tracker,
-``abc pdr`` stopped at its 900 s limit with 3 outputs proved, k-induction at
-depth 4 with nine lemmas fails its step on states that reset cannot reach,
-and a bounded run to depth 12 found no failure in steps 0 to 8 in 70
-minutes. ``make formal-tracker-prove`` runs these three attempts. For the
-snoop filter, four k-induction attempts at depths 2 and 3 and one ``abc pdr``
-run stayed undecided, and a bounded run to depth 18 (``bmc_deep``) found no
-failure in steps 0 to 11 within 900 s. For the read unit, ``abc pdr`` did not
-decide the proof in 20 minutes without the invariants or in 300 s with them.
+The snoop-filter proof is bounded below the depth of its last cover. Four
+k-induction attempts at depths 2 and 3 and one ``abc pdr`` run stayed
+undecided, and a bounded run to depth 18 (``bmc_deep``) found no failure in
+steps 0 to 11 within 900 s. For the read unit, ``abc pdr`` did not decide the
+proof in 20 minutes without the invariants or in 300 s with them. The
+tracker time is that of ``make formal`` at ``JOBS=1`` (prove 6 s, pdr 16 s,
+covers 9 s).
+
+The tracker is proved at the smallest size at which requests of two cores
+meet on one line. Its class minimums are kept by the ingress, so two
+trackers are enough. The index fields of a single CompAck entry, line buffer
+or victim entry are one bit wide, because a width of ``$clog2(1)`` does not
+elaborate. A Yosys equivalence check of the flattened ``cvh_tracker``
+(``equiv_make``, ``equiv_simple``, ``equiv_induct``) against the RTL before
+that change proved all 43,759 points at the release sizes and all 14,300 at
+the layout sizes. Two assumptions came with the new size. A snoop of a
+result names at least one core (``m_res_snoop_some``, asserted on the snoop
+filter as ``a_env_res_snoop_some``), and a buffer or victim number names an
+existing entry (``m_index_range``). With one line buffer a hand-off waits
+until the buffer of the previous one frees, so the random simulation of the
+wrapper issues a read only while that buffer is free. It runs 200,000 cycles
+and saw 161 Grants, 158 hand-offs and 8 CompUpgrades after an invalidation.
+
+The 20 invariants (``a_inv_*``) were taken one by one from failing induction
+steps. They tie the entry, flow and CompAck table registers to each other
+and to the wrapper's records of owed answers, CompAcks and Grant windows,
+and each is asserted, not assumed. They do not all carry over to 4
+trackers, 2 CompAck entries and 2 line buffers. There the induction step
+fails on ``a_inv_holder``, and ``abc pdr`` finds ``a_inv_ack_entry`` false
+in step 54, because the wrapper lets a result ask for a CompAck with no
+completion that leads to one, and with two CompAck entries the tracker then
+enters the table twice. The snoop filter is not seen to produce such a
+result, but no rule asserts that it does not. With one entry the second
+write waits for room.
 
 The properties are given in the following table.
 
@@ -545,7 +571,7 @@ guarantees either.
 Every property was seen to fail on a broken copy of its unit, listed in
 ``dv/formal/unit_faults.tsv`` as deliberate test bugs and run by ``make
 formal-faults`` with only the listed assertions kept. The tracker rows were
-caught by the depth-12 run in 100 to 1,469 s each, the read unit rows by a
+caught by the ``pdr`` task in 12 to 127 s each, the read unit rows by a
 bounded run of depth 20 in 110 s together, and the snoop-filter rows by
 ``bmc_deep`` in steps 7 and 12. The copy ``hit_takes_free_way`` fails in step
 12, past the depth of the bounded run in ``make formal``. No broken copy was
@@ -790,8 +816,9 @@ The following checks were not run on this tree:
 - ``make formal-slice``, ``make formal-slice-induction`` and ``make
   formal-slice-faults`` (last run before the answer masks, and three slice
   fault copies never run).
-- ``make formal-faults`` and ``make formal-tracker-prove`` (last run before
-  the first-beat and CompAck checks of the trackers).
+- ``make formal-faults`` for the read unit and snoop-filter rows (last run
+  before the first-beat and CompAck checks of the trackers). Its ten tracker
+  rows were run on this tree and each was caught.
 - The long entries of the top-level list (``LONG=1``).
 - The top-level suite at 8 snoop-filter sets, at which only the slice proof
   and its wrapper simulation run.

@@ -126,7 +126,6 @@ failed". The make targets are listed in the following table.
 | `make model` | both rumur protocol models (outside CI) |
 | `make formal` | the SymbiYosys proofs and covers of the building blocks and of the tracker, snoop filter and read unit, and their wrapper simulations (`formal-sim`) |
 | `make formal-faults` | the unit proofs against the broken copies of `dv/formal/unit_faults.tsv` (outside CI) |
-| `make formal-tracker-prove` | the open attempts of the tracker proof (outside CI) |
 | `make formal-slice` | the bounded proof and covers of one slice (outside CI) |
 | `make formal-slice-induction` | the two k-induction attempts of the slice proof (outside CI) |
 | `make formal-slice-sim` | the slice proof wrapper in a random Verilator run of 20,000 cycles (outside CI) |
@@ -158,7 +157,7 @@ Details are in the verification and implementation documents.
 | Line and branch coverage of the RTL at 256 sets | 90 % each | 99.6 % of lines and 98.5 % of branches | `make test` |
 | Test plan points reached | every point | 128 of 128 | `make test` |
 | Mutant rows | every row killed, or listed with its reason | 73 killed, 1 listed survivor (m59), 8 gone | `make mutants` |
-| Hazard exclusion and single ownership | proved with 2 cores and 4 sets | full proof of the read unit, with the tracker bounded to depth 7 and the snoop filter to depth 12, not met | `make formal` |
+| Hazard exclusion and single ownership | proved with 2 cores and 4 sets | full proofs of the read unit and of the tracker (2 trackers), the snoop filter bounded to depth 12, not met | `make formal` |
 | Proofs, covers and wrapper simulations in CI | about five minutes | 189 s | `make formal` |
 | CI run on a clean clone | about 7,000 CPU-seconds at most, well inside two hours on two cores | 3,349 CPU-seconds, 713 s on 8 cores, "298 passed, 0 failed" | `.ci/run` |
 | One slice at the layout configuration (16 trackers, 16 victim entries, 12 reads), ASAP7 slow corner at 2604 ps before placement | slack 260 ps or more | 183,753 cells and 54 macros, +686.3 ps | `make synth-layout` |
@@ -178,7 +177,7 @@ of known failing tests is empty.
 | Layout of `cvh_tracker` | Detailed routing did not finish in three attempts, stopped for lack of memory at up to 9.9 GB. Its last global route had -3.8 ps of setup on a path through three units with no register. |
 | Layout of `cvh_sf_store` | Detailed routing was stopped by the kernel for lack of memory at 12.6 GB, after a global route with no overflow. The current bank placement has not been laid out to the end. |
 | Layout of `cvh_mem` | Did not finish global routing as one unit. Its three sub-units have been run through floorplan only. |
-| Tracker proof bounded | Proved to depth 7, below the step 10 of its last cover. `abc pdr` and k-induction did not decide it. |
+| Tracker proof at its smallest size only | The full proof is at 2 trackers with one CompAck entry. At 4 trackers and 2 CompAck entries `abc pdr` finds `a_inv_ack_entry` false in step 54 under a result that asks for a CompAck with no completion, which no rule keeps the snoop filter from sending. |
 | Snoop-filter proof bounded | Proved to depth 12, below the step 17 of its last cover, so the broken copy `hit_takes_free_way` (step 12) is caught only outside CI. |
 | Slice proof | Bounded to step 22 on a tree before the answer masks, and not run again. Two of its six broken copies were not caught in the time given and three were not run. |
 | Unit proof assumptions not asserted | The snoop-filter proof holds injection off and cuts the row decoder, and no unit guarantees either. The line compares and AXI read rules assumed by the tracker and read unit proofs are asserted in simulation only. |
