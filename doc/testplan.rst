@@ -117,7 +117,9 @@ Recalls are counted at the SnpRecall that the reference model checks, and the
 races with them at the cores and at acceptance, as given in the following
 table. The victim with a pending Grant cannot occur, so its point is a recall
 in a set whose Grant still waits for its data, which shows that the granted
-way was not chosen.
+way was not chosen. Recalls take the highest free victim entry, so a request
+that waits for a recall in one of the four lowest entries is counted apart,
+at the port, from the htid of the SnpRecall.
 
 =====  ==============================================  ======================================  ======
 Point  Cover name                                      Tests                                   Count
@@ -131,6 +133,8 @@ C6     SnpRecall answered from the writeback buffer    recall_writeback, hot_set
 C7     SnpRespData dirty to SnpRecall                  recall_writeback, hot_set               1
 C8     SnpRecall crosses an Evict                      race_evict_recall                       1
 C9     recall in a set whose Grant waits for data      recall_grant                            1
+C10    request to a line in recall in victim entry     recall_low_entries                      1
+       0 to 3
 =====  ==============================================  ======================================  ======
 
 Races of atomics and I/O accesses

@@ -30,6 +30,7 @@ TB_SOURCES += $(TB_DIR)/tb_tests_flt.cpp
 TB_SOURCES += $(TB_DIR)/tb_tests_probe.cpp
 TB_SOURCES += $(TB_DIR)/tb_tests_refuse.cpp
 TB_SOURCES += $(TB_DIR)/tb_tests_refuse2.cpp
+TB_SOURCES += $(TB_DIR)/tb_tests_recall_compare.cpp $(TB_DIR)/tb_tests_mem_protocol.cpp
 TB_SOURCES += $(TB_DIR)/tb_proto.cpp
 TB_HOOKS   := $(TB_DIR)/tb_hooks.sv
 TB_HEADERS := $(wildcard $(TB_DIR)/*.h)

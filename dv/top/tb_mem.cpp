@@ -5,6 +5,52 @@
 #include "Vcvh_top.h"
 #include "tb.h"
 #include "tb_ports.h"
+#include "tb_tests.h"
+
+// ----------------------------------------------------------------------------
+// Stimulus of directed tests
+// ----------------------------------------------------------------------------
+namespace {
+
+struct StrayBeat {
+  int      id      = 0;
+  int      resp    = 0;
+  bool     last    = false;
+  uint64_t pattern = 0;
+};
+
+struct Stimulus {
+  uint64_t              bresp_held = 0;
+  int                   reads_open[128]  = {};
+  int                   writes_open[64]  = {};
+  std::deque<StrayBeat> strays;
+  bool                  stray_active = false;
+  int                   strays_taken = 0;
+  uint64_t              stray_at     = 0;
+};
+
+Stimulus stimulus[kSlices];
+
+}  // namespace
+
+void memory_hold_bresp(int slice, uint64_t entries) { stimulus[slice].bresp_held = entries; }
+
+int memory_writes_open(int slice, uint64_t entries) {
+  int open = 0;
+  for (int entry = 0; entry < 64; entry++)
+    if (entries >> entry & 1) open += stimulus[slice].writes_open[entry];
+  return open;
+}
+
+bool memory_read_open(int slice, int id) { return stimulus[slice].reads_open[id & 127] != 0; }
+
+void memory_send_stray(int slice, int id, int resp, bool last, uint64_t pattern) {
+  stimulus[slice].strays.push_back({id & 127, resp & 3, last, pattern});
+}
+
+int memory_strays_taken(int slice) { return stimulus[slice].strays_taken; }
+
+uint64_t memory_stray_at(int slice) { return stimulus[slice].stray_at; }
 
 LineData Backing::read(uint64_t line) const {
   auto found = content.find(line);
@@ -35,10 +81,11 @@ void Memory::reset() {
   w_held      = false;
   r_held      = false;
   r_only      = -1;
+  stimulus[slice] = Stimulus{};
 }
 
 bool Memory::idle() const {
-  return reads_.empty() && writes_.empty() && early_w_.empty() && responses_.empty() && w_beat_ == 0;
+  return reads_.empty() && writes_.empty() && early_w_.empty() && responses_.empty() && w_beat_ == 0 && stimulus[slice].strays.empty();
 }
 
 // ----------------------------------------------------------------------------
@@ -53,8 +100,25 @@ void Memory::drive(Vcvh_top* top) {
   PORT_SET(m_axi_wready, slice, 1, w_ready_);
   PORT_SET(m_axi_arready, slice, 1, ar_ready_);
 
+  // A stray beat starts only between beats and while no read of its ID is
+  // open or offered on AR, and then stays valid until it is taken
+  Stimulus& extra = stimulus[slice];
+  if (r_active_ < 0 && !r_held && !extra.stray_active && !extra.strays.empty()) {
+    const StrayBeat& beat = extra.strays.front();
+    bool ar_same = PORT_GET(m_axi_arvalid, slice, 1) && static_cast<int>(PORT_GET(m_axi_arid, slice, 7)) == beat.id;
+    extra.stray_active = !extra.reads_open[beat.id] && !ar_same;
+  }
+  if (extra.stray_active) {
+    const StrayBeat& beat = extra.strays.front();
+    PORT_SET(m_axi_rvalid, slice, 1, 1);
+    PORT_SET(m_axi_rid, slice, 7, beat.id);
+    PORT_SET(m_axi_rresp, slice, 2, beat.resp);
+    PORT_SET(m_axi_rlast, slice, 1, beat.last);
+    for (int word = 0; word < 4; word++) set_field(top->m_axi_rdata, slice * 256 + word * 64, 64, beat.pattern ^ static_cast<uint64_t>(word));
+  }
+
   // Read beats, interleaved by ID
-  if (r_active_ < 0 && !r_held) {
+  if (r_active_ < 0 && !r_held && !extra.stray_active) {
     std::vector<int> candidates;
     for (size_t i = 0; i < reads_.size(); i++) {
       if (reads_[i].due > env->cycle || (r_only >= 0 && reads_[i].id != r_only)) continue;
@@ -73,7 +137,7 @@ void Memory::drive(Vcvh_top* top) {
     PORT_SET(m_axi_rlast, slice, 1, read.beat == 1);
     for (int word = 0; word < 4; word++)
       set_field(top->m_axi_rdata, slice * 256 + word * 64, 64, read.data[read.beat * 4 + word]);
-  } else {
+  } else if (!extra.stray_active) {
     PORT_SET(m_axi_rvalid, slice, 1, 0);
   }
 
@@ -81,7 +145,7 @@ void Memory::drive(Vcvh_top* top) {
   if (b_active_ < 0) {
     std::vector<int> candidates;
     for (size_t i = 0; i < responses_.size(); i++)
-      if (responses_[i].due <= env->cycle) candidates.push_back(static_cast<int>(i));
+      if (responses_[i].due <= env->cycle && !(extra.bresp_held >> (responses_[i].id & 63) & 1)) candidates.push_back(static_cast<int>(i));
     if (!candidates.empty()) b_active_ = candidates[env->random.range(0, static_cast<int>(candidates.size()) - 1)];
   }
   if (b_active_ >= 0) {
@@ -114,6 +178,7 @@ void Memory::sample_outputs(Vcvh_top* top) {
     uint64_t line = aw_addr >> 6;
     if (line_slice(line) != slice) env->fail("slice %d: AW to line %011llx of slice %d", slice, (unsigned long long)line, line_slice(line));
     writes_.push_back({id, line, 0, {}, false, 0, 0, 0});
+    stimulus[slice].writes_open[id & 63]++;
   }
   aw_waiting_   = aw_valid && !aw_ready_;
   aw_held_addr_ = aw_addr;
@@ -197,6 +262,7 @@ void Memory::sample_outputs(Vcvh_top* top) {
     if (config.tb_fault && ++reads_seen == config.tb_fault) read.data[3] ^= 1ull << 17;
     read.order = order_++;
     reads_.push_back(read);
+    stimulus[slice].reads_open[id]++;
     if (static_cast<int>(reads_.size()) > TB_MEM_READS)
       env->fail("slice %d: %zu reads in flight, limit %d", slice, reads_.size(), TB_MEM_READS);
     env->reference.on_mem_read(slice, line, id);
@@ -209,6 +275,15 @@ void Memory::sample_outputs(Vcvh_top* top) {
 // Read and write responses taken by the home
 // ----------------------------------------------------------------------------
 void Memory::sample_inputs(Vcvh_top* top) {
+  Stimulus& extra = stimulus[slice];
+  if (extra.stray_active && PORT_GET(m_axi_rready, slice, 1)) {
+    const StrayBeat& beat = extra.strays.front();
+    if (extra.reads_open[beat.id]) env->fail("slice %d: stray R beat with ID %d taken while a read of that ID is open", slice, beat.id);
+    extra.strays.pop_front();
+    extra.stray_active = false;
+    extra.strays_taken++;
+    extra.stray_at = env->cycle;
+  }
   if (r_active_ >= 0 && PORT_GET(m_axi_rready, slice, 1)) {
     Read& read = reads_[r_active_];
     if (read.beat == 1) {
@@ -218,6 +293,7 @@ void Memory::sample_inputs(Vcvh_top* top) {
       int decerr = (read.resp[0] == 3 ? 1 : 0) | (read.resp[1] == 3 ? 2 : 0);
       if (read.error) env->reference.on_mem_read_error(slice, read.line, read.id);
       env->reference.on_mem_read_done(slice, read.line, read.id, slverr, decerr);
+      extra.reads_open[read.id]--;
       reads_.erase(reads_.begin() + r_active_);
     } else {
       read.beat = 1;
@@ -237,6 +313,7 @@ void Memory::sample_inputs(Vcvh_top* top) {
       }
     }
     env->reference.on_mem_write_response(slice, write.line, write.resp);
+    extra.writes_open[write.id & 63]--;
     responses_.erase(responses_.begin() + b_active_);
     b_active_ = -1;
   }

@@ -718,6 +718,8 @@ std::vector<TestCase> build_tests() {
   add_probe_tests(tests);
   add_refuse_tests(tests);
   add_refuse2_tests(tests);
+  add_recall_compare_tests(tests);
+  add_mem_protocol_tests(tests);
   return tests;
 }
 

@@ -47,4 +47,15 @@ void add_flt_tests(std::vector<TestCase>& tests);
 void add_probe_tests(std::vector<TestCase>& tests);
 void add_refuse_tests(std::vector<TestCase>& tests);
 void add_refuse2_tests(std::vector<TestCase>& tests);
+void add_recall_compare_tests(std::vector<TestCase>& tests);
+void add_mem_protocol_tests(std::vector<TestCase>& tests);
 const TestCase* find_dpath_test(const std::string& name);
+
+// Memory model stimulus. BRESP is held for the victim entries set in the
+// mask. A stray R beat waits until no read of its ID is open.
+void     memory_hold_bresp(int slice, uint64_t entries);
+int      memory_writes_open(int slice, uint64_t entries);
+bool     memory_read_open(int slice, int id);
+void     memory_send_stray(int slice, int id, int resp, bool last, uint64_t pattern);
+int      memory_strays_taken(int slice);
+uint64_t memory_stray_at(int slice);
