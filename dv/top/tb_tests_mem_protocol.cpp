@@ -17,23 +17,24 @@ namespace {
 // ----------------------------------------------------------------------------
 // Constants
 // ----------------------------------------------------------------------------
-constexpr int      kSlice       = 6;
-constexpr int      kReadUnit    = 4;
-constexpr int      kStrayCode   = 8;
-constexpr int      kOkay        = 0;
-constexpr int      kSlverr      = 2;
-constexpr int      kLastId      = 127;
-constexpr int      kReaders     = 8;
-constexpr int      kReadsEach   = 4;
-constexpr int      kIdleStrays   = 6;
+constexpr int      kSlice         = 6;
+constexpr int      kReadUnit      = 4;
+constexpr int      kStrayCode     = 8;
+constexpr int      kOkay          = 0;
+constexpr int      kSlverr        = 2;
+constexpr int      kLastId        = 127;
+constexpr int      kReaders       = 8;
+constexpr int      kReadsEach     = 4;
+constexpr int      kIdleStrays    = 6;
 constexpr int      kTrafficStrays = 12;
-constexpr uint64_t kStrayGap    = 37;
-constexpr uint64_t kQuiet       = 300;
-constexpr uint64_t kPattern     = 0xdeadbeef00000000ull;
-constexpr int      kWord        = 3;
+constexpr int      kWord          = 3;
+constexpr uint64_t kStrayGap      = 37;
+constexpr uint64_t kQuiet         = 300;
+constexpr uint64_t kPattern       = 0xdeadbeef00000000ull;
 
-// The AXI read rule of the memory port checker would stop the run at the
-// first stray beat, so the test list switches it off with this plusarg
+// The AXI read rule of the memory port checker (a_r_id_open) fires on every
+// stray beat and stops the run, so the test list turns it off with this
+// plusarg. A checker that does not read it still stops the run there.
 constexpr const char* kRuleOff = "+cvh_axi_rd_rule_off";
 
 const ProtoSlice kProto{kSlice, "STRAY", true, false};
@@ -244,7 +245,6 @@ void setup_stray() {
   traffic();
   check_reads();
   expect_stray_record([] { return buffer_htid(state->strays[kIdleStrays].id); }, true, "first stray beat among reads");
-  kProto.expect_count(kIdleStrays + kTrafficStrays, "after the strays among reads");
   expect_quiet_class(kErrMemRecovered, "MEM_RECOVERED");
   expect_quiet_class(kErrMemRdFail, "MEM_RD_FAIL");
   kProto.expect_quiet_end(kIdleStrays + kTrafficStrays);

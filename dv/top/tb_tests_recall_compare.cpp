@@ -29,7 +29,7 @@ constexpr uint64_t kLowEntries   = (1ull << kKept) - 1;
 static_assert((TB_VICTIMS - kKept) % kWriters == 0, "every writer takes the same number of victim entries");
 constexpr int kWritesEach = (TB_VICTIMS - kKept) / kWriters;
 
-// Cores. Low entry k has holder k and waiter 6 + k.
+// Cores. Round k of the low recalls has holder k and waiter 6 + k.
 constexpr int kHighHolder  = 4;
 constexpr int kMisser      = 5;
 constexpr int kFirstWaiter = 6;
@@ -38,10 +38,10 @@ constexpr int kReader      = 16;
 
 constexpr int kReleaseOrder[kKept] = {1, 3, 0, 2};
 
-int low_holder(int entry) { return entry; }
-int low_waiter(int entry) { return kFirstWaiter + entry; }
+int low_holder(int round) { return round; }
+int low_waiter(int round) { return kFirstWaiter + round; }
 int high_set(int index) { return 40 + index; }
-int low_set(int entry) { return 50 + entry; }
+int low_set(int round) { return 50 + round; }
 
 uint64_t set_line(int set, int way) { return make_line(kSlice, set, static_cast<uint64_t>(9600 + way)); }
 uint64_t miss_line(int set) { return make_line(kSlice, set, 9650); }
@@ -50,8 +50,6 @@ uint64_t pending_line(int core) { return make_line(kPendingSlice, 60 + core, 967
 
 uint64_t stamp = 1;
 uint64_t value_of(int core) { return (static_cast<uint64_t>(core + 0xe0) << 48) | (stamp++ * 0x00100101ull); }
-
-int victim_htid(int entry) { return (kHtidVictim << kHtidIndexBits) | entry; }
 
 // ----------------------------------------------------------------------------
 // Test state
@@ -115,18 +113,18 @@ void hold_answers(int core) {
 
 void fill_sets(int go) {
   std::vector<int> done;
-  for (int entry = 0; entry < kKept; entry++) {
+  for (int round = 0; round < kKept; round++) {
     std::vector<Operation> fill;
     for (int way = 0; way < kWays; way++) {
-      uint64_t line = set_line(low_set(entry), way);
+      uint64_t line = set_line(low_set(round), way);
       if (way < kStoredWays) {
-        state->stored[line] = value_of(low_holder(entry));
+        state->stored[line] = value_of(low_holder(round));
         fill.push_back(store(line, kHolderWord, state->stored[line]));
       } else {
         fill.push_back(load(line, kHolderWord));
       }
     }
-    done.push_back(run_after(low_holder(entry), go, fill));
+    done.push_back(run_after(low_holder(round), go, fill));
   }
   std::vector<Operation> fill;
   for (int index = 0; index < kKept; index++)
@@ -137,7 +135,7 @@ void fill_sets(int go) {
     }
   done.push_back(run_after(kHighHolder, go, fill));
   steps.then(all_signalled(done));
-  for (int entry = 0; entry < kKept; entry++) hold_answers(low_holder(entry));
+  for (int round = 0; round < kKept; round++) hold_answers(low_holder(round));
   hold_answers(kHighHolder);
 }
 
@@ -191,72 +189,74 @@ void fill_kept() {
   steps.wait(20);
 }
 
-// A miss recalls a way into the highest free entry. A clean line of the set
+// A miss recalls a way into one of the free low entries. A clean line of the set
 // is then evicted, so the waiter's lookup would find a free way at once and
 // could be granted if nothing stopped it.
-void recall_low(int entry) {
-  int waiter = low_waiter(entry);
-  steps.call([entry] {
+void recall_low(int round) {
+  int waiter = low_waiter(round);
+  steps.call([round] {
     state->mark = env->cycle;
-    push_op(kMisser, load(miss_line(low_set(entry)), kHolderWord));
+    push_op(kMisser, load(miss_line(low_set(round)), kHolderWord));
   });
-  steps.until([entry] { return recall_in_set(low_set(entry), state->mark) != nullptr; }, 3000, "the SnpRecall of a low set");
-  steps.call([entry] {
-    const Message* snoop  = recall_in_set(low_set(entry), state->mark);
-    LowRecall&     recall = state->low[entry];
+  steps.until([round] { return recall_in_set(low_set(round), state->mark) != nullptr; }, 3000, "the SnpRecall of a low set");
+  steps.call([round] {
+    const Message* snoop  = recall_in_set(low_set(round), state->mark);
+    LowRecall&     recall = state->low[round];
     recall.victim         = snoop->line;
     recall.htid           = snoop->htid;
     recall.recall_at      = snoop->cycle;
-    uint64_t first_clean  = set_line(low_set(entry), kStoredWays);
-    recall.clean          = recall.victim == first_clean ? set_line(low_set(entry), kStoredWays + 1) : first_clean;
-    printf("RECALL set %d line %011llx in htid %02x to %08x at %llu\n", low_set(entry), (unsigned long long)recall.victim, recall.htid,
+    uint64_t first_clean  = set_line(low_set(round), kStoredWays);
+    recall.clean          = recall.victim == first_clean ? set_line(low_set(round), kStoredWays + 1) : first_clean;
+    printf("RECALL set %d line %011llx in htid %02x to %08x at %llu\n", low_set(round), (unsigned long long)recall.victim, recall.htid,
            snoop->targets, (unsigned long long)recall.recall_at);
-    if (recall.htid != victim_htid(entry)) env->fail("setup: the recall of set %d uses htid %02x, expected victim entry %d", low_set(entry), recall.htid, entry);
-    if (snoop->targets != 1u << low_holder(entry)) env->fail("SnpRecall of line %011llx to %08x, expected core %d", (unsigned long long)recall.victim, snoop->targets, low_holder(entry));
-    push_op(low_holder(entry), flush(recall.clean, 1));
+    if (htid_class(recall.htid) != kHtidVictim || htid_index(recall.htid) >= kKept)
+      env->fail("setup: the recall of set %d uses htid %02x, not one of the victim entries 0 to %d", low_set(round), recall.htid, kKept - 1);
+    if (snoop->targets != 1u << low_holder(round)) env->fail("SnpRecall of line %011llx to %08x, expected core %d", (unsigned long long)recall.victim, snoop->targets, low_holder(round));
+    push_op(low_holder(round), flush(recall.clean, 1));
   });
   steps.until(
-      [entry] {
-        const Core& holder = env->cores[low_holder(entry)];
-        return !holder.holds(state->low[entry].clean) && !holder.line_busy(state->low[entry].clean);
+      [round] {
+        const Core& holder = env->cores[low_holder(round)];
+        return !holder.holds(state->low[round].clean) && !holder.line_busy(state->low[round].clean);
       },
       2000, "the Evict of a clean line of the set");
 
   // The waiter's ReadUnique must wait for the recall
-  steps.call([entry, waiter] {
+  steps.call([round, waiter] {
     state->mark             = env->cycle;
-    state->low[entry].value = value_of(waiter);
-    push_op(waiter, store(state->low[entry].victim, kWaiterWord, state->low[entry].value));
+    state->low[round].value = value_of(waiter);
+    push_op(waiter, store(state->low[round].victim, kWaiterWord, state->low[round].value));
   });
   steps.until(
-      [entry, waiter] {
+      [round, waiter] {
         const Message* request = find_first(ports->requests, [=](const Message& m) {
-          return m.opcode == kReadUnique && m.core == waiter && m.line == state->low[entry].victim && m.cycle > state->mark;
+          return m.opcode == kReadUnique && m.core == waiter && m.line == state->low[round].victim && m.cycle > state->mark;
         });
-        if (request) state->low[entry].request_at = request->cycle;
+        if (request) state->low[round].request_at = request->cycle;
         return request != nullptr;
       },
       2000, "the waiter's ReadUnique");
   steps.wait(100);
-  steps.call([entry, waiter] {
-    uint64_t served = ports->served_at(waiter, state->low[entry].victim, state->low[entry].request_at);
-    if (served) env->fail("request of core %d to line %011llx served at %llu while victim entry %d still recalls it", waiter,
-                          (unsigned long long)state->low[entry].victim, (unsigned long long)served, entry);
+  steps.call([round, waiter] {
+    uint64_t served = ports->served_at(waiter, state->low[round].victim, state->low[round].request_at);
+    if (served)
+      env->fail("request of core %d to line %011llx served at %llu while victim entry %d still recalls it", waiter,
+                (unsigned long long)state->low[round].victim, (unsigned long long)served, htid_index(state->low[round].htid));
   });
 }
 
 // The holder writes its store and answers, and only then may the waiter be
 // served. The core model may keep its answers until that store is written.
-void release_low(int entry) {
-  int holder = low_holder(entry);
-  int waiter = low_waiter(entry);
+void release_low(int round) {
+  int holder = low_holder(round);
+  int waiter = low_waiter(round);
   steps.call([holder] {
     env->cores[holder].snoops_held_until = 0;
     env->cores[holder].stores_held_until = 0;
   });
   steps.until(
-      [entry, holder, waiter] {
-        LowRecall& recall = state->low[entry];
+      [round, holder, waiter] {
+        LowRecall& recall = state->low[round];
         uint64_t   served = ports->served_at(waiter, recall.victim, recall.request_at);
         if (!served) return false;
         recall.served_at = served;
@@ -266,13 +266,13 @@ void release_low(int entry) {
         return true;
       },
       3000, "the waiter's request after the recall");
-  steps.call([entry, holder, waiter] {
-    LowRecall& recall  = state->low[entry];
+  steps.call([round, holder, waiter] {
+    LowRecall& recall  = state->low[round];
     uint64_t   plain   = ports->answer_at(holder, recall.htid, kSnpResp, recall.recall_at);
     uint64_t   data    = ports->data_done_at(holder, recall.htid, recall.recall_at);
     recall.answer_at   = plain ? plain : data;
     uint64_t completed = completion_at(waiter, recall.request_at);
-    printf("RECALL entry %d line %011llx: recall %llu, waiter's request %llu, holder's answer %llu, served %llu, completion %llu\n", entry,
+    printf("RECALL entry %d line %011llx: recall %llu, waiter's request %llu, holder's answer %llu, served %llu, completion %llu\n", htid_index(recall.htid),
            (unsigned long long)recall.victim, (unsigned long long)recall.recall_at, (unsigned long long)recall.request_at,
            (unsigned long long)recall.answer_at, (unsigned long long)recall.served_at, (unsigned long long)completed);
     if (!recall.answer_at)
@@ -290,20 +290,20 @@ void release_low(int entry) {
 void check_lines() {
   steps.call([] {
     std::vector<Operation> loads;
-    for (int entry = 0; entry < kKept; entry++) {
-      loads.push_back(load(state->low[entry].victim, kHolderWord, 2 * entry));
-      loads.push_back(load(state->low[entry].victim, kWaiterWord, 2 * entry + 1));
+    for (int round = 0; round < kKept; round++) {
+      loads.push_back(load(state->low[round].victim, kHolderWord, 2 * round));
+      loads.push_back(load(state->low[round].victim, kWaiterWord, 2 * round + 1));
     }
     state->reader_done = run_after(kReader, 0, loads);
   });
   steps.then([] { return env->signals.count(state->reader_done) != 0; });
   steps.call([] {
-    for (int entry = 0; entry < kKept; entry++) {
-      uint64_t victim = state->low[entry].victim;
+    for (int round = 0; round < kKept; round++) {
+      uint64_t victim = state->low[round].victim;
       auto     stored = state->stored.find(victim);
       uint64_t held   = stored != state->stored.end() ? stored->second : initial_line(victim)[kHolderWord];
-      expect_load(kReader, 2 * entry, held, "holder's word of a recalled line");
-      expect_load(kReader, 2 * entry + 1, state->low[entry].value, "waiter's word of a recalled line");
+      expect_load(kReader, 2 * round, held, "holder's word of a recalled line");
+      expect_load(kReader, 2 * round + 1, state->low[round].value, "waiter's word of a recalled line");
     }
   });
 }
@@ -316,8 +316,8 @@ void setup_low_entries() {
   fill_sets(start_signal());
   fill_entries();
   fill_kept();
-  for (int entry = kKept - 1; entry >= 0; entry--) recall_low(entry);
-  for (int entry : kReleaseOrder) release_low(entry);
+  for (int round = 0; round < kKept; round++) recall_low(round);
+  for (int round : kReleaseOrder) release_low(round);
 
   // Everything else goes
   steps.call([] {
