@@ -20,13 +20,13 @@ struct StrayBeat {
 };
 
 struct Stimulus {
-  uint64_t              bresp_held = 0;
-  int                   reads_open[128]  = {};
-  int                   writes_open[64]  = {};
+  uint64_t              bresp_held      = 0;
+  int                   reads_open[128] = {};
+  int                   writes_open[64] = {};
   std::deque<StrayBeat> strays;
-  bool                  stray_active = false;
-  int                   strays_taken = 0;
-  uint64_t              stray_at     = 0;
+  bool                  stray_active    = false;
+  int                   strays_taken    = 0;
+  uint64_t              stray_at        = 0;
 };
 
 Stimulus stimulus[kSlices];
@@ -81,6 +81,7 @@ void Memory::reset() {
   w_held      = false;
   r_held      = false;
   r_only      = -1;
+
   stimulus[slice] = Stimulus{};
 }
 
