@@ -709,6 +709,8 @@ std::vector<TestCase> build_tests() {
   add_order_tests(tests);
   add_protocol_tests(tests);
   add_refuse_tests(tests);
+  add_recall_compare_tests(tests);
+  add_mem_protocol_tests(tests);
   return tests;
 }
 
