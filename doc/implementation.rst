@@ -472,11 +472,16 @@ GB. The third, with the flow's macro placement, stopped in global routing with
 (PPL-0024), and at 33 % global routing did not finish. Its three sub-units
 have been run through synthesis and floorplan only.
 
-The worst setup path of ``cvh_tracker`` runs from an input to an output, from
-the home-operation hold (``trk_home_hold``) and the retry room
-(``rty_room``) to the detection toward the memory port (``det_valid``,
-``det_txn``). It crosses three units without a register and uses two 781 ps
-neighbour budgets on top of the unit's own logic.
+The worst setup path of ``cvh_tracker`` in those runs went from an input to
+an output, from the home-operation hold (``trk_home_hold``) and the retry
+room (``rty_room``) to the detection toward the memory port (``det_valid``,
+``det_txn``), across three units with no register. Both inputs are now
+registered inside the tracker (the Corcovado-HN Microarchitecture, section
+Paths through a unit). In the flow's synthesis of the unit alone, timed at
+WC with the unit constraints, the worst setup slack went from +15.9 ps to
++387.5 ps and the cell count from 32,284 to 32,312, and the worst path from
+an input to an output is now 654.1 ps (``dfirst_src`` to ``dfirst_taken``).
+The tracker has not been laid out since.
 
 The wire of ``cvh_sf_store`` is three to ten times that of the other units,
 mostly because each write-queue data bit runs the height of a stack of four

@@ -174,7 +174,7 @@ of known failing tests is empty.
 | Item | Reason |
 |---|---|
 | Layout of `cvh_victim` | Misses hold at BC by -3.1 ps from `vic_snp_rd_vic` into a register-file macro, with repair aiming at 10 ps. Its repair now aims at 20 ps, which has not been laid out. |
-| Layout of `cvh_tracker` | Detailed routing did not finish in three attempts, stopped for lack of memory at up to 9.9 GB. Its last global route had -3.8 ps of setup on a path through three units with no register. |
+| Layout of `cvh_tracker` | Detailed routing did not finish in three attempts, stopped for lack of memory at up to 9.9 GB. The path through three units that missed setup by -3.8 ps is now registered, and the unit has not been laid out since. |
 | Layout of `cvh_sf_store` | Detailed routing was stopped by the kernel for lack of memory at 12.6 GB, after a global route with no overflow. The current bank placement has not been laid out to the end. |
 | Layout of `cvh_mem` | Did not finish global routing as one unit. Its three sub-units have been run through floorplan only. |
 | Tracker proof at its smallest size only | The full proof is at 2 trackers with one CompAck entry. At 4 trackers and 2 CompAck entries `abc pdr` finds `a_inv_ack_entry` false in step 54 under a result that asks for a CompAck with no completion, which no rule keeps the snoop filter from sending. |
@@ -183,7 +183,6 @@ of known failing tests is empty.
 | Unit proof assumptions not asserted | The snoop-filter proof holds injection off and cuts the row decoder, and no unit guarantees either. The line compares and AXI read rules assumed by the tracker and read unit proofs are asserted in simulation only. |
 | Unit input rules not seen to fail | The `a_env_*` rules hold in every top-level test, but none has been seen to fail on a broken driving unit, because other checkers fired first. |
 | Recall hit not caught by the tests | A recall compare that skips victim entry 0, 1, 2 or 3 passed `random_recall` and `recall_request`, because recalls take the highest free entry. |
-| Read unit R intake | `cvh_mem_rd` accepts an R beat for a buffer with no read outstanding, and a retrying beat then leaves a stale retry. Only a memory that breaks AXI reaches it. |
 | Two requester rules not stated | The specification requires neither distinct `txn` values per core nor one transaction per core and line until its CompAck, which the ownership checker and the slice proof assume. |
 | Refused answers | A SnpRespData that arrives before its SnpRecall has gone out is accepted. A few other forged answers are recorded as code 4 rather than 5, or are covered by checkers only. |
 | Coverage | Measured on the 256-set build only, without toggle coverage. Expression points were last measured on a tree before the snoop-filter banking change. |
