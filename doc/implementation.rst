@@ -347,7 +347,7 @@ Unit                 Utilization                           Hold      Hold
                                                                      aim
 ===================  ====================================  ========  ======
 ``cvh_tracker``      40 %                                  20 %      0 ps
-``cvh_sf_store``     45 %, banks placed by                 100 %     0 ps
+``cvh_sf_store``     45 %, banks placed by                 100 %     20 ps
                      ``cvh_sf_store_macros.tcl``
 ``cvh_ingress``      40 %                                  20 %      0 ps
 ``cvh_sf``           40 %                                  20 %      0 ps
@@ -438,9 +438,12 @@ Unit              Tree of the run       Last timed    Figures
                   masks, before the                   (``trk_home_hold[4]`` to ``det_txn[4]``),
                   first-beat and                      hold +8.4 ps at BC
                   CompAck checks
-``cvh_sf_store``  this tree             global route  39,293 cells at 46.3 %, setup +72.2 ps at
-                                                      WC, hold +5.5 ps at BC (``wr_data`` to the
-                                                      write-queue data flops)
+``cvh_sf_store``  this tree             final report  46,997 cells at 46.8 %, 29,457.2 um2, no
+                                                      router DRC violation and no unrouted net,
+                                                      setup +73.3 ps at WC and +416.7 ps at BC,
+                                                      hold +31.4 ps at WC and -8.0 ps at BC (total
+                                                      -519.5 ps), from the write-queue data flops
+                                                      into the bank write data
 ``cvh_mem``       earlier tree, as one  clock tree    28,889 cells at 37.0 %, setup +299.7 ps,
                   unit                                hold +0.0 ps
 ================  ====================  ============  ============================================
@@ -461,12 +464,20 @@ when the machine ran out of memory. The first two reached global routing at
 +2.5 ps and +2.8 ps of setup, and their first passes ended with 9,326
 violations and at 80 % with 7,116, at up to 9.9 GB.
 
-``cvh_sf_store`` was run four times. The fourth, with the banks placed by hand
-in stacks, took 393 hold buffers in its clock-tree step, against 11,459 in the
-third, and routed globally with no overflow, but its detailed router was
-stopped by the kernel three times for lack of memory, the last time at 12.6
-GB. The third, with the flow's macro placement, stopped in global routing with
-1,547 overflows.
+``cvh_sf_store`` was run five times. The fifth, with each RAM column placed
+by ``syn/pnr/cvh_sf_store_macros.tcl`` as a block of two by two banks around
+one channel, is the first to finish. Its global route had 576,477 um of
+wire, against 970,505 um with the banks in stacks of four, and its detailed
+route ended with 513,913 um and no violation after 1 h 0 min, at a peak of
+22.5 GB with five flow threads. The whole run took 1 h 46 min on a machine
+that also carried builds and proofs. Hold repair, aiming at 0 ps, inserted
+7,281 buffers in the clock-tree step and 56 after global routing, and left
+-8.0 ps at BC on the paths from the write-queue data flops into the bank
+write data. Its repair now aims at 20 ps, as in ``cvh_hop_snpbuf``, which has
+not been laid out. The fourth run, with the banks in stacks, routed globally
+with no overflow, and its detailed router was stopped by the kernel for lack
+of memory at 12.6 GB beside other runs. The third, with the flow's macro
+placement, stopped in global routing with 1,547 overflows.
 
 ``cvh_mem`` was run twice as one unit. At 40 % pin placement stopped
 (PPL-0024), and at 33 % global routing did not finish. Its three sub-units
@@ -482,13 +493,6 @@ WC with the unit constraints, the worst setup slack went from +15.9 ps to
 +387.5 ps and the cell count from 32,284 to 32,312, and the worst path from
 an input to an output is now 654.1 ps (``dfirst_src`` to ``dfirst_taken``).
 The tracker has not been laid out since.
-
-The wire of ``cvh_sf_store`` is three to ten times that of the other units,
-mostly because each write-queue data bit runs the height of a stack of four
-banks. ``syn/pnr/cvh_sf_store_macros.tcl`` now places each RAM column as a
-block of two by two banks around one channel, which gave 39 % less wire in a
-trial of placement and global routing alone, with no overflow. This placement
-has not been laid out to the end.
 
 Gate level
 ==========
@@ -578,7 +582,7 @@ The following were not run on this tree:
 - ``make gl``, whose last run predates the CompAck check of the line
   buffers.
 - The layout of ``cvh_victim`` with its repair aiming at 20 ps, of the three
-  memory sub-units past their floorplan, of ``cvh_sf_store`` with the banks
-  as blocks of two by two, and of ``cvh_tracker`` with its answer checks.
+  memory sub-units past their floorplan, of ``cvh_sf_store`` with its repair
+  aiming at 20 ps, and of ``cvh_tracker`` with its registered inputs.
 - The complete slice netlist under all eight slices (``FULL_SLICES=1``), and
   the gate netlist in more than one slice.

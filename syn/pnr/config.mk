@@ -91,6 +91,12 @@ UNIT_HOLD_MARGIN_cvh_snoop        := 10
 # would land on the edge at which the sender may first read the new entry.
 UNIT_HOLD_MARGIN_cvh_victim       := 20
 
+# cvh_sf_store with the banks in blocks of two by two routed with no DRC
+# violation and met setup at both corners, but ended at -8.0 ps of hold at BC
+# (total -519.5 ps) from the write-queue data flops into the bank write data,
+# with its repair aiming at 0 ps, so it aims at 20 ps.
+UNIT_HOLD_MARGIN_cvh_sf_store     := 20
+
 # Macro placement by hand; other units leave it to the flow's macro placer.
 # The fakeram7_64x256 has every pin on one short edge. In the third
 # cvh_sf_store run the macro placer turned the pin edges of two macro columns

@@ -175,7 +175,7 @@ of known failing tests is empty.
 |---|---|
 | Layout of `cvh_victim` | Misses hold at BC by -3.1 ps from `vic_snp_rd_vic` into a register-file macro, with repair aiming at 10 ps. Its repair now aims at 20 ps, which has not been laid out. |
 | Layout of `cvh_tracker` | Detailed routing did not finish in three attempts, stopped for lack of memory at up to 9.9 GB. The path through three units that missed setup by -3.8 ps is now registered, and the unit has not been laid out since. |
-| Layout of `cvh_sf_store` | Detailed routing was stopped by the kernel for lack of memory at 12.6 GB, after a global route with no overflow. The current bank placement has not been laid out to the end. |
+| Layout of `cvh_sf_store` | With the banks placed as blocks of two by two it routes with no DRC violation and meets setup, but misses hold at BC by -8.0 ps into the bank write data, with repair aiming at 0 ps. Its repair now aims at 20 ps, which has not been laid out. |
 | Layout of `cvh_mem` | Did not finish global routing as one unit. Its three sub-units have been run through floorplan only. |
 | Tracker proof at its smallest size only | The full proof is at 2 trackers with one CompAck entry. At 4 trackers and 2 CompAck entries `abc pdr` finds `a_inv_ack_entry` false in step 54 under a result that asks for a CompAck with no completion, which no rule keeps the snoop filter from sending. |
 | Snoop-filter proof bounded | Proved to depth 12, below the step 17 of its last cover, so the broken copy `hit_takes_free_way` (step 12) is caught only outside CI. |
