@@ -23,6 +23,7 @@ TB_SOURCES += $(TB_DIR)/tb_tests_dpath.cpp $(TB_DIR)/tb_tests_memory.cpp $(TB_DI
 TB_SOURCES += $(TB_DIR)/tb_tests_ordering.cpp
 TB_SOURCES += $(TB_DIR)/tb_tests_protocol.cpp
 TB_SOURCES += $(TB_DIR)/tb_tests_refuse.cpp
+TB_SOURCES += $(TB_DIR)/tb_tests_retry.cpp
 TB_SOURCES += $(TB_DIR)/tb_proto.cpp
 TB_HOOKS   := $(TB_DIR)/tb_hooks.sv
 TB_HEADERS := $(wildcard $(TB_DIR)/*.h)

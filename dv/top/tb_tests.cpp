@@ -709,6 +709,7 @@ std::vector<TestCase> build_tests() {
   add_order_tests(tests);
   add_protocol_tests(tests);
   add_refuse_tests(tests);
+  add_retry_tests(tests);
   return tests;
 }
 

@@ -38,4 +38,5 @@ void add_memory_tests(std::vector<TestCase>& tests);
 void add_protocol_tests(std::vector<TestCase>& tests);
 void add_databuf_tests(std::vector<TestCase>& tests);
 void add_refuse_tests(std::vector<TestCase>& tests);
+void add_retry_tests(std::vector<TestCase>& tests);
 const TestCase* find_dpath_test(const std::string& name);
