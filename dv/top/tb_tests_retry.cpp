@@ -367,8 +367,7 @@ void check_requests() {
                   w.reserved_sent[core][cls]);
 }
 
-// A retried request is counted as waiting for its RetryAck from the credit
-// pulse that freed its buffer entry until the RetryAck is taken on m_rsp.
+// A retried request waits for its RetryAck from the credit pulse freeing its entry to the m_rsp handshake
 void check_pending() {
   const Watch& w   = *watch;
   size_t       end = static_cast<size_t>(env->cycle) + 2;
