@@ -347,6 +347,10 @@ table. CompData after an I/O write is counted when a CompData carries bytes of
 an I/O write that the reference model has not yet matched to a memory write.
 A clean write of the line to memory is matched at once, so the point is
 reached only where the written line keeps a poisoned beat.
+A retried request counts as waiting for its RetryAck from the ``s_req_crd``
+pulse that frees its input buffer entry, taken in arrival order, until the
+RetryAck is accepted on ``m_rsp``. The point is counted once per stretch in
+which four or more wait.
 
 =====  ==============================================  ======================================  ======
 Point  Cover name                                      Tests                                   Count
@@ -393,6 +397,7 @@ F26    memory read during an I/O burst claimed by its  dma_late_snoop           
        CompData
 F27    tracker of a Grant freed by a read during an    order_io_grant                          1
        I/O burst
+F28    four retried requests waiting for RetryAck      retry_queue_full, retry_queue_full_l16  1
 =====  ==============================================  ======================================  ======
 
 Points outside the gate
