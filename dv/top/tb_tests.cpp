@@ -711,6 +711,7 @@ std::vector<TestCase> build_tests() {
   add_refuse_tests(tests);
   add_recall_compare_tests(tests);
   add_mem_protocol_tests(tests);
+  add_retry_tests(tests);
   return tests;
 }
 
