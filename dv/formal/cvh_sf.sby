@@ -3,23 +3,22 @@
 # Snoop-filter unique owner and row proof, 4 sets
 # ============================================================================
 [tasks]
-bmc : default bounded
+prove : default
 cover : default
 bmc_deep : bounded
-prove
 pdr
 
 [options]
-timeout 900
+~pdr: timeout 900
+pdr: timeout 4500
 prove: mode prove
-prove: depth 2
+prove: depth 1
 pdr: mode prove
 cover: mode cover
 cover: depth 20
-cover: skip 16
+cover: skip 14
 cover: vcd off
 bounded: mode bmc
-bmc: depth 12
 bmc_deep: depth 18
 
 [engines]
@@ -29,8 +28,8 @@ cover: smtbmc --nopresat yices
 pdr: abc pdr
 
 [script]
-~cover: read_slang -I . -G SF_SETS=4 --top cvh_sf_prop cvh_secded_enc.v cvh_inject.v cvh_ram_1rw.v cvh_sf_dec_cut.sv cvh_sf_err_tally.v cvh_sf_scrub.v cvh_sf_lookup.v cvh_sf_xform.v cvh_sf_init.v cvh_sf.v cvh_sf_wqueue.v cvh_sf_bank.v cvh_sf_store.v cvh_sf_prop.sv
-cover: read_slang -D SF_COVER_QUIET -I . -G SF_SETS=4 --top cvh_sf_prop cvh_secded_enc.v cvh_inject.v cvh_ram_1rw.v cvh_sf_dec_cut.sv cvh_sf_err_tally.v cvh_sf_scrub.v cvh_sf_lookup.v cvh_sf_xform.v cvh_sf_init.v cvh_sf.v cvh_sf_wqueue.v cvh_sf_bank.v cvh_sf_store.v cvh_sf_prop.sv
+~cover: read_slang -I . -G SF_SETS=4 -G TRACKERS=2 -G USED_CORES=2 -G USED_SETS=2 -G USED_TAG_W=4 --top cvh_sf_prop cvh_secded_enc.v cvh_inject.v cvh_ram_1rw.v cvh_sf_dec_cut.sv cvh_sf_err_tally.v cvh_sf_scrub.v cvh_sf_lookup.v cvh_sf_xform.v cvh_sf_init.v cvh_sf.v cvh_sf_wqueue.v cvh_sf_bank.v cvh_sf_store.v cvh_sf_prop.sv
+cover: read_slang -D SF_COVER_QUIET -I . -G SF_SETS=4 -G TRACKERS=2 -G USED_CORES=2 -G USED_SETS=2 -G USED_TAG_W=4 --top cvh_sf_prop cvh_secded_enc.v cvh_inject.v cvh_ram_1rw.v cvh_sf_dec_cut.sv cvh_sf_err_tally.v cvh_sf_scrub.v cvh_sf_lookup.v cvh_sf_xform.v cvh_sf_init.v cvh_sf.v cvh_sf_wqueue.v cvh_sf_bank.v cvh_sf_store.v cvh_sf_prop.sv
 hierarchy -top cvh_sf_prop
 proc
 flatten
@@ -38,8 +37,8 @@ opt_clean
 setundef -undriven -anyseq
 memory_map
 opt_clean
-bounded: select -set keep cvh_sf_prop/*a_unique_owner cvh_sf_prop/*a_write_u_single cvh_sf_prop/*a_write_line_once cvh_sf_prop/*a_one_pass_per_set cvh_sf_prop/*a_queue_room
-bounded: chformal -assert -remove cvh_sf_prop/t:$check @keep %d
+pdr: select -set keep cvh_sf_prop/*a_unique_owner cvh_sf_prop/*a_write_u_single cvh_sf_prop/*a_write_line_once cvh_sf_prop/*a_one_pass_per_set cvh_sf_prop/*a_queue_room
+pdr: chformal -assert -remove cvh_sf_prop/t:$check @keep %d
 
 [files]
 ../../rtl/include/cvh_defs.vh

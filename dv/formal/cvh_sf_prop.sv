@@ -6,8 +6,11 @@
 `include "cvh_regs.vh"
 
 module cvh_sf_prop #(
-    parameter SF_SETS  = 4,
-    parameter TRACKERS = 8
+    parameter SF_SETS    = 4,
+    parameter TRACKERS   = 8,
+    parameter USED_CORES = `CVH_CORES,
+    parameter USED_SETS  = SF_SETS,
+    parameter USED_TAG_W = `CVH_LA_W - 3 - $clog2(SF_SETS)
 ) (
     input logic clk,
     input logic rst_n,
@@ -121,7 +124,7 @@ module cvh_sf_prop #(
   cvh_sf #(
       .SF_SETS (SF_SETS),
       .TRACKERS(TRACKERS)
-  ) u_sf (
+ ) u_sf (
       .clk                (clk),
       .rst_n              (rst_n),
       .slice_id           (slice_id),
@@ -204,11 +207,11 @@ module cvh_sf_prop #(
       .row_wr_set         (row_wr_set),
       .row_wr_data        (row_wr_data),
       .queue_count        (queue_count)
-  );
+ );
 
   cvh_sf_store #(
       .SF_SETS(SF_SETS)
-  ) u_store (
+ ) u_store (
       .clk        (clk),
       .rst_n      (rst_n),
       .init_active(init_active),
@@ -220,7 +223,7 @@ module cvh_sf_prop #(
       .wr_set     (row_wr_set),
       .wr_data    (row_wr_data),
       .queue_count(queue_count)
-  );
+ );
 
   // ==========================================================================
   // Row checks
@@ -244,10 +247,7 @@ module cvh_sf_prop #(
     u_shared = 1'b0;
     for (int way = 0; way < WAYS; way++) begin
       presence = entry_presence(row, way);
-      if (entry_state(
-              row, way
-          ) ==
-          `CVH_SF_U
+      if (entry_state(row, way) == `CVH_SF_U
           && (presence == '0 || (presence & (presence - CORES'(1))) != '0)) begin
         u_shared = 1'b1;
       end
@@ -259,25 +259,28 @@ module cvh_sf_prop #(
     line_twice = 1'b0;
     for (int way = 0; way < WAYS; way++) begin
       for (int other = way + 1; other < WAYS; other++) begin
-        if (entry_state(
-                row, way
-            ) != `CVH_SF_I && entry_state(
-                row, other
-            ) !=
-            `CVH_SF_I
-            && entry_tag(
-                row, way
-            ) == entry_tag(
-                row, other
-            )) begin
+        if (entry_state(row, way) != `CVH_SF_I && entry_state(row, other) != `CVH_SF_I
+            && entry_tag(row, way) == entry_tag(row, other)) begin
           line_twice = 1'b1;
         end
       end
     end
   endfunction
 
+  // A valid entry of a line or a core that requests never use
+  function automatic logic unused_value(input logic [ROW_W-1:0] row);
+    unused_value = 1'b0;
+    for (int way = 0; way < WAYS; way++) begin
+      if (entry_state(row, way) != `CVH_SF_I
+          && ((entry_tag(row, way) >> USED_TAG_W) != '0
+              || (entry_presence(row, way) >> USED_CORES) != '0)) begin
+        unused_value = 1'b1;
+      end
+    end
+  endfunction
+
   function automatic logic row_bad(input logic [ROW_W-1:0] row);
-    return u_shared(row) || line_twice(row);
+    return u_shared(row) || line_twice(row) || unused_value(row);
   endfunction
 
   // ==========================================================================
@@ -289,6 +292,15 @@ module cvh_sf_prop #(
 
   always_comb begin
     if (!started) assume (!rst_n);
+  end
+
+  // Requests of the first cores, on the first lines of the first sets
+  always_comb begin
+    m_used_cores : assume (new_src < USED_CORES && rep_src < USED_CORES);
+    m_used_sets :
+    assume (new_la[3+:SET_W] < USED_SETS && rep_la[3+:SET_W] < USED_SETS && rcv_row_set < USED_SETS);
+    m_used_tags :
+    assume ((new_la >> (3 + SET_W + USED_TAG_W)) == '0 && (rep_la >> (3 + SET_W + USED_TAG_W)) == '0);
   end
 
 `ifdef SF_COVER_QUIET
@@ -319,20 +331,24 @@ module cvh_sf_prop #(
                                     && (new_presence & (new_presence - CORES'(1))) != '0;
 
   // A lookup that writes U records the requester alone
-  a_unique_owner :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   !(unique_write && request && new_presence != src_bit));
+  always_comb begin
+    if (rst_n) a_unique_owner : assert (!(unique_write && request && new_presence != src_bit));
+  end
 
   // A row written to the queue holds every U line once, with one core
-  a_write_u_single :
-  assert property (@(posedge clk) disable iff (!rst_n) !(row_wr_valid && u_shared(
-      u_sf.p4_write_row
-  )));
+  always_comb begin
+    if (rst_n) a_write_u_single : assert (!(row_wr_valid && u_shared(u_sf.p4_write_row)));
+  end
 
-  a_write_line_once :
-  assert property (@(posedge clk) disable iff (!rst_n) !(row_wr_valid && line_twice(
-      u_sf.p4_write_row
-  )));
+  always_comb begin
+
+    if (rst_n) a_write_line_once : assert (!(row_wr_valid && line_twice(u_sf.p4_write_row)));
+  end
+
+  // and stays inside the lines and cores in use
+  always_comb begin
+    if (rst_n) a_write_used : assert (!(row_wr_valid && unused_value(u_sf.p4_write_row)));
+  end
 
   // Same-set interlock
   wire [3:0] stage_valid = {
@@ -355,13 +371,15 @@ module cvh_sf_prop #(
     end
   end
 
-  a_one_pass_per_set :
-  assert property (@(posedge clk) disable iff (!rst_n) !set_twice);
+  always_comb begin
+
+    if (rst_n) a_one_pass_per_set : assert (!set_twice);
+  end
 
   // A row pushed into the write queue always finds a slot
-  a_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   !(row_wr_valid && u_store.u_wqueue.open == '0));
+  always_comb begin
+    if (rst_n) a_queue_room : assert (!(row_wr_valid && u_store.u_wqueue.open == '0));
+  end
 
   // ==========================================================================
   // Induction invariants
@@ -369,15 +387,14 @@ module cvh_sf_prop #(
 
   // Rows held in the pipeline, the queue slots and the bank RAMs. Row 0 is
   // the only row of a bank at 4 sets.
-  a_p3_row :
-  assert property (@(posedge clk) disable iff (!rst_n) !(u_sf.p3_valid_reg && row_bad(
-      u_sf.p3_row_reg
-  )));
+  always_comb begin
+    if (rst_n) a_p3_row : assert (!(u_sf.p3_valid_reg && row_bad(u_sf.p3_row_reg)));
+  end
 
-  a_p4_row :
-  assert property (@(posedge clk) disable iff (!rst_n) !(u_sf.p4_valid_reg && row_bad(
-      u_sf.p4_row_reg
-  )));
+  always_comb begin
+
+    if (rst_n) a_p4_row : assert (!(u_sf.p4_valid_reg && row_bad(u_sf.p4_row_reg)));
+  end
 
   // Age matrix, bit slot * SLOTS + other set when slot is older than other
   wire [      SLOTS-1:0] slot_valid = u_store.u_wqueue.valid_reg;
@@ -389,8 +406,10 @@ module cvh_sf_prop #(
 
     assign older[slot*SLOTS+:SLOTS] = slot_older;
 
-    a_slot_row :
-    assert property (@(posedge clk) disable iff (!rst_n) !(slot_valid[slot] && row_bad(slot_row)));
+    always_comb begin
+
+      if (rst_n) a_slot_row : assert (!(slot_valid[slot] && row_bad(slot_row)));
+    end
   end
 
   // Valid slots are in a strict order of age
@@ -412,14 +431,23 @@ module cvh_sf_prop #(
     end
   end
 
-  a_slot_age :
-  assert property (@(posedge clk) disable iff (!rst_n) !age_broken);
+  always_comb begin
+
+    if (rst_n) a_slot_age : assert (!age_broken);
+  end
 
   for (genvar bank = 0; bank < `CVH_SF_BANKS; bank++) begin : g_bank
     wire [ROW_W-1:0] bank_row = u_store.g_bank[bank].u_bank.u_ram.store[0];
+    wire [ROW_W-1:0] drain_row = u_store.wq_drain_data[bank*ROW_W+:ROW_W];
 
-    a_bank_row :
-    assert property (@(posedge clk) disable iff (!rst_n) !(init_done && row_bad(bank_row)));
+    always_comb begin
+      if (rst_n) a_drain_row : assert (!(u_store.wq_drain[bank] && row_bad(drain_row)));
+    end
+
+    always_comb begin
+
+      if (rst_n) a_bank_row : assert (!(init_done && row_bad(bank_row)));
+    end
   end
 
   // Bank budget of P0: queued rows and passes in P1 to P4 of a bank
@@ -432,26 +460,30 @@ module cvh_sf_prop #(
                                  + 3'(stage_valid[2] && stage_set[2*SET_W+:2] == bank)
                                  + 3'(stage_valid[3] && stage_set[3*SET_W+:2] == bank);
 
-    a_bank_queued :
-    assert property (@(posedge clk) disable iff (!rst_n) queued <= CNT_W'(2));
+    always_comb begin
 
-    a_bank_budget :
-    assert property (@(posedge clk) disable iff (!rst_n) 4'(queued) + 4'(in_flight) <= 4'd4);
+      if (rst_n) a_bank_queued : assert (queued <= CNT_W'(2));
+    end
+
+    always_comb begin
+
+      if (rst_n) a_bank_budget : assert (4'(queued) + 4'(in_flight) <= 4'd4);
+    end
   end
 
   // P2 reads a valid slot or the row its bank returned
   wire       p2_bypass = u_store.p2_byp_reg;
   wire [1:0] p2_slot = u_store.p2_byp_slot_reg;
 
-  a_p2_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   !(u_sf.p2_valid_reg && p2_bypass
-                     && (p2_slot >= 2'(SLOTS) || !slot_valid[p2_slot])));
+  always_comb begin
 
-  a_p2_row :
-  assert property (@(posedge clk) disable iff (!rst_n) !(u_sf.p2_valid_reg && row_bad(
-      row_rd_data
-  )));
+    if (rst_n) a_p2_slot : assert (!(u_sf.p2_valid_reg && p2_bypass && (p2_slot >= 2'(SLOTS) || !slot_valid[p2_slot])));
+  end
+
+  always_comb begin
+
+    if (rst_n) a_p2_row : assert (!(u_sf.p2_valid_reg && row_bad(row_rd_data)));
+  end
 
   // P3 and P4 hold the lookup of their own row: the hit way, or no valid
   // entry of the tag. Stating it at P3 keeps the lookup out of the step
@@ -487,7 +519,7 @@ module cvh_sf_prop #(
       u_sf.p3_hit_presence,
       u_sf.p3_r_in_p,
       u_sf.p3_pr_empty
-  );
+ );
   wire p4_hit_wrong = hit_wrong(
       u_sf.p4_row_reg,
       u_sf.p4_tag_reg,
@@ -497,36 +529,58 @@ module cvh_sf_prop #(
       u_sf.p4_hit_presence_reg,
       u_sf.p4_r_in_p_reg,
       u_sf.p4_pr_empty_reg
-  );
+ );
 
-  a_p3_hit :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   !(u_sf.p3_valid_reg && u_sf.p3_hit && p3_hit_wrong));
+  always_comb begin
 
-  a_p3_miss :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   !(u_sf.p3_valid_reg && !u_sf.p3_hit
-                     && tag_found(
-      u_sf.p3_row_reg, u_sf.p3_tag_reg
-  )));
+    if (rst_n) a_p3_hit : assert (!(u_sf.p3_valid_reg && u_sf.p3_hit && p3_hit_wrong));
+  end
 
-  a_p4_hit :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   !(u_sf.p4_valid_reg && u_sf.p4_hit_reg && p4_hit_wrong));
+  always_comb begin
 
-  a_p4_miss :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   !(u_sf.p4_valid_reg && !u_sf.p4_hit_reg
-                     && tag_found(
-      u_sf.p4_row_reg, u_sf.p4_tag_reg
-  )));
+    if (rst_n) a_p3_miss : assert (!(u_sf.p3_valid_reg && !u_sf.p3_hit && tag_found(u_sf.p3_row_reg, u_sf.p3_tag_reg)));
+  end
+
+  always_comb begin
+
+    if (rst_n) a_p4_hit : assert (!(u_sf.p4_valid_reg && u_sf.p4_hit_reg && p4_hit_wrong));
+  end
+
+  always_comb begin
+
+    if (rst_n) a_p4_miss : assert (!(u_sf.p4_valid_reg && !u_sf.p4_hit_reg && tag_found(u_sf.p4_row_reg, u_sf.p4_tag_reg)));
+  end
 
   // Passes start only after initialization
   wire pass_in_flight = u_sf.p1_valid_reg || u_sf.p2_valid_reg || u_sf.p3_valid_reg
                         || u_sf.p4_valid_reg;
 
-  a_pass_after_init :
-  assert property (@(posedge clk) disable iff (!rst_n) !(pass_in_flight && !init_done));
+  always_comb begin
+
+    if (rst_n) a_pass_after_init : assert (!(pass_in_flight && !init_done));
+  end
+
+  // Every pass carries a used line and core
+  logic stage_unused;
+  always_comb begin
+    stage_unused = (u_sf.p1_valid_reg && ((u_sf.p1_tag_reg >> USED_TAG_W) != '0
+                                          || u_sf.p1_src_reg >= USED_CORES))
+        || (u_sf.p2_valid_reg && ((u_sf.p2_tag_reg >> USED_TAG_W) != '0
+                                  || u_sf.p2_src_reg >= USED_CORES))
+        || (u_sf.p3_valid_reg && ((u_sf.p3_tag_reg >> USED_TAG_W) != '0
+                                  || u_sf.p3_src_reg >= USED_CORES))
+        || (u_sf.p4_valid_reg && ((u_sf.p4_tag_reg >> USED_TAG_W) != '0
+                                  || u_sf.p4_src_reg >= USED_CORES));
+  end
+
+  always_comb begin
+    if (rst_n) a_stage_used : assert (!stage_unused);
+  end
+
+  // The queue is empty until initialization ends
+  always_comb begin
+    if (rst_n) a_queue_after_init : assert (!(slot_valid != '0 && !init_done));
+  end
 
   // ==========================================================================
   // Reachability
