@@ -3,7 +3,12 @@
 # Snoop-filter unique owner and row proof, 4 sets
 # ============================================================================
 [tasks]
-prove : default
+control : default proof
+store : default proof
+stage : default proof
+drain : default proof
+lookup : default proof
+write : default proof
 cover : default
 bmc_deep : bounded
 pdr
@@ -11,8 +16,8 @@ pdr
 [options]
 ~pdr: timeout 900
 pdr: timeout 4500
-prove: mode prove
-prove: depth 1
+proof: mode prove
+proof: depth 1
 pdr: mode prove
 cover: mode cover
 cover: depth 20
@@ -22,7 +27,7 @@ bounded: mode bmc
 bmc_deep: depth 18
 
 [engines]
-prove: smtbmc yices
+proof: smtbmc yices
 bounded: smtbmc --nopresat yices
 cover: smtbmc --nopresat yices
 pdr: abc pdr
@@ -37,6 +42,22 @@ opt_clean
 setundef -undriven -anyseq
 memory_map
 opt_clean
+control: chformal -assert -assert2assume cvh_sf_prop/*a_slot_row cvh_sf_prop/*a_bank_row cvh_sf_prop/*a_read_row cvh_sf_prop/*a_p2_row cvh_sf_prop/*a_p3_row cvh_sf_prop/*a_p4_row cvh_sf_prop/*a_head_one cvh_sf_prop/*a_drain_row cvh_sf_prop/*a_p3_hit cvh_sf_prop/*a_p3_miss cvh_sf_prop/*a_p4_hit cvh_sf_prop/*a_p4_miss cvh_sf_prop/*a_unique_owner cvh_sf_prop/*a_write_u_single cvh_sf_prop/*a_write_line_once cvh_sf_prop/*a_write_used cvh_sf_prop/*a_queue_room
+control: chformal -assume -delay 1 cvh_sf_prop/*a_slot_row cvh_sf_prop/*a_bank_row cvh_sf_prop/*a_read_row cvh_sf_prop/*a_p2_row cvh_sf_prop/*a_p3_row cvh_sf_prop/*a_p4_row cvh_sf_prop/*a_head_one cvh_sf_prop/*a_drain_row cvh_sf_prop/*a_p3_hit cvh_sf_prop/*a_p3_miss cvh_sf_prop/*a_p4_hit cvh_sf_prop/*a_p4_miss cvh_sf_prop/*a_unique_owner cvh_sf_prop/*a_write_u_single cvh_sf_prop/*a_write_line_once cvh_sf_prop/*a_write_used cvh_sf_prop/*a_queue_room
+store: chformal -assert -assert2assume cvh_sf_prop/*a_one_pass_per_set cvh_sf_prop/*a_slot_age cvh_sf_prop/*a_bank_queued cvh_sf_prop/*a_bank_budget cvh_sf_prop/*a_p2_slot cvh_sf_prop/*a_pass_after_init cvh_sf_prop/*a_queue_after_init cvh_sf_prop/*a_stage_used cvh_sf_prop/*a_p2_row cvh_sf_prop/*a_p3_row cvh_sf_prop/*a_p4_row cvh_sf_prop/*a_head_one cvh_sf_prop/*a_drain_row cvh_sf_prop/*a_p3_hit cvh_sf_prop/*a_p3_miss cvh_sf_prop/*a_p4_hit cvh_sf_prop/*a_p4_miss cvh_sf_prop/*a_unique_owner cvh_sf_prop/*a_write_u_single cvh_sf_prop/*a_write_line_once cvh_sf_prop/*a_write_used cvh_sf_prop/*a_queue_room
+store: chformal -assume -delay 1 cvh_sf_prop/*a_one_pass_per_set cvh_sf_prop/*a_slot_age cvh_sf_prop/*a_bank_queued cvh_sf_prop/*a_bank_budget cvh_sf_prop/*a_p2_slot cvh_sf_prop/*a_pass_after_init cvh_sf_prop/*a_queue_after_init cvh_sf_prop/*a_stage_used cvh_sf_prop/*a_p2_row cvh_sf_prop/*a_p3_row cvh_sf_prop/*a_p4_row cvh_sf_prop/*a_head_one cvh_sf_prop/*a_drain_row cvh_sf_prop/*a_p3_hit cvh_sf_prop/*a_p3_miss cvh_sf_prop/*a_p4_hit cvh_sf_prop/*a_p4_miss cvh_sf_prop/*a_unique_owner cvh_sf_prop/*a_write_u_single cvh_sf_prop/*a_write_line_once cvh_sf_prop/*a_write_used cvh_sf_prop/*a_queue_room
+stage: chformal -assert -assert2assume cvh_sf_prop/*a_one_pass_per_set cvh_sf_prop/*a_slot_age cvh_sf_prop/*a_bank_queued cvh_sf_prop/*a_bank_budget cvh_sf_prop/*a_p2_slot cvh_sf_prop/*a_pass_after_init cvh_sf_prop/*a_queue_after_init cvh_sf_prop/*a_stage_used cvh_sf_prop/*a_slot_row cvh_sf_prop/*a_bank_row cvh_sf_prop/*a_read_row
+stage: chformal -assert -assert2assume cvh_sf_prop/*a_drain_row cvh_sf_prop/*a_p3_hit cvh_sf_prop/*a_p3_miss cvh_sf_prop/*a_p4_hit cvh_sf_prop/*a_p4_miss cvh_sf_prop/*a_unique_owner cvh_sf_prop/*a_write_u_single cvh_sf_prop/*a_write_line_once cvh_sf_prop/*a_write_used cvh_sf_prop/*a_queue_room
+stage: chformal -assume -delay 1 cvh_sf_prop/*a_drain_row cvh_sf_prop/*a_p3_hit cvh_sf_prop/*a_p3_miss cvh_sf_prop/*a_p4_hit cvh_sf_prop/*a_p4_miss cvh_sf_prop/*a_unique_owner cvh_sf_prop/*a_write_u_single cvh_sf_prop/*a_write_line_once cvh_sf_prop/*a_write_used cvh_sf_prop/*a_queue_room
+drain: chformal -assert -assert2assume cvh_sf_prop/*a_one_pass_per_set cvh_sf_prop/*a_slot_age cvh_sf_prop/*a_bank_queued cvh_sf_prop/*a_bank_budget cvh_sf_prop/*a_p2_slot cvh_sf_prop/*a_pass_after_init cvh_sf_prop/*a_queue_after_init cvh_sf_prop/*a_stage_used cvh_sf_prop/*a_slot_row cvh_sf_prop/*a_bank_row cvh_sf_prop/*a_read_row cvh_sf_prop/*a_p2_row cvh_sf_prop/*a_p3_row cvh_sf_prop/*a_p4_row cvh_sf_prop/*a_head_one
+drain: chformal -assert -assert2assume cvh_sf_prop/*a_p3_hit cvh_sf_prop/*a_p3_miss cvh_sf_prop/*a_p4_hit cvh_sf_prop/*a_p4_miss cvh_sf_prop/*a_unique_owner cvh_sf_prop/*a_write_u_single cvh_sf_prop/*a_write_line_once cvh_sf_prop/*a_write_used cvh_sf_prop/*a_queue_room
+drain: chformal -assume -delay 1 cvh_sf_prop/*a_p3_hit cvh_sf_prop/*a_p3_miss cvh_sf_prop/*a_p4_hit cvh_sf_prop/*a_p4_miss cvh_sf_prop/*a_unique_owner cvh_sf_prop/*a_write_u_single cvh_sf_prop/*a_write_line_once cvh_sf_prop/*a_write_used cvh_sf_prop/*a_queue_room
+lookup: chformal -assert -assert2assume cvh_sf_prop/*a_one_pass_per_set cvh_sf_prop/*a_slot_age cvh_sf_prop/*a_bank_queued cvh_sf_prop/*a_bank_budget cvh_sf_prop/*a_p2_slot cvh_sf_prop/*a_pass_after_init cvh_sf_prop/*a_queue_after_init cvh_sf_prop/*a_stage_used cvh_sf_prop/*a_slot_row cvh_sf_prop/*a_bank_row cvh_sf_prop/*a_read_row cvh_sf_prop/*a_p2_row cvh_sf_prop/*a_p3_row cvh_sf_prop/*a_p4_row cvh_sf_prop/*a_head_one
+lookup: chformal -assert -assert2assume cvh_sf_prop/*a_drain_row cvh_sf_prop/*a_unique_owner cvh_sf_prop/*a_write_u_single cvh_sf_prop/*a_write_line_once cvh_sf_prop/*a_write_used cvh_sf_prop/*a_queue_room
+lookup: chformal -assume -delay 1 cvh_sf_prop/*a_drain_row cvh_sf_prop/*a_unique_owner cvh_sf_prop/*a_write_u_single cvh_sf_prop/*a_write_line_once cvh_sf_prop/*a_write_used cvh_sf_prop/*a_queue_room
+write: chformal -assert -assert2assume cvh_sf_prop/*a_one_pass_per_set cvh_sf_prop/*a_slot_age cvh_sf_prop/*a_bank_queued cvh_sf_prop/*a_bank_budget cvh_sf_prop/*a_p2_slot cvh_sf_prop/*a_pass_after_init cvh_sf_prop/*a_queue_after_init cvh_sf_prop/*a_stage_used cvh_sf_prop/*a_slot_row cvh_sf_prop/*a_bank_row cvh_sf_prop/*a_read_row cvh_sf_prop/*a_p2_row cvh_sf_prop/*a_p3_row cvh_sf_prop/*a_p4_row cvh_sf_prop/*a_head_one cvh_sf_prop/*a_drain_row cvh_sf_prop/*a_p3_hit cvh_sf_prop/*a_p3_miss cvh_sf_prop/*a_p4_hit cvh_sf_prop/*a_p4_miss
+write: chformal -assert -assert2assume 
+write: chformal -assume -delay 1 
 pdr: select -set keep cvh_sf_prop/*a_unique_owner cvh_sf_prop/*a_write_u_single cvh_sf_prop/*a_write_line_once cvh_sf_prop/*a_one_pass_per_set cvh_sf_prop/*a_queue_room
 pdr: chformal -assert -remove cvh_sf_prop/t:$check @keep %d
 
@@ -58,3 +79,4 @@ pdr: chformal -assert -remove cvh_sf_prop/t:$check @keep %d
 ../../rtl/slice/cvh_sf_store.v
 cvh_sf_dec_cut.sv
 cvh_sf_prop.sv
+

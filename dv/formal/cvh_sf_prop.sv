@@ -298,9 +298,11 @@ module cvh_sf_prop #(
   always_comb begin
     m_used_cores : assume (new_src < USED_CORES && rep_src < USED_CORES);
     m_used_sets :
-    assume (new_la[3+:SET_W] < USED_SETS && rep_la[3+:SET_W] < USED_SETS && rcv_row_set < USED_SETS);
+    assume (new_la[3+:SET_W] < USED_SETS && rep_la[3+:SET_W] < USED_SETS
+            && rcv_row_set < USED_SETS);
     m_used_tags :
-    assume ((new_la >> (3 + SET_W + USED_TAG_W)) == '0 && (rep_la >> (3 + SET_W + USED_TAG_W)) == '0);
+    assume ((new_la >> (3 + SET_W + USED_TAG_W)) == '0
+            && (rep_la >> (3 + SET_W + USED_TAG_W)) == '0);
   end
 
 `ifdef SF_COVER_QUIET
@@ -316,42 +318,24 @@ module cvh_sf_prop #(
   // Properties
   // ==========================================================================
 
+  // The checks are immediate, on the state of the current cycle, so that
+  // k-induction at depth 1 assumes them in the step before the one it checks.
   wire [ENTRY_W-1:0] new_entry = u_sf.p4_new_entry;
   wire [STATE_W-1:0] new_state = new_entry[TAG_W+:STATE_W];
-  wire [CORES-1:0] new_presence = new_entry[TAG_W+STATE_W+:CORES];
-  wire [CORES-1:0] src_bit = CORES'(1) << u_sf.p4_src_reg;
-  wire request = u_sf.p4_op_reg ==
-  `CVH_REQ_READ_SHARED
-  || u_sf.p4_op_reg ==
-  `CVH_REQ_READ_UNIQUE
-  || u_sf.p4_op_reg == `CVH_REQ_MAKE_UNIQUE;
-  wire unique_write = u_sf.p4_lookup && u_sf.p4_write_new && new_state == `CVH_SF_U;
+  wire [  CORES-1:0] new_presence = new_entry[TAG_W+STATE_W+:CORES];
+  wire [  CORES-1:0] src_bit = CORES'(1) << u_sf.p4_src_reg;
+  wire               request = u_sf.p4_op_reg == `CVH_REQ_READ_SHARED
+                               || u_sf.p4_op_reg == `CVH_REQ_READ_UNIQUE
+                               || u_sf.p4_op_reg == `CVH_REQ_MAKE_UNIQUE;
+  wire               unique_write = u_sf.p4_lookup && u_sf.p4_write_new
+                                    && new_state == `CVH_SF_U;
   wire               shared_write = u_sf.p4_lookup && u_sf.p4_write_new
                                     && (new_state == `CVH_SF_S || new_state == `CVH_SF_O)
                                     && (new_presence & (new_presence - CORES'(1))) != '0;
-
-  // A lookup that writes U records the requester alone
-  always_comb begin
-    if (rst_n) a_unique_owner : assert (!(unique_write && request && new_presence != src_bit));
-  end
-
-  // A row written to the queue holds every U line once, with one core
-  always_comb begin
-    if (rst_n) a_write_u_single : assert (!(row_wr_valid && u_shared(u_sf.p4_write_row)));
-  end
-
-  always_comb begin
-
-    if (rst_n) a_write_line_once : assert (!(row_wr_valid && line_twice(u_sf.p4_write_row)));
-  end
-
-  // and stays inside the lines and cores in use
-  always_comb begin
-    if (rst_n) a_write_used : assert (!(row_wr_valid && unused_value(u_sf.p4_write_row)));
-  end
+  wire [  ROW_W-1:0] write_row = u_sf.p4_write_row;
 
   // Same-set interlock
-  wire [3:0] stage_valid = {
+  wire [        3:0] stage_valid = {
     u_sf.p4_valid_reg, u_sf.p3_valid_reg, u_sf.p2_valid_reg, u_sf.p1_valid_reg
   };
   wire [4*SET_W-1:0] stage_set = {
@@ -372,28 +356,33 @@ module cvh_sf_prop #(
   end
 
   always_comb begin
+    if (rst_n) begin
+      // A lookup that writes U records the requester alone
+      a_unique_owner : assert (!(unique_write && request && new_presence != src_bit));
 
-    if (rst_n) a_one_pass_per_set : assert (!set_twice);
-  end
+      // A row written to the queue holds every U line once, with one core
+      a_write_u_single : assert (!(row_wr_valid && u_shared(write_row)));
+      a_write_line_once : assert (!(row_wr_valid && line_twice(write_row)));
+      a_write_used : assert (!(row_wr_valid && unused_value(write_row)));
 
-  // A row pushed into the write queue always finds a slot
-  always_comb begin
-    if (rst_n) a_queue_room : assert (!(row_wr_valid && u_store.u_wqueue.open == '0));
+      a_one_pass_per_set : assert (!set_twice);
+
+      // A row pushed into the write queue always finds a slot
+      a_queue_room : assert (!(row_wr_valid && u_store.u_wqueue.open == '0));
+    end
   end
 
   // ==========================================================================
   // Induction invariants
   // ==========================================================================
 
-  // Rows held in the pipeline, the queue slots and the bank RAMs. Row 0 is
-  // the only row of a bank at 4 sets.
+  // Pipeline rows
   always_comb begin
-    if (rst_n) a_p3_row : assert (!(u_sf.p3_valid_reg && row_bad(u_sf.p3_row_reg)));
-  end
-
-  always_comb begin
-
-    if (rst_n) a_p4_row : assert (!(u_sf.p4_valid_reg && row_bad(u_sf.p4_row_reg)));
+    if (rst_n) begin
+      a_p2_row : assert (!(u_sf.p2_valid_reg && row_bad(row_rd_data)));
+      a_p3_row : assert (!(u_sf.p3_valid_reg && row_bad(u_sf.p3_row_reg)));
+      a_p4_row : assert (!(u_sf.p4_valid_reg && row_bad(u_sf.p4_row_reg)));
+    end
   end
 
   // Age matrix, bit slot * SLOTS + other set when slot is older than other
@@ -402,17 +391,15 @@ module cvh_sf_prop #(
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
     wire [ROW_W-1:0] slot_row = u_store.u_wqueue.data_reg[slot];
-    wire [SLOTS-1:0] slot_older = u_store.u_wqueue.older_reg[slot];
 
-    assign older[slot*SLOTS+:SLOTS] = slot_older;
+    assign older[slot*SLOTS+:SLOTS] = u_store.u_wqueue.older_reg[slot];
 
     always_comb begin
-
       if (rst_n) a_slot_row : assert (!(slot_valid[slot] && row_bad(slot_row)));
     end
   end
 
-  // Valid slots are in a strict order of age
+  // Valid slots in a strict order of age
   logic age_broken;
   always_comb begin
     age_broken = 1'b0;
@@ -431,22 +418,26 @@ module cvh_sf_prop #(
     end
   end
 
-  always_comb begin
-
-    if (rst_n) a_slot_age : assert (!age_broken);
-  end
-
+  // Bank rows. Row 0 is the only row of a bank at 4 sets.
   for (genvar bank = 0; bank < `CVH_SF_BANKS; bank++) begin : g_bank
     wire [ROW_W-1:0] bank_row = u_store.g_bank[bank].u_bank.u_ram.store[0];
+    wire [ROW_W-1:0] read_row = u_store.g_bank[bank].u_bank.u_ram.rdata_reg;
     wire [ROW_W-1:0] drain_row = u_store.wq_drain_data[bank*ROW_W+:ROW_W];
+    wire [SLOTS-1:0] head = u_store.u_wqueue.head[bank];
+    wire             read_used = u_sf.p2_valid_reg && !u_store.p2_byp_reg
+                                 && u_store.p2_bank_reg == bank;
 
     always_comb begin
-      if (rst_n) a_drain_row : assert (!(u_store.wq_drain[bank] && row_bad(drain_row)));
-    end
+      if (rst_n) begin
+        a_bank_row : assert (!(init_done && row_bad(bank_row)));
 
-    always_comb begin
+        // RAM output that P2 takes
+        a_read_row : assert (!(read_used && row_bad(read_row)));
 
-      if (rst_n) a_bank_row : assert (!(init_done && row_bad(bank_row)));
+        // A bank drains its one oldest slot
+        a_head_one : assert ((head & (head - SLOTS'(1))) == '0);
+        a_drain_row : assert (!(u_store.wq_drain[bank] && row_bad(drain_row)));
+      end
     end
   end
 
@@ -461,28 +452,11 @@ module cvh_sf_prop #(
                                  + 3'(stage_valid[3] && stage_set[3*SET_W+:2] == bank);
 
     always_comb begin
-
-      if (rst_n) a_bank_queued : assert (queued <= CNT_W'(2));
+      if (rst_n) begin
+        a_bank_queued : assert (queued <= CNT_W'(2));
+        a_bank_budget : assert (4'(queued) + 4'(in_flight) <= 4'd4);
+      end
     end
-
-    always_comb begin
-
-      if (rst_n) a_bank_budget : assert (4'(queued) + 4'(in_flight) <= 4'd4);
-    end
-  end
-
-  // P2 reads a valid slot or the row its bank returned
-  wire       p2_bypass = u_store.p2_byp_reg;
-  wire [1:0] p2_slot = u_store.p2_byp_slot_reg;
-
-  always_comb begin
-
-    if (rst_n) a_p2_slot : assert (!(u_sf.p2_valid_reg && p2_bypass && (p2_slot >= 2'(SLOTS) || !slot_valid[p2_slot])));
-  end
-
-  always_comb begin
-
-    if (rst_n) a_p2_row : assert (!(u_sf.p2_valid_reg && row_bad(row_rd_data)));
   end
 
   // P3 and P4 hold the lookup of their own row: the hit way, or no valid
@@ -519,7 +493,7 @@ module cvh_sf_prop #(
       u_sf.p3_hit_presence,
       u_sf.p3_r_in_p,
       u_sf.p3_pr_empty
- );
+  );
   wire p4_hit_wrong = hit_wrong(
       u_sf.p4_row_reg,
       u_sf.p4_tag_reg,
@@ -529,57 +503,44 @@ module cvh_sf_prop #(
       u_sf.p4_hit_presence_reg,
       u_sf.p4_r_in_p_reg,
       u_sf.p4_pr_empty_reg
- );
-
-  always_comb begin
-
-    if (rst_n) a_p3_hit : assert (!(u_sf.p3_valid_reg && u_sf.p3_hit && p3_hit_wrong));
-  end
-
-  always_comb begin
-
-    if (rst_n) a_p3_miss : assert (!(u_sf.p3_valid_reg && !u_sf.p3_hit && tag_found(u_sf.p3_row_reg, u_sf.p3_tag_reg)));
-  end
-
-  always_comb begin
-
-    if (rst_n) a_p4_hit : assert (!(u_sf.p4_valid_reg && u_sf.p4_hit_reg && p4_hit_wrong));
-  end
-
-  always_comb begin
-
-    if (rst_n) a_p4_miss : assert (!(u_sf.p4_valid_reg && !u_sf.p4_hit_reg && tag_found(u_sf.p4_row_reg, u_sf.p4_tag_reg)));
-  end
-
-  // Passes start only after initialization
-  wire pass_in_flight = u_sf.p1_valid_reg || u_sf.p2_valid_reg || u_sf.p3_valid_reg
-                        || u_sf.p4_valid_reg;
-
-  always_comb begin
-
-    if (rst_n) a_pass_after_init : assert (!(pass_in_flight && !init_done));
-  end
+  );
+  wire p3_miss_wrong = !u_sf.p3_hit && tag_found(u_sf.p3_row_reg, u_sf.p3_tag_reg);
+  wire p4_miss_wrong = !u_sf.p4_hit_reg && tag_found(u_sf.p4_row_reg, u_sf.p4_tag_reg);
 
   // Every pass carries a used line and core
-  logic stage_unused;
-  always_comb begin
-    stage_unused = (u_sf.p1_valid_reg && ((u_sf.p1_tag_reg >> USED_TAG_W) != '0
-                                          || u_sf.p1_src_reg >= USED_CORES))
-        || (u_sf.p2_valid_reg && ((u_sf.p2_tag_reg >> USED_TAG_W) != '0
-                                  || u_sf.p2_src_reg >= USED_CORES))
-        || (u_sf.p3_valid_reg && ((u_sf.p3_tag_reg >> USED_TAG_W) != '0
-                                  || u_sf.p3_src_reg >= USED_CORES))
-        || (u_sf.p4_valid_reg && ((u_sf.p4_tag_reg >> USED_TAG_W) != '0
-                                  || u_sf.p4_src_reg >= USED_CORES));
-  end
+  function automatic logic pass_unused(input logic valid, input logic [TAG_W-1:0] tag,
+                                       input logic [CORE_W-1:0] src);
+    return valid && ((tag >> USED_TAG_W) != '0 || src >= USED_CORES);
+  endfunction
+
+  wire stage_unused = pass_unused(u_sf.p1_valid_reg, u_sf.p1_tag_reg, u_sf.p1_src_reg)
+                      || pass_unused(u_sf.p2_valid_reg, u_sf.p2_tag_reg, u_sf.p2_src_reg)
+                      || pass_unused(u_sf.p3_valid_reg, u_sf.p3_tag_reg, u_sf.p3_src_reg)
+                      || pass_unused(u_sf.p4_valid_reg, u_sf.p4_tag_reg, u_sf.p4_src_reg);
+
+  wire       pass_in_flight = |stage_valid;
+  wire       p2_bypass = u_store.p2_byp_reg;
+  wire [1:0] p2_slot = u_store.p2_byp_slot_reg;
 
   always_comb begin
-    if (rst_n) a_stage_used : assert (!stage_unused);
-  end
+    if (rst_n) begin
+      a_slot_age : assert (!age_broken);
 
-  // The queue is empty until initialization ends
-  always_comb begin
-    if (rst_n) a_queue_after_init : assert (!(slot_valid != '0 && !init_done));
+      a_p3_hit : assert (!(u_sf.p3_valid_reg && u_sf.p3_hit && p3_hit_wrong));
+      a_p3_miss : assert (!(u_sf.p3_valid_reg && p3_miss_wrong));
+      a_p4_hit : assert (!(u_sf.p4_valid_reg && u_sf.p4_hit_reg && p4_hit_wrong));
+      a_p4_miss : assert (!(u_sf.p4_valid_reg && p4_miss_wrong));
+
+      // P2 reads a valid slot or the row its bank returned
+      a_p2_slot : assert (!(u_sf.p2_valid_reg && p2_bypass
+                            && (p2_slot >= 2'(SLOTS) || !slot_valid[p2_slot])));
+
+      a_stage_used : assert (!stage_unused);
+
+      // Passes and queued rows only after initialization
+      a_pass_after_init : assert (!(pass_in_flight && !init_done));
+      a_queue_after_init : assert (!(slot_valid != '0 && !init_done));
+    end
   end
 
   // ==========================================================================
