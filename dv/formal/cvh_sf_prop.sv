@@ -124,7 +124,7 @@ module cvh_sf_prop #(
   cvh_sf #(
       .SF_SETS (SF_SETS),
       .TRACKERS(TRACKERS)
- ) u_sf (
+  ) u_sf (
       .clk                (clk),
       .rst_n              (rst_n),
       .slice_id           (slice_id),
@@ -207,11 +207,11 @@ module cvh_sf_prop #(
       .row_wr_set         (row_wr_set),
       .row_wr_data        (row_wr_data),
       .queue_count        (queue_count)
- );
+  );
 
   cvh_sf_store #(
       .SF_SETS(SF_SETS)
- ) u_store (
+  ) u_store (
       .clk        (clk),
       .rst_n      (rst_n),
       .init_active(init_active),
@@ -223,7 +223,7 @@ module cvh_sf_prop #(
       .wr_set     (row_wr_set),
       .wr_data    (row_wr_data),
       .queue_count(queue_count)
- );
+  );
 
   // ==========================================================================
   // Row checks
@@ -247,7 +247,10 @@ module cvh_sf_prop #(
     u_shared = 1'b0;
     for (int way = 0; way < WAYS; way++) begin
       presence = entry_presence(row, way);
-      if (entry_state(row, way) == `CVH_SF_U
+      if (entry_state(
+              row, way
+          ) ==
+          `CVH_SF_U
           && (presence == '0 || (presence & (presence - CORES'(1))) != '0)) begin
         u_shared = 1'b1;
       end
@@ -259,8 +262,17 @@ module cvh_sf_prop #(
     line_twice = 1'b0;
     for (int way = 0; way < WAYS; way++) begin
       for (int other = way + 1; other < WAYS; other++) begin
-        if (entry_state(row, way) != `CVH_SF_I && entry_state(row, other) != `CVH_SF_I
-            && entry_tag(row, way) == entry_tag(row, other)) begin
+        if (entry_state(
+                row, way
+            ) != `CVH_SF_I && entry_state(
+                row, other
+            ) !=
+            `CVH_SF_I
+            && entry_tag(
+                row, way
+            ) == entry_tag(
+                row, other
+            )) begin
           line_twice = 1'b1;
         end
       end
@@ -271,9 +283,15 @@ module cvh_sf_prop #(
   function automatic logic unused_value(input logic [ROW_W-1:0] row);
     unused_value = 1'b0;
     for (int way = 0; way < WAYS; way++) begin
-      if (entry_state(row, way) != `CVH_SF_I
-          && ((entry_tag(row, way) >> USED_TAG_W) != '0
-              || (entry_presence(row, way) >> USED_CORES) != '0)) begin
+      if (entry_state(
+              row, way
+          ) !=
+          `CVH_SF_I
+          && ((entry_tag(
+              row, way
+          ) >> USED_TAG_W) != '0 || (entry_presence(
+              row, way
+          ) >> USED_CORES) != '0)) begin
         unused_value = 1'b1;
       end
     end
@@ -322,20 +340,21 @@ module cvh_sf_prop #(
   // k-induction at depth 1 assumes them in the step before the one it checks.
   wire [ENTRY_W-1:0] new_entry = u_sf.p4_new_entry;
   wire [STATE_W-1:0] new_state = new_entry[TAG_W+:STATE_W];
-  wire [  CORES-1:0] new_presence = new_entry[TAG_W+STATE_W+:CORES];
-  wire [  CORES-1:0] src_bit = CORES'(1) << u_sf.p4_src_reg;
-  wire               request = u_sf.p4_op_reg == `CVH_REQ_READ_SHARED
-                               || u_sf.p4_op_reg == `CVH_REQ_READ_UNIQUE
-                               || u_sf.p4_op_reg == `CVH_REQ_MAKE_UNIQUE;
-  wire               unique_write = u_sf.p4_lookup && u_sf.p4_write_new
-                                    && new_state == `CVH_SF_U;
+  wire [CORES-1:0] new_presence = new_entry[TAG_W+STATE_W+:CORES];
+  wire [CORES-1:0] src_bit = CORES'(1) << u_sf.p4_src_reg;
+  wire request = u_sf.p4_op_reg ==
+  `CVH_REQ_READ_SHARED
+  || u_sf.p4_op_reg ==
+  `CVH_REQ_READ_UNIQUE
+  || u_sf.p4_op_reg == `CVH_REQ_MAKE_UNIQUE;
+  wire unique_write = u_sf.p4_lookup && u_sf.p4_write_new && new_state == `CVH_SF_U;
   wire               shared_write = u_sf.p4_lookup && u_sf.p4_write_new
                                     && (new_state == `CVH_SF_S || new_state == `CVH_SF_O)
                                     && (new_presence & (new_presence - CORES'(1))) != '0;
-  wire [  ROW_W-1:0] write_row = u_sf.p4_write_row;
+  wire [ROW_W-1:0] write_row = u_sf.p4_write_row;
 
   // Same-set interlock
-  wire [        3:0] stage_valid = {
+  wire [3:0] stage_valid = {
     u_sf.p4_valid_reg, u_sf.p3_valid_reg, u_sf.p2_valid_reg, u_sf.p1_valid_reg
   };
   wire [4*SET_W-1:0] stage_set = {
@@ -424,8 +443,7 @@ module cvh_sf_prop #(
     wire [ROW_W-1:0] read_row = u_store.g_bank[bank].u_bank.u_ram.rdata_reg;
     wire [ROW_W-1:0] drain_row = u_store.wq_drain_data[bank*ROW_W+:ROW_W];
     wire [SLOTS-1:0] head = u_store.u_wqueue.head[bank];
-    wire             read_used = u_sf.p2_valid_reg && !u_store.p2_byp_reg
-                                 && u_store.p2_bank_reg == bank;
+    wire read_used = u_sf.p2_valid_reg && !u_store.p2_byp_reg && u_store.p2_bank_reg == bank;
 
     always_comb begin
       if (rst_n) begin
@@ -513,13 +531,18 @@ module cvh_sf_prop #(
     return valid && ((tag >> USED_TAG_W) != '0 || src >= USED_CORES);
   endfunction
 
-  wire stage_unused = pass_unused(u_sf.p1_valid_reg, u_sf.p1_tag_reg, u_sf.p1_src_reg)
-                      || pass_unused(u_sf.p2_valid_reg, u_sf.p2_tag_reg, u_sf.p2_src_reg)
-                      || pass_unused(u_sf.p3_valid_reg, u_sf.p3_tag_reg, u_sf.p3_src_reg)
-                      || pass_unused(u_sf.p4_valid_reg, u_sf.p4_tag_reg, u_sf.p4_src_reg);
+  wire stage_unused = pass_unused(
+      u_sf.p1_valid_reg, u_sf.p1_tag_reg, u_sf.p1_src_reg
+  ) || pass_unused(
+      u_sf.p2_valid_reg, u_sf.p2_tag_reg, u_sf.p2_src_reg
+  ) || pass_unused(
+      u_sf.p3_valid_reg, u_sf.p3_tag_reg, u_sf.p3_src_reg
+  ) || pass_unused(
+      u_sf.p4_valid_reg, u_sf.p4_tag_reg, u_sf.p4_src_reg
+  );
 
-  wire       pass_in_flight = |stage_valid;
-  wire       p2_bypass = u_store.p2_byp_reg;
+  wire pass_in_flight = |stage_valid;
+  wire p2_bypass = u_store.p2_byp_reg;
   wire [1:0] p2_slot = u_store.p2_byp_slot_reg;
 
   always_comb begin
@@ -532,8 +555,8 @@ module cvh_sf_prop #(
       a_p4_miss : assert (!(u_sf.p4_valid_reg && p4_miss_wrong));
 
       // P2 reads a valid slot or the row its bank returned
-      a_p2_slot : assert (!(u_sf.p2_valid_reg && p2_bypass
-                            && (p2_slot >= 2'(SLOTS) || !slot_valid[p2_slot])));
+      a_p2_slot :
+      assert (!(u_sf.p2_valid_reg && p2_bypass && (p2_slot >= 2'(SLOTS) || !slot_valid[p2_slot])));
 
       a_stage_used : assert (!stage_unused);
 
