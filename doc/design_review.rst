@@ -36,7 +36,7 @@ No.   Failing case                                  Severity  Fix               
       the second recalls the line the first has               would not meet the clock.                 trackers hold one set and way,
       just granted.
                                                                                                         and the cvh_sf unit proof
-                                                                                                        (bounded, depth 12):
+                                                                                                        (full proof, k-induction):
                                                                                                         a_one_pass_per_set
 2     A tracker waiting to be looked up again       high      Every lookup is compared with the victim  recall_request and random_recall,
       loses its line to a recall started by                   entries still recalling. On a match the   the message model with recall, and
@@ -195,7 +195,8 @@ No.   Failing case                                  Severity  Fix               
       and a later pass writes into the full queue,            slots then suffice, and an assertion      filter checker,
       losing a row.                                           checks that none overflows.
                                                                                                         and the cvh_sf unit proof
-                                                                                                        (bounded, depth 12): a_queue_room
+                                                                                                        (full proof, k-induction):
+                                                                                                        a_queue_room
 ====  ============================================  ========  ========================================  ==================================
 
 Third review
