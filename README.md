@@ -317,21 +317,71 @@ simulation in `formal-sim`. The results are given in the following table.
 |---|---|---|---|---|---|---|
 | `cvh_mem_rd` | 4 trackers, 4 line buffers, 2 reads, 8 sets, 4 lines | full proof, k-induction with five invariants | 2 | smtbmc with yices | 33 s, covers 26 s | PASS; covers reach a hand-off, its CompData, its CompAck, the free and a new read of the line in step 15 |
 | `cvh_tracker` | 4 trackers, 2 CompAck entries, 2 line buffers, 2 victim entries, 4 sets, cores 0 and 1, 4 lines in 2 sets | bounded | 7 | abc bmc3 | 29 s, covers 58 s | PASS to step 7; covers reach a Grant in step 4, its hand-off in 7, the free after CompAck in 9 and the other core's lookup of the line in 10 |
-| `cvh_sf` with `cvh_sf_store` | 4 sets (one row per bank), 8 trackers | bounded | 12 | smtbmc with yices | 80 s, covers about 83 s | PASS to step 11; the cover of a unique write after a shared one on the same line is reached in step 17 |
+| `cvh_sf` with `cvh_sf_store` | 4 sets (one row per bank), 2 trackers, cores 0 and 1, 16 lines in each of sets 0 and 1 | full proof, k-induction in six tasks with 20 invariants | 1 | smtbmc with yices | 260 s, covers 47 s | PASS; covers reach a shared and a unique write by step 14, the first step checked, and a unique write after a shared one on the same line in step 17 |
 
 The CPU times are the process times of sby measured on a machine with a load
-of 30 to 55 on 8 cores (`sby` on the task, and `make formal` at `JOBS=1`).
-Two of the proofs are bounded, and neither bound reaches the depth of its
+of 30 to 55 on 8 cores (`sby` on the task, and `make formal` at `JOBS=1`), and
+those of the snoop filter at a load of about 7, each task in a run of its own.
+The tracker proof is bounded, and its bound does not reach the depth of its
 last cover. For the tracker, `abc pdr` stopped at its 900 s limit with 3 of
 the outputs proved, and k-induction at depth 4 with nine lemmas fails its
 induction step on states that reset cannot reach. `make formal-tracker-prove`
-runs these two attempts and a bounded run to depth 12, which found no
-failure in steps 0 to 8 when it was stopped after 70 minutes. For the snoop
-filter, four k-induction attempts at depths 2 and 3 and one `abc pdr` run
-stayed undecided, and a bounded run to depth 18 (`bmc_deep`) found no failure
-in steps 0 to 11 before its 900 s limit. For the read unit, `abc pdr` did not
-decide the proof without the invariants in 20 minutes or with them in 300 s,
-and k-induction closes with the invariants.
+runs these two attempts and a bounded run to depth 12, which found no failure
+in steps 0 to 8 when it was stopped after 70 minutes. For the read unit,
+`abc pdr` did not decide the proof without the invariants in 20 minutes or with
+them in 300 s, and k-induction closes with the invariants.
+
+The snoop-filter wrapper is instantiated with 2 trackers, the fewest that
+elaborate because a tracker number has at least one bit, so no RTL change was
+needed. Its requests come from cores 0 and 1 and name lines of sets 0 and 1
+with tags below 16 (`USED_CORES`, `USED_SETS` and `USED_TAG_W` of
+`cvh_sf_prop`). Sixteen lines can fill the 12 ways of a set and still miss in
+it, so the victim and recall paths stay reachable, and the scrubber still
+walks all four sets. The assertions are immediate checks of the current
+cycle, so that k-induction at depth 1 assumes them in the cycle before the
+one it checks.
+
+The first induction step failed on a queue slot that was valid before the
+end of initialization (`a_queue_after_init`). After that, k-induction on all
+assertions at once did not finish within 20 minutes, and with the earlier
+sampled form at depth 2 not within 10 minutes. The assertions are therefore
+proved in six groups, one sby task each, by k-induction at depth 1. A task
+assumes the groups of lower rank in the same cycle and every other group in
+the cycle before (`chformal -delay 1`). The first cycle in which any
+assertion failed would then contradict the task of the lowest rank failing in
+that cycle. The tasks are given in the following table.
+
+| Task | Rank | Assertions | CPU time |
+|---|---|---|---|
+| `control` | 0 | `a_one_pass_per_set`, `a_slot_age`, `a_bank_queued`, `a_bank_budget`, `a_p2_slot`, `a_pass_after_init`, `a_queue_after_init`, `a_stage_used` | 22 s |
+| `store` | 0 | `a_slot_row`, `a_bank_row`, `a_read_row` | 69 s |
+| `stage` | 1 | `a_p2_row`, `a_p3_row`, `a_p4_row`, `a_head_one` | 61 s |
+| `drain` | 2 | `a_drain_row` | 60 s |
+| `lookup` | 2 | `a_p3_hit`, `a_p3_miss`, `a_p4_hit`, `a_p4_miss` | 22 s |
+| `write` | 3 | `a_unique_owner`, `a_write_u_single`, `a_write_line_once`, `a_write_used`, `a_queue_room` | 26 s |
+
+The invariants are given in the following table. A row is good when it holds
+no U entry with other than one core, no line in two valid ways, and no valid
+entry of an unused line or core.
+
+| Invariant | Relation |
+|---|---|
+| `a_p2_row`, `a_p3_row`, `a_p4_row` | the row of a pass in P2, P3 and P4 is good |
+| `a_slot_row`, `a_bank_row`, `a_read_row` | every valid queue slot, row 0 of every bank after initialization and the RAM output that P2 takes are good |
+| `a_head_one`, `a_drain_row` | a bank drains at most one slot, and the drained row is good |
+| `a_slot_age` | valid queue slots are in a strict order of age |
+| `a_bank_queued`, `a_bank_budget` | at most two rows of a bank are queued, and queued rows and passes in P1 to P4 of a bank are at most four |
+| `a_p2_slot` | a P2 bypass names a valid slot |
+| `a_p3_hit`, `a_p3_miss`, `a_p4_hit`, `a_p4_miss` | P3 and P4 hold the lookup of their own row, the hit way with its state and presence or no valid entry of the tag |
+| `a_stage_used`, `a_write_used` | every pass and every written row stays within the used lines and cores |
+| `a_pass_after_init`, `a_queue_after_init` | no pass and no queued row before initialization ends |
+
+Four earlier k-induction attempts at 8 trackers (depths 2 and 3) and one
+`abc pdr` run stayed undecided. At the new size, `abc pdr` on the five
+snoop-filter properties alone (task `pdr`, outside CI, one thread) proved
+`a_unique_owner`, `a_one_pass_per_set` and `a_queue_room` in its first
+minute, and `a_write_line_once` and `a_write_u_single` were still open when it
+was stopped after 60 minutes.
 
 The properties are given in the following table.
 
@@ -373,8 +423,9 @@ and two pairs carry different names (`m_recall_waits` and `a_env_res_recall`,
 `m_recover_parks` and `a_env_res_recover`). The rules on snoop answers and CompAck are the cores'
 obligations, so they are no longer asserted once the slice has recorded a
 protocol error. The snoop-filter proof needs no assumption on its tracker,
-victim, recovery or register inputs, but it rests on two cuts that no unit
-guarantees (injection held off and rows free of bit errors). The line compares
+victim, recovery or register inputs beyond the cores, sets and lines in use,
+but it rests on two cuts that no unit guarantees (injection held off and rows
+free of bit errors). The line compares
 `lb_line_hit` and `rc_alloc_hit`, which the tracker proof computes in its
 wrapper, are asserted on the units that drive them by
 `rtl/chk/cvh_mem_rd_hit_chk.sv` and `rtl/chk/cvh_victim_recall_hit_chk.sv`,
@@ -400,11 +451,13 @@ not own the line, stale lines on a new read or a retry, a unique write with a
 second presence bit, and a hit that takes a free way. The tracker rows were
 caught by the depth-12 run in 100 to 1,469 s each, the read unit rows by a
 bounded run of depth 20 in 110 s together, and the snoop-filter rows by
-`bmc_deep` in steps 7 and 12. Of the lemmas and some assertions
-(`a_grant_handoff`, `a_lookup_once`, `a_ack_one_open`, the tracker's
-`a_inv_*`, and the read unit's `i_held` and `i_lines`) no broken copy has
-been seen to fail first. The snoop-filter copy `hit_takes_free_way` fails in
-step 12, past the depth of the bounded run in `make formal`.
+`bmc_deep` in steps 6 and 11, in 25 s and 36 s of CPU time. Both
+snoop-filter copies also fail the proof of `make formal`, `hit_takes_free_way`
+in its `lookup` task (`a_p3_hit`) and `unique_two_bits` in its `write` task
+(`a_unique_owner`, `a_write_u_single` and `a_write_used`). Of the lemmas and
+some assertions (`a_grant_handoff`, `a_lookup_once`, `a_ack_one_open`, the
+tracker's `a_inv_*`, the read unit's `i_held` and `i_lines`, and the other
+snoop-filter invariants) no broken copy has been seen to fail first.
 
 ### Slice proof
 
