@@ -465,19 +465,19 @@ Unit             Size                  Kind                  Time   Result
                  sets, cores 0 and 1,  with yices, and              after CompAck in 9 and the
                  4 lines in 2 sets     again by abc pdr             other core's lookup of the
                                                                     line in 10
-``cvh_sf``       with                  bounded to depth 12,  57 s   pass to step 11, with the
-                 ``cvh_sf_store``, 4   smtbmc with yices            cover of a unique write after
-                 sets (one row per                                  a shared one on the same line
-                 bank), 8 trackers                                  reached in step 17
+``cvh_sf``       with                  full proof,           374 s  pass, with covers reaching a
+                 ``cvh_sf_store``, 4   k-induction at depth         shared and a unique write by
+                 sets (one row per     1 in six ranked              step 14, the first step
+                 bank), 2 trackers,    tasks with 20                checked, and a unique write
+                 cores 0 and 1, 16     invariants, smtbmc           after a shared one on the
+                 lines in each of      with yices                   same line in step 17
+                 sets 0 and 1
 ===============  ====================  ====================  =====  ==============================
 
-The snoop-filter proof is bounded below the depth of its last cover. Four
-k-induction attempts at depths 2 and 3 and one ``abc pdr`` run stayed
-undecided, and a bounded run to depth 18 (``bmc_deep``) found no failure in
-steps 0 to 11 within 900 s. For the read unit, ``abc pdr`` did not decide the
-proof in 20 minutes without the invariants or in 300 s with them. The
-tracker time is that of ``make formal`` at ``JOBS=1`` (prove 6 s, pdr 16 s,
-covers 9 s).
+For the read unit, ``abc pdr`` did not decide the proof in 20 minutes
+without the invariants or in 300 s with them. The tracker time is that of
+``make formal`` at ``JOBS=1`` (prove 6 s, pdr 16 s, covers 9 s), and the
+snoop-filter time that of the same run (333 s of wall-clock time).
 
 The tracker is proved at the smallest size at which requests of two cores
 meet on one line. Its class minimums are kept by the ingress, so two
@@ -505,6 +505,79 @@ completion that leads to one, and with two CompAck entries the tracker then
 enters the table twice. The snoop filter is not seen to produce such a
 result, but no rule asserts that it does not. With one entry the second
 write waits for room.
+
+The snoop-filter wrapper is instantiated with 2 trackers, the fewest that
+elaborate because a tracker number has at least one bit, so no RTL change
+was needed. Its requests come from cores 0 and 1 and name lines of sets 0
+and 1 with tags below 16 (``USED_CORES``, ``USED_SETS`` and ``USED_TAG_W`` of
+``cvh_sf_prop``). Sixteen lines can fill the 12 ways of a set and still miss
+in it, so the victim and recall paths stay reachable, and the scrubber still
+walks all four sets. The assertions are immediate checks of the current
+cycle, so that k-induction at depth 1 assumes them in the cycle before the
+one it checks.
+
+The first induction step failed on a queue slot that was valid before the end
+of initialization (``a_queue_after_init``). After that, k-induction on all
+assertions at once did not finish within 20 minutes. The assertions are
+therefore proved in six groups, one sby task each, by k-induction at depth 1.
+A task assumes the groups of lower rank in the same cycle and every other
+group in the cycle before (``chformal -delay 1``). The first cycle in which
+any assertion failed would then contradict the task of the lowest rank that
+fails in that cycle. Each task checks in Yosys that all its own assertions
+are still present, so that no task can pass with none. The tasks are given in
+the following table, with their CPU time when each was run alone.
+
+=============  ====  ====================================================  ========
+Task           Rank  Assertions                                            CPU time
+=============  ====  ====================================================  ========
+``control``    0     ``a_one_pass_per_set``, ``a_slot_age``,               22 s
+                     ``a_bank_queued``, ``a_bank_budget``, ``a_p2_slot``,
+                     ``a_pass_after_init``, ``a_queue_after_init``,
+                     ``a_stage_used``
+``store``      0     ``a_slot_row``, ``a_bank_row``, ``a_read_row``        69 s
+``stage``      1     ``a_p2_row``, ``a_p3_row``, ``a_p4_row``,             61 s
+                     ``a_head_one``
+``drain``      2     ``a_drain_row``                                       60 s
+``lookup``     2     ``a_p3_hit``, ``a_p3_miss``, ``a_p4_hit``,            22 s
+                     ``a_p4_miss``
+``write``      3     ``a_unique_owner``, ``a_write_u_single``,             26 s
+                     ``a_write_line_once``, ``a_write_used``,
+                     ``a_queue_room``
+=============  ====  ====================================================  ========
+
+The invariants are given in the following table. A row is good when it holds
+no U entry with other than one core, no line in two valid ways and no valid
+entry of an unused line or core.
+
+===============================================  ===============================================
+Invariant                                        Relation
+===============================================  ===============================================
+``a_p2_row``, ``a_p3_row``, ``a_p4_row``         the row of a pass in P2, P3 and P4 is good
+``a_slot_row``, ``a_bank_row``, ``a_read_row``   every valid queue slot, row 0 of every bank after
+                                                 initialization and the RAM output that P2 takes
+                                                 are good
+``a_head_one``, ``a_drain_row``                  a bank drains at most one slot, and the drained
+                                                 row is good
+``a_slot_age``                                   valid queue slots are in a strict order of age
+``a_bank_queued``, ``a_bank_budget``             at most two rows of a bank are queued, and queued
+                                                 rows and passes in P1 to P4 of a bank are at
+                                                 most four
+``a_p2_slot``                                    a P2 bypass names a valid slot
+``a_p3_hit``, ``a_p3_miss``, ``a_p4_hit``,       P3 and P4 hold the lookup of their own row, the
+``a_p4_miss``                                    hit way with its state and presence or no valid
+                                                 entry of the tag
+``a_stage_used``, ``a_write_used``               every pass and every written row stays within
+                                                 the used lines and cores
+``a_pass_after_init``, ``a_queue_after_init``    no pass and no queued row before initialization
+                                                 ends
+===============================================  ===============================================
+
+Four earlier k-induction attempts at 8 trackers (depths 2 and 3) and one
+``abc pdr`` run stayed undecided. At the new size ``abc pdr`` on the five
+snoop-filter properties alone (task ``pdr``, outside CI, one thread) proved
+``a_unique_owner``, ``a_one_pass_per_set`` and ``a_queue_room`` in its first
+minute, and ``a_write_line_once`` and ``a_write_u_single`` were still open
+when it was stopped after 60 minutes.
 
 The properties are given in the following table.
 
@@ -564,7 +637,8 @@ asserts a matching rule (``a_env_*``) on each unit that drives the tracker.
 The two lists are kept in step by hand, and two pairs carry different names
 (``m_recall_waits`` and ``a_env_res_recall``, ``m_recover_parks`` and
 ``a_env_res_recover``). The snoop-filter proof needs no assumption on its
-tracker, victim, recovery or register inputs, but it holds injection off and
+tracker, victim, recovery or register inputs beyond the cores, sets and lines
+in use, but it holds injection off and
 replaces the row decoder by a pass-through with free error flags, and no unit
 guarantees either.
 
@@ -573,11 +647,14 @@ Every property was seen to fail on a broken copy of its unit, listed in
 formal-faults`` with only the listed assertions kept. The tracker rows were
 caught by the ``pdr`` task in 12 to 127 s each, the read unit rows by a
 bounded run of depth 20 in 110 s together, and the snoop-filter rows by
-``bmc_deep`` in steps 7 and 12. The copy ``hit_takes_free_way`` fails in step
-12, past the depth of the bounded run in ``make formal``. No broken copy was
-seen to fail first on ``a_grant_handoff``, ``a_lookup_once``,
-``a_ack_one_open``, the tracker's ``a_inv_*`` and the read unit's
-``i_held`` and ``i_lines``.
+``bmc_deep`` in steps 6 and 11, in 25 s and 36 s of CPU time. Both
+snoop-filter copies also fail the proof of ``make formal``,
+``hit_takes_free_way`` in its ``lookup`` task (``a_p3_hit``) and
+``unique_two_bits`` in its ``write`` task (``a_unique_owner``,
+``a_write_u_single`` and ``a_write_used``). No broken copy was seen to fail
+first on ``a_grant_handoff``, ``a_lookup_once``, ``a_ack_one_open``, the
+tracker's ``a_inv_*``, the read unit's ``i_held`` and ``i_lines`` or the
+other snoop-filter invariants.
 
 Slice proof
 -----------

@@ -157,7 +157,7 @@ Details are in the verification and implementation documents.
 | Line and branch coverage of the RTL at 256 sets | 90 % each | 99.6 % of lines and 98.5 % of branches | `make test` |
 | Test plan points reached | every point | 128 of 128 | `make test` |
 | Mutant rows | every row killed, or listed with its reason | 73 killed, 1 listed survivor (m59), 8 gone | `make mutants` |
-| Hazard exclusion and single ownership | proved with 2 cores and 4 sets | full proofs of the read unit and of the tracker (2 trackers), the snoop filter bounded to depth 12, not met | `make formal` |
+| Hazard exclusion and single ownership | proved with 2 cores and 4 sets | full proofs of the tracker (2 cores, 2 trackers, lines in 2 sets), the snoop filter (2 cores, 4 sets, 2 trackers) and the read unit, met | `make formal` |
 | Proofs, covers and wrapper simulations in CI | about five minutes | 189 s | `make formal` |
 | CI run on a clean clone | about 7,000 CPU-seconds at most, well inside two hours on two cores | 3,349 CPU-seconds, 713 s on 8 cores, "298 passed, 0 failed" | `.ci/run` |
 | One slice at the layout configuration (16 trackers, 16 victim entries, 12 reads), ASAP7 slow corner at 2604 ps before placement | slack 260 ps or more | 183,753 cells and 54 macros, +686.3 ps | `make synth-layout` |
@@ -178,7 +178,6 @@ of known failing tests is empty.
 | Layout of `cvh_sf_store` | With the banks placed as blocks of two by two it routes with no DRC violation and meets setup, but misses hold at BC by -8.0 ps into the bank write data, with repair aiming at 0 ps. Its repair now aims at 20 ps, which has not been laid out. |
 | Layout of `cvh_mem` | Did not finish global routing as one unit. Its three sub-units have been run through floorplan only. |
 | Tracker proof at its smallest size only | The full proof is at 2 trackers with one CompAck entry. At 4 trackers and 2 CompAck entries `abc pdr` finds `a_inv_ack_entry` false in step 54 under a result that asks for a CompAck with no completion, which no rule keeps the snoop filter from sending. |
-| Snoop-filter proof bounded | Proved to depth 12, below the step 17 of its last cover, so the broken copy `hit_takes_free_way` (step 12) is caught only outside CI. |
 | Slice proof | Bounded to step 22 on a tree before the answer masks, and not run again. Two of its six broken copies were not caught in the time given and three were not run. |
 | Unit proof assumptions not asserted | The snoop-filter proof holds injection off and cuts the row decoder, and no unit guarantees either. The line compares and AXI read rules assumed by the tracker and read unit proofs are asserted in simulation only. |
 | Unit input rules not seen to fail | The `a_env_*` rules hold in every top-level test, but none has been seen to fail on a broken driving unit, because other checkers fired first. |
