@@ -304,6 +304,8 @@ model:
 mutants: check-files
 	JOBS=$(JOBS) dv/mutants/run.sh $(BUILD_ABS)/mutants
 
+test-faults: ; python3 dv/top/run_test_faults.py --build $(BUILD_ABS)/test_faults --jobs $(JOBS)
+
 # ----------------------------------------------------------------------------
 # Synthesis and gate level
 # ----------------------------------------------------------------------------

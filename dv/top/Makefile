@@ -31,6 +31,7 @@ TB_SOURCES += $(TB_DIR)/tb_tests_probe.cpp
 TB_SOURCES += $(TB_DIR)/tb_tests_refuse.cpp
 TB_SOURCES += $(TB_DIR)/tb_tests_refuse2.cpp
 TB_SOURCES += $(TB_DIR)/tb_proto.cpp
+TB_SOURCES += $(TB_DIR)/tb_tests_env_rules.cpp
 TB_HOOKS   := $(TB_DIR)/tb_hooks.sv
 TB_HEADERS := $(wildcard $(TB_DIR)/*.h)
 RTL_FILES  := $(wildcard $(ROOT)/rtl/*.f $(ROOT)/rtl/*/*.v $(ROOT)/rtl/*/*.sv $(ROOT)/rtl/include/*.vh)

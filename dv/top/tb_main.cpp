@@ -18,6 +18,9 @@
 
 Environment* env = nullptr;
 
+// Set by +cvh_env_only, which the env rule tests add for their own runs
+static bool env_only = false;
+
 // ----------------------------------------------------------------------------
 // Names and addresses
 // ----------------------------------------------------------------------------
@@ -80,9 +83,22 @@ int popcount(uint32_t mask) { return __builtin_popcount(mask); }
 // Reporting
 // ----------------------------------------------------------------------------
 void Environment::fail(const char* format, ...) {
+  va_list args;
+
+  // In an env rule test the run goes on, so that a broken driving unit
+  // reaches its rule, and the error is counted at the end
+  if (env_only) {
+    if (++soft_errors > 10) return;
+    va_start(args, format);
+    printf("ERROR cycle %llu: ", (unsigned long long)cycle);
+    vprintf(format, args);
+    printf(" (run goes on)\n");
+    va_end(args);
+    return;
+  }
+
   errors++;
   if (errors > 10) return;
-  va_list args;
   if (errors == 1) {
     char text[400];
     va_start(args, format);
@@ -423,6 +439,12 @@ int main(int argc, char** argv) {
   // Scenario defaults first, then the options of the test list on top
   if (test->configure) test->configure(env->config);
   parse(argc, argv, env->config);
+
+  // Env rule runs. Verilator 5.052 applies $assertoff to every assertion
+  // whatever scope it names, so the other checkers are not switched off.
+  // Their failures are printed and counted instead of stopping the run.
+  env_only = Verilated::commandArgsPlusMatch("cvh_env_only")[0] != '\0';
+  if (env_only) Verilated::threadContextp()->errorLimit(1000000);
   env->random.seed(env->config.seed * 0x2545f4914f6cdd1dull + 7);
   printf("TEST %s seed %llu sf_sets %d trackers %d victims %d reads %d hop %d:%d ready snp %.2f rsp %.2f dat %.2f axi %.2f hold %.2f\n",
          test->name, (unsigned long long)env->config.seed, TB_SF_SETS, TB_TRACKERS, TB_VICTIMS, TB_MEM_READS, env->config.hop_min, env->config.hop_max, env->config.snp_ready,
@@ -486,6 +508,11 @@ int main(int argc, char** argv) {
     env->soft_errors = 0;
   }
   int errors = env->errors + env->soft_errors;
+  if (env_only) {
+    int assertions = Verilated::threadContextp()->errorCount();
+    printf("ENV-ONLY %d assertion failures, %d testbench errors\n", assertions, env->soft_errors);
+    errors += assertions;
+  }
   printf("RESULT %s %s seed %llu (%d errors)\n", errors ? "FAIL" : "PASS", test->name, (unsigned long long)env->config.seed, errors);
   top->final();
 #ifdef TB_COVERAGE

@@ -718,6 +718,7 @@ std::vector<TestCase> build_tests() {
   add_probe_tests(tests);
   add_refuse_tests(tests);
   add_refuse2_tests(tests);
+  add_env_rule_tests(tests);
   return tests;
 }
 

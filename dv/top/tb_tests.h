@@ -47,4 +47,5 @@ void add_flt_tests(std::vector<TestCase>& tests);
 void add_probe_tests(std::vector<TestCase>& tests);
 void add_refuse_tests(std::vector<TestCase>& tests);
 void add_refuse2_tests(std::vector<TestCase>& tests);
+void add_env_rule_tests(std::vector<TestCase>& tests);
 const TestCase* find_dpath_test(const std::string& name);
