@@ -1084,7 +1084,7 @@ figures.
 | `make pnr` | partial | Eleven of the 15 units pass with the RTL of this tree: `cvh_ingress`, `cvh_sf`, `cvh_homeop`, `cvh_databuf`, `cvh_dsend`, `cvh_snoop`, `cvh_io_in`, `cvh_hop_payload`, `cvh_hop_snpbuf`, `cvh_recover` and `cvh_egress`. Four miss, each after two attempts or more. `cvh_victim` misses hold at BC by -3.1 ps on a path from a port into one of its fakeregfile_32x46 macros, in its third attempt with a hold margin of 10 ps (-10.3 ps without it); a margin of 20 ps has not been tried. `cvh_tracker` did not finish detailed routing in three attempts (8.1 GB to 9.9 GB, and 3,755 violations at 30 % of the first pass in the third), and its third attempt had -3.8 ps of setup at WC after global routing on a path through three units without a register. `cvh_sf_store` routes globally with no overflow since its banks are placed by hand, but its detailed router was stopped by the kernel for lack of memory at 12.6 GB. `cvh_mem` did not finish global routing in two attempts, on an earlier tree. The figures of each unit are in section Layout. |
 | Formal proofs | partial | Only the read unit's line-buffer hold (`cvh_mem_rd` at 4 trackers, 4 buffers, 2 reads and 4 lines) and the three building blocks have full proofs. The tracker (4 trackers, cores 0 and 1, 4 lines in 2 sets, no atomics or I/O) is proved bounded to depth 7 in `make formal`, below the step 10 at which its cover reaches the other core's request after a Grant, its data and its CompAck; `abc pdr` stopped at 900 s with 3 outputs proved, k-induction at depth 4 with nine lemmas fails on unreachable states, and a depth-12 run got through step 8 in 70 minutes. The snoop filter at 4 sets is proved bounded to depth 12, below the step 17 of its unique-after-shared cover; four k-induction attempts and one `abc pdr` run stayed undecided, and `bmc_deep` reached step 11 in 900 s, so the broken copy `hit_takes_free_way` (step 12) is caught only outside CI. The slice proof keeps its bounded result of steps 0 to 22 and was not run again. The three unit proofs with their covers and simulations take more than the five minutes aimed at (see the measured results). Nothing of `cvh_ingress` itself is proved. |
 | Unit proof assumptions not asserted | weakness | The snoop-filter proof holds injection off and replaces the row decoder by a pass-through, so rows with bit errors are not covered, and no unit guarantees either. Where a driving unit is small, its rule was not proved on it. The line compares and the AXI read rules that the tracker and read unit proofs assume are asserted in simulation only, by the checkers of the driving units, and not proved on those units. |
-| Unit input rules on broken driving units | partial | The rules of `rtl/chk/cvh_tracker_env_chk.sv` and `rtl/chk/cvh_mem_rd_env_chk.sv` have broken copies of their driving units in `dv/top/test_faults.tsv` (deliberate test bugs, applied to copies in a build folder by `make test-faults`), one row per rule and a second row for `a_trk_req_line`. Each row runs one of the `env_*_l16` tests, which add `+cvh_env_only`. In that mode a failed assertion or testbench check is printed and counted but does not end the run, and the test fails at its end. Verilator 5.052 applies `$assertoff` to every assertion whatever scope it names, so the ownership checker and the other checkers are not switched off one by one. Of the 23 rows run, on `-O0` copies one at a time, 19 failed their test with the expected rule. In 9 of them another assertion fired first on the same fault, such as `a_snp_sent_req` of the tracker checker. Four rows were missed with their first break, because the broken line is not reached in their test or the fault breaks no rule (`a_env_alloc_free`, `a_env_read_done`, `a_env_lb_handoff`, `a_env_recover_start`). The table now holds a different break for each, which has not been run. The rows of `a_trk_req_once`, `a_trk_la_kept`, `a_trk_req_line` (both), `a_trk_rel_read`, `a_trk_det_read`, `a_dsend_sent_asked` and `a_snoop_ack_asked` have not been run, because the layout run left less than 7 GB free for the rest of the session. `a_env_rsp_owed` and `a_env_ack_owed` cannot be made to fire by a broken driving unit. The tracker refuses a snoop answer or a CompAck that no core owes it under the same condition and reports a protocol error in the same cycle, and both rules are dropped once a slice has reported one. The six `env_*_l16` tests pass on the tree. |
+| Unit input rules on broken driving units | partial | The rules of `rtl/chk/cvh_tracker_env_chk.sv` and `rtl/chk/cvh_mem_rd_env_chk.sv` have broken copies of their driving units in `dv/top/test_faults.tsv` (deliberate test bugs, applied to copies in a build folder by `make test-faults`), one row per rule and a second row for `a_trk_req_line`. Each row runs one of the `env_*_l16` tests, which add `+cvh_env_only`. In that mode a failed assertion or testbench check is printed and counted but does not end the run, and the test fails at its end. Verilator 5.052 applies `$assertoff` to every assertion whatever scope it names, so the ownership checker and the other checkers are not switched off one by one. Every one of the 31 rows was run once in its present form, on `-O0` copies built one at a time, and 30 failed their test with the expected rule. In 14 of them another assertion fired first on the same fault, such as `a_snp_sent_req` of the tracker checker. `a_env_recover_start` has not been seen to fail. A recovery that skips its drain trips `a_reserve_after_drain` of the recovery checker in `env_recover_l16`, but no looked-up tracker, CompAck entry or detached buffer held a line of the set when it was taken. `a_env_rsp_owed` and `a_env_ack_owed` cannot be made to fire by a broken driving unit. The tracker refuses a snoop answer or a CompAck that no core owes it under the same condition and reports a protocol error in the same cycle, and both rules are dropped once a slice has reported one. The six `env_*_l16` tests pass on the tree. |
 | Recall hit not caught by the tests | weakness | A copy of `cvh_victim_recall` whose compare of a new tracker's line against the recalling victim entries skips one entry (0, 1, 2 or 3, one copy each, deliberate test bugs in a build folder) passed `random_recall` at seed 56, or had not failed after 215 s of it. Recalls take the highest free entry, so the low entries are seldom used, and a copy that skips entry 0 also passed `recall_request`. Every lookup also compares its line against the recalling entries again and waits on a match (design review row 2), which may mask the fault. `cvh_victim_recall_hit_chk` now asserts the compare in every top-level test, and fired on copies that skip entry 14 or 15 in `recall_request`, but a skipped entry that no test uses is still not caught. |
 | Read unit R intake | weakness | `cvh_mem_rd` accepts an R beat for a buffer with no outstanding read. A retrying beat then sets the retry bit of a free buffer, which allocation does not clear, and the unit issues a retry AR with a stale line. Only an R beat that breaks AXI reaches it. |
 | Two requester rules not stated | weakness | The specification does not require a core's outstanding transactions to carry distinct `txn` values, and does not say whether a core may send a second request to a line while it still owes the CompAck of the first (design review rows 39 and 40). The ownership checker and the slice proof assume both, and no test breaks either. |
