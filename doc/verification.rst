@@ -656,6 +656,42 @@ first on ``a_grant_handoff``, ``a_lookup_once``, ``a_ack_one_open``, the
 tracker's ``a_inv_*``, the read unit's ``i_held`` and ``i_lines`` or the
 other snoop-filter invariants.
 
+Input rules on their driving units
+----------------------------------
+
+Each input rule of the tracker and read unit proofs is also asserted on the
+unit that drives it (``a_env_*`` in ``rtl/chk/cvh_tracker_env_chk.sv`` and
+``rtl/chk/cvh_mem_rd_env_chk.sv``). ``dv/top/test_faults.tsv`` holds a broken
+copy of the driving unit for each rule, as deliberate test bugs, and ``make
+test-faults`` (``dv/top/run_test_faults.py``) applies each row to a copy of
+the tree in a build folder, builds the named model at ``-O0`` and runs the
+named test, which must fail with the named assertion. The rows run the six
+``env_*_l16`` tests, which give ``+cvh_env_only``. In that mode a failed
+assertion or testbench check is printed and counted but does not end the
+run, and the test fails at its end, so the rule can fire after another
+checker has. Verilator 5.052 applies ``$assertoff`` to every assertion
+whatever scope it names, so the other checkers cannot be switched off one by
+one. On the tree the six tests pass and check that the traffic they need
+reached the ports.
+
+Every row was run once in its present form. Of the 31 rows for the rules, 30
+failed their test with the expected rule, and in 14 of them another
+assertion fired first on the same fault. ``a_env_recover_start`` did not
+fire with either of two breaks of ``cvh_recover``: a recovery that skips its
+drain trips ``a_reserve_after_drain`` of the recovery checker, but in
+``env_recover_l16`` no looked-up tracker, CompAck entry or detached buffer
+held a line of the set when it was taken. ``a_env_rsp_owed`` and
+``a_env_ack_owed`` have no row. The tracker refuses a snoop answer or a
+CompAck that no core owes under the same condition and records a protocol
+error in the same cycle, and both rules are turned off once a slice has
+recorded one, so no broken driver can make them fire. The four rows
+``recall_skip_entry0`` to ``recall_skip_entry3`` skip one victim entry in
+the recall compare of ``cvh_victim_recall``. Each failed
+``recall_low_entries`` at three seeds through ``a_recall_hit_any``, in runs
+made by hand before the runner existed. With the assertion stop lifted the
+four copies pass, because the lookup compares the line against the
+recalling entries again and makes the request wait.
+
 Slice proof
 -----------
 

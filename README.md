@@ -180,8 +180,9 @@ of known failing tests is empty.
 | Tracker proof at its smallest size only | The full proof is at 2 trackers with one CompAck entry. At 4 trackers and 2 CompAck entries `abc pdr` finds `a_inv_ack_entry` false in step 54 under a result that asks for a CompAck with no completion, which no rule keeps the snoop filter from sending. |
 | Slice proof | Bounded to step 22 on a tree before the answer masks, and not run again. Two of its six broken copies were not caught in the time given and three were not run. |
 | Unit proof assumptions not asserted | The snoop-filter proof holds injection off and cuts the row decoder, and no unit guarantees either. The line compares and AXI read rules assumed by the tracker and read unit proofs are asserted in simulation only. |
-| Unit input rules not seen to fail | The `a_env_*` rules hold in every top-level test, but none has been seen to fail on a broken driving unit, because other checkers fired first. |
-| Recall hit not caught by the tests | A recall compare that skips victim entry 0, 1, 2 or 3 passed `random_recall` and `recall_request`, because recalls take the highest free entry. |
+| Unit input rules on broken driving units | 29 of the 32 `a_env_*` rules were seen to fire on a broken copy of their driving unit (`make test-faults`). `a_env_recover_start` did not fire in two attempts, so `make test-faults` fails on its row. `a_env_rsp_owed` and `a_env_ack_owed` cannot be broken by their driver, because the tracker refuses the same answers and records a protocol error, which turns both rules off. |
+| Recall compare faults seen only by an assertion | `recall_low_entries` fails on each copy whose recall compare skips victim entry 0, 1, 2 or 3, but only through `a_recall_hit_any`, because the lookup's own recall compare makes the request wait and the ports show nothing. |
+| Forged SnpRespFwded | The tracker takes the Fwded flag of an answer to a snoop that forwards nothing as it comes, so a core that sets it wrongly leaves its tracker in the CompAck table waiting for a CompAck that no core owes. It was found by reading the RTL, and no test sends it. |
 | Two requester rules not stated | The specification requires neither distinct `txn` values per core nor one transaction per core and line until its CompAck, which the ownership checker and the slice proof assume. |
 | Refused answers | A SnpRespData that arrives before its SnpRecall has gone out is accepted. A few other forged answers are recorded as code 4 rather than 5, or are covered by checkers only. |
 | Coverage | Measured on the 256-set build only, without toggle coverage. Expression points were last measured on a tree before the snoop-filter banking change. |
@@ -190,7 +191,7 @@ of known failing tests is empty.
 | Data-buffer upsets at the top level | `dberr_buffer` and `dberr_victim` cover CompData, atomic, I/O read and WriteBack readers only. Recall and recovery data, partial I/O writes and the reduced sizes are not covered. |
 | Plan points reached only in this design's order | O6 is reached only by holding `m_rsp_ready` low, and F19 only on lines that keep a poisoned beat. |
 | Long entries | The long entries and the `l8` build (`LONG=1`) are outside CI, and no run of them on this tree is recorded. |
-| Reduced sizes | The error, recovery, reset, corner, order and review tests and `throughput` run at the release sizes only. |
+| Reduced sizes | Most error, recovery, reset and ordering tests and `throughput` run at the release sizes only. |
 | Release-size synthesis not run on this tree | `make synth` was last run before the answer masks (+343.3 ps at 8,192 sets then), and the interface logic of the whole top level has not been compared with the complete slice netlist. |
 | Gate level | `make gl` last ran on a netlist mapped before the CompAck check of the line buffers, with the netlist in slice 0 only, because eight netlist slices did not build in the memory available. |
 | Home operations one at a time | `cvh_homeop` serves one far atomic or I/O line operation per slice at a time, 10 to 15 cycles each. No target covers their rate. |
