@@ -43,7 +43,7 @@ constexpr int      kStoredWord = 1;
 constexpr int      kAtomicWord = 2;
 constexpr uint64_t kAddend     = 5;
 
-uint64_t probe_line(int index) { return make_line(kSlice, (index * 41 + 17) % TB_SF_SETS, static_cast<uint64_t>(9700 + index)); }
+uint64_t answer_line(int index) { return make_line(kSlice, (index * 41 + 17) % TB_SF_SETS, static_cast<uint64_t>(9700 + index)); }
 
 // ----------------------------------------------------------------------------
 // Programs and registers
@@ -155,7 +155,7 @@ void setup_snoop_wait(const WaitCase& test) {
   wait_state   = std::make_shared<WaitState>();
   WaitState& s = *wait_state;
   s.test       = test;
-  s.line       = probe_line(test.request);
+  s.line       = answer_line(test.request);
   s.owned      = value_of(kOwner);
   s.stored     = value_of(kRequester);
   bool atomic  = test.request == kAtomic;
@@ -356,7 +356,7 @@ uint64_t awaited(uint64_t after) {
 void setup_ack(AckCase kind, const char* name) {
   ack         = std::make_shared<AckState>();
   ack->kind   = kind;
-  ack->line   = probe_line(10 + static_cast<int>(kind));
+  ack->line   = answer_line(10 + static_cast<int>(kind));
   ack->owned  = value_of(kOwner);
   ack->stored = value_of(kAckWriter);
   bool forwarded = kind != AckCase::StrangerBuffer;
