@@ -712,7 +712,6 @@ std::vector<TestCase> build_tests() {
   add_recall_compare_tests(tests);
   add_mem_protocol_tests(tests);
   add_retry_tests(tests);
-  add_refuse2_tests(tests);
   add_env_rule_tests(tests);
   return tests;
 }

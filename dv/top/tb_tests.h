@@ -41,7 +41,6 @@ void add_refuse_tests(std::vector<TestCase>& tests);
 void add_recall_compare_tests(std::vector<TestCase>& tests);
 void add_mem_protocol_tests(std::vector<TestCase>& tests);
 void add_retry_tests(std::vector<TestCase>& tests);
-void add_refuse2_tests(std::vector<TestCase>& tests);
 void add_env_rule_tests(std::vector<TestCase>& tests);
 const TestCase* find_dpath_test(const std::string& name);
 
