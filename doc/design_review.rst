@@ -454,3 +454,26 @@ No.   Failing case                                  Severity  Fix               
       An OKAY beat to a free buffer reports a                 retry bit.                                free buffer has no read in flight
       completion to the buffer's former tracker.                                                        or retry
 ====  ============================================  ========  ========================================  ==================================
+
+
+Paths through the tracker
+=========================
+
+The layout by unit found the fault given in the following table. The two
+assertions named were seen to fire on copies of the RTL in the build folder
+(deliberate test bugs), one that ignores the registered hold and one whose
+ingress pops the retry queue once in 64 cycles.
+
+====  ============================================  ========  ========================================  ==================================
+No.   Failing case                                  Severity  Fix                                       Covering test or run
+====  ============================================  ========  ========================================  ==================================
+43    The home-operation hold and the retry room    low       Both inputs are registered inside the     ``syn/pnr/unit_ports.tcl`` on the
+      enter the tracker's release arbiter, whose              tracker. The hold rises the cycle after   flow's synthesis of every unit,
+      grant drives ``det_valid`` and ``det_txn``              allocation, long before an entry has its  ``a_hold_blocks_release``,
+      toward the memory port. The path runs from              lookup result, and a retried entry is     ``a_retry_room``, latency,
+      ``cvh_homeop`` and ``cvh_ingress`` through              released only when the cycle before       throughput, ``retry_queue_full``
+      the tracker to ``cvh_mem`` with no                      released none, so the late room is never
+      register, uses two neighbour budgets and                stale.
+      missed setup by -3.8 ps after global
+      routing.
+====  ============================================  ========  ========================================  ==================================
