@@ -472,8 +472,8 @@ No.   Failing case                                  Severity  Fix               
       grant drives ``det_valid`` and ``det_txn``              allocation, long before an entry has its  ``a_hold_blocks_release``,
       toward the memory port. The path runs from              lookup result, and a retried entry is     ``a_retry_room``, latency,
       ``cvh_homeop`` and ``cvh_ingress`` through              released only when the cycle before       throughput, ``retry_queue_full``
-      the tracker to ``cvh_mem`` with no                      released none, so the late room is never
-      register, uses two neighbour budgets and                stale.
+      the tracker to ``cvh_mem`` with no                      released no retried entry, so the late
+      register, uses two neighbour budgets and                room is never stale.
       missed setup by -3.8 ps after global
       routing.
 ====  ============================================  ========  ========================================  ==================================
