@@ -395,7 +395,7 @@ Unit                 Cells   Area     Utilization  WC setup  WC      BC setup  B
                              (um2)                           hold              hold
 ===================  ======  =======  ===========  ========  ======  ========  ======  =======
 ``cvh_ingress``      24,682  3,283.0  40.6 %       +45.1     +23.6   +627.1    +7.8    pass
-``cvh_victim``       24,805  3,391.2  41.8 %       +354.8    +38.5   +730.6    -3.1    miss
+``cvh_victim``       25,029  3,407.5  42.1 %       +354.3    +50.0   +731.9    +2.5    pass
 ``cvh_sf``           21,544  3,026.8  43.6 %       +50.4     +5.8    +539.9    +3.2    pass
 ``cvh_homeop``       14,369  1,593.6  43.8 %       +48.8     +36.0   +583.6    +15.9   pass
 ``cvh_databuf``      13,041  2,928.6  44.0 %       +571.3    +51.1   +1,162.7  +5.3    pass
@@ -410,8 +410,9 @@ Unit                 Cells   Area     Utilization  WC setup  WC      BC setup  B
 
 The runs were made one unit a run, up to five at a time with two flow threads
 each, on a machine of 8 cores and 24 GB that ran builds and tests beside
-them. The longest took 2 h 17 min (``cvh_sf``), and the largest peak was 9.8
-GB (``cvh_victim``, with six flow threads).
+them, except ``cvh_victim``, which ran alone with six flow threads beside
+builds and tests in 35 min at a peak of 9.6 GB. The longest took 2 h 17 min
+(``cvh_sf``).
 
 ``cvh_hop_payload`` passed in its third attempt and ``cvh_hop_snpbuf`` in its
 third with the first-beat check, both after misses of under 2 ps of hold at
@@ -430,10 +431,6 @@ last step that wrote timing, worst over both corners.
 Unit              Tree of the run       Last timed    Figures
                                         step
 ================  ====================  ============  ============================================
-``cvh_victim``    this tree             final report  hold at BC -3.1 ps (total -5.3 ps), from the
-                                                      input ``vic_snp_rd_vic`` into a
-                                                      fakeregfile_32x46 macro of the recall snoop
-                                                      masks
 ``cvh_tracker``   with the answer       global route  35,721 cells at 42.9 %, setup -3.8 ps at WC
                   masks, before the                   (``trk_home_hold[4]`` to ``det_txn[4]``),
                   first-beat and                      hold +8.4 ps at BC
@@ -448,15 +445,15 @@ Unit              Tree of the run       Last timed    Figures
                   unit                                hold +0.0 ps
 ================  ====================  ============  ============================================
 
-``cvh_victim`` was run three times. The third run, with its repair aiming at
-10 ps, had +10.2 ps of hold after global routing. The second, with no margin,
-missed by -10.3 ps on the paths from ``res_recall_presence`` into the same
-macros, and the first was stopped when the answer masks changed the unit.
-Its repair now aims at 20 ps, which has not been laid out. The macro inputs
-are not registered, because the snoop sender reads the recall line and
-targets in the cycle after it drives ``vic_snp_rd_vic``. A register on the
-read address would add a cycle to every SnpRecall, and a registered write
-would land on the edge at which the sender may first read the new entry.
+``cvh_victim`` passed in its fourth run, with its repair aiming at 20 ps
+(348 hold buffers in the clock-tree step and 12 after global routing). The
+third, aiming at 10 ps, missed hold at BC by -3.1 ps from the input
+``vic_snp_rd_vic`` into a fakeregfile_32x46 macro of the recall snoop masks,
+and the second, with no margin, by -10.3 ps. The macro inputs are not
+registered, because the snoop sender reads the recall line and targets in
+the cycle after it drives ``vic_snp_rd_vic``. A register on the read address
+would add a cycle to every SnpRecall, and a registered write would land on
+the edge at which the sender may first read the new entry.
 
 ``cvh_tracker`` was run three times, and none finished detailed routing. The
 third was stopped at 30 % of its first pass with 3,755 violations at 8.1 GB,
@@ -581,7 +578,7 @@ The following were not run on this tree:
 - ``make synth`` at the release sizes, and the run by unit at 256 sets.
 - ``make gl``, whose last run predates the CompAck check of the line
   buffers.
-- The layout of ``cvh_victim`` with its repair aiming at 20 ps, of the three
+- The layout of the three
   memory sub-units past their floorplan, of ``cvh_sf_store`` with its repair
   aiming at 20 ps, and of ``cvh_tracker`` with its registered inputs.
 - The complete slice netlist under all eight slices (``FULL_SLICES=1``), and

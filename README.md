@@ -173,7 +173,6 @@ of known failing tests is empty.
 
 | Item | Reason |
 |---|---|
-| Layout of `cvh_victim` | Misses hold at BC by -3.1 ps from `vic_snp_rd_vic` into a register-file macro, with repair aiming at 10 ps. Its repair now aims at 20 ps, which has not been laid out. |
 | Layout of `cvh_tracker` | Detailed routing did not finish in three attempts, stopped for lack of memory at up to 9.9 GB. The path through three units that missed setup by -3.8 ps is now registered, and the unit has not been laid out since. |
 | Layout of `cvh_sf_store` | With the banks placed as blocks of two by two it routes with no DRC violation and meets setup, but misses hold at BC by -8.0 ps into the bank write data, with repair aiming at 0 ps. Its repair now aims at 20 ps, which has not been laid out. |
 | Layout of `cvh_mem` | Did not finish global routing as one unit. Its three sub-units have been run through floorplan only. |
