@@ -269,11 +269,11 @@ table.
 ===========  ============================  ======================  ========================
 Figure       Run                           Result                  Tree
 ===========  ============================  ======================  ========================
-Lines        ``make test`` in              99.6 % (3,160 of        this tree
-             ``.ci/run``, 160 passed       3,174), met
+Lines        ``make test`` in              99.6 % (3,197 of        this tree
+             ``.ci/run``, 163 passed       3,211), met
              tests
-Branches     the same                      98.5 % (1,245 of        this tree
-                                           1,264), met
+Branches     the same                      98.5 % (1,251 of        this tree
+                                           1,270), met
 Expressions  ``make coverage``, 120        98.5 % (4,018 of        before the snoop-filter
              passed tests                  4,078), met             banking change and the
                                                                    recall fix
@@ -321,7 +321,7 @@ The plan check counts the cover points of the Corcovado-HN Test Plan from
 the ``COVER`` lines of every passed top-level test after a run of the whole
 list. A point with fewer hits than its count fails the check, which counts as
 one test of the top-level suite. In the ``make test`` of ``.ci/run`` on this
-tree, 191 passed tests reached all 128 points, with none excluded.
+tree, 202 passed tests reached all 130 points, with none excluded.
 
 Every point is taken from the testbench models, so a point can be reached
 while the RTL path behind it is not. ``order_class_same`` reaches O6 only by
@@ -862,7 +862,9 @@ Protocol models
 
 The two rumur models, their sizes, decisions and counterexamples are
 described in the Corcovado-HN Protocol Models. ``make model`` runs both,
-outside CI, in about five minutes. The message model's recall size runs
+outside CI, at five sizes. On this tree every size passed in 196 s (msg_race
+1,159,448 states in 19 s, msg_recall 2,468,646 in 83 s, pipe_ack 65,374 in
+5 s, pipe_recover 316,572 in 21 s and pipe_queue 62,719 in 16 s). The message model's recall size runs
 without the silent drop of a clean copy, the pipeline model's recovery size
 leaves out WriteBack, and the write-queue bound is checked with 6 sets in 2
 banks. The message model names no tracker or line buffer, so the htid rules
@@ -896,13 +898,9 @@ cache are given in the following table.
 ======================  ================  ========================  ==========================
 Cores                   Machine           Tree                      Result
 ======================  ================  ========================  ==========================
-8                       otherwise idle    this tree                 "298 passed, 0 failed",
-                                                                    713 s and 3,349
-                                                                    CPU-seconds, peak 5.0 GB
-2 (``taskset -c 4,5``)  the other six     this tree before the      "298 passed, 0 failed",
-                        cores carrying    redraw of mutant row      1,946 s and 3,616
-                        layout runs       m82, with the same RTL    CPU-seconds, peak 5.0 GB
-                                          and tests
+8                       carrying one      this tree                 "310 passed, 0 failed",
+                        layout run with                             1,232 s and 4,103
+                        six threads                                 CPU-seconds
 ======================  ================  ========================  ==========================
 
 The steps of the 8-core run are given in the following table.
@@ -910,13 +908,14 @@ The steps of the 8-core run are given in the following table.
 ================  ==========  ==========  ============================================
 Step              Wall-clock  CPU         Note
 ================  ==========  ==========  ============================================
-``make test``     394 s       2,305 s     unit suite 115 s, top-level builds 222 s,
-                                          top-level suite 171 s
-``make mutants``  221 s       583 s       82 rows
-``make lint``     429 s       146 s       at low priority
-``make elab``     93 s        98 s        at low priority
-``make formal``   189 s       212 s       six proofs with their covers and four
+``make test``     575 s       2,582 s     unit suite 180 s, top-level builds 331 s,
+                                          top-level suite 243 s
+``make mutants``  316 s       686 s       82 rows
+``make lint``     617 s       166 s       at low priority
+``make elab``     106 s       111 s       at low priority
+``make formal``   507 s       553 s       six proofs with their covers and four
                                           wrapper simulations, ``JOBS=1``
+                                          (``cvh_sf`` 367 s)
 ================  ==========  ==========  ============================================
 
 Not run

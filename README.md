@@ -155,11 +155,12 @@ Details are in the verification and implementation documents.
 | Far atomic and one-line partial DMA write on an unheld line, last R beat to AtomicData or BRESP, with `s_dat` busy in 0.926 of the cycles | 48 cycles | 31 cycles at most over 16 operations | `make test` (test `io_sdat_busy`) |
 | The same at one slice, with CompData streaming on `m_dat`, and against a burst of 96 WriteData beats on `s_dat` | 48 cycles | 16 to 18 cycles over 10 atomics with `m_dat` streaming, 29 cycles for an atomic and 27 for a partial I/O write against the burst | `make test` (unit tests `hop_mdat_busy`, `hop_sdat_busy`) |
 | Line and branch coverage of the RTL at 256 sets | 90 % each | 99.6 % of lines and 98.5 % of branches | `make test` |
-| Test plan points reached | every point | 128 of 128 | `make test` |
+| Test plan points reached | every point | 130 of 130 | `make test` |
 | Mutant rows | every row killed, or listed with its reason | 73 killed, 1 listed survivor (m59), 8 gone | `make mutants` |
 | Hazard exclusion and single ownership | proved with 2 cores and 4 sets | full proofs of the tracker (2 cores, 2 trackers, lines in 2 sets), the snoop filter (2 cores, 4 sets, 2 trackers) and the read unit, met | `make formal` |
-| Proofs, covers and wrapper simulations in CI, `JOBS=1` | counted in the CI run below | 527 s and 528 CPU-seconds, every proof and cover passed (snoop filter 333 s) | `make formal` |
-| CI run on a clean clone | about 7,000 CPU-seconds at most, well inside two hours on two cores | 3,349 CPU-seconds, 713 s on 8 cores, "298 passed, 0 failed" | `.ci/run` |
+| Proofs, covers and wrapper simulations in CI, `JOBS=1` | counted in the CI run below | 507 s and 553 CPU-seconds in `.ci/run`, every proof and cover passed | `make formal` |
+| CI run on a clean clone | about 7,000 CPU-seconds at most, well inside two hours on two cores | 4,103 CPU-seconds, 1,232 s on 8 cores beside a layout run, "310 passed, 0 failed" | `.ci/run` |
+| Protocol models, five sizes | every size passes | all five pass, 196 s | `make model` |
 | One slice at the layout configuration (16 trackers, 16 victim entries, 12 reads), ASAP7 slow corner at 2604 ps before placement | slack 260 ps or more | 183,753 cells and 54 macros, +686.3 ps | `make synth-layout` |
 | The same with 8 trackers, 16 victim entries and 8 reads | slack 260 ps or more | 164,340 cells and 54 macros, +618.1 ps | `make synth-layout` |
 | Largest unit at the layout configuration | 40,000 cells (one layout run) | 35,706 cells (`cvh_tracker`) | `make synth-layout` |
