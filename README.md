@@ -83,7 +83,8 @@ The documents are listed in the following table.
   completion, and every other answer is dropped and recorded as PROTO code 5.
 - The AXI4 memory port with an ARID per line buffer, 48 reads in flight,
   interleaved read beats, read and write retries, the failed-line table, the
-  sticky poison flag, write ordering per line and WUSER poison.
+  sticky poison flag, write ordering per line and WUSER poison. An R beat
+  whose ID names no read in flight is dropped and recorded as PROTO code 8.
 - Data buffers with SECDED per 64 bits, covering the poison bit, with
   injection and error detail.
 - Far atomics (swap, add, signed and unsigned min and max, compare-and-swap,
