@@ -396,23 +396,29 @@ Unit                 Cells   Area     Utilization  WC setup  WC      BC setup  B
 ===================  ======  =======  ===========  ========  ======  ========  ======  =======
 ``cvh_ingress``      24,682  3,283.0  40.6 %       +45.1     +23.6   +627.1    +7.8    pass
 ``cvh_victim``       25,029  3,407.5  42.1 %       +354.3    +50.0   +731.9    +2.5    pass
+``cvh_mem_rd``       16,780  2,084.5  34.1 %       +301.0    +33.8   +643.6    +12.5   pass
 ``cvh_sf``           21,544  3,026.8  43.6 %       +50.4     +5.8    +539.9    +3.2    pass
 ``cvh_homeop``       14,369  1,593.6  43.8 %       +48.8     +36.0   +583.6    +15.9   pass
 ``cvh_databuf``      13,041  2,928.6  44.0 %       +571.3    +51.1   +1,162.7  +5.3    pass
+``cvh_mem_wr``       10,829  1,435.4  44.5 %       +529.5    +18.8   +588.2    +7.0    pass
 ``cvh_dsend``        10,079  1,279.8  44.5 %       +557.7    +37.0   +820.5    +14.4   pass
 ``cvh_snoop``        7,124   630.7    26.0 %       +403.2    +35.5   +749.2    +12.9   pass
 ``cvh_io_in``        6,964   957.1    45.8 %       +1,021.9  +28.0   +1,398.5  +14.1   pass
 ``cvh_hop_payload``  6,048   1,847.5  46.9 %       +1,122.2  +49.7   +1,462.5  +3.6    pass
 ``cvh_hop_snpbuf``   5,885   1,444.8  44.7 %       +1,131.4  +43.6   +1,479.2  +10.9   pass
 ``cvh_recover``      2,750   253.2    5.4 %        +687.3    +68.3   +880.5    +32.1   pass
+``cvh_mem_flt``      2,666   373.5    42.0 %       +388.5    +42.6   +704.0    +20.9   pass
 ``cvh_egress``       1,622   150.8    49.6 %       +735.5    +51.4   +903.5    +25.0   pass
 ===================  ======  =======  ===========  ========  ======  ========  ======  =======
 
 The runs were made one unit a run, up to five at a time with two flow threads
 each, on a machine of 8 cores and 24 GB that ran builds and tests beside
-them, except ``cvh_victim``, which ran alone with six flow threads beside
-builds and tests in 35 min at a peak of 9.6 GB. The longest took 2 h 17 min
-(``cvh_sf``).
+them, except ``cvh_victim`` and the memory sub-units, which ran one after
+the other, alone, with six flow threads beside builds and tests:
+``cvh_victim`` in 35 min at a peak of 9.6 GB, ``cvh_mem_rd`` in 16 min at 7.0
+GB, ``cvh_mem_wr`` in 12 min and ``cvh_mem_flt`` in 5 min. The longest took
+2 h 17 min (``cvh_sf``). ``cvh_mem`` passes, as all three of its sub-units
+pass.
 
 ``cvh_hop_payload`` passed in its third attempt and ``cvh_hop_snpbuf`` in its
 third with the first-beat check, both after misses of under 2 ps of hold at
@@ -441,8 +447,6 @@ Unit              Tree of the run       Last timed    Figures
                                                       hold +31.4 ps at WC and -8.0 ps at BC (total
                                                       -519.5 ps), from the write-queue data flops
                                                       into the bank write data
-``cvh_mem``       earlier tree, as one  clock tree    28,889 cells at 37.0 %, setup +299.7 ps,
-                  unit                                hold +0.0 ps
 ================  ====================  ============  ============================================
 
 ``cvh_victim`` passed in its fourth run, with its repair aiming at 20 ps
@@ -465,7 +469,7 @@ violations and at 80 % with 7,116, at up to 9.9 GB.
 by ``syn/pnr/cvh_sf_store_macros.tcl`` as a block of two by two banks around
 one channel, is the first to finish. Its global route had 576,477 um of
 wire, against 970,505 um with the banks in stacks of four, and its detailed
-route ended with 513,913 um and no violation after 1 h 0 min, at a peak of
+route ended with 513,913 um and no violation after 56 min, at a peak of
 22.5 GB with five flow threads. The whole run took 1 h 46 min on a machine
 that also carried builds and proofs. Hold repair, aiming at 0 ps, inserted
 7,281 buffers in the clock-tree step and 56 after global routing, and left
@@ -478,7 +482,7 @@ placement, stopped in global routing with 1,547 overflows.
 
 ``cvh_mem`` was run twice as one unit. At 40 % pin placement stopped
 (PPL-0024), and at 33 % global routing did not finish. Its three sub-units
-have been run through synthesis and floorplan only.
+passed in their first runs.
 
 The worst setup path of ``cvh_tracker`` in those runs went from an input to
 an output, from the home-operation hold (``trk_home_hold``) and the retry
@@ -578,8 +582,7 @@ The following were not run on this tree:
 - ``make synth`` at the release sizes, and the run by unit at 256 sets.
 - ``make gl``, whose last run predates the CompAck check of the line
   buffers.
-- The layout of the three
-  memory sub-units past their floorplan, of ``cvh_sf_store`` with its repair
-  aiming at 20 ps, and of ``cvh_tracker`` with its registered inputs.
+- The layout of ``cvh_sf_store`` with its repair aiming at 20 ps, and of
+  ``cvh_tracker`` with its registered inputs.
 - The complete slice netlist under all eight slices (``FULL_SLICES=1``), and
   the gate netlist in more than one slice.

@@ -165,7 +165,7 @@ Details are in the verification and implementation documents.
 | One slice at the layout configuration (16 trackers, 16 victim entries, 12 reads), ASAP7 slow corner at 2604 ps before placement | slack 260 ps or more | 183,753 cells and 54 macros, +686.3 ps | `make synth-layout` |
 | The same with 8 trackers, 16 victim entries and 8 reads | slack 260 ps or more | 164,340 cells and 54 macros, +618.1 ps | `make synth-layout` |
 | Largest unit at the layout configuration | 40,000 cells (one layout run) | 35,706 cells (`cvh_tracker`) | `make synth-layout` |
-| Units of one slice laid out at 2604 ps, both corners | every unit passes | 11 of 15 units pass, not met | `make pnr` |
+| Units of one slice laid out at 2604 ps, both corners | every unit passes | 13 of 15 units pass (`cvh_mem` as its three sub-units), not met | `make pnr` |
 
 ## 6. Known issues
 
@@ -177,7 +177,6 @@ of known failing tests is empty.
 |---|---|
 | Layout of `cvh_tracker` | Detailed routing did not finish in three attempts, stopped for lack of memory at up to 9.9 GB. The path through three units that missed setup by -3.8 ps is now registered, and the unit has not been laid out since. |
 | Layout of `cvh_sf_store` | With the banks placed as blocks of two by two it routes with no DRC violation and meets setup, but misses hold at BC by -8.0 ps into the bank write data, with repair aiming at 0 ps. Its repair now aims at 20 ps, which has not been laid out. |
-| Layout of `cvh_mem` | Did not finish global routing as one unit. Its three sub-units have been run through floorplan only. |
 | Tracker proof at its smallest size only | The full proof is at 2 trackers with one CompAck entry. At 4 trackers and 2 CompAck entries `abc pdr` finds `a_inv_ack_entry` false in step 54 under a result that asks for a CompAck with no completion, which no rule keeps the snoop filter from sending. |
 | Slice proof | Bounded to step 22 on a tree before the answer masks, and not run again. Two of its six broken copies were not caught in the time given and three were not run. |
 | Unit proof assumptions not asserted | The snoop-filter proof holds injection off and cuts the row decoder, and no unit guarantees either. The line compares and AXI read rules assumed by the tracker and read unit proofs are asserted in simulation only. |
