@@ -51,21 +51,24 @@ only with ``LONG=1``. The builds are given in the following table.
 =========  ====================================  ========  ================
 Build      Sizes                                 Entries   With ``LONG=1``
 =========  ====================================  ========  ================
-``sf256``  256 sets, 64 trackers, 64 victim      160       162
+``sf256``  256 sets, 64 trackers, 64 victim      163       165
            entries, 48 reads, with line, branch
            and cover-property points
 ``full``   8,192 sets, release sizes, built at   3         3
            ``-Og``
-``l16``    256 sets, 16 trackers, 16 victim      29        50
+``l16``    256 sets, 16 trackers, 16 victim      37        58
            entries, 12 reads (layout
            configuration)
 ``l8``     256 sets, 8 trackers, 16 victim       not       38
            entries, 8 reads                      built
 =========  ====================================  ========  ================
 
-Five ``l16`` entries (``exhaustion_full_set_l16`` and the four ``surv_*_l16``
-entries) are in the list only for the mutant rows that name them. The ``l8``
-entries are those of ``l16`` without ``regs_id_l16`` and those five. At both
+Five ``l16`` entries (``exhaustion_full_set_l16``,
+``flt_used_after_write_retry_l16``, ``mem_writeback_chain_l16``,
+``dberr_syndrome_bits_l16`` and ``recover_live_victims_l16``) are in the list
+only for the mutant rows that name them. The ``l8`` entries are those of
+``l16`` without ``regs_id_l16``, those five, ``recall_low_entries_l16``,
+``retry_queue_full_l16`` and the six ``env_*_l16`` tests. At both
 reduced sizes the list holds smoke, every transaction-table row, the races,
 the litmus tests, random traffic with and without recall, ``exhaustion``,
 ``exhaustion_axi``, ``retry_saturated``, ``hot_set``, ``full_set``,
