@@ -67,7 +67,8 @@ Five ``l16`` entries (``exhaustion_full_set_l16``,
 ``flt_used_after_write_retry_l16``, ``mem_writeback_chain_l16``,
 ``dberr_syndrome_bits_l16`` and ``recover_live_victims_l16``) are in the list
 only for the mutant rows that name them. The ``l8`` entries are those of
-``l16`` without ``regs_id_l16``, those five, ``recall_low_entries_l16``,
+``l16`` without ``regs_id_l16``, those five, the six ``refuse_*`` and
+``proto_*`` answer tests, ``recall_low_entries_l16``,
 ``retry_queue_full_l16`` and the six ``env_*_l16`` tests. At both
 reduced sizes the list holds smoke, every transaction-table row, the races,
 the litmus tests, random traffic with and without recall, ``exhaustion``,
