@@ -540,20 +540,19 @@ time limit (``GL_NETLIST_LIMIT``, ``GL_ICARUS_LIMIT``, ``GL_BUILD_LIMIT`` and
 Results
 -------
 
-The results of ``make gl BUILD=build JOBS=2`` are given in the following
-table. The netlist has 184,143 cells and 54 macros and was mapped before the
-CompAck check of the line buffers, the refusal count of the tracker record and
-the code of a CompAck to a victim entry, so these changes to ``cvh_mem_rd``,
-``cvh_tracker`` and ``cvh_snoop`` have not been run at gate level. The run
-ended "4 passed, 0 failed" in 19 min 42 s with a peak of 2,988 MB.
+The results of ``make gl JOBS=5`` on this tree are given in the following
+table. The netlist was mapped by the first step of the same run, with 183,513
+cells and 54 macros and a worst slack of +642.3 ps at the slow corner before
+placement. The run ended "4 passed, 0 failed" in 12 min 40 s with a peak of
+2,950 MB, beside builds and tests.
 
 =================  ==========  ============================================================
 Check or step      Result      Figures
 =================  ==========  ============================================================
-Gate netlist       written     424,802 cells (204,834 AND, 130,672 OR, 64,383 NOT, 24,859
-                               flops and 54 macros), with 24,859 flop cells in the mapped
+Gate netlist       written     428,496 cells (207,911 AND, 130,686 OR, 64,944 NOT, 24,901
+                               flops and 54 macros), with 24,901 flop cells in the mapped
                                netlist
-Cell functions     passed      44 cell types, 856 comparisons, no mismatch
+Cell functions     passed      43 cell types, 824 comparisons, no mismatch
 ``smoke``          passed      383 cycles and 4 completions, with 4 requests, 1 response
                                and 2 data beats at the netlist slice
 ``random_shared``  passed      14,087 cycles and 7,263 completions, with 907 requests, 125
@@ -563,10 +562,9 @@ Reset from X       passed      41,041 control bit checks with none X or Z, and 8
                                are X after reset and still after 1,000 cycles
 =================  ==========  ============================================================
 
-The output of both top-level tests matched that of the RTL model of the same
-tree at the ``l16`` sizes line for line, apart from the counts of the netlist
-slice. Verilator is two-state, so only the reset run in Icarus checks X
-behaviour.
+The output of the two top-level tests was not compared with that of the RTL
+model in this run. Verilator is two-state, so only the reset run in Icarus
+checks X behaviour.
 
 One netlist slice is the default, because Verilator elaborates each instance
 of the netlist on its own. With the netlist in all eight slices Verilator
@@ -580,8 +578,6 @@ Not run
 The following were not run on this tree:
 
 - ``make synth`` at the release sizes, and the run by unit at 256 sets.
-- ``make gl``, whose last run predates the CompAck check of the line
-  buffers.
 - The layout of ``cvh_sf_store`` with its repair aiming at 20 ps, and of
   ``cvh_tracker`` with its registered inputs.
 - The complete slice netlist under all eight slices (``FULL_SLICES=1``), and

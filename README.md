@@ -162,9 +162,10 @@ Details are in the verification and implementation documents.
 | Proofs, covers and wrapper simulations in CI, `JOBS=1` | counted in the CI run below | 507 s and 553 CPU-seconds in `.ci/run`, every proof and cover passed | `make formal` |
 | CI run on a clean clone | about 7,000 CPU-seconds at most, well inside two hours on two cores | 4,103 CPU-seconds, 1,232 s on 8 cores beside a layout run, "310 passed, 0 failed" | `.ci/run` |
 | Protocol models, five sizes | every size passes | all five pass, 196 s | `make model` |
-| One slice at the layout configuration (16 trackers, 16 victim entries, 12 reads), ASAP7 slow corner at 2604 ps before placement | slack 260 ps or more | 183,753 cells and 54 macros, +686.3 ps | `make synth-layout` |
-| The same with 8 trackers, 16 victim entries and 8 reads | slack 260 ps or more | 164,340 cells and 54 macros, +618.1 ps | `make synth-layout` |
-| Largest unit at the layout configuration | 40,000 cells (one layout run) | 35,706 cells (`cvh_tracker`) | `make synth-layout` |
+| One slice at the layout configuration (16 trackers, 16 victim entries, 12 reads), ASAP7 slow corner at 2604 ps before placement | slack 260 ps or more | 183,513 cells and 54 macros, +642.3 ps | `make gl` (its mapping step, the script of `make synth-layout`) |
+| The same with 8 trackers, 16 victim entries and 8 reads | slack 260 ps or more | 164,340 cells and 54 macros, +618.1 ps, on the tree before the registered tracker inputs and the R intake fix | `make synth-layout` |
+| Largest unit at the layout configuration | 40,000 cells (one layout run) | 35,706 cells (`cvh_tracker`), on the same earlier tree | `make synth-layout` |
+| Gate-level netlist of that slice in slice 0: cell functions, `smoke`, `random_shared`, reset from X in Icarus | every check passes | 4 passed, 0 failed | `make gl` |
 | Units of one slice laid out at 2604 ps, both corners | every unit passes | 13 of 15 units pass (`cvh_mem` as its three sub-units), not met | `make pnr` |
 
 ## 6. Known issues
@@ -193,7 +194,7 @@ of known failing tests is empty.
 | Long entries | The long entries and the `l8` build (`LONG=1`) are outside CI, and no run of them on this tree is recorded. |
 | Reduced sizes | Most error, recovery, reset and ordering tests and `throughput` run at the release sizes only. |
 | Release-size synthesis not run on this tree | `make synth` was last run before the answer masks (+343.3 ps at 8,192 sets then), and the interface logic of the whole top level has not been compared with the complete slice netlist. |
-| Gate level | `make gl` last ran on a netlist mapped before the CompAck check of the line buffers, with the netlist in slice 0 only, because eight netlist slices did not build in the memory available. |
+| Gate level | `make gl` puts the netlist in slice 0 only, because eight netlist slices did not build in the memory available, and runs two top-level tests on it. |
 | Home operations one at a time | `cvh_homeop` serves one far atomic or I/O line operation per slice at a time, 10 to 15 cycles each. No target covers their rate. |
 | Home operation bounds | The 48-cycle bounds hold only while no other home operation runs in the slice, five victim entries are free and no completion waits for its CompAck. |
 | `s_dat` credit hold | A home operation's victim write can hold back `s_dat` credits for up to 13 cycles. No target covers snoop round trips under that load. |
