@@ -165,7 +165,7 @@ Details are in the verification and implementation documents.
 | One slice at the layout configuration (16 trackers, 16 victim entries, 12 reads), ASAP7 slow corner at 2604 ps before placement | slack 260 ps or more | 183,513 cells and 54 macros, +642.3 ps | `make gl` (its mapping step, the script of `make synth-layout`) |
 | The same with 8 trackers, 16 victim entries and 8 reads | slack 260 ps or more | 164,340 cells and 54 macros, +618.1 ps, on the tree before the registered tracker inputs and the R intake fix | `make synth-layout` |
 | Largest unit at the layout configuration | 40,000 cells (one layout run) | 35,706 cells (`cvh_tracker`), on the same earlier tree | `make synth-layout` |
-| Gate-level netlist of that slice in slice 0: cell functions, `smoke`, `random_shared`, reset from X in Icarus | every check passes | 4 passed, 0 failed | `make gl` |
+| Gate-level netlist of the layout-configuration slice, in slice 0: cell functions, `smoke`, `random_shared`, reset from X in Icarus | every check passes | 4 passed, 0 failed | `make gl` |
 | Units of one slice laid out at 2604 ps, both corners | every unit passes | 13 of 15 units pass (`cvh_mem` as its three sub-units), not met | `make pnr` |
 
 ## 6. Known issues
