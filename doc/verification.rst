@@ -905,6 +905,11 @@ Cores                   Machine           Tree                      Result
 8                       carrying one      this tree                 "310 passed, 0 failed",
                         layout run with                             1,232 s and 4,103
                         six threads                                 CPU-seconds
+2 (``taskset -c 6,7``)  the other six     this tree                 "310 passed, 0 failed",
+                        cores carrying                              2,412 s and 4,197
+                        layout runs and                             CPU-seconds
+                        the gate-level
+                        run
 ======================  ================  ========================  ==========================
 
 The steps of the 8-core run are given in the following table.

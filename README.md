@@ -160,7 +160,7 @@ Details are in the verification and implementation documents.
 | Mutant rows | every row killed, or listed with its reason | 73 killed, 1 listed survivor (m59), 8 gone | `make mutants` |
 | Hazard exclusion and single ownership | proved with 2 cores and 4 sets | full proofs of the tracker (2 cores, 2 trackers, lines in 2 sets), the snoop filter (2 cores, 4 sets, 2 trackers) and the read unit, met | `make formal` |
 | Proofs, covers and wrapper simulations in CI, `JOBS=1` | counted in the CI run below | 507 s and 553 CPU-seconds in `.ci/run`, every proof and cover passed | `make formal` |
-| CI run on a clean clone | about 7,000 CPU-seconds at most, well inside two hours on two cores | 4,103 CPU-seconds, 1,232 s on 8 cores beside a layout run, "310 passed, 0 failed" | `.ci/run` |
+| CI run on a clean clone | about 7,000 CPU-seconds at most, well inside two hours on two cores | 4,103 CPU-seconds and 1,232 s on 8 cores beside a layout run, 4,197 CPU-seconds and 2,412 s pinned to two cores, "310 passed, 0 failed" in both | `.ci/run` |
 | Protocol models, five sizes | every size passes | all five pass, 196 s | `make model` |
 | One slice at the layout configuration (16 trackers, 16 victim entries, 12 reads), ASAP7 slow corner at 2604 ps before placement | slack 260 ps or more | 183,513 cells and 54 macros, +642.3 ps | `make gl` (its mapping step, the script of `make synth-layout`) |
 | The same with 8 trackers, 16 victim entries and 8 reads | slack 260 ps or more | 164,340 cells and 54 macros, +618.1 ps, on the tree before the registered tracker inputs and the R intake fix | `make synth-layout` |
