@@ -170,9 +170,10 @@ Details are in the verification and implementation documents.
 
 ## 6. Known issues
 
-Every item below is a missed target, an open proof, a check not run on this
-tree or a weakness found by review. No item is a failing test, and the list
-of known failing tests is empty.
+This tree is not a release, because two units of the slice do not yet pass
+their layout. Every item below is a missed target, an open proof, a check not
+run on this tree or a weakness found by review. No item is a failing test,
+and the list of known failing tests is empty.
 
 | Item | Reason |
 |---|---|
