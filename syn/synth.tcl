@@ -61,13 +61,16 @@ if {$glue} {
   select -assert-count 8 $top/t:cvh_slice
 }
 
-# For the report by unit, each unit instantiated by the slice stays a module
-# of its own and everything below a unit is flattened into it. That run is
-# not timed, because no optimization crosses the unit boundaries.
+# For the run by unit, each unit instantiated by the slice stays a module of
+# its own and everything below a unit is flattened into it, as in the layout
+# runs. cvh_mem is laid out as its three sub-units, so they stay modules too.
+# Nothing is optimized across the unit boundaries, and syn/pnr/budgets.tcl
+# takes the port budgets of the layout units from this netlist.
 set by_unit [expr {[info exists ::env(CVH_BY_UNIT)] && $::env(CVH_BY_UNIT)}]
 if {$by_unit} {
   setattr -mod -set keep_hierarchy 1 {*$cvh_slice.u_*}
   setattr -mod -unset keep_hierarchy {*$cvh_slice.u_*.*}
+  setattr -mod -set keep_hierarchy 1 {*$cvh_slice.u_mem.u_flt} {*$cvh_slice.u_mem.u_rd} {*$cvh_slice.u_mem.u_wr}
 }
 
 # ----------------------------------------------------------------------------
@@ -117,6 +120,7 @@ autoname
 check -assert -mapped
 if {$by_unit} {
   tee -o $out/stat_units.txt stat {*}$lib_args
+  write_verilog -noattr -noexpr -nohex -nodec $out/${top}_units.v
   exit
 }
 tee -o $out/stat.txt stat {*}$lib_args

@@ -5,8 +5,8 @@
 # Run from the repository root on the netlist of the flow's synthesis step,
 # with DESIGN_NAME set to the unit and CVH_NETLIST to its 1_2_yosys.v
 # (sta -no_init -no_splash -exit syn/pnr/unit_ports.tcl). A path that runs
-# from an input to an output without a register takes the budgets of two
-# neighbours, so its delay inside the unit must stay under 1042 ps.
+# from an input to an output without a register must fit between the budgets
+# of its two ports in budgets.sdc.
 
 set unit $::env(DESIGN_NAME)
 set pdk $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
