@@ -29,6 +29,13 @@ the following order:
    bridge, the register block and the error units are timed together.
 5. One slice at 256 sets by unit, each unit kept as a module.
 
+``make synth`` and ``make synth-layout`` fail when a slice, the top level
+without slices or the whole top level keeps less than 260 ps, or when its
+worst slack cannot be read, and the other steps still run and report. The top
+level without slices is judged only on the paths between its own flops,
+macros and ports, because the paths into and out of the black-box slices are
+untimed there and are judged in the whole top level.
+
 Every slice is the same module, so it is mapped once. A path that crosses a
 slice boundary runs only through the interface logic, so step 4 times it as
 the complete netlist would. Without the output-side loads the same interface
@@ -503,10 +510,13 @@ Checks
 
 ``make gl`` takes the slice netlist of the layout configuration as mapped by
 ``make synth-layout``, and maps it again first when the RTL or the mapping
-scripts are newer. ``dv/gl/gate_netlist.tcl`` reads the standard-cell Liberty
-files of the mapping into Yosys without ``-lib``, so that every cell becomes a
-module of gates and flops built from its ``function`` and ``ff`` groups, and
-flattens the netlist onto them while the fake macros stay instances. Nothing
+scripts are newer. The mapping fails on a miss of the 260 ps margin, and the
+checks fail before they start when the timing result written beside the
+netlist is a miss, is missing or is older than the netlist.
+``dv/gl/gate_netlist.tcl`` reads the standard-cell Liberty files of the
+mapping into Yosys without ``-lib``, so that every cell becomes a module of
+gates and flops built from its ``function`` and ``ff`` groups, and flattens
+the netlist onto them while the fake macros stay instances. Nothing
 is optimized across cells. Clock-gate cells have no function in the Liberty
 files, so a netlist that used one would fail the step, as would a cell
 instance left over, an undriven or doubly driven net, or a flop count that

@@ -113,18 +113,47 @@ wait_for_memory() {
   done
 }
 
+# A missing report gives an empty figure, which the judging below fails
 stat_cells() {
-  awk '/ cells$/ { print $1; exit }' "$1"
+  awk '/ cells$/ { print $1; exit }' "$1" 2> /dev/null || true
 }
 
 stat_area() {
-  awk '/Chip area/ { printf "%.0f", $NF; exit }' "$1"
+  awk '/Chip area/ { printf "%.0f", $NF; exit }' "$1" 2> /dev/null || true
+}
+
+is_number() {
+  [[ $1 =~ ^-?[0-9]+(\.[0-9]+)?$ ]]
+}
+
+# Judges one run against the placement margin, prints a miss, and writes the
+# result beside the netlist, where the gate-level run reads it
+status=0
+results=()
+judge() {
+  local run=$1 wns=$2 out=$3 problem=${4:-} line
+  if [ -n "$problem" ]; then
+    line="FAIL $run: $problem"
+  elif [ -z "$wns" ]; then
+    line="FAIL $run: no worst slack in $out/sta.log"
+  elif ! is_number "$wns"; then
+    line="FAIL $run: worst slack \"$wns\" in $out/sta.log is not a number"
+  elif awk -v w="$wns" -v m=$placement_margin 'BEGIN { exit !(w < m) }'; then
+    line="MISSED $run: worst slack $wns ps, below the $placement_margin ps kept for placement"
+  else
+    line="PASS $run: worst slack $wns ps, keeps the $placement_margin ps for placement"
+  fi
+  case $line in
+    PASS*) ;;
+    *) echo "$line"; status=1 ;;
+  esac
+  echo "$line" > "$out/timing_result.txt"
+  results+=("$line")
 }
 
 # ----------------------------------------------------------------------------
 # Slices
 # ----------------------------------------------------------------------------
-status=0
 for config in "${sizes[@]}"; do
   sets=${config%%:*}
   params=""
@@ -135,7 +164,8 @@ for config in "${sizes[@]}"; do
   fi
   out=$build/$name
   mkdir -p "$out"
-  rm -f "$out/cvh_slice.v" "$out/sta.log"
+  rm -f "$out/cvh_slice.v" "$out/sta.log" "$out/timing_result.txt" "$out"/stat_*.txt \
+    "$out/paths_by_unit.txt"
   export CVH_OUT=$out
   export CVH_SF_SETS=$sets
   export CVH_PARAMS="${params//,/ }"
@@ -148,12 +178,14 @@ for config in "${sizes[@]}"; do
     yosys -q -l "$out/yosys.log" -c "$root/syn/synth.tcl" > /dev/null 2>&1; then
     grep -m 5 ERROR "$out/yosys.log" || true
     echo "FAIL synthesis at $config, see $out/yosys.log"
+    results+=("FAIL $config: synthesis")
     status=1
     continue
   fi
   if ! timed "$name.timing" "$out/time_sta.txt" \
     sta -no_init -no_splash -exit "$root/syn/sta.tcl" > "$out/sta.log" 2>&1; then
     echo "FAIL timing at $config, see $out/sta.log"
+    results+=("FAIL $config: timing")
     status=1
     continue
   fi
@@ -172,16 +204,16 @@ for config in "${sizes[@]}"; do
     printf '%-14s %s ps, %s failing endpoints\n' "worst slack" "$wns" "$failing"
     awk -v n="$name." 'index($1, n) == 1 { printf "%-14s %s %s s, %s MB\n", "run", $1, $2, $3 }' "$times"
     echo "worst paths by start and end unit:"
-    sed -n '2,12p' "$out/paths_by_unit.txt"
+    sed -n '2,12p' "$out/paths_by_unit.txt" 2> /dev/null || echo "none written"
   } > "$out/summary.txt"
 
   cat "$out/summary.txt"
-  if [ -z "$wns" ] || [ -z "$std_cells" ] || [ -z "$macros" ] || [ ! -s "$out/paths_by_unit.txt" ]; then
-    echo "FAIL no result at $config"
-    status=1
-  elif awk -v w="$wns" -v m=$placement_margin 'BEGIN { exit !(w < m) }'; then
-    echo "MISSED $config: worst slack $wns ps, below the $placement_margin ps kept for placement"
+  problem=""
+  if [ -z "$std_cells" ] || [ -z "$std_area" ] || [ -z "$macros" ] || [ -z "$macro_area" ] \
+    || ! [[ $failing =~ ^[0-9]+$ ]] || [ ! -s "$out/paths_by_unit.txt" ]; then
+    problem="cell, area, endpoint or path figures missing"
   fi
+  judge "$config" "$wns" "$out" "$problem"
 done
 
 # ----------------------------------------------------------------------------
@@ -193,7 +225,8 @@ done
 if [ "$glue" != 0 ]; then
   out=$build/top_glue
   mkdir -p "$out"
-  rm -f "$out/cvh_top.v" "$out/sta.log"
+  rm -f "$out/cvh_top.v" "$out/sta.log" "$out/timing_result.txt" "$out"/stat_*.txt \
+    "$out/paths_by_unit.txt"
   export CVH_OUT=$out CVH_SF_SETS=8192 CVH_PARAMS="" CVH_TOP_GLUE=1
   if timed "top_glue.synthesis" "$out/time_synth.txt" \
     yosys -q -l "$out/yosys.log" -c "$root/syn/synth.tcl" > /dev/null 2>&1 \
@@ -204,13 +237,19 @@ if [ "$glue" != 0 ]; then
     glue_macros=$(stat_cells "$out/stat_macro.txt")
     glue_macro_area=$(stat_area "$out/stat_macro.txt")
     glue_wns=$(awk '/^worst slack/ { print $NF; exit }' "$out/sta.log")
-    echo "top level without slices: $glue_cells cells, worst slack $glue_wns ps (paths into the slices untimed)"
-    if [ -z "$glue_cells" ] || [ -z "$glue_wns" ]; then
-      echo "FAIL no result for the top level"
-      status=1
+    echo "top level without slices: ${glue_cells:-?} cells, worst slack ${glue_wns:-?} ps"
+    echo "  judged: paths that start and end at its own flops, macros and ports"
+    echo "  not judged: paths into and out of the slices, which are untimed at the black box and judged in the whole top level"
+    problem=""
+    if [ -z "$glue_cells" ] || [ -z "$glue_area" ] || [ -z "$glue_macros" ] \
+      || [ -z "$glue_macro_area" ]; then
+      problem="cell or area figures missing"
+      glue_cells=""
     fi
+    judge "top level without slices" "$glue_wns" "$out" "$problem"
   else
     echo "FAIL synthesis or timing of the top level, see $out"
+    results+=("FAIL top level without slices: synthesis or timing")
     status=1
   fi
   unset CVH_TOP_GLUE
@@ -221,11 +260,14 @@ if [ "$glue" != 0 ]; then
   slice_out=$build/sets_8192
   out=$build/top
   mkdir -p "$out"
-  rm -f "$out/sta.log" "$out/cvh_slice_interface.v"
+  rm -f "$out/sta.log" "$out/cvh_slice_interface.v" "$out/timing_result.txt" \
+    "$out/paths_by_unit.txt" "$out/slice_boundary.txt"
   slice_netlist=$slice_out/cvh_slice.v
   if [ ! -s "$slice_netlist" ] || [ -z "${glue_cells:-}" ] || [ -z "${glue_macros:-}" ]; then
     echo "FAIL whole top level: the 8192 slice or the top level result is missing"
+    results+=("FAIL whole top level: no slice or top level netlist")
     status=1
+    slice_netlist=""
   elif [ "${FULL_SLICES:-0}" != 1 ]; then
     stops=$(grep -o '^ *\(fake[a-z0-9_]*\|DFF[A-Za-z0-9_]*\) ' "$slice_netlist" | sort -u | tr -d ' ' | tr '\n' ' ')
     if CVH_OUT=$out CVH_SLICE_NETLIST=$slice_netlist CVH_STOP_CELLS=$stops \
@@ -234,6 +276,7 @@ if [ "$glue" != 0 ]; then
       slice_netlist=$out/cvh_slice_interface.v
     else
       echo "FAIL interface logic of the slice, see $out/interface.log"
+      results+=("FAIL whole top level: interface logic")
       status=1
       slice_netlist=""
     fi
@@ -243,6 +286,7 @@ if [ "$glue" != 0 ]; then
   if [ -z "$slice_netlist" ] || [ ! -s "$slice_netlist" ]; then
     status=1
   elif ! wait_for_memory 5 "whole top level timing"; then
+    results+=("FAIL whole top level: not enough memory")
     status=1
   elif timed "top.timing" "$out/time_sta.txt" \
     sta -no_init -no_splash -exit "$root/syn/sta.tcl" > "$out/sta.log" 2>&1; then
@@ -253,34 +297,51 @@ if [ "$glue" != 0 ]; then
     wns=$(awk '/^worst slack/ { print $NF; exit }' "$out/sta.log")
     failing=$(awk '/^failing endpoints/ { print $NF; exit }' "$out/sta.log")
     instances=$(awk '/^instances/ { print $NF; exit }' "$out/sta.log")
+    problem=""
+    if [ -z "$slice_cells" ] || [ -z "$slice_area" ] || [ -z "$slice_macros" ] \
+      || [ -z "$slice_macro_area" ] || ! [[ $failing =~ ^[0-9]+$ ]] \
+      || [ ! -s "$out/paths_by_unit.txt" ] || [ ! -s "$out/slice_boundary.txt" ]; then
+      problem="cell, area, endpoint or path figures missing"
+      slice_cells="?" slice_area="?" slice_macros="?" slice_macro_area="?"
+    fi
+    total() {
+      if is_number "$1"; then
+        echo $((8 * $1 + $2))
+      else
+        echo "?"
+      fi
+    }
     {
       echo "whole top level, eight 8192-set slices"
       printf '%-14s %-9s %-9s\n' "" "cells" "um2"
-      printf '%-14s %-9s %-9s\n' "standard" $((8 * slice_cells + glue_cells)) \
-        $((8 * slice_area + glue_area))
-      printf '%-14s %-9s %-9s\n' "macros" $((8 * slice_macros + glue_macros)) \
-        $((8 * slice_macro_area + glue_macro_area))
+      printf '%-14s %-9s %-9s\n' "standard" "$(total "$slice_cells" "$glue_cells")" \
+        "$(total "$slice_area" "$glue_area")"
+      printf '%-14s %-9s %-9s\n' "macros" "$(total "$slice_macros" "$glue_macros")" \
+        "$(total "$slice_macro_area" "$glue_macro_area")"
       printf '%-14s %s ps, %s failing endpoints, %s instances timed\n' "worst slack" \
         "$wns" "$failing" "$instances"
       awk '$1 ~ /^top\./ { printf "%-14s %s %s s, %s MB\n", "run", $1, $2, $3 }' "$times"
       echo "worst paths by start and end unit:"
-      sed -n '2,16p' "$out/paths_by_unit.txt"
+      sed -n '2,16p' "$out/paths_by_unit.txt" 2> /dev/null || echo "none written"
       echo "worst path through the ports of each slice, by direction:"
-      awk 'NR == 1 || !seen[$1 " " $2]++' "$out/slice_boundary.txt" | cut -c1-72
+      awk 'NR == 1 || !seen[$1 " " $2]++' "$out/slice_boundary.txt" 2> /dev/null | cut -c1-72 \
+        || echo "none written"
     } > "$out/summary.txt"
     cat "$out/summary.txt"
-    if [ -z "$wns" ] || [ -z "$slice_cells" ] || [ ! -s "$out/slice_boundary.txt" ]; then
-      echo "FAIL no result for the whole top level"
-      status=1
-    elif awk -v w="$wns" -v m=$placement_margin 'BEGIN { exit !(w < m) }'; then
-      echo "MISSED whole top level: worst slack $wns ps, below the $placement_margin ps kept for placement"
-    fi
+    judge "whole top level" "$wns" "$out" "$problem"
   else
     echo "FAIL timing of the whole top level, see $out/sta.log"
+    results+=("FAIL whole top level: timing")
     status=1
   fi
   unset CVH_WHOLE_TOP CVH_SLICE_NETLIST CVH_TOP_NETLIST
 fi
+
+# ----------------------------------------------------------------------------
+# Timing results
+# ----------------------------------------------------------------------------
+echo "timing against the $placement_margin ps placement margin"
+printf '  %s\n' "${results[@]}"
 
 # ----------------------------------------------------------------------------
 # Cells and flops by unit

@@ -66,6 +66,23 @@ if [ ${#rvt_cells[@]} -ne 5 ]; then
   exit 1
 fi
 
+# A netlist that missed the placement margin, or whose timing result is
+# missing or older than the netlist, is not simulated
+timing_result=$(dirname "$netlist")/timing_result.txt
+if [ ! -s "$timing_result" ]; then
+  echo "FAIL netlist not usable: no timing result of syn/run_synth.sh in $(dirname "$netlist")"
+  exit 1
+fi
+if [ "$netlist" -nt "$timing_result" ]; then
+  echo "FAIL netlist not usable: $timing_result is older than the netlist"
+  exit 1
+fi
+if ! grep -q '^PASS ' "$timing_result"; then
+  echo "FAIL netlist not usable, its timing: $(head -1 "$timing_result")"
+  exit 1
+fi
+echo "netlist timing: $(head -1 "$timing_result")"
+
 passed=0
 failed=0
 times=$build/run_times.txt
