@@ -23,7 +23,7 @@ export TMPDIR ?= /tmp
 # Wall-clock and CPU time of one command, printed after it
 timed = TIMEFORMAT="time $(1): %0R s, cpu %0U s user %0S s system" && time
 
-.PHONY: all lint lint-size test elab formal formal-sim formal-slice formal-slice-induction formal-slice-sim formal-slice-faults formal-faults model mutants synth synth-layout gl pnr clean unit-build top-build top-suite check-files coverage coverage-report
+.PHONY: all lint lint-size test elab formal formal-sim formal-slice formal-slice-induction formal-slice-sim formal-slice-faults formal-faults model mutants synth synth-layout gl pnr pnr-budgets clean unit-build top-build top-suite check-files coverage coverage-report
 
 all: lint test elab
 
@@ -336,6 +336,11 @@ PNR_ALL_UNITS := cvh_tracker cvh_sf_store cvh_ingress cvh_sf cvh_victim \
                  cvh_recover cvh_egress
 PNR_UNITS     := $(or $(filter cvh_%,$(patsubst cvh_mem,$(PNR_MEM_UNITS),$(UNITS))),$(PNR_ALL_UNITS))
 PNR_DIR       := $(BUILD_ABS)/pnr
+
+# Port budgets of the layout units, from the slice synthesized by unit
+pnr-budgets: check-files
+	SLICES=0 GLUE=0 UNITS=$(LAYOUT_CONFIG) syn/run_synth.sh $(BUILD_ABS)/syn-budgets
+	cp $(BUILD_ABS)/syn-budgets/by_unit/budgets.sdc syn/pnr/budgets.sdc
 
 pnr:
 	@if [ -z "$${FLOW_HOME:-}" ] || [ ! -f "$$FLOW_HOME/Makefile" ]; then \

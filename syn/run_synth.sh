@@ -11,6 +11,7 @@ if [ $# -lt 1 ]; then
   echo "  UNITS=config runs the report by unit at that configuration (default 256)" >&2
   echo "  GLUE=0 leaves out the top level, which needs the 8192 configuration" >&2
   echo "  BY_UNIT=0 leaves out the report by unit" >&2
+  echo "  SLICES=0 with no config runs the report by unit alone" >&2
   exit 2
 fi
 
@@ -19,6 +20,8 @@ build=$(mkdir -p "$1" && cd "$1" && pwd)
 shift
 if [ $# -gt 0 ]; then
   sizes=("$@")
+elif [ "${SLICES:-1}" = 0 ]; then
+  sizes=()
 else
   sizes=(8192 256)
 fi
@@ -379,6 +382,20 @@ awk '
   }' "$out/stat_units.txt" > "$out/units.txt"
 echo "by unit, $config (no optimization across units, so the sum exceeds the slice above)"
 cat "$out/units.txt"
+
+# Port budgets of the layout units from the same netlist. The layout runs use
+# the committed syn/pnr/budgets.sdc, so a difference is reported, not failed.
+rm -f "$out/budgets.sdc"
+if ! (cd "$root" && CVH_BUDGETS=$out/budgets.sdc timed "by_unit.budgets" "$out/time_budgets.txt" \
+  sta -no_init -no_splash -exit syn/pnr/budgets.tcl > "$out/budgets.log" 2>&1) \
+  || [ ! -s "$out/budgets.sdc" ]; then
+  echo "FAIL port budgets, see $out/budgets.log"
+  status=1
+elif cmp -s <(grep -v '^#' "$out/budgets.sdc") <(grep -v '^#' "$root/syn/pnr/budgets.sdc"); then
+  echo "port budgets: the same as syn/pnr/budgets.sdc"
+else
+  echo "port budgets: differ from syn/pnr/budgets.sdc, see $out/budgets.sdc"
+fi
 
 echo "run time and peak memory by step"
 cat "$times"

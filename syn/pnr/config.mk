@@ -132,6 +132,7 @@ export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE     =
 
 export SDC_FILE           = $(CVH_PNR_DIR)/cvh_unit.sdc
+export CVH_UNIT_BUDGETS   = $(CVH_PNR_DIR)/budgets.sdc
 
 # ----------------------------------------------------------------------------
 # RAM macros: the wrappers map arrays over 4,096 bits to these under CVH_ASAP7

@@ -40,7 +40,7 @@ if { $reference eq "" } {
 # crossing add up to the period. A port without a timed path there takes an
 # even split. The reset input keeps the 30 % that cvh.sdc leaves outside the
 # slice, because it comes from the slice port.
-source [file join [file dirname [info script]] budgets.sdc]
+source $::env(CVH_UNIT_BUDGETS)
 set unit [expr {[info exists ::env(DESIGN_NAME)] ? $::env(DESIGN_NAME) : ""}]
 
 set half_period [expr {0.5 * $clk_period}]
