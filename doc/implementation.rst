@@ -183,11 +183,13 @@ Layout units
 ------------
 
 Every layout unit takes the constraints of ``syn/pnr/cvh_unit.sdc``. Each port
-meets a neighbouring unit, so its delays are the neighbour's share of the
-period. An input may use up to 781 ps before the port (30 %, as at the slice
-ports), and an output leaves 781 ps to the neighbour. The minimum delays are 0
-ps, because a neighbour's flop may drive or capture a port through a wire
-alone.
+meets a net of the slice, and the maximum delay of the port is the part of the
+period that the rest of the slice uses on that net. The delays come from
+``syn/pnr/budgets.sdc`` (section `Port budgets`_), so the two sides of every
+crossing between units add up to the period. A port without a timed path in
+the slice takes half of the period on each side, and ``rst_n`` keeps the 30 %
+that ``syn/cvh.sdc`` leaves outside the slice. The minimum delays are 0 ps,
+because a neighbour's flop may drive or capture a port through a wire alone.
 
 The delays are taken from the clock at one of the unit's own flops
 (``-reference_pin``), because the neighbours hang on the same clock tree of
@@ -198,81 +200,77 @@ which sits on its own branch of the clock tree. With a macro clock pin as
 reference, the setup repair of the first ``cvh_sf_store`` run began at -318.8
 ps on 2,840 endpoints, against -132.9 ps on 2,365 endpoints with a flop.
 
-Crossing budgets
-================
+Port budgets
+============
 
-Snoop filter
-------------
+Derivation
+----------
 
-Three paths run between ``cvh_sf`` and ``cvh_sf_store`` with no register, the
-P2 row (the store's ``rd_data`` into the decode and correction of the
-pipeline), the P4 row (the pipeline's ``row_wr_valid`` and ``row_wr_data``
-into the write queue) and the queue counts (the store's ``queue_count`` into
-P0). Their budgets come from the flat slice at the layout configuration in
-``make synth-layout``, read with ``syn/pnr/crossing.tcl``, which reports the
-worst path to every endpoint of one unit that starts in the other. Each side
-gets the time it used plus half of the path's slack, so the two sides add up
-to the period.
+``make pnr-budgets`` synthesizes the slice at the layout configuration with
+every unit of the layout, and the three memory sub-units, kept as a module
+of its own, so that nothing is optimized across a unit boundary. OpenSTA
+times that netlist at the slow corner with the slice constraints, and
+``syn/pnr/budgets.tcl`` reads the arrival and the required time of the net on
+each unit port. Wires have no delay before placement, so both hold for every
+pin of the net. The net crosses the unit boundary at
 
-Synthesis flattens the slice, so gates at the boundary can carry the name of
-either unit. The P4 row splits at the store's write-queue data select. The
-P2 row was split at the output of the store's bypass select, where the
-syndrome tree of the pipeline begins. For the queue counts the compare and
-count of the store merge into the logic of P0, so the store side is the
-clock-to-q of its queue registers, and its budget of 979 ps is left for its
-count logic. The budgets are given in the following table.
+.. math::
 
-============  ==============================  ========  ================  ================
-Crossing      Worst path in the flat slice    Slack     Store side used,  Pipeline side
-                                                        budget            used, budget
-============  ==============================  ========  ================  ================
-P2 row        ``p2_set_reg`` to               1,220 ps  626 ps, 1,236 ps  758 ps, 1,368 ps
-              ``p3_row_reg``, 1,384 ps
-P4 row        ``p4_op_reg`` to the            1,190 ps  60 ps, 655 ps     1,354 ps, 1,949
-              write-queue data, 1,414 ps                                  ps
-Queue counts  write-queue ``bank_reg`` to     1,742 ps  108 ps, 979 ps    754 ps, 1,625 ps
-              the scrub set, 862 ps
-============  ==============================  ========  ================  ================
+   t = a + s \cdot \frac{a + w}{(T - s) + 2w}
 
-In the first layouts the push valid (``wr_valid``) selected the new row into
-all 2,840 data flops of the free write-queue slot, which took 723 ps after
-placement against the 655 ps budget. The write queue now loads the pushed row
-into the data flops of every free slot in every cycle, and the push valid
-sets only the slot's valid, bank, row and age flops. A slot's data is read
-only while the slot is valid. The unit bench compares the store with a twin
-that loads its data on a push only (``sf_wqueue_idle_data``, 3,226 cycles
-with no difference), and the store checker asserts that a drained slot holds
-zero data. The budgets were not derived again after the change, and the
-added switching of the write queue has not been measured.
+where :math:`a` is the latest arrival, :math:`s` the worst slack through the
+net, :math:`T` the period of 2604 ps and :math:`w` a weight of a quarter
+period. The driving unit gets :math:`t` as the time for its output, and the
+receiving unit gets :math:`T - t` for its input. Along a path through several
+units each end gets a share of the slack in proportion to its own delay plus
+:math:`w`, and a unit that the path only passes through gets a share in
+proportion to its delay, so the shares add up to the slack. The weight keeps
+a share for the wire to the port where a unit uses little time before
+placement. At a slice port the unit takes the whole slack, because
+``syn/cvh.sdc`` already leaves the outside share. A net that nothing loads is
+left to the driving unit. An output port takes the earliest crossing time of
+its bits and an input port the latest, where that time fits every bit, and
+each bit takes a budget of its own otherwise. Both delays are rounded up to
+the picosecond, so the times left to the two sides of a net never add up to
+more than the period.
 
-Memory sub-units
-----------------
+The run by unit of ``make synth-layout`` derives the table again and reports
+whether it differs from the committed one. The layout runs use the committed
+table, whose sides add up whatever the RTL, so a unit that meets its budgets
+meets them against every neighbour that meets its own.
 
-Six paths join the memory sub-units with no register, all through the
-failed-line table (``cvh_mem_flt``). They are the line check of a read
-(``hold_la`` through the table's compare to ``flt_look_hit``), the table
-update by a write outcome, the presence of the written line (``flt_update_la``
-through the compare to ``flt_present``), the full flag, the line count and the
-sticky poison flag. In the flat slice the gates of the table's compares carry
-names of the write side, so the budgets are taken from the flow's own
-synthesis of each sub-unit, timed alone at WC by ``syn/pnr/crossing_mem.tcl``.
-Each side gets the time it used plus an equal share of the slack. The presence
-check keeps the write side's budget of the table update, because the same
-ports feed both. Where a port also meets another unit of the slice
-(``hold_la`` and the status flags), the tighter budget is kept. The budgets
-are given in the following table, in path order.
+Margins
+-------
 
-=============  ==================  ==========================  ========================
-Crossing       Sides               Time used (ps)              Budget (ps)
-=============  ==================  ==========================  ========================
-Line check     read, table, read   111.9, 417.9, 149.8         753, 1,060, 791
-Table update   write, table        160.4, 747.6                1,008, 1,596
-Line presence  write, table,       104.4, 389.5, 66.5          1,008, 960, 636
-               write
-Full flag      table, write        342.0, 55.2                 1,445, 1,159
-Line count     table, write        103.1, 476.2                1,115, 1,489
-Poison flag    table, read         104.4, 90.6                 1,309, 1,295
-=============  ==================  ==========================  ========================
+The margin of a port is the time that the budget leaves to the unit beyond its
+use in the slice. The smallest margin of each unit in ``syn/pnr/budgets.sdc``
+is given in the following table, with the count of budgets and the port that
+has it. Untimed ports are not counted.
+
+===================  =======  ========  ===========================
+Unit                 Budgets  Smallest  Port
+                              margin
+===================  =======  ========  ===========================
+``cvh_mem_rd``       60       138 ps    ``det_trk``
+``cvh_victim``       83       141 ps    ``vic_alloc_trk``
+``cvh_tracker``      143      143 ps    ``trk_rsp_done``
+``cvh_sf_store``     9        181 ps    ``wr_data``
+``cvh_recover``      37       195 ps    ``rsv_req``
+``cvh_hop_snpbuf``   23       214 ps    ``got``
+``cvh_egress``       32       214 ps    ``vic_free_named``
+``cvh_homeop``       51       226 ps    ``hold``
+``cvh_sf``           79       238 ps    ``row_rd_valid``
+``cvh_mem_wr``       35       372 ps    ``wr_done_vic``
+``cvh_io_in``        14       376 ps    ``head_valid``
+``cvh_dsend``        29       384 ps    ``lb_rd_row``
+``cvh_snoop``        62       441 ps    ``trk_txn``
+``cvh_ingress``      44       442 ps    ``ing_msg_ready``
+``cvh_databuf``      45       534 ps    ``lb_rd_data_valid``
+``cvh_hop_payload``  14       565 ps    ``req_atomic``
+``cvh_mem_flt``      9        592 ps    ``poison_all``
+===================  =======  ========  ===========================
+
+The slice by unit had a worst slack of +593.7 ps when the table was derived.
 
 Layout
 ======

@@ -207,9 +207,8 @@ proc crossing { arrival required side } {
 # ----------------------------------------------------------------------------
 # Budgets by port
 # ----------------------------------------------------------------------------
-# Bits of one port share a budget where one time fits them all, and take
-# one budget each otherwise. Untimed ports and bits are left out and keep the
-# even split of cvh_unit.sdc.
+# Every pin of a net gets the same crossing time. Untimed ports and bits are
+# left out and keep the even split of cvh_unit.sdc.
 set handle [open $result w]
 puts $handle "# ============================================================================"
 puts $handle "# budgets.sdc"
@@ -244,24 +243,37 @@ foreach {unit instance} $units {
       continue
     }
 
-    # One budget for the port where the bits agree. A bit with no load is
-    # left out where other bits have one.
+    # One budget for the port where one time fits every bit. An output takes
+    # the earliest crossing of its bits and an input the latest, so each bit
+    # keeps both sides of its own net within the period. A bit with no load
+    # sets no crossing where other bits have one.
     set loaded [lsearch -all -inline -not -index 3 $times free]
     set used [expr {[llength $loaded] ? $loaded : $times}]
-    set latest [tcl::mathfunc::max {*}[lmap item $used {lindex $item 1}]]
-    set earliest [tcl::mathfunc::min {*}[lmap item $used {lindex $item 2}]]
-    set sides [lsort -unique [lmap item $used {lindex $item 3}]]
+    set crossings [lmap item $used {crossing {*}[lrange $item 1 3]}]
     set pattern [expr {[regexp {\[[0-9]+\]$} [lindex $bits 0 0]] ? "$port\[*\]" : $port}]
-    if { [llength $sides] == 1 && $earliest >= $latest } {
-      set entries [list [list $pattern $latest $earliest [lindex $sides 0]]]
+    if { $direction eq "input" } {
+      set t [tcl::mathfunc::max {*}$crossings]
+      set fits [expr {$t <= [tcl::mathfunc::min {*}[lmap item $used {lindex $item 2}]]}]
     } else {
-      set entries $used
+      set t [tcl::mathfunc::min {*}$crossings]
+      set fits [expr {$t >= [tcl::mathfunc::max {*}[lmap item $times {lindex $item 1}]]}]
+    }
+    set entries {}
+    if { $fits } {
+      set a [tcl::mathfunc::max {*}[lmap item $used {lindex $item 1}]]
+      set r [tcl::mathfunc::min {*}[lmap item $used {lindex $item 2}]]
+      lappend entries [list $pattern $t $a $r]
+    } else {
+      foreach item $times {
+        lappend entries [list [lindex $item 0] [crossing {*}[lrange $item 1 3]] {*}[lrange $item 1 2]]
+      }
     }
 
     foreach entry $entries {
-      lassign $entry name a r side
-      set t [crossing $a $r $side]
-      set delay [expr {$direction eq "input" ? $t : $period - $t}]
+      lassign $entry name t a r
+      # Both delays round up, so the times left to the two sides never add
+      # up to more than the period
+      set delay [expr {ceil($direction eq "input" ? $t : $period - $t)}]
       puts $handle [format "  %-16s %-36s %-3s %7.0f %7.1f %7.1f" $unit [list $name] \
                       [expr {$direction eq "input" ? "in" : "out"}] $delay $a $r]
       incr count
