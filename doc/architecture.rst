@@ -190,54 +190,19 @@ ways of 78 bits), which section Area keeps.
 Paths through a unit
 --------------------
 
-The constraints of a unit (``syn/pnr/cvh_unit.sdc``) leave 781 ps of the
-period to the neighbouring unit at each port. A path from an input to an
-output with no register between them uses the budgets of two neighbours and
-must therefore stay within 1,042 ps inside the unit. Such a path also runs
-through three units of the layout, so it is kept short or registered.
+A path from an input to an output with no register between them runs
+through three units of the layout. The port budgets of the layout units
+(Corcovado-HN Implementation, section Port budgets) give it the time between
+the crossing times of its two ports, which is its delay in the slice plus a
+share of the slack in proportion to that delay, so such a path is kept short
+or registered. ``syn/pnr/unit_ports.tcl`` lists the worst of them for a unit
+from the netlist of its layout run.
 
-Before the change of section `Tracker flags`_ the worst path of the tracker
-ran from ``trk_home_hold`` and ``rty_room`` through the release arbiter to
-the hand-off outputs (``det_valid``, ``det_txn`` and the other ``det_``
-fields), from ``cvh_homeop`` and ``cvh_ingress`` to ``cvh_mem`` and
-``cvh_recover``. It took 1,025.7 ps after synthesis and missed setup by
--3.8 ps after global routing. Both inputs are now registered in the tracker
-(section `Full sets`_ for the retry room). The tracker then maps to 32,312
-cells with a worst slack of +387.5 ps, against 32,284 cells and +15.9 ps
-before.
-
-The worst input-to-output path of each unit is given in the following table.
-Each unit was synthesized alone by the flow's synthesis step with the
-parameters of ``syn/pnr/config.mk`` and timed with OpenSTA at the slow corner
-by ``syn/pnr/unit_ports.tcl``. The delay is the part of the path inside the
-unit, and the slack is taken against the unit's own constraints.
-
-====================  ========================  ======================  ========  ========
-Unit                  From                      To                      Delay     Slack
-====================  ========================  ======================  ========  ========
-``cvh_tracker``       ``dfirst_src``            ``dfirst_taken``        654 ps    +388 ps
-``cvh_sf``            ``rc_entry_ok``           ``row_wr_data``         858 ps    +310 ps
-``cvh_homeop``        ``vic_free_valid``        ``vic_alloc_valid``     807 ps    +234 ps
-``cvh_ingress``       ``trk_free``              ``atomic_take``         694 ps    +348 ps
-``cvh_mem``           ``alloc_la``              ``lb_line_idx``         619 ps    +423 ps
-``cvh_snoop``         ``vic_snp_req``           ``vic_snp_rd_vic``      507 ps    +535 ps
-``cvh_victim``        ``rc_alloc_la``           ``rc_alloc_hit``        461 ps    +581 ps
-``cvh_dsend``         ``lb_data_req``           ``lb_rd_row``           398 ps    +643 ps
-``cvh_egress``        ``fg_trk``                ``fg_ready``            309 ps    +733 ps
-``cvh_recover``       ``row_done``              ``det_drop``            242 ps    +800 ps
-``cvh_sf_store``      none
-``cvh_databuf``       none
-``cvh_io_in``         none
-``cvh_hop_snpbuf``    none
-``cvh_hop_payload``   none
-====================  ========================  ======================  ========  ========
-
-No path is left above 1,042 ps, so no other unit was changed. The path of
-``cvh_sf`` ends at the P4 row, one of the three crossings of section
-`Banks and write queue`_, whose output is given 655 ps for the write queue of
-``cvh_sf_store``. The crossings keep their own budgets and are left as they
-are. The worst path of ``cvh_sf`` to any other output takes 519 ps
-(``rep_la`` to ``rep_ready``).
+The tracker registers ``trk_home_hold`` and ``rty_room`` (section `Full
+sets`_ for the retry room), because without the registers a path ran from
+``cvh_homeop`` and ``cvh_ingress`` through the release arbiter of the tracker
+to the hand-off outputs (``det_valid``, ``det_txn`` and the other ``det_``
+fields) into ``cvh_mem`` and ``cvh_recover``.
 
 Area
 ----
