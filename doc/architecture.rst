@@ -601,23 +601,28 @@ register.
 
 A SnpRespData is judged when its first beat is in the intake register of
 ``cvh_hop_snpbuf`` (``dfirst_valid``, ``_trk``, ``_src``), which is the
-cycle its header arrives, and the verdict (``dfirst_taken``) takes effect
-with its ``drsp`` pulse two cycles later, when the bit is cleared. Answers
-from one core to one entry are ordered as follows.
+cycle its header arrives. The verdict (``dfirst_taken``) is held until the
+``drsp`` pulse of the message, which comes two cycles after the transfer of
+the second beat, and takes effect there, when the bit is cleared. The second
+beat may follow the first after idle cycles, so the pulse comes two or more
+cycles after the verdict. Because the beats of two messages are not
+interleaved, the next first beat reaches the intake no earlier than the
+``drsp`` pulse of the message before it, and one held verdict is enough.
+Answers from one core to one entry are ordered as follows.
 
 * In one cycle, ``s_rsp`` slot 0 comes before slot 1 and both come before
   the first beat of ``s_dat``. The later ones are refused.
 * A first beat that is taken holds the core's answer. An ``s_rsp`` answer
-  from that core to that entry is refused in the two cycles after it, up to
-  and including its ``drsp`` pulse.
+  from that core to that entry is refused from the cycle after it up to and
+  including its ``drsp`` pulse.
 * A ``drsp`` pulse whose first beat was refused is refused, even if the core
   owes an answer by then.
 
 The snoop data buffer of the home operations writes a SnpRespData only when
 ``dfirst_taken`` is high for its first beat, so the buffer and the tracker
 always take the same answer, and data of a refused SnpRespData never supplies
-the old line of an atomic or the line of an I/O operation. A taken first
-beat costs two registers of tracker and core number and two veto bits.
+the old line of an atomic or the line of an I/O operation. The held verdict
+costs one register of tracker and core number, a hold bit and a veto bit.
 
 A CompAck is taken only from the requester. The tracker compares the sender
 with the requester of the named tracker per ``s_rsp`` slot, the CompAck
@@ -2035,8 +2040,11 @@ Snoop data
 ``cvh_hop_snpbuf`` watches ``s_dat`` beside ``cvh_victim``. A SnpRespData for
 a tracker that wants a line and has none yet, and that the tracker takes at its
 first beat (section `Snoop answers`_), is written into the tracker's two rows,
-beat 1 only if beat 0 of the same message was kept, and the line is then
-marked present. Later copies are not kept. The rows are coded like the line
+and the line is then marked present. A kept beat 0 opens the capture, and it
+stays open over any idle cycles until the next beat of a SnpRespData for a
+tracker reaches the intake, which is beat 1 of the same message. Beat 1 is
+written only while the capture is open for its tracker, and it closes the
+capture. Later copies are not kept. The rows are coded like the line
 buffer (four SECDED words over data and poison), and their corrected and
 uncorrectable reads are reported as line-buffer errors. Memory data stays in
 the line buffer, so the two sources never share a write port.

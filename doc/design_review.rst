@@ -477,3 +477,26 @@ No.   Failing case                                  Severity  Fix               
       missed setup by -3.8 ps after global
       routing.
 ====  ============================================  ========  ========================================  ==================================
+
+
+Snoop data with idle cycles between its beats
+=============================================
+
+The home operations had the fault given in the following table. The unit
+test ``hop_snoop_gap`` was seen to fail on a copy of the RTL without the fix
+in the build folder (a deliberate test bug).
+
+====  ============================================  ========  ========================================  ==================================
+No.   Failing case                                  Severity  Fix                                       Covering test or run
+====  ============================================  ========  ========================================  ==================================
+44    A core answers the SnpUnique of a far atomic  high      The snoop data buffer keeps its capture   hop_snoop_gap (unit), atomic_ops
+      with dirty SnpRespData and leaves                       open from a kept beat 0 until the next    with ``--req-gap``, and the
+      ``s_dat_valid`` low for a cycle between the             beat of a SnpRespData for a tracker,      assertions that a tracker's
+      beats. The snoop data buffer keeps beat 1               which is beat 1 of the same message. The  SnpRespData is counted after its
+      only in the cycle after beat 0, so the line             tracker holds its first-beat verdict      own first beat and that a line
+      is never marked present. The tracker has                until the drsp pulse of the message       kept at the first beat is present
+      counted an answer with data, so no memory               rather than for a fixed two cycles. The   at the drsp pulse
+      read follows and the atomic never ends. A               latency with back-to-back beats is
+      partial I/O write and an I/O read of a dirty            unchanged.
+      line hang in the same way.
+====  ============================================  ========  ========================================  ==================================

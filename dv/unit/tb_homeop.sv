@@ -435,6 +435,9 @@ module tb_homeop;
 
   bit verbose = 1'b0;
 
+  // Idle cycles between the two beats of a SnpRespData
+  integer snp_gap = 0;
+
   always @(posedge clk) begin
     if (verbose && rst_n) begin
       if (m_snp_valid) $display("%0d m_snp op %0d la %h tgt %h htid %h", cycle, m_snp_opcode, m_snp_addr[47:6], m_snp_targets, m_snp_htid);
@@ -563,6 +566,10 @@ module tb_homeop;
       s_dat_data   = line[b*256+:256];
       s_dat_poison = poison[b];
       @(negedge clk);
+      if (b == 0 && snp_gap > 0) begin
+        s_dat_valid = 1'b0;
+        repeat (snp_gap) @(negedge clk);
+      end
     end
     s_dat_valid = 1'b0;
   endtask
@@ -1450,6 +1457,7 @@ module tb_homeop;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("length=%d", length)) length = 200;
     verbose = $test$plusargs("verbose");
+    if (!$value$plusargs("snp_gap=%d", snp_gap)) snp_gap = 0;
     void'($urandom(seed));
     rst_n        = 1'b0;
     s_req_valid  = 1'b0;
@@ -1468,6 +1476,10 @@ module tb_homeop;
       "hop_atomic": run_atomics(length, 8);
       "hop_io": run_io(length, 8);
       "hop_snoop": run_snooped(length / 4);
+      "hop_snoop_gap": begin
+        if (snp_gap == 0) snp_gap = 2;
+        run_snooped(length / 4);
+      end
       "hop_mix": run_mix(length);
       "hop_wdgo_copy": run_wdgo_copy();
       "hop_sdat_busy": run_sdat_busy();

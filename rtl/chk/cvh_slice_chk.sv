@@ -24,6 +24,15 @@ module cvh_slice_chk #(
     input logic                        s_dat_beat,
     input logic                        s_dat_crd,
 
+    // Snoop data intake of the trackers and the home operations
+    input logic                        dfirst_valid,
+    input logic [$clog2(TRACKERS)-1:0] dfirst_trk,
+    input logic                        dfirst_taken,
+    input logic                        drsp_valid,
+    input logic [$clog2(TRACKERS)-1:0] drsp_trk,
+    input logic [        TRACKERS-1:0] hop_snp_want,
+    input logic [        TRACKERS-1:0] hop_snp_got,
+
     // Trackers and victim entries
     input logic [                TRACKERS-1:0] trk_valid,
     input logic [                TRACKERS-1:0] trk_resolved,
@@ -166,6 +175,46 @@ module cvh_slice_chk #(
   a_dat_credit_bound :
   assert property (@(posedge clk) disable iff (!rst_n) dat_credits <= `CVH_CRD_DAT)
   else $error("more s_dat credits returned than the lane holds");
+
+  // A SnpRespData for a tracker is judged at its first beat and counted at
+  // its drsp pulse, with any number of idle cycles between its beats. A line
+  // that the snoop data buffer keeps at the first beat is present by the
+  // pulse.
+  logic                        snp_open_reg;
+  logic                        snp_kept_reg;
+  logic [$clog2(TRACKERS)-1:0] snp_trk_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      snp_open_reg <= 1'b0;
+      snp_kept_reg <= 1'b0;
+    end else if (dfirst_valid) begin
+      snp_open_reg <= 1'b1;
+      snp_kept_reg <= dfirst_taken && hop_snp_want[dfirst_trk] && !hop_snp_got[dfirst_trk];
+    end else if (drsp_valid) begin
+      snp_open_reg <= 1'b0;
+      snp_kept_reg <= 1'b0;
+    end
+    if (dfirst_valid) begin
+      snp_trk_reg <= dfirst_trk;
+    end
+  end
+
+  a_dat_drsp_paired :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   drsp_valid |-> snp_open_reg && drsp_trk == snp_trk_reg)
+  else $error("SnpRespData for tracker %0d counted without its first beat", drsp_trk);
+
+  a_dat_first_after_drsp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   dfirst_valid && snp_open_reg |-> drsp_valid)
+  else $error("SnpRespData for tracker %0d judged before the message ahead of it was counted",
+              dfirst_trk);
+
+  a_dat_snoop_line_whole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   drsp_valid && snp_kept_reg |-> hop_snp_got[drsp_trk])
+  else $error("snoop data for tracker %0d kept at its first beat but not captured whole", drsp_trk);
 
   // ==========================================================================
   // Recall

@@ -308,32 +308,29 @@ module cvh_tracker_chk #(
   localparam SOP_W = `CVH_SNP_OP_W;
   localparam MOP_W = `CVH_MRSP_OP_W;
 
-  // First beats taken, one and two cycles back
-  logic              first1_reg;
-  logic              first2_reg;
-  logic              refused1_reg;
-  logic              refused2_reg;
-  logic [ TRK_W-1:0] first1_trk_reg;
-  logic [ TRK_W-1:0] first2_trk_reg;
-  logic [CORE_W-1:0] first1_src_reg;
-  logic [CORE_W-1:0] first2_src_reg;
+  // Verdict of the SnpRespData in flight, from its first beat to its drsp
+  // pulse. The second beat may come after idle cycles, so the pulse follows
+  // the verdict by two cycles or more.
+  logic              held_taken_reg;
+  logic              held_refused_reg;
+  logic [ TRK_W-1:0] held_trk_reg;
+  logic [CORE_W-1:0] held_src_reg;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      first1_reg   <= 1'b0;
-      first2_reg   <= 1'b0;
-      refused1_reg <= 1'b0;
-      refused2_reg <= 1'b0;
-    end else begin
-      first1_reg   <= dfirst_valid && dfirst_taken;
-      first2_reg   <= first1_reg;
-      refused1_reg <= dfirst_valid && !dfirst_taken;
-      refused2_reg <= refused1_reg;
+      held_taken_reg   <= 1'b0;
+      held_refused_reg <= 1'b0;
+    end else if (dfirst_valid) begin
+      held_taken_reg   <= dfirst_taken;
+      held_refused_reg <= !dfirst_taken;
+    end else if (drsp_valid) begin
+      held_taken_reg   <= 1'b0;
+      held_refused_reg <= 1'b0;
     end
-    first1_trk_reg <= dfirst_trk;
-    first2_trk_reg <= first1_trk_reg;
-    first1_src_reg <= dfirst_src;
-    first2_src_reg <= first1_src_reg;
+    if (dfirst_valid) begin
+      held_trk_reg <= dfirst_trk;
+      held_src_reg <= dfirst_src;
+    end
   end
 
   logic rsp_beside_first;
@@ -347,11 +344,9 @@ module cvh_tracker_chk #(
           && rsp_trk[j*TRK_W+:TRK_W] == dfirst_trk && rsp_src[j*CORE_W+:CORE_W] == dfirst_src) begin
         rsp_beside_first = 1'b1;
       end
-      if (rsp_valid[j] && !rsp_refused[j]
-          && ((first1_reg && rsp_trk[j*TRK_W+:TRK_W] == first1_trk_reg
-               && rsp_src[j*CORE_W+:CORE_W] == first1_src_reg)
-              || (first2_reg && rsp_trk[j*TRK_W+:TRK_W] == first2_trk_reg
-                  && rsp_src[j*CORE_W+:CORE_W] == first2_src_reg))) begin
+      if (rsp_valid[j] && !rsp_refused[j] && held_taken_reg
+          && rsp_trk[j*TRK_W+:TRK_W] == held_trk_reg
+          && rsp_src[j*CORE_W+:CORE_W] == held_src_reg) begin
         rsp_behind_first = 1'b1;
       end
     end
@@ -368,13 +363,13 @@ module cvh_tracker_chk #(
 
   a_first_verdict_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   drsp_valid && (first2_reg || refused2_reg) && drsp_trk == first2_trk_reg
-                   && drsp_src == first2_src_reg |-> drsp_refused == refused2_reg)
+                   drsp_valid && (held_taken_reg || held_refused_reg) && drsp_trk == held_trk_reg
+                   && drsp_src == held_src_reg |-> drsp_refused == held_refused_reg)
   else $error("SnpRespData to tracker %0d judged again at its last beat", drsp_trk);
 
   a_drsp_without_first :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   drsp_valid && refused2_reg |-> drsp_refused)
+                   drsp_valid && held_refused_reg |-> drsp_refused)
   else $error("SnpRespData to tracker %0d taken after its first beat was refused", drsp_trk);
 
   // One answer per core: an s_rsp answer beside a taken first beat, or

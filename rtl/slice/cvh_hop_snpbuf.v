@@ -90,9 +90,10 @@ module cvh_hop_snpbuf #(
   // First message wins
   // ==========================================================================
 
-  // The beats of one message are consecutive, so beat 1 is kept only when its
-  // beat 0 was kept in the previous cycle. The tracker judges the message at
-  // its first beat, and a message it refuses is never kept.
+  // The tracker judges a message at its first beat, and a message it refuses
+  // is never kept. Beat 1 may follow after idle cycles, so the capture stays
+  // open from a kept beat 0 until the next beat that reaches this intake,
+  // which is beat 1 of the same message because messages never interleave.
   reg  [TRACKERS-1:0] got_reg;
   reg                 open_reg;
   reg  [   TRK_W-1:0] open_trk_reg;
@@ -113,13 +114,17 @@ module cvh_hop_snpbuf #(
       got_reg  <= {TRACKERS{1'b0}};
       open_reg <= 1'b0;
     end else begin
-      got_reg  <= (got_reg | got_mask) & ~alloc_mask;
-      open_reg <= keep0;
+      got_reg <= (got_reg | got_mask) & ~alloc_mask;
+      if (in_valid_reg) begin
+        open_reg <= keep0;
+      end
     end
   end
 
   always @(posedge clk) begin
-    open_trk_reg <= in_trk_reg;
+    if (first_valid) begin
+      open_trk_reg <= in_trk_reg;
+    end
   end
 
   assign got = got_reg;

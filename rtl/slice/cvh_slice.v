@@ -952,7 +952,7 @@ module cvh_slice #(
   );
 
   // Sender of a SnpRespData, in step with the victim unit's intake register
-  // and its drsp pulse two cycles after the transfer
+  // and its drsp pulse two cycles after the transfer of the second beat
   always @(posedge clk) begin
     if (s_dat_valid && s_dat_ready) begin
       dat_src_reg <= s_dat_src;

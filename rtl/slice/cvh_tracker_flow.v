@@ -113,13 +113,13 @@ module cvh_tracker_flow #(
   wire    [          CORES-1:0] dfirst_from = CORE_ONE << dfirst_src;
 
   // A SnpRespData is judged at the intake of its first beat, which the snoop
-  // data buffer obeys, and takes effect with its drsp pulse two cycles later.
-  // A taken one holds its core's answer until then, and a refused one is
-  // vetoed at its drsp pulse even if the core owes an answer by that time.
+  // data buffer obeys, and takes effect with its drsp pulse at the intake of
+  // its second beat, which may come after idle cycles. The verdict is held
+  // until that pulse. A taken one holds its core's answer, and a refused one
+  // is vetoed at its drsp pulse even if the core owes an answer by that time.
   reg                           dheld_valid_reg;
   reg     [          TRK_W-1:0] dheld_trk_reg;
   reg     [         CORE_W-1:0] dheld_src_reg;
-  reg                           dveto_first_reg;
   reg                           dveto_reg;
 
   // A second answer from one core to one entry is refused and clears
@@ -440,21 +440,26 @@ module cvh_tracker_flow #(
 
   assign dfirst_taken = (|dfirst_owed) && !dfirst_twice;
 
+  // The next first beat reaches this intake no earlier than the drsp pulse
+  // of the message before it, so one verdict is held at a time
   always @(posedge clk) begin
     if (!rst_n) begin
       dheld_valid_reg <= 1'b0;
-      dveto_first_reg <= 1'b0;
       dveto_reg       <= 1'b0;
-    end else begin
+    end else if (dfirst_valid) begin
       dheld_valid_reg <= dfirst_taken;
-      dveto_first_reg <= dfirst_valid && !dfirst_taken;
-      dveto_reg       <= dveto_first_reg;
+      dveto_reg       <= !dfirst_taken;
+    end else if (drsp_valid) begin
+      dheld_valid_reg <= 1'b0;
+      dveto_reg       <= 1'b0;
     end
   end
 
   always @(posedge clk) begin
-    dheld_trk_reg <= dfirst_trk;
-    dheld_src_reg <= dfirst_src;
+    if (dfirst_valid) begin
+      dheld_trk_reg <= dfirst_trk;
+      dheld_src_reg <= dfirst_src;
+    end
   end
 
   // ==========================================================================
