@@ -605,6 +605,9 @@ class Crossbar {
   // s_dat of a slice held idle by a test, between the beats of a message too
   bool dat_held[kSlices] = {};
 
+  // Idle cycles of s_dat between the two beats of every message of a slice
+  int dat_gap[kSlices] = {};
+
   // s_rsp of a slice held idle by a test, and a next transfer that must
   // carry two ready messages, the older one in slot 0
   bool rsp_held[kSlices] = {};
@@ -644,6 +647,7 @@ class Crossbar {
     Timed    rsp_current[2]{};
     bool     dat_active  = false;
     int      dat_beat    = 0;
+    int      dat_idle    = 0;
     bool     dat_driven  = false;
     Timed    dat_current{};
     bool     snp_ready = false, rsp_ready = false, dat_ready = false;

@@ -1333,6 +1333,29 @@ void Reference::on_mem_write(int slice, uint64_t line, const LineData& data, int
     state.retry_attempts.push_back(1);
     return;
   }
+
+  // The new line of an atomic may reach memory ahead of its AtomicData, which
+  // can still wait for m_dat or for a CompAck due to its tracker
+  if (serving(state)) {
+    Transaction& t     = *state.queue.front();
+    bool         known = t.snoop_data || (t.memory_reads && !t.unique_wait && (!t.unique_mask || t.unique_sent));
+    if (t.reply == kReplyAtomic && !t.protocol && !t.atomic_sent && !t.atomic_written && known) {
+      bool marked[2];
+      for (int b = 0; b < 2; b++) marked[b] = t.snoop_data ? (t.snooped_poison >> b & 1) != 0 : expected_poison(t, b);
+      LineData next  = atomic_line_of(t, shadow_of(line).data, marked);
+      int      marks = (marked[0] ? 1 : 0) | (marked[1] ? 2 : 0);
+      if (beats_equal(data, next, poison) && poison == marks) {
+        t.atomic_line    = next;
+        t.atomic_poison  = marks;
+        t.atomic_written = true;
+        state.writes_open++;
+        state.retrying.push_back({data, poison});
+        state.retry_attempts.push_back(1);
+        env->cover("atomic line written before its AtomicData");
+        return;
+      }
+    }
+  }
   env->fail("reference: memory write of line %011llx at slice %d matches no WriteData taken (%zu pending)", (unsigned long long)line,
             slice, state.pending_writes.size());
 }

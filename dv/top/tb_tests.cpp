@@ -713,6 +713,7 @@ std::vector<TestCase> build_tests() {
   add_mem_protocol_tests(tests);
   add_retry_tests(tests);
   add_env_rule_tests(tests);
+  add_completion_tests(tests);
   return tests;
 }
 

@@ -42,6 +42,7 @@ void add_recall_compare_tests(std::vector<TestCase>& tests);
 void add_mem_protocol_tests(std::vector<TestCase>& tests);
 void add_retry_tests(std::vector<TestCase>& tests);
 void add_env_rule_tests(std::vector<TestCase>& tests);
+void add_completion_tests(std::vector<TestCase>& tests);
 const TestCase* find_dpath_test(const std::string& name);
 
 // Memory model stimulus. BRESP is held for the victim entries set in the

@@ -21,6 +21,7 @@ void Crossbar::reset() {
   for (uint64_t& use : first_use) use = 0;
   for (uint64_t& credit : first_credit) credit = 0;
   for (bool& held : dat_held) held = false;
+  for (int& gap : dat_gap) gap = 0;
   for (bool& held : rsp_held) held = false;
   for (bool& pair : rsp_pair) pair = false;
   for (int slice = 0; slice < kSlices; slice++) {
@@ -226,7 +227,9 @@ void Crossbar::drive(Vcvh_top* top) {
 
     // Data, two beats a message, one credit a message
     lane.dat_driven = false;
-    if (lane.dat_active) {
+    if (lane.dat_active && lane.dat_idle > 0) {
+      lane.dat_idle--;
+    } else if (lane.dat_active) {
       lane.dat_driven = !env->random.chance(config.req_gap) && !dat_held[slice];
     } else if (lane.initialized && lane.dat_credits > 0 && !dat_held[slice]) {
       for (size_t i = 0; i < lane.datas.size(); i++) {
@@ -456,6 +459,7 @@ void Crossbar::sample_inputs(Vcvh_top* top) {
           env->reference.on_in_data(slice, data);
           lane.dat_active = false;
         }
+        if (lane.dat_beat == 0) lane.dat_idle = dat_gap[slice];
         lane.dat_beat = 1;
       } else {
         env->fail("slice %d: credited data stalled by s_dat_ready", slice);
