@@ -485,7 +485,10 @@ Snoop data with idle cycles between its beats
 The home operations had the fault given in the following table. The unit
 test ``hop_snoop_gap`` was seen to fail on a copy of the RTL without the fix
 in the build folder (a deliberate test bug), with missing AtomicData and I/O
-completions, and ``a_dat_snoop_line_whole`` was seen to fire there.
+completions, and ``a_dat_snoop_line_whole`` was seen to fire there. The unit
+test ``hop_snoop_gap_repeat`` was seen to fail on a copy whose tracker held
+the first-beat verdict for a fixed two cycles, where ``a_first_one_answer``
+fired on a SnpResp taken between the beats.
 
 ====  ============================================  ========  ========================================  ==================================
 No.   Failing case                                  Severity  Fix                                       Covering test or run
@@ -493,11 +496,11 @@ No.   Failing case                                  Severity  Fix               
 44    A core answers the SnpUnique of a far atomic  high      The snoop data buffer keeps its capture   snpdata_gap_atomic,
       with dirty SnpRespData and leaves                       open from a kept beat 0 until the next    snpdata_gap_io_write,
       ``s_dat_valid`` low for a cycle between the             beat of a SnpRespData for a tracker,      snpdata_gap_io_read, hop_snoop_gap
-      beats. The snoop data buffer keeps beat 1               which is beat 1 of the same message. The  (unit), and the assertions that a
-      only in the cycle after beat 0, so the line             tracker holds its first-beat verdict      tracker's SnpRespData is counted
-      is never marked present. The tracker has                until the drsp pulse of the message       after its own first beat and that
-      counted an answer with data, so no memory               rather than for a fixed two cycles. The   a line kept at the first beat is
-      read follows and the atomic never ends. A               latency with back-to-back beats is        present at the drsp pulse
-      partial I/O write and an I/O read of a dirty            unchanged.
+      beats. The snoop data buffer keeps beat 1               which is beat 1 of the same message. The  and hop_snoop_gap_repeat (unit),
+      only in the cycle after beat 0, so the line             tracker holds its first-beat verdict      and the assertions that a
+      is never marked present. The tracker has                until the drsp pulse of the message       tracker's SnpRespData is counted
+      counted an answer with data, so no memory               rather than for a fixed two cycles. The   after its own first beat and that
+      read follows and the atomic never ends. A               latency with back-to-back beats is        a line kept at the first beat is
+      partial I/O write and an I/O read of a dirty            unchanged.                                present at the drsp pulse
       line hang in the same way.
 ====  ============================================  ========  ========================================  ==================================

@@ -435,8 +435,18 @@ module tb_homeop;
 
   bit verbose = 1'b0;
 
-  // Idle cycles between the two beats of a SnpRespData
+  // Idle cycles between the two beats of a SnpRespData, and a SnpResp from
+  // the same core in the second of them, which the tracker must refuse
   integer snp_gap = 0;
+  bit     snp_repeat = 1'b0;
+  integer repeats_sent = 0;
+  integer tracker_refused = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.err_tracker_proto_valid) begin
+      tracker_refused <= tracker_refused + integer'(dut.err_tracker_proto_count);
+    end
+  end
 
   always @(posedge clk) begin
     if (verbose && rst_n) begin
@@ -568,7 +578,19 @@ module tb_homeop;
       @(negedge clk);
       if (b == 0 && snp_gap > 0) begin
         s_dat_valid = 1'b0;
-        repeat (snp_gap) @(negedge clk);
+        for (int g = 0; g < snp_gap; g++) begin
+          if (g == 1 && snp_repeat && rsp_crd > 0) begin
+            rsp_crd          = rsp_crd - 1;
+            s_rsp_valid      = 1'b1;
+            s_rsp_slot_valid = 2'b01;
+            s_rsp_opcode     = {2'b00, `CVH_RSP_SNP_RESP};
+            s_rsp_htid       = htid;
+            s_rsp_src        = {5'd0, src};
+            repeats_sent++;
+          end
+          @(negedge clk);
+          s_rsp_valid = 1'b0;
+        end
       end
     end
     s_dat_valid = 1'b0;
@@ -1479,6 +1501,15 @@ module tb_homeop;
       "hop_snoop_gap": begin
         if (snp_gap == 0) snp_gap = 2;
         run_snooped(length / 4);
+      end
+      "hop_snoop_gap_repeat": begin
+        if (snp_gap < 2) snp_gap = 4;
+        snp_repeat = 1'b1;
+        run_snooped(length / 4);
+        check(repeats_sent > 0, "no SnpResp sent between the beats of a SnpRespData");
+        check(tracker_refused == repeats_sent, $sformatf(
+              "tracker refused %0d answers, %0d SnpResp sent beside a taken SnpRespData",
+              tracker_refused, repeats_sent));
       end
       "hop_mix": run_mix(length);
       "hop_wdgo_copy": run_wdgo_copy();
