@@ -68,6 +68,7 @@ module tb_homeop;
   wire  [                 `CVH_CLASS_W-1:0] m_rsp_class;
 
   wire                                    m_dat_valid;
+  logic                                   m_dat_ready;
   wire  [               `CVH_MDAT_OP_W-1:0] m_dat_opcode;
   wire  [                  `CVH_CORE_W-1:0] m_dat_tgt;
   wire  [                   `CVH_TXN_W-1:0] m_dat_txn;
@@ -174,7 +175,7 @@ module tb_homeop;
       .m_rsp_dirty            (m_rsp_dirty),
       .m_rsp_class            (m_rsp_class),
       .m_dat_valid            (m_dat_valid),
-      .m_dat_ready            (1'b1),
+      .m_dat_ready            (m_dat_ready),
       .m_dat_opcode           (m_dat_opcode),
       .m_dat_tgt              (m_dat_tgt),
       .m_dat_txn              (m_dat_txn),
@@ -491,10 +492,11 @@ module tb_homeop;
   always @(posedge clk) begin
     if (rst_n) begin
       if (m_rsp_valid && m_rsp_ready) rsp_log.push_back('{m_rsp_opcode, m_rsp_tgt, m_rsp_txn, m_rsp_htid});
-      if (m_dat_valid && split_comp_data && m_dat_opcode == `CVH_MDAT_COMP_DATA) begin
+      if (m_dat_valid && m_dat_ready && split_comp_data
+          && m_dat_opcode == `CVH_MDAT_COMP_DATA) begin
         comp_beats = comp_beats + 1;
         if (m_dat_beat) ack_todo.push_back(m_dat_htid);
-      end else if (m_dat_valid) begin
+      end else if (m_dat_valid && m_dat_ready) begin
         dat_log.push_back('{m_dat_opcode, m_dat_tgt, m_dat_txn, m_dat_htid, m_dat_beat,
                             m_dat_data, m_dat_poison});
         if (m_dat_opcode == `CVH_MDAT_ATOMIC) atomic_data_cycle = cycle;
@@ -567,8 +569,10 @@ module tb_homeop;
     s_dat_valid = 1'b0;
   endtask
 
-  // Snoop responder: the holder answers from its copy, others with SnpResp
+  // Snoop responder: the holder answers from its copy, others with SnpResp.
+  // A test that answers its snoops itself sets manual_snoop.
   snoop_t snp_todo[$];
+  bit manual_snoop = 1'b0;
 
   always @(posedge clk) begin
     if (rst_n && m_snp_valid) begin
@@ -579,7 +583,7 @@ module tb_homeop;
   initial begin
     forever begin
       @(posedge clk);
-      if (snp_todo.size() > 0) begin
+      if (snp_todo.size() > 0 && !manual_snoop) begin
         snoop_t next;
         next = snp_todo.pop_front();
         answer(next.op, next.la, next.targets, next.htid);
@@ -1035,7 +1039,8 @@ module tb_homeop;
   logic [`CVH_CORE_W-1:0] reader_of[logic [`CVH_HTID_W-1:0]];
 
   always @(posedge clk) begin
-    if (rst_n && split_comp_data && m_dat_valid && m_dat_opcode == `CVH_MDAT_COMP_DATA
+    if (rst_n && split_comp_data && m_dat_valid && m_dat_ready
+        && m_dat_opcode == `CVH_MDAT_COMP_DATA
         && !m_dat_beat) begin
       reader_of[m_dat_htid] = m_dat_tgt;
     end
@@ -1198,6 +1203,160 @@ module tb_homeop;
       wait_cycles++;
     end
     check(comp_beats == 2 * reads, $sformatf("%0d of %0d CompData beats", comp_beats, 2 * reads));
+  endtask
+
+  // ==========================================================================
+  // End of a far atomic
+  // ==========================================================================
+  localparam READER = 6;
+  localparam LATE_READER = 7;
+
+  integer alloc_count = 0;
+  logic [$clog2(64)-1:0] last_alloc_trk;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.alloc_valid) begin
+      alloc_count = alloc_count + 1;
+      last_alloc_trk = dut.alloc_trk;
+    end
+  end
+
+  // Line without poison in memory, from a base
+  function automatic logic [LA_W-1:0] clean_line(input logic [LA_W-1:0] base);
+    logic [LA_W-1:0] la;
+    la = line_of(base);
+    while (mem_pois(la) != 2'b00) la = line_of(la + 42'd64);
+    return la;
+  endfunction
+
+  // A ReadUnique served by SnpUniqueFwd leaves its tracker waiting for the
+  // CompAck while the tracker takes new work. Atomics to unheld lines are
+  // sent until one lands on that tracker. Its AtomicData quotes the same htid,
+  // so it must wait for the CompAck and then go out.
+  task automatic run_acking_atomic();
+    logic [LA_W-1:0] la_fwd;
+    logic [`CVH_HTID_W-1:0] htid;
+    logic [5:0] acking_trk;
+    longint unsigned ack_cycle;
+    integer wait_cycles;
+    bit landed;
+    la_fwd = clean_line(42'h61_0000);
+    take_unique(la_fwd, 2'b00);
+
+    // Forwarded ReadUnique, answered by the holder with SnpRespFwded
+    manual_snoop = 1'b1;
+    snp_log.delete();
+    send_req(`CVH_REQ_READ_UNIQUE, la_fwd, 6'd0, READER, 8'h21, 3'd0, 1'b0, 64'd0, 64'd0);
+    wait_cycles = 0;
+    while (snp_log.size() == 0 && wait_cycles < 500) begin
+      @(posedge clk);
+      wait_cycles++;
+    end
+    if (snp_log.size() == 0) begin
+      fail("no snoop for the forwarded ReadUnique");
+      return;
+    end
+    check(snp_log[0].op == `CVH_SNP_UNIQUE_FWD && snp_log[0].targets == (32'd1 << HOLDER),
+          $sformatf("snoop op %0d targets %h, expected SnpUniqueFwd to the holder",
+                    snp_log[0].op, snp_log[0].targets));
+    htid = snp_log[0].htid;
+    acking_trk = htid[5:0];
+    send_rsp(`CVH_RSP_SNP_FWDED, htid, HOLDER);
+    held_line.delete(la_fwd);
+    held_poison.delete(la_fwd);
+    snp_todo.delete();
+    manual_snoop = 1'b0;
+    repeat (20) @(posedge clk);
+    check(dut.trk_acking[acking_trk], $sformatf("tracker %0d does not wait for its CompAck",
+                                                acking_trk));
+
+    // Atomics until one takes the waiting tracker
+    landed = 1'b0;
+    ack_cycle = 0;
+    for (int i = 0; i < 70 && !landed; i++) begin
+      integer allocs;
+      allocs = alloc_count;
+      fork
+        do_atomic(clean_line(42'h62_0000 + 42'(i * 8)), `CVH_ATOP_ADD, 1'b1, 6'd8, 64'(i + 1),
+                  64'd0);
+        begin
+          wait (alloc_count != allocs);
+          if (last_alloc_trk == acking_trk) begin
+            landed = 1'b1;
+            repeat (300) @(posedge clk);
+            ack_cycle = cycle;
+            send_rsp(`CVH_RSP_COMP_ACK, htid, READER);
+          end
+        end
+      join
+    end
+    check(landed, $sformatf("no atomic took tracker %0d", acking_trk));
+    if (landed) begin
+      $display("AtomicData on tracker %0d %0d cycles after the CompAck", acking_trk,
+               longint'(atomic_data_cycle) - longint'(ack_cycle));
+      check(atomic_data_cycle > ack_cycle, "AtomicData went out before the CompAck it waits for");
+    end
+  endtask
+
+  // With m_dat_ready low, an atomic to a line in I waits at m_dat while a
+  // ReadUnique to the line arrives. The ReadUnique may be answered only after
+  // the AtomicData handshake, and then with the atomic's result.
+  longint unsigned reader_first_cycle = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && reader_first_cycle == 0
+        && ((m_rsp_valid && m_rsp_ready && m_rsp_tgt == LATE_READER)
+            || (m_dat_valid && m_dat_ready && m_dat_tgt == LATE_READER)
+            || (m_snp_valid && m_snp_targets[LATE_READER]))) begin
+      reader_first_cycle = cycle;
+    end
+  end
+
+  task automatic run_mdat_hold();
+    logic [LA_W-1:0] la;
+    logic [`CVH_LINE_W-1:0] line;
+    logic [`CVH_HTID_W-1:0] htid;
+    longint unsigned start;
+    integer wait_cycles;
+    la = clean_line(42'h71_0000);
+    rsp_log.delete();
+    @(negedge clk);
+    m_dat_ready = 1'b0;
+    start = cycle;
+    fork
+      do_atomic(la, `CVH_ATOP_ADD, 1'b1, 6'd16, 64'd9, 64'd0);
+      begin
+        repeat (150) @(posedge clk);
+        send_req(`CVH_REQ_READ_UNIQUE, la, 6'd0, LATE_READER, 8'h31, 3'd0, 1'b0, 64'd0, 64'd0);
+        while (cycle < start + 600) @(negedge clk);
+        m_dat_ready = 1'b1;
+      end
+    join
+
+    // CompData of the ReadUnique carries the atomic's result
+    wait_cycles = 0;
+    while (dat_log.size() < 2 && wait_cycles < 1000) begin
+      @(posedge clk);
+      wait_cycles++;
+    end
+    check(reader_first_cycle > atomic_data_cycle,
+          $sformatf("ReadUnique answered in cycle %0d, AtomicData accepted in cycle %0d",
+                    reader_first_cycle, atomic_data_cycle));
+    if (dat_log.size() < 2) begin
+      fail("no CompData for the later ReadUnique");
+      return;
+    end
+    line = line_now(la);
+    for (int b = 0; b < 2; b++) begin
+      dat_t d;
+      d = dat_log.pop_front();
+      htid = d.htid;
+      check(d.op == `CVH_MDAT_COMP_DATA && d.tgt == LATE_READER && d.beat == b[0]
+            && d.data == line[b*256+:256], $sformatf("later ReadUnique CompData beat %0d", b));
+    end
+    send_rsp(`CVH_RSP_COMP_ACK, htid, LATE_READER);
+    repeat (20) @(posedge clk);
+    rsp_log.delete();
   endtask
 
   // ==========================================================================
@@ -1458,6 +1617,7 @@ module tb_homeop;
     io_req_valid = 1'b0;
     io_cpl_ready = 1'b1;
     m_rsp_ready  = 1'b1;
+    m_dat_ready  = 1'b1;
     s_rsp_slot_valid = '0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -1472,6 +1632,8 @@ module tb_homeop;
       "hop_wdgo_copy": run_wdgo_copy();
       "hop_sdat_busy": run_sdat_busy();
       "hop_mdat_busy": run_mdat_busy(length);
+      "hop_acking_atomic": run_acking_atomic();
+      "hop_mdat_hold": run_mdat_hold();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     drain_and_compare();

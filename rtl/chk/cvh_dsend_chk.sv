@@ -4,23 +4,27 @@
 // ============================================================================
 `include "cvh_defs.vh"
 
-module cvh_dsend_chk (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic                    lb_rd_data_valid,
-    input logic                    dec_valid_reg,
-    input logic                    m_dat_valid,
-    input logic                    m_dat_ready,
-    input logic [ `CVH_CORE_W-1:0] m_dat_tgt,
-    input logic [  `CVH_TXN_W-1:0] m_dat_txn,
-    input logic [ `CVH_HTID_W-1:0] m_dat_htid,
-    input logic [`CVH_STATE_W-1:0] m_dat_state,
-    input logic                    m_dat_beat,
-    input logic [ `CVH_DATA_W-1:0] m_dat_data,
-    input logic                    m_dat_poison,
-    input logic                    m_dat_opcode,
-    input logic                    at_valid,
-    input logic                    at_ready
+module cvh_dsend_chk #(
+    parameter TRACKERS = 64
+) (
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        lb_rd_data_valid,
+    input logic                        dec_valid_reg,
+    input logic                        m_dat_valid,
+    input logic                        m_dat_ready,
+    input logic [     `CVH_CORE_W-1:0] m_dat_tgt,
+    input logic [      `CVH_TXN_W-1:0] m_dat_txn,
+    input logic [     `CVH_HTID_W-1:0] m_dat_htid,
+    input logic [    `CVH_STATE_W-1:0] m_dat_state,
+    input logic                        m_dat_beat,
+    input logic [     `CVH_DATA_W-1:0] m_dat_data,
+    input logic                        m_dat_poison,
+    input logic                        m_dat_opcode,
+    input logic                        at_valid,
+    input logic                        at_ready,
+    input logic                        at_sent_valid,
+    input logic [$clog2(TRACKERS)-1:0] at_sent_trk
 );
 
   default clocking cb @(posedge clk);
@@ -65,6 +69,20 @@ module cvh_dsend_chk (
   assert property (m_dat_valid |-> (m_dat_beat == open) && (!open || m_dat_htid == open_htid))
   else $error("%m: beat %0d of htid %h out of order", m_dat_beat, m_dat_htid);
 
+  // The sent report follows each AtomicData handshake and nothing else
+  logic                        at_hs_reg;
+  logic [$clog2(TRACKERS)-1:0] at_hs_trk_reg;
+
+  always_ff @(posedge clk) begin
+    at_hs_reg     <= rst_n && m_dat_valid && m_dat_ready && (m_dat_opcode == `CVH_MDAT_ATOMIC);
+    at_hs_trk_reg <= m_dat_htid[$clog2(TRACKERS)-1:0];
+  end
+
+  a_at_sent :
+  assert property (at_sent_valid == at_hs_reg && (!at_sent_valid || at_sent_trk == at_hs_trk_reg))
+  else $error("%m: AtomicData sent report %0d for tracker %0d out of step with m_dat",
+              at_sent_valid, at_sent_trk);
+
   // AtomicData waits at most 8 cycles with m_dat_ready high: at most five
   // beats started ahead of it and three cycles of the read pipeline
   localparam int AT_WAIT_MAX = 8;
@@ -84,7 +102,9 @@ module cvh_dsend_chk (
 
 endmodule
 
-bind cvh_dsend cvh_dsend_chk u_dsend_chk (
+bind cvh_dsend cvh_dsend_chk #(
+    .TRACKERS(TRACKERS)
+) u_dsend_chk (
     .clk             (clk),
     .rst_n           (rst_n),
     .lb_rd_data_valid(lb_rd_data_valid),
@@ -100,5 +120,7 @@ bind cvh_dsend cvh_dsend_chk u_dsend_chk (
     .m_dat_poison    (m_dat_poison),
     .m_dat_opcode    (m_dat_opcode),
     .at_valid        (at_valid),
-    .at_ready        (at_ready)
+    .at_ready        (at_ready),
+    .at_sent_valid   (at_sent_valid),
+    .at_sent_trk     (at_sent_trk)
 );

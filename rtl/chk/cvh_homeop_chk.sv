@@ -23,6 +23,12 @@ module cvh_homeop_chk #(
     input logic [$clog2(TRACKERS)-1:0] at_trk,
     input logic [     `CVH_DATA_W-1:0] at_data,
     input logic                        at_poison,
+    input logic                        at_send,
+    input logic                        dsend_at_ready,
+    input logic                        m_dat_valid,
+    input logic                        m_dat_ready,
+    input logic [  `CVH_MDAT_OP_W-1:0] m_dat_opcode,
+    input logic [     `CVH_HTID_W-1:0] m_dat_htid,
     input logic                        io_req_valid,
     input logic                        io_req_ready,
     input logic                        io_cpl_valid,
@@ -107,6 +113,34 @@ module cvh_homeop_chk #(
   assert property (at_valid && !at_ready |=> at_valid && $stable({at_trk, at_data, at_poison}))
   else $error("%m: AtomicData dropped or changed before it was taken");
 
+  // The sequencer lets go of AtomicData exactly when cvh_dsend takes it
+  a_at_taken :
+  assert property ((at_valid && at_ready) == (at_send && dsend_at_ready))
+  else $error("%m: AtomicData of tracker %0d let go by the sequencer %0d, taken by cvh_dsend %0d",
+              at_trk, at_valid && at_ready, at_send && dsend_at_ready);
+
+  // A far atomic holds its tracker until the m_dat handshake of its AtomicData
+  localparam int TRK_W = $clog2(TRACKERS);
+  logic [TRACKERS-1:0] at_owed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      at_owed <= '0;
+    end else begin
+      if (m_dat_valid && m_dat_ready && (m_dat_opcode == `CVH_MDAT_ATOMIC)) begin
+        at_owed[m_dat_htid[TRK_W-1:0]] <= 1'b0;
+      end
+      if (at_send && dsend_at_ready) begin
+        at_owed[at_trk] <= 1'b1;
+      end
+    end
+  end
+
+  a_at_end :
+  assert property ((at_owed & ~hop_hold) == '0)
+  else $error("%m: far atomic released while its AtomicData waits at m_dat (trackers %h)",
+              at_owed & ~hop_hold);
+
   a_cpl_stable :
   assert property (io_cpl_valid && !io_cpl_ready |=> io_cpl_valid && $stable(
       {io_cpl_tag, io_cpl_write, io_cpl_beat, io_cpl_data, io_cpl_poison}
@@ -183,6 +217,12 @@ bind cvh_slice cvh_homeop_chk #(
     .at_trk             (at_trk),
     .at_data            (at_data),
     .at_poison          (at_poison),
+    .at_send            (at_send),
+    .dsend_at_ready     (dsend_at_ready),
+    .m_dat_valid        (m_dat_valid),
+    .m_dat_ready        (m_dat_ready),
+    .m_dat_opcode       (m_dat_opcode),
+    .m_dat_htid         (m_dat_htid),
     .io_req_valid       (io_req_valid),
     .io_req_ready       (io_req_ready),
     .io_cpl_valid       (io_cpl_valid),

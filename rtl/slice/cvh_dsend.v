@@ -44,7 +44,10 @@ module cvh_dsend #(
     output wire                               at_ready,
     input  wire [       $clog2(TRACKERS)-1:0] at_trk,
     input  wire [            `CVH_DATA_W-1:0] at_data,
-    input  wire                               at_poison
+    input  wire                               at_poison,
+    // AtomicData accepted on m_dat
+    output wire                               at_sent_valid,
+    output wire [       $clog2(TRACKERS)-1:0] at_sent_trk
 );
 
   localparam TRK_W = $clog2(TRACKERS);
@@ -254,5 +257,24 @@ module cvh_dsend #(
 
   assign data_sent_valid = sent_valid_reg;
   assign data_sent_buf   = sent_buf_reg;
+
+  // AtomicData handshake, which ends the far atomic at its tracker
+  reg             at_sent_valid_reg;
+  reg [TRK_W-1:0] at_sent_trk_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      at_sent_valid_reg <= 1'b0;
+    end else begin
+      at_sent_valid_reg <= out_valid_reg && m_dat_ready && out_atomic_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    at_sent_trk_reg <= out_idx[TRK_W-1:0];
+  end
+
+  assign at_sent_valid = at_sent_valid_reg;
+  assign at_sent_trk   = at_sent_trk_reg;
 
 endmodule

@@ -70,6 +70,8 @@ module cvh_homeop #(
     output wire [$clog2(TRACKERS)-1:0] at_trk,
     output wire [     `CVH_DATA_W-1:0] at_data,
     output wire                        at_poison,
+    input  wire                        at_sent_valid,
+    input  wire [$clog2(TRACKERS)-1:0] at_sent_trk,
 
     // I/O completions
     output wire                     io_cpl_valid,
@@ -390,12 +392,16 @@ module cvh_homeop #(
   wire [TRACKERS-1:0] op_mask = ONE << op_trk_reg;
   wire [TRACKERS-1:0] start_mask = (pick && !pick_wcpl) ? pick_grant : {TRACKERS{1'b0}};
   wire                copy_end = (state_reg == S_WR1) && wr_go;
-  wire                op_end = ((state_reg == S_ATOMIC) && at_go)
-                               || ((state_reg == S_CPL1) && cpl_go)
+  wire                op_end = ((state_reg == S_CPL1) && cpl_go)
                                || ((state_reg == S_CPL_WRITE) && cpl_go);
   wire [TRACKERS-1:0] copied_mask = (copy_end && (op_kind_reg != K_ATOMIC)) ? op_mask
                                                                             : {TRACKERS{1'b0}};
-  wire [TRACKERS-1:0] fin_mask = op_end ? op_mask : {TRACKERS{1'b0}};
+
+  // An atomic ends at the m_dat handshake of its AtomicData, not when
+  // cvh_dsend takes the beat, because a later request to the line must not be
+  // looked up while the beat still waits there. The sequencer moves on meanwhile.
+  wire [TRACKERS-1:0] at_sent_mask = at_sent_valid ? (ONE << at_sent_trk) : {TRACKERS{1'b0}};
+  wire [TRACKERS-1:0] fin_mask = (op_end ? op_mask : {TRACKERS{1'b0}}) | at_sent_mask;
 
   always @(posedge clk) begin : b_state
     integer t;

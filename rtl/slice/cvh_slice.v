@@ -485,10 +485,15 @@ module cvh_slice #(
   wire                                          at_valid;
   wire                                          at_ready;
   wire [                             TRK_W-1:0] at_trk;
+  wire                                          dsend_at_ready;
+  wire                                          at_sent_valid;
+  wire [                             TRK_W-1:0] at_sent_trk;
 
   // AtomicData names its tracker, so it waits while the tracker's previous
-  // transaction still expects a CompAck
-  wire                   at_send = at_valid && !trk_acking[at_trk];
+  // transaction still expects a CompAck. The sequencer sees the same gate on
+  // the ready, so it lets go of the beat only when cvh_dsend takes it.
+  wire                   at_clear = !trk_acking[at_trk];
+  wire                   at_send = at_valid && at_clear;
   wire [`CVH_DATA_W-1:0] at_data;
   wire                   at_poison;
   wire                   egr_vic_alloc_valid;
@@ -1039,11 +1044,15 @@ module cvh_slice #(
       .data_sent_buf   (data_sent_buf),
       .pick_hold       (hop_lb_hold),
       .at_valid        (at_send),
-      .at_ready        (at_ready),
+      .at_ready        (dsend_at_ready),
       .at_trk          (at_trk),
       .at_data         (at_data),
-      .at_poison       (at_poison)
+      .at_poison       (at_poison),
+      .at_sent_valid   (at_sent_valid),
+      .at_sent_trk     (at_sent_trk)
   );
+
+  assign at_ready = dsend_at_ready && at_clear;
 
   // Row of the line buffer of a home operation's tracker
   assign cp_rd_row = {trk_buf[hop_lb_rd_row[TRK_W:1]*LB_W+:LB_W], hop_lb_rd_row[0]};
@@ -1437,6 +1446,8 @@ module cvh_slice #(
       .at_trk         (at_trk),
       .at_data        (at_data),
       .at_poison      (at_poison),
+      .at_sent_valid  (at_sent_valid),
+      .at_sent_trk    (at_sent_trk),
       .io_cpl_valid   (io_cpl_valid),
       .io_cpl_ready   (io_cpl_ready),
       .io_cpl_tag     (io_cpl_tag),
