@@ -661,13 +661,13 @@ for its own CompAck.
 * The table entry keeps its way in the busy-way query and in the set-held
   check of a wait for a way. Waiters on the set wake when it frees.
 * ``trk_acking`` marks the trackers with a table entry. For these trackers
-  the tracker holds back ``trk_snp_req`` and ``trk_msg_req``, and the egress
-  refuses a fast Grant, which then goes out
-  through the message path. A new transaction of the tracker may be looked
-  up and read memory, but names its htid on no port before the previous
-  CompAck has arrived. A CompAck from the requester that names a tracker
-  with a table entry therefore belongs to that entry, and the entry keeps
-  the requester for this compare. A CompAck from the new transaction's
+  the tracker holds back ``trk_snp_req`` and ``trk_msg_req``, the egress
+  refuses a fast Grant, which then goes out through the message path, and
+  the slice holds AtomicData back from ``cvh_dsend`` (section Sequencer). A
+  new transaction of the tracker may be looked up and read memory, but names
+  its htid on no port before the previous CompAck has arrived. A CompAck from
+  the requester that names a tracker with a table entry therefore belongs to
+  that entry, and the entry keeps the requester for this compare. A CompAck from the new transaction's
   requester finds no completion of the new transaction sent, so it is
   refused as error 5 and does not end either transaction.
 
@@ -2067,6 +2067,25 @@ egress therefore never allocate in the same cycle. The steps are as follows.
    ``trk_rsp_done`` and then sends its one-beat completion. A read sends its
    two beats with their poison marks instead of steps 2 and 3.
 
+An I/O operation ends at its last ``io_cpl`` handshake, which hands the read
+data or the write completion to the bridge. The line operation has then
+completed as the interface specification defines it (section I/O-coherent
+bridge), even though its R beats or BRESP may leave the bridge later. An
+atomic ends at the ``m_dat`` handshake of its AtomicData rather than when
+``cvh_dsend`` takes the beat into its output register, because a later
+request to the line must not be looked up while the beat still waits at
+``m_dat``. ``cvh_dsend`` reports the handshake in the next cycle
+(``at_sent_valid`` with the tracker), and the sequencer ends the tracker's
+operation on that report. The sequencer itself is free once ``cvh_dsend`` has
+taken the beat, so it may serve the next operation meanwhile, and no path runs
+from ``m_dat_ready`` to the tracker flags.
+
+The AtomicData valid is gated in the slice while ``trk_acking`` marks the
+operation's tracker, because AtomicData and the CompAck still owed both quote
+its htid. The ``at_ready`` that the sequencer sees carries the same gate, so
+the sequencer lets go of the beat only in a cycle in which ``cvh_dsend`` takes
+it.
+
 The intake has the victim data port first, but only for a bounded time. Once
 the copy has lost 4 cycles to it, ``vd_hold`` stops ``cvh_victim`` from
 returning ``s_dat`` credits until both beats are written. The crossbar can
@@ -2088,9 +2107,9 @@ atomic sends AtomicData 16 to 18 cycles after the last R beat of its read
 completes on ``io_cpl`` after 27 (``hop_sdat_busy``, same target).
 
 The tracker releases once the operation is done and its own flags allow it,
-so an atomic frees after AtomicData, the copy and all snoop responses, and a
-write completes only when its line is in the victim entry and all responses
-have arrived.
+so an atomic frees after the AtomicData handshake on ``m_dat``, the copy and
+all snoop responses, and a write completes only when its line is in the victim
+entry and all responses have arrived.
 
 The ALU registers the aligned old value, operand and compare value in its
 first stage, with signed operands turned into unsigned order by flipping the
@@ -2126,14 +2145,23 @@ Port                              Unit             Rule
 ``at_valid``, ``at_ready``,       ``cvh_dsend``    AtomicData beat, taken when no
 ``at_trk``, ``at_data``,                           CompData beat is queued or on its
 ``at_poison``                                      way from the line buffer; no new
-                                                   CompData pick while offered
+                                                   CompData pick while offered;
+                                                   valid and ready both gated by
+                                                   ``trk_acking`` of the tracker
+``at_sent_valid``, ``_trk``       ``cvh_dsend``    AtomicData accepted on ``m_dat``
+                                                   in the cycle before; ends the
+                                                   atomic at its tracker
 ================================  ===============  ==================================
 
 The bound checker ``cvh_homeop_chk`` asserts the exclusive use of the shared
 ports, the victim offer, the ``io_cpl`` and AtomicData handshakes and beat
 order, the bound of 15 cycles on the copy's wait, and the credit hold of at
-most 13 cycles with no credit pulse in it. ``cvh_dsend_chk`` asserts the bound
-of 8 cycles with ``m_dat_ready`` high on the wait of AtomicData.
+most 13 cycles with no credit pulse in it. It also asserts that the sequencer
+lets go of AtomicData exactly when ``cvh_dsend`` takes it (``a_at_taken``) and
+that an atomic keeps its tracker held until its AtomicData handshake
+(``a_at_end``). ``cvh_dsend_chk`` asserts the bound of 8 cycles with
+``m_dat_ready`` high on the wait of AtomicData, and that ``at_sent_valid``
+follows exactly the AtomicData handshakes (``a_at_sent``).
 
 Verification and limits
 -----------------------
@@ -2146,9 +2174,13 @@ operations per line in flight in ``hop_mix``. ``hop_sdat_busy`` sends the
 WriteData of 48 WriteBacks as one burst while an atomic or a partial I/O write
 copies its line, and ``hop_mdat_busy`` streams CompData of 640 ReadShared
 while ten atomics run. Both check the results and the bound of 48 cycles from
-the last R beat of the operation's read. At the top level the tests
-``atomic_*`` issue atomics and the tests ``dma_*`` drive ``io_req`` through
-the I/O bridge.
+the last R beat of the operation's read. ``hop_acking_atomic`` lands an atomic
+on a tracker whose forwarded ReadUnique still waits for its CompAck and checks
+that AtomicData follows that CompAck. ``hop_mdat_hold`` holds ``m_dat_ready``
+low while a ReadUnique follows an atomic to the same line and checks that the
+reader receives nothing before the AtomicData handshake, and then the atomic's
+result. At the top level the tests ``atomic_*`` issue atomics and the tests
+``dma_*`` drive ``io_req`` through the I/O bridge.
 
 The sequencer serves one operation at a time per slice, so a burst of atomics
 or line operations is limited by its step count rather than by the trackers.
