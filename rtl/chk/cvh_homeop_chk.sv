@@ -28,7 +28,7 @@ module cvh_homeop_chk #(
     input logic                        m_dat_valid,
     input logic                        m_dat_ready,
     input logic [  `CVH_MDAT_OP_W-1:0] m_dat_opcode,
-    input logic [     `CVH_HTID_W-1:0] m_dat_htid,
+    input logic [$clog2(TRACKERS)-1:0] m_dat_trk,
     input logic                        io_req_valid,
     input logic                        io_req_ready,
     input logic                        io_cpl_valid,
@@ -120,7 +120,6 @@ module cvh_homeop_chk #(
               at_trk, at_valid && at_ready, at_send && dsend_at_ready);
 
   // A far atomic holds its tracker until the m_dat handshake of its AtomicData
-  localparam int TRK_W = $clog2(TRACKERS);
   logic [TRACKERS-1:0] at_owed;
 
   always_ff @(posedge clk) begin
@@ -128,7 +127,7 @@ module cvh_homeop_chk #(
       at_owed <= '0;
     end else begin
       if (m_dat_valid && m_dat_ready && (m_dat_opcode == `CVH_MDAT_ATOMIC)) begin
-        at_owed[m_dat_htid[TRK_W-1:0]] <= 1'b0;
+        at_owed[m_dat_trk] <= 1'b0;
       end
       if (at_send && dsend_at_ready) begin
         at_owed[at_trk] <= 1'b1;
@@ -222,7 +221,7 @@ bind cvh_slice cvh_homeop_chk #(
     .m_dat_valid        (m_dat_valid),
     .m_dat_ready        (m_dat_ready),
     .m_dat_opcode       (m_dat_opcode),
-    .m_dat_htid         (m_dat_htid),
+    .m_dat_trk          (m_dat_htid[TRK_W-1:0]),
     .io_req_valid       (io_req_valid),
     .io_req_ready       (io_req_ready),
     .io_cpl_valid       (io_cpl_valid),

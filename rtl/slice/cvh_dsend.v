@@ -258,7 +258,7 @@ module cvh_dsend #(
   assign data_sent_valid = sent_valid_reg;
   assign data_sent_buf   = sent_buf_reg;
 
-  // AtomicData handshake, which ends the far atomic at its tracker
+  // AtomicData sent report
   reg             at_sent_valid_reg;
   reg [TRK_W-1:0] at_sent_trk_reg;
 
