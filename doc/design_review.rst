@@ -483,30 +483,30 @@ End of a far atomic
 ===================
 
 The two faults of the AtomicData handshake given in the following table were
-found on the landed RTL. The unit tests named fail there, and each assertion
-named was seen to fire on a copy of the RTL outside the tree with its fix
-taken out (a deliberate test bug).
+found on the landed RTL. The top-level and unit tests named fail there, and
+each assertion named was seen to fire on a copy of the RTL outside the tree
+with its fix taken out (a deliberate test bug).
 
 ====  ============================================  ========  ========================================  ==================================
 No.   Failing case                                  Severity  Fix                                       Covering test or run
 ====  ============================================  ========  ========================================  ==================================
-44    A far atomic takes a tracker whose previous   high      The ``at_ready`` that the sequencer sees  hop_acking_atomic (unit), and the
-      transaction, a ReadUnique served by                     carries the same ``trk_acking`` gate as   assertion that the sequencer lets
-      SnpUniqueFwd, still waits for its CompAck.              the valid, so the sequencer lets go of    go of AtomicData exactly when
-      The slice holds AtomicData back from                    AtomicData only in a cycle in which       ``cvh_dsend`` takes it
-      ``cvh_dsend`` for that CompAck, but the                 ``cvh_dsend`` takes it.
-      sequencer saw the ready of ``cvh_dsend``
+44    A far atomic takes a tracker whose previous   high      The ``at_ready`` that the sequencer sees  atomic_after_late_compack,
+      transaction, a ReadUnique served by                     carries the same ``trk_acking`` gate as   atomic_after_late_compack_l16,
+      SnpUniqueFwd, still waits for its CompAck.              the valid, so the sequencer lets go of    hop_acking_atomic (unit), and the
+      The slice holds AtomicData back from                    AtomicData only in a cycle in which       assertion that the sequencer lets
+      ``cvh_dsend`` for that CompAck, but the                 ``cvh_dsend`` takes it.                   go of AtomicData exactly when
+      sequencer saw the ready of ``cvh_dsend``                                                          ``cvh_dsend`` takes it
       without the gate, let go of the beat and
       ended the operation. No AtomicData followed
       the CompAck, and later requests to the line
       were served.
-45    ``m_dat_ready`` is low while a far atomic to  medium    ``cvh_dsend`` reports the AtomicData      hop_mdat_hold (unit), and the
-      a line in I completes, and a ReadUnique to              handshake in the next cycle with its      assertions that an atomic keeps
-      the line follows. The atomic ended when                 tracker, and the atomic ends on that      its tracker held until its
-      ``cvh_dsend`` took AtomicData into its                  report. The sequencer moves on once       AtomicData handshake and that the
-      output register, so its tracker freed and               ``cvh_dsend`` has taken the beat, so no   sent report follows exactly that
-      the ReadUnique was looked up and granted                path runs from ``m_dat_ready`` to the     handshake
-      while the AtomicData still waited at                    tracker flags.
+45    ``m_dat_ready`` is low while a far atomic to  medium    ``cvh_dsend`` reports the AtomicData      atomic_mdat_held_order,
+      a line in I completes, and a ReadUnique to              handshake in the next cycle with its      hop_mdat_hold (unit), and the
+      the line follows. The atomic ended when                 tracker, and the atomic ends on that      assertions that an atomic keeps
+      ``cvh_dsend`` took AtomicData into its                  report. The sequencer moves on once       its tracker held until its
+      output register, so its tracker freed and               ``cvh_dsend`` has taken the beat, so no   AtomicData handshake and that the
+      the ReadUnique was looked up and granted                path runs from ``m_dat_ready`` to the     sent report follows exactly that
+      while the AtomicData still waited at                    tracker flags.                            handshake
       ``m_dat``. The Grant reached its core first
       and ``a_grant_line_no_data`` stopped the
       run.
