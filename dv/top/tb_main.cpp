@@ -317,8 +317,8 @@ static void print_figures(bool verdict_latency) {
   Stats& stats = env->stats;
   auto latency = [&](const char* name, const Figure& figure, double target) {
     if (!figure.count) {
-      printf("FIGURE %-22s no idle-slice samples in this run (make test)\n", name);
-      return true;
+      printf("FIGURE %-22s no idle-slice samples in this run%s (make test)\n", name, verdict_latency ? "  MISS" : "");
+      return !verdict_latency;
     }
     bool met = figure.peak <= target;
     printf("FIGURE %-22s samples %-6llu mean %6.2f  max %4.0f  target <= %.0f  %s (make test)\n", name,
@@ -327,7 +327,7 @@ static void print_figures(bool verdict_latency) {
   };
   bool ok = latency("permission latency", stats.permission_latency, 8);
   ok      = latency("data latency", stats.data_latency, 6) && ok;
-  if (verdict_latency && !ok) env->fail("latency target missed");
+  if (verdict_latency && !ok) env->fail("latency target missed or not measured");
 
   for (int slice = 0; slice < kSlices; slice++)
     printf("FIGURE slice %d  open requests mean %5.1f max %3.0f  reads in flight mean %5.1f max %3.0f  accepted %llu retried %llu  init %llu cycles\n",
