@@ -477,3 +477,29 @@ No.   Failing case                                  Severity  Fix               
       missed setup by -3.8 ps after global
       routing.
 ====  ============================================  ========  ========================================  ==================================
+
+
+Checkers across a reset of one edge
+===================================
+
+The interface specification allows ``rst_n`` to be low for a single rising
+edge. Two bound checkers stopped such a run at the first edge after release,
+as given in the following table. Both were seen to fire in
+``reset_one_edge_poison`` at seed 233 on a copy of the tree with the former
+checkers, ``a_poison_sticky`` at the release size and
+``a_sf_wait_vic_known`` at ``l16``.
+
+====  ============================================  ========  ========================================  ==================================
+No.   Failing case                                  Severity  Fix                                       Covering test or run
+====  ============================================  ========  ========================================  ==================================
+44    ``rst_n`` is low for one rising edge with     low       The sticky check takes the flag of the    reset_one_edge,
+      the assertions on. ``a_poison_sticky``                  cycle before only with ``rst_n`` high in  reset_one_edge_init,
+      compares the slice poison flag with its                 that cycle. The victim entry is checked   reset_one_edge_poison and their
+      ``$past`` value, which is still the value               only with ``res_valid`` and               ``l16`` entries
+      from before the reset edge, so a reset that             ``res_wait_recall``. The RTL is
+      clears a set POISON_ALL flag fails it. At               unchanged.
+      the reduced size ``a_sf_wait_vic_known``
+      checks ``res_wait_vic``, a register without
+      reset, in every cycle and fails on its
+      power-up bits.
+====  ============================================  ========  ========================================  ==================================

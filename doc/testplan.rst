@@ -312,7 +312,11 @@ Reset
 
 A reset after the first is counted by the state it interrupts, and the first
 access to each port after a reset by the test that checks its timing, as
-given in the following table.
+given in the following table. The one-edge tests hold ``rst_n`` low for a
+single rising edge at power-up and again in mid-traffic, with every
+assertion enabled from release. ``reset_one_edge_poison`` applies the second
+reset while the slice poison flag is set and then checks that the flag and
+the failed-line table are clear and that reads of the slice carry no poison.
 
 =====  ==============================================  ======================================  ======
 Point  Cover name                                      Tests                                   Count
@@ -326,6 +330,8 @@ S5     first s_rsp transfer after reset                reset_first_access       
 S6     first s_dat transfer after reset                reset_first_access                      1
 S7     first s_axi read after reset                    reset_first_io                          1
 S8     first s_apb slice window access after reset     reset_first_access                      1
+S9     reset of one clock edge                         reset_one_edge, reset_one_edge_init,    1
+                                                       reset_one_edge_poison
 =====  ==============================================  ======================================  ======
 
 Litmus tests

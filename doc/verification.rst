@@ -51,12 +51,12 @@ only with ``LONG=1``. The builds are given in the following table.
 =========  ====================================  ========  ================
 Build      Sizes                                 Entries   With ``LONG=1``
 =========  ====================================  ========  ================
-``sf256``  256 sets, 64 trackers, 64 victim      163       165
+``sf256``  256 sets, 64 trackers, 64 victim      166       168
            entries, 48 reads, with line, branch
            and cover-property points
 ``full``   8,192 sets, release sizes, built at   3         3
            ``-Og``
-``l16``    256 sets, 16 trackers, 16 victim      37        58
+``l16``    256 sets, 16 trackers, 16 victim      39        60
            entries, 12 reads (layout
            configuration)
 ``l8``     256 sets, 8 trackers, 16 victim       not       38
@@ -69,7 +69,8 @@ Five ``l16`` entries (``exhaustion_full_set_l16``,
 only for the mutant rows that name them. The ``l8`` entries are those of
 ``l16`` without ``regs_id_l16``, those five, the six ``refuse_*`` and
 ``proto_*`` answer tests, ``recall_low_entries_l16``,
-``retry_queue_full_l16`` and the six ``env_*_l16`` tests. At both
+``retry_queue_full_l16``, the six ``env_*_l16`` tests and the two
+``reset_one_edge`` tests. At both
 reduced sizes the list holds smoke, every transaction-table row, the races,
 the litmus tests, random traffic with and without recall, ``exhaustion``,
 ``exhaustion_axi``, ``retry_saturated``, ``hot_set``, ``full_set``,
@@ -149,6 +150,14 @@ error. Each of the eight assertions of the hit and AXI read checkers was seen
 to fire on a broken copy of the tree (a wrong ARLEN, a reused ARID, an RID or
 RLAST corrupted by the memory model, a compare that skips or misnames an
 entry). These copies were deliberate test bugs in a build folder.
+
+Every assertion is disabled while ``rst_n`` is low, and a reset may last a
+single rising edge. A property that compares with the cycle before therefore
+counts that cycle only when it was out of reset (``a_poison_sticky`` samples
+``rst_n`` with the flag in ``$past``), and a register without reset is
+checked only together with its valid (``a_sf_wait_vic_known`` with a lookup
+result that waits for a recall). The ``reset_one_edge`` tests run with every
+checker from the first cycle after release.
 
 Test limits
 -----------

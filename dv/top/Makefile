@@ -27,6 +27,7 @@ TB_SOURCES += $(TB_DIR)/tb_tests_recall_compare.cpp $(TB_DIR)/tb_tests_mem_proto
 TB_SOURCES += $(TB_DIR)/tb_tests_retry.cpp
 TB_SOURCES += $(TB_DIR)/tb_proto.cpp
 TB_SOURCES += $(TB_DIR)/tb_tests_env_rules.cpp
+TB_SOURCES += $(TB_DIR)/tb_tests_reset.cpp
 TB_HOOKS   := $(TB_DIR)/tb_hooks.sv
 TB_HEADERS := $(wildcard $(TB_DIR)/*.h)
 RTL_FILES  := $(wildcard $(ROOT)/rtl/*.f $(ROOT)/rtl/*/*.v $(ROOT)/rtl/*/*.sv $(ROOT)/rtl/include/*.vh)

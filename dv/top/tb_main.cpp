@@ -264,6 +264,7 @@ static void hold_reset(int cycles) {
     if (!env->reference.idle()) env->cover("reset with transactions in flight");
     if (memory_busy) env->cover("reset with memory transfers in flight");
   }
+  if (cycles == 1) env->cover("reset of one clock edge");
   env->in_reset = true;
   reset_cycles  = 0;
   reset_models();
@@ -272,6 +273,11 @@ static void hold_reset(int cycles) {
   env->reset_end = env->cycle;
   env->progress  = env->cycle;
 }
+
+// A scenario may ask for the second reset at a point of its own instead of --reset-at
+static bool reset_requested = false;
+
+void request_reset() { reset_requested = true; }
 
 static bool finished() {
   if (env->traffic_on) return false;
@@ -466,14 +472,16 @@ int main(int argc, char** argv) {
   top->s_apb_pwdata  = 0;
   top->s_apb_pstrb   = 0;
   top->s_apb_pprot   = 0;
-  hold_reset(8);
+  hold_reset(test->reset_edges ? test->reset_edges : 8);
   test->setup();
 
   bool reset_done = false;
   while (env->errors == 0) {
-    if (env->config.reset_at && !reset_done && env->cycle >= static_cast<uint64_t>(env->config.reset_at)) {
-      reset_done = true;
-      hold_reset(16);
+    bool reset_due = env->config.reset_at && env->cycle >= static_cast<uint64_t>(env->config.reset_at);
+    if (!reset_done && (reset_due || reset_requested)) {
+      reset_done      = true;
+      reset_requested = false;
+      hold_reset(test->reset_edges ? test->reset_edges : 16);
       if (test->after_reset) test->after_reset();
     }
     clock_once();

@@ -691,6 +691,15 @@ std::vector<TestCase> build_tests() {
     if (!config.reset_at) config.reset_at = 2500;
   };
 
+  test              = directed("reset_one_edge", [] { start_random(true); }, {"reset of one clock edge"});
+  test->after_reset = reset_restart;
+  test->check       = check_reset;
+  test->reset_edges = 1;
+  test->configure   = [](Config& config) {
+    config.max_cycles = 400000;
+    if (!config.reset_at) config.reset_at = 2500;
+  };
+
   test              = directed("reset_recall", [] { start_random_sets(4); }, {"SnpRecall"});
   test->after_reset = reset_restart;
   test->check       = check_reset;
@@ -713,6 +722,7 @@ std::vector<TestCase> build_tests() {
   add_mem_protocol_tests(tests);
   add_retry_tests(tests);
   add_env_rule_tests(tests);
+  add_reset_tests(tests);
   return tests;
 }
 

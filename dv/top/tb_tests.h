@@ -20,9 +20,11 @@ struct TestCase {
   std::vector<const char*>     covers;
   bool                         latency_verdict = false;
   bool                         throughput      = false;
+  int                          reset_edges     = 0;
 };
 
 const TestCase* find_test(const std::string& name);
+void request_reset();
 void add_perf_tests(std::vector<TestCase>& tests);
 void add_recover_tests(std::vector<TestCase>& tests);
 void recovery_log_clear();
@@ -42,6 +44,7 @@ void add_recall_compare_tests(std::vector<TestCase>& tests);
 void add_mem_protocol_tests(std::vector<TestCase>& tests);
 void add_retry_tests(std::vector<TestCase>& tests);
 void add_env_rule_tests(std::vector<TestCase>& tests);
+void add_reset_tests(std::vector<TestCase>& tests);
 const TestCase* find_dpath_test(const std::string& name);
 
 // Memory model stimulus. BRESP is held for the victim entries set in the

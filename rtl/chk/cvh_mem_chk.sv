@@ -164,8 +164,10 @@ module cvh_mem_chk #(
   assert property (status_flt_used <= 4'd8)
   else $error("%m: %0d lines in the failed-line table", status_flt_used);
 
+  // The flag of the cycle before counts only when it was out of reset, because
+  // a reset of one edge leaves the flag from before the reset in $past
   a_poison_sticky :
-  assert property ($past(status_poison_all) |-> status_poison_all)
+  assert property ($past(rst_n && status_poison_all) |-> status_poison_all)
   else $error("%m: slice poison flag cleared without reset");
 
   a_poison_after_full :

@@ -43,6 +43,10 @@ module cvh_slice_chk #(
     input logic                       hop_vic_alloc_valid,
     input logic                       egr_vic_free_named,
     input logic [    `CVH_HTID_W-1:0] m_rsp_htid,
+
+    // Lookup result
+    input logic                       res_valid,
+    input logic                       res_wait_recall,
     input logic [     `CVH_VIC_W-1:0] sf_wait_vic
 );
 
@@ -216,9 +220,11 @@ module cvh_slice_chk #(
                    egr_vic_free_named |-> m_rsp_htid == {`CVH_HTID_VIC, `CVH_VIC_W'(vic_free_idx)})
   else $error("WriteDataGo names victim entry %0h, offer moved to %0d", m_rsp_htid, vic_free_idx);
 
-  // The snoop filter names only victim entries that the slice has
+  // The snoop filter names only victim entries that the slice has. The entry
+  // field has no reset and is read only with a recall wait.
   a_sf_wait_vic_known :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(sf_wait_vic) < VICTIMS)
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   res_valid && res_wait_recall |-> int'(sf_wait_vic) < VICTIMS)
   else $error("snoop filter names victim entry %0d of %0d", sf_wait_vic, VICTIMS);
 
 endmodule
