@@ -264,6 +264,7 @@ static void hold_reset(int cycles) {
     if (!env->reference.idle()) env->cover("reset with transactions in flight");
     if (memory_busy) env->cover("reset with memory transfers in flight");
   }
+  if (cycles == 1) env->cover("reset of one clock edge");
   env->in_reset = true;
   reset_cycles  = 0;
   reset_models();
@@ -272,6 +273,11 @@ static void hold_reset(int cycles) {
   env->reset_end = env->cycle;
   env->progress  = env->cycle;
 }
+
+// A scenario may ask for the second reset at a point of its own instead of --reset-at
+static bool reset_requested = false;
+
+void request_reset() { reset_requested = true; }
 
 static bool finished() {
   if (env->traffic_on) return false;
@@ -317,8 +323,8 @@ static void print_figures(bool verdict_latency) {
   Stats& stats = env->stats;
   auto latency = [&](const char* name, const Figure& figure, double target) {
     if (!figure.count) {
-      printf("FIGURE %-22s no idle-slice samples in this run (make test)\n", name);
-      return true;
+      printf("FIGURE %-22s no idle-slice samples in this run%s (make test)\n", name, verdict_latency ? "  MISS" : "");
+      return !verdict_latency;
     }
     bool met = figure.peak <= target;
     printf("FIGURE %-22s samples %-6llu mean %6.2f  max %4.0f  target <= %.0f  %s (make test)\n", name,
@@ -327,7 +333,7 @@ static void print_figures(bool verdict_latency) {
   };
   bool ok = latency("permission latency", stats.permission_latency, 8);
   ok      = latency("data latency", stats.data_latency, 6) && ok;
-  if (verdict_latency && !ok) env->fail("latency target missed");
+  if (verdict_latency && !ok) env->fail("latency target missed or not measured");
 
   for (int slice = 0; slice < kSlices; slice++)
     printf("FIGURE slice %d  open requests mean %5.1f max %3.0f  reads in flight mean %5.1f max %3.0f  accepted %llu retried %llu  init %llu cycles\n",
@@ -466,14 +472,16 @@ int main(int argc, char** argv) {
   top->s_apb_pwdata  = 0;
   top->s_apb_pstrb   = 0;
   top->s_apb_pprot   = 0;
-  hold_reset(8);
+  hold_reset(test->reset_edges ? test->reset_edges : 8);
   test->setup();
 
   bool reset_done = false;
   while (env->errors == 0) {
-    if (env->config.reset_at && !reset_done && env->cycle >= static_cast<uint64_t>(env->config.reset_at)) {
-      reset_done = true;
-      hold_reset(16);
+    bool reset_due = env->config.reset_at && env->cycle >= static_cast<uint64_t>(env->config.reset_at);
+    if (!reset_done && (reset_due || reset_requested)) {
+      reset_done      = true;
+      reset_requested = false;
+      hold_reset(test->reset_edges ? test->reset_edges : 16);
       if (test->after_reset) test->after_reset();
     }
     clock_once();
