@@ -112,8 +112,11 @@ Data channel ``s_dat`` (crossbar to home)
 -----------------------------------------
 
 A message is two 256-bit beats. Header fields are sampled on the first beat
-and held on the second. The fields per slice are listed in the following
-table.
+and held on the second. The beats of two messages are not interleaved. The
+second beat of a SnpRespData that answers SnpUnique or SnpCopy must follow
+the first in the next cycle, and the second beat of any other message may
+follow the first after idle cycles. The fields per slice are listed in the
+following table.
 
 ===================  =====  =====  =========================================
 Port                 Dir    Width  Description
@@ -305,7 +308,8 @@ initialization time is ``SF_SETS`` / 4 cycles plus a few cycles.
 so a credited transfer is never stalled. The return of ``s_dat`` credits may
 be held back for a few cycles while the slice writes the line of a far atomic
 or an I/O write into a victim entry (section `Data channel waits of home
-operations`_).
+operations`_). Outside such a hold, the credit of an ``s_dat`` message is
+returned within five cycles of its second beat.
 
 Protocol
 ========
@@ -467,6 +471,10 @@ The testbench checks each of them.
     arrived, the home has taken the data.
 11. The crossbar delivers a Grant to its core before the CompData of the same
     transaction.
+12. A core gives each request a ``txn`` value that none of its requests still
+    waiting for a completion uses. It sends each CompAck without waiting for a
+    later request, and may send its next request for the line before that
+    CompAck.
 
 Ordering and races
 ------------------
@@ -1189,7 +1197,8 @@ The record of a memory error gives in SYNDROME bits 7:4 the attempts made,
 saturating at 15, and in bits 1:0 the response of the last attempt: for a
 read the worse of its two beats (DECERR over SLVERR over OKAY), for a write
 its BRESP. A read or write that succeeds after a retry is recorded as
-MEM_RECOVERED with response OKAY.
+MEM_RECOVERED with response OKAY. A new MEM_RETRY value may or may not apply
+to a read or write whose attempts are under way.
 
 Poison
 ------
@@ -1221,8 +1230,9 @@ next transaction of that tracker.
 
 The age is kept in whole ticks of a free-running counter, so a timeout is
 recorded between (LIMIT - 1) x 256 + 1 and LIMIT x 256 + 67 cycles after
-allocation. The record gives the tracker in HTID and the wait flags of the
-unit table in SYNDROME, and its line address is zero.
+allocation. The record gives the tracker in HTID and a line address of zero.
+SYNDROME gives the flags of the waits in progress (unit table), and a flag of
+a wait still to come may also be set.
 
 A line buffer that finishes the transaction of a freed tracker (section
 `Tracker classes`_) is timed in the same way from the cycle its tracker
@@ -1252,6 +1262,12 @@ Code    Error                                               Handling
 8       R beat with no read in flight                       dropped
 ======  ==================================================  ==========================
 
+For data on ``s_dat``, code 4 applies only to a SnpRespData that names a free
+tracker. WriteData that names a tracker, and data that names a tracker at or
+past ``TRACKERS``, a victim entry expecting none, a line buffer or an htid with
+bits 7:6 equal to 3, is code 6. In a code 4 record, HTID and HTID_VALID carry
+no meaning.
+
 A memory read is in flight from the handshake of its AR to its beat with
 RLAST. An R beat whose RID names no read in flight, either a line buffer with
 no outstanding AR or an RID at or past the number of line buffers, is found by
@@ -1259,9 +1275,9 @@ unit 4 (memory read). It is accepted with ``m_axi_rready`` as for any beat, so
 memory is not stalled, and then dropped. It writes no line buffer, changes no
 retry, poison or attempt state and issues no AR. Its record gives in HTID the
 line buffer named by the RID with HTID_VALID set, or HTID_VALID clear when the
-RID names no line buffer, and its line address is zero. Each such beat counts
-once in the PROTO counter. A line buffer taken for a new read starts with no
-retry pending, so a retry never carries the line of an earlier read.
+RID names no line buffer. Each such beat counts once in the PROTO counter. A
+line buffer taken for a new read starts with no retry pending, so a retry
+never carries the line of an earlier read.
 
 Error injection
 ---------------
@@ -1285,9 +1301,10 @@ A data buffer word carries an extended Hamming code with 8 check bits. Its 64
 data bits and the poison bit (codeword bits 0 to 64) take, in order, the code
 positions from 3 upward that are not a power of two. Check bit *c* (codeword bit 65 +
 *c*) for *c* = 0 to 6 covers position 2\ :sup:`c`, and check bit 7 (codeword
-bit 72) makes the parity of the whole codeword even. The decoder syndrome
-recorded in SYNDROME holds the parity error in bit 7 and the Hamming syndrome
-in bits 6 to 0. A single flipped bit at position *p* therefore gives
+bit 72) makes the parity of the whole codeword even. A snoop-filter entry
+carries the same code, with its entry bits as the data bits, followed by its 8
+check bits. The decoder syndrome recorded in SYNDROME holds the parity error in
+bit 7 and the Hamming syndrome in bits 6 to 0. A single flipped bit at position *p* therefore gives
 ``0x80 | p``, with *p* = 0 for the parity bit. For example, a flip of codeword
 bit 0 gives 0x83, of bit 2 gives 0x86, of bit 64 gives 0xC8 and of bit 65
 gives 0x81.
@@ -1411,8 +1428,9 @@ Offset                  Register        Access    Contents
 ======================  ==============  ========  ========================================
 
 The access types are RO (read only), RW (read and write), W1C (a one written
-to a bit clears it) and WC (any write clears the register). Reserved bits read
-as zero and ignore writes, and writes to RO fields are ignored.
+to a bit clears it) and WC (a write with any PSTRB bit set clears the
+register). Reserved bits read as zero and ignore writes, and writes to RO
+fields are ignored.
 
 Global registers
 ----------------
@@ -1449,7 +1467,7 @@ IRQ_STATUS      STATUS          9:0      W1C     0         IRQ_RAW and IRQ_ENABL
                                                            clears the IRQ_RAW bit
 IRQ_ENABLE      ENABLE          9:0      RW      0x3EA     one bit per class, correctable and
                                                            recovered classes off
-IRQ_RAW         RAW             9:0      RO      0         bit *c* set when any slice records an
+IRQ_RAW         RAW             9:0      RO      0         bit *c* set when any slice counts an
                                                            error of class *c*
 INIT_STATUS     SLICE_DONE      7:0      RO      0         slice *k* has initialized
 INIT_STATUS     DONE            8        RO      0         all slices have initialized
@@ -1537,6 +1555,10 @@ Unit    Name                  SYNDROME
 9       data intake           protocol error code
 ======  ====================  ======================================================
 
+When several words of a data row have errors, the record gives the lowest word
+with an uncorrectable error, or else the lowest with a corrected one, so an
+upset of the row's poison bit is recorded as word 0.
+
 Access rules
 ------------
 
@@ -1550,8 +1572,8 @@ is held with ``pready`` low until its initialization ends.
 A line buffer record gives the line buffer in HTID and a line address of zero.
 A victim data record gives the victim entry and its line. A memory read record
 gives the line buffer of the read and its line, and a memory write record the
-victim entry and its line. A protocol error record gives its code in SYNDROME,
-and a record of the ingress carries no HTID.
+victim entry and its line. A protocol error record gives its code in SYNDROME
+and a line address of zero, and a record of the ingress carries no HTID.
 
 Performance targets
 ===================

@@ -185,7 +185,6 @@ and the list of known failing tests is empty.
 | Unit input rules on broken driving units | 29 of the 32 `a_env_*` rules were seen to fire on a broken copy of their driving unit (`make test-faults`). `a_env_recover_start` did not fire in two attempts, so `make test-faults` fails on its row. `a_env_rsp_owed` and `a_env_ack_owed` cannot be broken by their driver, because the tracker refuses the same answers and records a protocol error, which turns both rules off. |
 | Recall compare faults seen only by an assertion | `recall_low_entries` fails on each copy whose recall compare skips victim entry 0, 1, 2 or 3, but only through `a_recall_hit_any`, because the lookup's own recall compare makes the request wait and the ports show nothing. |
 | Forged SnpRespFwded | The tracker takes the Fwded flag of an answer to a snoop that forwards nothing as it comes, so a core that sets it wrongly leaves its tracker in the CompAck table waiting for a CompAck that no core owes. It was found by reading the RTL, and no test sends it. |
-| Two requester rules not stated | The specification requires neither distinct `txn` values per core nor one transaction per core and line until its CompAck, which the ownership checker and the slice proof assume. |
 | Refused answers | A SnpRespData that arrives before its SnpRecall has gone out is accepted. A few other forged answers are recorded as code 4 rather than 5, or are covered by checkers only. |
 | Coverage | Measured on the 256-set build only, without toggle coverage. Expression points were last measured on a tree before the snoop-filter banking change. |
 | Top-level mutant rows | They run on one combined copy, which was compared with single-row copies on four rows only. |
