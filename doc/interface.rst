@@ -112,11 +112,9 @@ Data channel ``s_dat`` (crossbar to home)
 -----------------------------------------
 
 A message is two 256-bit beats. Header fields are sampled on the first beat
-and held on the second. The beats of two messages are not interleaved. The
-second beat of a SnpRespData that answers SnpUnique or SnpCopy must follow
-the first in the next cycle, and the second beat of any other message may
-follow the first after idle cycles. The fields per slice are listed in the
-following table.
+and held on the second. The second beat may follow the first after idle
+cycles, and the beats of two messages are not interleaved. The fields per
+slice are listed in the following table.
 
 ===================  =====  =====  =========================================
 Port                 Dir    Width  Description
@@ -440,7 +438,6 @@ Requester obligations
 ---------------------
 
 The home relies on the following rules, which the cores and crossbar obey.
-The testbench checks each of them.
 
 1. The crossbar and cores accept every snoop, completion and data beat.
 2. A core answers every snoop. It may hold a snoop response to a line only
