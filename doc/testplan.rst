@@ -356,6 +356,17 @@ pulse that frees its input buffer entry, taken in arrival order, until the
 RetryAck is accepted on ``m_rsp``. The point is counted once per stretch in
 which four or more wait.
 
+A SnpRespData with beats apart is counted once the far atomic, I/O write or
+I/O read that it answers has completed with the holder's data. Its test
+requires AtomicData or BRESP within 48 cycles of the last beat, the bound of
+the interface specification with that beat in place of the last R beat of
+the memory read. The points of a late CompAck and of a request held behind
+AtomicData are counted once the test has seen AtomicData after the CompAck,
+which it requires within the same 48 cycles, or the request served only after
+the AtomicData handshake. An atomic line
+written before its AtomicData is counted when the reference model matches a
+memory write to an atomic whose AtomicData has not gone out.
+
 =====  ==============================================  ======================================  ======
 Point  Cover name                                      Tests                                   Count
 =====  ==============================================  ======================================  ======
@@ -402,6 +413,16 @@ F26    memory read during an I/O burst claimed by its  dma_late_snoop           
 F27    tracker of a Grant freed by a read during an    order_io_grant                          1
        I/O burst
 F28    four retried requests waiting for RetryAck      retry_queue_full, retry_queue_full_l16  1
+F29    atomic served by SnpRespData with beats apart   snpdata_gap_atomic                      1
+F30    I/O write served by SnpRespData with beats      snpdata_gap_io_write                    1
+       apart
+F31    I/O read served by SnpRespData with beats       snpdata_gap_io_read                     1
+       apart
+F32    AtomicData after a late CompAck on its tracker  atomic_after_late_compack,              1
+                                                       atomic_after_late_compack_l16
+F33    request held behind AtomicData at m_dat         atomic_mdat_held_order                  1
+F34    atomic line written before its AtomicData       atomic_after_late_compack,              1
+                                                       atomic_mdat_held_order
 =====  ==============================================  ======================================  ======
 
 Points outside the gate

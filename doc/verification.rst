@@ -51,15 +51,15 @@ only with ``LONG=1``. The builds are given in the following table.
 =========  ====================================  ========  ================
 Build      Sizes                                 Entries   With ``LONG=1``
 =========  ====================================  ========  ================
-``sf256``  256 sets, 64 trackers, 64 victim      163       165
+``sf256``  256 sets, 64 trackers, 64 victim      168       170
            entries, 48 reads, with line, branch
            and cover-property points
 ``full``   8,192 sets, release sizes, built at   3         3
            ``-Og``
-``l16``    256 sets, 16 trackers, 16 victim      37        58
+``l16``    256 sets, 16 trackers, 16 victim      38        59
            entries, 12 reads (layout
            configuration)
-``l8``     256 sets, 8 trackers, 16 victim       not       38
+``l8``     256 sets, 8 trackers, 16 victim       not       39
            entries, 8 reads                      built
 =========  ====================================  ========  ================
 
@@ -74,7 +74,8 @@ reduced sizes the list holds smoke, every transaction-table row, the races,
 the litmus tests, random traffic with and without recall, ``exhaustion``,
 ``exhaustion_axi``, ``retry_saturated``, ``hot_set``, ``full_set``,
 ``victim_full``, ``recover_random``, ``reset_mid``, ``err_inject``,
-``atomic_ops``, ``dma_bursts`` and ``latency``. The other error, recovery,
+``atomic_ops``, ``atomic_after_late_compack``, ``dma_bursts`` and
+``latency``. The other error, recovery,
 reset, corner, order and review tests and ``throughput`` run at the release
 sizes only.
 
@@ -105,8 +106,11 @@ model merges one pending I/O write of a line at a time.
 An atomic on an unheld line reads memory before it sends any message. When an
 I/O line operation also reads the line during the burst, the model gives the
 atomic the latest read since it was accepted, which matters only for the
-retries and poison of a failed read. A request's SnpInvalidate is told from
-that of an I/O write by its targets. ``atomic_io_meet`` runs 13 rounds in
+retries and poison of a failed read. The new line of an atomic may be written
+to memory before its AtomicData, which can wait for ``m_dat`` or for a CompAck
+due to its tracker, and the model matches such a write to the atomic it
+serves. A request's SnpInvalidate is told from that of an I/O write by its
+targets. ``atomic_io_meet`` runs 13 rounds in
 which the holder keeps its SnpRespData about 150 cycles, and checks each
 round against the two outcomes of the specification.
 

@@ -13,6 +13,7 @@
 #include "tb_io.h"
 #include "tb_ports.h"
 #include "tb_proto.h"
+#include "tb_scenario.h"
 #include "tb_tests.h"
 
 namespace {
@@ -27,11 +28,10 @@ constexpr int      kOwnedWord  = 0;
 constexpr int      kIoWord     = 1;
 constexpr int      kDmaId      = 3;
 
-// A home operation must finish within this many cycles of the beat that
-// supplies its line. The interface specification bounds a far atomic and a
-// one-line partial I/O write by 48 cycles from the last R beat of the memory
-// read. The last beat of the holder's SnpRespData takes the place of that
-// beat, and no other home operation runs in the slice meanwhile.
+// A far atomic and a one-line partial I/O write on an unheld line finish
+// within 48 cycles of the last R beat of their memory read. The last beat of
+// a holder's SnpRespData, or the CompAck that AtomicData waits for, takes the
+// place of that beat, and no other home operation runs in the slice meanwhile.
 constexpr uint64_t kLineBound = 48;
 
 // A wait that the specification does not bound is given this many cycles
@@ -59,29 +59,29 @@ const LoadResult* atomic_result(int core, int tag) {
 // I/O write or an I/O read of the whole line then snoops it, and the holder
 // answers SnpRespData with the beats the given number of cycles apart on
 // s_dat. The first round sends them back to back. Every round must end as
-// the back-to-back one does: AtomicData with the stored word and the sum in
-// memory, BRESP with the merged line in memory, or R data equal to the
-// stored line.
+// that one does: AtomicData with the old word and the holder's line with the
+// sum in memory, BRESP with the merged line in memory, or R data equal to the
+// holder's line.
 enum class GapCase { Atomic, IoWrite, IoRead };
 
-constexpr int kGapSlice     = 2;
-constexpr int kHolder       = 3;
-constexpr int kRequester    = 5;
-constexpr int kChecker      = 6;
-constexpr int kGaps[]       = {0, 1, 2, 3};
+constexpr int kGapSlice  = 2;
+constexpr int kHolder    = 3;
+constexpr int kRequester = 5;
+constexpr int kChecker   = 6;
+constexpr int kGaps[]    = {0, 1, 2, 3};
 
 struct GapRound {
-  int      gap       = 0;
-  uint64_t line      = 0;
-  uint64_t owned     = 0;
-  uint64_t written   = 0;
-  uint64_t start     = 0;
-  int      htid      = -1;
-  uint64_t snoop_at  = 0;
-  uint64_t first     = 0;
-  uint64_t last      = 0;
-  uint64_t done      = 0;
-  int      burst     = -1;
+  int      gap      = 0;
+  uint64_t line     = 0;
+  uint64_t owned    = 0;
+  uint64_t written  = 0;
+  uint64_t start    = 0;
+  int      htid     = -1;
+  uint64_t snoop_at = 0;
+  uint64_t first    = 0;
+  uint64_t last     = 0;
+  uint64_t done     = 0;
+  int      burst    = -1;
 };
 
 const char* gap_name(GapCase kind) {
@@ -184,7 +184,8 @@ void gap_round(GapCase kind, int index) {
   // The completion, as after back-to-back beats
   const char* completion = kind == GapCase::Atomic ? "AtomicData" : kind == GapCase::IoWrite ? "BRESP" : "the last R beat";
   char what[200];
-  snprintf(what, sizeof what, "%s of the %s after a SnpRespData with %d idle cycles between its beats", completion, gap_name(kind), kGaps[index]);
+  snprintf(what, sizeof what, "%s of the %s after a SnpRespData with %d idle cycle%s between its beats", completion, gap_name(kind), kGaps[index],
+           kGaps[index] == 1 ? "" : "s");
   steps.until(
       [kind, round] {
         if (kind == GapCase::Atomic)
@@ -201,7 +202,7 @@ void gap_round(GapCase kind, int index) {
            (unsigned long long)round->line, round->htid, snoop_name(gap_snoop(kind)), (unsigned long long)round->snoop_at,
            (unsigned long long)round->first, (unsigned long long)round->last, completion, (unsigned long long)took);
     if (kind != GapCase::IoRead && took > kLineBound)
-      env->flag("%s of the %s %llu cycles after the last SnpRespData beat (idle cycles %d), bound %llu", completion, gap_name(kind),
+      env->flag("%s of the %s %llu cycles after the last SnpRespData beat, %d idle between the beats, bound %llu", completion, gap_name(kind),
                 (unsigned long long)took, round->gap, (unsigned long long)kLineBound);
     if (kind == GapCase::IoRead) {
       const DmaBurst& burst = dma.bursts[static_cast<size_t>(round->burst)];
@@ -586,6 +587,8 @@ void add_completion_tests(std::vector<TestCase>& tests) {
   tests.push_back(proto_scenario("snpdata_gap_atomic", [] { setup_gap(GapCase::Atomic); }, {gap_cover(GapCase::Atomic)}));
   tests.push_back(proto_scenario("snpdata_gap_io_write", [] { setup_gap(GapCase::IoWrite); }, {gap_cover(GapCase::IoWrite)}));
   tests.push_back(proto_scenario("snpdata_gap_io_read", [] { setup_gap(GapCase::IoRead); }, {gap_cover(GapCase::IoRead)}));
-  tests.push_back(proto_scenario("atomic_after_late_compack", setup_late_ack, {"AtomicData after a late CompAck on its tracker"}, configure_late_ack));
+  TestCase late_ack = proto_scenario("atomic_after_late_compack", setup_late_ack, {"AtomicData after a late CompAck on its tracker"}, configure_late_ack);
+  late_ack.check    = single_completion::check_one_completion_each;
+  tests.push_back(late_ack);
   tests.push_back(proto_scenario("atomic_mdat_held_order", setup_held_order, {"request held behind AtomicData at m_dat"}));
 }
