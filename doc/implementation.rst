@@ -78,14 +78,16 @@ Top level, no slices  140,627    19      +334.7 ps   ``make synth``, top     bef
                                                      level step
 Whole top level       3,054,363  979     +334.7 ps   ``make synth``, whole   before the answer masks
                                                      top level step
-Slice, ``l16`` sizes  183,753    54      +686.3 ps   ``make synth-layout``   this tree
-Slice, ``l8`` sizes   164,340    54      +618.1 ps   ``make synth-layout``   this tree
+Slice, ``l16`` sizes  183,471    54      +627.9 ps   ``make synth-layout``   this tree
+Slice, ``l8`` sizes   163,312    54      +605.7 ps   ``make synth-layout``   this tree
 ====================  =========  ======  ==========  ======================  ========================
 
 The standard-cell area of the 8,192-set slice is 47,871 um2, and its macros
-take 315,664 um2. In both reduced slices the worst path runs from the
-``inj_interval`` input to the write data of a line buffer RAM macro. The
-``l16`` slice has 25,257 um2 of standard cells and 27,410 um2 of macros. The
+take 315,664 um2. In the ``l16`` slice the worst path runs from the
+``inj_interval`` input to the write data of a victim data RAM macro of
+``cvh_databuf``, and in the ``l8`` slice to a write-queue data flop of
+``cvh_sf_store``. The ``l16`` slice has 25,250 um2 of standard cells and
+27,410 um2 of macros. The
 whole top level counts eight slices and the top level, and its timing linked
 1,080,742 instances, of which each copy of the interface logic holds 117,511
 of the slice's cells.
@@ -153,14 +155,15 @@ Run times
 The run time and peak memory of each step of the last runs are given in the
 following table. They were measured with ``/usr/bin/time -v`` on a machine
 shared with a layout run, at a load of about 32 on 8 cores for ``make synth``
-and about 25 for ``make synth-layout``.
+and about 7 for ``make synth-layout``.
 
 ====================================  ==============  ============
 Step                                  Wall-clock      Peak memory
 ====================================  ==============  ============
-``l16`` slice, synthesis and timing   6 min 40 s      904 MB
-``l8`` slice, synthesis and timing    3 min 29 s      806 MB
-Run by unit at the ``l16`` sizes      3 min 0 s       635 MB
+``l16`` slice, synthesis and timing   4 min 21 s      910 MB
+``l8`` slice, synthesis and timing    2 min 56 s      830 MB
+Run by unit at the ``l16`` sizes      2 min 12 s      629 MB
+Port budgets from the run by unit     4 min 52 s      859 MB
 Slice at 8,192 sets, synthesis        56 min 31 s     1,504 MB
 Slice at 8,192 sets, timing           1 min 30 s      1,599 MB
 Top level, synthesis                  40 min 39 s     1,360 MB
@@ -237,7 +240,14 @@ more than the period.
 The run by unit of ``make synth-layout`` derives the table again and reports
 whether it differs from the committed one. The layout runs use the committed
 table, whose sides add up whatever the RTL, so a unit that meets its budgets
-meets them against every neighbour that meets its own.
+meets them against every neighbour that meets its own. The committed table
+was derived before the fixes of design review rows 44 to 46, which changed
+``cvh_hop_snpbuf``, ``cvh_tracker``, ``cvh_homeop``, ``cvh_dsend`` and the
+slice. On this tree ``make synth-layout`` derives a table in which 403 of
+776 budgets are the same, 90 % differ by 30 ps or less and two differ by more
+than 100 ps (bits 3 and 4 of the tracker's ``trk_home_hold``, whose net also
+loads logic inside ``cvh_homeop``). The new ports ``at_sent_valid`` and
+``at_sent_trk`` between ``cvh_dsend`` and ``cvh_homeop`` take the even split.
 
 Margins
 -------
