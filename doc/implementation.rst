@@ -558,21 +558,22 @@ time limit (``GL_NETLIST_LIMIT``, ``GL_ICARUS_LIMIT``, ``GL_BUILD_LIMIT`` and
 Results
 -------
 
-The results of ``make gl JOBS=5`` on this tree are given in the following
-table. The netlist was mapped by the first step of the same run, with 183,513
-cells and 54 macros and a worst slack of +642.3 ps at the slow corner before
-placement. The run ended "4 passed, 0 failed" in 12 min 40 s with a peak of
-2,950 MB, beside builds and tests.
+The results of ``make gl JOBS=3`` on this tree are given in the following
+table. The netlist is that of ``make synth-layout`` on the same tree, with
+183,471 cells and 54 macros and a worst slack of +627.9 ps at the slow corner
+before placement, whose judged result the first step read. The run ended
+"4 passed, 0 failed" in about 8 min with a peak of 3,011 MB, beside a layout
+run and the mutant rows.
 
 =================  ==========  ============================================================
 Check or step      Result      Figures
 =================  ==========  ============================================================
-Gate netlist       written     428,496 cells (207,911 AND, 130,686 OR, 64,944 NOT, 24,901
+Gate netlist       written     425,535 cells (205,628 AND, 130,967 OR, 63,985 NOT, 24,901
                                flops and 54 macros), with 24,901 flop cells in the mapped
                                netlist
-Cell functions     passed      43 cell types, 824 comparisons, no mismatch
-``smoke``          passed      383 cycles and 4 completions, with 4 requests, 1 response
-                               and 2 data beats at the netlist slice
+Cell functions     passed      44 cell types, 856 comparisons, no mismatch
+``smoke``          passed      4 requests, 1 response and 2 data beats at the netlist
+                               slice
 ``random_shared``  passed      14,087 cycles and 7,263 completions, with 907 requests, 125
                                responses and 44 data beats at the netlist slice
 Reset from X       passed      41,041 control bit checks with none X or Z, and 8 cycles
@@ -580,8 +581,10 @@ Reset from X       passed      41,041 control bit checks with none X or Z, and 8
                                are X after reset and still after 1,000 cycles
 =================  ==========  ============================================================
 
-The output of the two top-level tests was not compared with that of the RTL
-model in this run. Verilator is two-state, so only the reset run in Icarus
+The output of ``smoke`` and ``random_shared`` with the netlist in slice 0 was
+compared with that of the ``l16`` RTL model at the same seeds and options,
+apart from the lines that count netlist traffic and CPU time, and was the
+same line for line. Verilator is two-state, so only the reset run in Icarus
 checks X behaviour.
 
 One netlist slice is the default, because Verilator elaborates each instance
