@@ -142,6 +142,9 @@ Races of atomics and I/O accesses
 
 A late snoop response is counted when an atomic or an I/O write is accepted
 while a snoop response for an earlier transaction on its line is outstanding.
+A late SnpRespData to an I/O write snoop is counted when a holder answers the
+SnpUnique of a partial write after the merged line has been seen, and carries
+the line as it was before the write.
 A queued victim write is counted at the BRESP of a write that an atomic or an
 I/O access of the same line waits for. The points are given in the following
 table.
@@ -155,6 +158,7 @@ A3     atomic waits for a queued victim write of its                            
        line
 A4     I/O access waits for a queued victim write of   race_queued_write                       1
        its line
+A5     late SnpRespData to an I/O write snoop          dma_late_owner                          1
 =====  ==============================================  ======================================  ======
 
 Recovery races

@@ -882,9 +882,10 @@ class Reference {
     PendingRead unclaimed;
   };
   struct IoSnoop {
-    uint64_t line    = 0;
-    int      opcode  = 0;
-    uint32_t wait    = 0;
+    uint64_t              line    = 0;
+    int                   opcode  = 0;
+    uint32_t              wait    = 0;
+    std::vector<LineData> before;
   };
   struct Recovery {
     int      set     = 0;

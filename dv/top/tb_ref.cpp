@@ -1638,7 +1638,12 @@ void Reference::io_write_begin(int tag, uint64_t line, const IoBytes& write) {
 void Reference::commit_io(uint64_t line, LineState& state, size_t index) {
   Shadow&        expected = shadow_of(line);
   const IoBytes& write    = state.io_pending[index].second;
-  expected.data           = merge(expected.data, write);
+
+  // A holder that has not yet answered the snoop of this write still sends
+  // the line as it was before the write
+  for (auto& [key, snoop] : io_snoops_)
+    if (snoop.line == line) snoop.before.push_back(expected.data);
+  expected.data = merge(expected.data, write);
   for (int half = 0; half < 2; half++)
     if (((write.mask >> (32 * half)) & 0xffffffffull) == 0xffffffffull) expected.beats &= ~(1 << half);
   if (expected.beats == 0) {
@@ -1780,7 +1785,10 @@ bool Reference::io_response(int slice, int htid, int source, const InData* data)
   }
   if (data) {
     if (snoop.opcode == kSnpInvalidate) env->fail("reference: SnpRespData to SnpInvalidate from core %d", source);
-    if (!clean_beats_match(snoop.line, data->data, data->poison) && !matches_io(snoop.line, data->data))
+    bool before = false;
+    for (const LineData& version : snoop.before) before = before || beats_equal(data->data, version, data->poison);
+    if (before) env->cover("late SnpRespData to an I/O write snoop");
+    else if (!clean_beats_match(snoop.line, data->data, data->poison) && !matches_io(snoop.line, data->data))
       env->fail("reference: SnpRespData from core %d for line %011llx differs from the last write", source, (unsigned long long)snoop.line);
   }
   snoop.wait &= ~(1u << source);

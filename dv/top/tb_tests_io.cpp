@@ -1558,10 +1558,21 @@ void setup_dma_late() {
   steps.call([=] { env->signals.insert(go); });
   int last = go;
   for (int round = 0; round < 6; round++) {
-    uint64_t line  = io_line(round % kSlices, 800 + round);
-    int owner  = run_after(0, last, {store(line, 0, value_of(0)), fence()});
-    int reader = run_after(1, last, {pause(190), load(line, 0)});
+    uint64_t line   = io_line(round % kSlices, 800 + round);
+    int      start  = program_signal();
+    int      owner  = run_after(0, start, {store(line, 0, value_of(0)), fence()});
+    int      reader = run_after(1, start, {pause(190), load(line, 0)});
+    auto     write  = std::make_shared<int>(-1);
     steps.then(signalled(last));
+
+    // The owner keeps its store unwritten, and with it the forwarding snoop,
+    // until the DMA write has its address handshake. Request gaps would
+    // otherwise let the write arrive before the reader's snoop.
+    steps.call([=] {
+      env->cores[0].stores_held_until = ~0ull;
+      env->signals.insert(start);
+    });
+    steps.until([=] { return env->reference.snoop_outstanding(line); }, 4000, "the forwarding snoop of the owner");
     steps.call([=] {
       DmaBurst burst;
       burst.write      = true;
@@ -1569,20 +1580,63 @@ void setup_dma_late() {
       burst.addr       = (line << 6) + 16;
       burst.len        = 0;
       burst.size       = 4;
-      burst.not_before = env->cycle + 205 + 10 * round;
+      burst.not_before = env->cycle + 10 * round;
       std::array<uint8_t, 32> bytes{};
       for (auto& byte : bytes) byte = static_cast<uint8_t>(env->random.next());
       burst.data.push_back(bytes);
       burst.strb.push_back(0xffff0000u >> 16 << 16);
-      int write = dma.add(burst);
-      int read  = dma.read(5, line << 6, 1, 5, kBurstIncr);
-      dma.bursts[read].after = write;
+      *write   = dma.add(burst);
+      int read = dma.read(5, line << 6, 1, 5, kBurstIncr);
+      dma.bursts[read].after = *write;
     });
+    steps.until([=] { return dma.bursts[*write].issued; }, 4000, "the DMA write address");
+    steps.call([] { env->cores[0].stores_held_until = 0; });
     wait_dma(40000);
     int check = run_after(2, reader, {make_op(Operation::Await, 0, 0, 0, owner), load(line, 2), load(line, 0)});
     last      = check;
   }
   steps.then(signalled(last));
+}
+
+// The owner of a line in O keeps its SnpRespData to a partial DMA write until
+// the other holder's copy has been merged and written to memory, so its late
+// answer carries the line as it was before the write
+void setup_dma_late_owner() {
+  uint64_t line  = io_line(2, 830);
+  uint64_t other = io_line(3, 831);
+  wait_init();
+  int go = program_signal();
+  steps.call([=] { env->signals.insert(go); });
+  int owner  = run_after(0, go, {store(line, 0, value_of(0)), fence()});
+  int reader = run_after(1, owner, {load(line, 1)});
+  steps.then(signalled(reader));
+
+  // Core 0 takes permission for another line and keeps its store unwritten
+  steps.call([=] {
+    env->cores[0].stores_held_until = ~0ull;
+    push_op(0, store(other, 0, value_of(0)));
+  });
+  steps.until(
+      [=] {
+        const Core::CacheLine* held = env->cores[0].find_line(other);
+        return held && held->data_valid && env->cores[0].holds_unique(other) && env->cores[0].has_store(other);
+      },
+      5000, "permission for the held store");
+
+  auto writes = std::make_shared<int>(0);
+  steps.call([=] {
+    *writes = env->backing.writes_of[line];
+    int write = dma.write(5, (line << 6) + 16, 0, 4, kBurstIncr);
+    int read  = dma.read(5, line << 6, 1, 5, kBurstIncr);
+    dma.bursts[read].after = write;
+  });
+  steps.until([=] { return env->backing.writes_of[line] > *writes; }, 5000, "the memory write of the merged line");
+  steps.call([=] {
+    if (!env->cores[0].holds(line)) env->fail("core 0 answered the SnpUnique before the merged line was written");
+    env->cores[0].stores_held_until = 0;
+  });
+  wait_dma(20000);
+  steps.call([=] { push_op(2, load(line, 2)); });
 }
 
 // DMA against a saturating core load that is being retried
@@ -1662,6 +1716,13 @@ void add_io_tests(std::vector<TestCase>& tests) {
     common_configure(config);
     config.write_delay = 400;
     config.hold_prob   = 1.0;
+  };
+  tests.push_back(test);
+  test = scenario("dma_late_owner", setup_dma_late_owner,
+                  {"I/O write snoop", "late SnpRespData to an I/O write snoop", "I/O write observed before its BRESP"});
+  test.configure = [](Config& config) {
+    common_configure(config);
+    config.hold_prob = 1.0;
   };
   tests.push_back(test);
   test = scenario("dma_load", setup_dma_load, {"RetryAck"});
