@@ -51,12 +51,12 @@ only with ``LONG=1``. The builds are given in the following table.
 =========  ====================================  ========  ================
 Build      Sizes                                 Entries   With ``LONG=1``
 =========  ====================================  ========  ================
-``sf256``  256 sets, 64 trackers, 64 victim      171       173
+``sf256``  256 sets, 64 trackers, 64 victim      172       174
            entries, 48 reads, with line, branch
            and cover-property points
 ``full``   8,192 sets, release sizes, built at   3         3
            ``-Og``
-``l16``    256 sets, 16 trackers, 16 victim      40        61
+``l16``    256 sets, 16 trackers, 16 victim      41        62
            entries, 12 reads (layout
            configuration)
 ``l8``     256 sets, 8 trackers, 16 victim       not       39
