@@ -46,7 +46,7 @@ The documents are listed in the following table.
 | `doc/interface.rst` | the specification: ports, messages, protocol, races, errors, registers and performance targets |
 | `doc/architecture.rst` | units, pipelines, internal interfaces and budgets as built |
 | `doc/verification.rst` | testbenches, reference model, checkers, coverage, test plan gate, mutants, formal proofs and CI, with their results |
-| `doc/implementation.rst` | synthesis, timing constraints, crossing budgets, layout and gate level, with their results |
+| `doc/implementation.rst` | synthesis, timing constraints, port budgets of the layout units, layout and gate level, with their results |
 | `doc/testplan.rst` | the cover points of the test plan and the tests that reach them |
 | `doc/design_review.rst` | review findings, their fixes and the covering tests |
 | `doc/models.rst` | the two rumur models, their sizes, decisions and counterexamples |
@@ -134,6 +134,7 @@ failed". The make targets are listed in the following table.
 | `make synth` | Yosys synthesis to ASAP7 and OpenSTA timing of the slice and the top level at the release sizes (outside CI, hours) |
 | `make synth-layout` | the same for the two reduced slices, with the report by unit at the layout configuration (outside CI) |
 | `make gl` | the layout-configuration netlist in slice 0 of the top-level testbench, the cell functions and the reset from X (outside CI) |
+| `make pnr-budgets` | the slice at the layout configuration synthesized by unit, and the port budgets of the layout units from it into `syn/pnr/budgets.sdc` (outside CI) |
 | `make pnr` | the OpenROAD flow on ASAP7 for each unit of one slice at the layout configuration, or the units named in `UNITS` (outside CI, hours) |
 
 ## 5. Measured results
@@ -162,10 +163,10 @@ Details are in the verification and implementation documents.
 | Proofs, covers and wrapper simulations in CI, `JOBS=1` | counted in the CI run below | 507 s and 553 CPU-seconds in `.ci/run`, every proof and cover passed | `make formal` |
 | CI run on a clean clone | about 7,000 CPU-seconds at most, well inside two hours on two cores | 4,103 CPU-seconds and 1,232 s on 8 cores beside a layout run, 4,197 CPU-seconds and 2,412 s pinned to two cores, "310 passed, 0 failed" in both | `.ci/run` |
 | Protocol models, five sizes | every size passes | all five pass, 196 s | `make model` |
-| One slice at the layout configuration (16 trackers, 16 victim entries, 12 reads), ASAP7 slow corner at 2604 ps before placement | slack 260 ps or more | 183,513 cells and 54 macros, +642.3 ps | `make gl` (its mapping step, the script of `make synth-layout`) |
-| The same with 8 trackers, 16 victim entries and 8 reads | slack 260 ps or more | 164,340 cells and 54 macros, +618.1 ps, on the tree before the registered tracker inputs and the R intake fix | `make synth-layout` |
-| Largest unit at the layout configuration | 40,000 cells (one layout run) | 35,706 cells (`cvh_tracker`), on the same earlier tree | `make synth-layout` |
-| Gate-level netlist of the layout-configuration slice, in slice 0: cell functions, `smoke`, `random_shared`, reset from X in Icarus | every check passes | 4 passed, 0 failed | `make gl` |
+| One slice at the layout configuration (16 trackers, 16 victim entries, 12 reads), ASAP7 slow corner at 2604 ps before placement | slack 260 ps or more | 183,471 cells and 54 macros, +627.9 ps | `make synth-layout` |
+| The same with 8 trackers, 16 victim entries and 8 reads | slack 260 ps or more | 163,312 cells and 54 macros, +605.7 ps | `make synth-layout` |
+| Largest unit at the layout configuration | 40,000 cells (one layout run) | 36,052 cells (`cvh_tracker`) | `make synth-layout` |
+| Gate-level netlist of the layout-configuration slice, in slice 0: cell functions, `smoke`, `random_shared`, reset from X in Icarus | every check passes | 4 passed, 0 failed, and the output of both tests the same as the RTL model's | `make gl` |
 | Units of one slice laid out at 2604 ps, both corners | every unit passes | 13 of 15 units pass (`cvh_mem` as its three sub-units), not met | `make pnr` |
 
 ## 6. Known issues
@@ -193,6 +194,10 @@ and the list of known failing tests is empty.
 | Plan points reached only in this design's order | O6 is reached only by holding `m_rsp_ready` low, and F19 only on lines that keep a poisoned beat. |
 | Long entries | The long entries and the `l8` build (`LONG=1`) are outside CI, and no run of them on this tree is recorded. |
 | Reduced sizes | Most error, recovery, reset and ordering tests and `throughput` run at the release sizes only. |
+| Snoop data row error records | An error found in the snoop data rows of `cvh_hop_snpbuf` is recorded as a line-buffer error with the word, syndrome, beat and HTID of the line buffer's last read, so the record does not describe that row. Found by reading the RTL. |
+| Requester obligation 12 not checked | The core models keep `txn` values distinct and send CompAck without waiting by construction, and no monitor checks either rule. The slice proof's core model sends no new request for a line while its CompAck is owed, so a request sent before that CompAck is covered by simulation only. |
+| Requester wait limit of `hot_set_l8` | The test passes as listed (longest wait 11,791 cycles against 12,800), but seeds 85 to 88 reach up to 12,712, and with every reset shortened to one edge seed 84 reached 13,681. The limit is tight at the `l8` sizes. |
+| Late answers in the reference model | The reference keeps the line as it was before each DMA write for an I/O write snoop still waiting for answers, so a late SnpRespData of the owner is accepted there. The checks of a far atomic's SnpUnique and of a SnpUnique shared by an atomic and a DMA write compare with the current line only, and whether a late answer can reach them has not been checked. |
 | Release-size synthesis not run on this tree | `make synth` was last run before the answer masks (+343.3 ps at 8,192 sets then), and the interface logic of the whole top level has not been compared with the complete slice netlist. |
 | Gate level | `make gl` puts the netlist in slice 0 only, because eight netlist slices did not build in the memory available, and runs two top-level tests on it. |
 | Home operations one at a time | `cvh_homeop` serves one far atomic or I/O line operation per slice at a time, 10 to 15 cycles each. No target covers their rate. |
