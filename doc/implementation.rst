@@ -320,34 +320,32 @@ Floorplans
 The units are given in the following table, in the order in which ``make pnr``
 runs them, with the parameters that ``cvh_slice`` or ``cvh_mem`` passes them
 at the layout configuration and their size. The cells are those of the run by
-unit of ``make synth-layout`` on this tree, except for the memory sub-units,
-which it does not count apart (24,402 cells together) and whose cells come
-from the flow's own synthesis. The largest unit, ``cvh_tracker``, keeps below
-the 40,000 cells that one layout run takes.
+unit of ``make synth-layout`` on this tree. The largest unit,
+``cvh_tracker``, keeps below the 40,000 cells that one layout run takes.
 
 ===================  ==============================  =======  ========================
 Unit                 Parameters                      Cells    Macros
 ===================  ==============================  =======  ========================
-``cvh_tracker``      TRACKERS 16, VICTIMS 16,        35,706   2 fakeregfile_32x46
+``cvh_tracker``      TRACKERS 16, VICTIMS 16,        36,052   2 fakeregfile_32x46
                      SF_SETS 256, ACKS 16,
                      LINE_BUFS 16
-``cvh_sf_store``     SF_SETS 256                     22,432   16 fakeram7_64x256
-``cvh_ingress``      TRACKERS 16                     21,138   none
-``cvh_sf``           SF_SETS 256, TRACKERS 16        18,978   none
+``cvh_sf_store``     SF_SETS 256                     22,502   16 fakeram7_64x256
+``cvh_ingress``      TRACKERS 16                     20,962   none
+``cvh_sf``           SF_SETS 256, TRACKERS 16        19,134   none
 ``cvh_victim``       VICTIMS 16, TRACKERS 16         22,238   2 fakeregfile_32x46
-``cvh_mem_rd``       MEM_READS 12, TRACKERS 16,      13,761   none
+``cvh_mem_rd``       MEM_READS 12, TRACKERS 16,      14,125   none
                      LINE_BUFS 16, SF_SETS 256
-``cvh_homeop``       TRACKERS 16, VICTIMS 16         10,717   none
+``cvh_homeop``       TRACKERS 16, VICTIMS 16         11,268   none
 ``cvh_databuf``      LINE_BUFS 16, VICTIMS 16        9,552    14 fakeregfile_32x46
-``cvh_mem_wr``       VICTIMS 16                      9,284    none
-``cvh_dsend``        TRACKERS 16, LINE_BUFS 16       8,164    none
+``cvh_mem_wr``       VICTIMS 16                      8,195    none
+``cvh_dsend``        TRACKERS 16, LINE_BUFS 16       8,168    none
 ``cvh_io_in``        none                            5,683    none
-``cvh_hop_snpbuf``   TRACKERS 16                     4,355    7 fakeregfile_32x46
-``cvh_snoop``        TRACKERS 16, VICTIMS 16,        4,195    none
+``cvh_hop_snpbuf``   TRACKERS 16                     4,385    7 fakeregfile_32x46
+``cvh_snoop``        TRACKERS 16, VICTIMS 16,        4,197    none
                      LINE_BUFS 16
-``cvh_mem_flt``      LINES 8                         2,404    none
+``cvh_mem_flt``      LINES 8                         2,422    none
 ``cvh_hop_payload``  TRACKERS 16                     2,053    13 fakeregfile_32x46
-``cvh_recover``      SF_SETS 256, TRACKERS 16,       1,531    none
+``cvh_recover``      SF_SETS 256, TRACKERS 16,       1,532    none
                      VICTIMS 16, ACKS 32
 ``cvh_egress``       TRACKERS 16, VICTIMS 16         959      none
 ===================  ==============================  =======  ========================
