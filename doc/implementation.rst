@@ -60,45 +60,43 @@ Results
 
 The results are given in the following table, in which the ``l16`` sizes
 are 16 trackers, 16 victim entries and 12 reads and the ``l8`` sizes 8, 16
-and 8, both at 256 sets. ``make synth-layout`` was run on this tree. No run of
-``make synth`` has been made on this tree, and its steps were last run one at
-a time, before the answer masks of the trackers and recalls. Every run keeps
-the 260 ps placement margin.
+and 8, both at 256 sets. ``make synth`` and ``make synth-layout`` were run on
+this tree. Every run keeps the 260 ps placement margin.
 
-====================  =========  ======  ==========  ======================  ========================
-Run                   Cells      Macros  Worst       Make target             Tree
-                                         slack
-====================  =========  ======  ==========  ======================  ========================
-Slice, 8,192 sets     364,217    120     +343.3 ps   ``make synth``, slice   before the answer masks
-                                                     step
-Slice, 256 sets       356,645    not     +333 ps     ``make synth``, slice   before the ingress
-                                 kept                step                    change and the answer
-                                                                             masks
-Top level, no slices  140,627    19      +334.7 ps   ``make synth``, top     before the answer masks
-                                                     level step
-Whole top level       3,054,363  979     +334.7 ps   ``make synth``, whole   before the answer masks
-                                                     top level step
-Slice, ``l16`` sizes  183,471    54      +627.9 ps   ``make synth-layout``   this tree
-Slice, ``l8`` sizes   163,312    54      +605.7 ps   ``make synth-layout``   this tree
-====================  =========  ======  ==========  ======================  ========================
+=====================  =========  ======  ==========  ======================
+Run                    Cells      Macros  Worst       Make target
+                                          slack
+=====================  =========  ======  ==========  ======================
+Slice, 8,192 sets      400,599    120     +354.7 ps   ``make synth``, slice
+                                                      step
+Slice, 256 sets        388,945    44      +337.3 ps   ``make synth``, slice
+                                                      step
+Top level, no slices   143,432    19      +330.7 ps   ``make synth``, top
+                                                      level step
+Whole top level        3,348,224  979     +330.7 ps   ``make synth``, whole
+                                                      top level step
+Slice, ``l16`` sizes   183,471    54      +627.9 ps   ``make synth-layout``
+Slice, ``l8`` sizes    163,312    54      +605.7 ps   ``make synth-layout``
+=====================  =========  ======  ==========  ======================
 
-The standard-cell area of the 8,192-set slice is 47,871 um2, and its macros
-take 315,664 um2. In the ``l16`` slice the worst path runs from the
+The standard-cell area of the 8,192-set slice is 51,983 um2, and its macros
+take 315,664 um2. Its worst path runs from the pending index of the victim
+unit's reservation pick to its free count. In the ``l16`` slice the worst path runs from the
 ``inj_interval`` input to the write data of a victim data RAM macro of
 ``cvh_databuf``, and in the ``l8`` slice to a write-queue data flop of
 ``cvh_sf_store``. The ``l16`` slice has 25,250 um2 of standard cells and
 27,410 um2 of macros. The
 whole top level counts eight slices and the top level, and its timing linked
-1,080,742 instances, of which each copy of the interface logic holds 117,511
-of the slice's cells.
+1,167,547 instances, of which each copy of the interface logic holds 128,011
+of the slice's cells. The worst path of the top level runs from the order
+FIFO of the I/O bridge's write side to ``s_axi_wready``.
 
 The 8,192-set slice first missed the placement margin by 25 ps (+235.0 ps),
 on a path of 44 cells inside the ingress from the allocation register through
 the decode of the tracker in flight, the free tracker pick and the class
 arbiter to a retry queue. The tracker in flight is now also held one-hot
 (``inflight_reg``), which takes the decode off the path without changing
-latency. After the change its worst path runs from the reservation count of
-the victim unit to the line register of a victim entry, 45 cells deep.
+latency.
 
 Worst paths
 -----------
@@ -110,16 +108,16 @@ and end points, are given in the following table. A port is a slice port.
 Start          End             Worst slack         Endpoints of the
                                                    worst 20,000
 =============  ==============  ==================  ====================
-``u_victim``   ``u_victim``    +343.3 ps           4,346
-``u_tracker``  ``u_tracker``   +402.5 ps           1,558
-``u_tracker``  ``u_mem``       +437.1 ps           2,304
-``u_sf``       port            +553.5 ps           266
-``u_snoop``    ``u_snoop``     +564.7 ps           83
-``u_tracker``  ``u_ingress``   +587.1 ps           2,257
-port           ``u_databuf``   +592.9 ps           614
-``u_victim``   ``u_egress``    +633.8 ps           71
-port           ``u_sf_store``  +676.7 ps           2,628
-``u_victim``   ``u_homeop``    +728.2 ps           116
+``u_victim``   ``u_victim``    +354.7 ps           248
+``u_recover``  ``u_victim``    +381.5 ps           3,758
+``u_tracker``  ``u_tracker``   +414.6 ps           1,583
+``u_tracker``  ``u_mem``       +435.1 ps           2,304
+``u_sf``       port            +556.6 ps           266
+``u_victim``   ``u_egress``    +557.5 ps           12
+``u_ingress``  ``u_ingress``   +581.5 ps           2,072
+``u_recover``  ``u_egress``    +597.0 ps           59
+port           ``u_databuf``   +677.9 ps           614
+``u_victim``   ``u_snoop``     +708.7 ps           70
 =============  ==============  ==================  ====================
 
 The worst paths of the whole top level are given in the following table. A
@@ -130,32 +128,31 @@ Each endpoint counts only its own worst path.
 Start               End                     Worst slack         Endpoints of the
                                                                 worst 20,000
 ==================  ======================  ==================  ====================
-top ``u_iobridge``  top port                +334.7 ps           1
-slice ``u_mem``     top ``u_iobridge``      +400.3 ps           179
-top port            top port                +573.7 ps           34
-top ``u_iobridge``  top ``u_iobridge``      +676.1 ps           5,049
-top ``u_err``       top ``u_err``           +711.6 ps           480
-top ``u_regs``      top ``u_err``           +936.1 ps           2,079
-top port            slice ``u_snoop``       +984.1 ps           104
-top port            top ``u_regs``          +1,073.3 ps         96
-top port            slice ``u_mem``         +1,117.6 ps         184
-top port            slice ``u_egress``      +1,160.4 ps         176
-top ``u_regs``      slice ``u_databuf``     +1,187.1 ps         4,520
+top ``u_iobridge``  top port                +330.7 ps           1
+top ``u_iobridge``  top ``u_iobridge``      +336.6 ps           5,232
+top port            top port                +499.7 ps           34
+top ``u_err``       top ``u_err``           +619.9 ps           576
+top port            slice ``u_snoop``       +922.4 ps           136
+top ``u_regs``      top ``u_err``           +944.4 ps           1,983
+top port            slice ``u_egress``      +992.2 ps           320
+top port            top ``u_regs``          +1,005.1 ps         101
+top port            top ``u_iobridge``      +1,203.4 ps         60
+top port            slice ``u_mem``         +1,219.9 ps         1,512
+slice ``u_databuf`` slice ``u_databuf``     +1,256.8 ps         64
 ==================  ======================  ==================  ====================
 
-The worst path out of every slice runs from the read-ready register of the
-read unit (``u_mem.u_rd.rready_reg``) into the issue register of the I/O
-bridge, with 400.3 to 447.4 ps over the eight slices. The worst path into
-every slice runs from ``s_rsp_htid`` to the protocol error register of the
-snoop unit.
+The worst path out of every slice runs from the count register of the I/O
+intake (``u_io_in.count_reg``) into the issue register of the I/O bridge, with
+501.9 to 515.0 ps over the eight slices. The worst path into every slice runs
+from ``s_rsp_htid`` to the protocol error register of the snoop unit, with
+922.4 ps.
 
 Run times
 ---------
 
 The run time and peak memory of each step of the last runs are given in the
-following table. They were measured with ``/usr/bin/time -v`` on a machine
-shared with a layout run, at a load of about 32 on 8 cores for ``make synth``
-and about 7 for ``make synth-layout``.
+following table. They were measured with ``/usr/bin/time -v`` on a machine of
+8 cores shared with a layout run and tests, at a load of about 7 to 14.
 
 ====================================  ==============  ============
 Step                                  Wall-clock      Peak memory
@@ -164,12 +161,14 @@ Step                                  Wall-clock      Peak memory
 ``l8`` slice, synthesis and timing    2 min 56 s      830 MB
 Run by unit at the ``l16`` sizes      2 min 12 s      629 MB
 Port budgets from the run by unit     4 min 52 s      859 MB
-Slice at 8,192 sets, synthesis        56 min 31 s     1,504 MB
-Slice at 8,192 sets, timing           1 min 30 s      1,599 MB
-Top level, synthesis                  40 min 39 s     1,360 MB
-Top level without its slices, timing  5 min 8 s       716 MB
-Interface logic of the slice          3 min 24 s      4,058 MB
-Whole top level, timing               8 min 29 s      4,264 MB
+Slice at 8,192 sets, synthesis        13 min 0 s      1,635 MB
+Slice at 8,192 sets, timing           33 s            1,762 MB
+Slice at 256 sets, synthesis          21 min 23 s     1,630 MB
+Slice at 256 sets, timing             38 s            1,720 MB
+Top level, synthesis                  2 min 42 s      1,379 MB
+Top level without its slices, timing  21 s            728 MB
+Interface logic of the slice          1 min 17 s      4,549 MB
+Whole top level, timing               3 min 5 s       4,554 MB
 ====================================  ==============  ============
 
 Timing constraints

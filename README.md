@@ -157,12 +157,13 @@ Details are in the verification and implementation documents.
 | Far atomic and one-line partial DMA write on an unheld line, last R beat to AtomicData or BRESP, with `s_dat` busy in 0.926 of the cycles | 48 cycles | 31 cycles at most over 16 operations | `make test` (test `io_sdat_busy`) |
 | The same at one slice, with CompData streaming on `m_dat`, and against a burst of 96 WriteData beats on `s_dat` | 48 cycles | 16 to 18 cycles over 10 atomics with `m_dat` streaming, 29 cycles for an atomic and 27 for a partial I/O write against the burst | `make test` (unit tests `hop_mdat_busy`, `hop_sdat_busy`) |
 | Line and branch coverage of the RTL at 256 sets | 90 % each | 99.6 % of lines and 98.5 % of branches | `make test` |
-| Test plan points reached | every point | 130 of 130 | `make test` |
+| Test plan points reached | every point | 138 of 138 | `make test` |
 | Mutant rows | every row killed, or listed with its reason | 73 killed, 1 listed survivor (m59), 8 gone | `make mutants` |
 | Hazard exclusion and single ownership | proved with 2 cores and 4 sets | full proofs of the tracker (2 cores, 2 trackers, lines in 2 sets), the snoop filter (2 cores, 4 sets, 2 trackers) and the read unit, met | `make formal` |
-| Proofs, covers and wrapper simulations in CI, `JOBS=1` | counted in the CI run below | 507 s and 553 CPU-seconds in `.ci/run`, every proof and cover passed | `make formal` |
-| CI run on a clean clone | about 7,000 CPU-seconds at most, well inside two hours on two cores | 4,103 CPU-seconds and 1,232 s on 8 cores beside a layout run, 4,197 CPU-seconds and 2,412 s pinned to two cores, "310 passed, 0 failed" in both | `.ci/run` |
+| Proofs, covers and wrapper simulations in CI, `JOBS=1` | counted in the CI run below | 455 s and 484 CPU-seconds in `.ci/run`, every proof and cover passed | `make formal` |
+| CI run on a clean clone | about 7,000 CPU-seconds at most, well inside two hours on two cores | 3,924 CPU-seconds and 1,252 s on 8 cores beside a layout run and `make synth`, "328 passed, 0 failed", peak 5.0 GB. Not measured on two cores on this tree | `.ci/run` |
 | Protocol models, five sizes | every size passes | all five pass, 196 s | `make model` |
+| One slice at 8,192 sets and the whole top level at the release sizes, ASAP7 slow corner at 2604 ps before placement | slack 260 ps or more | slice 400,599 cells and 120 macros, +354.7 ps; whole top level 3,348,224 cells and 979 macros, +330.7 ps | `make synth` |
 | One slice at the layout configuration (16 trackers, 16 victim entries, 12 reads), ASAP7 slow corner at 2604 ps before placement | slack 260 ps or more | 183,471 cells and 54 macros, +627.9 ps | `make synth-layout` |
 | The same with 8 trackers, 16 victim entries and 8 reads | slack 260 ps or more | 163,312 cells and 54 macros, +605.7 ps | `make synth-layout` |
 | Largest unit at the layout configuration | 40,000 cells (one layout run) | 36,052 cells (`cvh_tracker`) | `make synth-layout` |
@@ -198,7 +199,7 @@ and the list of known failing tests is empty.
 | Requester obligation 12 not checked | The core models keep `txn` values distinct and send CompAck without waiting by construction, and no monitor checks either rule. The slice proof's core model sends no new request for a line while its CompAck is owed, so a request sent before that CompAck is covered by simulation only. |
 | Requester wait limit of `hot_set_l8` | The test passes as listed (longest wait 11,791 cycles against 12,800), but seeds 85 to 88 reach up to 12,712, and with every reset shortened to one edge seed 84 reached 13,681. The limit is tight at the `l8` sizes. |
 | Late answers in the reference model | The reference keeps the line as it was before each DMA write for an I/O write snoop still waiting for answers, so a late SnpRespData of the owner is accepted there. The checks of a far atomic's SnpUnique and of a SnpUnique shared by an atomic and a DMA write compare with the current line only, and whether a late answer can reach them has not been checked. |
-| Release-size synthesis not run on this tree | `make synth` was last run before the answer masks (+343.3 ps at 8,192 sets then), and the interface logic of the whole top level has not been compared with the complete slice netlist. |
+| Whole top level timed with interface logic | `make synth` times the whole top level with the interface logic of the slice under each slice instance, which has not been compared with the complete slice netlist. |
 | Gate level | `make gl` puts the netlist in slice 0 only, because eight netlist slices did not build in the memory available, and runs two top-level tests on it. |
 | Home operations one at a time | `cvh_homeop` serves one far atomic or I/O line operation per slice at a time, 10 to 15 cycles each. No target covers their rate. |
 | Home operation bounds | The 48-cycle bounds hold only while no other home operation runs in the slice, five victim entries are free and no completion waits for its CompAck. |
