@@ -214,39 +214,26 @@ of its own, so that nothing is optimized across a unit boundary. OpenSTA
 times that netlist at the slow corner with the slice constraints, and
 ``syn/pnr/budgets.tcl`` reads the arrival and the required time of the net on
 each unit port. Wires have no delay before placement, so both hold for every
-pin of the net. The net crosses the unit boundary at
-
-.. math::
-
-   t = a + s \cdot \frac{a + w}{(T - s) + 2w}
-
-where :math:`a` is the latest arrival, :math:`s` the worst slack through the
-net, :math:`T` the period of 2604 ps and :math:`w` a weight of a quarter
-period. The driving unit gets :math:`t` as the time for its output, and the
-receiving unit gets :math:`T - t` for its input. Along a path through several
-units each end gets a share of the slack in proportion to its own delay plus
-:math:`w`, and a unit that the path only passes through gets a share in
-proportion to its delay, so the shares add up to the slack. The weight keeps
-a share for the wire to the port where a unit uses little time before
-placement. At a slice port the unit takes the whole slack, because
-``syn/cvh.sdc`` already leaves the outside share. A net that nothing loads is
-left to the driving unit. An output port takes the earliest crossing time of
-its bits and an input port the latest, where that time fits every bit, and
-each bit takes a budget of its own otherwise. Both delays are rounded up to
-the picosecond, so the times left to the two sides of a net never add up to
-more than the period.
+pin of the net. The net crosses the unit boundary halfway between its latest
+arrival and its earliest required time, so the driving unit and the receiving
+unit each get their own use plus half of the net's slack, and the two sides
+add up to the period. A path that passes through a unit from one net to
+another keeps at least its own delay in the slice between the two crossing
+times, because both move by the same fraction of their nets' slack. At a slice
+port the unit takes the whole slack, because ``syn/cvh.sdc`` already leaves
+the outside share. A net that nothing loads is left to the driving unit.
+A port takes one budget where every bit has the same delay, and one budget a
+bit otherwise. A budget shared as the worst of the bits would shorten the time
+of a path from an input bit to an output bit of one unit, so the table holds
+22,700 budgets. Both delays are rounded up to the
+picosecond, so the times left to the two sides of a net never add up to more
+than the period.
 
 The run by unit of ``make synth-layout`` derives the table again and reports
 whether it differs from the committed one. The layout runs use the committed
 table, whose sides add up whatever the RTL, so a unit that meets its budgets
 meets them against every neighbour that meets its own. The committed table
-was derived before the fixes of design review rows 44 to 46, which changed
-``cvh_hop_snpbuf``, ``cvh_tracker``, ``cvh_homeop``, ``cvh_dsend`` and the
-slice. On this tree ``make synth-layout`` derives a table in which 403 of
-776 budgets are the same, 90 % differ by 30 ps or less and two differ by more
-than 100 ps (bits 3 and 4 of the tracker's ``trk_home_hold``, whose net also
-loads logic inside ``cvh_homeop``). The new ports ``at_sent_valid`` and
-``at_sent_trk`` between ``cvh_dsend`` and ``cvh_homeop`` take the even split.
+was derived from this tree.
 
 Margins
 -------
@@ -260,26 +247,26 @@ has it. Untimed ports are not counted.
 Unit                 Budgets  Smallest  Port
                               margin
 ===================  =======  ========  ===========================
-``cvh_mem_rd``       60       138 ps    ``det_trk``
-``cvh_victim``       83       141 ps    ``vic_alloc_trk``
-``cvh_tracker``      143      143 ps    ``trk_rsp_done``
-``cvh_sf_store``     9        181 ps    ``wr_data``
-``cvh_recover``      37       195 ps    ``rsv_req``
-``cvh_hop_snpbuf``   23       214 ps    ``got``
-``cvh_egress``       32       214 ps    ``vic_free_named``
-``cvh_homeop``       51       226 ps    ``hold``
-``cvh_sf``           79       238 ps    ``row_rd_valid``
-``cvh_mem_wr``       35       372 ps    ``wr_done_vic``
-``cvh_io_in``        14       376 ps    ``head_valid``
-``cvh_dsend``        29       384 ps    ``lb_rd_row``
-``cvh_snoop``        62       441 ps    ``trk_txn``
-``cvh_ingress``      44       442 ps    ``ing_msg_ready``
-``cvh_databuf``      45       534 ps    ``lb_rd_data_valid``
-``cvh_hop_payload``  14       565 ps    ``req_atomic``
-``cvh_mem_flt``      9        592 ps    ``poison_all``
+``cvh_mem_rd``       1,686    291 ps    ``det_trk``
+``cvh_tracker``      2,337    291 ps    ``det_trk``
+``cvh_homeop``       1,700    303 ps    ``rsp_done``
+``cvh_ingress``      129      323 ps    ``rel_valid``
+``cvh_victim``       1,444    347 ps    ``vic_alloc_valid``
+``cvh_recover``      1,731    352 ps    ``rsv_req``
+``cvh_sf``           2,527    372 ps    ``rcv_drop``
+``cvh_sf_store``     1,905    378 ps    ``queue_count``
+``cvh_egress``       338      397 ps    ``vic_free_named``
+``cvh_hop_snpbuf``   322      411 ps    ``got``
+``cvh_io_in``        595      593 ps    ``init_done``
+``cvh_mem_wr``       813      593 ps    ``init_done``
+``cvh_snoop``        1,807    593 ps    ``init_done``
+``cvh_databuf``      1,089    661 ps    ``vd_inj_arm``
+``cvh_dsend``        820      699 ps    ``at_ready``
+``cvh_hop_payload``  1,170    719 ps    ``atomic_take``
+``cvh_mem_flt``      91       751 ps    ``look_la``
 ===================  =======  ========  ===========================
 
-The slice by unit had a worst slack of +593.7 ps when the table was derived.
+The slice by unit had a worst slack of +583.0 ps when the table was derived.
 
 Layout
 ======

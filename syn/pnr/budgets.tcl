@@ -11,9 +11,6 @@ set out    $::env(CVH_OUT)
 set period 2604.0
 set result [expr {[info exists ::env(CVH_BUDGETS)] ? $::env(CVH_BUDGETS) : "syn/pnr/budgets.sdc"}]
 
-# Share weight of the two ends of a path, a quarter of the period
-set end_weight [expr {$period / 4.0}]
-
 # Slice port delays of cvh.sdc
 set port_delay [expr {0.3 * $period}]
 
@@ -183,12 +180,11 @@ proc net_times { hier_pin } {
   return [list $arrival $required $side]
 }
 
-# The time at which a net crosses the unit boundary: the arrival plus a share
-# of the slack in proportion to the time used before the crossing and a
-# fixed end weight. Along a path through several units each end unit gets a
-# share in proportion to its own use plus the weight, and a unit passed
-# through one in proportion to its delay. At a slice port the unit takes the
-# whole slack, because cvh.sdc already leaves the port's outside share.
+# The time at which a net crosses the unit boundary: the arrival plus half of
+# the slack. With one fraction for every net, a path that passes through a
+# unit from one net to another keeps at least its own delay between the two
+# crossings. At a slice port the unit takes the whole slack, because cvh.sdc
+# already leaves the port's outside share.
 proc crossing { arrival required side } {
   if { $side eq "free" } {
     return $::period
@@ -199,16 +195,15 @@ proc crossing { arrival required side } {
   if { $side eq "load" } {
     return $required
   }
-  set slack [expr {$required - $arrival}]
-  set used [expr {$::period - $slack}]
-  return [expr {$arrival + $slack * ($arrival + $::end_weight) / ($used + 2.0 * $::end_weight)}]
+  return [expr {0.5 * ($arrival + $required)}]
 }
 
 # ----------------------------------------------------------------------------
 # Budgets by port
 # ----------------------------------------------------------------------------
 # Every pin of a net gets the same crossing time. Untimed ports and bits are
-# left out and keep the even split of cvh_unit.sdc.
+# left out and keep the even split of cvh_unit.sdc, and a bit with no load
+# leaves the whole period to its driver.
 set handle [open $result w]
 puts $handle "# ============================================================================"
 puts $handle "# budgets.sdc"
@@ -243,37 +238,28 @@ foreach {unit instance} $units {
       continue
     }
 
-    # One budget for the port where one time fits every bit. An output takes
-    # the earliest crossing of its bits and an input the latest, so each bit
-    # keeps both sides of its own net within the period. A bit with no load
-    # sets no crossing where other bits have one.
-    set loaded [lsearch -all -inline -not -index 3 $times free]
-    set used [expr {[llength $loaded] ? $loaded : $times}]
-    set crossings [lmap item $used {crossing {*}[lrange $item 1 3]}]
-    set pattern [expr {[regexp {\[[0-9]+\]$} [lindex $bits 0 0]] ? "$port\[*\]" : $port}]
-    if { $direction eq "input" } {
-      set t [tcl::mathfunc::max {*}$crossings]
-      set fits [expr {$t <= [tcl::mathfunc::min {*}[lmap item $used {lindex $item 2}]]}]
-    } else {
-      set t [tcl::mathfunc::min {*}$crossings]
-      set fits [expr {$t >= [tcl::mathfunc::max {*}[lmap item $times {lindex $item 1}]]}]
-    }
+    # One budget for the port where every bit has the same delay, one for
+    # each bit otherwise. A shared budget taken as the worst of the bits would
+    # shorten the time of a path from an input bit to an output bit of one
+    # unit.
     set entries {}
-    if { $fits } {
-      set a [tcl::mathfunc::max {*}[lmap item $used {lindex $item 1}]]
-      set r [tcl::mathfunc::min {*}[lmap item $used {lindex $item 2}]]
-      lappend entries [list $pattern $t $a $r]
-    } else {
-      foreach item $times {
-        lappend entries [list [lindex $item 0] [crossing {*}[lrange $item 1 3]] {*}[lrange $item 1 2]]
-      }
+    foreach item $times {
+      set t [crossing {*}[lrange $item 1 3]]
+      set delay [expr {ceil($direction eq "input" ? $t : $period - $t)}]
+      lappend entries [list [lindex $item 0] $delay {*}[lrange $item 1 2]]
+    }
+    set delays [lsort -unique [lmap entry $entries {lindex $entry 1}]]
+    if { [llength $delays] == 1 } {
+      set pattern [expr {[regexp {\[[0-9]+\]$} [lindex $bits 0 0]] ? "$port\[*\]" : $port}]
+      set a [tcl::mathfunc::max {*}[lmap item $times {lindex $item 1}]]
+      set r [tcl::mathfunc::min {*}[lmap item $times {lindex $item 2}]]
+      set entries [list [list $pattern [lindex $delays 0] $a $r]]
     }
 
+    # Both delays round up, so the times left to the two sides never add up
+    # to more than the period
     foreach entry $entries {
-      lassign $entry name t a r
-      # Both delays round up, so the times left to the two sides never add
-      # up to more than the period
-      set delay [expr {ceil($direction eq "input" ? $t : $period - $t)}]
+      lassign $entry name delay a r
       puts $handle [format "  %-16s %-36s %-3s %7.0f %7.1f %7.1f" $unit [list $name] \
                       [expr {$direction eq "input" ? "in" : "out"}] $delay $a $r]
       incr count
