@@ -217,17 +217,25 @@ each unit port. Wires have no delay before placement, so both hold for every
 pin of the net. The net crosses the unit boundary halfway between its latest
 arrival and its earliest required time, so the driving unit and the receiving
 unit each get their own use plus half of the net's slack, and the two sides
-add up to the period. A path that passes through a unit from one net to
-another keeps at least its own delay in the slice between the two crossing
-times, because both move by the same fraction of their nets' slack. At a slice
-port the unit takes the whole slack, because ``syn/cvh.sdc`` already leaves
-the outside share. A net that nothing loads is left to the driving unit.
+add up to the period. Every pin of a net gets the same crossing time. At a
+slice port the unit takes the whole slack, because ``syn/cvh.sdc`` already
+leaves the outside share, and a net that nothing loads is left to the driving
+unit.
+
+A path from an input to an output of one unit with no register between them
+keeps at least its own delay between its two crossings, because both crossings
+sit at half of their nets' slack, but no more when it is the worst path of
+both nets, and the layout adds port buffers and wires at both ends.
+``syn/pnr/budgets.tcl`` therefore finds the worst paths through each unit and,
+where the two crossings of such a path are closer than its delay plus 150 ps,
+moves them apart by half of the shortfall each, within the times of their
+nets. The units at the two ends of the path give up that part of their share.
+
 A port takes one budget where every bit has the same delay, and one budget a
-bit otherwise. A budget shared as the worst of the bits would shorten the time
-of a path from an input bit to an output bit of one unit, so the table holds
-22,700 budgets. Both delays are rounded up to the
-picosecond, so the times left to the two sides of a net never add up to more
-than the period.
+bit otherwise, so the table holds about 22,700 budgets. A budget shared as the
+worst of the bits would shorten the time of a path from an input bit to an
+output bit of one unit. Both delays are rounded up to the picosecond, so the
+times left to the two sides of a net never add up to more than the period.
 
 The run by unit of ``make synth-layout`` derives the table again and reports
 whether it differs from the committed one. The layout runs use the committed
@@ -239,7 +247,7 @@ Margins
 -------
 
 The margin of a port is the time that the budget leaves to the unit beyond its
-use in the slice. The smallest margin of each unit in ``syn/pnr/budgets.sdc``
+use in the slice, for its worst path from or to the port. The smallest margin of each unit in ``syn/pnr/budgets.sdc``
 is given in the following table, with the count of budgets and the port that
 has it. Untimed ports are not counted.
 
@@ -247,23 +255,23 @@ has it. Untimed ports are not counted.
 Unit                 Budgets  Smallest  Port
                               margin
 ===================  =======  ========  ===========================
+``cvh_victim``       1,444    239 ps    ``rcv_release``
+``cvh_tracker``      2,337    245 ps    ``trk_rsp_done``
+``cvh_recover``      1,731    275 ps    ``rsv_req``
 ``cvh_mem_rd``       1,686    291 ps    ``det_trk``
-``cvh_tracker``      2,337    291 ps    ``det_trk``
-``cvh_homeop``       1,700    303 ps    ``rsp_done``
+``cvh_sf``           2,527    296 ps    ``rcv_row_done``
+``cvh_sf_store``     1,905    303 ps    ``queue_count``
+``cvh_homeop``       1,700    314 ps    ``rsp_done``
 ``cvh_ingress``      129      323 ps    ``rel_valid``
-``cvh_victim``       1,444    347 ps    ``vic_alloc_valid``
-``cvh_recover``      1,731    352 ps    ``rsv_req``
-``cvh_sf``           2,527    372 ps    ``rcv_drop``
-``cvh_sf_store``     1,905    378 ps    ``queue_count``
 ``cvh_egress``       338      397 ps    ``vic_free_named``
 ``cvh_hop_snpbuf``   322      411 ps    ``got``
 ``cvh_io_in``        595      593 ps    ``init_done``
 ``cvh_mem_wr``       813      593 ps    ``init_done``
 ``cvh_snoop``        1,807    593 ps    ``init_done``
-``cvh_databuf``      1,089    661 ps    ``vd_inj_arm``
+``cvh_databuf``      1,089    641 ps    ``lb_rd_row``
 ``cvh_dsend``        820      699 ps    ``at_ready``
 ``cvh_hop_payload``  1,170    719 ps    ``atomic_take``
-``cvh_mem_flt``      91       751 ps    ``look_la``
+``cvh_mem_flt``      91       768 ps    ``look_la``
 ===================  =======  ========  ===========================
 
 The slice by unit had a worst slack of +583.0 ps when the table was derived.

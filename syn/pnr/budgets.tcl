@@ -136,8 +136,9 @@ proc number { value } {
   return [expr {[string is double -strict $value] && abs($value) < 1e20 ? $value : ""}]
 }
 
-# Arrival, required time and the side that a slice port stands on (none,
-# driver or load) of the net on a unit pin, or free for a net with no load
+# Arrival, required time, the side that a slice port stands on (none, driver
+# or load, or free for a net with no load) and the name of the driver of the
+# net on a unit pin
 proc net_times { hier_pin } {
   set net [get_nets -of_objects $hier_pin]
   set driver [driver_on $net {}]
@@ -150,7 +151,7 @@ proc net_times { hier_pin } {
     set slack [expr {[llength $paths] ? [number [get_property [lindex $paths 0] slack]] : ""}]
     set arrival $::port_delay
     set required [expr {$slack eq "" ? $::period : $arrival + $slack}]
-    return [list $arrival $required driver]
+    return [list $arrival $required driver [get_full_name $object]]
   }
   set arrival ""
   set required ""
@@ -177,7 +178,7 @@ proc net_times { hier_pin } {
     set required $::period
   }
   set side [dict get {leaf none port load none free} [loads_on $net {}]]
-  return [list $arrival $required $side]
+  return [list $arrival $required $side [get_full_name $object]]
 }
 
 # The time at which a net crosses the unit boundary: the arrival plus half of
@@ -199,11 +200,114 @@ proc crossing { arrival required side } {
 }
 
 # ----------------------------------------------------------------------------
+# Crossing time of every net on a unit pin
+# ----------------------------------------------------------------------------
+# Every pin of a net gets the same crossing time, kept by the net's driver.
+# Untimed ports and bits are left out and keep the even split of
+# cvh_unit.sdc, and a bit with no load leaves the whole period to its driver.
+set pins {}
+set nets [dict create]
+foreach {unit instance} $units {
+  foreach pin [get_pins $instance/*] {
+    set name [string range [get_full_name $pin] [string length $instance/] end]
+    if { $name eq "clk" || $name eq "rst_n" } {
+      continue
+    }
+    set times [net_times $pin]
+    if { $times eq "" } {
+      continue
+    }
+    lassign $times arrival required side key
+    lappend pins [list $unit $name [get_property $pin direction] $key]
+    dict set nets $key [list $arrival $required [crossing $arrival $required $side]]
+  }
+}
+
+# ----------------------------------------------------------------------------
+# Paths through a unit
+# ----------------------------------------------------------------------------
+# Half of each net's slack leaves a path from an input to an output of one
+# unit no more than its own delay in the slice, and the layout adds the port
+# buffers and wires at both ends. Where the two crossings of such a path are
+# closer than its delay plus a pad, both move apart by half of the shortfall,
+# within the times of their nets, so the units at the two ends give up part of
+# their share.
+set pad 150.0
+set through {}
+foreach {unit instance} $units {
+  set unit_inputs {}
+  set unit_outputs {}
+  foreach pin [get_pins $instance/*] {
+    set name [string range [get_full_name $pin] [string length $instance/] end]
+    if { $name eq "clk" || $name eq "rst_n" } {
+      continue
+    }
+    if { [get_property $pin direction] eq "input" } {
+      lappend unit_inputs $pin
+    } else {
+      lappend unit_outputs $pin
+    }
+  }
+  if { [llength $unit_inputs] == 0 || [llength $unit_outputs] == 0 } {
+    continue
+  }
+  set found 0
+  foreach path_end [find_timing_paths -path_delay max -through $unit_inputs \
+                      -through $unit_outputs -group_path_count 100000 \
+                      -endpoint_path_count 8 -unique_paths_to_endpoint] {
+    set entry ""
+    set exit ""
+    set before ""
+    foreach point [get_property $path_end points] {
+      set pin [get_property $point pin]
+      set inside [string match "$instance/*" [get_full_name $pin]]
+      if { $inside && $entry eq "" && $before ne "" } {
+        set entry $before
+      }
+      if { $inside } {
+        set exit [list [get_full_name $pin] [get_property $point arrival]]
+      } elseif { $entry ne "" } {
+        break
+      }
+      set before [list [get_full_name $pin] [get_property $point arrival]]
+    }
+    if { $entry eq "" || $exit eq "" } {
+      continue
+    }
+    lassign $entry key_in arrival_in
+    lassign $exit key_out arrival_out
+    if { [dict exists $nets $key_in] && [dict exists $nets $key_out] } {
+      lappend through [list [expr {$arrival_out - $arrival_in}] $key_in $key_out]
+      incr found
+    }
+  }
+  puts "$unit: $found paths through the unit"
+}
+
+set moved 0
+foreach item [lsort -real -decreasing -index 0 $through] {
+  lassign $item delay key_in key_out
+  lassign [dict get $nets $key_in] arrival_in required_in t_in
+  lassign [dict get $nets $key_out] arrival_out required_out t_out
+  set short [expr {$delay + $pad - ($t_out - $t_in)}]
+  if { $short <= 0 } {
+    continue
+  }
+  set earlier [expr {min(0.5 * $short, $t_in - $arrival_in)}]
+  set later [expr {min($short - $earlier, $required_out - $t_out)}]
+  dict set nets $key_in [list $arrival_in $required_in [expr {$t_in - $earlier}]]
+  dict set nets $key_out [list $arrival_out $required_out [expr {$t_out + $later}]]
+  incr moved
+}
+puts "$moved paths through a unit widened"
+
+# ----------------------------------------------------------------------------
 # Budgets by port
 # ----------------------------------------------------------------------------
-# Every pin of a net gets the same crossing time. Untimed ports and bits are
-# left out and keep the even split of cvh_unit.sdc, and a bit with no load
-# leaves the whole period to its driver.
+# One budget for a port where every bit has the same delay, one for each bit
+# otherwise. A budget shared as the worst of the bits would shorten the time
+# of a path from an input bit to an output bit of one unit. Both delays round
+# up, so the times left to the two sides never add up to more than the period.
 set handle [open $result w]
 puts $handle "# ============================================================================"
 puts $handle "# budgets.sdc"
@@ -213,60 +317,35 @@ puts $handle "# Generated by make pnr-budgets from the slice at the layout sizes
 puts $handle "# unit port direction max-delay-ps arrival-ps required-ps"
 puts $handle "set unit_budgets {"
 
-foreach {unit instance} $units {
-  set groups [dict create]
-  foreach pin [get_pins $instance/*] {
-    set name [string range [get_full_name $pin] [string length $instance/] end]
-    if { $name eq "clk" || $name eq "rst_n" } {
-      continue
-    }
-    regsub {\[[0-9]+\]$} $name {} port
-    dict lappend groups $port [list $name [get_property $pin direction]]
+set ports [dict create]
+foreach item $pins {
+  lassign $item unit name direction key
+  regsub {\[[0-9]+\]$} $name {} port
+  lassign [dict get $nets $key] arrival required t
+  set delay [expr {ceil($direction eq "input" ? $t : $period - $t)}]
+  dict lappend ports [list $unit $port $direction] [list $name $delay $arrival $required]
+}
+set counts [dict create]
+foreach group [lsort [dict keys $ports]] {
+  lassign $group unit port direction
+  set entries [dict get $ports $group]
+  if { [llength [lsort -unique [lmap entry $entries {lindex $entry 1}]]] == 1 } {
+    set first [lindex $entries 0 0]
+    set pattern [expr {[regexp {\[[0-9]+\]$} $first] ? "$port\[*\]" : $port}]
+    set latest [tcl::mathfunc::max {*}[lmap entry $entries {lindex $entry 2}]]
+    set earliest [tcl::mathfunc::min {*}[lmap entry $entries {lindex $entry 3}]]
+    set entries [list [list $pattern [lindex $entries 0 1] $latest $earliest]]
   }
-  set count 0
-  foreach port [lsort [dict keys $groups]] {
-    set bits [dict get $groups $port]
-    set direction [lindex $bits 0 1]
-    set times {}
-    foreach bit $bits {
-      set bit_times [net_times [get_pins $instance/[lindex $bit 0]]]
-      if { $bit_times ne "" } {
-        lappend times [list [lindex $bit 0] {*}$bit_times]
-      }
-    }
-    if { [llength $times] == 0 } {
-      continue
-    }
-
-    # One budget for the port where every bit has the same delay, one for
-    # each bit otherwise. A shared budget taken as the worst of the bits would
-    # shorten the time of a path from an input bit to an output bit of one
-    # unit.
-    set entries {}
-    foreach item $times {
-      set t [crossing {*}[lrange $item 1 3]]
-      set delay [expr {ceil($direction eq "input" ? $t : $period - $t)}]
-      lappend entries [list [lindex $item 0] $delay {*}[lrange $item 1 2]]
-    }
-    set delays [lsort -unique [lmap entry $entries {lindex $entry 1}]]
-    if { [llength $delays] == 1 } {
-      set pattern [expr {[regexp {\[[0-9]+\]$} [lindex $bits 0 0]] ? "$port\[*\]" : $port}]
-      set a [tcl::mathfunc::max {*}[lmap item $times {lindex $item 1}]]
-      set r [tcl::mathfunc::min {*}[lmap item $times {lindex $item 2}]]
-      set entries [list [list $pattern [lindex $delays 0] $a $r]]
-    }
-
-    # Both delays round up, so the times left to the two sides never add up
-    # to more than the period
-    foreach entry $entries {
-      lassign $entry name delay a r
-      puts $handle [format "  %-16s %-36s %-3s %7.0f %7.1f %7.1f" $unit [list $name] \
-                      [expr {$direction eq "input" ? "in" : "out"}] $delay $a $r]
-      incr count
-    }
+  foreach entry $entries {
+    lassign $entry name delay arrival required
+    puts $handle [format "  %-16s %-36s %-3s %7.0f %7.1f %7.1f" $unit [list $name] \
+                    [expr {$direction eq "input" ? "in" : "out"}] $delay $arrival $required]
+    dict incr counts $unit
   }
-  puts "$unit: $count budgets"
 }
 puts $handle "}"
 close $handle
+dict for {unit count} $counts {
+  puts "$unit: $count budgets"
+}
 puts "wrote $result"
