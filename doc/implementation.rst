@@ -124,22 +124,22 @@ The worst paths of the whole top level are given in the following table. A
 unit is marked as a slice or top-level unit, and a port is a top-level port.
 Each endpoint counts only its own worst path.
 
-==================  ======================  ==================  ====================
-Start               End                     Worst slack         Endpoints of the
-                                                                worst 20,000
-==================  ======================  ==================  ====================
-top ``u_iobridge``  top port                +330.7 ps           1
-top ``u_iobridge``  top ``u_iobridge``      +336.6 ps           5,232
-top port            top port                +499.7 ps           34
-top ``u_err``       top ``u_err``           +619.9 ps           576
-top port            slice ``u_snoop``       +922.4 ps           136
-top ``u_regs``      top ``u_err``           +944.4 ps           1,983
-top port            slice ``u_egress``      +992.2 ps           320
-top port            top ``u_regs``          +1,005.1 ps         101
-top port            top ``u_iobridge``      +1,203.4 ps         60
-top port            slice ``u_mem``         +1,219.9 ps         1,512
-slice ``u_databuf`` slice ``u_databuf``     +1,256.8 ps         64
-==================  ======================  ==================  ====================
+=====================  ======================  ==================  ====================
+Start                  End                     Worst slack         Endpoints of the
+                                                                   worst 20,000
+=====================  ======================  ==================  ====================
+top ``u_iobridge``     top port                +330.7 ps           1
+top ``u_iobridge``     top ``u_iobridge``      +336.6 ps           5,232
+top port               top port                +499.7 ps           34
+top ``u_err``          top ``u_err``           +619.9 ps           576
+top port               slice ``u_snoop``       +922.4 ps           136
+top ``u_regs``         top ``u_err``           +944.4 ps           1,983
+top port               slice ``u_egress``      +992.2 ps           320
+top port               top ``u_regs``          +1,005.1 ps         101
+top port               top ``u_iobridge``      +1,203.4 ps         60
+top port               slice ``u_mem``         +1,219.9 ps         1,512
+slice ``u_databuf``    slice ``u_databuf``     +1,256.8 ps         64
+=====================  ======================  ==================  ====================
 
 The worst path out of every slice runs from the count register of the I/O
 intake (``u_io_in.count_reg``) into the issue register of the I/O bridge, with
@@ -247,9 +247,10 @@ Margins
 -------
 
 The margin of a port is the time that the budget leaves to the unit beyond its
-use in the slice, for its worst path from or to the port. The smallest margin of each unit in ``syn/pnr/budgets.sdc``
-is given in the following table, with the count of budgets and the port that
-has it. Untimed ports are not counted.
+use in the slice, for its worst path from or to the port. The smallest margin
+of each unit in ``syn/pnr/budgets.sdc`` is given in the following table, with
+the count of budgets and the port that has it. Untimed ports are not counted,
+and a path through a unit counts at both of its ports.
 
 ===================  =======  ========  ===========================
 Unit                 Budgets  Smallest  Port
@@ -392,115 +393,48 @@ set per unit in ``syn/pnr/config.mk``.
 Results
 -------
 
-The figures of ``syn/pnr/report.py`` for every unit whose flow finished are
-given in the following table, with slack in picoseconds. The RTL of every
-unit in the table is that of this tree. Every unit in it has all nets routed
-and no DRC violation left by the detailed router.
+The figures of ``syn/pnr/report.py`` for the units laid out on this tree are
+given in the following table, with slack in picoseconds. Every unit in it has
+all nets routed and no DRC violation left by the detailed router.
 
 ===================  ======  =======  ===========  ========  ======  ========  ======  =======
 Unit                 Cells   Area     Utilization  WC setup  WC      BC setup  BC      Verdict
                              (um2)                           hold              hold
 ===================  ======  =======  ===========  ========  ======  ========  ======  =======
-``cvh_ingress``      24,682  3,283.0  40.6 %       +45.1     +23.6   +627.1    +7.8    pass
-``cvh_victim``       25,029  3,407.5  42.1 %       +354.3    +50.0   +731.9    +2.5    pass
-``cvh_mem_rd``       16,780  2,084.5  34.1 %       +301.0    +33.8   +643.6    +12.5   pass
-``cvh_sf``           21,544  3,026.8  43.6 %       +50.4     +5.8    +539.9    +3.2    pass
-``cvh_homeop``       14,369  1,593.6  43.8 %       +48.8     +36.0   +583.6    +15.9   pass
-``cvh_databuf``      13,041  2,928.6  44.0 %       +571.3    +51.1   +1,162.7  +5.3    pass
-``cvh_mem_wr``       10,829  1,435.4  44.5 %       +529.5    +18.8   +588.2    +7.0    pass
-``cvh_dsend``        10,079  1,279.8  44.5 %       +557.7    +37.0   +820.5    +14.4   pass
-``cvh_snoop``        7,124   630.7    26.0 %       +403.2    +35.5   +749.2    +12.9   pass
-``cvh_io_in``        6,964   957.1    45.8 %       +1,021.9  +28.0   +1,398.5  +14.1   pass
-``cvh_hop_payload``  6,048   1,847.5  46.9 %       +1,122.2  +49.7   +1,462.5  +3.6    pass
-``cvh_hop_snpbuf``   5,885   1,444.8  44.7 %       +1,131.4  +43.6   +1,479.2  +10.9   pass
-``cvh_recover``      2,750   253.2    5.4 %        +687.3    +68.3   +880.5    +32.1   pass
-``cvh_mem_flt``      2,666   373.5    42.0 %       +388.5    +42.6   +704.0    +20.9   pass
-``cvh_egress``       1,622   150.8    49.6 %       +735.5    +51.4   +903.5    +25.0   pass
+``cvh_mem_rd``       16,735  2,090.0  34.2 %       -31.0     +31.1   +228.7    +11.2   miss
+``cvh_homeop``       14,272  1,584.3  43.9 %       +101.9    +48.1   +205.9    +21.6   pass
+``cvh_mem_wr``       10,820  1,432.8  44.4 %       +555.1    +24.2   +688.9    +9.8    pass
+``cvh_dsend``        10,109  1,286.6  44.4 %       +9.4      +49.0   +158.5    +15.1   pass
+``cvh_io_in``        6,962   955.8    45.7 %       +590.5    +19.4   +690.8    +7.6    pass
+``cvh_hop_snpbuf``   5,923   1,445.2  44.7 %       +391.3    +44.5   +472.0    +18.9   pass
+``cvh_snoop``        7,123   630.1    26.0 %       +39.8     +48.6   +335.5    +15.3   pass
+``cvh_mem_flt``      2,694   375.6    42.3 %       +51.9     +45.1   +335.2    +22.0   pass
+``cvh_hop_payload``  6,187   1,857.3  47.1 %       +523.1    +39.7   +766.3    +12.2   pass
+``cvh_recover``      2,751   253.6    5.4 %        +123.8    +73.8   +246.0    +33.0   pass
+``cvh_egress``       1,622   150.5    49.5 %       +236.2    +51.7   +346.2    +25.4   pass
 ===================  ======  =======  ===========  ========  ======  ========  ======  =======
 
-The runs were made one unit a run, up to five at a time with two flow threads
-each, on a machine of 8 cores and 24 GB that ran builds and tests beside
-them, except ``cvh_victim`` and the memory sub-units, which ran one after
-the other, alone, with six flow threads beside builds and tests:
-``cvh_victim`` in 35 min at a peak of 9.6 GB, ``cvh_mem_rd`` in 16 min at 7.0
-GB, ``cvh_mem_wr`` in 12 min and ``cvh_mem_flt`` in 5 min. The longest took
-2 h 17 min (``cvh_sf``). ``cvh_mem`` passes, as all three of its sub-units
-pass.
+The runs were made one unit at a time with eight flow threads, on a machine of
+8 cores and 24 GB that also ran builds and tests for part of the time. They
+took 3 min (``cvh_egress``) to 13 min (``cvh_mem_rd``), and the largest peak
+was 7.7 GB (``cvh_mem_rd``).
 
-``cvh_hop_payload`` passed in its third attempt and ``cvh_hop_snpbuf`` in its
-third with the first-beat check, both after misses of under 2 ps of hold at
-BC at the write data of their register-file macros. Their repair now aims at
-10 ps and 20 ps. ``cvh_snoop`` missed hold at BC by 0.4 ps before its repair
-aimed at 10 ps.
+``cvh_mem_rd`` misses setup at WC by -31.0 ps on the path from ``bw_set`` to
+``bw_ways``, which passes through the unit from the busy-way query of
+``cvh_sf`` back to it. Its budgets leave that path 446 ps between its two
+crossings, and the routed unit takes 477 ps. ``cvh_mem`` therefore misses as
+well. ``cvh_dsend`` passes with +9.4 ps at WC on its path from
+``lb_data_req`` to ``lb_rd_row``, which also passes through the unit.
 
-Units that miss
----------------
+Units not laid out
+------------------
 
-The units that miss are given in the following table with their best run.
-The figures of a unit whose flow did not finish are the flow's own from the
-last step that wrote timing, worst over both corners.
-
-================  ====================  ============  ============================================
-Unit              Tree of the run       Last timed    Figures
-                                        step
-================  ====================  ============  ============================================
-``cvh_tracker``   with the answer       global route  35,721 cells at 42.9 %, setup -3.8 ps at WC
-                  masks, before the                   (``trk_home_hold[4]`` to ``det_txn[4]``),
-                  first-beat and                      hold +8.4 ps at BC
-                  CompAck checks
-``cvh_sf_store``  this tree             final report  46,997 cells at 46.8 %, 29,457.2 um2, no
-                                                      router DRC violation and no unrouted net,
-                                                      setup +73.3 ps at WC and +416.7 ps at BC,
-                                                      hold +31.4 ps at WC and -8.0 ps at BC (total
-                                                      -519.5 ps), from the write-queue data flops
-                                                      into the bank write data
-================  ====================  ============  ============================================
-
-``cvh_victim`` passed in its fourth run, with its repair aiming at 20 ps
-(348 hold buffers in the clock-tree step and 12 after global routing). The
-third, aiming at 10 ps, missed hold at BC by -3.1 ps from the input
-``vic_snp_rd_vic`` into a fakeregfile_32x46 macro of the recall snoop masks,
-and the second, with no margin, by -10.3 ps. The macro inputs are not
-registered, because the snoop sender reads the recall line and targets in
-the cycle after it drives ``vic_snp_rd_vic``. A register on the read address
-would add a cycle to every SnpRecall, and a registered write would land on
-the edge at which the sender may first read the new entry.
-
-``cvh_tracker`` was run three times, and none finished detailed routing. The
-third was stopped at 30 % of its first pass with 3,755 violations at 8.1 GB,
-when the machine ran out of memory. The first two reached global routing at
-+2.5 ps and +2.8 ps of setup, and their first passes ended with 9,326
-violations and at 80 % with 7,116, at up to 9.9 GB.
-
-``cvh_sf_store`` was run five times. The fifth, with each RAM column placed
-by ``syn/pnr/cvh_sf_store_macros.tcl`` as a block of two by two banks around
-one channel, is the first to finish. Its global route had 576,477 um of
-wire, against 970,505 um with the banks in stacks of four, and its detailed
-route ended with 513,913 um and no violation after 56 min, at a peak of
-22.5 GB with five flow threads. The whole run took 1 h 46 min on a machine
-that also carried builds and proofs. Hold repair, aiming at 0 ps, inserted
-7,281 buffers in the clock-tree step and 56 after global routing, and left
--8.0 ps at BC on the paths from the write-queue data flops into the bank
-write data. Its repair now aims at 20 ps, as in ``cvh_hop_snpbuf``, which has
-not been laid out. The fourth run, with the banks in stacks, routed globally
-with no overflow, and its detailed router was stopped by the kernel for lack
-of memory at 12.6 GB beside other runs. The third, with the flow's macro
-placement, stopped in global routing with 1,547 overflows.
-
-``cvh_mem`` was run twice as one unit. At 40 % pin placement stopped
-(PPL-0024), and at 33 % global routing did not finish. Its three sub-units
-passed in their first runs.
-
-The worst setup path of ``cvh_tracker`` in those runs went from an input to
-an output, from the home-operation hold (``trk_home_hold``) and the retry
-room (``rty_room``) to the detection toward the memory port (``det_valid``,
-``det_txn``), across three units with no register. Both inputs are now
-registered inside the tracker (the Corcovado-HN Microarchitecture, section
-Paths through a unit). In the flow's synthesis of the unit alone, timed at
-WC with the unit constraints, the worst setup slack went from +15.9 ps to
-+387.5 ps and the cell count from 32,284 to 32,312, and the worst path from
-an input to an output is now 654.1 ps (``dfirst_src`` to ``dfirst_taken``).
-The tracker has not been laid out since.
+``cvh_tracker``, ``cvh_sf_store``, ``cvh_ingress``, ``cvh_sf``, ``cvh_victim``
+and ``cvh_databuf`` have not been laid out on this tree. ``cvh_mem`` passes
+only when all three of its sub-units pass. Earlier trees needed about 10 GB
+and more than two hours for the detailed route of ``cvh_tracker``, and
+22.5 GB and 1 h 46 min for ``cvh_sf_store``, which must therefore run alone on
+a machine of 24 GB.
 
 Gate level
 ==========
@@ -590,8 +524,8 @@ Not run
 
 The following were not run on this tree:
 
-- ``make synth`` at the release sizes, and the run by unit at 256 sets.
-- The layout of ``cvh_sf_store`` with its repair aiming at 20 ps, and of
-  ``cvh_tracker`` with its registered inputs.
+- The layout of ``cvh_tracker``, ``cvh_sf_store``, ``cvh_ingress``,
+  ``cvh_sf``, ``cvh_victim`` and ``cvh_databuf``.
+- Expression coverage (``make coverage``).
 - The complete slice netlist under all eight slices (``FULL_SLICES=1``), and
   the gate netlist in more than one slice.

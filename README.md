@@ -168,19 +168,19 @@ Details are in the verification and implementation documents.
 | The same with 8 trackers, 16 victim entries and 8 reads | slack 260 ps or more | 163,312 cells and 54 macros, +605.7 ps | `make synth-layout` |
 | Largest unit at the layout configuration | 40,000 cells (one layout run) | 36,052 cells (`cvh_tracker`) | `make synth-layout` |
 | Gate-level netlist of the layout-configuration slice, in slice 0: cell functions, `smoke`, `random_shared`, reset from X in Icarus | every check passes | 4 passed, 0 failed, and the output of both tests the same as the RTL model's | `make gl` |
-| Units of one slice laid out at 2604 ps, both corners | every unit passes | 13 of 15 units pass (`cvh_mem` as its three sub-units), not met | `make pnr` |
+| Units of one slice laid out at 2604 ps, both corners, with the port budgets of `syn/pnr/budgets.sdc` | every unit passes | 10 of the 11 runs made on this tree pass, and 6 of the 17 runs (15 units, `cvh_mem` as its three sub-units) were not made, not met | `make pnr` |
 
 ## 6. Known issues
 
-This tree is not a release, because two units of the slice do not yet pass
-their layout. Every item below is a missed target, an open proof, a check not
+This tree is not a release, because 6 of the 17 layout runs of the slice
+have not been made on it and `cvh_mem_rd` misses setup by -31.0 ps. Every item below is a missed target, an open proof, a check not
 run on this tree or a weakness found by review. No item is a failing test,
 and the list of known failing tests is empty.
 
 | Item | Reason |
 |---|---|
-| Layout of `cvh_tracker` | Detailed routing did not finish in three attempts, stopped for lack of memory at up to 9.9 GB. The path through three units that missed setup by -3.8 ps is now registered, and the unit has not been laid out since. |
-| Layout of `cvh_sf_store` | With the banks placed as blocks of two by two it routes with no DRC violation and meets setup, but misses hold at BC by -8.0 ps into the bank write data, with repair aiming at 0 ps. Its repair now aims at 20 ps, which has not been laid out. |
+| Layout of `cvh_mem_rd` | Its run on this tree misses setup at WC by -31.0 ps (hold and BC met, no DRC violation) on the path from `bw_set` to `bw_ways` through the unit, which its budgets leave 446 ps against 477 ps after routing, so `cvh_mem` misses too. One attempt. |
+| Layout of this tree | `cvh_tracker`, `cvh_sf_store`, `cvh_ingress`, `cvh_sf`, `cvh_victim` and `cvh_databuf` have not been laid out with the port budgets of this tree. `cvh_tracker` and `cvh_sf_store` need a machine of 24 GB alone, for about 10 GB and 22.5 GB in their detailed routes. |
 | Tracker proof at its smallest size only | The full proof is at 2 trackers with one CompAck entry. At 4 trackers and 2 CompAck entries `abc pdr` finds `a_inv_ack_entry` false in step 54 under a result that asks for a CompAck with no completion, which no rule keeps the snoop filter from sending. |
 | Slice proof | Bounded to step 22 on a tree before the answer masks, and not run again. Two of its six broken copies were not caught in the time given and three were not run. |
 | Unit proof assumptions not asserted | The snoop-filter proof holds injection off and cuts the row decoder, and no unit guarantees either. The line compares and AXI read rules assumed by the tracker and read unit proofs are asserted in simulation only. |
