@@ -912,32 +912,29 @@ fails on latches, loops, and undriven or multiply driven nets.
 The results of ``.ci/run`` on a clean clone with an empty HOME and compiler
 cache are given in the following table.
 
-======================  ================  ========================  ==========================
-Cores                   Machine           Tree                      Result
-======================  ================  ========================  ==========================
-8                       carrying one      this tree                 "310 passed, 0 failed",
-                        layout run with                             1,232 s and 4,103
-                        six threads                                 CPU-seconds
-2 (``taskset -c 6,7``)  the other six     this tree                 "310 passed, 0 failed",
-                        cores carrying                              2,412 s and 4,197
-                        layout runs and                             CPU-seconds
-                        the gate-level
-                        run
-======================  ================  ========================  ==========================
+========  ===============================  ====================================
+Cores     Machine                          Result
+========  ===============================  ====================================
+8         carrying one layout run with     "328 passed, 0 failed", 1,252 s and
+          eight threads and ``make         3,924 CPU-seconds, peak 5.0 GB
+          synth``
+========  ===============================  ====================================
+
+The run was not repeated on two cores for this tree.
 
 The steps of the 8-core run are given in the following table.
 
 ================  ==========  ==========  ============================================
 Step              Wall-clock  CPU         Note
 ================  ==========  ==========  ============================================
-``make test``     575 s       2,582 s     unit suite 180 s, top-level builds 331 s,
-                                          top-level suite 243 s
-``make mutants``  316 s       686 s       82 rows
-``make lint``     617 s       166 s       at low priority
-``make elab``     106 s       111 s       at low priority
-``make formal``   507 s       553 s       six proofs with their covers and four
+``make test``     639 s       2,560 s     unit suite 210 s, top-level builds 327 s,
+                                          top-level suite 312 s
+``make mutants``  317 s       613 s       82 rows
+``make lint``     692 s       155 s       at low priority
+``make elab``     102 s       105 s       at low priority
+``make formal``   455 s       484 s       six proofs with their covers and four
                                           wrapper simulations, ``JOBS=1``
-                                          (``cvh_sf`` 367 s)
+                                          (``cvh_sf`` 323 s)
 ================  ==========  ==========  ============================================
 
 Not run
