@@ -286,11 +286,11 @@ table.
 ===========  ============================  ======================  ========================
 Figure       Run                           Result                  Tree
 ===========  ============================  ======================  ========================
-Lines        ``make test`` in              99.6 % (3,197 of        this tree
-             ``.ci/run``, 163 passed       3,211), met
+Lines        ``make test`` in              99.6 % (3,208 of        this tree
+             ``.ci/run``, 172 passed       3,222), met
              tests
-Branches     the same                      98.5 % (1,251 of        this tree
-                                           1,270), met
+Branches     the same                      98.5 % (1,261 of        this tree
+                                           1,280), met
 Expressions  ``make coverage``, 120        98.5 % (4,018 of        before the snoop-filter
              passed tests                  4,078), met             banking change and the
                                                                    recall fix
@@ -338,7 +338,7 @@ The plan check counts the cover points of the Corcovado-HN Test Plan from
 the ``COVER`` lines of every passed top-level test after a run of the whole
 list. A point with fewer hits than its count fails the check, which counts as
 one test of the top-level suite. In the ``make test`` of ``.ci/run`` on this
-tree, 202 passed tests reached all 130 points, with none excluded.
+tree, 215 passed tests reached all 138 points, with none excluded.
 
 Every point is taken from the testbench models, so a point can be reached
 while the RTL path behind it is not. ``order_class_same`` reaches O6 only by
