@@ -1108,6 +1108,621 @@ TestCase scenario(const char* name, std::function<void()> setup) {
 
 }  // namespace
 
+namespace row_readers {
+namespace {
+
+// ----------------------------------------------------------------------------
+// Upsets read out by recall, recovery and home-operation writes
+// ----------------------------------------------------------------------------
+// Each pass upsets one row in a quiet slice of its own, so the next write of
+// the target in that slice is the row the pass names. A line-buffer row is
+// chosen by holding the R channel, and a victim row filled from s_dat by
+// holding s_dat, until the beats before it are in. A victim row that a home
+// operation copies from its line buffer cannot be held apart, so beat 1 of
+// such a copy is upset with REPEAT and an interval of two, and the injection
+// is disarmed once the line is written.
+constexpr int kTargetBuffer = 1;
+constexpr int kTargetVictim = 2;
+constexpr int kOwner        = 0;
+constexpr int kRequester    = 1;
+constexpr int kQuiet        = 40;
+constexpr int kArmSettle    = 8;
+constexpr int kWays         = 12;
+constexpr int kDmaId        = 9;
+
+uint64_t stamp = 1;
+uint64_t value_of(int core) { return (static_cast<uint64_t>(core + 0x60) << 48) | (stamp++ * 0x100000001ull); }
+
+enum Hold { kHoldNone, kHoldR, kHoldDat };
+enum Gate { kOpen, kAfterFirst, kShut };
+
+struct RowUpset {
+  const char* reader     = "";
+  int         slice      = 0;
+  int         target     = kTargetVictim;
+  bool        double_bit = false;
+  int         beat       = 0;
+  int         word       = 0;
+  int         bit        = 0;
+  Hold        hold       = kHoldNone;
+  int         fewest     = 1;
+  int         most       = 1;
+  uint64_t    line       = 0;
+  LineData    want{};
+  int         marks      = 0;
+  int         entry      = -1;
+  uint32_t    count      = 0;
+  bool        io_write   = false;
+  int         writes     = 1;
+};
+
+// ----------------------------------------------------------------------------
+// Handshakes seen on the ports
+// ----------------------------------------------------------------------------
+struct Recall {
+  int      slice;
+  uint64_t line;
+  int      htid;
+};
+
+std::map<std::pair<int, uint64_t>, int> write_ids;
+std::map<std::pair<int, uint64_t>, int> read_ids;
+std::vector<Recall>                     recalls;
+int                                     atomic_poison[kSlices];
+bool                                    atomic_seen[kSlices];
+Gate                                    gates[kSlices];
+Hold                                    gate_hold[kSlices];
+
+void shut(int slice, bool closed) {
+  if (gate_hold[slice] == kHoldR) env->memory[slice].r_held = closed;
+  if (gate_hold[slice] == kHoldDat) env->crossbar.dat_held[slice] = closed;
+  gates[slice] = closed ? kShut : kOpen;
+}
+
+void watch_readers() {
+  if (env->in_reset) return;
+  Vcvh_top* top = env->top;
+  for (int slice = 0; slice < kSlices; slice++) {
+    if (PORT_GET(m_axi_awvalid, slice, 1) && PORT_GET(m_axi_awready, slice, 1))
+      write_ids[{slice, PORT_GET(m_axi_awaddr, slice, 48) >> 6}] = static_cast<int>(PORT_GET(m_axi_awid, slice, 7));
+    if (PORT_GET(m_axi_arvalid, slice, 1) && PORT_GET(m_axi_arready, slice, 1))
+      read_ids[{slice, PORT_GET(m_axi_araddr, slice, 48) >> 6}] = static_cast<int>(PORT_GET(m_axi_arid, slice, 7));
+    if (PORT_GET(m_snp_valid, slice, 1) && PORT_GET(m_snp_ready, slice, 1) && PORT_GET(m_snp_opcode, slice, 3) == kSnpRecall)
+      recalls.push_back({slice, PORT_GET(m_snp_addr, slice, 48) >> 6, static_cast<int>(PORT_GET(m_snp_htid, slice, kHtidBits))});
+    if (PORT_GET(m_dat_valid, slice, 1) && PORT_GET(m_dat_ready, slice, 1) && PORT_GET(m_dat_opcode, slice, 1) == 1) {
+      atomic_seen[slice]   = true;
+      atomic_poison[slice] = static_cast<int>(PORT_GET(m_dat_poison, slice, 1));
+    }
+
+    // Beat 0 of the held message goes through, and the channel shuts behind it
+    if (gates[slice] != kAfterFirst) continue;
+    bool r_first   = gate_hold[slice] == kHoldR && PORT_GET(m_axi_rvalid, slice, 1) && PORT_GET(m_axi_rready, slice, 1) &&
+                   !PORT_GET(m_axi_rlast, slice, 1);
+    bool dat_first = gate_hold[slice] == kHoldDat && PORT_GET(s_dat_valid, slice, 1) && PORT_GET(s_dat_ready, slice, 1) &&
+                     PORT_GET(s_dat_beat, slice, 1) == 0;
+    if (r_first || dat_first) shut(slice, true);
+  }
+}
+
+// ----------------------------------------------------------------------------
+// Arming
+// ----------------------------------------------------------------------------
+uint32_t arm_value(const RowUpset& upset, bool repeat) {
+  return 1u | static_cast<uint32_t>(upset.target) << 1 | (upset.double_bit ? 1u << 3 : 0u) | (repeat ? 1u << 4 : 0u) | (1u << upset.slice) << 8;
+}
+
+// Held passes shut their channel before the stimulus starts
+void prepare(std::shared_ptr<RowUpset> upset) {
+  steps.write(kRegInjPos, static_cast<uint32_t>(upset->word) << 8 | static_cast<uint32_t>(upset->bit));
+  steps.call([=] {
+    gate_hold[upset->slice] = upset->hold;
+    if (upset->hold == kHoldNone) return;
+    if (upset->beat == 0) shut(upset->slice, true);
+    else gates[upset->slice] = kAfterFirst;
+  });
+  if (upset->hold != kHoldNone) return;
+  bool repeat = upset->beat == 1;
+  if (repeat) steps.write(kRegInjInterval, 2);
+  steps.write(kRegInjCtrl, arm_value(*upset, repeat));
+}
+
+// Once the held row is next, ARM must survive a quiet spell before the release
+void release(std::shared_ptr<RowUpset> upset, std::function<bool()> pending) {
+  if (upset->hold == kHoldNone) return;
+  steps.until([=] { return gates[upset->slice] == kShut && pending(); }, 6000, std::string(upset->reader) + ": the held beat next in its channel");
+  steps.wait(kQuiet);
+  steps.write(kRegInjCtrl, arm_value(*upset, false));
+  steps.wait(kArmSettle);
+  steps.expect(kRegInjCtrl, 1, 1, std::string(upset->reader) + ": INJ_CTRL.ARM while the slice is held");
+  steps.call([=] { shut(upset->slice, false); });
+}
+
+void disarm(std::shared_ptr<RowUpset> upset) {
+  if (upset->hold == kHoldNone && upset->beat == 1) {
+    steps.write(kRegInjCtrl, 0);
+    steps.write(kRegInjInterval, 0x3e8);
+  } else {
+    steps.expect(kRegInjCtrl, 1, 0, std::string(upset->reader) + ": INJ_CTRL.ARM after the upset");
+  }
+}
+
+// ----------------------------------------------------------------------------
+// Checks
+// ----------------------------------------------------------------------------
+void wait_written(std::shared_ptr<RowUpset> upset) {
+  steps.until(
+      [=] {
+        return upset->line && env->backing.writes_of[upset->line] >= upset->writes && env->memory[upset->slice].idle() &&
+               write_ids.count({upset->slice, upset->line});
+      },
+      8000, std::string(upset->reader) + ": the memory write of the upset line");
+}
+
+// The memory image: every clean beat as expected, the marks exactly as expected
+void check_memory(std::shared_ptr<RowUpset> upset) {
+  steps.call([=] {
+    int      writes = env->backing.writes_of[upset->line];
+    int      marks  = env->backing.beats_poisoned(upset->line);
+    LineData stored = env->backing.read(upset->line);
+    printf("UPSET %-24s slice %d %s beat %d word %d bit %d line %011llx: %d writes, poison mask %d, expected %d and %d\n", upset->reader,
+           upset->slice, upset->double_bit ? "double" : "single", upset->beat, upset->word, upset->bit, (unsigned long long)upset->line, writes,
+           marks, upset->writes, upset->marks);
+    if (writes != upset->writes)
+      env->flag("%s: line %011llx written %d times, expected %d", upset->reader, (unsigned long long)upset->line, writes, upset->writes);
+    if (marks != upset->marks)
+      env->flag("%s: line %011llx reached memory with poison mask %d, expected %d", upset->reader, (unsigned long long)upset->line, marks, upset->marks);
+    for (int word = 0; word < kWords; word++) {
+      if (upset->marks >> (word / 4) & 1) continue;
+      if (stored[word] != upset->want[word])
+        env->flag("%s: word %d of line %011llx is %016llx in memory, expected %016llx", upset->reader, word, (unsigned long long)upset->line,
+                  (unsigned long long)stored[word], (unsigned long long)upset->want[word]);
+    }
+  });
+}
+
+uint32_t expected_record(const RowUpset& upset) {
+  uint32_t syndrome = upset.double_bit ? double_syndrome(upset.bit) : 0x80u | static_cast<uint32_t>(code_position(upset.bit));
+  uint32_t kind     = upset.target == kTargetBuffer ? kHtidBuffer : kHtidVictim;
+  uint32_t htid     = kind << kHtidIndexBits | static_cast<uint32_t>(upset.entry);
+  uint32_t unit     = upset.target == kTargetBuffer ? 2u : 3u;
+  return 1u | (upset.count > 1 ? 2u : 0u) | unit << 2 | syndrome << 6 | htid << 14 | static_cast<uint32_t>(upset.word) << 22 |
+         static_cast<uint32_t>(upset.beat) << 26 | 1u << 27;
+}
+
+// Count and record of the class the upset belongs to, and no count of the other
+void check_record(std::shared_ptr<RowUpset> upset) {
+  int         error = upset->double_bit ? kErrDbUncorr : kErrDbCorr;
+  int         other = upset->double_bit ? kErrDbCorr : kErrDbUncorr;
+  const char* name  = upset->double_bit ? "DB_UNCORR" : "DB_CORR";
+  steps.read(err_count(upset->slice, error), [=](uint32_t data, bool failed, int) {
+    upset->count = data;
+    printf("COUNT %-9s slice %d %u, expected %d to %d\n", name, upset->slice, data, upset->fewest, upset->most);
+    if (failed || static_cast<int>(data) < upset->fewest || static_cast<int>(data) > upset->most)
+      env->flag("%s: %s count of slice %d is %u, expected %d to %d", upset->reader, name, upset->slice, data, upset->fewest, upset->most);
+  });
+  steps.read(err_count(upset->slice, other), [=](uint32_t data, bool failed, int) {
+    if (failed || data) env->flag("%s: %s count of slice %d is %u, expected 0", upset->reader, upset->double_bit ? "DB_CORR" : "DB_UNCORR", upset->slice, data);
+  });
+  steps.read(rec_info(upset->slice, error), [=](uint32_t data, bool failed, int) {
+    if (!upset->count) return;
+    uint32_t want = expected_record(*upset);
+    printf("RECORD %-9s slice %d REC_INFO %08x, expected %08x\n", name, upset->slice, data, want);
+    if (failed || data != want)
+      env->flag("%s: %s record of slice %d is %08x (unit %u syndrome %02x htid %02x word %u beat %u), expected %08x", upset->reader, name, upset->slice,
+                data, data >> 2 & 15, data >> 6 & 255, data >> 14 & 255, data >> 22 & 15, data >> 26 & 1, want);
+  });
+  steps.read(rec_addr_lo(upset->slice, error), [=](uint32_t data, bool, int) {
+    uint32_t want = upset->target == kTargetVictim ? static_cast<uint32_t>(upset->line) : 0;
+    if (upset->count && data != want) env->flag("%s: %s record address low %08x, expected %08x", upset->reader, name, data, want);
+  });
+  steps.read(rec_addr_hi(upset->slice, error), [=](uint32_t data, bool, int) {
+    uint32_t want = upset->target == kTargetVictim ? static_cast<uint32_t>(upset->line >> 32) : 0;
+    if (upset->count && data != want) env->flag("%s: %s record address high %08x, expected %08x", upset->reader, name, data, want);
+  });
+}
+
+// Victim entries are named by their AWID, line buffers by their ARID
+void name_entry(std::shared_ptr<RowUpset> upset) {
+  steps.call([=] {
+    if (upset->target == kTargetVictim) {
+      int id = write_ids[{upset->slice, upset->line}];
+      if (!(id >> 6 & 1)) env->flag("%s: AWID %02x of the write has bit 6 clear", upset->reader, id);
+      upset->entry = id & 63;
+    } else {
+      upset->entry = read_ids[{upset->slice, upset->line}];
+    }
+  });
+}
+
+// The reference model takes an I/O write's merged line as it comes, so the
+// beats an upset poisons are marked in its shadow once they are written
+void check_pass(std::shared_ptr<RowUpset> upset, const char* cover) {
+  wait_written(upset);
+  steps.call([=] {
+    if (upset->io_write) env->reference.shadow_of(upset->line).mark(upset->marks);
+  });
+  disarm(upset);
+  name_entry(upset);
+  check_memory(upset);
+  check_record(upset);
+  steps.call([=] { env->cover(cover); });
+}
+
+// Only DB_UNCORR is enabled at reset, so corrected rows leave irq_error low
+void check_interrupt(bool uncorrectable, bool other_errors) {
+  uint32_t want = uncorrectable ? 0xcu : 0x4u;
+  steps.expect(kRegIrqRaw, 0xc, want, uncorrectable ? "IRQ_RAW.DB_CORR and DB_UNCORR after both passes" : "IRQ_RAW.DB_CORR alone after the corrected pass");
+  steps.call([=] {
+    bool high = env->top->irq_error;
+    printf("IRQ irq_error %d after the %s pass\n", high, uncorrectable ? "uncorrectable" : "corrected");
+    if (uncorrectable && !high) env->flag("irq_error low with DB_UNCORR counted and enabled at reset");
+    if (!uncorrectable && !other_errors && high) env->flag("irq_error high with only DB_CORR counted, which is disabled at reset");
+  });
+}
+
+void start() {
+  write_ids.clear();
+  read_ids.clear();
+  recalls.clear();
+  for (int slice = 0; slice < kSlices; slice++) {
+    atomic_poison[slice] = 0;
+    atomic_seen[slice]   = false;
+    gates[slice]         = kOpen;
+    gate_hold[slice]     = kHoldNone;
+  }
+  env->sample_hook = watch_readers;
+  steps.until([] { return env->crossbar.all_initialized(); }, 20000, "initialization");
+}
+
+std::shared_ptr<RowUpset> planned(const char* reader, int slice, int target, bool double_bit, int beat, int word, int bit, Hold hold) {
+  auto upset        = std::make_shared<RowUpset>();
+  upset->reader     = reader;
+  upset->slice      = slice;
+  upset->target     = target;
+  upset->double_bit = double_bit;
+  upset->beat       = beat;
+  upset->word       = word;
+  upset->bit        = bit;
+  upset->hold       = hold;
+  upset->marks      = double_bit ? 1 << beat : 0;
+  return upset;
+}
+
+// ----------------------------------------------------------------------------
+// Recall data
+// ----------------------------------------------------------------------------
+// Twelve owners take the twelve ways of one set dirty, one line each, so the
+// next miss in the set recalls one of them, chosen at random, and the
+// recalled line's SnpRespData fills the upset victim row.
+constexpr int kMisser = kWays;
+
+void run_recall(std::shared_ptr<RowUpset> upset, int set) {
+  auto wants = std::make_shared<std::map<uint64_t, LineData>>();
+  int  go    = program_signal();
+  steps.call([=] { env->signals.insert(go); });
+  std::vector<int> owned;
+  for (int way = 0; way < kWays; way++) {
+    uint64_t line = make_line(upset->slice, set, static_cast<uint64_t>(6100 + way));
+    LineData data = initial_line(line);
+    std::vector<Operation> program;
+    for (int word : {0, 5}) {
+      data[word] = value_of(way);
+      program.push_back(store(line, word, data[word]));
+    }
+    program.push_back(fence());
+    (*wants)[line] = data;
+    owned.push_back(run_after(way, go, program));
+  }
+  steps.then(all_signalled(owned));
+
+  prepare(upset);
+  uint64_t missed = make_line(upset->slice, set, 6100 + kWays);
+  int      armed  = program_signal();
+  int      loaded = run_after(kMisser, armed, {load(missed, 2)});
+  steps.call([=] { env->signals.insert(armed); });
+  steps.until([=] {
+    for (const Recall& recall : recalls)
+      if (recall.slice == upset->slice) {
+        upset->line = recall.line;
+        if (!wants->count(recall.line)) env->fail("%s: SnpRecall of line %011llx, which the owner never took", upset->reader, (unsigned long long)recall.line);
+        else upset->want = wants->at(recall.line);
+        if (htid_class(recall.htid) != kHtidVictim) env->fail("%s: SnpRecall with htid %02x, expected a victim entry", upset->reader, recall.htid);
+        if (upset->double_bit) env->reference.upset_write(recall.line, upset->marks);
+        return true;
+      }
+    return false;
+  }, 6000, std::string(upset->reader) + ": the SnpRecall of the full set");
+  release(upset, [] { return true; });
+  steps.then(signalled(loaded));
+  check_pass(upset, "upset row of recall data written to memory");
+  steps.call([=] {
+    int recalled = 0, entry = -1;
+    for (const Recall& recall : recalls)
+      if (recall.slice == upset->slice) recalled++, entry = htid_index(recall.htid);
+    if (recalled != 1) env->flag("%s: %d SnpRecall in slice %d, expected one", upset->reader, recalled, upset->slice);
+    if (entry != upset->entry) env->flag("%s: recall sent by victim entry %d and written by entry %d", upset->reader, entry, upset->entry);
+  });
+}
+
+void setup_recall() {
+  start();
+  auto corrected     = planned("recall data", 1, kTargetVictim, false, 0, 1, 10, kHoldNone);
+  auto uncorrectable = planned("recall data", 5, kTargetVictim, true, 1, 2, 40, kHoldDat);
+  run_recall(corrected, 61 % TB_SF_SETS);
+  check_interrupt(false, false);
+  run_recall(uncorrectable, 62 % TB_SF_SETS);
+  check_interrupt(true, false);
+}
+
+// ----------------------------------------------------------------------------
+// Recovery data
+// ----------------------------------------------------------------------------
+// The owner holds one line of the set dirty. An uncorrectable snoop-filter
+// entry in the set, found by the requester's lookup, starts set recovery, and
+// the owner's SnpRespData to SnpInvalidateSet fills the upset victim row.
+void run_recovery(std::shared_ptr<RowUpset> upset, int set) {
+  uint64_t line  = make_line(upset->slice, set, 6200);
+  uint64_t other = make_line(upset->slice, set, 6201);
+  LineData data  = initial_line(line);
+  data[1]        = value_of(kOwner);
+  data[6]        = value_of(kOwner);
+  upset->line    = line;
+  upset->want    = data;
+  int go         = program_signal();
+  steps.call([=] { env->signals.insert(go); });
+  int owned = run_after(kOwner, go, {store(line, 1, data[1]), store(line, 6, data[6]), fence()});
+  steps.then(signalled(owned));
+
+  prepare(upset);
+  steps.call([=] {
+    if (upset->double_bit) env->reference.upset_write(line, upset->marks);
+    upset_sf_entry(upset->slice, set, 7);
+  });
+  steps.wait(20);
+  int upset_in = program_signal();
+  int loaded   = run_after(kRequester, upset_in, {load(other, 3)});
+  steps.call([=] { env->signals.insert(upset_in); });
+  release(upset, [] { return true; });
+  steps.then(signalled(loaded));
+  check_pass(upset, "upset row of recovery data written to memory");
+  memory_hold::expect_slice_count(upset->slice, kErrSfUncorr, 1, "SF_UNCORR");
+  steps.expect(slice_reg(upset->slice, kRegSliceStatus), 0x2, 0, std::string(upset->reader) + ": SLICE_STATUS.RECOVERING after the release");
+}
+
+void setup_recovery() {
+  start();
+  steps.write(kRegScrubRate, 0);
+  auto corrected     = planned("recovery data", 2, kTargetVictim, false, 1, 3, 65, kHoldDat);
+  auto uncorrectable = planned("recovery data", 6, kTargetVictim, true, 0, 0, 63, kHoldNone);
+  run_recovery(corrected, 70 % TB_SF_SETS);
+  check_interrupt(false, true);
+  run_recovery(uncorrectable, 71 % TB_SF_SETS);
+  check_interrupt(true, true);
+}
+
+// ----------------------------------------------------------------------------
+// Partial I/O write merge
+// ----------------------------------------------------------------------------
+// A write to a line no core holds merges its bytes into the line read from
+// memory, and the upset row is a beat of that read. Beat 1 of the write sets
+// the strobes given, which leave the beat partial. A corrected word that the
+// write covers in part must keep its other bytes, and an uncorrectable word
+// poisons its beat even where the write covers the whole word. A beat whose
+// 32 strobes are all set takes the write data and loses its poison, so that
+// beat is checked unpoisoned whatever the count.
+void run_merge(std::shared_ptr<RowUpset> upset, int set, bool whole_first_beat, uint32_t last_lanes) {
+  uint64_t line = make_line(upset->slice, set, 6300);
+  DmaBurst burst;
+  burst.write = true;
+  burst.id    = kDmaId;
+  burst.addr  = line << 6 | (whole_first_beat ? 0 : 32);
+  burst.len   = whole_first_beat ? 1 : 0;
+  burst.size  = 5;
+  burst.burst = kBurstIncr;
+  LineData want = initial_line(line);
+  for (int beat = 0; beat <= burst.len; beat++) {
+    std::array<uint8_t, 32> bytes{};
+    for (uint8_t& byte : bytes) byte = static_cast<uint8_t>(env->random.next());
+    bool     last  = beat == burst.len;
+    uint32_t lanes = last ? last_lanes : 0xffffffffu;
+    burst.data.push_back(bytes);
+    burst.strb.push_back(lanes);
+    int half = whole_first_beat ? beat : 1;
+    for (int lane = 0; lane < 32; lane++) {
+      if (!(lanes >> lane & 1)) continue;
+      int index = half * 32 + lane;
+      want[index / 8] &= ~(0xffull << (index % 8 * 8));
+      want[index / 8] |= static_cast<uint64_t>(bytes[lane]) << (index % 8 * 8);
+    }
+  }
+  upset->line = line;
+  upset->want = want;
+  if (whole_first_beat) {
+    upset->marks  = 0;
+    upset->fewest = 0;
+  }
+
+  upset->io_write = true;
+  prepare(upset);
+  steps.call([=] { dma.add(burst); });
+  release(upset, [=] { return read_ids.count({upset->slice, line}) != 0; });
+  steps.until([] { return dma.idle(); }, 6000, std::string(upset->reader) + ": BRESP of the partial write");
+  check_pass(upset, "upset row merged by a partial I/O write");
+}
+
+// The row may be read for the merge and again for the copy into the victim
+// entry, as for a far atomic, so one or two counts are accepted
+constexpr uint32_t kSplitWords = 0x00000ff0;
+constexpr uint32_t kWholeWord  = 0x0000ff00;
+
+void setup_io_merge() {
+  start();
+  auto corrected     = planned("partial I/O write", 3, kTargetBuffer, false, 1, 0, 20, kHoldR);
+  auto uncorrectable = planned("partial I/O write", 7, kTargetBuffer, true, 1, 2, 50, kHoldR);
+  auto covered       = planned("partial I/O write", 5, kTargetBuffer, true, 1, 1, 8, kHoldR);
+  auto overwritten   = planned("partial I/O write", 4, kTargetBuffer, true, 0, 3, 30, kHoldR);
+  for (auto upset : {corrected, uncorrectable, covered, overwritten}) upset->most = 2;
+  run_merge(corrected, 80 % TB_SF_SETS, false, kSplitWords);
+  check_interrupt(false, false);
+  run_merge(uncorrectable, 81 % TB_SF_SETS, false, kSplitWords);
+  run_merge(covered, 83 % TB_SF_SETS, false, kWholeWord);
+  run_merge(overwritten, 82 % TB_SF_SETS, true, kWholeWord);
+  check_interrupt(true, false);
+}
+
+// ----------------------------------------------------------------------------
+// Victim copies of far atomics and full I/O writes
+// ----------------------------------------------------------------------------
+// The copy of a home operation's new line into its victim entry is upset. An
+// atomic's AtomicData comes from its line buffer, so it stays clean, and the
+// memory write is held until AtomicData is out so that the written line is
+// already known to the reference model.
+constexpr int kAtomicOffset = 8;
+
+void run_atomic_copy(std::shared_ptr<RowUpset> upset, int set) {
+  uint64_t line    = make_line(upset->slice, set, 6400);
+  uint64_t operand = 0x0102030405060708ull;
+  LineData want    = initial_line(line);
+  want[kAtomicOffset / 8] += operand;
+  upset->line = line;
+  upset->want = want;
+  prepare(upset);
+  steps.call([=] {
+    memory_hold::hold_memory(upset->slice, true, true);
+    if (upset->double_bit) env->reference.upset_write(line, upset->marks);
+    push_op(kRequester, atomic_add_at(line, kAtomicOffset, operand));
+  });
+  steps.until([=] { return atomic_seen[upset->slice]; }, 6000, std::string(upset->reader) + ": AtomicData");
+  steps.call([=] {
+    memory_hold::hold_memory(upset->slice, false, false);
+    if (atomic_poison[upset->slice]) env->flag("%s: AtomicData poisoned by an upset of the victim copy", upset->reader);
+  });
+  check_pass(upset, "upset row of an atomic's victim copy");
+}
+
+void run_write_copy(std::shared_ptr<RowUpset> upset, int set) {
+  uint64_t line = make_line(upset->slice, set, 6500);
+  DmaBurst burst;
+  burst.write = true;
+  burst.id    = kDmaId;
+  burst.addr  = line << 6;
+  burst.len   = 1;
+  burst.size  = 5;
+  burst.burst = kBurstIncr;
+  LineData want{};
+  for (int beat = 0; beat < 2; beat++) {
+    std::array<uint8_t, 32> bytes{};
+    for (int lane = 0; lane < 32; lane++) {
+      bytes[lane] = static_cast<uint8_t>(env->random.next());
+      want[(beat * 32 + lane) / 8] |= static_cast<uint64_t>(bytes[lane]) << (lane % 8 * 8);
+    }
+    burst.data.push_back(bytes);
+    burst.strb.push_back(0xffffffffu);
+  }
+  upset->line = line;
+  upset->want = want;
+  upset->io_write = true;
+  prepare(upset);
+  steps.call([=] { dma.add(burst); });
+  steps.until([] { return dma.idle(); }, 6000, std::string(upset->reader) + ": BRESP of the full write");
+  check_pass(upset, "upset row of an I/O write's victim copy");
+  steps.call([=] {
+    if (read_ids.count({upset->slice, line})) env->flag("%s: full-line write of a line in I read memory", upset->reader);
+  });
+}
+
+void setup_home_copy() {
+  start();
+  auto atomic_corrected     = planned("atomic victim copy", 4, kTargetVictim, false, 0, 2, 5, kHoldNone);
+  auto write_corrected      = planned("I/O write victim copy", 2, kTargetVictim, false, 0, 0, 72, kHoldNone);
+  auto atomic_uncorrectable = planned("atomic victim copy", 0, kTargetVictim, true, 1, 1, 12, kHoldNone);
+  auto write_uncorrectable  = planned("I/O write victim copy", 6, kTargetVictim, true, 1, 3, 64, kHoldNone);
+  run_atomic_copy(atomic_corrected, 90 % TB_SF_SETS);
+  run_write_copy(write_corrected, 91 % TB_SF_SETS);
+  check_interrupt(false, false);
+  run_atomic_copy(atomic_uncorrectable, 92 % TB_SF_SETS);
+  run_write_copy(write_uncorrectable, 93 % TB_SF_SETS);
+  check_interrupt(true, false);
+}
+
+
+// ----------------------------------------------------------------------------
+// Write retried from its victim entry
+// ----------------------------------------------------------------------------
+// The first BRESP of a WriteBack's memory write is SLVERR, so the entry sends
+// its rows again. Each attempt reads the upset row, so a corrected row counts
+// twice and its record shows OVERFLOW. Both attempts must carry the same data
+// and marks, which the reference model checks.
+void run_write_retry(std::shared_ptr<RowUpset> upset, int set) {
+  uint64_t line = make_line(upset->slice, set, 6600);
+  LineData data = initial_line(line);
+  data[2]       = value_of(kOwner);
+  data[7]       = value_of(kOwner);
+  upset->line   = line;
+  upset->want   = data;
+  upset->writes = 2;
+  int go        = program_signal();
+  steps.call([=] { env->signals.insert(go); });
+  int owned = run_after(kOwner, go, {store(line, 2, data[2]), store(line, 7, data[7]), fence()});
+  steps.then(signalled(owned));
+
+  prepare(upset);
+  steps.call([=] {
+    env->backing.transient_write_errors[line] = 1;
+    if (upset->double_bit) env->reference.upset_write(line, upset->marks);
+  });
+  int armed   = program_signal();
+  int flushed = run_after(kOwner, armed, {flush(line, 1)});
+  steps.call([=] { env->signals.insert(armed); });
+  release(upset, [] { return true; });
+  steps.then(signalled(flushed));
+  check_pass(upset, "upset row of a retried memory write");
+  memory_hold::expect_slice_count(upset->slice, kErrMemRecovered, 1, "MEM_RECOVERED");
+}
+
+void setup_write_retry() {
+  start();
+  steps.write(kRegMemRetry, 1);
+  auto corrected     = planned("write retry", 3, kTargetVictim, false, 1, 0, 33, kHoldDat);
+  auto uncorrectable = planned("write retry", 7, kTargetVictim, true, 0, 3, 0, kHoldNone);
+  corrected->fewest = corrected->most = 2;
+  uncorrectable->most = 2;
+  run_write_retry(corrected, 100 % TB_SF_SETS);
+  check_interrupt(false, false);
+  run_write_retry(uncorrectable, 101 % TB_SF_SETS);
+  check_interrupt(true, false);
+}
+
+TestCase scenario(const char* name, std::function<void()> setup, std::vector<const char*> covers) {
+  TestCase test{};
+  test.name      = name;
+  test.configure = [](Config& config) {
+    config.max_cycles = 60000;
+    config.watchdog   = 12000;
+  };
+  test.setup = [setup] {
+    steps.clear();
+    setup();
+    hold_until_steps_done(31);
+  };
+  test.each_cycle = [] { steps.run(); };
+  test.covers     = covers;
+  return test;
+}
+
+}  // namespace
+
+void add_tests(std::vector<TestCase>& tests) {
+  tests.push_back(scenario("dberr_recall", setup_recall, {"upset row of recall data written to memory", "DB_UNCORR counted"}));
+  tests.push_back(scenario("dberr_recovery", setup_recovery, {"upset row of recovery data written to memory", "DB_UNCORR counted"}));
+  tests.push_back(scenario("dberr_io_merge", setup_io_merge, {"upset row merged by a partial I/O write", "DB_UNCORR counted"}));
+  tests.push_back(scenario("dberr_home_copy", setup_home_copy,
+                           {"upset row of an atomic's victim copy", "upset row of an I/O write's victim copy", "DB_UNCORR counted"}));
+  tests.push_back(scenario("dberr_write_retry", setup_write_retry, {"upset row of a retried memory write", "DB_UNCORR counted"}));
+}
+
+}  // namespace row_readers
+
 // ----------------------------------------------------------------------------
 // Registration
 // ----------------------------------------------------------------------------
@@ -1122,4 +1737,5 @@ void add_databuf_tests(std::vector<TestCase>& tests) {
   recovery_poll::add_tests(tests);
   single_completion::add_tests(tests);
   memory_hold::add_tests(tests);
+  row_readers::add_tests(tests);
 }
