@@ -228,6 +228,13 @@ E20    poisoned beat written to memory                 err_poison_paths         
 E21    I/O read of a poisoned beat answered SLVERR     dma_poison                              1
 E22    atomic on a poisoned operand                    atomic_poison                           1
 E23    TIMEOUT counted                                 err_timeout                             1
+E24    upset row of recall data written to memory      dberr_recall, dberr_recall_l16          1
+E25    upset row of recovery data written to memory    dberr_recovery, dberr_recovery_l16      1
+E26    upset row merged by a partial I/O write         dberr_io_merge, dberr_io_merge_l16      1
+E27    upset row of an atomic's victim copy            dberr_home_copy, dberr_home_copy_l16    1
+E28    upset row of an I/O write's victim copy         dberr_home_copy, dberr_home_copy_l16    1
+E29    upset row of a retried memory write             dberr_write_retry,                      1
+                                                       dberr_write_retry_l16
 =====  ==============================================  ======================================  ======
 
 Protocol errors

@@ -51,12 +51,12 @@ only with ``LONG=1``. The builds are given in the following table.
 =========  ====================================  ========  ================
 Build      Sizes                                 Entries   With ``LONG=1``
 =========  ====================================  ========  ================
-``sf256``  256 sets, 64 trackers, 64 victim      172       174
+``sf256``  256 sets, 64 trackers, 64 victim      178       180
            entries, 48 reads, with line, branch
            and cover-property points
 ``full``   8,192 sets, release sizes, built at   3         3
            ``-Og``
-``l16``    256 sets, 16 trackers, 16 victim      41        62
+``l16``    256 sets, 16 trackers, 16 victim      49        70
            entries, 12 reads (layout
            configuration)
 ``l8``     256 sets, 8 trackers, 16 victim       not       39
@@ -69,26 +69,29 @@ Five ``l16`` entries (``exhaustion_full_set_l16``,
 only for the mutant rows that name them. The ``l8`` entries are those of
 ``l16`` without ``regs_id_l16``, those five, the six ``refuse_*`` and
 ``proto_*`` answer tests, ``recall_low_entries_l16``,
-``retry_queue_full_l16``, the six ``env_*_l16`` tests and the two
-``reset_one_edge`` tests. At both
+``retry_queue_full_l16``, the six ``env_*_l16`` tests, the two
+``reset_one_edge`` tests and the eight data-buffer upset tests from
+``dberr_buffer_l16`` to ``dberr_home_rows_l16``. At both
 reduced sizes the list holds smoke, every transaction-table row, the races,
 the litmus tests, random traffic with and without recall, ``exhaustion``,
 ``exhaustion_axi``, ``retry_saturated``, ``hot_set``, ``full_set``,
 ``victim_full``, ``recover_random``, ``reset_mid``, ``err_inject``,
 ``atomic_ops``, ``atomic_after_late_compack``, ``dma_bursts`` and
-``latency``. The other error, recovery,
+``latency``, and the ``l16`` list also holds those eight data-buffer upset
+tests. The other error, recovery,
 reset, corner, order and review tests and ``throughput`` run at the release
 sizes only.
 
 Each test has a cycle watchdog, and the runner gives it a wall-clock limit,
 five times longer on a build with coverage points. Tests that fail today are
-listed with their reason in ``dv/tests/cases/known_failing.txt``, which is
-empty on this tree. The long entries are not part of CI, and no run of them
-on this tree is recorded. On a tree before the CompAck check of the line
-buffers, thirteen directed protocol tests were run at other seeds on the
-``sf256`` model, ``proto_second_dirty`` at seeds 1 to 30 and
-``proto_recall_stranger`` with the eleven forged tracker answer and CompAck
-tests at seeds 1 to 10 each, and all 150 runs passed.
+listed with their reason in ``dv/tests/cases/known_failing.txt``, which
+holds ``dberr_home_rows`` and ``dberr_home_rows_l16`` on this tree. The long
+entries are not part of CI, and no run of them on this tree is recorded. On
+a tree before the CompAck check of the line buffers, thirteen directed
+protocol tests were run at other seeds on the ``sf256`` model,
+``proto_second_dirty`` at seeds 1 to 30 and ``proto_recall_stranger`` with
+the eleven forged tracker answer and CompAck tests at seeds 1 to 10 each, and
+all 150 runs passed.
 
 Reference model
 ---------------
@@ -194,11 +197,35 @@ the lookups at the ports, taking every pass to write its row at most once.
 The bound is exact in the run but covers one injection per slice.
 ``dberr_buffer`` and ``dberr_victim`` upset one row of every slice at a known
 position, read by CompData, far atomics on unheld lines, one-line I/O reads
-and WriteBack memory writes. Recall and recovery data, the victim copies of
-atomics and I/O writes, partial I/O writes, REPEAT and RANDOM injection, the
-OVERFLOW bit and the reduced sizes are not covered. The specification gives
-no unit for DB_UNCORR, so ``dberr_buffer`` accepts one or two counts for a far
-atomic and exactly one for every other reader.
+and WriteBack memory writes. ``dberr_recall``, ``dberr_recovery``,
+``dberr_io_merge``, ``dberr_home_copy`` and ``dberr_write_retry`` upset one
+row per pass in a quiet slice, a corrected row first and then an
+uncorrectable one. The rows are read by the memory writes of recall data, of
+set-recovery data, of a partial I/O write merged into an upset memory row, of
+the victim copies of a far atomic and a full I/O write, and of a WriteBack
+whose first attempt gets SLVERR. Each pass checks the memory image and its
+poison marks, the count and record of its class, INJ_CTRL.ARM and the
+interrupt. A line-buffer row is chosen by holding the R channel and a victim
+row written from ``s_dat`` by holding ``s_dat``. The victim copy of a home
+operation cannot be held, so its beat 1 is upset with REPEAT and an interval
+of two. The reference model takes the merged line of an I/O write as it
+comes, so these tests mark the lost beats in its shadow once they are
+written. These tests, ``dberr_buffer`` and ``dberr_victim`` also run at
+``l16``.
+
+``dberr_home_rows`` arms an upset of the line buffer before a far atomic, a
+partial I/O write and an I/O read of a line that a core holds dirty, each of
+which takes its line from SnpRespData, and before two full I/O writes. None
+of them reads memory, and the injection never lands, so the test fails and is
+in the known-failing list. RANDOM injection and recall or recovery answers
+that already carry a poisoned beat are not covered.
+
+DB_CORR counts each row read. A far atomic and a partial I/O write may read
+an upset row twice, for the operation and for the copy into the victim entry,
+so their tests accept one or two counts of either class, and a partial write
+that sets all 32 strobes of the upset beat also accepts none. A retried write
+reads its rows once per attempt, so its corrected row must count twice and
+set OVERFLOW. Every other reader must count exactly once.
 
 Trackers, recalling victim entries, the set recovery and line buffers keep
 the cores that owe them an answer or a CompAck and refuse every other answer

@@ -1112,7 +1112,7 @@ namespace row_readers {
 namespace {
 
 // ----------------------------------------------------------------------------
-// Upsets read out by recall, recovery and home-operation writes
+// Upsets read out by memory writes and home operations
 // ----------------------------------------------------------------------------
 // Each pass upsets one row in a quiet slice of its own, so the next write of
 // the target in that slice is the row the pass names. A line-buffer row is
@@ -1211,7 +1211,7 @@ uint32_t arm_value(const RowUpset& upset, bool repeat) {
   return 1u | static_cast<uint32_t>(upset.target) << 1 | (upset.double_bit ? 1u << 3 : 0u) | (repeat ? 1u << 4 : 0u) | (1u << upset.slice) << 8;
 }
 
-// Held passes shut their channel before the stimulus starts
+// Held passes shut their channel before the stimulus starts and arm later
 void prepare(std::shared_ptr<RowUpset> upset) {
   steps.write(kRegInjPos, static_cast<uint32_t>(upset->word) << 8 | static_cast<uint32_t>(upset->bit));
   steps.call([=] {
@@ -1242,7 +1242,10 @@ void disarm(std::shared_ptr<RowUpset> upset) {
     steps.write(kRegInjCtrl, 0);
     steps.write(kRegInjInterval, 0x3e8);
   } else {
-    steps.expect(kRegInjCtrl, 1, 0, std::string(upset->reader) + ": INJ_CTRL.ARM after the upset");
+    steps.read(kRegInjCtrl, [=](uint32_t data, bool failed, int) {
+      if (failed || (data & 1)) env->flag("%s: INJ_CTRL.ARM still set after the upset row was written", upset->reader);
+    });
+    steps.write(kRegInjCtrl, 0);
   }
 }
 
@@ -1280,10 +1283,14 @@ void check_memory(std::shared_ptr<RowUpset> upset) {
   });
 }
 
+// A line that no memory read brought in names no line buffer at the ports,
+// so the index is left out of the compare
+constexpr uint32_t kHtidIndexField = 63u << 14;
+
 uint32_t expected_record(const RowUpset& upset) {
   uint32_t syndrome = upset.double_bit ? double_syndrome(upset.bit) : 0x80u | static_cast<uint32_t>(code_position(upset.bit));
   uint32_t kind     = upset.target == kTargetBuffer ? kHtidBuffer : kHtidVictim;
-  uint32_t htid     = kind << kHtidIndexBits | static_cast<uint32_t>(upset.entry);
+  uint32_t htid     = kind << kHtidIndexBits | static_cast<uint32_t>(upset.entry < 0 ? 0 : upset.entry);
   uint32_t unit     = upset.target == kTargetBuffer ? 2u : 3u;
   return 1u | (upset.count > 1 ? 2u : 0u) | unit << 2 | syndrome << 6 | htid << 14 | static_cast<uint32_t>(upset.word) << 22 |
          static_cast<uint32_t>(upset.beat) << 26 | 1u << 27;
@@ -1306,8 +1313,9 @@ void check_record(std::shared_ptr<RowUpset> upset) {
   steps.read(rec_info(upset->slice, error), [=](uint32_t data, bool failed, int) {
     if (!upset->count) return;
     uint32_t want = expected_record(*upset);
-    printf("RECORD %-9s slice %d REC_INFO %08x, expected %08x\n", name, upset->slice, data, want);
-    if (failed || data != want)
+    uint32_t mask = upset->entry < 0 ? ~kHtidIndexField : ~0u;
+    printf("RECORD %-9s slice %d REC_INFO %08x, expected %08x under mask %08x\n", name, upset->slice, data, want, mask);
+    if (failed || (data & mask) != want)
       env->flag("%s: %s record of slice %d is %08x (unit %u syndrome %02x htid %02x word %u beat %u), expected %08x", upset->reader, name, upset->slice,
                 data, data >> 2 & 15, data >> 6 & 255, data >> 14 & 255, data >> 22 & 15, data >> 26 & 1, want);
   });
@@ -1329,7 +1337,8 @@ void name_entry(std::shared_ptr<RowUpset> upset) {
       if (!(id >> 6 & 1)) env->flag("%s: AWID %02x of the write has bit 6 clear", upset->reader, id);
       upset->entry = id & 63;
     } else {
-      upset->entry = read_ids[{upset->slice, upset->line}];
+      auto read    = read_ids.find({upset->slice, upset->line});
+      upset->entry = read == read_ids.end() ? -1 : read->second;
     }
   });
 }
@@ -1424,7 +1433,7 @@ void run_recall(std::shared_ptr<RowUpset> upset, int set) {
     for (const Recall& recall : recalls)
       if (recall.slice == upset->slice) {
         upset->line = recall.line;
-        if (!wants->count(recall.line)) env->fail("%s: SnpRecall of line %011llx, which the owner never took", upset->reader, (unsigned long long)recall.line);
+        if (!wants->count(recall.line)) env->fail("%s: SnpRecall of line %011llx, which no owner took", upset->reader, (unsigned long long)recall.line);
         else upset->want = wants->at(recall.line);
         if (htid_class(recall.htid) != kHtidVictim) env->fail("%s: SnpRecall with htid %02x, expected a victim entry", upset->reader, recall.htid);
         if (upset->double_bit) env->reference.upset_write(recall.line, upset->marks);
@@ -1600,7 +1609,7 @@ void run_atomic_copy(std::shared_ptr<RowUpset> upset, int set) {
   check_pass(upset, "upset row of an atomic's victim copy");
 }
 
-void run_write_copy(std::shared_ptr<RowUpset> upset, int set) {
+void run_write_copy(std::shared_ptr<RowUpset> upset, int set, const char* cover = "upset row of an I/O write's victim copy") {
   uint64_t line = make_line(upset->slice, set, 6500);
   DmaBurst burst;
   burst.write = true;
@@ -1625,7 +1634,7 @@ void run_write_copy(std::shared_ptr<RowUpset> upset, int set) {
   prepare(upset);
   steps.call([=] { dma.add(burst); });
   steps.until([] { return dma.idle(); }, 6000, std::string(upset->reader) + ": BRESP of the full write");
-  check_pass(upset, "upset row of an I/O write's victim copy");
+  check_pass(upset, cover);
   steps.call([=] {
     if (read_ids.count({upset->slice, line})) env->flag("%s: full-line write of a line in I read memory", upset->reader);
   });
@@ -1645,6 +1654,106 @@ void setup_home_copy() {
   check_interrupt(true, false);
 }
 
+
+// ----------------------------------------------------------------------------
+// Home-operation lines read from no memory
+// ----------------------------------------------------------------------------
+// A far atomic, a partial I/O write and an I/O read of a line that a core
+// holds dirty take the line from its SnpRespData, and a full I/O write takes
+// it from s_axi. None of them reads memory. Atomics and I/O writes are
+// executed on the line buffer of their tracker and copied from it, so the
+// line-buffer injection armed before the operation lands on beat 0 of that
+// line. The I/O read is held to the same rule. A corrected upset leaves the
+// data that leaves unchanged, and an uncorrectable one poisons its beat.
+enum HomeOperation { kSnoopedAtomic, kSnoopedWrite, kSnoopedRead };
+
+void run_snooped(std::shared_ptr<RowUpset> upset, int set, HomeOperation operation) {
+  uint64_t line = make_line(upset->slice, set, 6800);
+  LineData held = initial_line(line);
+  held[1]       = value_of(kOwner);
+  held[4]       = value_of(kOwner);
+  upset->line   = line;
+  upset->want   = held;
+  int go        = program_signal();
+  steps.call([=] { env->signals.insert(go); });
+  int owned = run_after(kOwner, go, {store(line, 1, held[1]), store(line, 4, held[4]), fence()});
+  steps.then(signalled(owned));
+  prepare(upset);
+
+  auto burst = std::make_shared<int>(-1);
+  steps.call([=] {
+    if (operation == kSnoopedAtomic) {
+      upset->want[kAtomicOffset / 8] += 0x55;
+      push_op(kRequester, atomic_add_at(line, kAtomicOffset, 0x55));
+    } else if (operation == kSnoopedWrite) {
+      DmaBurst write;
+      write.write = true;
+      write.id    = kDmaId;
+      write.addr  = line << 6 | 32;
+      write.len   = 0;
+      write.size  = 5;
+      write.burst = kBurstIncr;
+      std::array<uint8_t, 32> bytes{};
+      for (int lane = 0; lane < 32; lane++) bytes[lane] = static_cast<uint8_t>(0x30 + lane);
+      write.data.push_back(bytes);
+      write.strb.push_back(kWholeWord);
+      for (int lane = 8; lane < 16; lane++) {
+        int index = 32 + lane;
+        upset->want[index / 8] &= ~(0xffull << (index % 8 * 8));
+        upset->want[index / 8] |= static_cast<uint64_t>(bytes[lane]) << (index % 8 * 8);
+      }
+      upset->io_write = true;
+      *burst          = dma.add(write);
+    } else {
+      *burst = dma.read(kDmaId, line << 6, 1, 5, kBurstIncr);
+    }
+  });
+  if (operation == kSnoopedAtomic) {
+    steps.until([=] { return atomic_seen[upset->slice]; }, 6000, std::string(upset->reader) + ": AtomicData");
+    steps.call([=] {
+      if (atomic_poison[upset->slice]) env->flag("%s: AtomicData poisoned after a corrected upset", upset->reader);
+    });
+  }
+  steps.until([] { return dma.idle(); }, 6000, std::string(upset->reader) + ": the I/O access");
+  if (operation == kSnoopedRead) {
+    steps.wait(200);
+    steps.call([=] {
+      const DmaBurst& read = dma.bursts[static_cast<size_t>(*burst)];
+      for (size_t beat = 0; beat < read.read_resp.size(); beat++)
+        if (read.read_resp[beat]) env->flag("%s: RRESP %d on beat %zu after a corrected upset", upset->reader, read.read_resp[beat], beat);
+      for (int beat = 0; beat < 2 && beat < static_cast<int>(read.read_data.size()); beat++)
+        for (int word = 0; word < 4; word++) {
+          uint64_t value = 0;
+          for (int byte = 0; byte < 8; byte++) value |= static_cast<uint64_t>(read.read_data[beat][word * 8 + byte]) << (byte * 8);
+          if (value != held[beat * 4 + word])
+            env->flag("%s: I/O read word %d is %016llx, expected the holder's %016llx", upset->reader, beat * 4 + word, (unsigned long long)value,
+                      (unsigned long long)held[beat * 4 + word]);
+        }
+    });
+  } else {
+    wait_written(upset);
+    check_memory(upset);
+  }
+  disarm(upset);
+  check_record(upset);
+  steps.call([=] { env->cover("upset row of a home operation's line from s_dat or s_axi"); });
+}
+
+void setup_home_rows() {
+  start();
+  auto atomic = planned("snooped atomic", 2, kTargetBuffer, false, 0, 1, 20, kHoldNone);
+  auto write  = planned("snooped I/O write", 3, kTargetBuffer, false, 0, 2, 9, kHoldNone);
+  auto read   = planned("snooped I/O read", 4, kTargetBuffer, false, 0, 0, 44, kHoldNone);
+  auto full   = planned("full I/O write", 5, kTargetBuffer, false, 0, 2, 17, kHoldNone);
+  auto lost   = planned("full I/O write", 6, kTargetBuffer, true, 0, 1, 40, kHoldNone);
+  atomic->most = 2;
+  write->most  = 2;
+  run_snooped(atomic, 110 % TB_SF_SETS, kSnoopedAtomic);
+  run_snooped(write, 111 % TB_SF_SETS, kSnoopedWrite);
+  run_snooped(read, 112 % TB_SF_SETS, kSnoopedRead);
+  run_write_copy(full, 113 % TB_SF_SETS, "upset row of a home operation's line from s_dat or s_axi");
+  run_write_copy(lost, 114 % TB_SF_SETS, "upset row of a home operation's line from s_dat or s_axi");
+}
 
 // ----------------------------------------------------------------------------
 // Write retried from its victim entry
@@ -1718,6 +1827,7 @@ void add_tests(std::vector<TestCase>& tests) {
   tests.push_back(scenario("dberr_io_merge", setup_io_merge, {"upset row merged by a partial I/O write", "DB_UNCORR counted"}));
   tests.push_back(scenario("dberr_home_copy", setup_home_copy,
                            {"upset row of an atomic's victim copy", "upset row of an I/O write's victim copy", "DB_UNCORR counted"}));
+  tests.push_back(scenario("dberr_home_rows", setup_home_rows, {"upset row of a home operation's line from s_dat or s_axi"}));
   tests.push_back(scenario("dberr_write_retry", setup_write_retry, {"upset row of a retried memory write", "DB_UNCORR counted"}));
 }
 

@@ -191,7 +191,7 @@ and the list of known failing tests is empty.
 | Coverage | Measured on the 256-set build only, without toggle coverage. Expression points were last measured on a tree before the snoop-filter banking change. |
 | Top-level mutant rows | They run on one combined copy, which was compared with single-row copies on four rows only. |
 | Mutant rows whose line is gone | Eight rows no longer find their text and are kept in the table as gone. |
-| Data-buffer upsets at the top level | `dberr_buffer` and `dberr_victim` cover CompData, atomic, I/O read and WriteBack readers only. Recall and recovery data, partial I/O writes and the reduced sizes are not covered. |
+| Data-buffer upsets at the top level | Every reader of a line-buffer or victim row is upset at `sf256` and `l16` (tests `dberr_buffer`, `dberr_victim`, `dberr_recall`, `dberr_recovery`, `dberr_io_merge`, `dberr_home_copy`, `dberr_write_retry`). The line that a far atomic, a partial I/O write or an I/O read takes from SnpRespData, and the line of a full I/O write, cannot be upset, because INJ_CTRL with the line-buffer target does not land there (`dberr_home_rows` fails and is listed as known failing). RANDOM injection is not covered. |
 | Plan points reached only in this design's order | O6 is reached only by holding `m_rsp_ready` low, and F19 only on lines that keep a poisoned beat. |
 | Long entries | The long entries and the `l8` build (`LONG=1`) are outside CI, and no run of them on this tree is recorded. |
 | Reduced sizes | Most error, recovery, reset and ordering tests and `throughput` run at the release sizes only. |
