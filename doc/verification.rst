@@ -365,7 +365,9 @@ The plan check counts the cover points of the Corcovado-HN Test Plan from
 the ``COVER`` lines of every passed top-level test after a run of the whole
 list. A point with fewer hits than its count fails the check, which counts as
 one test of the top-level suite. In the ``make test`` of ``.ci/run`` on this
-tree, 215 passed tests reached all 138 points, with none excluded.
+tree before points E24 to E29 were added, 215 passed tests reached all 138
+points, with none excluded. Those six points were reached by their planned
+tests at ``sf256`` and ``l16``, and the whole list has not been run since.
 
 Every point is taken from the testbench models, so a point can be reached
 while the RTL path behind it is not. ``order_class_same`` reaches O6 only by
