@@ -498,8 +498,13 @@ TestCase scenario(const char* name, std::function<void()> setup, std::vector<con
 // then waits at the head of its buffer behind three decoy reads while a
 // WriteBack, an Evict or an atomic to the same line, sent a few cycles after
 // it, takes a tracker of its own class and is served first.
+//
+// The fillers are the trackers the read class may take, every tracker less
+// the minimums 4, 1 and 2 of the other classes, and three more that are
+// retried. More retried fillers would keep the read buffer busy with their
+// 16-cycle waits and hold the pair reads at the crossbar.
 constexpr int kPassSlice   = 2;
-constexpr int kFillers     = 60;
+constexpr int kFillers     = TB_TRACKERS - 7 + 3;
 constexpr int kPairs       = 12;
 constexpr int kPairSpacing = 200;
 constexpr int kHolder      = 0;
