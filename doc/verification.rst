@@ -56,39 +56,181 @@ Build      Sizes                                 Entries   With ``LONG=1``
            and cover-property points
 ``full``   8,192 sets, release sizes, built at   3         3
            ``-Og``
-``l16``    256 sets, 16 trackers, 16 victim      41        62
+``l16``    256 sets, 16 trackers, 16 victim      95        121
            entries, 12 reads (layout
            configuration)
-``l8``     256 sets, 8 trackers, 16 victim       not       39
+``l8``     256 sets, 8 trackers, 16 victim       not       46
            entries, 8 reads                      built
 =========  ====================================  ========  ================
 
-Five ``l16`` entries (``exhaustion_full_set_l16``,
-``flt_used_after_write_retry_l16``, ``mem_writeback_chain_l16``,
-``dberr_syndrome_bits_l16`` and ``recover_live_victims_l16``) are in the list
-only for the mutant rows that name them. The ``l8`` entries are those of
-``l16`` without ``regs_id_l16``, those five, the six ``refuse_*`` and
-``proto_*`` answer tests, ``recall_low_entries_l16``,
-``retry_queue_full_l16``, the six ``env_*_l16`` tests and the two
-``reset_one_edge`` tests. At both
-reduced sizes the list holds smoke, every transaction-table row, the races,
-the litmus tests, random traffic with and without recall, ``exhaustion``,
-``exhaustion_axi``, ``retry_saturated``, ``hot_set``, ``full_set``,
-``victim_full``, ``recover_random``, ``reset_mid``, ``err_inject``,
-``atomic_ops``, ``atomic_after_late_compack``, ``dma_bursts`` and
-``latency``. The other error, recovery,
-reset, corner, order and review tests and ``throughput`` run at the release
-sizes only.
+At both reduced sizes the list holds smoke, every transaction-table row, the
+races, the litmus tests, random traffic with and without recall,
+``exhaustion``, ``exhaustion_axi``, ``retry_saturated``, ``hot_set``,
+``full_set``, ``victim_full``, ``recover_random``, ``reset_mid``,
+``err_inject``, ``atomic_ops``, ``atomic_after_late_compack``, ``dma_bursts``
+and ``latency``. A reduced entry is named after its release entry with
+``_l16`` or ``_l8`` added, and it keeps that entry's seed and options unless
+the list says otherwise.
+
+The ``l16`` build also runs every error, poison, recovery, reset and order
+test of the release size, 59 entries in all. These are the ``err_*`` tests,
+the three memory read retry tests, ``mem_stray_rbeat``, the poison and
+data-buffer upset tests (``poison_read``, ``beat_poison``,
+``beat_poison_hop``, ``dberr_poison_bit_rows``, ``inject_poison_bit``,
+``dberr_buffer``, ``dberr_victim``, ``atomic_poison`` and ``dma_poison``),
+every ``recover_*`` test and ``snoop_delay_invset``, every ``reset_*`` test,
+and ``set_misses``, ``race_evict_recall``, ``race_queued_write``,
+``order_class_pass``, ``order_class_same``, ``order_io_grant``,
+``atomic_mdat_held_order`` and ``atomic_tracker_ack_due``. Five of them take
+more than 10 CPU-seconds and are long (``recover_random_bp_l16``,
+``recover_random_delay_l16``, ``recover_ack_table_drain_l16``,
+``err_timeout_default_l16`` and ``err_inject_repeat_l16``). The other 54
+took 79 CPU-seconds together on this tree, and all of them run in CI.
+Besides these, ``l16`` holds ``regs_id_l16``, ``dma_late_owner_l16``, six
+``refuse_*`` and ``proto_*`` answer tests, ``recall_low_entries_l16``,
+``retry_queue_full_l16``, the six ``env_*_l16`` tests, ``reset_one_edge_l16``
+and ``reset_one_edge_poison_l16``. Five long ``l16`` entries
+(``exhaustion_full_set_l16``, ``flt_used_after_write_retry_l16``,
+``mem_writeback_chain_l16``, ``dberr_syndrome_bits_l16`` and
+``recover_live_victims_l16``) are in the list for the mutant rows that name
+them.
+
+The ``l8`` build also runs the seven of those tests whose case depends on the
+tracker count, which sets the line buffers, the CompAck table and the
+trackers the read class may take. They are ``order_class_pass``,
+``order_class_same``, ``atomic_tracker_ack_due``,
+``recover_ack_table_drain``, ``mem_read_retry_limit_full``,
+``mem_stray_rbeat`` and ``dberr_buffer``.
+
+The other corner, far atomic, I/O, completion and answer tests run at the
+release sizes only, and so does ``throughput``. The specification applies
+the throughput target to the release sizes only, and its test conditions ask
+for 48 reads in flight per slice, more than either reduced slice allows, so
+``throughput`` has no reduced entry. ``order_class_pass`` keeps as many read
+fillers as the read class may take, which is every tracker less the minimums
+of the other three classes, and three more. That is 60 fillers at the release
+size, 12 at ``l16`` and 4 at ``l8``.
 
 Each test has a cycle watchdog, and the runner gives it a wall-clock limit,
 five times longer on a build with coverage points. Tests that fail today are
-listed with their reason in ``dv/tests/cases/known_failing.txt``, which is
-empty on this tree. The long entries are not part of CI, and no run of them
-on this tree is recorded. On a tree before the CompAck check of the line
-buffers, thirteen directed protocol tests were run at other seeds on the
-``sf256`` model, ``proto_second_dirty`` at seeds 1 to 30 and
-``proto_recall_stranger`` with the eleven forged tracker answer and CompAck
-tests at seeds 1 to 10 each, and all 150 runs passed.
+listed with their reason in ``dv/tests/cases/known_failing.txt``. On this
+tree it holds the three reduced entries given in the following table. In
+each, the case that the test must reach did not arise, and no check of a
+message failed. Whether the stimulus or the slice keeps the case from arising
+has not been settled for ``order_io_grant_l16``. At ``l8`` the class
+minimums leave the read class a single tracker.
+
+================================  ======================================  ==============================
+Entry                             Case the test must reach                Seen
+================================  ======================================  ==============================
+``order_io_grant_l16``            6 Grant trackers taken again while      0 at seeds 124, 1, 2 and 3,
+                                  their read is kept by an I/O burst      against 13 at ``sf256`` seed
+                                                                          124
+``atomic_tracker_ack_due_l8``     an atomic served on a tracker whose     0 of 210 atomics at seeds
+                                  CompAck was due                         132, 1 and 2, against 4 at
+                                                                          ``l16``
+``mem_read_retry_limit_full_l8``  a read that fails while the read        0 at seeds 121, 1 and 2, with
+                                  limit is full and a miss waits          1 failed attempt in the
+                                                                          600-cycle window, against 7
+                                                                          at ``l16``
+================================  ======================================  ==============================
+
+On a tree before the CompAck check of the line buffers, thirteen directed
+protocol tests were run at other seeds on the ``sf256`` model,
+``proto_second_dirty`` at seeds 1 to 30 and ``proto_recall_stranger`` with
+the eleven forged tracker answer and CompAck tests at seeds 1 to 10 each, and
+all 150 runs passed.
+
+Long entries
+------------
+
+The 74 long entries were run once on this tree with ``LONG=1`` and
+``run_tests.py --only``, two at a time beside a layout run and the builds of
+other trees. The plan and RTL coverage checks are not part of such a run.
+The two ``sf256`` entries ran on a build without coverage points. The
+runner's wall-clock limit was raised to 1,800 s, and the longest entry
+(``random_recall_long``) took 341 s, inside the default of 600 s. 72 entries
+passed and the two ``l8`` entries of the known-failing list failed, in 944
+CPU-seconds together. The results are given in the following table.
+
+==================================  =========  ====  ======  ===========
+Entry                               Build      Seed  Result  CPU-seconds
+==================================  =========  ====  ======  ===========
+``random_shared_long``              ``sf256``  55    passed  114.8
+``random_recall_long``              ``sf256``  90    passed  253.1
+``race_writeback_l16``              ``l16``    31    passed  1.5
+``race_evict_l16``                  ``l16``    32    passed  2.4
+``race_make_unique_l16``            ``l16``    33    passed  0.8
+``rsp_pair_l16``                    ``l16``    35    passed  0.7
+``litmus_mp_l16``                   ``l16``    41    passed  5.2
+``litmus_sb_l16``                   ``l16``    42    passed  4.4
+``litmus_zfence_l16``               ``l16``    43    passed  5.1
+``litmus_zfence_hold_l16``          ``l16``    44    passed  5.1
+``random_private_l16``              ``l16``    51    passed  4.6
+``random_shared_l16``               ``l16``    52    passed  5.3
+``random_backpressure_l16``         ``l16``    53    passed  5.9
+``random_recall_l16``               ``l16``    56    passed  11.2
+``hot_set_l16``                     ``l16``    84    passed  13.8
+``recover_random_l16``              ``l16``    84    passed  33.1
+``exhaustion_axi_l16``              ``l16``    62    passed  11.6
+``err_inject_l16``                  ``l16``    90    passed  8.4
+``exhaustion_full_set_l16``         ``l16``    111   passed  20.8
+``flt_used_after_write_retry_l16``  ``l16``    119   passed  1.0
+``mem_writeback_chain_l16``         ``l16``    120   passed  0.8
+``dberr_syndrome_bits_l16``         ``l16``    121   passed  2.1
+``recover_live_victims_l16``        ``l16``    122   passed  2.1
+``recover_random_bp_l16``           ``l16``    85    passed  39.7
+``recover_random_delay_l16``        ``l16``    134   passed  30.9
+``recover_ack_table_drain_l16``     ``l16``    131   passed  11.7
+``err_timeout_default_l16``         ``l16``    98    passed  49.6
+``err_inject_repeat_l16``           ``l16``    97    passed  14.1
+``smoke_l8``                        ``l8``     1     passed  0.1
+``row_rs_i_l8``                     ``l8``     11    passed  0.1
+``row_rs_u_l8``                     ``l8``     12    passed  0.2
+``row_rs_o_l8``                     ``l8``     13    passed  0.1
+``row_rs_s_l8``                     ``l8``     14    passed  0.1
+``row_rs_o_fr_l8``                  ``l8``     15    passed  0.2
+``row_ru_i_l8``                     ``l8``     16    passed  0.2
+``row_ru_one_l8``                   ``l8``     17    passed  0.2
+``row_ru_many_l8``                  ``l8``     18    passed  0.2
+``row_mu_l8``                       ``l8``     19    passed  0.2
+``row_wb_l8``                       ``l8``     20    passed  0.2
+``row_evict_l8``                    ``l8``     21    passed  0.2
+``race_writeback_l8``               ``l8``     31    passed  1.3
+``race_evict_l8``                   ``l8``     32    passed  2.1
+``race_make_unique_l8``             ``l8``     33    passed  0.8
+``race_grant_l8``                   ``l8``     34    passed  0.8
+``rsp_pair_l8``                     ``l8``     35    passed  0.6
+``litmus_mp_l8``                    ``l8``     41    passed  4.0
+``litmus_sb_l8``                    ``l8``     42    passed  3.3
+``litmus_zfence_l8``                ``l8``     43    passed  4.4
+``litmus_zfence_hold_l8``           ``l8``     44    passed  4.2
+``random_private_l8``               ``l8``     51    passed  4.5
+``random_shared_l8``                ``l8``     52    passed  13.4
+``random_backpressure_l8``          ``l8``     53    passed  14.6
+``random_recall_l8``                ``l8``     56    passed  19.1
+``random_recall_bp_l8``             ``l8``     59    passed  17.4
+``full_set_l8``                     ``l8``     82    passed  0.6
+``victim_full_l8``                  ``l8``     83    passed  2.0
+``hot_set_l8``                      ``l8``     84    passed  31.6
+``retry_saturated_l8``              ``l8``     85    passed  23.6
+``recover_random_l8``               ``l8``     84    passed  39.8
+``exhaustion_l8``                   ``l8``     61    passed  13.5
+``exhaustion_axi_l8``               ``l8``     62    passed  17.4
+``reset_mid_l8``                    ``l8``     63    passed  6.0
+``latency_l8``                      ``l8``     64    passed  2.1
+``err_inject_l8``                   ``l8``     90    passed  12.4
+``atomic_ops_l8``                   ``l8``     92    passed  3.1
+``dma_bursts_l8``                   ``l8``     101   passed  2.1
+``order_class_pass_l8``             ``l8``     123   passed  1.9
+``order_class_same_l8``             ``l8``     148   passed  0.2
+``atomic_tracker_ack_due_l8``       ``l8``     132   failed  13.3
+``recover_ack_table_drain_l8``      ``l8``     131   passed  10.3
+``mem_read_retry_limit_full_l8``    ``l8``     121   failed  9.3
+``mem_stray_rbeat_l8``              ``l8``     202   passed  1.4
+``dberr_buffer_l8``                 ``l8``     150   passed  0.5
+``atomic_after_late_compack_l8``    ``l8``     234   passed  0.2
+==================================  =========  ====  ======  ===========
 
 Reference model
 ---------------
@@ -950,6 +1092,8 @@ The following checks were not run on this tree:
 - ``make formal-faults`` for the read unit and snoop-filter rows (last run
   before the first-beat and CompAck checks of the trackers). Its ten tracker
   rows were run on this tree and each was caught.
-- The long entries of the top-level list (``LONG=1``).
 - The top-level suite at 8 snoop-filter sets, at which only the slice proof
   and its wrapper simulation run.
+- ``make test`` and ``.ci/run`` with the reduced entries of section `Top-level
+  testbench`_ added. Those entries and the long entries were run with
+  ``run_tests.py --only``, so the CI figures above do not count them.

@@ -174,8 +174,9 @@ Details are in the verification and implementation documents.
 
 This tree is not a release, because 6 of the 17 layout runs of the slice
 have not been made on it and `cvh_mem_rd` misses setup by -31.0 ps. Every item below is a missed target, an open proof, a check not
-run on this tree or a weakness found by review. No item is a failing test,
-and the list of known failing tests is empty.
+run on this tree or a weakness found by review. The list of known failing
+tests holds the three entries of the row Reduced sizes, and no other item is a
+failing test.
 
 | Item | Reason |
 |---|---|
@@ -193,8 +194,8 @@ and the list of known failing tests is empty.
 | Mutant rows whose line is gone | Eight rows no longer find their text and are kept in the table as gone. |
 | Data-buffer upsets at the top level | `dberr_buffer` and `dberr_victim` cover CompData, atomic, I/O read and WriteBack readers only. Recall and recovery data, partial I/O writes and the reduced sizes are not covered. |
 | Plan points reached only in this design's order | O6 is reached only by holding `m_rsp_ready` low, and F19 only on lines that keep a poisoned beat. |
-| Long entries | The long entries and the `l8` build (`LONG=1`) are outside CI, and no run of them on this tree is recorded. |
-| Reduced sizes | Most error, recovery, reset and ordering tests and `throughput` run at the release sizes only. |
+| Long entries | The long entries and the `l8` build (`LONG=1`) are outside CI. In one run of all 74 on this tree, every entry passed but the two `l8` entries of the known-failing list, and the two `sf256` entries ran on a build without coverage points. |
+| Reduced sizes | The corner, far atomic, I/O, completion and most answer tests run at the release sizes only. `throughput` has no reduced entry, because its target and its 48 reads in flight hold at the release sizes only. Three reduced entries fail because the case they must reach does not arise, `order_io_grant_l16` for a reason not yet found, and `atomic_tracker_ack_due_l8` and `mem_read_retry_limit_full_l8` because the class minimums leave the read class one tracker at `l8`. |
 | Snoop data row error records | An error found in the snoop data rows of `cvh_hop_snpbuf` is recorded as a line-buffer error with the word, syndrome, beat and HTID of the line buffer's last read, so the record does not describe that row. Found by reading the RTL. |
 | Requester obligation 12 not checked | The core models keep `txn` values distinct and send CompAck without waiting by construction, and no monitor checks either rule. The slice proof's core model sends no new request for a line while its CompAck is owed, so a request sent before that CompAck is covered by simulation only. |
 | Requester wait limit of `hot_set_l8` | The test passes as listed (longest wait 11,791 cycles against 12,800), but seeds 85 to 88 reach up to 12,712, and with every reset shortened to one edge seed 84 reached 13,681. The limit is tight at the `l8` sizes. |
