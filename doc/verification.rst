@@ -113,12 +113,19 @@ size, 12 at ``l16`` and 4 at ``l8``.
 
 Each test has a cycle watchdog, and the runner gives it a wall-clock limit,
 five times longer on a build with coverage points. Tests that fail today are
-listed with their reason in ``dv/tests/cases/known_failing.txt``. On this
-tree it holds the three reduced entries given in the following table. In
-each, the case that the test must reach did not arise, and no check of a
-message failed. Whether the stimulus or the slice keeps the case from arising
-has not been settled for ``order_io_grant_l16``. At ``l8`` the class
-minimums leave the read class a single tracker.
+listed with their reason in ``dv/tests/cases/known_failing.txt``. On this tree
+it holds the three reduced entries given in the following table. In each, the
+case that the test must reach did not arise, and no check of a message failed.
+In ``order_io_grant_l16`` the 32 I/O line reads of slice 5 take the trackers
+that the read class could use, which the class rules allow because the read
+class has no minimum. The stores to the burst lines are therefore retried (271
+RetryAcks in slice 5 against 1 at ``sf256``). At seed 124 their resent
+requests reach the slice from cycle 3,057 on, after the held snoop answer that
+keeps the bursts open has been released at cycle 2,827, so no store's read
+goes out during a burst. A copy of the test that prints the port messages of
+slice 5, in a build folder, showed this. At ``l8`` the class minimums leave
+the read class a single tracker. The test limits of all three stay as they
+are, because none of them follows from a bound of the specification.
 
 ================================  ======================================  ==============================
 Entry                             Case the test must reach                Seen

@@ -195,7 +195,7 @@ failing test.
 | Data-buffer upsets at the top level | `dberr_buffer` and `dberr_victim` cover CompData, atomic, I/O read and WriteBack readers only. Recall and recovery data, partial I/O writes and the reduced sizes are not covered. |
 | Plan points reached only in this design's order | O6 is reached only by holding `m_rsp_ready` low, and F19 only on lines that keep a poisoned beat. |
 | Long entries | The long entries and the `l8` build (`LONG=1`) are outside CI. In one run of all 74 on this tree, every entry passed but the two `l8` entries of the known-failing list, and the two `sf256` entries ran on a build without coverage points. |
-| Reduced sizes | The corner, far atomic, I/O, completion and most answer tests run at the release sizes only. `throughput` has no reduced entry, because its target and its 48 reads in flight hold at the release sizes only. Three reduced entries fail because the case they must reach does not arise, `order_io_grant_l16` for a reason not yet found, and `atomic_tracker_ack_due_l8` and `mem_read_retry_limit_full_l8` because the class minimums leave the read class one tracker at `l8`. |
+| Reduced sizes | The corner, far atomic, I/O, completion and most answer tests run at the release sizes only. `throughput` has no reduced entry, because its target and its 48 reads in flight hold at the release sizes only. Three reduced entries fail because the case they must reach does not arise. In `order_io_grant_l16` the I/O reads of the burst hold the trackers the read class could take, and in `atomic_tracker_ack_due_l8` and `mem_read_retry_limit_full_l8` the class minimums leave the read class one tracker. |
 | Snoop data row error records | An error found in the snoop data rows of `cvh_hop_snpbuf` is recorded as a line-buffer error with the word, syndrome, beat and HTID of the line buffer's last read, so the record does not describe that row. Found by reading the RTL. |
 | Requester obligation 12 not checked | The core models keep `txn` values distinct and send CompAck without waiting by construction, and no monitor checks either rule. The slice proof's core model sends no new request for a line while its CompAck is owed, so a request sent before that CompAck is covered by simulation only. |
 | Requester wait limit of `hot_set_l8` | The test passes as listed (longest wait 11,791 cycles against 12,800), but seeds 85 to 88 reach up to 12,712, and with every reset shortened to one edge seed 84 reached 13,681. The limit is tight at the `l8` sizes. |
