@@ -103,29 +103,21 @@ trackers the read class may take. They are ``order_class_pass``,
 ``mem_stray_rbeat`` and ``dberr_buffer``.
 
 The other corner, far atomic, I/O, completion and answer tests run at the
-release sizes only, and so does ``throughput``. The specification applies
-the throughput target to the release sizes only, and its test conditions ask
-for 48 reads in flight per slice, more than either reduced slice allows, so
-``throughput`` has no reduced entry. ``order_class_pass`` keeps as many read
-fillers as the read class may take, which is every tracker less the minimums
-of the other three classes, and three more. That is 60 fillers at the release
-size, 12 at ``l16`` and 4 at ``l8``.
+release sizes only, and so does ``throughput``. The specification applies the
+throughput target to the release sizes only, and its test conditions ask for
+48 reads in flight per slice, more than either reduced slice allows, so
+``throughput`` has no reduced entry. A trial run at ``l16`` (seed 65, not in
+the list) measured 0.198 requests per cycle in the slowest slice and 0.213 as
+the mean of eight, and failed its own check of the conditions, with 64.3 %
+snoop-filter hits against 70 % and at most 12 reads in flight.
+``order_class_pass`` keeps as many read fillers as the read class may take,
+which is every tracker less the minimums of the other three classes, and three
+more. That is 60 fillers at the release size, 12 at ``l16`` and 4 at ``l8``.
 
 Each test has a cycle watchdog, and the runner gives it a wall-clock limit,
 five times longer on a build with coverage points. Tests that fail today are
 listed with their reason in ``dv/tests/cases/known_failing.txt``. On this tree
-it holds the three reduced entries given in the following table. In each, the
-case that the test must reach did not arise, and no check of a message failed.
-In ``order_io_grant_l16`` the 32 I/O line reads of slice 5 take the trackers
-that the read class could use, which the class rules allow because the read
-class has no minimum. The stores to the burst lines are therefore retried (271
-RetryAcks in slice 5 against 1 at ``sf256``). At seed 124 their resent
-requests reach the slice from cycle 3,057 on, after the held snoop answer that
-keeps the bursts open has been released at cycle 2,827, so no store's read
-goes out during a burst. A copy of the test that prints the port messages of
-slice 5, in a build folder, showed this. At ``l8`` the class minimums leave
-the read class a single tracker. The test limits of all three stay as they
-are, because none of them follows from a bound of the specification.
+it holds the three reduced entries given in the following table.
 
 ================================  ======================================  ==============================
 Entry                             Case the test must reach                Seen
@@ -141,6 +133,23 @@ Entry                             Case the test must reach                Seen
                                                                           600-cycle window, against 7
                                                                           at ``l16``
 ================================  ======================================  ==============================
+
+In each of them the case that the test must reach did not arise, and no check
+of a message failed. In ``order_io_grant_l16`` the 32 I/O line reads of slice
+5 take the trackers that the read class could use, which the class rules allow
+because the read class has no minimum. The stores to the burst lines are
+therefore retried (271 RetryAcks in slice 5 against 1 at ``sf256``). At seed
+124 their resent requests reach the slice from cycle 3,057 on, after the held
+snoop answer that keeps the bursts open has been released at cycle 2,827, so
+no store's read goes out during a burst. A copy of the test that prints the
+port messages of slice 5, in a build folder, showed this. At ``l8`` the class
+minimums leave the read class a single tracker. A copy of
+``mem_read_retry_limit_full`` that prints the AR requests of slice 3 showed
+the eight reads that fill the limit at cycles 92 to 190, one more read at
+cycle 243 (the one failed attempt) and no other read until cycle 5,798, while
+the test's 372 misses, sent at once, waited for that tracker. The test limits
+of all three stay as they are, because none of them follows from a bound of
+the specification.
 
 On a tree before the CompAck check of the line buffers, thirteen directed
 protocol tests were run at other seeds on the ``sf256`` model,
