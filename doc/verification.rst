@@ -84,8 +84,8 @@ and ``set_misses``, ``race_evict_recall``, ``race_queued_write``,
 ``atomic_mdat_held_order`` and ``atomic_tracker_ack_due``. Five of them take
 more than 10 CPU-seconds and are long (``recover_random_bp_l16``,
 ``recover_random_delay_l16``, ``recover_ack_table_drain_l16``,
-``err_timeout_default_l16`` and ``err_inject_repeat_l16``). The other 54
-took 79 CPU-seconds together on this tree, and all of them run in CI.
+``err_timeout_default_l16`` and ``err_inject_repeat_l16``). The other 54 run
+in CI and took 79 and 87 CPU-seconds together in two runs on this tree.
 Besides these, ``l16`` holds ``regs_id_l16``, ``dma_late_owner_l16``, six
 ``refuse_*`` and ``proto_*`` answer tests, ``recall_low_entries_l16``,
 ``retry_queue_full_l16``, the six ``env_*_l16`` tests, ``reset_one_edge_l16``
@@ -93,7 +93,8 @@ and ``reset_one_edge_poison_l16``. Five long ``l16`` entries
 (``exhaustion_full_set_l16``, ``flt_used_after_write_retry_l16``,
 ``mem_writeback_chain_l16``, ``dberr_syndrome_bits_l16`` and
 ``recover_live_victims_l16``) are in the list for the mutant rows that name
-them.
+them. The 95 ``l16`` entries that run in CI took 206 CPU-seconds in one run,
+in which 94 passed and ``order_io_grant_l16`` failed as listed.
 
 The ``l8`` build also runs the seven of those tests whose case depends on the
 tracker count, which sets the line buffers, the CompAck table and the
