@@ -23,7 +23,7 @@ export TMPDIR ?= /tmp
 # Wall-clock and CPU time of one command, printed after it
 timed = TIMEFORMAT="time $(1): %0R s, cpu %0U s user %0S s system" && time
 
-.PHONY: all lint lint-size test elab formal formal-sim formal-slice formal-slice-induction formal-slice-sim formal-slice-faults formal-faults model mutants synth synth-layout gl pnr pnr-budgets clean unit-build top-build top-suite check-files coverage coverage-report
+.PHONY: all lint lint-size test elab formal formal-sim formal-slice formal-slice-induction formal-slice-sim formal-slice-faults formal-faults model mutants synth synth-layout gl pnr pnr-budgets pnr-retime clean unit-build top-build top-suite check-files coverage coverage-report
 
 all: lint test elab
 
@@ -342,6 +342,14 @@ pnr-budgets: check-files
 	SLICES=0 GLUE=0 UNITS=$(LAYOUT_CONFIG) syn/run_synth.sh $(BUILD_ABS)/syn-budgets
 	cp $(BUILD_ABS)/syn-budgets/by_unit/budgets.sdc syn/pnr/budgets.sdc
 
+# The flow of one unit, and the routed unit timed with the current budget
+# table (syn/pnr/retime.tcl)
+PNR_FLOW = $(MAKE) --no-print-directory -f $$FLOW_HOME/Makefile \
+  DESIGN_CONFIG=$(abspath syn/pnr/config.mk) UNIT=$$unit WORK_HOME=$(PNR_DIR)/$$unit
+PNR_RETIME = $(PNR_FLOW) run RUN_SCRIPT=$(abspath syn/pnr/retime.tcl) \
+  RUN_LOG_NAME_STEM=6_retime > $(PNR_DIR)/$$unit.retime.log 2>&1 \
+  || { echo "pnr: $$unit retime failed, see $(PNR_DIR)/$$unit.retime.log"; status=1; }
+
 pnr:
 	@if [ -z "$${FLOW_HOME:-}" ] || [ ! -f "$$FLOW_HOME/Makefile" ]; then \
 	  echo "error: FLOW_HOME does not hold OpenROAD-flow-scripts"; exit 1; fi
@@ -349,11 +357,20 @@ pnr:
 	@status=0; for unit in $(PNR_UNITS); do \
 	  echo "pnr: $$unit (NUM_CORES=$${NUM_CORES:-all}), log $(PNR_DIR)/$$unit.log"; \
 	  start=$$(date +%s); \
-	  if ! $(MAKE) --no-print-directory -f $$FLOW_HOME/Makefile \
-	      DESIGN_CONFIG=$(abspath syn/pnr/config.mk) UNIT=$$unit \
-	      WORK_HOME=$(PNR_DIR)/$$unit > $(PNR_DIR)/$$unit.log 2>&1; then \
+	  if $(PNR_FLOW) > $(PNR_DIR)/$$unit.log 2>&1; then \
+	    $(PNR_RETIME); \
+	  else \
 	    echo "pnr: $$unit flow failed, see $(PNR_DIR)/$$unit.log"; status=1; fi; \
 	  echo "pnr: $$unit took $$(( $$(date +%s) - start )) s"; \
+	done; \
+	python3 syn/pnr/report.py $(PNR_DIR) $(PNR_UNITS) || status=1; \
+	exit $$status
+
+# Routed units timed again after a change of the budget table alone. A unit
+# whose RTL or floorplan changed needs make pnr instead.
+pnr-retime:
+	@status=0; for unit in $(PNR_UNITS); do \
+	  $(PNR_RETIME); \
 	done; \
 	python3 syn/pnr/report.py $(PNR_DIR) $(PNR_UNITS) || status=1; \
 	exit $$status

@@ -160,7 +160,7 @@ Step                                  Wall-clock      Peak memory
 ``l16`` slice, synthesis and timing   4 min 21 s      910 MB
 ``l8`` slice, synthesis and timing    2 min 56 s      830 MB
 Run by unit at the ``l16`` sizes      2 min 12 s      629 MB
-Port budgets from the run by unit     4 min 52 s      859 MB
+Port budgets from the run by unit     21 min 6 s      7,997 MB
 Slice at 8,192 sets, synthesis        13 min 0 s      1,635 MB
 Slice at 8,192 sets, timing           33 s            1,762 MB
 Slice at 256 sets, synthesis          21 min 23 s     1,630 MB
@@ -226,10 +226,17 @@ A path from an input to an output of one unit with no register between them
 keeps at least its own delay between its two crossings, because both crossings
 sit at half of their nets' slack, but no more when it is the worst path of
 both nets, and the layout adds port buffers and wires at both ends.
-``syn/pnr/budgets.tcl`` therefore finds the worst paths through each unit and,
+``syn/pnr/budgets.tcl`` therefore times the paths through each unit and,
 where the two crossings of such a path are closer than its delay plus 150 ps,
 moves them apart by half of the shortfall each, within the times of their
 nets. The units at the two ends of the path give up that part of their share.
+The paths are the 8 worst through the unit to each endpoint of the slice, and
+the worst through each pair of an input and an output that the unit joins.
+The pairs are found on each unit's module linked alone, as the inputs in the
+fan-in of each output, and a pair is timed in the slice only where its
+crossings are closer than the arrival at the output less the arrival at the
+input, plus 150 ps, because no path through it can be longer. The worst paths
+by endpoint alone left out pairs that are never the worst to their endpoint.
 
 A port takes one budget where every bit has the same delay, and one budget a
 bit otherwise, so the table holds about 22,700 budgets. A budget shared as the
@@ -249,30 +256,32 @@ Margins
 The margin of a port is the time that the budget leaves to the unit beyond its
 use in the slice, for its worst path from or to the port. The smallest margin
 of each unit in ``syn/pnr/budgets.sdc`` is given in the following table, with
-the count of budgets and the port that has it. Untimed ports are not counted,
-and a path through a unit counts at both of its ports.
+the count of budgets that have a margin and the port that has it. Untimed
+ports are not counted, nor are ports whose net the unit takes whole (a slice
+port or a net with no load), and a path through a unit counts at both of its
+ports. ``syn/pnr/budgets.tcl`` prints the smallest margin of each unit.
 
 ===================  =======  ========  ===========================
 Unit                 Budgets  Smallest  Port
                               margin
 ===================  =======  ========  ===========================
-``cvh_victim``       1,444    239 ps    ``rcv_release``
-``cvh_tracker``      2,337    245 ps    ``trk_rsp_done``
-``cvh_recover``      1,731    275 ps    ``rsv_req``
-``cvh_mem_rd``       1,686    291 ps    ``det_trk``
-``cvh_sf``           2,527    296 ps    ``rcv_row_done``
+``cvh_victim``       1,445    239 ps    ``rcv_release``
+``cvh_recover``      1,733    255 ps    ``rsv_req``
+``cvh_tracker``      2,887    260 ps    ``trk_rsp_done``
+``cvh_sf``           2,530    280 ps    ``rcv_drop``
+``cvh_mem_rd``       2,230    291 ps    ``det_trk``
 ``cvh_sf_store``     1,905    303 ps    ``queue_count``
-``cvh_homeop``       1,700    314 ps    ``rsp_done``
-``cvh_ingress``      129      323 ps    ``rel_valid``
+``cvh_homeop``       1,700    320 ps    ``rsp_done``
+``cvh_ingress``      129      322 ps    ``rel_valid``
+``cvh_hop_snpbuf``   322      368 ps    ``got``
 ``cvh_egress``       338      397 ps    ``vic_free_named``
-``cvh_hop_snpbuf``   322      411 ps    ``got``
 ``cvh_io_in``        595      593 ps    ``init_done``
-``cvh_mem_wr``       813      593 ps    ``init_done``
+``cvh_mem_wr``       814      593 ps    ``init_done``
 ``cvh_snoop``        1,807    593 ps    ``init_done``
 ``cvh_databuf``      1,089    641 ps    ``lb_rd_row``
 ``cvh_dsend``        820      699 ps    ``at_ready``
 ``cvh_hop_payload``  1,170    719 ps    ``atomic_take``
-``cvh_mem_flt``      91       768 ps    ``look_la``
+``cvh_mem_flt``      91       767 ps    ``look_la``
 ===================  =======  ========  ===========================
 
 The slice by unit had a worst slack of +583.0 ps when the table was derived.
@@ -294,9 +303,17 @@ laid out as its three sub-units (``cvh_mem_rd``, ``cvh_mem_wr`` and
 their wires and passes when all three pass. The slice's own logic outside
 its units (2,133 cells) is not laid out.
 
+After its flow, each unit is timed again at both corners by
+``syn/pnr/retime.tcl``, on the routed design with the parasitics extracted by
+the final report and the constraints read anew from ``cvh_unit.sdc`` and the
+current budget table. The report names the table by its SHA-1. ``make
+pnr-retime`` repeats that timing alone after a change of the budget table, for
+units whose RTL and floorplan are unchanged, and takes about 10 s a unit.
+The budget table sets maximum delays only, so hold repair is not affected.
+
 A unit passes when every net is routed, the detailed router leaves no DRC
 violation, and neither setup nor hold slack is negative at the slow (WC) or
-the fast (BC) corner at 2604 ps. ``make pnr`` fails when a unit misses, when
+the fast (BC) corner at 2604 ps with the current budget table. ``make pnr`` fails when a unit misses, when
 its flow stops, or when a report, section or value is missing. For a unit
 without a final report, the table adds the figures of the last step that
 wrote timing and the step that stopped, and those figures never make a unit

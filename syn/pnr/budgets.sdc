@@ -545,13 +545,13 @@ set unit_budgets {
   cvh_databuf      {lb_rd_err_syndrome[*]}              out    1643   125.7  1797.9
   cvh_databuf      {lb_rd_err_word[*]}                  out    1643   125.8  1797.9
   cvh_databuf      lb_rd_poison                         out    1335   106.2  2433.7
-  cvh_databuf      {lb_rd_row[4]}                       in     1548   652.8  2245.2
-  cvh_databuf      {lb_rd_row[3]}                       in     1510   652.7  2255.5
+  cvh_databuf      {lb_rd_row[4]}                       in     1578   652.8  2245.2
+  cvh_databuf      {lb_rd_row[3]}                       in     1570   652.7  2255.5
   cvh_databuf      {lb_rd_row[2]}                       in     1604   683.7  2245.1
-  cvh_databuf      {lb_rd_row[1]}                       in     1464   655.3  2245.1
+  cvh_databuf      {lb_rd_row[1]}                       in     1578   655.3  2245.1
   cvh_databuf      {lb_rd_row[0]}                       in     1194   137.6  2248.7
   cvh_databuf      lb_rd_uncorr                         out    1675   100.4  1759.2
-  cvh_databuf      lb_rd_valid                          in     1458   559.6  2201.5
+  cvh_databuf      lb_rd_valid                          in     1486   559.6  2201.5
   cvh_databuf      {lb_wr_data[255]}                    in     1070   133.3  2005.8
   cvh_databuf      {lb_wr_data[254]}                    in     1070   133.9  2004.7
   cvh_databuf      {lb_wr_data[253]}                    in     1087   130.6  2042.8
@@ -1169,28 +1169,28 @@ set unit_budgets {
   cvh_dsend        {at_trk[2]}                          in      998   152.0  1842.1
   cvh_dsend        {at_trk[1]}                          in     1040   154.1  1925.3
   cvh_dsend        {at_trk[0]}                          in     1011   153.8  1867.2
-  cvh_dsend        at_valid                             in     1142   363.2  2035.5
+  cvh_dsend        at_valid                             in     1170   363.2  2035.5
   cvh_dsend        {data_sent_buf[3]}                   out    1324   142.8  2418.6
   cvh_dsend        {data_sent_buf[2]}                   out    1333   131.8  2412.2
   cvh_dsend        {data_sent_buf[1]}                   out    1344   131.0  2390.1
   cvh_dsend        {data_sent_buf[0]}                   out    1340   140.5  2388.5
   cvh_dsend        data_sent_valid                      out    1339   111.1  2420.1
   cvh_dsend        {lb_data_req[15]}                    in     1064   181.3  1946.1
-  cvh_dsend        {lb_data_req[14]}                    in     1071   188.7  1951.7
-  cvh_dsend        {lb_data_req[13]}                    in     1066   193.3  1938.6
+  cvh_dsend        {lb_data_req[14]}                    in     1065   188.7  1951.7
+  cvh_dsend        {lb_data_req[13]}                    in     1043   193.3  1938.6
   cvh_dsend        {lb_data_req[12]}                    in     1041   185.0  1897.0
-  cvh_dsend        {lb_data_req[11]}                    in     1033   201.1  1863.5
+  cvh_dsend        {lb_data_req[11]}                    in     1018   201.1  1863.5
   cvh_dsend        {lb_data_req[10]}                    in     1033   193.0  1871.2
   cvh_dsend        {lb_data_req[9]}                     in     1046   188.7  1901.6
   cvh_dsend        {lb_data_req[8]}                     in     1042   184.8  1897.5
   cvh_dsend        {lb_data_req[7]}                     in     1039   191.0  1885.9
-  cvh_dsend        {lb_data_req[6]}                     in     1009   193.7  1824.0
-  cvh_dsend        {lb_data_req[5]}                     in      990   196.4  1815.6
-  cvh_dsend        {lb_data_req[4]}                     in      997   196.6  1807.8
-  cvh_dsend        {lb_data_req[3]}                     in      965   192.4  1813.6
-  cvh_dsend        {lb_data_req[2]}                     in      964   154.5  1773.2
-  cvh_dsend        {lb_data_req[1]}                     in      847   200.8  1773.7
-  cvh_dsend        {lb_data_req[0]}                     in      865   198.1  1776.8
+  cvh_dsend        {lb_data_req[6]}                     in      989   193.7  1824.0
+  cvh_dsend        {lb_data_req[5]}                     in      965   196.4  1815.6
+  cvh_dsend        {lb_data_req[4]}                     in      967   196.6  1807.8
+  cvh_dsend        {lb_data_req[3]}                     in      940   192.4  1813.6
+  cvh_dsend        {lb_data_req[2]}                     in      853   154.5  1773.2
+  cvh_dsend        {lb_data_req[1]}                     in      864   200.8  1773.7
+  cvh_dsend        {lb_data_req[0]}                     in      882   198.1  1776.8
   cvh_dsend        {lb_gstate[31]}                      in     1273   125.9  2418.4
   cvh_dsend        {lb_gstate[30]}                      in     1287   125.9  2446.7
   cvh_dsend        {lb_gstate[29]}                      in     1260   125.9  2392.4
@@ -1481,12 +1481,12 @@ set unit_budgets {
   cvh_dsend        {lb_rd_data[0]}                      in     1282   133.9  2429.1
   cvh_dsend        lb_rd_data_valid                     in      913   100.5  1723.5
   cvh_dsend        lb_rd_poison                         in     1270   106.2  2433.7
-  cvh_dsend        {lb_rd_row[4]}                       out    1057   652.8  2245.2
-  cvh_dsend        {lb_rd_row[3]}                       out    1095   652.7  2255.5
+  cvh_dsend        {lb_rd_row[4]}                       out    1027   652.8  2245.2
+  cvh_dsend        {lb_rd_row[3]}                       out    1035   652.7  2255.5
   cvh_dsend        {lb_rd_row[2]}                       out    1001   683.7  2245.1
-  cvh_dsend        {lb_rd_row[1]}                       out    1141   655.3  2245.1
+  cvh_dsend        {lb_rd_row[1]}                       out    1027   655.3  2245.1
   cvh_dsend        {lb_rd_row[0]}                       out    1411   137.6  2248.7
-  cvh_dsend        lb_rd_valid                          out    1147   559.6  2201.5
+  cvh_dsend        lb_rd_valid                          out    1119   559.6  2201.5
   cvh_dsend        {lb_src[79]}                         in     1112   131.3  2092.2
   cvh_dsend        {lb_src[78]}                         in     1106   129.5  2080.9
   cvh_dsend        {lb_src[77]}                         in     1105   129.7  2079.1
@@ -1705,7 +1705,7 @@ set unit_budgets {
   cvh_dsend        {m_dat_tgt[*]}                       out     782   123.9  1822.8
   cvh_dsend        {m_dat_txn[*]}                       out     782   123.9  1822.8
   cvh_dsend        m_dat_valid                          out     782   106.1  1822.8
-  cvh_dsend        pick_hold                            in     1177   317.4  2034.8
+  cvh_dsend        pick_hold                            in     1139   317.4  2034.8
   cvh_dsend        {trk_src[79]}                        in     1232   136.0  2326.9
   cvh_dsend        {trk_src[78]}                        in     1243   135.9  2349.7
   cvh_dsend        {trk_src[77]}                        in     1233   135.8  2328.9
@@ -2376,7 +2376,7 @@ set unit_budgets {
   cvh_homeop       {io_cpl_tag[*]}                      out     782   383.9  1822.8
   cvh_homeop       io_cpl_valid                         out     782   322.2  1822.8
   cvh_homeop       io_cpl_write                         out     782   335.6  1822.8
-  cvh_homeop       lb_hold                              out    1428   317.4  2034.8
+  cvh_homeop       lb_hold                              out    1466   317.4  2034.8
   cvh_homeop       {lb_rd_data[255]}                    in     1257   133.9  2379.9
   cvh_homeop       {lb_rd_data[254]}                    in     1268   134.3  2400.7
   cvh_homeop       {lb_rd_data[253]}                    in     1262   133.9  2390.0
@@ -3241,12 +3241,12 @@ set unit_budgets {
   cvh_homeop       {rsp_done[9]}                        in      730   326.9  1132.7
   cvh_homeop       {rsp_done[8]}                        in      756   380.8  1130.2
   cvh_homeop       {rsp_done[7]}                        in      713   333.8  1090.3
-  cvh_homeop       {rsp_done[6]}                        in      732   383.2  1078.9
-  cvh_homeop       {rsp_done[5]}                        in      677   430.6  1036.6
-  cvh_homeop       {rsp_done[4]}                        in      722   397.3  1045.1
-  cvh_homeop       {rsp_done[3]}                        in      707   383.6  1029.0
-  cvh_homeop       {rsp_done[2]}                        in      715   391.8  1037.5
-  cvh_homeop       {rsp_done[1]}                        in      674   360.1   987.7
+  cvh_homeop       {rsp_done[6]}                        in      724   383.2  1078.9
+  cvh_homeop       {rsp_done[5]}                        in      717   430.6  1036.6
+  cvh_homeop       {rsp_done[4]}                        in      714   397.3  1045.1
+  cvh_homeop       {rsp_done[3]}                        in      673   383.6  1029.0
+  cvh_homeop       {rsp_done[2]}                        in      699   391.8  1037.5
+  cvh_homeop       {rsp_done[1]}                        in      621   360.1   987.7
   cvh_homeop       {rsp_done[0]}                        in      724   365.6  1080.6
   cvh_homeop       {snp_got[15]}                        in      717   131.2  1301.2
   cvh_homeop       {snp_got[14]}                        in      670   131.2  1208.4
@@ -3258,11 +3258,11 @@ set unit_budgets {
   cvh_homeop       {snp_got[8]}                         in      610   130.9  1087.9
   cvh_homeop       {snp_got[7]}                         in      579   129.5  1028.2
   cvh_homeop       {snp_got[6]}                         in      574   130.4  1016.9
-  cvh_homeop       {snp_got[5]}                         in      548   131.3   964.7
+  cvh_homeop       {snp_got[5]}                         in      540   131.3   964.7
   cvh_homeop       {snp_got[4]}                         in      553   130.9   973.8
-  cvh_homeop       {snp_got[3]}                         in      545   131.1   957.7
-  cvh_homeop       {snp_got[2]}                         in      549   131.1   966.2
-  cvh_homeop       {snp_got[1]}                         in      543   130.9   954.0
+  cvh_homeop       {snp_got[3]}                         in      524   131.1   957.7
+  cvh_homeop       {snp_got[2]}                         in      545   131.1   966.2
+  cvh_homeop       {snp_got[1]}                         in      500   130.9   954.0
   cvh_homeop       {snp_got[0]}                         in      586   132.0  1039.0
   cvh_homeop       {snp_rd_data[255]}                   in     1240   125.6  2352.7
   cvh_homeop       {snp_rd_data[254]}                   in     1250   125.3  2373.7
@@ -3937,10 +3937,10 @@ set unit_budgets {
   cvh_homeop       {vd_wr_row[0]}                       out    1311   279.6  2307.5
   cvh_homeop       vd_wr_valid                          out    1404   264.3  2136.4
   cvh_homeop       {vic_alloc_trk[3]}                   out     996  1053.1  2164.7
-  cvh_homeop       {vic_alloc_trk[2]}                   out    1003  1132.1  2071.5
+  cvh_homeop       {vic_alloc_trk[2]}                   out     949  1132.1  2071.5
   cvh_homeop       {vic_alloc_trk[1]}                   out     985  1051.6  2187.5
-  cvh_homeop       {vic_alloc_trk[0]}                   out    1024  1087.2  2073.2
-  cvh_homeop       vic_alloc_valid                      out     820  1300.1  1994.5
+  cvh_homeop       {vic_alloc_trk[0]}                   out    1017  1087.2  2073.2
+  cvh_homeop       vic_alloc_valid                      out     780  1300.1  1994.5
   cvh_homeop       vic_claim                            out    1492   387.8  1838.0
   cvh_homeop       {vic_done_idx[3]}                    out    1335   139.0  2399.9
   cvh_homeop       {vic_done_idx[2]}                    out    1348   131.4  2381.8
@@ -3951,7 +3951,7 @@ set unit_budgets {
   cvh_homeop       {vic_free_idx[2]}                    in     1323   129.8  2514.8
   cvh_homeop       {vic_free_idx[1]}                    in     1325   133.4  2514.7
   cvh_homeop       {vic_free_idx[0]}                    in     1324   133.2  2514.7
-  cvh_homeop       vic_free_valid                       in      595   325.3  1022.4
+  cvh_homeop       vic_free_valid                       in      649   325.3  1022.4
   cvh_hop_payload  {alloc_class[*]}                     in     1216   142.7  2288.8
   cvh_hop_payload  {alloc_trk[3]}                       in     1175   367.4  1982.0
   cvh_hop_payload  {alloc_trk[2]}                       in     1135   361.8  1907.6
@@ -5128,11 +5128,11 @@ set unit_budgets {
   cvh_hop_snpbuf   {alloc_trk[0]}                       in     1130   360.0  1899.0
   cvh_hop_snpbuf   alloc_valid                          in     1062   122.3  1999.9
   cvh_hop_snpbuf   {first_src[4]}                       out    1728   125.8  1795.4
-  cvh_hop_snpbuf   {first_src[3]}                       out    1618   131.8  1841.9
-  cvh_hop_snpbuf   {first_src[2]}                       out    1621   136.7  1831.2
-  cvh_hop_snpbuf   {first_src[1]}                       out    1623   139.7  1823.3
+  cvh_hop_snpbuf   {first_src[3]}                       out    1622   131.8  1841.9
+  cvh_hop_snpbuf   {first_src[2]}                       out    1637   136.7  1831.2
+  cvh_hop_snpbuf   {first_src[1]}                       out    1662   139.7  1823.3
   cvh_hop_snpbuf   {first_src[0]}                       out    1615   139.5  1839.6
-  cvh_hop_snpbuf   first_taken                          in     1635   734.0  2366.6
+  cvh_hop_snpbuf   first_taken                          in     1695   734.0  2366.6
   cvh_hop_snpbuf   {first_trk[3]}                       out    1441   232.9  2093.3
   cvh_hop_snpbuf   {first_trk[2]}                       out    1451   231.9  2075.2
   cvh_hop_snpbuf   {first_trk[1]}                       out    1462   213.5  2070.9
@@ -5148,11 +5148,11 @@ set unit_budgets {
   cvh_hop_snpbuf   {got[8]}                             out    1995   130.9  1087.9
   cvh_hop_snpbuf   {got[7]}                             out    2026   129.5  1028.2
   cvh_hop_snpbuf   {got[6]}                             out    2031   130.4  1016.9
-  cvh_hop_snpbuf   {got[5]}                             out    2057   131.3   964.7
+  cvh_hop_snpbuf   {got[5]}                             out    2065   131.3   964.7
   cvh_hop_snpbuf   {got[4]}                             out    2052   130.9   973.8
-  cvh_hop_snpbuf   {got[3]}                             out    2060   131.1   957.7
-  cvh_hop_snpbuf   {got[2]}                             out    2056   131.1   966.2
-  cvh_hop_snpbuf   {got[1]}                             out    2062   130.9   954.0
+  cvh_hop_snpbuf   {got[3]}                             out    2081   131.1   957.7
+  cvh_hop_snpbuf   {got[2]}                             out    2060   131.1   966.2
+  cvh_hop_snpbuf   {got[1]}                             out    2105   130.9   954.0
   cvh_hop_snpbuf   {got[0]}                             out    2019   132.0  1039.0
   cvh_hop_snpbuf   rd_corr                              out    1675    99.9  1758.5
   cvh_hop_snpbuf   {rd_data[255]}                       out    1365   125.6  2352.7
@@ -5449,43 +5449,43 @@ set unit_budgets {
   cvh_ingress      {alloc_la[40]}                       out    1630   150.9  1878.5
   cvh_ingress      {alloc_la[39]}                       out    1655   152.4  1849.8
   cvh_ingress      {alloc_la[38]}                       out    1669   150.1  1791.5
-  cvh_ingress      {alloc_la[37]}                       out    1588   154.6  1878.3
-  cvh_ingress      {alloc_la[36]}                       out    1668   148.9  1829.9
+  cvh_ingress      {alloc_la[37]}                       out    1599   154.6  1878.3
+  cvh_ingress      {alloc_la[36]}                       out    1669   148.9  1829.9
   cvh_ingress      {alloc_la[35]}                       out    1612   151.3  1833.5
-  cvh_ingress      {alloc_la[34]}                       out    1597   160.2  1854.0
+  cvh_ingress      {alloc_la[34]}                       out    1604   160.2  1854.0
   cvh_ingress      {alloc_la[33]}                       out    1635   129.3  1810.1
   cvh_ingress      {alloc_la[32]}                       out    1615   147.1  1854.4
   cvh_ingress      {alloc_la[31]}                       out    1632   145.6  1799.8
-  cvh_ingress      {alloc_la[30]}                       out    1610   148.7  1840.9
-  cvh_ingress      {alloc_la[29]}                       out    1603   131.4  1870.9
-  cvh_ingress      {alloc_la[28]}                       out    1626   132.6  1824.8
-  cvh_ingress      {alloc_la[27]}                       out    1636   139.9  1828.0
+  cvh_ingress      {alloc_la[30]}                       out    1658   148.7  1840.9
+  cvh_ingress      {alloc_la[29]}                       out    1622   131.4  1870.9
+  cvh_ingress      {alloc_la[28]}                       out    1641   132.6  1824.8
+  cvh_ingress      {alloc_la[27]}                       out    1670   139.9  1828.0
   cvh_ingress      {alloc_la[26]}                       out    1726   140.0  1823.3
-  cvh_ingress      {alloc_la[25]}                       out    1608   147.1  1846.7
+  cvh_ingress      {alloc_la[25]}                       out    1626   147.1  1846.7
   cvh_ingress      {alloc_la[24]}                       out    1621   146.4  1819.8
-  cvh_ingress      {alloc_la[23]}                       out    1610   132.7  1856.0
-  cvh_ingress      {alloc_la[22]}                       out    1588   153.3  1879.2
+  cvh_ingress      {alloc_la[23]}                       out    1639   132.7  1856.0
+  cvh_ingress      {alloc_la[22]}                       out    1605   153.3  1879.2
   cvh_ingress      {alloc_la[21]}                       out    1601   144.3  1862.2
   cvh_ingress      {alloc_la[20]}                       out    1638   149.8  1782.5
   cvh_ingress      {alloc_la[19]}                       out    1601   149.1  1857.0
-  cvh_ingress      {alloc_la[18]}                       out    1607   148.1  1860.0
+  cvh_ingress      {alloc_la[18]}                       out    1604   148.1  1860.0
   cvh_ingress      {alloc_la[17]}                       out    1773   145.5  1830.1
   cvh_ingress      {alloc_la[16]}                       out    1633   146.9  1796.6
   cvh_ingress      {alloc_la[15]}                       out    1587   155.3  1880.1
-  cvh_ingress      {alloc_la[14]}                       out    1594   163.3  1858.0
+  cvh_ingress      {alloc_la[14]}                       out    1595   163.3  1858.0
   cvh_ingress      {alloc_la[13]}                       out    1607   154.6  1840.6
   cvh_ingress      {alloc_la[12]}                       out    1614   148.9  1832.3
-  cvh_ingress      {alloc_la[11]}                       out    1605   136.9  1862.0
+  cvh_ingress      {alloc_la[11]}                       out    1612   136.9  1862.0
   cvh_ingress      {alloc_la[10]}                       out    1635   148.6  1790.9
   cvh_ingress      {alloc_la[9]}                        out    1684   135.7  1855.2
   cvh_ingress      {alloc_la[8]}                        out    1634   139.7  1801.0
   cvh_ingress      {alloc_la[7]}                        out    1599   147.6  1863.0
   cvh_ingress      {alloc_la[6]}                        out    1705   152.4  1850.9
-  cvh_ingress      {alloc_la[5]}                        out    1602   137.8  1866.3
+  cvh_ingress      {alloc_la[5]}                        out    1638   137.8  1866.3
   cvh_ingress      {alloc_la[4]}                        out    1632   148.5  1796.8
-  cvh_ingress      {alloc_la[3]}                        out    1630   143.4  1862.4
+  cvh_ingress      {alloc_la[3]}                        out    1625   143.4  1862.4
   cvh_ingress      {alloc_la[2]}                        out    1637   140.0  1795.5
-  cvh_ingress      {alloc_la[1]}                        out    1608   155.3  1876.6
+  cvh_ingress      {alloc_la[1]}                        out    1610   155.3  1876.6
   cvh_ingress      {alloc_la[0]}                        out    1603   153.6  1848.8
   cvh_ingress      {alloc_opcode[3]}                    out    1359   138.7  2352.7
   cvh_ingress      {alloc_opcode[2]}                    out    1346   142.9  2374.3
@@ -6183,29 +6183,29 @@ set unit_budgets {
   cvh_mem_flt      {look_la[30]}                        in      935   165.0  1704.3
   cvh_mem_flt      {look_la[29]}                        in      930   152.2  1706.5
   cvh_mem_flt      {look_la[28]}                        in      915   140.2  1687.9
-  cvh_mem_flt      {look_la[27]}                        in      912   140.2  1683.5
+  cvh_mem_flt      {look_la[27]}                        in      908   140.2  1683.5
   cvh_mem_flt      {look_la[26]}                        in      937   151.5  1721.7
   cvh_mem_flt      {look_la[25]}                        in      940   152.5  1725.9
   cvh_mem_flt      {look_la[24]}                        in      933   163.7  1702.0
-  cvh_mem_flt      {look_la[23]}                        in      929   165.8  1699.2
+  cvh_mem_flt      {look_la[23]}                        in      931   165.8  1699.2
   cvh_mem_flt      {look_la[22]}                        in      944   160.9  1725.7
-  cvh_mem_flt      {look_la[21]}                        in      932   164.4  1701.0
+  cvh_mem_flt      {look_la[21]}                        in      933   164.4  1701.0
   cvh_mem_flt      {look_la[20]}                        in      930   152.8  1705.7
   cvh_mem_flt      {look_la[19]}                        in      875   140.2  1670.3
   cvh_mem_flt      {look_la[18]}                        in      932   162.3  1699.9
   cvh_mem_flt      {look_la[17]}                        in      933   152.6  1712.2
-  cvh_mem_flt      {look_la[16]}                        in      914   153.7  1687.2
+  cvh_mem_flt      {look_la[16]}                        in      917   153.7  1687.2
   cvh_mem_flt      {look_la[15]}                        in      831   153.7  1656.5
   cvh_mem_flt      {look_la[14]}                        in      935   163.7  1704.4
   cvh_mem_flt      {look_la[13]}                        in      933   150.7  1713.6
   cvh_mem_flt      {look_la[12]}                        in      941   150.0  1730.1
-  cvh_mem_flt      {look_la[11]}                        in      915   142.3  1687.0
+  cvh_mem_flt      {look_la[11]}                        in      913   142.3  1687.0
   cvh_mem_flt      {look_la[10]}                        in      935   159.7  1708.7
   cvh_mem_flt      {look_la[9]}                         in      917   140.2  1692.4
   cvh_mem_flt      {look_la[8]}                         in      937   161.8  1710.3
   cvh_mem_flt      {look_la[7]}                         in      932   152.9  1710.0
   cvh_mem_flt      {look_la[6]}                         in      934   150.9  1715.4
-  cvh_mem_flt      {look_la[5]}                         in      934   166.2  1702.3
+  cvh_mem_flt      {look_la[5]}                         in      935   166.2  1702.3
   cvh_mem_flt      {look_la[4]}                         in      931   152.3  1724.3
   cvh_mem_flt      {look_la[3]}                         in      930   153.7  1706.2
   cvh_mem_flt      {look_la[2]}                         in      935   152.4  1717.2
@@ -6273,63 +6273,63 @@ set unit_budgets {
   cvh_mem_rd       {alloc_la[40]}                       in      975   150.9  1878.5
   cvh_mem_rd       {alloc_la[39]}                       in      950   152.4  1849.8
   cvh_mem_rd       {alloc_la[38]}                       in      936   150.1  1791.5
-  cvh_mem_rd       {alloc_la[37]}                       in     1017   154.6  1878.3
-  cvh_mem_rd       {alloc_la[36]}                       in      937   148.9  1829.9
+  cvh_mem_rd       {alloc_la[37]}                       in     1006   154.6  1878.3
+  cvh_mem_rd       {alloc_la[36]}                       in      936   148.9  1829.9
   cvh_mem_rd       {alloc_la[35]}                       in      993   151.3  1833.5
-  cvh_mem_rd       {alloc_la[34]}                       in     1008   160.2  1854.0
+  cvh_mem_rd       {alloc_la[34]}                       in     1001   160.2  1854.0
   cvh_mem_rd       {alloc_la[33]}                       in      970   129.3  1810.1
   cvh_mem_rd       {alloc_la[32]}                       in      990   147.1  1854.4
   cvh_mem_rd       {alloc_la[31]}                       in      973   145.6  1799.8
-  cvh_mem_rd       {alloc_la[30]}                       in      995   148.7  1840.9
-  cvh_mem_rd       {alloc_la[29]}                       in     1002   131.4  1870.9
-  cvh_mem_rd       {alloc_la[28]}                       in      979   132.6  1824.8
-  cvh_mem_rd       {alloc_la[27]}                       in      969   139.9  1828.0
+  cvh_mem_rd       {alloc_la[30]}                       in      947   148.7  1840.9
+  cvh_mem_rd       {alloc_la[29]}                       in      983   131.4  1870.9
+  cvh_mem_rd       {alloc_la[28]}                       in      964   132.6  1824.8
+  cvh_mem_rd       {alloc_la[27]}                       in      935   139.9  1828.0
   cvh_mem_rd       {alloc_la[26]}                       in      879   140.0  1823.3
-  cvh_mem_rd       {alloc_la[25]}                       in      997   147.1  1846.7
+  cvh_mem_rd       {alloc_la[25]}                       in      979   147.1  1846.7
   cvh_mem_rd       {alloc_la[24]}                       in      984   146.4  1819.8
-  cvh_mem_rd       {alloc_la[23]}                       in      995   132.7  1856.0
-  cvh_mem_rd       {alloc_la[22]}                       in     1017   153.3  1879.2
+  cvh_mem_rd       {alloc_la[23]}                       in      966   132.7  1856.0
+  cvh_mem_rd       {alloc_la[22]}                       in     1000   153.3  1879.2
   cvh_mem_rd       {alloc_la[21]}                       in     1004   144.3  1862.2
   cvh_mem_rd       {alloc_la[20]}                       in      967   149.8  1782.5
   cvh_mem_rd       {alloc_la[19]}                       in     1004   149.1  1857.0
-  cvh_mem_rd       {alloc_la[18]}                       in      998   148.1  1860.0
+  cvh_mem_rd       {alloc_la[18]}                       in     1001   148.1  1860.0
   cvh_mem_rd       {alloc_la[17]}                       in      832   145.5  1830.1
   cvh_mem_rd       {alloc_la[16]}                       in      972   146.9  1796.6
   cvh_mem_rd       {alloc_la[15]}                       in     1018   155.3  1880.1
-  cvh_mem_rd       {alloc_la[14]}                       in     1011   163.3  1858.0
+  cvh_mem_rd       {alloc_la[14]}                       in     1010   163.3  1858.0
   cvh_mem_rd       {alloc_la[13]}                       in      998   154.6  1840.6
   cvh_mem_rd       {alloc_la[12]}                       in      991   148.9  1832.3
-  cvh_mem_rd       {alloc_la[11]}                       in     1000   136.9  1862.0
+  cvh_mem_rd       {alloc_la[11]}                       in      993   136.9  1862.0
   cvh_mem_rd       {alloc_la[10]}                       in      970   148.6  1790.9
   cvh_mem_rd       {alloc_la[9]}                        in      921   135.7  1855.2
   cvh_mem_rd       {alloc_la[8]}                        in      971   139.7  1801.0
   cvh_mem_rd       {alloc_la[7]}                        in     1006   147.6  1863.0
   cvh_mem_rd       {alloc_la[6]}                        in      900   152.4  1850.9
-  cvh_mem_rd       {alloc_la[5]}                        in     1003   137.8  1866.3
+  cvh_mem_rd       {alloc_la[5]}                        in      967   137.8  1866.3
   cvh_mem_rd       {alloc_la[4]}                        in      973   148.5  1796.8
-  cvh_mem_rd       {alloc_la[3]}                        in      975   143.4  1862.4
+  cvh_mem_rd       {alloc_la[3]}                        in      980   143.4  1862.4
   cvh_mem_rd       {alloc_la[2]}                        in      968   140.0  1795.5
-  cvh_mem_rd       {alloc_la[1]}                        in      997   155.3  1876.6
+  cvh_mem_rd       {alloc_la[1]}                        in      995   155.3  1876.6
   cvh_mem_rd       {alloc_la[0]}                        in     1002   153.6  1848.8
   cvh_mem_rd       {bw_set[7]}                          in      956   142.7  1987.2
   cvh_mem_rd       {bw_set[6]}                          in      919   141.7  1968.0
-  cvh_mem_rd       {bw_set[5]}                          in      978   140.1  1987.0
-  cvh_mem_rd       {bw_set[4]}                          in     1016   150.8  1978.2
-  cvh_mem_rd       {bw_set[3]}                          in      924   137.5  1982.0
-  cvh_mem_rd       {bw_set[2]}                          in      955   151.9  1991.5
+  cvh_mem_rd       {bw_set[5]}                          in      955   140.1  1987.0
+  cvh_mem_rd       {bw_set[4]}                          in     1000   150.8  1978.2
+  cvh_mem_rd       {bw_set[3]}                          in      926   137.5  1982.0
+  cvh_mem_rd       {bw_set[2]}                          in      963   151.9  1991.5
   cvh_mem_rd       {bw_set[1]}                          in      922   157.1  1981.3
-  cvh_mem_rd       {bw_set[0]}                          in     1062   143.0  1979.6
-  cvh_mem_rd       {bw_ways[11]}                        out    1030   589.2  2398.1
-  cvh_mem_rd       {bw_ways[10]}                        out    1094   619.5  2400.9
-  cvh_mem_rd       {bw_ways[9]}                         out    1096   626.5  2390.8
-  cvh_mem_rd       {bw_ways[8]}                         out     983   603.6  2500.4
-  cvh_mem_rd       {bw_ways[7]}                         out    1062   579.4  2444.3
-  cvh_mem_rd       {bw_ways[6]}                         out     989   620.6  2456.9
+  cvh_mem_rd       {bw_set[0]}                          in      971   143.0  1979.6
+  cvh_mem_rd       {bw_ways[11]}                        out    1037   589.2  2398.1
+  cvh_mem_rd       {bw_ways[10]}                        out    1067   619.5  2400.9
+  cvh_mem_rd       {bw_ways[9]}                         out    1081   626.5  2390.8
+  cvh_mem_rd       {bw_ways[8]}                         out     975   603.6  2500.4
+  cvh_mem_rd       {bw_ways[7]}                         out    1034   579.4  2444.3
+  cvh_mem_rd       {bw_ways[6]}                         out     968   620.6  2456.9
   cvh_mem_rd       {bw_ways[5]}                         out    1005   615.1  2411.4
-  cvh_mem_rd       {bw_ways[4]}                         out     967   600.1  2440.9
-  cvh_mem_rd       {bw_ways[3]}                         out    1049   605.5  2398.5
-  cvh_mem_rd       {bw_ways[2]}                         out     965   620.7  2463.2
-  cvh_mem_rd       {bw_ways[1]}                         out    1014   608.2  2454.8
+  cvh_mem_rd       {bw_ways[4]}                         out     976   600.1  2440.9
+  cvh_mem_rd       {bw_ways[3]}                         out    1041   605.5  2398.5
+  cvh_mem_rd       {bw_ways[2]}                         out     955   620.7  2463.2
+  cvh_mem_rd       {bw_ways[1]}                         out     996   608.2  2454.8
   cvh_mem_rd       {bw_ways[0]}                         out     954   617.1  2458.6
   cvh_mem_rd       {ctrl_mem_retry[*]}                  in      782   781.2  2020.0
   cvh_mem_rd       {data_sent_buf[3]}                   in     1281   142.8  2418.6
@@ -6381,7 +6381,7 @@ set unit_budgets {
   cvh_mem_rd       {free_set[2]}                        out    1446   136.8  2180.6
   cvh_mem_rd       {free_set[1]}                        out    1500   123.9  2085.1
   cvh_mem_rd       {free_set[0]}                        out    1460   130.1  2158.9
-  cvh_mem_rd       hold_hit                             in     1505   620.5  2123.4
+  cvh_mem_rd       hold_hit                             in     1506   620.5  2123.4
   cvh_mem_rd       {hold_la[41]}                        out    1666   152.3  1724.8
   cvh_mem_rd       {hold_la[40]}                        out    1669   161.6  1710.1
   cvh_mem_rd       {hold_la[39]}                        out    1666   149.5  1727.6
@@ -6396,29 +6396,29 @@ set unit_budgets {
   cvh_mem_rd       {hold_la[30]}                        out    1670   165.0  1704.3
   cvh_mem_rd       {hold_la[29]}                        out    1675   152.2  1706.5
   cvh_mem_rd       {hold_la[28]}                        out    1690   140.2  1687.9
-  cvh_mem_rd       {hold_la[27]}                        out    1693   140.2  1683.5
+  cvh_mem_rd       {hold_la[27]}                        out    1697   140.2  1683.5
   cvh_mem_rd       {hold_la[26]}                        out    1668   151.5  1721.7
   cvh_mem_rd       {hold_la[25]}                        out    1665   152.5  1725.9
   cvh_mem_rd       {hold_la[24]}                        out    1672   163.7  1702.0
-  cvh_mem_rd       {hold_la[23]}                        out    1676   165.8  1699.2
+  cvh_mem_rd       {hold_la[23]}                        out    1674   165.8  1699.2
   cvh_mem_rd       {hold_la[22]}                        out    1661   160.9  1725.7
-  cvh_mem_rd       {hold_la[21]}                        out    1673   164.4  1701.0
+  cvh_mem_rd       {hold_la[21]}                        out    1672   164.4  1701.0
   cvh_mem_rd       {hold_la[20]}                        out    1675   152.8  1705.7
   cvh_mem_rd       {hold_la[19]}                        out    1730   140.2  1670.3
   cvh_mem_rd       {hold_la[18]}                        out    1673   162.3  1699.9
   cvh_mem_rd       {hold_la[17]}                        out    1672   152.6  1712.2
-  cvh_mem_rd       {hold_la[16]}                        out    1691   153.7  1687.2
+  cvh_mem_rd       {hold_la[16]}                        out    1688   153.7  1687.2
   cvh_mem_rd       {hold_la[15]}                        out    1774   153.7  1656.5
   cvh_mem_rd       {hold_la[14]}                        out    1670   163.7  1704.4
   cvh_mem_rd       {hold_la[13]}                        out    1672   150.7  1713.6
   cvh_mem_rd       {hold_la[12]}                        out    1664   150.0  1730.1
-  cvh_mem_rd       {hold_la[11]}                        out    1690   142.3  1687.0
+  cvh_mem_rd       {hold_la[11]}                        out    1692   142.3  1687.0
   cvh_mem_rd       {hold_la[10]}                        out    1670   159.7  1708.7
   cvh_mem_rd       {hold_la[9]}                         out    1688   140.2  1692.4
   cvh_mem_rd       {hold_la[8]}                         out    1668   161.8  1710.3
   cvh_mem_rd       {hold_la[7]}                         out    1673   152.9  1710.0
   cvh_mem_rd       {hold_la[6]}                         out    1671   150.9  1715.4
-  cvh_mem_rd       {hold_la[5]}                         out    1671   166.2  1702.3
+  cvh_mem_rd       {hold_la[5]}                         out    1670   166.2  1702.3
   cvh_mem_rd       {hold_la[4]}                         out    1674   152.3  1724.3
   cvh_mem_rd       {hold_la[3]}                         out    1675   153.7  1706.2
   cvh_mem_rd       {hold_la[2]}                         out    1670   152.4  1717.2
@@ -6442,21 +6442,21 @@ set unit_budgets {
   cvh_mem_rd       {lb_acking[1]}                       out    1462   186.5  2097.8
   cvh_mem_rd       {lb_acking[0]}                       out    1468   179.5  2093.3
   cvh_mem_rd       {lb_data_req[15]}                    out    1541   181.3  1946.1
-  cvh_mem_rd       {lb_data_req[14]}                    out    1534   188.7  1951.7
-  cvh_mem_rd       {lb_data_req[13]}                    out    1539   193.3  1938.6
+  cvh_mem_rd       {lb_data_req[14]}                    out    1540   188.7  1951.7
+  cvh_mem_rd       {lb_data_req[13]}                    out    1562   193.3  1938.6
   cvh_mem_rd       {lb_data_req[12]}                    out    1564   185.0  1897.0
-  cvh_mem_rd       {lb_data_req[11]}                    out    1572   201.1  1863.5
+  cvh_mem_rd       {lb_data_req[11]}                    out    1587   201.1  1863.5
   cvh_mem_rd       {lb_data_req[10]}                    out    1572   193.0  1871.2
   cvh_mem_rd       {lb_data_req[9]}                     out    1559   188.7  1901.6
   cvh_mem_rd       {lb_data_req[8]}                     out    1563   184.8  1897.5
   cvh_mem_rd       {lb_data_req[7]}                     out    1566   191.0  1885.9
-  cvh_mem_rd       {lb_data_req[6]}                     out    1596   193.7  1824.0
-  cvh_mem_rd       {lb_data_req[5]}                     out    1615   196.4  1815.6
-  cvh_mem_rd       {lb_data_req[4]}                     out    1608   196.6  1807.8
-  cvh_mem_rd       {lb_data_req[3]}                     out    1640   192.4  1813.6
-  cvh_mem_rd       {lb_data_req[2]}                     out    1641   154.5  1773.2
-  cvh_mem_rd       {lb_data_req[1]}                     out    1758   200.8  1773.7
-  cvh_mem_rd       {lb_data_req[0]}                     out    1740   198.1  1776.8
+  cvh_mem_rd       {lb_data_req[6]}                     out    1616   193.7  1824.0
+  cvh_mem_rd       {lb_data_req[5]}                     out    1640   196.4  1815.6
+  cvh_mem_rd       {lb_data_req[4]}                     out    1638   196.6  1807.8
+  cvh_mem_rd       {lb_data_req[3]}                     out    1665   192.4  1813.6
+  cvh_mem_rd       {lb_data_req[2]}                     out    1752   154.5  1773.2
+  cvh_mem_rd       {lb_data_req[1]}                     out    1741   200.8  1773.7
+  cvh_mem_rd       {lb_data_req[0]}                     out    1723   198.1  1776.8
   cvh_mem_rd       {lb_gstate[31]}                      out    1332   125.9  2418.4
   cvh_mem_rd       {lb_gstate[30]}                      out    1318   125.9  2446.7
   cvh_mem_rd       {lb_gstate[29]}                      out    1345   125.9  2392.4
@@ -7696,11 +7696,11 @@ set unit_budgets {
   cvh_mem_rd       {lb_wr_row[1]}                       out    1201   252.9  2554.0
   cvh_mem_rd       {lb_wr_row[0]}                       out    1205   245.4  2554.0
   cvh_mem_rd       lb_wr_valid                          out    1436   166.0  2171.1
-  cvh_mem_rd       line_hit                             out    1000   710.2  2375.6
-  cvh_mem_rd       {line_idx[3]}                        out    1063   676.6  2313.2
-  cvh_mem_rd       {line_idx[2]}                        out    1044   695.5  2400.9
-  cvh_mem_rd       {line_idx[1]}                        out     972   717.1  2403.0
-  cvh_mem_rd       {line_idx[0]}                        out     914   706.2  2402.9
+  cvh_mem_rd       line_hit                             out     952   710.2  2375.6
+  cvh_mem_rd       {line_idx[3]}                        out     991   676.6  2313.2
+  cvh_mem_rd       {line_idx[2]}                        out     975   695.5  2400.9
+  cvh_mem_rd       {line_idx[1]}                        out     945   717.1  2403.0
+  cvh_mem_rd       {line_idx[0]}                        out     911   706.2  2402.9
   cvh_mem_rd       {m_axi_araddr[*]}                    out     782   123.9  1822.8
   cvh_mem_rd       {m_axi_arid[*]}                      out     782   135.1  1822.8
   cvh_mem_rd       m_axi_arready                        in      782   781.2  2167.9
@@ -10680,7 +10680,7 @@ set unit_budgets {
   cvh_recover      {acking_valid[1]}                    in     1232   135.0  2328.2
   cvh_recover      {acking_valid[0]}                    in     1210   132.8  2287.2
   cvh_recover      collect                              out    1652   260.2  1858.0
-  cvh_recover      det_drop                             out    1270   886.5  1631.7
+  cvh_recover      det_drop                             out    1253   886.5  1631.7
   cvh_recover      {det_set[7]}                         in      782   147.1  1416.2
   cvh_recover      {det_set[6]}                         in      779   147.3  1410.5
   cvh_recover      {det_set[5]}                         in      786   148.8  1421.8
@@ -10710,7 +10710,7 @@ set unit_budgets {
   cvh_recover      {park_valid[0]}                      out    1326   137.2  2419.0
   cvh_recover      park_wake                            out    1377   172.4  2282.2
   cvh_recover      recovering                           out     782   182.0  1822.8
-  cvh_recover      row_done                             in      983   686.0  1443.2
+  cvh_recover      row_done                             in     1096   686.0  1443.2
   cvh_recover      row_req                              out    1843   221.0  1302.1
   cvh_recover      {row_set[7]}                         out    1970   137.8  1131.2
   cvh_recover      {row_set[6]}                         out    1963   139.1  1143.3
@@ -10727,7 +10727,7 @@ set unit_budgets {
   cvh_recover      {rsv_first[1]}                       in     1227   130.0  2323.6
   cvh_recover      {rsv_first[0]}                       in     1239   133.4  2342.6
   cvh_recover      rsv_release                          out    1174   908.1  1670.1
-  cvh_recover      rsv_req                              out    2103   225.8   930.8
+  cvh_recover      rsv_req                              out    2123   225.8   930.8
   cvh_recover      {slice_id[*]}                        in      782   781.2  1595.5
   cvh_recover      {snp_la[10]}                         out    1556   136.6  1959.7
   cvh_recover      {snp_la[9]}                          out    1626   138.3  1819.0
@@ -10740,7 +10740,7 @@ set unit_budgets {
   cvh_recover      {snp_la[2]}                          out     962   912.4  2371.8
   cvh_recover      {snp_la[1]}                          out     963   910.6  2372.5
   cvh_recover      {snp_la[0]}                          out     963   910.6  2372.3
-  cvh_recover      snp_req                              out    1823   100.7  1752.0
+  cvh_recover      snp_req                              out    1851   100.7  1752.0
   cvh_recover      {time_cycles[*]}                     out       0   123.9  2604.0
   cvh_recover      time_valid                           out       0   100.5  2200.7
   cvh_recover      {trk_la[671]}                        in     1228   137.3  2317.9
@@ -12127,12 +12127,12 @@ set unit_budgets {
   cvh_sf           bw_full                              in     1306   101.6  2509.5
   cvh_sf           {bw_set[7]}                          out    1649   142.7  1987.2
   cvh_sf           {bw_set[6]}                          out    1686   141.7  1968.0
-  cvh_sf           {bw_set[5]}                          out    1627   140.1  1987.0
-  cvh_sf           {bw_set[4]}                          out    1589   150.8  1978.2
-  cvh_sf           {bw_set[3]}                          out    1681   137.5  1982.0
-  cvh_sf           {bw_set[2]}                          out    1650   151.9  1991.5
+  cvh_sf           {bw_set[5]}                          out    1650   140.1  1987.0
+  cvh_sf           {bw_set[4]}                          out    1605   150.8  1978.2
+  cvh_sf           {bw_set[3]}                          out    1679   137.5  1982.0
+  cvh_sf           {bw_set[2]}                          out    1642   151.9  1991.5
   cvh_sf           {bw_set[1]}                          out    1683   157.1  1981.3
-  cvh_sf           {bw_set[0]}                          out    1543   143.0  1979.6
+  cvh_sf           {bw_set[0]}                          out    1634   143.0  1979.6
   cvh_sf           {bw_trk[3]}                          out    1305   127.4  2472.0
   cvh_sf           {bw_trk[2]}                          out    1399   125.8  2284.2
   cvh_sf           {bw_trk[1]}                          out    1325   131.4  2428.2
@@ -12421,7 +12421,7 @@ set unit_budgets {
   cvh_sf           {init_row[2]}                        out    1337   133.0  2401.3
   cvh_sf           {init_row[1]}                        out    1351   134.8  2371.5
   cvh_sf           {init_row[0]}                        out    1353   130.7  2371.6
-  cvh_sf           inj_arm                              in     1426   826.4  2025.3
+  cvh_sf           inj_arm                              in     1417   826.4  2025.3
   cvh_sf           {inj_bit[*]}                         in      782   781.2  1963.7
   cvh_sf           inj_done                             out    1661    99.4  1787.0
   cvh_sf           inj_double                           in      782   781.2  2242.9
@@ -12479,15 +12479,15 @@ set unit_budgets {
   cvh_sf           {new_trk[1]}                         in     1348   134.7  2560.0
   cvh_sf           {new_trk[0]}                         in     1348   134.7  2560.0
   cvh_sf           new_valid                            in     1050   103.2  1995.0
-  cvh_sf           {queue_count[7]}                     in      755   257.1  1252.1
+  cvh_sf           {queue_count[7]}                     in      704   257.1  1252.1
   cvh_sf           {queue_count[6]}                     in      681   314.8  1109.4
-  cvh_sf           {queue_count[5]}                     in      785   290.1  1277.9
+  cvh_sf           {queue_count[5]}                     in      774   290.1  1277.9
   cvh_sf           {queue_count[4]}                     in      736   349.2  1135.2
-  cvh_sf           {queue_count[3]}                     in      776   295.5  1255.4
+  cvh_sf           {queue_count[3]}                     in      742   295.5  1255.4
   cvh_sf           {queue_count[2]}                     in      707   342.8  1112.8
-  cvh_sf           {queue_count[1]}                     in      771   299.2  1241.4
+  cvh_sf           {queue_count[1]}                     in      736   299.2  1241.4
   cvh_sf           {queue_count[0]}                     in      642   337.7  1095.5
-  cvh_sf           rc_entry_ok                          in      834   291.6  1375.1
+  cvh_sf           rc_entry_ok                          in      755   291.6  1375.1
   cvh_sf           rc_query_hit                         in     1342    99.3  2584.7
   cvh_sf           {rc_query_line[38]}                  out    1453   139.3  2162.8
   cvh_sf           {rc_query_line[37]}                  out    1453   138.0  2164.2
@@ -12529,7 +12529,7 @@ set unit_budgets {
   cvh_sf           {rc_query_line[1]}                   out    1485   143.1  2096.3
   cvh_sf           {rc_query_line[0]}                   out    1467   131.4  2143.8
   cvh_sf           {rc_query_vic[*]}                    in     1355   124.0  2585.5
-  cvh_sf           rcv_drop                             in     1335   886.5  1631.7
+  cvh_sf           rcv_drop                             in     1352   886.5  1631.7
   cvh_sf           {rcv_park_set[15]}                   in     1271   132.7  2408.2
   cvh_sf           {rcv_park_set[14]}                   in     1269   130.3  2407.4
   cvh_sf           {rcv_park_set[13]}                   in     1266   132.0  2399.6
@@ -12548,7 +12548,7 @@ set unit_budgets {
   cvh_sf           {rcv_park_set[0]}                    in     1296   130.9  2459.2
   cvh_sf           {rcv_park_valid[1]}                  in     1293   134.9  2450.5
   cvh_sf           {rcv_park_valid[0]}                  in     1279   137.2  2419.0
-  cvh_sf           rcv_row_done                         out    1622   686.0  1443.2
+  cvh_sf           rcv_row_done                         out    1509   686.0  1443.2
   cvh_sf           rcv_row_req                          in      762   221.0  1302.1
   cvh_sf           {rcv_row_set[7]}                     in      635   137.8  1131.2
   cvh_sf           {rcv_row_set[6]}                     in      642   139.1  1143.3
@@ -12603,15 +12603,15 @@ set unit_budgets {
   cvh_sf           {rep_la[9]}                          in      981   134.5  1827.2
   cvh_sf           {rep_la[8]}                          in      981   136.9  1824.7
   cvh_sf           {rep_la[7]}                          in      993   137.2  1846.9
-  cvh_sf           {rep_la[6]}                          in      953   125.8  1780.1
+  cvh_sf           {rep_la[6]}                          in      934   125.8  1780.1
   cvh_sf           {rep_la[5]}                          in      986   133.3  1837.5
   cvh_sf           {rep_la[4]}                          in      978   140.1  1814.1
-  cvh_sf           {rep_la[3]}                          in      969   139.4  1798.5
+  cvh_sf           {rep_la[3]}                          in      953   139.4  1798.5
   cvh_sf           {rep_la[2]}                          in     2604   123.9  2604.0
   cvh_sf           {rep_la[1]}                          in     2604   123.9  2604.0
   cvh_sf           {rep_la[0]}                          in     2604   123.9  2604.0
   cvh_sf           {rep_opcode[*]}                      in     1331   125.6  2535.4
-  cvh_sf           rep_ready                            out    1059   830.1  2261.2
+  cvh_sf           rep_ready                            out    1023   830.1  2261.2
   cvh_sf           {rep_src[*]}                         in     1331   125.6  2535.4
   cvh_sf           {rep_trk[*]}                         in     1331   125.8  2535.5
   cvh_sf           rep_valid                            in     1030   103.5  1954.6
@@ -13712,7 +13712,7 @@ set unit_budgets {
   cvh_sf           {row_rd_set[1]}                      out    1479   146.9  2104.7
   cvh_sf           {row_rd_set[0]}                      out    1477   137.4  2118.5
   cvh_sf           row_rd_valid                         out    2021   105.8  1060.8
-  cvh_sf           {row_wr_data[935]}                   out     551  1548.9  2558.4
+  cvh_sf           {row_wr_data[935]}                   out     542  1548.9  2558.4
   cvh_sf           {row_wr_data[934]}                   out     524  1603.6  2558.4
   cvh_sf           {row_wr_data[933]}                   out     521  1609.4  2558.4
   cvh_sf           {row_wr_data[932]}                   out     525  1601.6  2558.4
@@ -13790,7 +13790,7 @@ set unit_budgets {
   cvh_sf           {row_wr_data[860]}                   out     552  1546.7  2558.4
   cvh_sf           {row_wr_data[859]}                   out     544  1562.9  2558.4
   cvh_sf           {row_wr_data[858]}                   out     552  1546.7  2558.4
-  cvh_sf           {row_wr_data[857]}                   out     548  1555.5  2558.4
+  cvh_sf           {row_wr_data[857]}                   out     545  1555.5  2558.4
   cvh_sf           {row_wr_data[856]}                   out     518  1614.8  2558.4
   cvh_sf           {row_wr_data[855]}                   out     538  1574.9  2558.4
   cvh_sf           {row_wr_data[854]}                   out     518  1613.7  2558.4
@@ -13868,7 +13868,7 @@ set unit_budgets {
   cvh_sf           {row_wr_data[782]}                   out     518  1613.7  2558.4
   cvh_sf           {row_wr_data[781]}                   out     539  1572.9  2558.4
   cvh_sf           {row_wr_data[780]}                   out     542  1566.7  2558.4
-  cvh_sf           {row_wr_data[779]}                   out     555  1540.1  2558.4
+  cvh_sf           {row_wr_data[779]}                   out     550  1540.1  2558.4
   cvh_sf           {row_wr_data[778]}                   out     523  1605.2  2558.4
   cvh_sf           {row_wr_data[777]}                   out     542  1566.4  2558.4
   cvh_sf           {row_wr_data[776]}                   out     524  1603.2  2558.4
@@ -13946,7 +13946,7 @@ set unit_budgets {
   cvh_sf           {row_wr_data[704]}                   out     524  1603.2  2558.4
   cvh_sf           {row_wr_data[703]}                   out     543  1564.4  2558.4
   cvh_sf           {row_wr_data[702]}                   out     543  1564.5  2558.4
-  cvh_sf           {row_wr_data[701]}                   out     553  1545.6  2558.4
+  cvh_sf           {row_wr_data[701]}                   out     551  1545.6  2558.4
   cvh_sf           {row_wr_data[700]}                   out     523  1605.2  2558.4
   cvh_sf           {row_wr_data[699]}                   out     539  1572.8  2558.4
   cvh_sf           {row_wr_data[698]}                   out     524  1603.2  2558.4
@@ -14102,7 +14102,7 @@ set unit_budgets {
   cvh_sf           {row_wr_data[548]}                   out     538  1573.7  2558.4
   cvh_sf           {row_wr_data[547]}                   out     538  1573.7  2558.4
   cvh_sf           {row_wr_data[546]}                   out     538  1573.7  2558.4
-  cvh_sf           {row_wr_data[545]}                   out     566  1518.2  2558.4
+  cvh_sf           {row_wr_data[545]}                   out     532  1518.2  2558.4
   cvh_sf           {row_wr_data[544]}                   out     522  1606.0  2558.4
   cvh_sf           {row_wr_data[543]}                   out     522  1606.0  2558.4
   cvh_sf           {row_wr_data[542]}                   out     536  1578.0  2558.4
@@ -14183,12 +14183,12 @@ set unit_budgets {
   cvh_sf           {row_wr_data[467]}                   out     535  1580.8  2558.4
   cvh_sf           {row_wr_data[466]}                   out     537  1577.0  2558.4
   cvh_sf           {row_wr_data[465]}                   out     504  1641.7  2558.4
-  cvh_sf           {row_wr_data[464]}                   out     504  1641.8  2558.4
+  cvh_sf           {row_wr_data[464]}                   out     500  1641.8  2558.4
   cvh_sf           {row_wr_data[463]}                   out     504  1641.7  2558.4
-  cvh_sf           {row_wr_data[462]}                   out     504  1641.8  2558.4
+  cvh_sf           {row_wr_data[462]}                   out     502  1641.8  2558.4
   cvh_sf           {row_wr_data[461]}                   out     504  1641.8  2558.4
   cvh_sf           {row_wr_data[460]}                   out     504  1641.7  2558.4
-  cvh_sf           {row_wr_data[459]}                   out     504  1641.8  2558.4
+  cvh_sf           {row_wr_data[459]}                   out     503  1641.8  2558.4
   cvh_sf           {row_wr_data[458]}                   out     504  1641.8  2558.4
   cvh_sf           {row_wr_data[457]}                   out     504  1641.8  2558.4
   cvh_sf           {row_wr_data[456]}                   out     504  1641.8  2558.4
@@ -14258,7 +14258,7 @@ set unit_budgets {
   cvh_sf           {row_wr_data[392]}                   out     537  1575.9  2558.4
   cvh_sf           {row_wr_data[391]}                   out     538  1574.9  2558.4
   cvh_sf           {row_wr_data[390]}                   out     538  1575.3  2558.4
-  cvh_sf           {row_wr_data[389]}                   out     564  1522.3  2558.4
+  cvh_sf           {row_wr_data[389]}                   out     498  1522.3  2558.4
   cvh_sf           {row_wr_data[388]}                   out     534  1583.2  2558.4
   cvh_sf           {row_wr_data[387]}                   out     522  1606.0  2558.4
   cvh_sf           {row_wr_data[386]}                   out     534  1582.1  2558.4
@@ -14667,13 +14667,13 @@ set unit_budgets {
   cvh_sf_store     {init_row[2]}                        in     1268   133.0  2401.3
   cvh_sf_store     {init_row[1]}                        in     1254   134.8  2371.5
   cvh_sf_store     {init_row[0]}                        in     1252   130.7  2371.6
-  cvh_sf_store     {queue_count[7]}                     out    1850   257.1  1252.1
+  cvh_sf_store     {queue_count[7]}                     out    1901   257.1  1252.1
   cvh_sf_store     {queue_count[6]}                     out    1924   314.8  1109.4
-  cvh_sf_store     {queue_count[5]}                     out    1820   290.1  1277.9
+  cvh_sf_store     {queue_count[5]}                     out    1831   290.1  1277.9
   cvh_sf_store     {queue_count[4]}                     out    1869   349.2  1135.2
-  cvh_sf_store     {queue_count[3]}                     out    1829   295.5  1255.4
+  cvh_sf_store     {queue_count[3]}                     out    1863   295.5  1255.4
   cvh_sf_store     {queue_count[2]}                     out    1898   342.8  1112.8
-  cvh_sf_store     {queue_count[1]}                     out    1834   299.2  1241.4
+  cvh_sf_store     {queue_count[1]}                     out    1869   299.2  1241.4
   cvh_sf_store     {queue_count[0]}                     out    1963   337.7  1095.5
   cvh_sf_store     {rd_data[935]}                       out    1378   407.9  2045.0
   cvh_sf_store     {rd_data[934]}                       out    1299   437.4  2172.9
@@ -15620,7 +15620,7 @@ set unit_budgets {
   cvh_sf_store     {rd_set[1]}                          in     1126   146.9  2104.7
   cvh_sf_store     {rd_set[0]}                          in     1128   137.4  2118.5
   cvh_sf_store     rd_valid                             in      584   105.8  1060.8
-  cvh_sf_store     {wr_data[935]}                       in     2054  1548.9  2558.4
+  cvh_sf_store     {wr_data[935]}                       in     2063  1548.9  2558.4
   cvh_sf_store     {wr_data[934]}                       in     2081  1603.6  2558.4
   cvh_sf_store     {wr_data[933]}                       in     2084  1609.4  2558.4
   cvh_sf_store     {wr_data[932]}                       in     2080  1601.6  2558.4
@@ -15698,7 +15698,7 @@ set unit_budgets {
   cvh_sf_store     {wr_data[860]}                       in     2053  1546.7  2558.4
   cvh_sf_store     {wr_data[859]}                       in     2061  1562.9  2558.4
   cvh_sf_store     {wr_data[858]}                       in     2053  1546.7  2558.4
-  cvh_sf_store     {wr_data[857]}                       in     2057  1555.5  2558.4
+  cvh_sf_store     {wr_data[857]}                       in     2060  1555.5  2558.4
   cvh_sf_store     {wr_data[856]}                       in     2087  1614.8  2558.4
   cvh_sf_store     {wr_data[855]}                       in     2067  1574.9  2558.4
   cvh_sf_store     {wr_data[854]}                       in     2087  1613.7  2558.4
@@ -15776,7 +15776,7 @@ set unit_budgets {
   cvh_sf_store     {wr_data[782]}                       in     2087  1613.7  2558.4
   cvh_sf_store     {wr_data[781]}                       in     2066  1572.9  2558.4
   cvh_sf_store     {wr_data[780]}                       in     2063  1566.7  2558.4
-  cvh_sf_store     {wr_data[779]}                       in     2050  1540.1  2558.4
+  cvh_sf_store     {wr_data[779]}                       in     2055  1540.1  2558.4
   cvh_sf_store     {wr_data[778]}                       in     2082  1605.2  2558.4
   cvh_sf_store     {wr_data[777]}                       in     2063  1566.4  2558.4
   cvh_sf_store     {wr_data[776]}                       in     2081  1603.2  2558.4
@@ -15854,7 +15854,7 @@ set unit_budgets {
   cvh_sf_store     {wr_data[704]}                       in     2081  1603.2  2558.4
   cvh_sf_store     {wr_data[703]}                       in     2062  1564.4  2558.4
   cvh_sf_store     {wr_data[702]}                       in     2062  1564.5  2558.4
-  cvh_sf_store     {wr_data[701]}                       in     2052  1545.6  2558.4
+  cvh_sf_store     {wr_data[701]}                       in     2054  1545.6  2558.4
   cvh_sf_store     {wr_data[700]}                       in     2082  1605.2  2558.4
   cvh_sf_store     {wr_data[699]}                       in     2066  1572.8  2558.4
   cvh_sf_store     {wr_data[698]}                       in     2081  1603.2  2558.4
@@ -16010,7 +16010,7 @@ set unit_budgets {
   cvh_sf_store     {wr_data[548]}                       in     2067  1573.7  2558.4
   cvh_sf_store     {wr_data[547]}                       in     2067  1573.7  2558.4
   cvh_sf_store     {wr_data[546]}                       in     2067  1573.7  2558.4
-  cvh_sf_store     {wr_data[545]}                       in     2039  1518.2  2558.4
+  cvh_sf_store     {wr_data[545]}                       in     2073  1518.2  2558.4
   cvh_sf_store     {wr_data[544]}                       in     2083  1606.0  2558.4
   cvh_sf_store     {wr_data[543]}                       in     2083  1606.0  2558.4
   cvh_sf_store     {wr_data[542]}                       in     2069  1578.0  2558.4
@@ -16091,12 +16091,12 @@ set unit_budgets {
   cvh_sf_store     {wr_data[467]}                       in     2070  1580.8  2558.4
   cvh_sf_store     {wr_data[466]}                       in     2068  1577.0  2558.4
   cvh_sf_store     {wr_data[465]}                       in     2101  1641.7  2558.4
-  cvh_sf_store     {wr_data[464]}                       in     2101  1641.8  2558.4
+  cvh_sf_store     {wr_data[464]}                       in     2105  1641.8  2558.4
   cvh_sf_store     {wr_data[463]}                       in     2101  1641.7  2558.4
-  cvh_sf_store     {wr_data[462]}                       in     2101  1641.8  2558.4
+  cvh_sf_store     {wr_data[462]}                       in     2103  1641.8  2558.4
   cvh_sf_store     {wr_data[461]}                       in     2101  1641.8  2558.4
   cvh_sf_store     {wr_data[460]}                       in     2101  1641.7  2558.4
-  cvh_sf_store     {wr_data[459]}                       in     2101  1641.8  2558.4
+  cvh_sf_store     {wr_data[459]}                       in     2102  1641.8  2558.4
   cvh_sf_store     {wr_data[458]}                       in     2101  1641.8  2558.4
   cvh_sf_store     {wr_data[457]}                       in     2101  1641.8  2558.4
   cvh_sf_store     {wr_data[456]}                       in     2101  1641.8  2558.4
@@ -16166,7 +16166,7 @@ set unit_budgets {
   cvh_sf_store     {wr_data[392]}                       in     2068  1575.9  2558.4
   cvh_sf_store     {wr_data[391]}                       in     2067  1574.9  2558.4
   cvh_sf_store     {wr_data[390]}                       in     2067  1575.3  2558.4
-  cvh_sf_store     {wr_data[389]}                       in     2041  1522.3  2558.4
+  cvh_sf_store     {wr_data[389]}                       in     2107  1522.3  2558.4
   cvh_sf_store     {wr_data[388]}                       in     2071  1583.2  2558.4
   cvh_sf_store     {wr_data[387]}                       in     2083  1606.0  2558.4
   cvh_sf_store     {wr_data[386]}                       in     2071  1582.1  2558.4
@@ -18209,14 +18209,14 @@ set unit_budgets {
   cvh_snoop        {vic_collecting[14]}                 in     1299   437.3  2159.7
   cvh_snoop        {vic_collecting[13]}                 in     1291   436.8  2144.3
   cvh_snoop        {vic_collecting[12]}                 in     1278   436.8  2107.1
-  cvh_snoop        {vic_collecting[11]}                 in     1304   437.3  2170.5
+  cvh_snoop        {vic_collecting[11]}                 in     1305   437.3  2170.5
   cvh_snoop        {vic_collecting[10]}                 in     1285   398.8  2170.5
   cvh_snoop        {vic_collecting[9]}                  in     1293   399.7  2184.7
   cvh_snoop        {vic_collecting[8]}                  in     1300   436.8  2161.3
   cvh_snoop        {vic_collecting[7]}                  in     1332   437.3  2116.9
   cvh_snoop        {vic_collecting[6]}                  in     1290   437.3  2141.9
   cvh_snoop        {vic_collecting[5]}                  in     1283   436.8  2128.2
-  cvh_snoop        {vic_collecting[4]}                  in     1285   436.8  2091.0
+  cvh_snoop        {vic_collecting[4]}                  in     1284   436.8  2091.0
   cvh_snoop        {vic_collecting[3]}                  in     1306   437.3  2120.0
   cvh_snoop        {vic_collecting[2]}                  in     1265   388.5  2141.1
   cvh_snoop        {vic_collecting[1]}                  in     1258   387.6  2127.8
@@ -18347,25 +18347,25 @@ set unit_budgets {
   cvh_snoop        {vic_snp_rd_targets[2]}              in     1368   218.0  2516.0
   cvh_snoop        {vic_snp_rd_targets[1]}              in     1368   218.0  2516.0
   cvh_snoop        {vic_snp_rd_targets[0]}              in     1368   218.0  2516.0
-  cvh_snoop        {vic_snp_rd_vic[3]}                  out     804  1046.0  2554.0
-  cvh_snoop        {vic_snp_rd_vic[2]}                  out     818  1019.7  2554.0
-  cvh_snoop        {vic_snp_rd_vic[1]}                  out     816  1023.6  2554.0
-  cvh_snoop        {vic_snp_rd_vic[0]}                  out     732  1029.1  2554.0
+  cvh_snoop        {vic_snp_rd_vic[3]}                  out     760  1046.0  2554.0
+  cvh_snoop        {vic_snp_rd_vic[2]}                  out     770  1019.7  2554.0
+  cvh_snoop        {vic_snp_rd_vic[1]}                  out     785  1023.6  2554.0
+  cvh_snoop        {vic_snp_rd_vic[0]}                  out     725  1029.1  2554.0
   cvh_snoop        {vic_snp_req[15]}                    in     1209   319.5  2097.0
   cvh_snoop        {vic_snp_req[14]}                    in     1205   321.5  2087.1
-  cvh_snoop        {vic_snp_req[13]}                    in     1216   337.9  2092.1
+  cvh_snoop        {vic_snp_req[13]}                    in     1265   337.9  2092.1
   cvh_snoop        {vic_snp_req[12]}                    in     1215   321.5  2107.8
-  cvh_snoop        {vic_snp_req[11]}                    in     1206   324.7  2087.2
+  cvh_snoop        {vic_snp_req[11]}                    in     1228   324.7  2087.2
   cvh_snoop        {vic_snp_req[10]}                    in     1199   338.8  2058.9
-  cvh_snoop        {vic_snp_req[9]}                     in     1168   338.3  1997.4
-  cvh_snoop        {vic_snp_req[8]}                     in     1235   324.4  2018.9
-  cvh_snoop        {vic_snp_req[7]}                     in     1191   323.1  1979.2
+  cvh_snoop        {vic_snp_req[9]}                     in     1157   338.3  1997.4
+  cvh_snoop        {vic_snp_req[8]}                     in     1200   324.4  2018.9
+  cvh_snoop        {vic_snp_req[7]}                     in     1167   323.1  1979.2
   cvh_snoop        {vic_snp_req[6]}                     in     1143   275.4  2008.9
-  cvh_snoop        {vic_snp_req[5]}                     in     1120   279.1  1960.2
-  cvh_snoop        {vic_snp_req[4]}                     in     1128   284.9  1969.4
-  cvh_snoop        {vic_snp_req[3]}                     in     1118   281.8  1952.3
-  cvh_snoop        {vic_snp_req[2]}                     in     1136   340.9  1956.7
-  cvh_snoop        {vic_snp_req[1]}                     in     1125   341.9  1958.8
+  cvh_snoop        {vic_snp_req[5]}                     in     1105   279.1  1960.2
+  cvh_snoop        {vic_snp_req[4]}                     in     1120   284.9  1969.4
+  cvh_snoop        {vic_snp_req[3]}                     in     1084   281.8  1952.3
+  cvh_snoop        {vic_snp_req[2]}                     in     1119   340.9  1956.7
+  cvh_snoop        {vic_snp_req[1]}                     in     1097   341.9  1958.8
   cvh_snoop        {vic_snp_req[0]}                     in     1138   275.4  2000.0
   cvh_snoop        vic_snp_sent_valid                   out    1039   820.0  2312.0
   cvh_snoop        {vic_snp_sent_vic[3]}                out    1427   143.5  2210.5
@@ -19067,43 +19067,43 @@ set unit_budgets {
   cvh_tracker      {alloc_la[40]}                       in      975   150.9  1878.5
   cvh_tracker      {alloc_la[39]}                       in      950   152.4  1849.8
   cvh_tracker      {alloc_la[38]}                       in      936   150.1  1791.5
-  cvh_tracker      {alloc_la[37]}                       in     1017   154.6  1878.3
-  cvh_tracker      {alloc_la[36]}                       in      937   148.9  1829.9
+  cvh_tracker      {alloc_la[37]}                       in     1006   154.6  1878.3
+  cvh_tracker      {alloc_la[36]}                       in      936   148.9  1829.9
   cvh_tracker      {alloc_la[35]}                       in      993   151.3  1833.5
-  cvh_tracker      {alloc_la[34]}                       in     1008   160.2  1854.0
+  cvh_tracker      {alloc_la[34]}                       in     1001   160.2  1854.0
   cvh_tracker      {alloc_la[33]}                       in      970   129.3  1810.1
   cvh_tracker      {alloc_la[32]}                       in      990   147.1  1854.4
   cvh_tracker      {alloc_la[31]}                       in      973   145.6  1799.8
-  cvh_tracker      {alloc_la[30]}                       in      995   148.7  1840.9
-  cvh_tracker      {alloc_la[29]}                       in     1002   131.4  1870.9
-  cvh_tracker      {alloc_la[28]}                       in      979   132.6  1824.8
-  cvh_tracker      {alloc_la[27]}                       in      969   139.9  1828.0
+  cvh_tracker      {alloc_la[30]}                       in      947   148.7  1840.9
+  cvh_tracker      {alloc_la[29]}                       in      983   131.4  1870.9
+  cvh_tracker      {alloc_la[28]}                       in      964   132.6  1824.8
+  cvh_tracker      {alloc_la[27]}                       in      935   139.9  1828.0
   cvh_tracker      {alloc_la[26]}                       in      879   140.0  1823.3
-  cvh_tracker      {alloc_la[25]}                       in      997   147.1  1846.7
+  cvh_tracker      {alloc_la[25]}                       in      979   147.1  1846.7
   cvh_tracker      {alloc_la[24]}                       in      984   146.4  1819.8
-  cvh_tracker      {alloc_la[23]}                       in      995   132.7  1856.0
-  cvh_tracker      {alloc_la[22]}                       in     1017   153.3  1879.2
+  cvh_tracker      {alloc_la[23]}                       in      966   132.7  1856.0
+  cvh_tracker      {alloc_la[22]}                       in     1000   153.3  1879.2
   cvh_tracker      {alloc_la[21]}                       in     1004   144.3  1862.2
   cvh_tracker      {alloc_la[20]}                       in      967   149.8  1782.5
   cvh_tracker      {alloc_la[19]}                       in     1004   149.1  1857.0
-  cvh_tracker      {alloc_la[18]}                       in      998   148.1  1860.0
+  cvh_tracker      {alloc_la[18]}                       in     1001   148.1  1860.0
   cvh_tracker      {alloc_la[17]}                       in      832   145.5  1830.1
   cvh_tracker      {alloc_la[16]}                       in      972   146.9  1796.6
   cvh_tracker      {alloc_la[15]}                       in     1018   155.3  1880.1
-  cvh_tracker      {alloc_la[14]}                       in     1011   163.3  1858.0
+  cvh_tracker      {alloc_la[14]}                       in     1010   163.3  1858.0
   cvh_tracker      {alloc_la[13]}                       in      998   154.6  1840.6
   cvh_tracker      {alloc_la[12]}                       in      991   148.9  1832.3
-  cvh_tracker      {alloc_la[11]}                       in     1000   136.9  1862.0
+  cvh_tracker      {alloc_la[11]}                       in      993   136.9  1862.0
   cvh_tracker      {alloc_la[10]}                       in      970   148.6  1790.9
   cvh_tracker      {alloc_la[9]}                        in      921   135.7  1855.2
   cvh_tracker      {alloc_la[8]}                        in      971   139.7  1801.0
   cvh_tracker      {alloc_la[7]}                        in     1006   147.6  1863.0
   cvh_tracker      {alloc_la[6]}                        in      900   152.4  1850.9
-  cvh_tracker      {alloc_la[5]}                        in     1003   137.8  1866.3
+  cvh_tracker      {alloc_la[5]}                        in      967   137.8  1866.3
   cvh_tracker      {alloc_la[4]}                        in      973   148.5  1796.8
-  cvh_tracker      {alloc_la[3]}                        in      975   143.4  1862.4
+  cvh_tracker      {alloc_la[3]}                        in      980   143.4  1862.4
   cvh_tracker      {alloc_la[2]}                        in      968   140.0  1795.5
-  cvh_tracker      {alloc_la[1]}                        in      997   155.3  1876.6
+  cvh_tracker      {alloc_la[1]}                        in      995   155.3  1876.6
   cvh_tracker      {alloc_la[0]}                        in     1002   153.6  1848.8
   cvh_tracker      {alloc_opcode[3]}                    in     1246   138.7  2352.7
   cvh_tracker      {alloc_opcode[2]}                    in     1259   142.9  2374.3
@@ -19124,12 +19124,12 @@ set unit_budgets {
   cvh_tracker      bw_full                              out    1299   101.6  2509.5
   cvh_tracker      {bw_set[7]}                          in      956   142.7  1987.2
   cvh_tracker      {bw_set[6]}                          in      919   141.7  1968.0
-  cvh_tracker      {bw_set[5]}                          in      978   140.1  1987.0
-  cvh_tracker      {bw_set[4]}                          in     1016   150.8  1978.2
-  cvh_tracker      {bw_set[3]}                          in      924   137.5  1982.0
-  cvh_tracker      {bw_set[2]}                          in      955   151.9  1991.5
+  cvh_tracker      {bw_set[5]}                          in      955   140.1  1987.0
+  cvh_tracker      {bw_set[4]}                          in     1000   150.8  1978.2
+  cvh_tracker      {bw_set[3]}                          in      926   137.5  1982.0
+  cvh_tracker      {bw_set[2]}                          in      963   151.9  1991.5
   cvh_tracker      {bw_set[1]}                          in      922   157.1  1981.3
-  cvh_tracker      {bw_set[0]}                          in     1062   143.0  1979.6
+  cvh_tracker      {bw_set[0]}                          in      971   143.0  1979.6
   cvh_tracker      {bw_trk[3]}                          in     1300   127.4  2472.0
   cvh_tracker      {bw_trk[2]}                          in     1206   125.8  2284.2
   cvh_tracker      {bw_trk[1]}                          in     1280   131.4  2428.2
@@ -19181,11 +19181,11 @@ set unit_budgets {
   cvh_tracker      {det_way[1]}                         out     662  1413.6  2471.6
   cvh_tracker      {det_way[0]}                         out     652  1433.0  2471.6
   cvh_tracker      {dfirst_src[4]}                      in      877   125.8  1795.4
-  cvh_tracker      {dfirst_src[3]}                      in      987   131.8  1841.9
-  cvh_tracker      {dfirst_src[2]}                      in      984   136.7  1831.2
-  cvh_tracker      {dfirst_src[1]}                      in      982   139.7  1823.3
+  cvh_tracker      {dfirst_src[3]}                      in      983   131.8  1841.9
+  cvh_tracker      {dfirst_src[2]}                      in      968   136.7  1831.2
+  cvh_tracker      {dfirst_src[1]}                      in      943   139.7  1823.3
   cvh_tracker      {dfirst_src[0]}                      in      990   139.5  1839.6
-  cvh_tracker      dfirst_taken                         out     970   734.0  2366.6
+  cvh_tracker      dfirst_taken                         out     910   734.0  2366.6
   cvh_tracker      {dfirst_trk[3]}                      in     1164   232.9  2093.3
   cvh_tracker      {dfirst_trk[2]}                      in     1154   231.9  2075.2
   cvh_tracker      {dfirst_trk[1]}                      in     1143   213.5  2070.9
@@ -19206,17 +19206,17 @@ set unit_budgets {
   cvh_tracker      {fg_sent_trk[1]}                     in     1249   147.2  2348.9
   cvh_tracker      {fg_sent_trk[0]}                     in     1262   151.2  2372.1
   cvh_tracker      fg_sent_valid                        in     1593   824.8  2359.3
-  cvh_tracker      {lb_bw_ways[11]}                     in     1575   589.2  2398.1
-  cvh_tracker      {lb_bw_ways[10]}                     in     1511   619.5  2400.9
-  cvh_tracker      {lb_bw_ways[9]}                      in     1509   626.5  2390.8
-  cvh_tracker      {lb_bw_ways[8]}                      in     1622   603.6  2500.4
-  cvh_tracker      {lb_bw_ways[7]}                      in     1543   579.4  2444.3
-  cvh_tracker      {lb_bw_ways[6]}                      in     1616   620.6  2456.9
+  cvh_tracker      {lb_bw_ways[11]}                     in     1568   589.2  2398.1
+  cvh_tracker      {lb_bw_ways[10]}                     in     1538   619.5  2400.9
+  cvh_tracker      {lb_bw_ways[9]}                      in     1524   626.5  2390.8
+  cvh_tracker      {lb_bw_ways[8]}                      in     1630   603.6  2500.4
+  cvh_tracker      {lb_bw_ways[7]}                      in     1571   579.4  2444.3
+  cvh_tracker      {lb_bw_ways[6]}                      in     1637   620.6  2456.9
   cvh_tracker      {lb_bw_ways[5]}                      in     1600   615.1  2411.4
-  cvh_tracker      {lb_bw_ways[4]}                      in     1638   600.1  2440.9
-  cvh_tracker      {lb_bw_ways[3]}                      in     1556   605.5  2398.5
-  cvh_tracker      {lb_bw_ways[2]}                      in     1640   620.7  2463.2
-  cvh_tracker      {lb_bw_ways[1]}                      in     1591   608.2  2454.8
+  cvh_tracker      {lb_bw_ways[4]}                      in     1629   600.1  2440.9
+  cvh_tracker      {lb_bw_ways[3]}                      in     1564   605.5  2398.5
+  cvh_tracker      {lb_bw_ways[2]}                      in     1650   620.7  2463.2
+  cvh_tracker      {lb_bw_ways[1]}                      in     1609   608.2  2454.8
   cvh_tracker      {lb_bw_ways[0]}                      in     1651   617.1  2458.6
   cvh_tracker      lb_free_hold                         in     1136    99.3  2172.3
   cvh_tracker      {lb_free_set[7]}                     in     1153   136.9  2168.5
@@ -19243,11 +19243,11 @@ set unit_budgets {
   cvh_tracker      {lb_held[2]}                         in     1094   158.6  2028.6
   cvh_tracker      {lb_held[1]}                         in     1127   143.6  2110.2
   cvh_tracker      {lb_held[0]}                         in     1113   146.2  2079.6
-  cvh_tracker      lb_line_hit                          in     1605   710.2  2375.6
-  cvh_tracker      {lb_line_idx[3]}                     in     1542   676.6  2313.2
-  cvh_tracker      {lb_line_idx[2]}                     in     1561   695.5  2400.9
-  cvh_tracker      {lb_line_idx[1]}                     in     1633   717.1  2403.0
-  cvh_tracker      {lb_line_idx[0]}                     in     1691   706.2  2402.9
+  cvh_tracker      lb_line_hit                          in     1653   710.2  2375.6
+  cvh_tracker      {lb_line_idx[3]}                     in     1614   676.6  2313.2
+  cvh_tracker      {lb_line_idx[2]}                     in     1630   695.5  2400.9
+  cvh_tracker      {lb_line_idx[1]}                     in     1660   717.1  2403.0
+  cvh_tracker      {lb_line_idx[0]}                     in     1694   706.2  2402.9
   cvh_tracker      lb_set_held                          in     1523   489.6  2239.4
   cvh_tracker      {lb_wait_flags[95]}                  in     1116   144.4  2086.3
   cvh_tracker      {lb_wait_flags[93]}                  in     1286   149.2  2422.5
@@ -19358,11 +19358,11 @@ set unit_budgets {
   cvh_tracker      {proto_err_htid[*]}                  out     782   122.0  1822.8
   cvh_tracker      proto_err_valid                      out    1642   127.7  1797.0
   cvh_tracker      rc_alloc_hit                         in     1649   658.2  2430.4
-  cvh_tracker      {rc_alloc_vic[3]}                    in     1615   654.3  2423.4
-  cvh_tracker      {rc_alloc_vic[2]}                    in     1615   638.9  2500.1
-  cvh_tracker      {rc_alloc_vic[1]}                    in     1601   643.2  2422.1
-  cvh_tracker      {rc_alloc_vic[0]}                    in     1608   637.5  2423.6
-  cvh_tracker      rc_entry_ok                          in      834   291.6  1375.1
+  cvh_tracker      {rc_alloc_vic[3]}                    in     1622   654.3  2423.4
+  cvh_tracker      {rc_alloc_vic[2]}                    in     1619   638.9  2500.1
+  cvh_tracker      {rc_alloc_vic[1]}                    in     1608   643.2  2422.1
+  cvh_tracker      {rc_alloc_vic[0]}                    in     1607   637.5  2423.6
+  cvh_tracker      rc_entry_ok                          in      755   291.6  1375.1
   cvh_tracker      rcv_wake                             in     1228   172.4  2282.2
   cvh_tracker      {rd_done_trk[3]}                     in     1421   431.6  2408.5
   cvh_tracker      {rd_done_trk[2]}                     in     1433   430.9  2434.9
@@ -19419,15 +19419,15 @@ set unit_budgets {
   cvh_tracker      {rep_la[9]}                          out    1624   134.5  1827.2
   cvh_tracker      {rep_la[8]}                          out    1624   136.9  1824.7
   cvh_tracker      {rep_la[7]}                          out    1612   137.2  1846.9
-  cvh_tracker      {rep_la[6]}                          out    1652   125.8  1780.1
+  cvh_tracker      {rep_la[6]}                          out    1671   125.8  1780.1
   cvh_tracker      {rep_la[5]}                          out    1619   133.3  1837.5
   cvh_tracker      {rep_la[4]}                          out    1627   140.1  1814.1
-  cvh_tracker      {rep_la[3]}                          out    1636   139.4  1798.5
+  cvh_tracker      {rep_la[3]}                          out    1652   139.4  1798.5
   cvh_tracker      {rep_la[2]}                          out       0   123.9  2604.0
   cvh_tracker      {rep_la[1]}                          out       0   123.9  2604.0
   cvh_tracker      {rep_la[0]}                          out       0   123.9  2604.0
   cvh_tracker      {rep_opcode[*]}                      out    1274   125.6  2535.4
-  cvh_tracker      rep_ready                            in     1546   830.1  2261.2
+  cvh_tracker      rep_ready                            in     1582   830.1  2261.2
   cvh_tracker      {rep_src[*]}                         out    1274   125.6  2535.4
   cvh_tracker      {rep_trk[*]}                         out    1274   125.8  2535.5
   cvh_tracker      rep_valid                            out    1575   103.5  1954.6
@@ -20447,12 +20447,12 @@ set unit_budgets {
   cvh_tracker      {trk_rsp_done[9]}                    out    1875   326.9  1132.7
   cvh_tracker      {trk_rsp_done[8]}                    out    1849   380.8  1130.2
   cvh_tracker      {trk_rsp_done[7]}                    out    1892   333.8  1090.3
-  cvh_tracker      {trk_rsp_done[6]}                    out    1873   383.2  1078.9
-  cvh_tracker      {trk_rsp_done[5]}                    out    1928   430.6  1036.6
-  cvh_tracker      {trk_rsp_done[4]}                    out    1883   397.3  1045.1
-  cvh_tracker      {trk_rsp_done[3]}                    out    1898   383.6  1029.0
-  cvh_tracker      {trk_rsp_done[2]}                    out    1890   391.8  1037.5
-  cvh_tracker      {trk_rsp_done[1]}                    out    1931   360.1   987.7
+  cvh_tracker      {trk_rsp_done[6]}                    out    1881   383.2  1078.9
+  cvh_tracker      {trk_rsp_done[5]}                    out    1888   430.6  1036.6
+  cvh_tracker      {trk_rsp_done[4]}                    out    1891   397.3  1045.1
+  cvh_tracker      {trk_rsp_done[3]}                    out    1932   383.6  1029.0
+  cvh_tracker      {trk_rsp_done[2]}                    out    1906   391.8  1037.5
+  cvh_tracker      {trk_rsp_done[1]}                    out    1984   360.1   987.7
   cvh_tracker      {trk_rsp_done[0]}                    out    1881   365.6  1080.6
   cvh_tracker      {trk_snp_op[47]}                     out    1335   127.4  2411.7
   cvh_tracker      {trk_snp_op[46]}                     out    1359   127.1  2364.2
@@ -21271,7 +21271,7 @@ set unit_budgets {
   cvh_victim       {drsp_trk[1]}                        out    1620   129.7  1839.7
   cvh_victim       {drsp_trk[0]}                        out    1642   125.8  1798.6
   cvh_victim       drsp_valid                           out    1620   105.5  1864.1
-  cvh_victim       hold_hit                             out    1100   620.5  2123.4
+  cvh_victim       hold_hit                             out    1099   620.5  2123.4
   cvh_victim       {hold_la[41]}                        in      939   152.3  1724.8
   cvh_victim       {hold_la[40]}                        in      936   161.6  1710.1
   cvh_victim       {hold_la[39]}                        in      939   149.5  1727.6
@@ -21286,29 +21286,29 @@ set unit_budgets {
   cvh_victim       {hold_la[30]}                        in      935   165.0  1704.3
   cvh_victim       {hold_la[29]}                        in      930   152.2  1706.5
   cvh_victim       {hold_la[28]}                        in      915   140.2  1687.9
-  cvh_victim       {hold_la[27]}                        in      912   140.2  1683.5
+  cvh_victim       {hold_la[27]}                        in      908   140.2  1683.5
   cvh_victim       {hold_la[26]}                        in      937   151.5  1721.7
   cvh_victim       {hold_la[25]}                        in      940   152.5  1725.9
   cvh_victim       {hold_la[24]}                        in      933   163.7  1702.0
-  cvh_victim       {hold_la[23]}                        in      929   165.8  1699.2
+  cvh_victim       {hold_la[23]}                        in      931   165.8  1699.2
   cvh_victim       {hold_la[22]}                        in      944   160.9  1725.7
-  cvh_victim       {hold_la[21]}                        in      932   164.4  1701.0
+  cvh_victim       {hold_la[21]}                        in      933   164.4  1701.0
   cvh_victim       {hold_la[20]}                        in      930   152.8  1705.7
   cvh_victim       {hold_la[19]}                        in      875   140.2  1670.3
   cvh_victim       {hold_la[18]}                        in      932   162.3  1699.9
   cvh_victim       {hold_la[17]}                        in      933   152.6  1712.2
-  cvh_victim       {hold_la[16]}                        in      914   153.7  1687.2
+  cvh_victim       {hold_la[16]}                        in      917   153.7  1687.2
   cvh_victim       {hold_la[15]}                        in      831   153.7  1656.5
   cvh_victim       {hold_la[14]}                        in      935   163.7  1704.4
   cvh_victim       {hold_la[13]}                        in      933   150.7  1713.6
   cvh_victim       {hold_la[12]}                        in      941   150.0  1730.1
-  cvh_victim       {hold_la[11]}                        in      915   142.3  1687.0
+  cvh_victim       {hold_la[11]}                        in      913   142.3  1687.0
   cvh_victim       {hold_la[10]}                        in      935   159.7  1708.7
   cvh_victim       {hold_la[9]}                         in      917   140.2  1692.4
   cvh_victim       {hold_la[8]}                         in      937   161.8  1710.3
   cvh_victim       {hold_la[7]}                         in      932   152.9  1710.0
   cvh_victim       {hold_la[6]}                         in      934   150.9  1715.4
-  cvh_victim       {hold_la[5]}                         in      934   166.2  1702.3
+  cvh_victim       {hold_la[5]}                         in      935   166.2  1702.3
   cvh_victim       {hold_la[4]}                         in      931   152.3  1724.3
   cvh_victim       {hold_la[3]}                         in      930   153.7  1706.2
   cvh_victim       {hold_la[2]}                         in      935   152.4  1717.2
@@ -21326,49 +21326,49 @@ set unit_budgets {
   cvh_victim       {rc_alloc_la[40]}                    in      975   150.9  1878.5
   cvh_victim       {rc_alloc_la[39]}                    in      950   152.4  1849.8
   cvh_victim       {rc_alloc_la[38]}                    in      936   150.1  1791.5
-  cvh_victim       {rc_alloc_la[37]}                    in     1017   154.6  1878.3
-  cvh_victim       {rc_alloc_la[36]}                    in      937   148.9  1829.9
+  cvh_victim       {rc_alloc_la[37]}                    in     1006   154.6  1878.3
+  cvh_victim       {rc_alloc_la[36]}                    in      936   148.9  1829.9
   cvh_victim       {rc_alloc_la[35]}                    in      993   151.3  1833.5
-  cvh_victim       {rc_alloc_la[34]}                    in     1008   160.2  1854.0
+  cvh_victim       {rc_alloc_la[34]}                    in     1001   160.2  1854.0
   cvh_victim       {rc_alloc_la[33]}                    in      970   129.3  1810.1
   cvh_victim       {rc_alloc_la[32]}                    in      990   147.1  1854.4
   cvh_victim       {rc_alloc_la[31]}                    in      973   145.6  1799.8
-  cvh_victim       {rc_alloc_la[30]}                    in      995   148.7  1840.9
-  cvh_victim       {rc_alloc_la[29]}                    in     1002   131.4  1870.9
-  cvh_victim       {rc_alloc_la[28]}                    in      979   132.6  1824.8
-  cvh_victim       {rc_alloc_la[27]}                    in      969   139.9  1828.0
+  cvh_victim       {rc_alloc_la[30]}                    in      947   148.7  1840.9
+  cvh_victim       {rc_alloc_la[29]}                    in      983   131.4  1870.9
+  cvh_victim       {rc_alloc_la[28]}                    in      964   132.6  1824.8
+  cvh_victim       {rc_alloc_la[27]}                    in      935   139.9  1828.0
   cvh_victim       {rc_alloc_la[26]}                    in      879   140.0  1823.3
-  cvh_victim       {rc_alloc_la[25]}                    in      997   147.1  1846.7
+  cvh_victim       {rc_alloc_la[25]}                    in      979   147.1  1846.7
   cvh_victim       {rc_alloc_la[24]}                    in      984   146.4  1819.8
-  cvh_victim       {rc_alloc_la[23]}                    in      995   132.7  1856.0
-  cvh_victim       {rc_alloc_la[22]}                    in     1017   153.3  1879.2
+  cvh_victim       {rc_alloc_la[23]}                    in      966   132.7  1856.0
+  cvh_victim       {rc_alloc_la[22]}                    in     1000   153.3  1879.2
   cvh_victim       {rc_alloc_la[21]}                    in     1004   144.3  1862.2
   cvh_victim       {rc_alloc_la[20]}                    in      967   149.8  1782.5
   cvh_victim       {rc_alloc_la[19]}                    in     1004   149.1  1857.0
-  cvh_victim       {rc_alloc_la[18]}                    in      998   148.1  1860.0
+  cvh_victim       {rc_alloc_la[18]}                    in     1001   148.1  1860.0
   cvh_victim       {rc_alloc_la[17]}                    in      832   145.5  1830.1
   cvh_victim       {rc_alloc_la[16]}                    in      972   146.9  1796.6
   cvh_victim       {rc_alloc_la[15]}                    in     1018   155.3  1880.1
-  cvh_victim       {rc_alloc_la[14]}                    in     1011   163.3  1858.0
+  cvh_victim       {rc_alloc_la[14]}                    in     1010   163.3  1858.0
   cvh_victim       {rc_alloc_la[13]}                    in      998   154.6  1840.6
   cvh_victim       {rc_alloc_la[12]}                    in      991   148.9  1832.3
-  cvh_victim       {rc_alloc_la[11]}                    in     1000   136.9  1862.0
+  cvh_victim       {rc_alloc_la[11]}                    in      993   136.9  1862.0
   cvh_victim       {rc_alloc_la[10]}                    in      970   148.6  1790.9
   cvh_victim       {rc_alloc_la[9]}                     in      921   135.7  1855.2
   cvh_victim       {rc_alloc_la[8]}                     in      971   139.7  1801.0
   cvh_victim       {rc_alloc_la[7]}                     in     1006   147.6  1863.0
   cvh_victim       {rc_alloc_la[6]}                     in      900   152.4  1850.9
-  cvh_victim       {rc_alloc_la[5]}                     in     1003   137.8  1866.3
+  cvh_victim       {rc_alloc_la[5]}                     in      967   137.8  1866.3
   cvh_victim       {rc_alloc_la[4]}                     in      973   148.5  1796.8
-  cvh_victim       {rc_alloc_la[3]}                     in      975   143.4  1862.4
+  cvh_victim       {rc_alloc_la[3]}                     in      980   143.4  1862.4
   cvh_victim       {rc_alloc_la[2]}                     in      968   140.0  1795.5
-  cvh_victim       {rc_alloc_la[1]}                     in      997   155.3  1876.6
+  cvh_victim       {rc_alloc_la[1]}                     in      995   155.3  1876.6
   cvh_victim       {rc_alloc_la[0]}                     in     1002   153.6  1848.8
-  cvh_victim       {rc_alloc_vic[3]}                    out     990   654.3  2423.4
-  cvh_victim       {rc_alloc_vic[2]}                    out     990   638.9  2500.1
-  cvh_victim       {rc_alloc_vic[1]}                    out    1004   643.2  2422.1
-  cvh_victim       {rc_alloc_vic[0]}                    out     997   637.5  2423.6
-  cvh_victim       rc_entry_ok                          out    1771   291.6  1375.1
+  cvh_victim       {rc_alloc_vic[3]}                    out     983   654.3  2423.4
+  cvh_victim       {rc_alloc_vic[2]}                    out     986   638.9  2500.1
+  cvh_victim       {rc_alloc_vic[1]}                    out     997   643.2  2422.1
+  cvh_victim       {rc_alloc_vic[0]}                    out     998   637.5  2423.6
+  cvh_victim       rc_entry_ok                          out    1850   291.6  1375.1
   cvh_victim       rc_query_hit                         out    1263    99.3  2584.7
   cvh_victim       {rc_query_line[38]}                  in     1152   139.3  2162.8
   cvh_victim       {rc_query_line[37]}                  in     1152   138.0  2164.2
@@ -21418,7 +21418,7 @@ set unit_budgets {
   cvh_victim       {rcv_rsv_first[2]}                   out    1373   127.9  2334.7
   cvh_victim       {rcv_rsv_first[1]}                   out    1378   130.0  2323.6
   cvh_victim       {rcv_rsv_first[0]}                   out    1366   133.4  2342.6
-  cvh_victim       rcv_rsv_req                          in      502   225.8   930.8
+  cvh_victim       rcv_rsv_req                          in      482   225.8   930.8
   cvh_victim       {rcv_snp_la[10]}                     in     1049   136.6  1959.7
   cvh_victim       {rcv_snp_la[9]}                      in      979   138.3  1819.0
   cvh_victim       {rcv_snp_la[8]}                      in     1050   138.3  1959.7
@@ -21430,7 +21430,7 @@ set unit_budgets {
   cvh_victim       {rcv_snp_la[2]}                      in     1643   912.4  2371.8
   cvh_victim       {rcv_snp_la[1]}                      in     1642   910.6  2372.5
   cvh_victim       {rcv_snp_la[0]}                      in     1642   910.6  2372.3
-  cvh_victim       rcv_snp_req                          in      782   100.7  1752.0
+  cvh_victim       rcv_snp_req                          in      754   100.7  1752.0
   cvh_victim       recall_take                          in     1284   364.5  2202.1
   cvh_victim       {res_recall_la[41]}                  in     1039   117.0  1960.5
   cvh_victim       {res_recall_la[40]}                  in     1018   114.4  1920.5
@@ -21833,14 +21833,14 @@ set unit_budgets {
   cvh_victim       {vic_collecting[14]}                 out    1306   437.3  2159.7
   cvh_victim       {vic_collecting[13]}                 out    1314   436.8  2144.3
   cvh_victim       {vic_collecting[12]}                 out    1327   436.8  2107.1
-  cvh_victim       {vic_collecting[11]}                 out    1301   437.3  2170.5
+  cvh_victim       {vic_collecting[11]}                 out    1300   437.3  2170.5
   cvh_victim       {vic_collecting[10]}                 out    1320   398.8  2170.5
   cvh_victim       {vic_collecting[9]}                  out    1312   399.7  2184.7
   cvh_victim       {vic_collecting[8]}                  out    1305   436.8  2161.3
   cvh_victim       {vic_collecting[7]}                  out    1273   437.3  2116.9
   cvh_victim       {vic_collecting[6]}                  out    1315   437.3  2141.9
   cvh_victim       {vic_collecting[5]}                  out    1322   436.8  2128.2
-  cvh_victim       {vic_collecting[4]}                  out    1320   436.8  2091.0
+  cvh_victim       {vic_collecting[4]}                  out    1321   436.8  2091.0
   cvh_victim       {vic_collecting[3]}                  out    1299   437.3  2120.0
   cvh_victim       {vic_collecting[2]}                  out    1340   388.5  2141.1
   cvh_victim       {vic_collecting[1]}                  out    1347   387.6  2127.8
@@ -21849,7 +21849,7 @@ set unit_budgets {
   cvh_victim       {vic_free_idx[2]}                    out    1282   129.8  2514.8
   cvh_victim       {vic_free_idx[1]}                    out    1280   133.4  2514.7
   cvh_victim       {vic_free_idx[0]}                    out    1281   133.2  2514.7
-  cvh_victim       vic_free_valid                       out    1895   282.4   981.4
+  cvh_victim       vic_free_valid                       out    1915   282.4   981.4
   cvh_victim       {vic_la[671]}                        out    1326   138.8  2419.1
   cvh_victim       {vic_la[670]}                        out    1336   135.6  2401.6
   cvh_victim       {vic_la[669]}                        out    1331   125.6  2422.4
@@ -22648,25 +22648,25 @@ set unit_budgets {
   cvh_victim       {vic_snp_rd_targets[2]}              out    1237   218.0  2516.0
   cvh_victim       {vic_snp_rd_targets[1]}              out    1237   218.0  2516.0
   cvh_victim       {vic_snp_rd_targets[0]}              out    1237   218.0  2516.0
-  cvh_victim       {vic_snp_rd_vic[3]}                  in     1801  1046.0  2554.0
-  cvh_victim       {vic_snp_rd_vic[2]}                  in     1787  1019.7  2554.0
-  cvh_victim       {vic_snp_rd_vic[1]}                  in     1789  1023.6  2554.0
-  cvh_victim       {vic_snp_rd_vic[0]}                  in     1873  1029.1  2554.0
+  cvh_victim       {vic_snp_rd_vic[3]}                  in     1845  1046.0  2554.0
+  cvh_victim       {vic_snp_rd_vic[2]}                  in     1835  1019.7  2554.0
+  cvh_victim       {vic_snp_rd_vic[1]}                  in     1820  1023.6  2554.0
+  cvh_victim       {vic_snp_rd_vic[0]}                  in     1880  1029.1  2554.0
   cvh_victim       {vic_snp_req[15]}                    out    1396   319.5  2097.0
   cvh_victim       {vic_snp_req[14]}                    out    1400   321.5  2087.1
-  cvh_victim       {vic_snp_req[13]}                    out    1389   337.9  2092.1
+  cvh_victim       {vic_snp_req[13]}                    out    1340   337.9  2092.1
   cvh_victim       {vic_snp_req[12]}                    out    1390   321.5  2107.8
-  cvh_victim       {vic_snp_req[11]}                    out    1399   324.7  2087.2
+  cvh_victim       {vic_snp_req[11]}                    out    1377   324.7  2087.2
   cvh_victim       {vic_snp_req[10]}                    out    1406   338.8  2058.9
-  cvh_victim       {vic_snp_req[9]}                     out    1437   338.3  1997.4
-  cvh_victim       {vic_snp_req[8]}                     out    1370   324.4  2018.9
-  cvh_victim       {vic_snp_req[7]}                     out    1414   323.1  1979.2
+  cvh_victim       {vic_snp_req[9]}                     out    1448   338.3  1997.4
+  cvh_victim       {vic_snp_req[8]}                     out    1405   324.4  2018.9
+  cvh_victim       {vic_snp_req[7]}                     out    1438   323.1  1979.2
   cvh_victim       {vic_snp_req[6]}                     out    1462   275.4  2008.9
-  cvh_victim       {vic_snp_req[5]}                     out    1485   279.1  1960.2
-  cvh_victim       {vic_snp_req[4]}                     out    1477   284.9  1969.4
-  cvh_victim       {vic_snp_req[3]}                     out    1487   281.8  1952.3
-  cvh_victim       {vic_snp_req[2]}                     out    1469   340.9  1956.7
-  cvh_victim       {vic_snp_req[1]}                     out    1480   341.9  1958.8
+  cvh_victim       {vic_snp_req[5]}                     out    1500   279.1  1960.2
+  cvh_victim       {vic_snp_req[4]}                     out    1485   284.9  1969.4
+  cvh_victim       {vic_snp_req[3]}                     out    1521   281.8  1952.3
+  cvh_victim       {vic_snp_req[2]}                     out    1486   340.9  1956.7
+  cvh_victim       {vic_snp_req[1]}                     out    1508   341.9  1958.8
   cvh_victim       {vic_snp_req[0]}                     out    1467   275.4  2000.0
   cvh_victim       vic_snp_sent_valid                   in     1566   820.0  2312.0
   cvh_victim       {vic_snp_sent_vic[3]}                in     1178   143.5  2210.5

@@ -34,9 +34,6 @@ set units {
   cvh_homeop      u_homeop
 }
 
-# ----------------------------------------------------------------------------
-# Slice netlist with one module per unit
-# ----------------------------------------------------------------------------
 set pdk $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 suppress_msg 1212
 foreach lib [concat [glob $out/../lib/*.lib] \
@@ -44,6 +41,37 @@ foreach lib [concat [glob $out/../lib/*.lib] \
                [glob $pdk/fakeram7_*.lib $pdk/fakeregfile_*.lib]] {
   read_liberty $lib
 }
+
+# ----------------------------------------------------------------------------
+# Inputs and outputs joined inside each unit
+# ----------------------------------------------------------------------------
+# Each unit's module is linked on its own, and every input in the fan-in of an
+# output makes a pair. The network is read again for each unit, because
+# linking a design drops the modules that were read.
+set unit_pairs [dict create]
+foreach {unit instance} $units {
+  read_verilog $out/cvh_slice_units.v
+  link_design "$unit\$cvh_slice.[string map {/ .} $instance]"
+  set inputs [dict create]
+  foreach port [all_inputs] {
+    dict set inputs [get_full_name $port] 1
+  }
+  set pairs {}
+  foreach port [all_outputs] {
+    foreach pin [get_fanin -to $port -flat -startpoints_only] {
+      set name [get_full_name $pin]
+      if { [dict exists $inputs $name] && $name ne "clk" && $name ne "rst_n" } {
+        lappend pairs [list $name [get_full_name $port]]
+      }
+    }
+  }
+  dict set unit_pairs $unit $pairs
+  puts "$unit: [llength $pairs] input-output pairs joined inside the unit"
+}
+
+# ----------------------------------------------------------------------------
+# Slice netlist with one module per unit
+# ----------------------------------------------------------------------------
 read_verilog $out/cvh_slice_units.v
 link_design cvh_slice
 read_sdc syn/cvh.sdc
@@ -231,7 +259,12 @@ foreach {unit instance} $units {
 # buffers and wires at both ends. Where the two crossings of such a path are
 # closer than its delay plus a pad, both move apart by half of the shortfall,
 # within the times of their nets, so the units at the two ends give up part of
-# their share.
+# their share. The paths are the worst through the unit to each endpoint, and
+# the worst through each input and output that the unit joins. The worst paths
+# by endpoint leave out pairs that are never the worst to their endpoint. A
+# pair is timed only where its crossings are closer than the arrival at the
+# output less the arrival at the input, plus the pad, because no path through
+# it can be longer.
 set pad 150.0
 set through {}
 foreach {unit instance} $units {
@@ -281,7 +314,63 @@ foreach {unit instance} $units {
       incr found
     }
   }
-  puts "$unit: $found paths through the unit"
+  puts "$unit: $found worst paths through the unit"
+}
+
+foreach {unit instance} $units {
+  set keys [dict create]
+  foreach item $pins {
+    lassign $item pin_unit name direction key
+    if { $pin_unit eq $unit } {
+      dict set keys $name $key
+    }
+  }
+
+  set timed 0
+  set found 0
+  foreach pair [dict get $unit_pairs $unit] {
+    lassign $pair name_in name_out
+    if { ![dict exists $keys $name_in] || ![dict exists $keys $name_out] } {
+      continue
+    }
+    lassign [dict get $nets [dict get $keys $name_in]] arrival_in required_in t_in
+    lassign [dict get $nets [dict get $keys $name_out]] arrival_out required_out t_out
+    if { $t_out - $t_in >= $arrival_out - $arrival_in + $pad } {
+      continue
+    }
+    incr timed
+    set path_end [lindex [find_timing_paths -path_delay max -through [get_pins $instance/$name_in] \
+                            -through [get_pins $instance/$name_out]] 0]
+    if { $path_end eq "" } {
+      continue
+    }
+    set entry ""
+    set exit ""
+    set before ""
+    foreach point [get_property $path_end points] {
+      set pin [get_property $point pin]
+      set inside [string match "$instance/*" [get_full_name $pin]]
+      if { $inside && $entry eq "" && $before ne "" } {
+        set entry $before
+      }
+      if { $inside } {
+        set exit [list [get_full_name $pin] [get_property $point arrival]]
+      } elseif { $entry ne "" } {
+        break
+      }
+      set before [list [get_full_name $pin] [get_property $point arrival]]
+    }
+    if { $entry eq "" || $exit eq "" } {
+      continue
+    }
+    lassign $entry key_in path_arrival_in
+    lassign $exit key_out path_arrival_out
+    if { [dict exists $nets $key_in] && [dict exists $nets $key_out] } {
+      lappend through [list [expr {$path_arrival_out - $path_arrival_in}] $key_in $key_out]
+      incr found
+    }
+  }
+  puts "$unit: $timed pairs timed, $found paths through the unit"
 }
 
 set moved 0
@@ -300,6 +389,17 @@ foreach item [lsort -real -decreasing -index 0 $through] {
   incr moved
 }
 puts "$moved paths through a unit widened"
+
+set left 0
+foreach item $through {
+  lassign $item delay key_in key_out
+  set t_in [lindex [dict get $nets $key_in] 2]
+  set t_out [lindex [dict get $nets $key_out] 2]
+  if { $t_out - $t_in < $delay + $pad - 0.05 } {
+    incr left
+  }
+}
+puts "$left paths through a unit keep less than their delay and the pad"
 
 # ----------------------------------------------------------------------------
 # Budgets by port
@@ -347,5 +447,28 @@ puts $handle "}"
 close $handle
 dict for {unit count} $counts {
   puts "$unit: $count budgets"
+}
+
+# Smallest margin of each unit: the time that a budget leaves beyond the
+# unit's own use in the slice. A port whose net the unit takes whole (a slice
+# port or a net with no load) has no margin and is not counted.
+set margins [dict create]
+foreach item $pins {
+  lassign $item unit name direction key
+  lassign [dict get $nets $key] arrival required t
+  if { $direction eq "input" } {
+    set margin [expr {$required - ceil($t)}]
+  } else {
+    set margin [expr {$period - ceil($period - $t) - $arrival}]
+  }
+  if { abs($margin) < 0.5 } {
+    continue
+  }
+  if { ![dict exists $margins $unit] || $margin < [lindex [dict get $margins $unit] 0] } {
+    dict set margins $unit [list $margin $name]
+  }
+}
+dict for {unit margin} $margins {
+  puts [format "%s: smallest margin %.0f ps at %s" $unit {*}$margin]
 }
 puts "wrote $result"

@@ -5,9 +5,11 @@
 # ============================================================================
 # usage: report.py <pnr-dir> <unit> ...
 # A unit passes when every net is routed, the router leaves no DRC violation
-# and no setup or hold slack is negative at WC or at BC. A missing report,
-# section or value fails the run like a miss does.
+# and no setup or hold slack is negative at WC or at BC with the current
+# budget table. A missing report, section or value fails the run like a miss
+# does.
 
+import hashlib
 import json
 import os
 import re
@@ -49,6 +51,14 @@ def number(metrics, key, path):
         raise ReportError(f"unparsed value {key}={metrics[key]!r} in {path}") from err
 
 
+def budgets_sha1():
+    path = os.path.join(os.path.dirname(os.path.abspath(__file__)), "budgets.sdc")
+    if not os.path.isfile(path):
+        raise ReportError(f"missing budget table {path}")
+    with open(path, "rb") as handle:
+        return hashlib.sha1(handle.read()).hexdigest()
+
+
 def unit_figures(pnr_dir, unit):
     base = os.path.join(pnr_dir, unit)
     logs = os.path.join(base, "logs", PLATFORM, unit, VARIANT)
@@ -63,9 +73,18 @@ def unit_figures(pnr_dir, unit):
     fig["area"] = number(final, "finish__design__instance__area", path)
     fig["util"] = 100.0 * number(final, "finish__design__instance__utilization", path)
 
-    # Slack by corner and unrouted nets
-    path = os.path.join(reports, "6_unit_checks.rpt")
+    # Slack by corner with the current budget table, timed again on the
+    # routed unit after its flow (retime.tcl)
+    path = os.path.join(reports, "6_retime.rpt")
     text = read_text(path)
+    odb = os.path.join(base, "results", PLATFORM, unit, VARIANT, "6_final.odb")
+    if not os.path.isfile(odb) or os.path.getmtime(path) < os.path.getmtime(odb):
+        raise ReportError(f"{path} is older than the routed unit")
+    match = re.search(r"^budgets ([0-9a-f]{40})$", text, re.M)
+    if not match:
+        raise ReportError(f"missing section budgets in {path}")
+    if match.group(1) != budgets_sha1():
+        raise ReportError(f"{path} was timed with another budget table")
     for corner in ("WC", "BC"):
         match = re.search(rf"^corner {corner} (\S+) (\S+) \S+ \S+$", text, re.M)
         if not match:
@@ -75,6 +94,8 @@ def unit_figures(pnr_dir, unit):
             fig[f"{corner}_hold"] = float(match.group(2))
         except ValueError as err:
             raise ReportError(f"unparsed slack at {corner} in {path}") from err
+    path = os.path.join(reports, "6_unit_checks.rpt")
+    text = read_text(path)
     match = re.search(r"^nets signal (\d+) unrouted (\d+)$", text, re.M)
     if not match:
         raise ReportError(f"missing section nets in {path}")
