@@ -94,7 +94,10 @@ request, as given in the following table. A request served ahead of an
 earlier one to its line is one of another class accepted first. A request
 of one class passes an earlier one of its class to its line only when the
 earlier one is answered with RetryAck, so the point is counted when the later
-one is served while that RetryAck has not yet crossed ``m_rsp``.
+one is served while that RetryAck has not yet crossed ``m_rsp``. A request
+sent before the CompAck of the previous one to its line is counted by the
+requester monitor at its ``s_req`` handshake, when its core still owes the
+slice a CompAck for a transaction on that line.
 
 =====  ==============================================  ======================================  ======
 Point  Cover name                                      Tests                                   Count
@@ -108,6 +111,8 @@ O4     request to a line under a permission-only       race_grant, litmus_zfence
 O5     request served ahead of an earlier request to   order_class_pass                        1
        its line
 O6     request passed by a later one of its class      order_class_same                        1
+O7     request sent before the CompAck of the          requester_ack_late,                     1
+       previous one to its line                        requester_ack_late_l16
 =====  ==============================================  ======================================  ======
 
 Recall races

@@ -51,12 +51,12 @@ only with ``LONG=1``. The builds are given in the following table.
 =========  ====================================  ========  ================
 Build      Sizes                                 Entries   With ``LONG=1``
 =========  ====================================  ========  ================
-``sf256``  256 sets, 64 trackers, 64 victim      172       174
+``sf256``  256 sets, 64 trackers, 64 victim      175       177
            entries, 48 reads, with line, branch
            and cover-property points
 ``full``   8,192 sets, release sizes, built at   3         3
            ``-Og``
-``l16``    256 sets, 16 trackers, 16 victim      41        62
+``l16``    256 sets, 16 trackers, 16 victim      42        63
            entries, 12 reads (layout
            configuration)
 ``l8``     256 sets, 8 trackers, 16 victim       not       39
@@ -69,8 +69,8 @@ Five ``l16`` entries (``exhaustion_full_set_l16``,
 only for the mutant rows that name them. The ``l8`` entries are those of
 ``l16`` without ``regs_id_l16``, those five, the six ``refuse_*`` and
 ``proto_*`` answer tests, ``recall_low_entries_l16``,
-``retry_queue_full_l16``, the six ``env_*_l16`` tests and the two
-``reset_one_edge`` tests. At both
+``retry_queue_full_l16``, the six ``env_*_l16`` tests, the two
+``reset_one_edge`` tests and ``requester_ack_late_l16``. At both
 reduced sizes the list holds smoke, every transaction-table row, the races,
 the litmus tests, random traffic with and without recall, ``exhaustion``,
 ``exhaustion_axi``, ``retry_saturated``, ``hot_set``, ``full_set``,
@@ -114,6 +114,73 @@ serves. A request's SnpInvalidate is told from that of an I/O write by its
 targets. ``atomic_io_meet`` runs 13 rounds in
 which the holder keeps its SnpRespData about 150 cycles, and checks each
 round against the two outcomes of the specification.
+
+Requester monitor
+-----------------
+
+Requester obligation 12 is checked at the ports of every slice in every
+top-level test by a monitor of the testbench, which takes nothing from the
+state of the core models. Its checks are given in the following table.
+
+==================  ==========================================================
+Check               Breach
+==================  ==========================================================
+``txn`` in use      A request on ``s_req`` carries the core and ``txn`` of an
+                    earlier request of that core that has not had its
+                    completion. A request waits from its handshake until
+                    Comp, CompUpgrade, AtomicData or the second CompData beat
+                    with its core and ``txn`` is accepted. After RetryAck it
+                    waits for its resend, which must repeat its opcode and
+                    line.
+Forwarded request   A SnpSharedFwd or SnpUniqueFwd that names the request
+                    ends its wait when the target answers SnpRespFwded. The
+                    forwarded CompData can reach the core before any port
+                    shows it, so a ``txn`` used again before that answer is a
+                    breach only when the answer is SnpResp.
+CompAck             A later request of the core for a line has waited more
+                    than 4,000 cycles while the core owes the CompAck of an
+                    earlier transaction on that line. A CompAck is owed from
+                    the CompData, the CompUpgrade or the SnpRespFwded of a
+                    forwarded CompData until a CompAck of the core that quotes
+                    its htid is accepted on ``s_rsp``.
+==================  ==========================================================
+
+The home serves the later request only after the CompAck, so a CompAck that
+waits for that request, or for its completion, never arrives, and the monitor
+reports it after 4,000 cycles rather than leaving it to the watchdog. The
+ports do not show why a CompAck is late. A CompAck that waits for a request to
+another line, or for one its core has not sent, therefore cannot be told from
+a CompAck that the core holds for a time, which the core models do for as
+long as a test asks. Such a CompAck is found only by the watchdog, and only if
+it never arrives.
+
+In a run of the 217 ``sf256`` and ``l16`` entries that are not long, no check
+fired. The longest wait of a later request behind an owed CompAck was 392
+cycles, in ``requester_ack_late``, and the longest CompAck owed was 13,360
+cycles, in ``proto_ack_early_table``, whose core sent no later request for
+the line. A ``txn`` used again while a Fwd snoop names its request is reached
+by no test, because the core models rest each ``txn``.
+
+The rule is broken on purpose in two tests through a hook of the core model,
+which every other test leaves off. ``requester_breach_txn`` sends a ReadShared
+twice with one ``txn``, and ``requester_breach_ack`` holds each CompAck of one
+core until a later request of that core has completed, then evicts the line,
+which the home holds behind that CompAck. Each passes only when the first
+report of the monitor is of the expected kind, comes from the breaking core
+and follows no error of an earlier cycle. The second request with one ``txn``
+also breaks the reference model, so ``requester_breach_txn`` runs with
+``+cvh_env_only`` and prints the errors that follow the report without
+counting them.
+
+The reference model names a transaction by its core and ``txn`` until the
+transaction ends, so it fails a ``txn`` used again before the CompAck of the
+request that used it, which obligation 12 allows. The core models therefore
+rest each ``txn`` for 256 cycles after its completion, and such a reuse is
+not driven. ``requester_ack_late`` keeps a CompAck of a Grant and CompData for
+400 cycles while the same core writes the line back and reads another line
+of the slice. It checks that the WriteBack is served only after the CompAck,
+that each request has exactly one completion and that a second core then
+reads the stored word from memory.
 
 Bound checkers
 --------------

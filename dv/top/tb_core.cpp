@@ -3,6 +3,26 @@
 // Core model with private cache and store buffer
 // ============================================================================
 #include "tb.h"
+#include "tb_proto.h"
+
+// ----------------------------------------------------------------------------
+// Deliberate breaches of requester obligation 12
+// ----------------------------------------------------------------------------
+namespace {
+struct HeldAck {
+  int      slice = 0;
+  int      htid  = 0;
+  uint64_t since = 0;
+};
+struct Breach {
+  bool                sent = false;
+  std::map<int, int>  copies;
+  std::deque<HeldAck> acks;
+};
+Breach breach_state[kCores];
+
+bool breaking(int core, CoreBreach kind) { return core_breach == kind && breach_core == core; }
+}  // namespace
 
 const char* cache_state_name(CacheState state) {
   static const char* names[] = {"I", "S", "E", "O", "M"};
@@ -11,6 +31,8 @@ const char* cache_state_name(CacheState state) {
 
 void Core::reset(int core) {
   index = core;
+  breach_state[core] = Breach();
+  if (core == 0) requester_monitor.reset();
   snoops_held_until = 0;
   stores_held_until = 0;
   acks_held_until    = 0;
@@ -36,7 +58,8 @@ void Core::reset(int core) {
 }
 
 bool Core::quiet() const {
-  return outstanding_.empty() && snoops_.empty() && stores_.empty() && writebacks_.empty() && held_acks_.empty() && held_answers_.empty();
+  return outstanding_.empty() && snoops_.empty() && stores_.empty() && writebacks_.empty() && held_acks_.empty() && held_answers_.empty() &&
+         breach_state[index].acks.empty() && breach_state[index].copies.empty();
 }
 
 Core::CacheLine* Core::line_entry(uint64_t line) {
@@ -498,7 +521,7 @@ int Core::allocate_txn() {
   for (int attempt = 0; attempt < 256; attempt++) {
     int txn   = next_txn_;
     next_txn_ = (next_txn_ + 1) & 255;
-    if (!outstanding_.count(txn) && (!released_[txn] || released_[txn] + kRest <= clock_)) return txn;
+    if (!outstanding_.count(txn) && !breach_state[index].copies.count(txn) && (!released_[txn] || released_[txn] + kRest <= clock_)) return txn;
   }
   env->fail("core %d: no free transaction ID", index);
   return 0;
@@ -521,12 +544,21 @@ bool Core::issue(int opcode, uint64_t line, int load_tag, int load_word) {
   line_txn_[line]   = txn;
   per_slice_[entry.slice]++;
   env->crossbar.send_request(index, {opcode, line, index, txn, false});
+
+  // The copy's completion is taken and acknowledged without a trace
+  Breach& breach = breach_state[index];
+  if (breaking(index, CoreBreach::ReuseTxn) && !breach.sent && opcode == kReadShared) {
+    breach.sent = true;
+    breach.copies[txn]++;
+    env->crossbar.send_request(index, {opcode, line, index, txn, false});
+  }
   return true;
 }
 
 void Core::complete(int txn) {
   auto found = outstanding_.find(txn);
   if (found == outstanding_.end()) return;
+  uint64_t issued = found->second.issued;
   per_slice_[found->second.slice]--;
   released_[txn] = clock_;
   env->stats.request_wait.add(static_cast<double>(clock_ - found->second.issued));
@@ -534,12 +566,22 @@ void Core::complete(int txn) {
   outstanding_.erase(found);
   env->progress = clock_;
   env->stats.completions++;
+
+  std::deque<HeldAck>& acks = breach_state[index].acks;
+  while (!acks.empty() && acks.front().since < issued) {
+    env->crossbar.send_response(index, acks.front().slice, {kCompAck, acks.front().htid, index});
+    acks.pop_front();
+  }
 }
 
 void Core::send_comp_ack(uint64_t line, int htid) {
   HeldMessage held;
   held.slice    = line_slice(line);
   held.response = {kCompAck, htid, index};
+  if (breaking(index, CoreBreach::AckAfterCompletion)) {
+    breach_state[index].acks.push_back({held.slice, htid, clock_});
+    return;
+  }
   if (env->cycle < acks_held_until) {
     held_acks_.push_back(held);
     return;
@@ -572,6 +614,10 @@ void Core::send_answer_data(int slice, const InData& message) {
 
 // Held messages leave in the order they were made
 void Core::release_held() {
+  std::deque<HeldAck>& acks = breach_state[index].acks;
+  if (!breaking(index, CoreBreach::AckAfterCompletion))
+    for (; !acks.empty(); acks.pop_front()) env->crossbar.send_response(index, acks.front().slice, {kCompAck, acks.front().htid, index});
+
   if (env->cycle >= acks_held_until) {
     for (const HeldMessage& held : held_acks_) env->crossbar.send_response(index, held.slice, held.response);
     held_acks_.clear();
@@ -767,6 +813,12 @@ void Core::receive_response(const OutResponse& response) {
 
 void Core::receive_data(const OutData& data) {
   auto found = outstanding_.find(data.txn);
+  auto copy  = breach_state[index].copies.find(data.txn);
+  if (found == outstanding_.end() && copy != breach_state[index].copies.end() && !data.atomic) {
+    if (--copy->second == 0) breach_state[index].copies.erase(copy);
+    env->crossbar.send_response(index, data.slice, {kCompAck, data.htid, index});
+    return;
+  }
   if (found == outstanding_.end()) {
     env->fail("core %d: CompData for txn %d, which is not outstanding", index, data.txn);
     return;

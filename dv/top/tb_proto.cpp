@@ -268,3 +268,203 @@ std::shared_ptr<SliceLog> watch_slice(int slice) {
   env->sample_hook = [log] { log->sample(); };
   return log;
 }
+
+// ----------------------------------------------------------------------------
+// Requester obligation 12 at the ports
+// ----------------------------------------------------------------------------
+RequesterMonitor requester_monitor;
+CoreBreach       core_breach = CoreBreach::None;
+int              breach_core = -1;
+
+void RequesterMonitor::reset() {
+  if (!attached_) {
+    attached_ = true;
+    env->io_sample.push_back([this](Vcvh_top* top) { sample(top); });
+  }
+  waiting_.clear();
+  forwards_.clear();
+  owed_.clear();
+  reset_end_ = env->reset_end;
+}
+
+void RequesterMonitor::report(int core, bool ack, const std::string& text) {
+  if (!expect_breach) {
+    env->fail("requester: %s", text.c_str());
+    return;
+  }
+  breaches.push_back({env->cycle, core, ack, errors_, text});
+  printf("REQUESTER cycle %llu: %s\n", (unsigned long long)env->cycle, text.c_str());
+}
+
+void RequesterMonitor::request(int slice, int core, int txn, int opcode, uint64_t line) {
+  for (const auto& [key, owed] : owed_)
+    if (std::get<0>(key) == core && std::get<1>(key) == slice && owed.line == line && opcode < kAtomic) {
+      env->cover("request sent before the CompAck of the previous one to its line");
+      break;
+    }
+
+  Waiting entry;
+  entry.slice  = slice;
+  entry.opcode = opcode;
+  entry.line   = line;
+  entry.since  = env->cycle;
+  auto found   = waiting_.find({core, txn});
+  if (found == waiting_.end()) {
+    waiting_[{core, txn}] = entry;
+    return;
+  }
+  Waiting& old = found->second;
+  if (old.retried && old.opcode == opcode && old.line == line) {
+    old.retried = false;
+    old.slice   = slice;
+    return;
+  }
+
+  // The request under a Fwd snoop is kept with the snoop until its answer
+  if (old.forwarding) {
+    for (auto& [key, forward] : forwards_)
+      if (forward.core == core && forward.txn == txn && !forward.reused) {
+        forward.reused    = true;
+        forward.reused_at = env->cycle;
+      }
+    old = entry;
+    return;
+  }
+
+  char text[320];
+  snprintf(text, sizeof text,
+           "core %d sent %s for line %011llx to slice %d with txn %d while its %s for line %011llx, sent at cycle %llu, still waits for "
+           "%s (requester obligation 12)",
+           core, request_name(opcode), (unsigned long long)line, slice, txn, request_name(old.opcode), (unsigned long long)old.line,
+           (unsigned long long)old.since, old.retried ? "its resend after RetryAck" : "its completion");
+  report(core, false, text);
+  old = entry;
+}
+
+// The completion has left the home. A CompAck is owed after CompData and
+// CompUpgrade unless it has already arrived.
+void RequesterMonitor::completed(int slice, int core, int txn, int htid, bool acked) {
+  auto found = waiting_.find({core, txn});
+  if (found == waiting_.end()) return;
+  if (!acked) owed_[std::make_tuple(core, slice, htid)] = {found->second.opcode, txn, found->second.line, env->cycle, false};
+  waiting_.erase(found);
+}
+
+void RequesterMonitor::snoop(int slice, int opcode, uint32_t targets, int htid, int core, int txn) {
+  if (opcode != kSnpSharedFwd && opcode != kSnpUniqueFwd) return;
+  auto found = waiting_.find({core, txn});
+  if (found == waiting_.end() || found->second.slice != slice || found->second.retried) return;
+  found->second.forwarding = true;
+  Forward forward;
+  forward.opcode           = opcode;
+  forward.core             = core;
+  forward.txn              = txn;
+  forward.wait             = targets;
+  forward.request          = found->second;
+  forwards_[{slice, htid}] = forward;
+}
+
+void RequesterMonitor::answer(int slice, int core, int opcode, int htid) {
+  auto forward = forwards_.find({slice, htid});
+  if (opcode == kCompAck) {
+    owed_.erase(std::make_tuple(core, slice, htid));
+    if (forward != forwards_.end() && forward->second.core == core) forward->second.acked = true;
+    return;
+  }
+  if (forward == forwards_.end() || !(forward->second.wait >> core & 1)) return;
+  Forward& f = forward->second;
+  f.wait &= ~(1u << core);
+  if (opcode == kSnpRespFwded) f.forwarded = true;
+  if (f.wait) return;
+
+  // Every target has answered
+  auto request = waiting_.find({f.core, f.txn});
+  if (f.forwarded && !f.reused) {
+    completed(slice, f.core, f.txn, htid, f.acked);
+  } else if (f.forwarded) {
+    if (!f.acked) owed_[std::make_tuple(f.core, slice, htid)] = {f.request.opcode, f.txn, f.request.line, env->cycle, false};
+  } else if (f.reused) {
+    char text[320];
+    snprintf(text, sizeof text,
+             "core %d used txn %d again at cycle %llu while its %s for line %011llx, sent at cycle %llu, still waited for its completion, "
+             "because the %s of htid %d forwarded nothing (requester obligation 12)",
+             f.core, f.txn, (unsigned long long)f.reused_at, request_name(f.request.opcode), (unsigned long long)f.request.line,
+             (unsigned long long)f.request.since, snoop_name(f.opcode), htid);
+    report(f.core, false, text);
+  } else if (request != waiting_.end()) {
+    request->second.forwarding = false;
+  }
+  forwards_.erase(forward);
+}
+
+// The home serves a later request of the core for the line only after the
+// CompAck, so a CompAck that waited for that request would never come
+void RequesterMonitor::check_acks() {
+  for (auto& [key, owed] : owed_) {
+    if (owed.reported || env->cycle - owed.since <= ack_limit) continue;
+    auto [core, slice, htid] = key;
+    const Waiting* later     = nullptr;
+    int            later_txn = 0;
+    for (const auto& [request, entry] : waiting_)
+      if (request.first == core && entry.slice == slice && entry.line == owed.line && entry.since > owed.since &&
+          (!later || entry.since < later->since)) {
+        later     = &entry;
+        later_txn = request.second;
+      }
+    if (!later || env->cycle - later->since <= ack_limit) continue;
+    owed.reported = true;
+    char text[400];
+    snprintf(text, sizeof text,
+             "core %d has owed the CompAck of htid %d at slice %d since cycle %llu, the completion of its %s txn %d for line %011llx, "
+             "while its %s txn %d for the line has waited behind it for %llu cycles (requester obligation 12)",
+             core, htid, slice, (unsigned long long)owed.since, request_name(owed.opcode), owed.txn, (unsigned long long)owed.line,
+             request_name(later->opcode), later_txn, (unsigned long long)(env->cycle - later->since));
+    report(core, true, text);
+  }
+}
+
+// Requests first, so that a txn used again in the cycle of its completion
+// counts as used while it waited
+void RequesterMonitor::sample(Vcvh_top* top) {
+  if (env->reset_end != reset_end_) reset();
+  for (int k = 0; k < kSlices; k++)
+    if (PORT_GET(s_req_valid, k, 1) && PORT_GET(s_req_ready, k, 1))
+      request(k, static_cast<int>(PORT_GET(s_req_src, k, 5)), static_cast<int>(PORT_GET(s_req_txn, k, 8)),
+              static_cast<int>(PORT_GET(s_req_opcode, k, 4)), PORT_GET(s_req_addr, k, 48) >> 6);
+
+  for (int k = 0; k < kSlices; k++) {
+    if (PORT_GET(s_rsp_valid, k, 1) && PORT_GET(s_rsp_ready, k, 1))
+      for (int slot = 0; slot < 2; slot++) {
+        int lane = k * 2 + slot;
+        if (!get_field(top->s_rsp_slot_valid, lane, 1)) continue;
+        answer(k, static_cast<int>(get_field(top->s_rsp_src, lane * 5, 5)), static_cast<int>(get_field(top->s_rsp_opcode, lane * 2, 2)),
+               static_cast<int>(get_field(top->s_rsp_htid, lane * kHtidBits, kHtidBits)));
+      }
+
+    if (PORT_GET(m_snp_valid, k, 1) && PORT_GET(m_snp_ready, k, 1))
+      snoop(k, static_cast<int>(PORT_GET(m_snp_opcode, k, 3)), static_cast<uint32_t>(PORT_GET(m_snp_targets, k, 32)),
+            static_cast<int>(PORT_GET(m_snp_htid, k, kHtidBits)), static_cast<int>(PORT_GET(m_snp_fwd_core, k, 5)),
+            static_cast<int>(PORT_GET(m_snp_fwd_txn, k, 8)));
+
+    if (PORT_GET(m_rsp_valid, k, 1) && PORT_GET(m_rsp_ready, k, 1)) {
+      int opcode = static_cast<int>(PORT_GET(m_rsp_opcode, k, 3));
+      int core   = static_cast<int>(PORT_GET(m_rsp_tgt, k, 5));
+      int txn    = static_cast<int>(PORT_GET(m_rsp_txn, k, 8));
+      int htid   = static_cast<int>(PORT_GET(m_rsp_htid, k, kHtidBits));
+      auto found = waiting_.find({core, txn});
+      if (opcode == kRetryAck && found != waiting_.end()) found->second.retried = true;
+      if (opcode == kComp || opcode == kCompUpgrade) completed(k, core, txn, htid, opcode == kComp);
+    }
+
+    // CompData completes with its second beat, AtomicData with its only one
+    if (PORT_GET(m_dat_valid, k, 1) && PORT_GET(m_dat_ready, k, 1)) {
+      bool atomic = PORT_GET(m_dat_opcode, k, 1) == kAtomicData;
+      if (atomic || PORT_GET(m_dat_beat, k, 1) == 1)
+        completed(k, static_cast<int>(PORT_GET(m_dat_tgt, k, 5)), static_cast<int>(PORT_GET(m_dat_txn, k, 8)),
+                  static_cast<int>(PORT_GET(m_dat_htid, k, kHtidBits)), atomic);
+    }
+  }
+
+  if (env->cycle % 16 == 0) check_acks();
+  errors_ = env->errors + env->soft_errors;
+}

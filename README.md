@@ -196,7 +196,7 @@ and the list of known failing tests is empty.
 | Long entries | The long entries and the `l8` build (`LONG=1`) are outside CI, and no run of them on this tree is recorded. |
 | Reduced sizes | Most error, recovery, reset and ordering tests and `throughput` run at the release sizes only. |
 | Snoop data row error records | An error found in the snoop data rows of `cvh_hop_snpbuf` is recorded as a line-buffer error with the word, syndrome, beat and HTID of the line buffer's last read, so the record does not describe that row. Found by reading the RTL. |
-| Requester obligation 12 not checked | The core models keep `txn` values distinct and send CompAck without waiting by construction, and no monitor checks either rule. The slice proof's core model sends no new request for a line while its CompAck is owed, so a request sent before that CompAck is covered by simulation only. |
+| Requester obligation 12 at the ports | A monitor checks both rules in every top-level test. Because the ports do not show why a CompAck is late, it reports a CompAck as waiting for a later request only when a later request of the core for the same line has waited 4,000 cycles behind it. A CompAck held behind a request to another line, or behind one not yet sent, is not told from a timed hold. The reference model also fails a `txn` used again before the CompAck of its previous request, which the rule allows, so the core models rest each `txn` and that reuse is not driven. The slice proof's core model sends no new request for a line while its CompAck is owed, so a request sent before that CompAck is covered by simulation only. |
 | Requester wait limit of `hot_set_l8` | The test passes as listed (longest wait 11,791 cycles against 12,800), but seeds 85 to 88 reach up to 12,712, and with every reset shortened to one edge seed 84 reached 13,681. The limit is tight at the `l8` sizes. |
 | Late answers in the reference model | The reference keeps the line as it was before each DMA write for an I/O write snoop still waiting for answers, so a late SnpRespData of the owner is accepted there. The checks of a far atomic's SnpUnique and of a SnpUnique shared by an atomic and a DMA write compare with the current line only, and whether a late answer can reach them has not been checked. |
 | Whole top level timed with interface logic | `make synth` times the whole top level with the interface logic of the slice under each slice instance, which has not been compared with the complete slice netlist. |
