@@ -76,6 +76,19 @@ module cvh_sf_prop #(
   wire [                                ROW_W-1:0] row_wr_data;
   wire [`CVH_SF_BANKS*$clog2(`CVH_SF_SLOTS+1)-1:0] queue_count;
 
+  // Lookup result
+  wire                                             res_valid;
+  wire                                             res_wait_way;
+  wire                                             res_wait_free;
+  wire                                             res_wait_park;
+  wire                                             res_wait_recall;
+  wire                                             res_snp_valid;
+  wire [                        `CVH_SNP_OP_W-1:0] res_snp_op;
+  wire                                             res_fwd_valid;
+  wire                                             res_rd_now;
+  wire [                                      1:0] res_reply;
+  wire                                             res_need_ack;
+
   // Outputs that no property reads
   /* verilator lint_off UNUSEDSIGNAL */
   wire                                             new_ready;
@@ -84,28 +97,17 @@ module cvh_sf_prop #(
   wire [                                TRK_W-1:0] bw_trk;
   wire [                            `CVH_LA_W-4:0] rc_query_line;
   wire                                             recall_take;
-  wire                                             res_valid;
   wire [                                TRK_W-1:0] res_trk;
-  wire                                             res_wait_way;
-  wire                                             res_wait_free;
-  wire                                             res_wait_park;
-  wire                                             res_wait_recall;
   wire [                           `CVH_VIC_W-1:0] res_wait_vic;
   wire                                             res_hold_way;
   wire [                                SET_W-1:0] res_set;
   wire [                                      3:0] res_way;
-  wire                                             res_snp_valid;
-  wire [                        `CVH_SNP_OP_W-1:0] res_snp_op;
   wire [                           `CVH_CORES-1:0] res_snp_targets;
-  wire                                             res_fwd_valid;
   wire [                          `CVH_CORE_W-1:0] res_fwd_core;
   wire [                                      1:0] res_grant;
-  wire                                             res_rd_now;
-  wire                                             res_rd_nofwd;
-  wire [                                      1:0] res_reply;
   wire [                        `CVH_GSTATE_W-1:0] res_gstate;
+  wire                                             res_rd_nofwd;
   wire                                             res_dirty;
-  wire                                             res_need_ack;
   wire                                             res_recall_valid;
   wire [                            `CVH_LA_W-1:0] res_recall_la;
   wire [                         `CVH_STATE_W-1:0] res_recall_state;
@@ -388,6 +390,27 @@ module cvh_sf_prop #(
 
       // A row pushed into the write queue always finds a slot
       a_queue_room : assert (!(row_wr_valid && u_store.u_wqueue.open == '0));
+    end
+  end
+
+  // A result that asks for CompAck is one of a ReadShared, ReadUnique or
+  // MakeUnique with a completion that leads to one: CompUpgrade, or CompData
+  // from a read at once or from a forwarding core
+  logic [`CVH_REQ_OP_W-1:0] res_op_reg;
+  always_ff @(posedge clk) res_op_reg <= u_sf.p4_op_reg;
+
+  wire res_done = res_valid && !res_wait_way && !res_wait_free && !res_wait_recall
+                  && !res_wait_park;
+  wire res_forwards = res_fwd_valid
+                      || (res_snp_valid && (res_snp_op == `CVH_SNP_SHARED_FWD
+                                            || res_snp_op == `CVH_SNP_UNIQUE_FWD));
+  wire res_ack_request = res_op_reg == `CVH_REQ_READ_SHARED || res_op_reg == `CVH_REQ_READ_UNIQUE
+                         || res_op_reg == `CVH_REQ_MAKE_UNIQUE;
+  wire res_ack_comp = res_reply == 2'd1 || (res_reply == 2'd0 && (res_rd_now || res_forwards));
+
+  always_comb begin
+    if (rst_n) begin
+      a_res_ack_comp : assert (!(res_done && res_need_ack && !(res_ack_request && res_ack_comp)));
     end
   end
 

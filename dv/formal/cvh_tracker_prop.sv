@@ -637,6 +637,11 @@ module cvh_tracker_prop #(
   `CVH_TRK_ASSUME(m_res_fwd_one, !res_done || !res_forwards || (res_reply == 2'd0
                                  && !(res_fwd_valid && res_snp_valid && forwards(res_snp_op))))
 
+  // CompAck only after a completion that asks for one: CompUpgrade, or
+  // CompData from a read at once or from a forwarding core
+  `CVH_TRK_ASSUME(m_res_ack_comp, !res_done || !res_need_ack || res_reply == 2'd1
+                                  || (res_reply == 2'd0 && (res_rd_now || res_forwards)))
+
   // Snoop unit: a snoop only on request, answers only from cores that owe
   // one, CompAck only from the core that owes it
   `CVH_TRK_ASSUME(m_snp_requested, !snp_sent_valid || trk_snp_req[snp_sent_trk])
@@ -1348,6 +1353,66 @@ module cvh_tracker_prop #(
   end
 
   `CVH_TRK_ASSERT(a_inv_window, inv_window)
+
+  // Detached line buffers hold distinct lines
+  logic inv_lb_lines;
+  always_comb begin
+    inv_lb_lines = 1'b1;
+    for (int b = 0; b < LINE_BUFS; b++) begin
+      for (int c = b + 1; c < LINE_BUFS; c++) begin
+        if (lb_det[b] && lb_det[c] && lb_line[b*2+:2] == lb_line[c*2+:2]) inv_lb_lines = 1'b0;
+      end
+    end
+  end
+
+  `CVH_TRK_ASSERT(a_inv_lb_lines, inv_lb_lines)
+
+  // A tracker with a CompAck entry has sent nothing of its next transaction
+  // once its release has cleared the flow
+  logic inv_ack_quiet;
+  always_comb begin
+    inv_ack_quiet = 1'b1;
+    for (int t = 0; t < TRACKERS; t++) begin
+      if (trk_acking[t] && !(rel_valid && rel_trk == TRK_W'(t))
+          && (comp_out[t] || u_tracker.u_flow.fwd_seen_reg[t])) begin
+        inv_ack_quiet = 1'b0;
+      end
+    end
+  end
+
+  `CVH_TRK_ASSERT(a_inv_ack_quiet, inv_ack_quiet)
+
+  // A lookup that asks for CompAck has its completion out or pending, or
+  // reads into the line buffer
+  logic inv_ack_path;
+  always_comb begin
+    inv_ack_path = 1'b1;
+    for (int t = 0; t < TRACKERS; t++) begin
+      if (valid[t] && resolved[t] && ack_wait[t]
+          && !(comp_out[t] || upg_wait[t] || rd_req[t] || lb_read[t] || fwd_pend[t]
+               || (msg_req[t] && msg_op[t*MOP_W+:MOP_W] == `CVH_MRSP_COMP_UPG)
+               || (snp_req[t] && forwards(snp_op[t*SOP_W+:SOP_W])))) begin
+        inv_ack_path = 1'b0;
+      end
+    end
+  end
+
+  `CVH_TRK_ASSERT(a_inv_ack_path, inv_ack_path)
+
+  // A forwarding snoop that is out and still owed its answer has marked its
+  // completion as sent
+  logic inv_fwd_out;
+  always_comb begin
+    inv_fwd_out = 1'b1;
+    for (int t = 0; t < TRACKERS; t++) begin
+      if (valid[t] && resolved[t] && !snp_req[t] && owed_reg[t*2+:2] != 2'd0
+          && forwards(snp_op[t*SOP_W+:SOP_W]) && !comp_out[t]) begin
+        inv_fwd_out = 1'b0;
+      end
+    end
+  end
+
+  `CVH_TRK_ASSERT(a_inv_fwd_out, inv_fwd_out)
 
   // ==========================================================================
   // Reachability

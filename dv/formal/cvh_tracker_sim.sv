@@ -312,7 +312,8 @@ module cvh_tracker_sim #(
     res_rd_now    = res_rd_now && res_reply == 2'd0;
     res_gstate    = 2'(draw(4));
     res_need_ack  = res_grant != 2'd0 || res_reply == 2'd1 || res_fwd_valid
-                    || (res_snp_valid && res_snp_op <= 3'd1) || draw(2) == 0;
+                    || (res_snp_valid && res_snp_op <= 3'd1)
+                    || (res_reply == 2'd0 && res_rd_now && draw(2) == 0);
     #1;
 
     // Step 3: service pulses

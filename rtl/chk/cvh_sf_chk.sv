@@ -63,9 +63,17 @@ module cvh_sf_chk #(
     input logic res_valid,
     input logic [$clog2(TRACKERS)-1:0] res_trk,
     input logic res_wait_way,
+    input logic res_wait_free,
+    input logic res_wait_recall,
     input logic res_wait_park,
     input logic res_hold_way,
+    input logic res_snp_valid,
+    input logic [`CVH_SNP_OP_W-1:0] res_snp_op,
+    input logic res_fwd_valid,
     input logic [1:0] res_grant,
+    input logic res_rd_now,
+    input logic [1:0] res_reply,
+    input logic res_need_ack,
     input logic [4*`CVH_ERR_REP_W-1:0] err_reports,
     input logic recover_valid,
     input logic [$clog2(SF_SETS)-1:0] recover_set,
@@ -294,6 +302,29 @@ module cvh_sf_chk #(
   a_wait_no_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
                    res_valid |-> !(res_wait_way && res_hold_way));
+
+  // ==========================================================================
+  // CompAck
+  // ==========================================================================
+
+  // A tracker left waiting only for CompAck moves into the CompAck table, so
+  // a result that asks for CompAck without a completion that leads to one
+  // leaves a table entry that no core answers.
+  wire res_done = res_valid && !res_wait_way && !res_wait_free && !res_wait_recall
+                  && !res_wait_park;
+  wire res_forwards = res_fwd_valid
+                      || (res_snp_valid && (res_snp_op == `CVH_SNP_SHARED_FWD
+                                            || res_snp_op == `CVH_SNP_UNIQUE_FWD));
+  wire res_ack_comp = res_reply == 2'd1 || (res_reply == 2'd0 && (res_rd_now || res_forwards));
+
+  a_env_res_ack_comp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   res_done && res_need_ack |-> res_ack_comp
+                   && ($past(p4_op_reg) == `CVH_REQ_READ_SHARED
+                       || $past(p4_op_reg) == `CVH_REQ_READ_UNIQUE
+                       || $past(p4_op_reg) == `CVH_REQ_MAKE_UNIQUE))
+  else $error("%m: result for tracker %0d asks for CompAck without CompUpgrade or CompData",
+              res_trk);
 
   // ==========================================================================
   // Victim choice
