@@ -464,8 +464,8 @@ detached line buffers (``cvh_mem_rd``). Each is proved alone, at a small
 size, with its inputs free under assumptions. Data values reach none of these
 properties, so timers, payload registers, line data, attempt counts and the
 row decoder's check bits are cut. The proofs and their covers run in ``make
-formal``. The results are given in the following table, with the time of
-each unit in the ``make formal`` step of the two-core ``.ci/run``.
+formal``. The results are given in the following table, with the CPU time
+of each unit.
 
 ===============  ====================  ====================  =====  ==============================
 Unit             Size                  Kind                  Time   Result
@@ -477,11 +477,18 @@ Unit             Size                  Kind                  Time   Result
                                        with yices
 ``cvh_tracker``  2 trackers, 1         full proof,           34 s   pass, with covers reaching a
                  CompAck entry, 1      k-induction at depth         Grant in step 4, its hand-off
-                 line buffer, 1        3 with 20                    in 7, a CompUpgrade after an
+                 line buffer, 1        3 with 24                    in 7, a CompUpgrade after an
                  victim entry, 2       invariants, smtbmc           invalidation in 8, the free
                  sets, cores 0 and 1,  with yices, and              after CompAck in 9 and the
                  4 lines in 2 sets     again by abc pdr             other core's lookup of the
                                                                     line in 10
+``cvh_tracker``  4 trackers, 2         full proof,           56 s   pass, with covers reaching the
+                 CompAck entries, 2    k-induction at depth         same five states in the same
+                 line buffers, the     3 with the same 24           steps
+                 rest as above         invariants, smtbmc
+                                       with bitwuzla, and
+                                       again by abc pdr
+                                       outside CI
 ``cvh_sf``       with                  full proof,           374 s  pass, with covers reaching a
                  ``cvh_sf_store``, 4   k-induction at depth         shared and a unique write by
                  sets (one row per     1 in six ranked              step 14, the first step
@@ -492,11 +499,18 @@ Unit             Size                  Kind                  Time   Result
 ===============  ====================  ====================  =====  ==============================
 
 For the read unit, ``abc pdr`` did not decide the proof in 20 minutes
-without the invariants or in 300 s with them. The tracker time is that of
-``make formal`` at ``JOBS=1`` (prove 6 s, pdr 16 s, covers 9 s), and the
-snoop-filter time that of the same run (333 s of wall-clock time).
+without the invariants or in 300 s with them. The read unit and
+snoop-filter times are those of ``make formal`` at ``JOBS=1`` in the
+two-core ``.ci/run`` (333 s of wall-clock time for the snoop filter). They
+were taken before ``a_res_ack_comp`` was added, which raised the CPU time of
+the snoop-filter ``control`` task alone from 22 s to 26 s. The tracker times
+are those of ``make formal`` at ``JOBS=1`` on the present tree, beside other
+work on the machine (41 s and 61 s of wall-clock time). The 4-tracker proof
+is ``dv/formal/cvh_tracker_wide.sby``, which ``make formal`` runs with its
+``prove`` and ``cover`` tasks. Its ``pdr`` task is run by hand outside CI
+(``sby -f cvh_tracker_wide.sby pdr``) and took 229 s alone.
 
-The tracker is proved at the smallest size at which requests of two cores
+The smaller tracker size is the smallest at which requests of two cores
 meet on one line. Its class minimums are kept by the ingress, so two
 trackers are enough. The index fields of a single CompAck entry, line buffer
 or victim entry are one bit wide, because a width of ``$clog2(1)`` does not
@@ -508,20 +522,61 @@ result names at least one core (``m_res_snoop_some``, asserted on the snoop
 filter as ``a_env_res_snoop_some``), and a buffer or victim number names an
 existing entry (``m_index_range``). With one line buffer a hand-off waits
 until the buffer of the previous one frees, so the random simulation of the
-wrapper issues a read only while that buffer is free. It runs 200,000 cycles
-and saw 161 Grants, 158 hand-offs and 8 CompUpgrades after an invalidation.
+wrapper issues a read only while that buffer is free. The simulation runs at
+2 trackers only. It runs 200,000 cycles and saw 280 Grants, 278 hand-offs
+and 21 CompUpgrades after an invalidation.
 
-The 20 invariants (``a_inv_*``) were taken one by one from failing induction
+The 24 invariants (``a_inv_*``) were taken one by one from failing induction
 steps. They tie the entry, flow and CompAck table registers to each other
 and to the wrapper's records of owed answers, CompAcks and Grant windows,
-and each is asserted, not assumed. They do not all carry over to 4
-trackers, 2 CompAck entries and 2 line buffers. There the induction step
-fails on ``a_inv_holder``, and ``abc pdr`` finds ``a_inv_ack_entry`` false
-in step 54, because the wrapper lets a result ask for a CompAck with no
-completion that leads to one, and with two CompAck entries the tracker then
-enters the table twice. The snoop filter is not seen to produce such a
-result, but no rule asserts that it does not. With one entry the second
-write waits for room.
+and each is asserted, not assumed. Both sizes prove the same wrapper with the
+same assertions and assumptions.
+
+At 4 trackers, 2 CompAck entries and 2 line buffers the induction step
+first failed on ``a_inv_holder``, and ``abc pdr`` found ``a_inv_ack_entry``
+false in step 54, because the wrapper let a result ask for CompAck without a
+completion that leads to one. Such a tracker settles with only its CompAck
+left and moves into the CompAck table, where no CompAck reaches it. It can
+then be allocated again, and with two table entries it moves in a second
+time. With one entry the second write waits for room, so the smaller size
+did not show it. The snoop filter asks for CompAck only for a ReadShared,
+ReadUnique or MakeUnique, and only with CompUpgrade (``res_reply`` 1) or with
+CompData (``res_reply`` 0) that is read at once (``res_rd_now``) or
+forwarded by a core (``res_fwd_valid``, or a SnpSharedFwd or SnpUniqueFwd
+snoop). The read of ``res_rd_nofwd`` is only the fallback of a forward and
+does not count. The tracker wrapper assumes the rule on the result fields
+(``m_res_ack_comp``), because its opcode register is cut and far atomics
+and I/O line operations are not modelled. The snoop-filter proof proves the
+whole rule in its ``control`` task (``a_res_ack_comp``), and ``cvh_sf_chk``
+asserts it in every simulation that contains the snoop filter
+(``a_env_res_ack_comp``), the snoop-filter unit bench included.
+
+The four invariants added at the larger size are given in the following
+table. The other 20 are unchanged.
+
+=====================  ===========================================================
+Invariant              Relation
+=====================  ===========================================================
+``a_inv_lb_lines``     detached line buffers hold distinct lines
+``a_inv_ack_quiet``    a tracker with a CompAck entry has marked no completion as
+                       sent and seen no forwarded answer, once its release has
+                       cleared its flow
+``a_inv_ack_path``     a looked-up tracker that waits for CompAck has its
+                       CompUpgrade or forwarding snoop out or pending, or reads
+                       the line into its line buffer
+``a_inv_fwd_out``      a forwarding snoop that is out and still owed its answer
+                       has marked its completion as sent
+=====================  ===========================================================
+
+With yices, k-induction at depth 3 at the larger size took 1,234 s of CPU
+time in a run of its own, and with bitwuzla 28 s. At depth 2 its induction
+step fails on ``a_inv_state_free``. The wrapper still allows a CompAck table
+entry that no core owes a CompAck, because it lets a forward come without
+its fallback read and lets a core mark an answer to a snoop that forwards
+nothing as forwarded (the known issue "Forged SnpRespFwded"). A cover added
+to a copy of the wrapper reached such an entry in step 9 at 2 trackers. The
+transition table of ``cvh_sf_xform`` sends no forward without
+``res_rd_nofwd``, but no rule states or checks it.
 
 The snoop-filter wrapper is instantiated with 2 trackers, the fewest that
 elaborate because a tracker number has at least one bit, so no RTL change
@@ -547,10 +602,10 @@ the following table, with their CPU time when each was run alone.
 =============  ====  ====================================================  ========
 Task           Rank  Assertions                                            CPU time
 =============  ====  ====================================================  ========
-``control``    0     ``a_one_pass_per_set``, ``a_slot_age``,               22 s
+``control``    0     ``a_one_pass_per_set``, ``a_slot_age``,               26 s
                      ``a_bank_queued``, ``a_bank_budget``, ``a_p2_slot``,
                      ``a_pass_after_init``, ``a_queue_after_init``,
-                     ``a_stage_used``
+                     ``a_stage_used``, ``a_res_ack_comp``
 ``store``      0     ``a_slot_row``, ``a_bank_row``, ``a_read_row``        69 s
 ``stage``      1     ``a_p2_row``, ``a_p3_row``, ``a_p4_row``,             61 s
                      ``a_head_one``
@@ -626,6 +681,10 @@ Unit             Assertion                       Property
                                                  two valid ways
 ``cvh_sf``       ``a_one_pass_per_set``,         no two passes of one set are in P1 to P4, and
                  ``a_queue_room``                a written row always finds a free queue slot
+``cvh_sf``       ``a_res_ack_comp``              a result that ends its lookup and asks for
+                                                 CompAck is of a ReadShared, ReadUnique or
+                                                 MakeUnique, with CompUpgrade or with CompData
+                                                 read at once or forwarded by a core
 ``cvh_mem_rd``   ``a_det_owner``,                a hand-off detaches the buffer of the
                  ``a_hold_start``                tracker's own issued read, which holds its
                                                  line, and no held buffer has the line already
@@ -653,7 +712,10 @@ assumptions of its own (``m_*``), and ``rtl/chk/cvh_tracker_env_chk.sv``
 asserts a matching rule (``a_env_*``) on each unit that drives the tracker.
 The two lists are kept in step by hand, and two pairs carry different names
 (``m_recall_waits`` and ``a_env_res_recall``, ``m_recover_parks`` and
-``a_env_res_recover``). The snoop-filter proof needs no assumption on its
+``a_env_res_recover``). The rule of ``m_res_ack_comp`` is asserted in
+``cvh_sf_chk`` instead (``a_env_res_ack_comp``), so that the snoop-filter
+bench checks it as well, and it has no row in ``dv/top/test_faults.tsv``.
+The snoop-filter proof needs no assumption on its
 tracker, victim, recovery or register inputs beyond the cores, sets and lines
 in use, but it holds injection off and
 replaces the row decoder by a pass-through with free error flags, and no unit
@@ -664,7 +726,14 @@ Every property was seen to fail on a broken copy of its unit, listed in
 formal-faults`` with only the listed assertions kept. The tracker rows were
 caught by the ``pdr`` task in 12 to 127 s each, the read unit rows by a
 bounded run of depth 20 in 110 s together, and the snoop-filter rows by
-``bmc_deep`` in steps 6 and 11, in 25 s and 36 s of CPU time. Both
+``bmc_deep`` in steps 6 and 11, in 25 s and 36 s of CPU time. The two
+snoop-filter rows for ``a_res_ack_comp``, a stale WriteBack or Evict and an
+I/O read that ask for CompAck, were caught by ``bmc_deep`` in 30 s and 28 s.
+The same two breaks on a copy of the tree fail ``a_env_res_ack_comp`` in
+simulation. The first fails it in the three ``sf_random`` tests of the
+snoop-filter bench, whose own check fails there too. The second fails it in
+seven of the thirteen tests of the ``homeop`` bench, and the snoop-filter
+bench, which sends no I/O reads, passes with it. The first two
 snoop-filter copies also fail the proof of ``make formal``,
 ``hit_takes_free_way`` in its ``lookup`` task (``a_p3_hit``) and
 ``unique_two_bits`` in its ``write`` task (``a_unique_owner``,
@@ -701,7 +770,10 @@ held a line of the set when it was taken. ``a_env_rsp_owed`` and
 ``a_env_ack_owed`` have no row. The tracker refuses a snoop answer or a
 CompAck that no core owes under the same condition and records a protocol
 error in the same cycle, and both rules are turned off once a slice has
-recorded one, so no broken driver can make them fire. The four rows
+recorded one, so no broken driver can make them fire. ``a_env_res_ack_comp``
+has no row either. It was seen to fire in the unit benches on two broken
+copies of ``cvh_sf_xform`` (section `Unit proofs of hazard and ownership`_),
+and no top-level test was run with it. The four rows
 ``recall_skip_entry0`` to ``recall_skip_entry3`` skip one victim entry in
 the recall compare of ``cvh_victim_recall``. Each failed
 ``recall_low_entries`` at three seeds through ``a_recall_hit_any``, in runs

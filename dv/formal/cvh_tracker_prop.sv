@@ -1260,7 +1260,8 @@ module cvh_tracker_prop #(
 
   // A CompAck table entry is the one record of its tracker's owed CompAck.
   // An entry that no core owes a CompAck is allowed, because the wrapper
-  // lets a plain Comp ask for one.
+  // lets a forward come without its fallback read (res_rd_nofwd) and lets a
+  // core mark an answer to a snoop that forwards nothing as forwarded.
   logic inv_ack_entry;
   always_comb begin
     inv_ack_entry = 1'b1;

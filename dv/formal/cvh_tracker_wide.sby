@@ -1,11 +1,11 @@
 # ============================================================================
 # cvh_tracker_wide.sby
-# Tracker proof at 4 trackers, 2 CompAck entries, 2 line buffers
+# Tracker proofs and covers at four trackers
 # ============================================================================
 [tasks]
-prove
+prove : default
 pdr
-cover
+cover : default
 
 [options]
 prove: mode prove
@@ -15,7 +15,7 @@ cover: mode cover
 cover: depth 11
 
 [engines]
-prove: smtbmc yices
+prove: smtbmc bitwuzla
 pdr: abc pdr
 cover: smtbmc yices
 
