@@ -724,9 +724,14 @@ guarantees either.
 Every property was seen to fail on a broken copy of its unit, listed in
 ``dv/formal/unit_faults.tsv`` as deliberate test bugs and run by ``make
 formal-faults`` with only the listed assertions kept. The tracker rows were
-caught by the ``pdr`` task in 12 to 127 s each, the read unit rows by a
-bounded run of depth 20 in 110 s together, and the snoop-filter rows by
-``bmc_deep`` in steps 6 and 11, in 25 s and 36 s of CPU time. The two
+caught by the ``pdr`` task at 2 trackers in 12 to 127 s each, the read unit
+rows by a bounded run of depth 20 in 110 s together, and the first two
+snoop-filter rows by ``bmc_deep`` in steps 6 and 11, in 25 s and 36 s of CPU
+time. The tracker row ``ack_write_entry0`` is the exception. That copy
+writes every release into CompAck entry 0, which changes nothing with one
+entry. At 4 trackers ``abc pdr`` had not caught it after 10 minutes, and the
+bounded task ``bmc`` of ``cvh_tracker_wide.sby`` (depth 16, bitwuzla, not in
+``make formal``) caught it on ``a_ack_line_held`` in step 10, in 73 s. The two
 snoop-filter rows for ``a_res_ack_comp``, a stale WriteBack or Evict and an
 I/O read that ask for CompAck, were caught by ``bmc_deep`` in 30 s and 28 s.
 The same two breaks on a copy of the tree fail ``a_env_res_ack_comp`` in

@@ -6,6 +6,7 @@
 prove : default
 pdr
 cover : default
+bmc
 
 [options]
 prove: mode prove
@@ -13,11 +14,14 @@ prove: depth 3
 pdr: mode prove
 cover: mode cover
 cover: depth 11
+bmc: mode bmc
+bmc: depth 16
 
 [engines]
 prove: smtbmc bitwuzla
 pdr: abc pdr
 cover: smtbmc yices
+bmc: smtbmc bitwuzla
 
 [script]
 read_slang -D FORMAL -I . --top cvh_tracker_prop -G TRACKERS=4 -G ACKS=2 -G LINE_BUFS=2 cvh_rr_arb.v cvh_ram_1r1w.v cvh_tracker_flow.v cvh_tracker_timer.v cvh_tracker_ack.v cvh_tracker_entry.v cvh_tracker.v cvh_tracker_prop.sv
