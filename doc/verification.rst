@@ -502,8 +502,10 @@ For the read unit, ``abc pdr`` did not decide the proof in 20 minutes
 without the invariants or in 300 s with them. The read unit and
 snoop-filter times are those of ``make formal`` at ``JOBS=1`` in the
 two-core ``.ci/run`` (333 s of wall-clock time for the snoop filter). They
-were taken before ``a_res_ack_comp`` was added, which raised the CPU time of
-the snoop-filter ``control`` task alone from 22 s to 26 s. The tracker times
+were taken before ``a_res_ack_comp`` was added. On the present tree the
+snoop-filter ``control`` task alone took 26 s of CPU time, against 22 s
+before, and all seven snoop-filter tasks of ``make formal`` together took
+333 s in one ``sby`` run. The tracker times
 are those of ``make formal`` at ``JOBS=1`` on the present tree, beside other
 work on the machine (41 s and 61 s of wall-clock time). The 4-tracker proof
 is ``dv/formal/cvh_tracker_wide.sby``, which ``make formal`` runs with its
@@ -724,7 +726,7 @@ guarantees either.
 Every property was seen to fail on a broken copy of its unit, listed in
 ``dv/formal/unit_faults.tsv`` as deliberate test bugs and run by ``make
 formal-faults`` with only the listed assertions kept. The tracker rows were
-caught by the ``pdr`` task at 2 trackers in 12 to 127 s each, the read unit
+caught by the ``pdr`` task at 2 trackers in 5 to 58 s each, the read unit
 rows by a bounded run of depth 20 in 110 s together, and the first two
 snoop-filter rows by ``bmc_deep`` in steps 6 and 11, in 25 s and 36 s of CPU
 time. The tracker row ``ack_write_entry0`` is the exception. That copy
