@@ -238,6 +238,7 @@ formal-sim:
 	$(call run_prop_sim,sf_sim,cvh_sf_sim,$(SF_SIM)); \
 	$(call run_prop_sim,mem_rd_sim,cvh_mem_rd_sim,$(MEM_RD_SIM)); \
 	$(call run_prop_sim,tracker_sim,cvh_tracker_sim,$(TRACKER_SIM)); \
+	$(call run_prop_sim,tracker_wide_sim,cvh_tracker_sim,-GTRACKERS=4 -GACKS=2 -GLINE_BUFS=2 $(TRACKER_SIM)); \
 	[ $$failed -eq 0 ]
 
 # Slice hazard and ownership: a bounded proof and its covers (outside CI)

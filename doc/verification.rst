@@ -524,9 +524,13 @@ result names at least one core (``m_res_snoop_some``, asserted on the snoop
 filter as ``a_env_res_snoop_some``), and a buffer or victim number names an
 existing entry (``m_index_range``). With one line buffer a hand-off waits
 until the buffer of the previous one frees, so the random simulation of the
-wrapper issues a read only while that buffer is free. The simulation runs at
-2 trackers only. It runs 200,000 cycles and saw 280 Grants, 278 hand-offs
-and 21 CompUpgrades after an invalidation.
+wrapper issues a read only while that buffer is free. With two, a read takes
+the lowest buffer that is neither detached nor held by the read of another
+tracker. ``make formal-sim`` runs the simulation at both sizes for 200,000
+cycles each. At 2 trackers it saw 280 Grants, 278 hand-offs and 21
+CompUpgrades after an invalidation. At 4 trackers it saw 380 Grants, 380
+hand-offs and 44 CompUpgrades after an invalidation, with two CompAck
+entries valid in 78,839 cycles and two buffers detached in 328.
 
 The 24 invariants (``a_inv_*``) were taken one by one from failing induction
 steps. They tie the entry, flow and CompAck table registers to each other

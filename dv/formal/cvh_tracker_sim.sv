@@ -10,18 +10,18 @@
 // three steps, because some assumptions relate an input to outputs that
 // depend on other inputs of the same cycle.
 module cvh_tracker_sim #(
-    parameter CYCLES = 200000,
-    parameter EPOCH  = 2000,
-    parameter SEED   = 11
+    parameter CYCLES    = 200000,
+    parameter EPOCH     = 2000,
+    parameter SEED      = 11,
+    parameter TRACKERS  = 2,
+    parameter ACKS      = 1,
+    parameter LINE_BUFS = 1
 );
 
-  localparam TRACKERS = 2;
-  localparam ACKS = 1;
-  localparam LINE_BUFS = 1;
   localparam VICTIMS = 1;
   localparam SF_SETS = 2;
-  localparam TRK_W = 1;
-  localparam LB_W = 1;
+  localparam TRK_W = $clog2(TRACKERS);
+  localparam LB_W = (LINE_BUFS > 1) ? $clog2(LINE_BUFS) : 1;
   localparam VIC_W = 1;
   localparam SET_W = 1;
   localparam SLOTS = `CVH_RSP_SLOTS;
@@ -220,6 +220,7 @@ module cvh_tracker_sim #(
     int          pick;
     logic [1:0]  owed_left[TRACKERS];
     logic [TRACKERS-1:0] acked;
+    logic [LINE_BUFS-1:0] buf_free;
 
     cycle = cycle + 1;
     rst_n = (cycle % EPOCH) >= 3;
@@ -270,9 +271,12 @@ module cvh_tracker_sim #(
       rcv_own = !u_prop.set_held[rcv_set] && !u_prop.set_done_prev_reg[rcv_set];
     end
 
-    // The one line buffer serves every read, and a read is issued only
-    // while no tracker holds the buffer and it is not detached
-    trk_buf = '0;
+    // A read takes the lowest buffer that is neither detached nor held by
+    // the read of another tracker
+    buf_free = ~lb_det;
+    for (int t = 0; t < TRACKERS; t++) begin
+      if (u_prop.u_tracker.u_flow.lb_reg[t]) buf_free[trk_buf[t*LB_W+:LB_W]] = 1'b0;
+    end
     #1;
 
     // Step 2: allocation and lookups
@@ -344,8 +348,10 @@ module cvh_tracker_sim #(
     drsp_valid = rst_n && owed_left[drsp_trk] != 2'd0 && draw(8) == 0;
 
     rd_issue_trk   = TRK_W'(draw(TRACKERS));
-    rd_issue_valid = rst_n && u_prop.trk_rd_req[rd_issue_trk] && lb_det == '0
-                     && u_prop.u_tracker.u_flow.lb_reg == '0 && draw(2) == 0;
+    rd_issue_valid = rst_n && u_prop.trk_rd_req[rd_issue_trk] && buf_free != '0 && draw(2) == 0;
+    for (int b = LINE_BUFS - 1; b >= 0; b--) begin
+      if (rd_issue_valid && buf_free[b]) trk_buf[rd_issue_trk*LB_W+:LB_W] = LB_W'(b);
+    end
     rd_done_trk    = TRK_W'(draw(TRACKERS));
     rd_done_valid  = rst_n && u_prop.read_open_reg[rd_done_trk] && draw(6) == 0;
     wdata_done_trk   = TRK_W'(draw(TRACKERS));
@@ -368,6 +374,8 @@ module cvh_tracker_sim #(
   int handoffs = 0;
   int closed = 0;
   int upgrades = 0;
+  int acks_two = 0;
+  int bufs_two = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -386,12 +394,21 @@ module cvh_tracker_sim #(
           && u_prop.sent_inval_reg[msg_sent_trk]) begin
         upgrades++;
       end
+      if ($countones(u_prop.acking_valid) >= 2) acks_two++;
+      if ($countones(lb_det) >= 2) bufs_two++;
     end
     if (cycle == CYCLES) begin
       $display("grants %0d, hand-offs %0d, Grant windows closed %0d, CompUpgrades after invalidation %0d",
                grants, handoffs, closed, upgrades);
+      $display("cycles with two CompAck entries %0d, with two detached buffers %0d", acks_two,
+               bufs_two);
       if (grants == 0 || handoffs == 0 || closed == 0 || upgrades == 0) begin
         $display("FAIL: a Grant sequence or an invalidated CompUpgrade was not reached in %0d cycles",
+                 CYCLES);
+        $fatal(1);
+      end
+      if ((ACKS > 1 && acks_two == 0) || (LINE_BUFS > 1 && bufs_two == 0)) begin
+        $display("FAIL: two CompAck entries or two detached buffers were not reached in %0d cycles",
                  CYCLES);
         $fatal(1);
       end

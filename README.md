@@ -181,7 +181,7 @@ and the list of known failing tests is empty.
 |---|---|
 | Layout of `cvh_mem_rd` | Its run on this tree misses setup at WC by -31.0 ps (hold and BC met, no DRC violation) on the path from `bw_set` to `bw_ways` through the unit, which its budgets leave 446 ps against 477 ps after routing, so `cvh_mem` misses too. One attempt. |
 | Layout of this tree | `cvh_tracker`, `cvh_sf_store`, `cvh_ingress`, `cvh_sf`, `cvh_victim` and `cvh_databuf` have not been laid out with the port budgets of this tree. `cvh_tracker` and `cvh_sf_store` need a machine of 24 GB alone, for about 10 GB and 22.5 GB in their detailed routes. |
-| Tracker proof at small sizes only | The full proof is at 2 trackers with one CompAck entry and one line buffer, and at 4 trackers with 2 CompAck entries and 2 line buffers, both with one victim entry and 2 sets. The release and layout sizes are not proved. The larger size needs `m_res_ack_comp`, which the snoop-filter proof proves and `cvh_sf_chk` asserts in every simulation, but which has no top-level fault row. The random simulation of the wrapper runs at 2 trackers only. |
+| Tracker proof at small sizes only | The full proof is at 2 trackers with one CompAck entry and one line buffer, and at 4 trackers with 2 CompAck entries and 2 line buffers, both with one victim entry and 2 sets. The release and layout sizes are not proved. The larger size needs `m_res_ack_comp`, which the snoop-filter proof proves and `cvh_sf_chk` asserts in every simulation, but which has no top-level fault row. |
 | Slice proof | Bounded to step 22 on a tree before the answer masks, and not run again. Two of its six broken copies were not caught in the time given and three were not run. |
 | Unit proof assumptions not asserted | The snoop-filter proof holds injection off and cuts the row decoder, and no unit guarantees either. The line compares and AXI read rules assumed by the tracker and read unit proofs are asserted in simulation only. |
 | Unit input rules on broken driving units | 29 of the 32 `a_env_*` rules were seen to fire on a broken copy of their driving unit (`make test-faults`). `a_env_recover_start` did not fire in two attempts, so `make test-faults` fails on its row. `a_env_rsp_owed` and `a_env_ack_owed` cannot be broken by their driver, because the tracker refuses the same answers and records a protocol error, which turns both rules off. |
