@@ -505,10 +505,10 @@ two-core ``.ci/run`` (333 s of wall-clock time for the snoop filter). They
 were taken before ``a_res_ack_comp`` was added. On the present tree the
 snoop-filter ``control`` task alone took 26 s of CPU time, against 22 s
 before, and all seven snoop-filter tasks of ``make formal`` together took
-333 s in one ``sby`` run. The tracker times
-are those of ``make formal`` at ``JOBS=1`` on the present tree, beside other
-work on the machine (41 s and 61 s of wall-clock time). The 4-tracker proof
-is ``dv/formal/cvh_tracker_wide.sby``, which ``make formal`` runs with its
+333 s of CPU time in one ``sby`` run. The tracker times are those of ``make
+formal`` at ``JOBS=1`` on the present tree, beside other work on the machine
+(41 s and 61 s of wall-clock time). The 4-tracker proof is
+``dv/formal/cvh_tracker_wide.sby``, which ``make formal`` runs with its
 ``prove`` and ``cover`` tasks. Its ``pdr`` task is run by hand outside CI
 (``sby -f cvh_tracker_wide.sby pdr``) and took 229 s alone.
 
@@ -721,11 +721,10 @@ The two lists are kept in step by hand, and two pairs carry different names
 ``a_env_res_recover``). The rule of ``m_res_ack_comp`` is asserted in
 ``cvh_sf_chk`` instead (``a_env_res_ack_comp``), so that the snoop-filter
 bench checks it as well, and it has no row in ``dv/top/test_faults.tsv``.
-The snoop-filter proof needs no assumption on its
-tracker, victim, recovery or register inputs beyond the cores, sets and lines
-in use, but it holds injection off and
-replaces the row decoder by a pass-through with free error flags, and no unit
-guarantees either.
+The snoop-filter proof needs no assumption on its tracker, victim, recovery
+or register inputs beyond the cores, sets and lines in use, but it holds
+injection off and replaces the row decoder by a pass-through with free error
+flags, and no unit guarantees either.
 
 Every property was seen to fail on a broken copy of its unit, listed in
 ``dv/formal/unit_faults.tsv`` as deliberate test bugs and run by ``make
