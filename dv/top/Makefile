@@ -29,6 +29,7 @@ TB_SOURCES += $(TB_DIR)/tb_proto.cpp
 TB_SOURCES += $(TB_DIR)/tb_tests_env_rules.cpp
 TB_SOURCES += $(TB_DIR)/tb_tests_completion.cpp
 TB_SOURCES += $(TB_DIR)/tb_tests_reset.cpp
+TB_SOURCES += $(TB_DIR)/tb_tests_late.cpp
 TB_HOOKS   := $(TB_DIR)/tb_hooks.sv
 TB_HEADERS := $(wildcard $(TB_DIR)/*.h)
 RTL_FILES  := $(wildcard $(ROOT)/rtl/*.f $(ROOT)/rtl/*/*.v $(ROOT)/rtl/*/*.sv $(ROOT)/rtl/include/*.vh)

@@ -785,6 +785,10 @@ class Reference {
   bool snoop_outstanding(uint64_t line) const;
   bool io_read_check(uint64_t line, int beat, const uint8_t* bytes, uint32_t mask, bool slverr, std::string& why);
   bool clean_beats_match(uint64_t line, const LineData& data, int poison);
+
+  // Whether core source may answer the open snoop of slice and htid with this
+  // line, false when no such snoop waits for it
+  bool snoop_data_fits(int slice, int htid, int source, const LineData& data, int poison);
   static bool beats_equal(const LineData& data, const LineData& expected, int poison);
   static bool beat_matches(const Shadow& version, int beat, const uint8_t* bytes, uint32_t mask, bool slverr);
   static LineData merge(const LineData& data, const IoBytes& write);
@@ -885,7 +889,7 @@ class Reference {
     uint64_t              line    = 0;
     int                   opcode  = 0;
     uint32_t              wait    = 0;
-    std::vector<LineData> before;
+    std::vector<Shadow>   before;
   };
   struct Recovery {
     int      set     = 0;
@@ -940,6 +944,7 @@ class Reference {
   void recovery_response(int slice, int htid, int source, const InData* data);
   void io_snoop(const Snoop& snoop, LineState& state);
   bool io_response(int slice, int htid, int source, const InData* data);
+  const Shadow* snoop_data_version(int slice, int htid, int source);
   bool expected_poison(const Transaction& t, int beat) const;
   struct Recall {
     uint64_t line    = 0;

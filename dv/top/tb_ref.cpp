@@ -652,11 +652,12 @@ void Reference::on_in_data(int slice, const InData& data) {
   TransactionPtr t = by_htid(slice, data.htid, data.opcode == kWriteData ? "WriteData" : "SnpRespData");
   if (!t) return;
   if (data.opcode == kSnpRespData && t->reply == kReplyAtomic && (t->unique_wait >> data.source & 1)) {
-    t->unique_wait &= ~(1u << data.source);
     if (data.line != t->request.line) env->fail("reference: SnpRespData names line %011llx for %s", (unsigned long long)data.line, describe(*t).c_str());
-    if ((data.poison & ~shadow_of(t->request.line).marks()) || !clean_beats_match(t->request.line, data.data, data.poison))
+    if (!snoop_data_fits(slice, data.htid, data.source, data.data, data.poison))
       env->fail("reference: SnpRespData from core %d to SnpUnique differs from the last write of line %011llx", data.source,
                 (unsigned long long)t->request.line);
+    if (t->atomic_sent) env->cover("SnpRespData to the SnpUnique of an atomic after its AtomicData");
+    t->unique_wait &= ~(1u << data.source);
     if (!t->snoop_data) {
       t->snoop_data     = true;
       t->snooped        = data.data;
@@ -1642,7 +1643,7 @@ void Reference::commit_io(uint64_t line, LineState& state, size_t index) {
   // A holder that has not yet answered the snoop of this write still sends
   // the line as it was before the write
   for (auto& [key, snoop] : io_snoops_)
-    if (snoop.line == line) snoop.before.push_back(expected.data);
+    if (snoop.line == line) snoop.before.push_back(expected);
   expected.data = merge(expected.data, write);
   for (int half = 0; half < 2; half++)
     if (((write.mask >> (32 * half)) & 0xffffffffull) == 0xffffffffull) expected.beats &= ~(1 << half);
@@ -1785,11 +1786,15 @@ bool Reference::io_response(int slice, int htid, int source, const InData* data)
   }
   if (data) {
     if (snoop.opcode == kSnpInvalidate) env->fail("reference: SnpRespData to SnpInvalidate from core %d", source);
-    bool before = false;
-    for (const LineData& version : snoop.before) before = before || beats_equal(data->data, version, data->poison);
-    if (before) env->cover("late SnpRespData to an I/O write snoop");
-    else if (!clean_beats_match(snoop.line, data->data, data->poison) && !matches_io(snoop.line, data->data))
+    bool late = !snoop.before.empty();
+    if (snoop_data_fits(slice, htid, source, data->data, data->poison)) {
+      if (late) env->cover("late SnpRespData to an I/O write snoop");
+    } else if (late) {
+      env->fail("reference: late SnpRespData from core %d for line %011llx differs from the line before the I/O write", source,
+                (unsigned long long)snoop.line);
+    } else if (!matches_io(snoop.line, data->data)) {
       env->fail("reference: SnpRespData from core %d for line %011llx differs from the last write", source, (unsigned long long)snoop.line);
+    }
   }
   snoop.wait &= ~(1u << source);
   if (snoop.wait) return true;
@@ -1798,6 +1803,30 @@ bool Reference::io_response(int slice, int htid, int source, const InData* data)
   io_snoops_.erase(found);
   state.parked = false;
   return true;
+}
+
+// Line a snooped core may return. Nothing is applied to a line while the
+// SnpUnique of an atomic, or one shared with an I/O write, waits for answers.
+// An I/O write is applied once its merged line is seen, which can be before
+// its last answer, so that answer must carry the line as it was before.
+const Reference::Shadow* Reference::snoop_data_version(int slice, int htid, int source) {
+  auto meeting = meetings_.find({slice, htid});
+  if (meeting != meetings_.end()) return (meeting->second.wait >> source & 1) ? &shadow_of(meeting->second.line) : nullptr;
+  auto io = io_snoops_.find({slice, htid});
+  if (io != io_snoops_.end()) {
+    if (!(io->second.wait >> source & 1)) return nullptr;
+    return io->second.before.empty() ? &shadow_of(io->second.line) : &io->second.before.front();
+  }
+  auto owner = by_htid_.find({slice, htid});
+  if (owner == by_htid_.end()) return nullptr;
+  const Transaction& t = *owner->second;
+  if (t.reply != kReplyAtomic || !(t.unique_wait >> source & 1)) return nullptr;
+  return &shadow_of(t.request.line);
+}
+
+bool Reference::snoop_data_fits(int slice, int htid, int source, const LineData& data, int poison) {
+  const Shadow* version = snoop_data_version(slice, htid, source);
+  return version && !(poison & ~version->marks()) && beats_equal(data, version->data, poison);
 }
 
 // ----------------------------------------------------------------------------
@@ -1847,7 +1876,7 @@ bool Reference::meeting_response(int slice, int htid, int source, int opcode, co
   if (opcode == kSnpRespFwded) env->fail("reference: SnpRespFwded to SnpUnique from core %d", source);
   if (data) {
     if (data->line != meeting.line) env->fail("reference: SnpRespData names line %011llx for the SnpUnique of line %011llx", (unsigned long long)data->line, (unsigned long long)meeting.line);
-    if ((data->poison & ~shadow_of(meeting.line).marks()) || !clean_beats_match(meeting.line, data->data, data->poison))
+    if (!snoop_data_fits(slice, htid, source, data->data, data->poison))
       env->fail("reference: SnpRespData from core %d to SnpUnique differs from the last write of line %011llx", source, (unsigned long long)meeting.line);
     if (!meeting.data) {
       meeting.data    = true;

@@ -724,6 +724,7 @@ std::vector<TestCase> build_tests() {
   add_env_rule_tests(tests);
   add_completion_tests(tests);
   add_reset_tests(tests);
+  add_late_tests(tests);
   return tests;
 }
 

@@ -46,6 +46,7 @@ void add_retry_tests(std::vector<TestCase>& tests);
 void add_env_rule_tests(std::vector<TestCase>& tests);
 void add_completion_tests(std::vector<TestCase>& tests);
 void add_reset_tests(std::vector<TestCase>& tests);
+void add_late_tests(std::vector<TestCase>& tests);
 const TestCase* find_dpath_test(const std::string& name);
 
 // Memory model stimulus. BRESP is held for the victim entries set in the
