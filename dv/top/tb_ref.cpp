@@ -1328,15 +1328,11 @@ void Reference::on_mem_write(int slice, uint64_t line, const LineData& data, int
       return;
     }
   }
-  if (state.io && (poison || data == shadow_of(line).data || matches_io(line, data))) {
-    state.writes_open++;
-    state.retrying.push_back({data, poison});
-    state.retry_attempts.push_back(1);
-    return;
-  }
 
   // The new line of an atomic may reach memory ahead of its AtomicData, which
-  // can still wait for m_dat or for a CompAck due to its tracker
+  // can still wait for m_dat or for a CompAck due to its tracker. A failed CAS
+  // or a poisoned operand writes the line unchanged, so this match must come
+  // ahead of the I/O writes of the line.
   if (serving(state)) {
     Transaction& t     = *state.queue.front();
     bool         known = t.snoop_data || (t.memory_reads && !t.unique_wait && (!t.unique_mask || t.unique_sent));
@@ -1357,6 +1353,13 @@ void Reference::on_mem_write(int slice, uint64_t line, const LineData& data, int
       }
     }
   }
+  if (state.io && (poison || data == shadow_of(line).data || matches_io(line, data))) {
+    state.writes_open++;
+    state.retrying.push_back({data, poison});
+    state.retry_attempts.push_back(1);
+    return;
+  }
+
   env->fail("reference: memory write of line %011llx at slice %d matches no WriteData taken (%zu pending)", (unsigned long long)line,
             slice, state.pending_writes.size());
 }

@@ -1,6 +1,6 @@
 // ============================================================================
 // tb_tests_late.cpp
-// Late snoop answers to far atomics and I/O writes
+// Late snoop answers and held AtomicData of home operations
 // ============================================================================
 #include <algorithm>
 #include <array>
@@ -27,6 +27,8 @@ constexpr int kSecond    = 3;
 constexpr int kReader    = 5;
 constexpr int kAtomicAdd = 1;
 constexpr int kSwap      = 0;
+constexpr int kCas       = 6;
+constexpr int kWord      = 2;
 
 uint64_t stamp = 1;
 uint64_t value_of(int core) { return (static_cast<uint64_t>(core + 0xe0) << 48) | (stamp++ * 0x1000003ull); }
@@ -117,19 +119,22 @@ const LoadResult* atomic_result(int core, int tag) {
 // ----------------------------------------------------------------------------
 // Line in O with its owner keeping its answer
 // ----------------------------------------------------------------------------
-// The owner stores, the sharer reads, and the line is left in O {owner,
-// sharer} with the owner as F. The owner then takes permission for a line of
-// another slice and keeps that store unwritten, so under requester obligation
-// 2 it may keep every snoop answer until the test lets the store go. Returns
-// the line every holder has.
+// The owner stores two words, the sharer reads, and the line is left in O
+// {owner, sharer} with the owner as F, so memory holds neither word. The
+// owner then takes permission for a line of another slice and keeps that
+// store unwritten, so under requester obligation 2 it may keep every snoop
+// answer until the test lets the store go. Returns the line both holders have.
 std::shared_ptr<LineData> held_in_o(uint64_t line, uint64_t other) {
   auto     held  = std::make_shared<LineData>(initial_line(line));
-  uint64_t value = value_of(kOwner);
-  (*held)[0]     = value;
+  uint64_t first = value_of(kOwner);
+  uint64_t word  = value_of(kOwner);
+  (*held)[0]     = first;
+  (*held)[kWord] = word;
   int owner  = program_signal();
   int shared = program_signal();
   steps.call([=] {
-    push_op(kOwner, store(line, 0, value));
+    push_op(kOwner, store(line, 0, first));
+    push_op(kOwner, store(line, kWord, word));
     push_op(kOwner, fence());
     push_op(kOwner, make_op(Operation::Signal, 0, 0, 0, owner));
   });
@@ -189,7 +194,6 @@ void check_model(const char* name, const LineData& held, const std::vector<std::
 enum class First { Atomic, Dma };
 enum class Behind { None, Dma, Atomic, WriteBack };
 
-constexpr int      kWord        = 2;
 constexpr int      kSecondWord  = 4;
 constexpr uint64_t kLateWait    = 3000;
 constexpr uint64_t kBehindDelay = 150;
@@ -212,7 +216,7 @@ void setup_late(const char* name, First first, Behind behind, int slice) {
   auto     read_io  = std::make_shared<int>(-1);
   auto     expected = std::make_shared<LineData>();
   auto     old      = std::make_shared<uint64_t>(0);
-  auto     issued   = std::make_shared<uint64_t>(0);
+  auto     late_at  = std::make_shared<uint64_t>(0);
 
   // First operation
   steps.call([=] {
@@ -247,7 +251,7 @@ void setup_late(const char* name, First first, Behind behind, int slice) {
     *expected = changed;
 
     // Second operation
-    *issued = env->cycle;
+    *late_at = env->cycle;
     watch.request.clear();
     if (behind == Behind::Dma) {
       *later_io = dma.write(6, (line << 6) + kSecondWord * 8, 0, 3, kBurstIncr);
@@ -270,7 +274,7 @@ void setup_late(const char* name, First first, Behind behind, int slice) {
     if (first == First::Atomic && !atomic_result(kRequester, 1)) env->fail("%s: no AtomicData before the owner's answer", name);
     printf("LATE %s SnpUnique %llu, AtomicData %llu, memory write seen by %llu, owner released at %llu\n", name,
            (unsigned long long)watch.snoop, (unsigned long long)(watch.atomic_data.count(kRequester) ? watch.atomic_data[kRequester] : 0),
-           (unsigned long long)*issued, (unsigned long long)env->cycle);
+           (unsigned long long)*late_at, (unsigned long long)env->cycle);
     env->cores[kOwner].stores_held_until = 0;
   });
 
@@ -465,6 +469,65 @@ void setup_meet_late(int slice) {
   });
 }
 
+// ----------------------------------------------------------------------------
+// A failed CAS written ahead of its AtomicData
+// ----------------------------------------------------------------------------
+// A DMA write leaves a known word in a line that no core holds. m_dat_ready is
+// then held low while a CAS that must fail runs on that word, so its line,
+// unchanged, is written to memory before the AtomicData can leave. The old
+// value is the DMA word, and the line read back is the line after the DMA
+// write.
+constexpr uint64_t kCasHeld = 3000;
+
+void setup_cas_held() {
+  uint64_t line = late_line(3, 90);
+  wait_init();
+  auto tag    = std::make_shared<int>(-1);
+  auto writes = std::make_shared<int>(0);
+  auto image  = std::make_shared<LineData>(initial_line(line));
+  steps.call([=] {
+    *writes = env->backing.writes_of[line];
+    *tag    = dma.write(2, (line << 6) + kWord * 8, 0, 3, kBurstIncr);
+  });
+  steps.until([=] { return dma.bursts[static_cast<size_t>(*tag)].done && env->backing.writes_of[line] > *writes; }, 5000,
+              "the DMA write in memory");
+  steps.call([=] {
+    (*image)[kWord] = dma_word(dma.bursts[static_cast<size_t>(*tag)], kWord);
+    *writes         = env->backing.writes_of[line];
+    env->config.dat_ready = 0.0;
+    Operation cas = atomic(line, kCas, kWord, 0x1234, 7);
+    cas.compare   = ~(*image)[kWord];
+    push_op(kRequester, cas);
+  });
+  steps.until([=] { return env->backing.writes_of[line] > *writes; }, kCasHeld, "the memory write of the CAS line while m_dat is held");
+  steps.call([=] {
+    if (atomic_result(kRequester, 7)) env->fail("late_cas_held: AtomicData arrived while m_dat_ready was low");
+    env->config.dat_ready = 1.0;
+  });
+  steps.until([=] { return atomic_result(kRequester, 7) != nullptr; }, kCasHeld, "AtomicData once m_dat_ready rose");
+  int readback = program_signal();
+  steps.call([=] {
+    const LoadResult* result = atomic_result(kRequester, 7);
+    if (result->value != (*image)[kWord])
+      env->fail("late_cas_held: AtomicData returned %016llx, expected the DMA word %016llx", (unsigned long long)result->value,
+                (unsigned long long)(*image)[kWord]);
+    for (int word = 0; word < kWords; word++) push_op(kReader, load(line, word, 200 + word));
+    push_op(kReader, make_op(Operation::Signal, 0, 0, 0, readback));
+  });
+  steps.then(signalled(readback));
+  steps.call([=] {
+    int loaded = 0;
+    for (const LoadResult& result : env->cores[kReader].loads) {
+      if (result.tag < 200 || result.tag >= 200 + kWords) continue;
+      loaded++;
+      if (result.value != (*image)[result.tag - 200])
+        env->fail("late_cas_held: word %d read back as %016llx, expected %016llx after a failed CAS", result.tag - 200,
+                  (unsigned long long)result.value, (unsigned long long)(*image)[result.tag - 200]);
+    }
+    if (loaded != kWords) env->fail("late_cas_held: %d of %d words read back", loaded, kWords);
+  });
+}
+
 void configure_late(Config& config) {
   config.max_cycles = 60000;
   config.watchdog   = 20000;
@@ -509,4 +572,12 @@ void add_late_tests(std::vector<TestCase>& tests) {
     config.mem_jitter = 0;
   };
   tests.push_back(meet);
+
+  TestCase cas = late_case("late_cas_held", First::Atomic, Behind::None, 3, {"atomic line written before its AtomicData"});
+  cas.setup    = [] {
+    steps.clear();
+    setup_cas_held();
+    hold_until_steps_done(31);
+  };
+  tests.push_back(cas);
 }
