@@ -144,7 +144,8 @@ A late snoop response is counted when an atomic or an I/O write is accepted
 while a snoop response for an earlier transaction on its line is outstanding.
 A late SnpRespData to an I/O write snoop is counted when a holder answers the
 SnpUnique of a partial write after the merged line has been seen, and carries
-the line as it was before the write.
+the line as it was before the write. An answer to the SnpUnique of a far
+atomic is counted as late when it arrives after the atomic's AtomicData.
 A queued victim write is counted at the BRESP of a write that an atomic or an
 I/O access of the same line waits for. The points are given in the following
 table.
@@ -158,7 +159,9 @@ A3     atomic waits for a queued victim write of its                            
        line
 A4     I/O access waits for a queued victim write of   race_queued_write                       1
        its line
-A5     late SnpRespData to an I/O write snoop          dma_late_owner                          1
+A5     late SnpRespData to an I/O write snoop          dma_late_owner, late_dma_atomic         1
+A6     SnpRespData to the SnpUnique of an atomic       late_atomic_owner, late_atomic_dma,     1
+       after its AtomicData                            late_atomic_atomic
 =====  ==============================================  ======================================  ======
 
 Recovery races

@@ -51,12 +51,12 @@ only with ``LONG=1``. The builds are given in the following table.
 =========  ====================================  ========  ================
 Build      Sizes                                 Entries   With ``LONG=1``
 =========  ====================================  ========  ================
-``sf256``  256 sets, 64 trackers, 64 victim      172       174
+``sf256``  256 sets, 64 trackers, 64 victim      180       182
            entries, 48 reads, with line, branch
            and cover-property points
 ``full``   8,192 sets, release sizes, built at   3         3
            ``-Og``
-``l16``    256 sets, 16 trackers, 16 victim      41        62
+``l16``    256 sets, 16 trackers, 16 victim      42        63
            entries, 12 reads (layout
            configuration)
 ``l8``     256 sets, 8 trackers, 16 victim       not       39
@@ -69,8 +69,8 @@ Five ``l16`` entries (``exhaustion_full_set_l16``,
 only for the mutant rows that name them. The ``l8`` entries are those of
 ``l16`` without ``regs_id_l16``, those five, the six ``refuse_*`` and
 ``proto_*`` answer tests, ``recall_low_entries_l16``,
-``retry_queue_full_l16``, the six ``env_*_l16`` tests and the two
-``reset_one_edge`` tests. At both
+``retry_queue_full_l16``, the six ``env_*_l16`` tests, the two
+``reset_one_edge`` tests and ``late_atomic_dma_l16``. At both
 reduced sizes the list holds smoke, every transaction-table row, the races,
 the litmus tests, random traffic with and without recall, ``exhaustion``,
 ``exhaustion_axi``, ``retry_saturated``, ``hot_set``, ``full_set``,
@@ -104,13 +104,52 @@ new line or the merged I/O line, and the BRESP of the I/O write on ``s_axi``
 (I/O first). A run in which that first write fits both orders fails. The
 model merges one pending I/O write of a line at a time.
 
+A snooped core answers with the copy it holds when the snoop reaches it, and
+in state S or O every holder has the same line. The first SnpRespData to a
+SnpUnique supplies the line, and the home may then send AtomicData and write
+the atomic's new line, or write the merged line of an I/O write, while another
+holder has still to answer. No later request, DMA write or WriteBack of the
+line is looked up before that answer, because a transaction ends only once
+every snoop response has arrived and the next one on its line is looked up
+after that (Corcovado-HN Interface Specification, sections Completions and
+acknowledgements and Races of atomics and I/O accesses). A late answer therefore carries the line as it was before the
+operation that snooped it, and never a line that a later operation changed.
+The model applies the new line of an atomic when the atomic retires, after its
+last answer, so the answers to its SnpUnique, and to a SnpUnique it shares
+with an I/O write while the order is open, are checked against the current
+line. An I/O write is applied when its merged line is first seen, which can be
+before its last answer. The model then keeps the line as it was before the
+write, and a later answer must carry that line with no poison mark that the
+line did not have. The current line is refused from then on.
+
+The ``late_*`` tests leave a line in O and hold the owner's answer under
+requester obligation 2 until the sharer's copy has been used and the result
+written to memory. A DMA write, a second atomic or the owner's WriteBack is
+then sent behind it and must wait for the late answer, and
+``late_meet_owner`` runs five rounds of an atomic and a DMA write that share
+one SnpUnique. While the answer is due, each test asks the model whether it
+would take the owner's line, the line the home has written since, the
+owner's line with one bit changed or with a beat marked poisoned, and a second
+answer of the sharer. Only the owner's line may be taken. Four broken copies
+were run against these tests and ``dma_late_owner`` (deliberate test bugs in
+a build folder). A model whose late I/O check also took the current line
+failed ``late_dma_atomic`` and ``late_meet_owner``. One that compared with the
+current line only failed those two and ``dma_late_owner``, and one that
+applied the new line of an atomic at its AtomicData failed the five tests with
+an atomic answered late. A copy of the tests in which the owner's late answer
+carried the line written since was refused at ``s_dat`` by the model in all
+five single-line tests.
+
 An atomic on an unheld line reads memory before it sends any message. When an
 I/O line operation also reads the line during the burst, the model gives the
 atomic the latest read since it was accepted, which matters only for the
 retries and poison of a failed read. The new line of an atomic may be written
 to memory before its AtomicData, which can wait for ``m_dat`` or for a CompAck
 due to its tracker, and the model matches such a write to the atomic it
-serves. A request's SnpInvalidate is told from that of an I/O write by its
+serves. It does so ahead of the I/O writes of the line, because a failed CAS
+or a poisoned operand writes the line unchanged, which an I/O write can also
+do. ``late_cas_held`` runs such a CAS on a line last written by DMA. A
+request's SnpInvalidate is told from that of an I/O write by its
 targets. ``atomic_io_meet`` runs 13 rounds in
 which the holder keeps its SnpRespData about 150 cycles, and checks each
 round against the two outcomes of the specification.

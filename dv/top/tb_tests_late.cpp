@@ -307,6 +307,10 @@ void setup_late(const char* name, First first, Behind behind, int slice) {
                   (unsigned long long)want);
       image[kWord] = apply(kAtomicAdd, want, second);
       done         = watch.atomic_data.count(kSecond) ? watch.atomic_data[kSecond] : 0;
+      uint64_t bresp = dma.bursts[static_cast<size_t>(*first_io)].done_at;
+      if (bresp < late)
+        env->fail("%s: BRESP of the DMA write at %llu, before the owner's late answer at %llu", name, (unsigned long long)bresp,
+                  (unsigned long long)late);
     } else {
       const LoadResult* result = atomic_result(kRequester, 1);
       if (result && result->value != *old)
