@@ -159,7 +159,8 @@ A3     atomic waits for a queued victim write of its                            
        line
 A4     I/O access waits for a queued victim write of   race_queued_write                       1
        its line
-A5     late SnpRespData to an I/O write snoop          dma_late_owner, late_dma_atomic         1
+A5     late SnpRespData to an I/O write snoop          dma_late_owner, late_dma_atomic,        1
+                                                       late_shared_dma
 A6     SnpRespData to the SnpUnique of an atomic       late_atomic_owner, late_atomic_dma,     1
        after its AtomicData                            late_atomic_atomic
 =====  ==============================================  ======================================  ======

@@ -51,7 +51,7 @@ only with ``LONG=1``. The builds are given in the following table.
 =========  ====================================  ========  ================
 Build      Sizes                                 Entries   With ``LONG=1``
 =========  ====================================  ========  ================
-``sf256``  256 sets, 64 trackers, 64 victim      180       182
+``sf256``  256 sets, 64 trackers, 64 victim      182       184
            entries, 48 reads, with line, branch
            and cover-property points
 ``full``   8,192 sets, release sizes, built at   3         3
@@ -122,23 +122,25 @@ before its last answer. The model then keeps the line as it was before the
 write, and a later answer must carry that line with no poison mark that the
 line did not have. The current line is refused from then on.
 
-The ``late_*`` tests leave a line in O and hold the owner's answer under
-requester obligation 2 until the sharer's copy has been used and the result
-written to memory. A DMA write, a second atomic or the owner's WriteBack is
-then sent behind it and must wait for the late answer, and
+The ``late_*`` tests leave a line in O with its owner and one sharer, or in
+S with two sharers, and hold one holder's answer under requester obligation 2
+until the other's copy has been used and the result written to memory. A DMA
+write, a second atomic or the owner's WriteBack is then sent behind it and
+must wait for the late answer, and
 ``late_meet_owner`` runs five rounds of an atomic and a DMA write that share
 one SnpUnique. While the answer is due, each test asks the model whether it
-would take the owner's line, the line the home has written since, the
-owner's line with one bit changed or with a beat marked poisoned, and a second
-answer of the sharer. Only the owner's line may be taken. Four broken copies
+would take the held line, the line the home has written since, the held
+line with one bit changed or with a beat marked poisoned, and a second answer
+of the sharer. Only the held line may be taken. Four broken copies
 were run against these tests and ``dma_late_owner`` (deliberate test bugs in
 a build folder). A model whose late I/O check also took the current line
-failed ``late_dma_atomic`` and ``late_meet_owner``. One that compared with the
-current line only failed those two and ``dma_late_owner``, and one that
-applied the new line of an atomic at its AtomicData failed the five tests with
-an atomic answered late. A copy of the tests in which the owner's late answer
-carried the line written since was refused at ``s_dat`` by the model in all
-five single-line tests.
+failed the three tests with a DMA write answered late (``late_dma_atomic``,
+``late_shared_dma`` and ``late_meet_owner``). One that compared with the
+current line only failed those three and ``dma_late_owner``, and one that
+applied the new line of an atomic at its AtomicData failed the six tests with
+an atomic answered late. A copy of the tests in which the late answer carried
+the line written since was refused at ``s_dat`` by the model in all seven
+tests of one line.
 
 An atomic on an unheld line reads memory before it sends any message. When an
 I/O line operation also reads the line during the burst, the model gives the

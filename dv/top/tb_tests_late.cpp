@@ -22,6 +22,7 @@ namespace {
 // ----------------------------------------------------------------------------
 constexpr int kOwner     = 0;
 constexpr int kSharer    = 1;
+constexpr int kReader2   = 4;
 constexpr int kRequester = 2;
 constexpr int kSecond    = 3;
 constexpr int kReader    = 5;
@@ -68,6 +69,7 @@ struct Watch {
   int      htid    = -1;
   uint32_t targets = 0;
   int      snoops  = 0;
+  int      late    = kOwner;
   uint64_t answer  = 0;
   uint64_t go      = 0;
   uint64_t comp    = 0;
@@ -95,15 +97,15 @@ void watch_ports() {
     if (!watch.request.count(core)) watch.request[core] = env->cycle;
   }
   if (PORT_GET(s_dat_valid, slice, 1) && PORT_GET(s_dat_ready, slice, 1) && PORT_GET(s_dat_opcode, slice, 1) == kSnpRespData &&
-      !PORT_GET(s_dat_beat, slice, 1) && PORT_GET(s_dat_src, slice, 5) == kOwner && PORT_GET(s_dat_addr, slice, 48) >> 6 == watch.line &&
+      !PORT_GET(s_dat_beat, slice, 1) && static_cast<int>(PORT_GET(s_dat_src, slice, 5)) == watch.late && PORT_GET(s_dat_addr, slice, 48) >> 6 == watch.line &&
       !watch.answer)
     watch.answer = env->cycle;
   if (PORT_GET(m_dat_valid, slice, 1) && PORT_GET(m_dat_ready, slice, 1) && PORT_GET(m_dat_opcode, slice, 1) == kAtomicData) {
     int core = static_cast<int>(PORT_GET(m_dat_tgt, slice, 5));
     if (!watch.atomic_data.count(core)) watch.atomic_data[core] = env->cycle;
   }
-  if (PORT_GET(m_rsp_valid, slice, 1) && PORT_GET(m_rsp_ready, slice, 1) && PORT_GET(m_rsp_tgt, slice, 5) == kOwner &&
-      watch.request.count(kOwner)) {
+  if (PORT_GET(m_rsp_valid, slice, 1) && PORT_GET(m_rsp_ready, slice, 1) && static_cast<int>(PORT_GET(m_rsp_tgt, slice, 5)) == watch.late &&
+      watch.request.count(watch.late)) {
     int opcode = static_cast<int>(PORT_GET(m_rsp_opcode, slice, 3));
     if (opcode == kWriteDataGo && !watch.go) watch.go = env->cycle;
     if (opcode == kComp && !watch.comp) watch.comp = env->cycle;
@@ -117,47 +119,61 @@ const LoadResult* atomic_result(int core, int tag) {
 }
 
 // ----------------------------------------------------------------------------
-// Line in O with its owner keeping its answer
+// Line held by two cores, one of them keeping its answer
 // ----------------------------------------------------------------------------
-// The owner stores two words, the sharer reads, and the line is left in O
-// {owner, sharer} with the owner as F, so memory holds neither word. The
-// owner then takes permission for a line of another slice and keeps that
+// The owner stores two words and the sharer reads, which leaves the line in O
+// {owner, sharer} with the owner as F and neither word in memory. For state S
+// the owner then writes the line back and a second reader takes a copy from
+// the sharer, which leaves S {sharer, second reader}. The holder that is not
+// the sharer then takes permission for a line of another slice and keeps that
 // store unwritten, so under requester obligation 2 it may keep every snoop
 // answer until the test lets the store go. Returns the line both holders have.
-std::shared_ptr<LineData> held_in_o(uint64_t line, uint64_t other) {
+void line_idle(uint64_t line, const char* what) {
+  steps.until([=] { return !env->reference.line_active(line); }, 2000, what);
+}
+
+void run_now(int core, const std::vector<Operation>& operations) {
+  int done = program_signal();
+  steps.call([=] {
+    for (const Operation& operation : operations) push_op(core, operation);
+    push_op(core, make_op(Operation::Signal, 0, 0, 0, done));
+  });
+  steps.then(signalled(done));
+}
+
+std::shared_ptr<LineData> held_line(uint64_t line, uint64_t other, bool shared) {
   auto     held  = std::make_shared<LineData>(initial_line(line));
   uint64_t first = value_of(kOwner);
   uint64_t word  = value_of(kOwner);
+  int      late  = shared ? kReader2 : kOwner;
   (*held)[0]     = first;
   (*held)[kWord] = word;
-  int owner  = program_signal();
-  int shared = program_signal();
+  run_now(kOwner, {store(line, 0, first), store(line, kWord, word), fence()});
+  run_now(kSharer, {load(line, 1)});
+  line_idle(line, "the end of the read");
+  if (shared) {
+    run_now(kOwner, {write_back(line)});
+    line_idle(line, "the end of the WriteBack");
+    run_now(kReader2, {load(line, 3)});
+    line_idle(line, "the end of the second read");
+  }
   steps.call([=] {
-    push_op(kOwner, store(line, 0, first));
-    push_op(kOwner, store(line, kWord, word));
-    push_op(kOwner, fence());
-    push_op(kOwner, make_op(Operation::Signal, 0, 0, 0, owner));
-  });
-  steps.then(signalled(owner));
-  steps.call([=] {
-    push_op(kSharer, load(line, 1));
-    push_op(kSharer, make_op(Operation::Signal, 0, 0, 0, shared));
-  });
-  steps.then(signalled(shared));
-  steps.until([=] { return !env->reference.line_active(line); }, 2000, "the end of the read");
-  steps.call([=] {
-    if (env->reference.directory_state(line) != kDirO)
-      env->fail("line %011llx is in state %d after the store and the read, expected O", (unsigned long long)line,
-                env->reference.directory_state(line));
-    env->cores[kOwner].stores_held_until = ~0ull;
-    push_op(kOwner, store(other, 0, value_of(kOwner)));
+    int want = shared ? kDirS : kDirO;
+    if (env->reference.directory_state(line) != want)
+      env->fail("line %011llx is in state %d before the late answer, expected %d", (unsigned long long)line, env->reference.directory_state(line),
+                want);
+    watch.late                         = late;
+    watch.go                           = 0;
+    watch.comp                         = 0;
+    env->cores[late].stores_held_until = ~0ull;
+    push_op(late, store(other, 0, value_of(late)));
   });
   steps.until(
       [=] {
-        const Core::CacheLine* copy = env->cores[kOwner].find_line(other);
-        return copy && copy->data_valid && env->cores[kOwner].holds_unique(other) && env->cores[kOwner].has_store(other);
+        const Core::CacheLine* copy = env->cores[late].find_line(other);
+        return copy && copy->data_valid && env->cores[late].holds_unique(other) && env->cores[late].has_store(other);
       },
-      5000, "permission for the owner's held store");
+      5000, "permission for the late holder's store");
   return held;
 }
 
@@ -165,16 +181,16 @@ std::shared_ptr<LineData> held_in_o(uint64_t line, uint64_t other) {
 // home has produced since
 void check_model(const char* name, const LineData& held, const std::vector<std::pair<const char*, LineData>>& refused) {
   Reference& model = env->reference;
-  if (!model.snoop_data_fits(watch.slice, watch.htid, kOwner, held, 0))
-    env->fail("%s: the reference model refuses the owner's line for its late answer", name);
+  if (!model.snoop_data_fits(watch.slice, watch.htid, watch.late, held, 0))
+    env->fail("%s: the reference model refuses the held line for the late answer", name);
   for (const auto& [what, line] : refused)
-    if (model.snoop_data_fits(watch.slice, watch.htid, kOwner, line, 0))
-      env->fail("%s: the reference model would take %s as the owner's late answer", name, what);
+    if (model.snoop_data_fits(watch.slice, watch.htid, watch.late, line, 0))
+      env->fail("%s: the reference model would take %s as the late answer", name, what);
   LineData flipped = held;
   flipped[5] ^= 1ull << 9;
-  if (model.snoop_data_fits(watch.slice, watch.htid, kOwner, flipped, 0))
+  if (model.snoop_data_fits(watch.slice, watch.htid, watch.late, flipped, 0))
     env->fail("%s: the reference model would take a late answer with one bit changed", name);
-  if (model.snoop_data_fits(watch.slice, watch.htid, kOwner, held, 1))
+  if (model.snoop_data_fits(watch.slice, watch.htid, watch.late, held, 1))
     env->fail("%s: the reference model would take a late answer with a poisoned beat", name);
   if (model.snoop_data_fits(watch.slice, watch.htid, kSharer, held, 0))
     env->fail("%s: the reference model would take a second answer from the sharer", name);
@@ -183,14 +199,15 @@ void check_model(const char* name, const LineData& held, const std::vector<std::
 }
 
 // ----------------------------------------------------------------------------
-// One operation answered late by the owner, and one behind it
+// One operation answered late, and one behind it
 // ----------------------------------------------------------------------------
 // The first operation (a far atomic, or an 8-byte DMA write) sends SnpUnique
-// to the owner and the sharer. The sharer answers at once, so the home may
-// send AtomicData and write the new line to memory while the owner's answer
+// to both holders. The sharer answers at once, so the home may send
+// AtomicData and write the new line to memory while the other holder's answer
 // is still due. Then a second operation on the line is issued (a DMA write, a
-// second atomic, or a WriteBack of the owner's copy), which must wait for the
-// late answer. Every expected value follows from the line the holders had.
+// second atomic, or in state O a WriteBack of the owner's copy), which must
+// wait for the late answer. Every expected value follows from the line the
+// holders had.
 enum class First { Atomic, Dma };
 enum class Behind { None, Dma, Atomic, WriteBack };
 
@@ -198,15 +215,15 @@ constexpr int      kSecondWord  = 4;
 constexpr uint64_t kLateWait    = 3000;
 constexpr uint64_t kBehindDelay = 150;
 
-void setup_late(const char* name, First first, Behind behind, int slice) {
-  uint64_t line  = late_line(slice, 10 + static_cast<int>(behind) + 4 * static_cast<int>(first));
+void setup_late(const char* name, First first, Behind behind, int slice, bool shared) {
+  uint64_t line  = late_line(slice, 10 + static_cast<int>(behind) + 4 * static_cast<int>(first) + (shared ? 8 : 0));
   uint64_t other = late_line((slice + 1) % kSlices, 40);
   watch          = Watch{};
   watch.line     = line;
   watch.slice    = slice;
   env->sample_hook = watch_ports;
   wait_init();
-  std::shared_ptr<LineData> held = held_in_o(line, other);
+  std::shared_ptr<LineData> held = held_line(line, other, shared);
 
   uint64_t operand  = 0x51 + static_cast<uint64_t>(slice);
   uint64_t second   = 0x7000 + static_cast<uint64_t>(slice);
@@ -233,12 +250,13 @@ void setup_late(const char* name, First first, Behind behind, int slice) {
         bool written = env->backing.writes_of[line] > *writes;
         return written && (first == First::Dma || atomic_result(kRequester, 1));
       },
-      kLateWait, first == First::Atomic ? "AtomicData and the memory write before the owner's answer" : "the merged line's memory write before the owner's answer");
+      kLateWait, first == First::Atomic ? "AtomicData and the memory write before the late answer" : "the merged line's memory write before the late answer");
   steps.call([=] {
-    if (watch.targets != (1u << kOwner | 1u << kSharer))
-      env->fail("%s: SnpUnique of line %011llx to %08x, expected the owner and the sharer", name, (unsigned long long)line, watch.targets);
-    if (!env->cores[kOwner].holds(line) || watch.answer)
-      env->fail("%s: the owner answered before the home applied the sharer's copy, so no answer is late", name);
+    if (watch.targets != (1u << watch.late | 1u << kSharer))
+      env->fail("%s: SnpUnique of line %011llx to %08x, expected cores %d and %d", name, (unsigned long long)line, watch.targets, watch.late,
+                kSharer);
+    if (!env->cores[watch.late].holds(line) || watch.answer)
+      env->fail("%s: core %d answered before the home applied the sharer's copy, so no answer is late", name, watch.late);
     LineData changed = *held;
     if (first == First::Atomic) {
       *old           = (*held)[kWord];
@@ -260,7 +278,7 @@ void setup_late(const char* name, First first, Behind behind, int slice) {
     } else if (behind == Behind::Atomic) {
       push_op(kSecond, atomic(line, first == First::Atomic ? kSwap : kAtomicAdd, kWord, second, 2));
     } else if (behind == Behind::WriteBack) {
-      push_op(kOwner, write_back(line));
+      push_op(watch.late, write_back(line));
     }
   });
   steps.wait(kBehindDelay);
@@ -269,13 +287,13 @@ void setup_late(const char* name, First first, Behind behind, int slice) {
     if (behind == Behind::Dma && (!dma.bursts[static_cast<size_t>(*later_io)].issued || dma.bursts[static_cast<size_t>(*later_io)].done))
       waiting = "the second DMA write";
     if (behind == Behind::Atomic && (!watch.request.count(kSecond) || watch.atomic_data.count(kSecond))) waiting = "the second atomic";
-    if (behind == Behind::WriteBack && (!watch.request.count(kOwner) || watch.go || watch.comp)) waiting = "the WriteBack";
-    if (waiting) env->fail("%s: %s did not reach the slice or was served before the owner's late answer", name, waiting);
-    if (first == First::Atomic && !atomic_result(kRequester, 1)) env->fail("%s: no AtomicData before the owner's answer", name);
-    printf("LATE %s SnpUnique %llu, AtomicData %llu, memory write seen by %llu, owner released at %llu\n", name,
+    if (behind == Behind::WriteBack && (!watch.request.count(watch.late) || watch.go || watch.comp)) waiting = "the WriteBack";
+    if (waiting) env->fail("%s: %s did not reach the slice or was served before the late answer", name, waiting);
+    if (first == First::Atomic && !atomic_result(kRequester, 1)) env->fail("%s: no AtomicData before the late answer", name);
+    printf("LATE %s SnpUnique %llu, AtomicData %llu, memory write seen by %llu, late holder released at %llu\n", name,
            (unsigned long long)watch.snoop, (unsigned long long)(watch.atomic_data.count(kRequester) ? watch.atomic_data[kRequester] : 0),
            (unsigned long long)*late_at, (unsigned long long)env->cycle);
-    env->cores[kOwner].stores_held_until = 0;
+    env->cores[watch.late].stores_held_until = 0;
   });
 
   // Everything done, then the line read back by a core that never held it
@@ -285,10 +303,10 @@ void setup_late(const char* name, First first, Behind behind, int slice) {
         if (first == First::Dma) done = done && dma.bursts[static_cast<size_t>(*first_io)].done;
         if (behind == Behind::Dma) done = done && dma.bursts[static_cast<size_t>(*read_io)].done;
         if (behind == Behind::Atomic) done = done && atomic_result(kSecond, 2);
-        if (behind == Behind::WriteBack) done = done && watch.comp && !env->cores[kOwner].find_writeback(line);
-        return done && env->cores[kOwner].quiet();
+        if (behind == Behind::WriteBack) done = done && watch.comp && !env->cores[watch.late].find_writeback(line);
+        return done && env->cores[watch.late].quiet();
       },
-      5000, "the owner's answer and the second operation");
+      5000, "the late answer and the second operation");
   int readback = program_signal();
   steps.call([=] {
     for (int word = 0; word < kWords; word++) push_op(kReader, load(line, word, 100 + word));
@@ -309,7 +327,7 @@ void setup_late(const char* name, First first, Behind behind, int slice) {
       done         = watch.atomic_data.count(kSecond) ? watch.atomic_data[kSecond] : 0;
       uint64_t bresp = dma.bursts[static_cast<size_t>(*first_io)].done_at;
       if (bresp < late)
-        env->fail("%s: BRESP of the DMA write at %llu, before the owner's late answer at %llu", name, (unsigned long long)bresp,
+        env->fail("%s: BRESP of the DMA write at %llu, before the late answer at %llu", name, (unsigned long long)bresp,
                   (unsigned long long)late);
     } else {
       const LoadResult* result = atomic_result(kRequester, 1);
@@ -333,7 +351,7 @@ void setup_late(const char* name, First first, Behind behind, int slice) {
       }
     }
     if (behind != Behind::None && (!done || done < late))
-      env->fail("%s: the second operation finished at %llu, before the owner's late answer at %llu", name, (unsigned long long)done,
+      env->fail("%s: the second operation finished at %llu, before the late answer at %llu", name, (unsigned long long)done,
                 (unsigned long long)late);
     for (int word = 0; word < kWords; word++) {
       uint64_t value = 0;
@@ -359,7 +377,7 @@ void setup_late(const char* name, First first, Behind behind, int slice) {
       }
       if (read.read_data.size() != 2) env->fail("%s: DMA read returned %zu beats, expected 2", name, read.read_data.size());
     }
-    printf("LATE %s owner's SnpRespData %llu cycles after the SnpUnique, second operation done %llu cycles after it\n", name,
+    printf("LATE %s late SnpRespData %llu cycles after the SnpUnique, second operation done %llu cycles after it\n", name,
            (unsigned long long)(late - watch.snoop), (unsigned long long)(done > late ? done - late : 0));
   });
 }
@@ -394,7 +412,7 @@ void setup_meet_late(int slice) {
       watch.line  = line;
       watch.slice = slice;
     });
-    std::shared_ptr<LineData> held = held_in_o(line, other);
+    std::shared_ptr<LineData> held = held_line(line, other, false);
     steps.call([=] {
       *writes        = env->backing.writes_of[line];
       uint64_t start = env->cycle + kMeetLead;
@@ -538,13 +556,13 @@ void configure_late(Config& config) {
   config.hold_prob  = 1.0;
 }
 
-TestCase late_case(const char* name, First first, Behind behind, int slice, std::vector<const char*> covers) {
+TestCase late_case(const char* name, First first, Behind behind, int slice, std::vector<const char*> covers, bool shared = false) {
   TestCase test{};
   test.name      = name;
   test.configure = configure_late;
   test.setup     = [=] {
     steps.clear();
-    setup_late(name, first, behind, slice);
+    setup_late(name, first, behind, slice, shared);
     hold_until_steps_done(31);
   };
   test.each_cycle = [] { steps.run(); };
@@ -564,6 +582,8 @@ void add_late_tests(std::vector<TestCase>& tests) {
   tests.push_back(late_case("late_atomic_atomic", First::Atomic, Behind::Atomic, 4, {atomic_late}));
   tests.push_back(late_case("late_atomic_writeback", First::Atomic, Behind::WriteBack, 5, {atomic_late, "WriteBack stale", "snoop invalidates a writeback buffer entry"}));
   tests.push_back(late_case("late_dma_atomic", First::Dma, Behind::Atomic, 6, {"late SnpRespData to an I/O write snoop"}));
+  tests.push_back(late_case("late_shared_atomic", First::Atomic, Behind::Dma, 7, {atomic_late}, true));
+  tests.push_back(late_case("late_shared_dma", First::Dma, Behind::Atomic, 0, {"late SnpRespData to an I/O write snoop"}, true));
 
   TestCase meet  = late_case("late_meet_owner", First::Atomic, Behind::None, 1, {"SnpUnique of an atomic or a partial I/O write"});
   meet.setup     = [] {

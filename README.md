@@ -198,7 +198,7 @@ and the list of known failing tests is empty.
 | Snoop data row error records | An error found in the snoop data rows of `cvh_hop_snpbuf` is recorded as a line-buffer error with the word, syndrome, beat and HTID of the line buffer's last read, so the record does not describe that row. Found by reading the RTL. |
 | Requester obligation 12 not checked | The core models keep `txn` values distinct and send CompAck without waiting by construction, and no monitor checks either rule. The slice proof's core model sends no new request for a line while its CompAck is owed, so a request sent before that CompAck is covered by simulation only. |
 | Requester wait limit of `hot_set_l8` | The test passes as listed (longest wait 11,791 cycles against 12,800), but seeds 85 to 88 reach up to 12,712, and with every reset shortened to one edge seed 84 reached 13,681. The limit is tight at the `l8` sizes. |
-| Late answers in the reference model | A SnpRespData can reach the home after the first answer to its SnpUnique has been used and the result written to memory, but never after a later operation on the line, so it carries the line as it was before the operation that snooped it. The model checks late answers to a far atomic against the line before the atomic and late answers to an I/O write against the line kept from before the write, and no other line. The `late_*` tests produce them only on lines in O with one sharer and one late owner. |
+| Late answers in the reference model | A SnpRespData can reach the home after the first answer to its SnpUnique has been used and the result written to memory, but never after a later operation on the line, so it carries the line as it was before the operation that snooped it. The model checks late answers to a far atomic against the line before the atomic and late answers to an I/O write against the line kept from before the write, and no other line. The `late_*` tests produce them on lines in O and in S with two holders, one of them late, and not with three or more holders or with a poisoned copy. |
 | Whole top level timed with interface logic | `make synth` times the whole top level with the interface logic of the slice under each slice instance, which has not been compared with the complete slice netlist. |
 | Gate level | `make gl` puts the netlist in slice 0 only, because eight netlist slices did not build in the memory available, and runs two top-level tests on it. |
 | Home operations one at a time | `cvh_homeop` serves one far atomic or I/O line operation per slice at a time, 10 to 15 cycles each. No target covers their rate. |
