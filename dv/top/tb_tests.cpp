@@ -725,6 +725,7 @@ std::vector<TestCase> build_tests() {
   add_completion_tests(tests);
   add_reset_tests(tests);
   add_requester_tests(tests);
+  add_late_tests(tests);
   return tests;
 }
 
