@@ -773,14 +773,14 @@ Unit             Size                  Kind                  Time   Result
                  sets, 4 lines         2 with five                  CompAck, the free and a new
                                        invariants, smtbmc           read of the line in step 15
                                        with yices
-``cvh_tracker``  2 trackers, 1         full proof,           34 s   pass, with covers reaching a
+``cvh_tracker``  2 trackers, 1         full proof,           30 s   pass, with covers reaching a
                  CompAck entry, 1      k-induction at depth         Grant in step 4, its hand-off
                  line buffer, 1        3 with 24                    in 7, a CompUpgrade after an
                  victim entry, 2       invariants, smtbmc           invalidation in 8, the free
                  sets, cores 0 and 1,  with yices, and              after CompAck in 9 and the
                  4 lines in 2 sets     again by abc pdr             other core's lookup of the
                                                                     line in 10
-``cvh_tracker``  4 trackers, 2         full proof,           56 s   pass, with covers reaching the
+``cvh_tracker``  4 trackers, 2         full proof,           45 s   pass, with covers reaching the
                  CompAck entries, 2    k-induction at depth         same five states in the same
                  line buffers, the     3 with the same 24           steps
                  rest as above         invariants, smtbmc
@@ -800,15 +800,16 @@ For the read unit, ``abc pdr`` did not decide the proof in 20 minutes
 without the invariants or in 300 s with them. The read unit and
 snoop-filter times are those of ``make formal`` at ``JOBS=1`` in the
 two-core ``.ci/run`` (333 s of wall-clock time for the snoop filter). They
-were taken before ``a_res_ack_comp`` was added. On the present tree the
-snoop-filter ``control`` task alone took 26 s of CPU time, against 22 s
-before, and all seven snoop-filter tasks of ``make formal`` together took
-333 s of CPU time in one ``sby`` run. The tracker times are those of ``make
-formal`` at ``JOBS=1`` on the present tree, beside other work on the machine
-(41 s and 61 s of wall-clock time). The 4-tracker proof is
-``dv/formal/cvh_tracker_wide.sby``, which ``make formal`` runs with its
-``prove`` and ``cover`` tasks. Its ``pdr`` task is run by hand outside CI
-(``sby -f cvh_tracker_wide.sby pdr``) and took 229 s alone.
+were taken before ``a_res_ack_comp`` and ``a_res_fwd_fallback`` were added.
+On the present tree the snoop-filter ``control`` task alone took 24 s of CPU
+time, against 22 s before both, and all seven snoop-filter tasks of ``make
+formal`` together took 326 s of CPU time in one ``sby`` run. The tracker
+times are those of ``make formal`` at ``JOBS=1`` on the present tree, beside
+other work on the machine (65 s and 105 s of wall-clock time). The 4-tracker
+proof is ``dv/formal/cvh_tracker_wide.sby``, which ``make formal`` runs with
+its ``prove`` and ``cover`` tasks. Its ``pdr`` task is run by hand outside CI
+(``sby -f cvh_tracker_wide.sby pdr``) and passed alone in 313 s, with 202 s
+of CPU time.
 
 The smaller tracker size is the smallest at which requests of two cores
 meet on one line. Its class minimums are kept by the ingress, so two
@@ -824,11 +825,12 @@ existing entry (``m_index_range``). With one line buffer a hand-off waits
 until the buffer of the previous one frees, so the random simulation of the
 wrapper issues a read only while that buffer is free. With two, a read takes
 the lowest buffer that is neither detached nor held by the read of another
-tracker. ``make formal-sim`` runs the simulation at both sizes for 200,000
-cycles each. At 2 trackers it saw 280 Grants, 278 hand-offs and 21
-CompUpgrades after an invalidation. At 4 trackers it saw 380 Grants, 380
-hand-offs and 44 CompUpgrades after an invalidation, with two CompAck
-entries valid in 78,839 cycles and two buffers detached in 328.
+tracker. The simulated results set ``res_rd_nofwd`` with every forward. ``make
+formal-sim`` runs the simulation at both sizes for 200,000 cycles each. At 2
+trackers it saw 1,334 Grants, 1,334 hand-offs and 144 CompUpgrades after an
+invalidation. At 4 trackers it saw 923 Grants, 923 hand-offs and 67
+CompUpgrades after an invalidation, with two CompAck entries valid in 21,974
+cycles and two buffers detached in 1,727.
 
 The 24 invariants (``a_inv_*``) were taken one by one from failing induction
 steps. They tie the entry, flow and CompAck table registers to each other
@@ -855,6 +857,18 @@ whole rule in its ``control`` task (``a_res_ack_comp``), and ``cvh_sf_chk``
 asserts it in every simulation that contains the snoop filter
 (``a_env_res_ack_comp``), the snoop-filter unit bench included.
 
+A forward also comes with its fallback read. A result that ends its lookup
+and forwards (``res_fwd_valid``, or ``res_snp_valid`` with a SnpSharedFwd or
+SnpUniqueFwd snoop) has ``res_rd_nofwd`` set, so that the tracker reads the
+line from memory when no answer is SnpRespFwded. Without it, a tracker whose
+forwarding core answers SnpResp sends no CompData and still moves into the
+CompAck table. The rule is
+assumed by the tracker wrapper (``m_res_fwd_fallback``), proved in the
+``control`` task of the snoop-filter proof (``a_res_fwd_fallback``) and
+asserted by ``cvh_sf_chk`` (``a_env_res_fwd_fallback``). The converse does
+not hold, because far atomics, I/O writes and I/O reads that snoop a holder
+set ``res_rd_nofwd`` without forwarding.
+
 The four invariants added at the larger size are given in the following
 table. The other 20 are unchanged.
 
@@ -875,12 +889,12 @@ Invariant              Relation
 With yices, k-induction at depth 3 at the larger size took 1,234 s of CPU
 time in a run of its own, and with bitwuzla 28 s. At depth 2 its induction
 step fails on ``a_inv_state_free``. The wrapper still allows a CompAck table
-entry that no core owes a CompAck, because it lets a forward come without
-its fallback read and lets a core mark an answer to a snoop that forwards
-nothing as forwarded (the known issue "Forged SnpRespFwded"). A cover added
-to a copy of the wrapper reached such an entry in step 9 at 2 trackers. The
-transition table of ``cvh_sf_xform`` sends no forward without
-``res_rd_nofwd``, but no rule states or checks it.
+entry that no core owes a CompAck, because it lets a core mark an answer to a
+snoop that forwards nothing as forwarded (the known issue "Forged
+SnpRespFwded"). A cover added to a copy of the wrapper at 2 trackers reached
+such an entry in step 8 without ``m_res_fwd_fallback`` and in step 12 with
+it. With a further assumption that allows the Fwded flag only on answers to
+SnpSharedFwd and SnpUniqueFwd, the cover was not reached within 20 steps.
 
 The snoop-filter wrapper is instantiated with 2 trackers, the fewest that
 elaborate because a tracker number has at least one bit, so no RTL change
@@ -906,10 +920,11 @@ the following table, with their CPU time when each was run alone.
 =============  ====  ====================================================  ========
 Task           Rank  Assertions                                            CPU time
 =============  ====  ====================================================  ========
-``control``    0     ``a_one_pass_per_set``, ``a_slot_age``,               26 s
+``control``    0     ``a_one_pass_per_set``, ``a_slot_age``,               24 s
                      ``a_bank_queued``, ``a_bank_budget``, ``a_p2_slot``,
                      ``a_pass_after_init``, ``a_queue_after_init``,
-                     ``a_stage_used``, ``a_res_ack_comp``
+                     ``a_stage_used``, ``a_res_ack_comp``,
+                     ``a_res_fwd_fallback``
 ``store``      0     ``a_slot_row``, ``a_bank_row``, ``a_read_row``        69 s
 ``stage``      1     ``a_p2_row``, ``a_p3_row``, ``a_p4_row``,             61 s
                      ``a_head_one``
@@ -989,6 +1004,8 @@ Unit             Assertion                       Property
                                                  CompAck is of a ReadShared, ReadUnique or
                                                  MakeUnique, with CompUpgrade or with CompData
                                                  read at once or forwarded by a core
+``cvh_sf``       ``a_res_fwd_fallback``          a result that ends its lookup and forwards
+                                                 sets ``res_rd_nofwd``
 ``cvh_mem_rd``   ``a_det_owner``,                a hand-off detaches the buffer of the
                  ``a_hold_start``                tracker's own issued read, which holds its
                                                  line, and no held buffer has the line already
@@ -1016,9 +1033,10 @@ assumptions of its own (``m_*``), and ``rtl/chk/cvh_tracker_env_chk.sv``
 asserts a matching rule (``a_env_*``) on each unit that drives the tracker.
 The two lists are kept in step by hand, and two pairs carry different names
 (``m_recall_waits`` and ``a_env_res_recall``, ``m_recover_parks`` and
-``a_env_res_recover``). The rule of ``m_res_ack_comp`` is asserted in
-``cvh_sf_chk`` instead (``a_env_res_ack_comp``), so that the snoop-filter
-bench checks it as well, and it has no row in ``dv/top/test_faults.tsv``.
+``a_env_res_recover``). The rules of ``m_res_ack_comp`` and
+``m_res_fwd_fallback`` are asserted in ``cvh_sf_chk`` instead
+(``a_env_res_ack_comp`` and ``a_env_res_fwd_fallback``), so that the
+snoop-filter bench checks them as well.
 The snoop-filter proof needs no assumption on its tracker, victim, recovery
 or register inputs beyond the cores, sets and lines in use, but it holds
 injection off and replaces the row decoder by a pass-through with free error
@@ -1034,21 +1052,25 @@ time. The tracker row ``ack_write_entry0`` is the exception. That copy
 writes every release into CompAck entry 0, which changes nothing with one
 entry. At 4 trackers ``abc pdr`` had not caught it after 10 minutes, and the
 bounded task ``bmc`` of ``cvh_tracker_wide.sby`` (depth 16, bitwuzla, not in
-``make formal``) caught it on ``a_ack_line_held`` in step 10, in 73 s. The two
-snoop-filter rows for ``a_res_ack_comp``, a stale WriteBack or Evict and an
-I/O read that ask for CompAck, were caught by ``bmc_deep`` in 30 s and 28 s.
-The same two breaks on a copy of the tree fail ``a_env_res_ack_comp`` in
+``make formal``) caught it on ``a_ack_line_held`` in step 10, in 73 s. The
+two snoop-filter rows for ``a_res_ack_comp``, a stale WriteBack or Evict and
+an I/O read that ask for CompAck, were caught by ``bmc_deep`` in 30 s and
+28 s. The same two breaks on a copy of the tree fail ``a_env_res_ack_comp`` in
 simulation. The first fails it in the three ``sf_random`` tests of the
 snoop-filter bench, whose own check fails there too. The second fails it in
 seven of the thirteen tests of the ``homeop`` bench, and the snoop-filter
-bench, which sends no I/O reads, passes with it. The first two
-snoop-filter copies also fail the proof of ``make formal``,
-``hit_takes_free_way`` in its ``lookup`` task (``a_p3_hit``) and
-``unique_two_bits`` in its ``write`` task (``a_unique_owner``,
-``a_write_u_single`` and ``a_write_used``). No broken copy was seen to fail
-first on ``a_grant_handoff``, ``a_lookup_once``, ``a_ack_one_open``, the
-tracker's ``a_inv_*``, the read unit's ``i_held`` and ``i_lines`` or the
-other snoop-filter invariants.
+bench, which sends no I/O reads, passes with it. The row for
+``a_res_fwd_fallback`` (``shared_fwd_no_read``), a ReadShared that snoops a
+holder for its data without the fallback read, was caught by ``bmc_deep`` in
+step 12, in 35 s of CPU time. The same break fails
+``a_env_res_fwd_fallback`` in 13 of the 17 tests of the snoop-filter bench,
+whose own check fails there too. The first two snoop-filter copies also fail
+the proof of ``make formal``, ``hit_takes_free_way`` in its ``lookup`` task
+(``a_p3_hit``) and ``unique_two_bits`` in its ``write`` task
+(``a_unique_owner``, ``a_write_u_single`` and ``a_write_used``). No broken
+copy was seen to fail first on ``a_grant_handoff``, ``a_lookup_once``,
+``a_ack_one_open``, the tracker's ``a_inv_*``, the read unit's ``i_held``
+and ``i_lines`` or the other snoop-filter invariants.
 
 Input rules on their driving units
 ----------------------------------
@@ -1068,7 +1090,7 @@ whatever scope it names, so the other checkers cannot be switched off one by
 one. On the tree the six tests pass and check that the traffic they need
 reached the ports.
 
-Every row was run once in its present form. Of the 31 rows for the rules, 30
+Every row was run once in its present form. Of the 33 rows for the rules, 32
 failed their test with the expected rule, and in 14 of them another
 assertion fired first on the same fault. ``a_env_recover_start`` did not
 fire with either of two breaks of ``cvh_recover``: a recovery that skips its
@@ -1078,16 +1100,19 @@ held a line of the set when it was taken. ``a_env_rsp_owed`` and
 ``a_env_ack_owed`` have no row. The tracker refuses a snoop answer or a
 CompAck that no core owes under the same condition and records a protocol
 error in the same cycle, and both rules are turned off once a slice has
-recorded one, so no broken driver can make them fire. ``a_env_res_ack_comp``
-has no row either. It was seen to fire in the unit benches on two broken
-copies of ``cvh_sf_xform`` (section `Unit proofs of hazard and ownership`_),
-and no top-level test was run with it. The four rows
-``recall_skip_entry0`` to ``recall_skip_entry3`` skip one victim entry in
-the recall compare of ``cvh_victim_recall``. Each failed
+recorded one, so no broken driver can make them fire.
+``a_env_res_snoop_some`` has no row either. The rows of the two
+``cvh_sf_chk`` rules break the result register of ``cvh_sf``. In
+``env_res_ack_comp`` a WriteBack that goes ahead asks for CompAck, and in
+``env_res_fwd_fallback`` a ReadUnique or MakeUnique that forwards loses its
+fallback read. Each failed ``env_random_l16`` with its rule as the only
+failed assertion, in 334 s and 231 s with the build of the copy. The four
+rows ``recall_skip_entry0`` to ``recall_skip_entry3`` skip one victim entry
+in the recall compare of ``cvh_victim_recall``. Each failed
 ``recall_low_entries`` at three seeds through ``a_recall_hit_any``, in runs
 made by hand before the runner existed. With the assertion stop lifted the
-four copies pass, because the lookup compares the line against the
-recalling entries again and makes the request wait.
+four copies pass, because the lookup compares the line against the recalling
+entries again and makes the request wait.
 
 Slice proof
 -----------

@@ -47,7 +47,7 @@ opt_clean
 # cycle before, so the first cycle in which any group failed would contradict
 # the task of the lowest rank failing there. Ranks: control and store 0,
 # stage 1, drain and lookup 2, write 3.
-proof: select -set control cvh_sf_prop/*a_one_pass_per_set cvh_sf_prop/*a_slot_age cvh_sf_prop/*a_bank_queued cvh_sf_prop/*a_bank_budget cvh_sf_prop/*a_p2_slot cvh_sf_prop/*a_pass_after_init cvh_sf_prop/*a_queue_after_init cvh_sf_prop/*a_stage_used cvh_sf_prop/*a_res_ack_comp
+proof: select -set control cvh_sf_prop/*a_one_pass_per_set cvh_sf_prop/*a_slot_age cvh_sf_prop/*a_bank_queued cvh_sf_prop/*a_bank_budget cvh_sf_prop/*a_p2_slot cvh_sf_prop/*a_pass_after_init cvh_sf_prop/*a_queue_after_init cvh_sf_prop/*a_stage_used cvh_sf_prop/*a_res_ack_comp cvh_sf_prop/*a_res_fwd_fallback
 proof: select -set store cvh_sf_prop/*a_slot_row cvh_sf_prop/*a_bank_row cvh_sf_prop/*a_read_row
 proof: select -set stage cvh_sf_prop/*a_p2_row cvh_sf_prop/*a_p3_row cvh_sf_prop/*a_p4_row cvh_sf_prop/*a_head_one
 proof: select -set drain cvh_sf_prop/*a_drain_row

@@ -411,6 +411,9 @@ module cvh_sf_prop #(
   always_comb begin
     if (rst_n) begin
       a_res_ack_comp : assert (!(res_done && res_need_ack && !(res_ack_request && res_ack_comp)));
+
+      // A forward always comes with its fallback read
+      a_res_fwd_fallback : assert (!(res_done && res_forwards && !res_rd_nofwd));
     end
   end
 

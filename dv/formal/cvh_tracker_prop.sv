@@ -642,6 +642,9 @@ module cvh_tracker_prop #(
   `CVH_TRK_ASSUME(m_res_ack_comp, !res_done || !res_need_ack || res_reply == 2'd1
                                   || (res_reply == 2'd0 && (res_rd_now || res_forwards)))
 
+  // A forward always comes with its fallback read
+  `CVH_TRK_ASSUME(m_res_fwd_fallback, !res_done || !res_forwards || res_rd_nofwd)
+
   // Snoop unit: a snoop only on request, answers only from cores that owe
   // one, CompAck only from the core that owes it
   `CVH_TRK_ASSUME(m_snp_requested, !snp_sent_valid || trk_snp_req[snp_sent_trk])
@@ -1260,8 +1263,7 @@ module cvh_tracker_prop #(
 
   // A CompAck table entry is the one record of its tracker's owed CompAck.
   // An entry that no core owes a CompAck is allowed, because the wrapper
-  // lets a forward come without its fallback read (res_rd_nofwd) and lets a
-  // core mark an answer to a snoop that forwards nothing as forwarded.
+  // lets a core mark an answer to a snoop that forwards nothing as forwarded.
   logic inv_ack_entry;
   always_comb begin
     inv_ack_entry = 1'b1;

@@ -312,7 +312,8 @@ module cvh_tracker_sim #(
                     || (draw(2) == 0 && !res_fwd_valid && !(res_snp_valid && res_snp_op <= 3'd1));
     res_reply     = (res_grant != 2'd0 || res_fwd_valid || (res_snp_valid && res_snp_op <= 3'd1))
                     ? 2'd0 : 2'(draw(4));
-    res_rd_nofwd  = res_reply == 2'd0 && draw(2) == 0;
+    res_rd_nofwd  = res_reply == 2'd0
+                    && (draw(2) == 0 || res_fwd_valid || (res_snp_valid && res_snp_op <= 3'd1));
     res_rd_now    = res_rd_now && res_reply == 2'd0;
     res_gstate    = 2'(draw(4));
     res_need_ack  = res_grant != 2'd0 || res_reply == 2'd1 || res_fwd_valid

@@ -72,6 +72,7 @@ module cvh_sf_chk #(
     input logic res_fwd_valid,
     input logic [1:0] res_grant,
     input logic res_rd_now,
+    input logic res_rd_nofwd,
     input logic [1:0] res_reply,
     input logic res_need_ack,
     input logic [4*`CVH_ERR_REP_W-1:0] err_reports,
@@ -325,6 +326,11 @@ module cvh_sf_chk #(
                        || $past(p4_op_reg) == `CVH_REQ_MAKE_UNIQUE))
   else $error("%m: result for tracker %0d asks for CompAck without CompUpgrade or CompData",
               res_trk);
+
+  a_env_res_fwd_fallback :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   res_done && res_forwards |-> res_rd_nofwd)
+  else $error("%m: result for tracker %0d forwards without its fallback read", res_trk);
 
   // ==========================================================================
   // Victim choice

@@ -182,12 +182,12 @@ failing test.
 |---|---|
 | Layout of `cvh_mem_rd` | Its run on this tree misses setup at WC by -31.0 ps (hold and BC met, no DRC violation) on the path from `bw_set` to `bw_ways` through the unit, which its budgets leave 446 ps against 477 ps after routing, so `cvh_mem` misses too. One attempt. |
 | Layout of this tree | `cvh_tracker`, `cvh_sf_store`, `cvh_ingress`, `cvh_sf`, `cvh_victim` and `cvh_databuf` have not been laid out with the port budgets of this tree. `cvh_tracker` and `cvh_sf_store` need a machine of 24 GB alone, for about 10 GB and 22.5 GB in their detailed routes. |
-| Tracker proof at small sizes only | The full proof is at 2 trackers with one CompAck entry and one line buffer, and at 4 trackers with 2 CompAck entries and 2 line buffers, both with one victim entry and 2 sets. The release and layout sizes are not proved. The larger size needs `m_res_ack_comp`, which the snoop-filter proof proves and `cvh_sf_chk` asserts in every simulation, but which has no top-level fault row. |
+| Tracker proof at small sizes only | The full proof is at 2 trackers with one CompAck entry and one line buffer, and at 4 trackers with 2 CompAck entries and 2 line buffers, both with one victim entry and 2 sets. The release and layout sizes are not proved. The larger size needs `m_res_ack_comp`, which the snoop-filter proof proves and `cvh_sf_chk` asserts in every simulation. |
 | Slice proof | Bounded to step 22 on a tree before the answer masks, and not run again. Two of its six broken copies were not caught in the time given and three were not run. |
 | Unit proof assumptions not asserted | The snoop-filter proof holds injection off and cuts the row decoder, and no unit guarantees either. The line compares and AXI read rules assumed by the tracker and read unit proofs are asserted in simulation only. |
-| Unit input rules on broken driving units | 29 of the 32 `a_env_*` rules were seen to fire on a broken copy of their driving unit (`make test-faults`). `a_env_recover_start` did not fire in two attempts, so `make test-faults` fails on its row. `a_env_rsp_owed` and `a_env_ack_owed` cannot be broken by their driver, because the tracker refuses the same answers and records a protocol error, which turns both rules off. |
+| Unit input rules on broken driving units | 31 of the 35 `a_env_*` rules were seen to fire on a broken copy of their driving unit (`make test-faults`). `a_env_recover_start` did not fire in two attempts, so `make test-faults` fails on its row. `a_env_rsp_owed` and `a_env_ack_owed` cannot be broken by their driver, because the tracker refuses the same answers and records a protocol error, which turns both rules off. `a_env_res_snoop_some` has no row. |
 | Recall compare faults seen only by an assertion | `recall_low_entries` fails on each copy whose recall compare skips victim entry 0, 1, 2 or 3, but only through `a_recall_hit_any`, because the lookup's own recall compare makes the request wait and the ports show nothing. |
-| Forged SnpRespFwded | The tracker takes the Fwded flag of an answer to a snoop that forwards nothing as it comes, so a core that sets it wrongly leaves its tracker in the CompAck table waiting for a CompAck that no core owes. It was found by reading the RTL, and no test sends it. |
+| Forged SnpRespFwded | The tracker takes the Fwded flag of an answer to a snoop that forwards nothing as it comes, so a core that sets it wrongly leaves its tracker in the CompAck table waiting for a CompAck that no core owes. It was found by reading the RTL, and no test sends it. With `m_res_fwd_fallback` assumed, it is the only route by which the tracker proof was seen to reach a CompAck table entry that no core owes. |
 | Refused answers | A SnpRespData that arrives before its SnpRecall has gone out is accepted. A few other forged answers are recorded as code 4 rather than 5, or are covered by checkers only. |
 | Coverage | Measured on the 256-set build only, without toggle coverage. Expression points were last measured on a tree before the snoop-filter banking change. |
 | Top-level mutant rows | They run on one combined copy, which was compared with single-row copies on four rows only. |
