@@ -136,6 +136,7 @@ failed". The make targets are listed in the following table.
 | `make gl` | the layout-configuration netlist in slice 0 of the top-level testbench, the cell functions and the reset from X (outside CI) |
 | `make pnr-budgets` | the slice at the layout configuration synthesized by unit, and the port budgets of the layout units from it into `syn/pnr/budgets.sdc` (outside CI) |
 | `make pnr` | the OpenROAD flow on ASAP7 for each unit of one slice at the layout configuration, or the units named in `UNITS` (outside CI, hours) |
+| `make pnr-retime` | the routed units timed again at both corners with the current budget table, after a change of the table alone (outside CI) |
 
 ## 5. Measured results
 
@@ -185,7 +186,7 @@ failing test.
 | Tracker proof at small sizes only | The full proof is at 2 trackers with one CompAck entry and one line buffer, and at 4 trackers with 2 CompAck entries and 2 line buffers, both with one victim entry and 2 sets. The release and layout sizes are not proved. The larger size needs `m_res_ack_comp`, which the snoop-filter proof proves and `cvh_sf_chk` asserts in every simulation. |
 | Slice proof | Bounded to step 22 on a tree before the answer masks, and not run again. Two of its six broken copies were not caught in the time given and three were not run. |
 | Unit proof assumptions not asserted | The snoop-filter proof holds injection off and cuts the row decoder, and no unit guarantees either. The line compares and AXI read rules assumed by the tracker and read unit proofs are asserted in simulation only. |
-| Unit input rules on broken driving units | 31 of the 35 `a_env_*` rules were seen to fire on a broken copy of their driving unit (`make test-faults`). `a_env_recover_start` did not fire in two attempts, so `make test-faults` fails on its row. `a_env_rsp_owed` and `a_env_ack_owed` cannot be broken by their driver, because the tracker refuses the same answers and records a protocol error, which turns both rules off. `a_env_res_snoop_some` has no row. |
+| Unit input rules on broken driving units | 31 of the 35 `a_env_*` rules were seen to fire on a broken copy of their driving unit (`make test-faults`), the two rules added on this tree in runs of their own rows and the other 29 on earlier trees. `a_env_recover_start` did not fire in two attempts, so `make test-faults` fails on its row. `a_env_rsp_owed` and `a_env_ack_owed` cannot be broken by their driver, because the tracker refuses the same answers and records a protocol error, which turns both rules off. `a_env_res_snoop_some` has no row. |
 | Recall compare faults seen only by an assertion | `recall_low_entries` fails on each copy whose recall compare skips victim entry 0, 1, 2 or 3, but only through `a_recall_hit_any`, because the lookup's own recall compare makes the request wait and the ports show nothing. |
 | Forged SnpRespFwded | The tracker takes the Fwded flag of an answer to a snoop that forwards nothing as it comes, so a core that sets it wrongly leaves its tracker in the CompAck table waiting for a CompAck that no core owes. It was found by reading the RTL, and no test sends it. With `m_res_fwd_fallback` assumed, it is the only route by which the tracker proof was seen to reach a CompAck table entry that no core owes. |
 | Refused answers | A SnpRespData that arrives before its SnpRecall has gone out is accepted. A few other forged answers are recorded as code 4 rather than 5, or are covered by checkers only. |
