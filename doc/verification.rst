@@ -579,53 +579,63 @@ Lines and branches must each reach 90 %, and so must expression points in
 the build of ``make coverage``. The results are given in the following
 table.
 
-===========  ============================  ======================  ========================
-Figure       Run                           Result                  Tree
-===========  ============================  ======================  ========================
-Lines        ``make test`` in              99.6 % (3,208 of        this tree
-             ``.ci/run``, 172 passed       3,222), met
-             tests
-Branches     the same                      98.5 % (1,261 of        this tree
-                                           1,280), met
-Expressions  ``make coverage``, 120        98.5 % (4,018 of        before the snoop-filter
-             passed tests                  4,078), met             banking change and the
-                                                                   recall fix
-===========  ============================  ======================  ========================
+=============  ============================  ======================  ==========
+Figure         Run                           Result                  Tree
+=============  ============================  ======================  ==========
+Lines          ``make test`` in              99.6 % (3,208 of        this tree
+               ``.ci/run``, 172 passed       3,222), met
+               ``sf256`` tests
+Branches       the same                      98.5 % (1,261 of        this tree
+                                             1,280), met
+Lines          ``make coverage``, 190        99.6 % (3,218 of        this tree
+               passed ``sf256`` tests        3,232), met
+Branches       the same                      98.5 % (1,261 of        this tree
+                                             1,280), met
+Expressions    the same                      98.8 % (4,116 of        this tree
+                                             4,164), met
+Plan points    ``make coverage``, 293        146 of 146 reached,     this tree
+               passed tests of all sizes     met
+=============  ============================  ======================  ==========
+
+``make coverage`` ran with ``JOBS=3`` at low priority, beside a layout run
+and the builds of other trees. It took 2,489 s and 5,062 CPU-seconds, of
+which the three builds took 675 s and the tests 3,979 CPU-seconds. The
+largest process held 1.6 GB, and the whole run at most 2.8 GB in samples
+taken every 10 s. It ran 297 entries and left out the 74 long ones. 294
+passed, the three entries of the known-failing list outside the ``l8`` build
+failed as listed, and the plan and RTL checks passed.
 
 The counts include the first reset, in which the registers hold random
 power-up values, so an arm or a term can be reached there alone. A trial with
 the counts cleared after the first reset lost 10 arms and gave 95.7 % of
 lines and 98.0 % of branches, on a tree before expression coverage.
 
-The expression run left 60 points unreached. The first twenty, in the order
-of ``rtl/cvh_top.f`` and then by line, are given in the following table with
-the line numbers of that tree. The other 40 were not examined.
+The expression run left 48 points unreached. Ten of them are given in the
+following table with the case that would reach them.
 
 ==============================  ==============================  ==================================
 File and line                   Points                          Reason
 ==============================  ==============================  ==================================
-``cvh_mem_flt.v:53``            ``look_match[k]`` true for k =  a read of a line held in entry 1
-                                1 to 7 (7 points)               to 7 of the failed-line table,
-                                                                which ``err_flt_entries`` now
-                                                                reaches
 ``cvh_mem_flt.v:54``            ``update_match[k]`` true for k  a later write of a line held in
-                                = 1 to 7 (7 points)             entry 1 to 7, also
-                                                                ``err_flt_entries``
-``cvh_mem_rd.v:340``            ``r_buf_id < LINE_BUFS`` false  an R beat whose ID names no line
+                                = 2, 4 and 5 (3 points)         entry 2, 4 or 5 of the
+                                                                failed-line table
+``cvh_mem_rd.v:344``            ``r_buf_id < LINE_BUFS`` false  an R beat whose ID names no line
                                                                 buffer, reached only by a reduced
                                                                 slice or a memory that breaks AXI
 ``cvh_mem_wr.v:344``            ``b_vic_id < VICTIMS`` false    a B response whose ID names no
                                                                 victim entry, as above
-``cvh_victim.v:353``, ``:356``  ``in_entry_known`` false (2     ``s_dat`` data whose htid names no
-                                points)                         victim entry, unreachable at 64
+``cvh_victim.v:366``, ``:369``  ``in_entry_known`` false (3     ``s_dat`` data whose htid names no
+and ``:379``                    points)                         victim entry, unreachable at 64
                                                                 entries
-``cvh_victim.v:354``            ``in_trk_known`` false          ``s_dat`` data whose htid names no
+``cvh_victim.v:367``            ``in_trk_known`` false          ``s_dat`` data whose htid names no
                                                                 tracker, unreachable at 64
                                                                 trackers
-``cvh_victim.v:384``            ``rc_proto_err`` true           a refused recall response, which
-                                                                ``proto_recall_stranger`` now
-                                                                sends
+``cvh_hop_snpbuf.v:69``         ``s_dat_htid < TRACKERS``       as above
+                                false
 ==============================  ==============================  ==================================
+
+The other 38 points were not examined. Of these, 13 are in ``cvh_regs.v``
+and 12 in ``cvh_snoop.v``, and the annotated sources mark every one.
 
 Test plan gate
 ==============
@@ -633,10 +643,9 @@ Test plan gate
 The plan check counts the cover points of the Corcovado-HN Test Plan from
 the ``COVER`` lines of every passed top-level test after a run of the whole
 list. A point with fewer hits than its count fails the check, which counts as
-one test of the top-level suite. In the ``make test`` of ``.ci/run`` on this
-tree before points E24 to E29 were added, 215 passed tests reached all 138
-points, with none excluded. Those six points were reached by their planned
-tests at ``sf256`` and ``l16``, and the whole list has not been run since.
+one test of the top-level suite. In the ``make coverage`` run on this tree,
+293 passed tests reached all 146 points, with none excluded. Every point
+that names tests was reached by one of them, and A3, F9 and F10 name none.
 
 Every point is taken from the testbench models, so a point can be reached
 while the RTL path behind it is not. ``order_class_same`` reaches O6 only by
@@ -1322,8 +1331,6 @@ Not run
 
 The following checks were not run on this tree:
 
-- ``make coverage`` with expression points (last run before the snoop-filter
-  banking change and the recall fix).
 - ``make formal-slice``, ``make formal-slice-induction`` and ``make
   formal-slice-faults`` (last run before the answer masks, and three slice
   fault copies never run).

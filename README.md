@@ -189,7 +189,7 @@ failing test.
 | Recall compare faults seen only by an assertion | `recall_low_entries` fails on each copy whose recall compare skips victim entry 0, 1, 2 or 3, but only through `a_recall_hit_any`, because the lookup's own recall compare makes the request wait and the ports show nothing. |
 | Forged SnpRespFwded | The tracker takes the Fwded flag of an answer to a snoop that forwards nothing as it comes, so a core that sets it wrongly leaves its tracker in the CompAck table waiting for a CompAck that no core owes. It was found by reading the RTL, and no test sends it. |
 | Refused answers | A SnpRespData that arrives before its SnpRecall has gone out is accepted. A few other forged answers are recorded as code 4 rather than 5, or are covered by checkers only. |
-| Coverage | Measured on the 256-set build only, without toggle coverage. Expression points were last measured on a tree before the snoop-filter banking change. |
+| Coverage | Measured on the 256-set build only, without toggle coverage. Expression points are measured by `make coverage` alone, outside CI. On this tree it reached 98.8 % of them and left 48 unreached, 38 of which have not been examined. |
 | Top-level mutant rows | They run on one combined copy, which was compared with single-row copies on four rows only. |
 | Mutant rows whose line is gone | Eight rows no longer find their text and are kept in the table as gone. |
 | Data-buffer upsets at the top level | Every reader of a line-buffer or victim row is upset at `sf256` and `l16` (tests `dberr_buffer`, `dberr_victim`, `dberr_recall`, `dberr_recovery`, `dberr_io_merge`, `dberr_home_copy`, `dberr_write_retry`). The line that a far atomic, a partial I/O write or an I/O read takes from SnpRespData, and the line of a full I/O write, cannot be upset, because INJ_CTRL with the line-buffer target does not land there (`dberr_home_rows` fails and is listed as known failing). RANDOM injection is not covered. |
