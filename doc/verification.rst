@@ -529,9 +529,9 @@ Method
 The ``sf256`` model of ``make test`` is verilated with ``--coverage-line``
 and ``--coverage-user``, and its testbench is compiled with ``TB_COVERAGE``.
 ``make coverage`` builds the same model into ``build/coverage`` with
-``--coverage-expr`` as well. Expression points make a test about three times
-slower than line points alone (``row_ru_many`` 11.28 against 3.60
-CPU-seconds, ``race_grant`` 27.84 against 11.66), so they stay out of CI. The
+``--coverage-expr`` as well. Expression points make a test three to four
+times slower than line points alone (``row_ru_many`` 4.2 against 1.1
+CPU-seconds, ``race_grant`` 9.2 against 3.0), so they stay out of CI. The
 other builds, the unit benches and the mutant copies carry no coverage
 points, and no toggle coverage is taken.
 
@@ -603,7 +603,9 @@ which the three builds took 675 s and the tests 3,979 CPU-seconds. The
 largest process held 1.6 GB, and the whole run at most 2.8 GB in samples
 taken every 10 s. It ran 297 entries and left out the 74 long ones. 294
 passed, the three entries of the known-failing list outside the ``l8`` build
-failed as listed, and the plan and RTL checks passed.
+failed as listed, and the plan and RTL checks passed. With expression points
+the model carries line points on 10 more lines, so the line totals of the
+two runs differ.
 
 The counts include the first reset, in which the registers hold random
 power-up values, so an arm or a term can be reached there alone. A trial with
