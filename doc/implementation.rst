@@ -501,12 +501,12 @@ time limit (``GL_NETLIST_LIMIT``, ``GL_ICARUS_LIMIT``, ``GL_BUILD_LIMIT`` and
 Results
 -------
 
-The results of ``make gl JOBS=3`` on this tree are given in the following
-table. The netlist is that of ``make synth-layout`` on the same tree, with
+The results of ``make gl JOBS=2`` on this tree are given in the following
+table. The netlist is that of ``make synth-layout`` on the same RTL, with
 183,471 cells and 54 macros and a worst slack of +627.9 ps at the slow corner
 before placement, whose judged result the first step read. The run ended
-"4 passed, 0 failed" in about 8 min with a peak of 3,011 MB, beside a layout
-run and the mutant rows.
+"4 passed, 0 failed" in 8 min 23 s with a peak of 3,011 MB, beside a layout
+run and tests.
 
 =================  ==========  ============================================================
 Check or step      Result      Figures
@@ -541,8 +541,6 @@ Not run
 
 The following were not run on this tree:
 
-- The layout of ``cvh_tracker``, ``cvh_sf_store``, ``cvh_ingress``,
-  ``cvh_sf``, ``cvh_victim`` and ``cvh_databuf``.
-- Expression coverage (``make coverage``).
+- The layout of ``cvh_tracker`` and ``cvh_sf_store``.
 - The complete slice netlist under all eight slices (``FULL_SLICES=1``), and
   the gate netlist in more than one slice.

@@ -68,7 +68,7 @@ VFLAGS := --cc --exe --build -j $(JOBS) --output-groups 0 --top-module cvh_top -
 # Sizes named in COVERAGE are built with line, branch and cover-property
 # points, and each run of them writes a data file at its end. make test names
 # sf256. The mutant copies name none. Expression points (COVER_EXPR=1) make a
-# test about three times slower again, so only make coverage adds them.
+# test three to four times slower again, so only make coverage adds them.
 COVERAGE    ?=
 COVER_EXPR  ?= 0
 COVER_FLAGS := --coverage-line --coverage-user $(if $(filter 1,$(COVER_EXPR)),--coverage-expr) -CFLAGS -DTB_COVERAGE
