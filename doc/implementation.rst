@@ -61,7 +61,9 @@ Results
 The results are given in the following table, in which the ``l16`` sizes
 are 16 trackers, 16 victim entries and 12 reads and the ``l8`` sizes 8, 16
 and 8, both at 256 sets. ``make synth`` and ``make synth-layout`` were run on
-this tree. Every run keeps the 260 ps placement margin.
+the RTL of this tree, before the changes of this tree to the testbench,
+checkers and layout scripts, none of which they read but ``budgets.tcl``.
+Every run keeps the 260 ps placement margin.
 
 =====================  =========  ======  ==========  ======================
 Run                    Cells      Macros  Worst       Make target
@@ -248,7 +250,8 @@ The run by unit of ``make synth-layout`` derives the table again and reports
 whether it differs from the committed one. The layout runs use the committed
 table, whose sides add up whatever the RTL, so a unit that meets its budgets
 meets them against every neighbour that meets its own. The committed table
-was derived from this tree.
+was derived by the ``budgets.tcl`` of this tree from the netlist by unit of
+the last ``make synth-layout``, whose RTL is that of this tree.
 
 Margins
 -------
