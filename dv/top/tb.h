@@ -962,6 +962,7 @@ class Reference {
   Transaction trial(LineState& state, const TransactionPtr& transaction);
   TransactionPtr first_match(LineState& state, int request_class_index, const std::function<bool(const Transaction&)>& match);
   bool reads_first(const Transaction& transaction) const;
+  static void take_reads(Transaction& transaction, const PendingRead& read);
   TransactionPtr elect(TransactionPtr transaction, const char* what);
   bool started(const Transaction& transaction) const;
   void write_directory(uint64_t line, LineState& state, const Directory& next);

@@ -48,25 +48,6 @@ void forge_response(int slice, int opcode, int htid, int source) {
   env->crossbar.send_response(source, slice, response);
 }
 
-TestCase proto_scenario(const char* name, std::function<void()> setup, std::vector<const char*> covers,
-                        std::function<void(Config&)> configure) {
-  TestCase test{};
-  test.name      = name;
-  test.configure = [configure](Config& config) {
-    config.max_cycles = 100000;
-    config.watchdog   = 20000;
-    if (configure) configure(config);
-  };
-  test.setup = [setup] {
-    steps.clear();
-    setup();
-    hold_until_steps_done(31);
-  };
-  test.each_cycle = [] { steps.run(); };
-  test.covers     = covers;
-  return test;
-}
-
 // ----------------------------------------------------------------------------
 // PROTO record and count
 // ----------------------------------------------------------------------------

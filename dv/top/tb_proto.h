@@ -25,11 +25,6 @@ void              expect_load(int core, int tag, uint64_t want, const char* what
 
 void forge_response(int slice, int opcode, int htid, int source);
 
-// Steps run each cycle, and core 31 holds the end of the test until they are
-// done. The extra configure runs after the shared limits.
-TestCase proto_scenario(const char* name, std::function<void()> setup, std::vector<const char*> covers,
-                        std::function<void(Config&)> configure = nullptr);
-
 // ----------------------------------------------------------------------------
 // PROTO record and count
 // ----------------------------------------------------------------------------

@@ -382,14 +382,7 @@ Reference::TransactionPtr Reference::elect(TransactionPtr t, const char* what) {
   if (pending.reads) {
     if (!reads_first(*t)) env->fail("reference: line %011llx read from memory before the first message of %s, which does not read it first",
                           (unsigned long long)t->request.line, describe(*t).c_str());
-    t->memory_reads += pending.reads;
-    t->memory_errors += pending.errors;
-    t->read_attempts += pending.attempts;
-    if (pending.attempts) {
-      t->read_slverr = pending.slverr;
-      t->read_decerr = pending.decerr;
-      t->read_uncorr = pending.uncorr;
-    }
+    take_reads(*t, pending);
     if (t->memory_reads > 1 + t->memory_errors)
       env->fail("reference: line %011llx read %d times for %s", (unsigned long long)t->request.line, t->memory_reads, describe(*t).c_str());
     env->cover("memory read claimed by the completion that followed it");
@@ -514,19 +507,22 @@ bool Reference::io_read_open(const Transaction& t) const {
   return false;
 }
 
+void Reference::take_reads(Transaction& transaction, const PendingRead& read) {
+  transaction.memory_reads  += read.reads;
+  transaction.memory_errors += read.errors;
+  transaction.read_attempts += read.attempts;
+  if (read.attempts) {
+    transaction.read_slverr = read.slverr;
+    transaction.read_decerr = read.decerr;
+    transaction.read_uncorr = read.uncorr;
+  }
+}
+
 void Reference::claim_io_read(const TransactionPtr& t, int buffer) {
   auto open = io_reads_.find({t->slice, buffer});
   if (open == io_reads_.end() || open->second.line != t->request.line || open->second.cycle < t->accepted) return;
   if (!reads_first(*t)) return;
-  const PendingRead& read = open->second.read;
-  t->memory_reads  += read.reads;
-  t->memory_errors += read.errors;
-  t->read_attempts += read.attempts;
-  if (read.attempts) {
-    t->read_slverr = read.slverr;
-    t->read_decerr = read.decerr;
-    t->read_uncorr = read.uncorr;
-  }
+  take_reads(*t, open->second.read);
   io_reads_.erase(open);
   env->cover("memory read during an I/O burst claimed by its CompData");
   free_tracker(t);

@@ -16,11 +16,102 @@
 #include "tb_ports.h"
 #include "tb_tests.h"
 
-// Each group keeps the value stamps, limits and frame its scenarios were
-// written with, because a change to any of them changes the traffic a
-// scenario drives. A scenario file reopens the group's namespace ahead of
-// its own anonymous namespace, since a name there (kCompData of the
-// data-buffer tests) would clash with the global one a moved scenario uses.
+// ----------------------------------------------------------------------------
+// Scenario frame
+// ----------------------------------------------------------------------------
+struct Limits {
+  uint64_t max_cycles = 100000;
+  uint64_t watchdog   = 20000;
+
+  void apply(Config& config) const {
+    config.max_cycles = max_cycles;
+    config.watchdog   = watchdog;
+  }
+};
+
+enum class HookOrder { kAfterSteps, kBeforeSteps };
+
+// Steps run each cycle, and core 31 holds the end of the test until they are
+// done. The extra configure runs after the limits, and the cycle hook runs on
+// the side of the steps that the order names.
+inline TestCase scenario_frame(const char* name, std::function<void()> setup, std::vector<const char*> covers = {},
+                               Limits limits = {}, std::function<void(Config&)> configure = nullptr,
+                               std::function<void()> each_cycle = nullptr, HookOrder order = HookOrder::kAfterSteps) {
+  TestCase test{};
+  test.name      = name;
+  test.configure = [limits, configure](Config& config) {
+    limits.apply(config);
+    if (configure) configure(config);
+  };
+  test.setup = [setup] {
+    steps.clear();
+    setup();
+    hold_until_steps_done(31);
+  };
+  if (!each_cycle) test.each_cycle = [] { steps.run(); };
+  else if (order == HookOrder::kBeforeSteps)
+    test.each_cycle = [each_cycle] {
+      each_cycle();
+      steps.run();
+    };
+  else
+    test.each_cycle = [each_cycle] {
+      steps.run();
+      each_cycle();
+    };
+  test.covers = covers;
+  return test;
+}
+
+// ----------------------------------------------------------------------------
+// Shared steps
+// ----------------------------------------------------------------------------
+// Reads INJ_CTRL until the block has cleared ARM
+inline void wait_injected(const char* what, uint64_t timeout = 20000) {
+  auto state = std::make_shared<int>(0);
+  auto asked = std::make_shared<uint64_t>(0);
+  steps.until(
+      [=] {
+        if (*state == 2) return true;
+        if (*state == 0 && env->cycle > *asked + 8) {
+          *state = 1;
+          *asked = env->cycle;
+          apb.read(kRegInjCtrl, [=](uint32_t data, bool, int) { *state = (data & 1) ? 0 : 2; });
+        }
+        return false;
+      },
+      timeout, what);
+}
+
+// Load checks of the memory-hold and recovery-poll groups, where a missing or
+// wrong load fails the test
+namespace load_checks {
+
+inline bool loaded(int core, int tag, uint64_t& value) {
+  for (const LoadResult& result : env->cores[core].loads)
+    if (result.tag == tag) {
+      value = result.value;
+      return true;
+    }
+  return false;
+}
+
+inline void expect_load(int core, int tag, uint64_t want, const char* what) {
+  steps.call([=] {
+    uint64_t value = 0;
+    if (!loaded(core, tag, value)) env->fail("%s: core %d has no load tagged %d", what, core, tag);
+    else if (value != want)
+      env->fail("%s: core %d read %016llx, expected %016llx", what, core, (unsigned long long)value, (unsigned long long)want);
+  });
+}
+
+}  // namespace load_checks
+
+// Each group keeps the value stamps and limits its scenarios were written
+// with, because a change to either changes the traffic a scenario drives. A
+// scenario file reopens the group's namespace ahead of its own anonymous
+// namespace, since a name there (kCompData of the data-buffer tests) would
+// clash with the global one a moved scenario uses.
 
 // Memory holds, write checks and a cycle hook
 namespace memory_hold {
@@ -42,23 +133,8 @@ inline int start_signal() {
 
 inline void wait_init() { steps.until([] { return env->crossbar.all_initialized(); }, 20000, "initialization"); }
 
-inline bool loaded(int core, int tag, uint64_t& value) {
-  for (const LoadResult& result : env->cores[core].loads)
-    if (result.tag == tag) {
-      value = result.value;
-      return true;
-    }
-  return false;
-}
-
-inline void expect_load(int core, int tag, uint64_t want, const char* what) {
-  steps.call([=] {
-    uint64_t value = 0;
-    if (!loaded(core, tag, value)) env->fail("%s: core %d has no load tagged %d", what, core, tag);
-    else if (value != want)
-      env->fail("%s: core %d read %016llx, expected %016llx", what, core, (unsigned long long)value, (unsigned long long)want);
-  });
-}
+using load_checks::expect_load;
+using load_checks::loaded;
 
 inline void expect_slice_count(int slice, int error, int want, const char* name) {
   steps.read(err_count(slice, error), [=](uint32_t data, bool failed, int) {
@@ -73,22 +149,6 @@ inline void expect_flt_used(int slice, int want, const char* what) {
 
 inline uint32_t inject(int target, int slice) { return 1u | static_cast<uint32_t>(target) << 1 | (1u << slice) << 8; }
 
-inline void wait_injected(const char* what) {
-  auto state = std::make_shared<int>(0);
-  auto asked = std::make_shared<uint64_t>(0);
-  steps.until(
-      [=] {
-        if (*state == 2) return true;
-        if (*state == 0 && env->cycle > *asked + 8) {
-          *state = 1;
-          *asked = env->cycle;
-          apb.read(kRegInjCtrl, [=](uint32_t data, bool, int) { *state = (data & 1) ? 0 : 2; });
-        }
-        return false;
-      },
-      20000, what);
-}
-
 inline void hold_memory(int slice, bool aw, bool w) {
   env->memory[slice].aw_held = aw;
   env->memory[slice].w_held  = w;
@@ -97,29 +157,21 @@ inline void hold_memory(int slice, bool aw, bool w) {
 // ----------------------------------------------------------------------------
 // Scenario frame
 // ----------------------------------------------------------------------------
+constexpr Limits kLimits{300000, 30000};
+
 inline std::function<void()> cycle_hook;
 
-inline void common_configure(Config& config) {
-  config.max_cycles = 300000;
-  config.watchdog   = 30000;
-}
+inline void common_configure(Config& config) { kLimits.apply(config); }
 
 inline TestCase scenario(const char* name, std::function<void()> setup, std::vector<const char*> covers = {}) {
-  TestCase test{};
-  test.name      = name;
-  test.configure = common_configure;
-  test.setup     = [setup] {
-    steps.clear();
+  auto reset_hook = [setup] {
     cycle_hook = nullptr;
     setup();
-    hold_until_steps_done(31);
   };
-  test.each_cycle = [] {
+  auto run_hook = [] {
     if (cycle_hook) cycle_hook();
-    steps.run();
   };
-  test.covers = covers;
-  return test;
+  return scenario_frame(name, reset_hook, covers, kLimits, nullptr, run_hook, HookOrder::kBeforeSteps);
 }
 
 }  // namespace memory_hold
@@ -155,23 +207,7 @@ inline void expect_total(int error, std::function<int()> expected, const char* n
 // Scenario frame
 // ----------------------------------------------------------------------------
 inline TestCase scenario(const char* name, std::function<void()> setup, std::function<void()> each_cycle, std::vector<const char*> covers) {
-  TestCase test{};
-  test.name      = name;
-  test.configure = [](Config& config) {
-    config.max_cycles = 400000;
-    config.watchdog   = 30000;
-  };
-  test.setup = [setup] {
-    steps.clear();
-    setup();
-    hold_until_steps_done(31);
-  };
-  test.each_cycle = [each_cycle] {
-    steps.run();
-    each_cycle();
-  };
-  test.covers = covers;
-  return test;
+  return scenario_frame(name, setup, covers, {400000, 30000}, nullptr, each_cycle);
 }
 
 }  // namespace cycle_sample
@@ -263,22 +299,9 @@ inline uint64_t at(const Event* event) { return event ? event->cycle : 0; }
 // ----------------------------------------------------------------------------
 // Scenario frame
 // ----------------------------------------------------------------------------
-inline TestCase scenario(const char* name, std::function<void()> setup, std::function<void()> each_cycle,
-                  std::function<void(Config&)> configure, std::vector<const char*> covers) {
-  TestCase test{};
-  test.name      = name;
-  test.configure = configure;
-  test.setup     = [setup] {
-    steps.clear();
-    setup();
-    hold_until_steps_done(31);
-  };
-  test.each_cycle = [each_cycle] {
-    steps.run();
-    if (each_cycle) each_cycle();
-  };
-  test.covers = covers;
-  return test;
+inline TestCase scenario(const char* name, std::function<void()> setup, std::function<void()> each_cycle, Limits limits,
+                         std::function<void(Config&)> configure, std::vector<const char*> covers) {
+  return scenario_frame(name, setup, covers, limits, configure, each_cycle);
 }
 
 }  // namespace port_log
@@ -300,23 +323,8 @@ inline Operation drop(uint64_t line) { return make_op(Operation::Flush, line, 0,
 
 inline void wait_init() { steps.until([] { return env->crossbar.all_initialized(); }, 20000, "initialization"); }
 
-inline bool loaded(int core, int tag, uint64_t& value) {
-  for (const LoadResult& result : env->cores[core].loads)
-    if (result.tag == tag) {
-      value = result.value;
-      return true;
-    }
-  return false;
-}
-
-inline void expect_load(int core, int tag, uint64_t want, const char* what) {
-  steps.call([=] {
-    uint64_t value = 0;
-    if (!loaded(core, tag, value)) env->fail("%s: core %d has no load tagged %d", what, core, tag);
-    else if (value != want)
-      env->fail("%s: core %d read %016llx, expected %016llx", what, core, (unsigned long long)value, (unsigned long long)want);
-  });
-}
+using load_checks::expect_load;
+using load_checks::loaded;
 
 // A wrong count does not stop the scenario, so every count is reported
 inline void expect_slice_count(int slice, int error, int want, const char* name) {
@@ -328,23 +336,6 @@ inline void expect_slice_count(int slice, int error, int want, const char* name)
 
 inline uint32_t inject(int target, bool double_bit, int slice) {
   return 1u | static_cast<uint32_t>(target) << 1 | (double_bit ? 1u << 3 : 0u) | (1u << slice) << 8;
-}
-
-// Reads INJ_CTRL until the block has cleared ARM
-inline void wait_injected(const char* what) {
-  auto state = std::make_shared<int>(0);
-  auto asked = std::make_shared<uint64_t>(0);
-  steps.until(
-      [=] {
-        if (*state == 2) return true;
-        if (*state == 0 && env->cycle > *asked + 8) {
-          *state = 1;
-          *asked = env->cycle;
-          apb.read(kRegInjCtrl, [=](uint32_t data, bool, int) { *state = (data & 1) ? 0 : 2; });
-        }
-        return false;
-      },
-      20000, what);
 }
 
 // ----------------------------------------------------------------------------
@@ -451,29 +442,18 @@ inline void check_set_record(int slice, int set) {
 // ----------------------------------------------------------------------------
 // Scenario frame
 // ----------------------------------------------------------------------------
-inline void common_configure(Config& config) {
-  config.max_cycles = 200000;
-  config.watchdog   = 30000;
-}
+constexpr Limits kLimits{200000, 30000};
+
+inline void common_configure(Config& config) { kLimits.apply(config); }
 
 inline TestCase scenario(const char* name, std::function<void()> setup, std::vector<const char*> covers = {}) {
-  TestCase test{};
-  test.name      = name;
-  test.configure = common_configure;
-  test.setup     = [setup] {
-    steps.clear();
+  auto start_log = [setup] {
     events.clear();
     poll.reset();
     env->sample_hook = record_ports;
     setup();
-    hold_until_steps_done(31);
   };
-  test.each_cycle = [] {
-    steps.run();
-    poll_status();
-  };
-  test.covers = covers;
-  return test;
+  return scenario_frame(name, start_log, covers, kLimits, nullptr, poll_status);
 }
 
 }  // namespace recovery_poll
@@ -560,22 +540,8 @@ inline void expect_slice_count(int slice, int error, uint32_t want, const char* 
 }
 
 inline TestCase scenario(const char* name, std::function<void(Config&)> configure, std::function<void()> setup,
-                  std::vector<const char*> covers) {
-  TestCase test{};
-  test.name      = name;
-  test.configure = [configure](Config& config) {
-    config.max_cycles = 100000;
-    config.watchdog   = 20000;
-    configure(config);
-  };
-  test.setup = [setup] {
-    steps.clear();
-    setup();
-    hold_until_steps_done(31);
-  };
-  test.each_cycle = [] { steps.run(); };
-  test.covers     = covers;
-  return test;
+                         std::vector<const char*> covers) {
+  return scenario_frame(name, setup, covers, {}, configure);
 }
 
 }  // namespace configure_first

@@ -38,14 +38,7 @@ int signal_count = 1;
 struct Script {
   Core& core;
   Script& add(Operation::Kind kind, uint64_t line = 0, int word = 0, uint64_t value = 0, int count = 0, int tag = -1) {
-    Operation operation;
-    operation.kind  = kind;
-    operation.line  = line;
-    operation.word  = word;
-    operation.value = value;
-    operation.count = count;
-    operation.tag   = tag;
-    core.program.push_back(operation);
+    core.program.push_back(make_op(kind, line, word, value, count, tag));
     return *this;
   }
   Script& load(uint64_t line, int word = 0, int tag = -1) { return add(Operation::Load, line, word, 0, 0, tag); }

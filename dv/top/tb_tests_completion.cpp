@@ -584,11 +584,11 @@ void setup_held_order() {
 // Registration
 // ----------------------------------------------------------------------------
 void add_completion_tests(std::vector<TestCase>& tests) {
-  tests.push_back(proto_scenario("snpdata_gap_atomic", [] { setup_gap(GapCase::Atomic); }, {gap_cover(GapCase::Atomic)}));
-  tests.push_back(proto_scenario("snpdata_gap_io_write", [] { setup_gap(GapCase::IoWrite); }, {gap_cover(GapCase::IoWrite)}));
-  tests.push_back(proto_scenario("snpdata_gap_io_read", [] { setup_gap(GapCase::IoRead); }, {gap_cover(GapCase::IoRead)}));
-  TestCase late_ack = proto_scenario("atomic_after_late_compack", setup_late_ack, {"AtomicData after a late CompAck on its tracker"}, configure_late_ack);
+  tests.push_back(scenario_frame("snpdata_gap_atomic", [] { setup_gap(GapCase::Atomic); }, {gap_cover(GapCase::Atomic)}));
+  tests.push_back(scenario_frame("snpdata_gap_io_write", [] { setup_gap(GapCase::IoWrite); }, {gap_cover(GapCase::IoWrite)}));
+  tests.push_back(scenario_frame("snpdata_gap_io_read", [] { setup_gap(GapCase::IoRead); }, {gap_cover(GapCase::IoRead)}));
+  TestCase late_ack = scenario_frame("atomic_after_late_compack", setup_late_ack, {"AtomicData after a late CompAck on its tracker"}, {}, configure_late_ack);
   late_ack.check    = single_completion::check_one_completion_each;
   tests.push_back(late_ack);
-  tests.push_back(proto_scenario("atomic_mdat_held_order", setup_held_order, {"request held behind AtomicData at m_dat"}));
+  tests.push_back(scenario_frame("atomic_mdat_held_order", setup_held_order, {"request held behind AtomicData at m_dat"}));
 }

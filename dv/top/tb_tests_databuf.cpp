@@ -237,28 +237,14 @@ void setup_beat_poison() {
   expect_register(rec_addr_lo(kUniqueSlice, kErrMemRdFail), ~0u, static_cast<uint32_t>(unique), "MEM_RD_FAIL address, owned line");
 }
 
-TestCase scenario(const char* name, std::function<void()> setup, std::vector<const char*> covers) {
-  TestCase test{};
-  test.name      = name;
-  test.configure = [](Config& config) {
-    config.max_cycles = 200000;
-    config.watchdog   = 30000;
-  };
-  test.setup = [setup] {
-    steps.clear();
+void add_tests(std::vector<TestCase>& tests) {
+  auto setup = [] {
     events.clear();
     first_beat_poison.clear();
     env->sample_hook = record_ports;
-    setup();
-    hold_until_steps_done(31);
+    setup_beat_poison();
   };
-  test.each_cycle = [] { steps.run(); };
-  test.covers     = covers;
-  return test;
-}
-
-void add_tests(std::vector<TestCase>& tests) {
-  tests.push_back(scenario("beat_poison", setup_beat_poison, {"CompData poisoned on one beat", "poisoned CompData after Grant"}));
+  tests.push_back(scenario_frame("beat_poison", setup, {"CompData poisoned on one beat", "poisoned CompData after Grant"}, {200000, 30000}));
 }
 
 }  // namespace
@@ -385,20 +371,7 @@ void setup_inject_poison_bit() {
 }
 
 void add_tests(std::vector<TestCase>& tests) {
-  TestCase inject{};
-  inject.name       = "inject_poison_bit";
-  inject.configure  = [](Config& config) {
-    config.max_cycles = 100000;
-    config.watchdog   = 30000;
-  };
-  inject.setup      = [] {
-    steps.clear();
-    setup_inject_poison_bit();
-    hold_until_steps_done(31);
-  };
-  inject.each_cycle = [] { steps.run(); };
-  inject.covers     = {"poisoned CompData delivered"};
-  tests.push_back(inject);
+  tests.push_back(scenario_frame("inject_poison_bit", setup_inject_poison_bit, {"poisoned CompData delivered"}, {100000, 30000}));
 }
 
 }  // namespace
@@ -824,22 +797,6 @@ void run_upsets() {
 // ----------------------------------------------------------------------------
 // Rounds
 // ----------------------------------------------------------------------------
-void wait_disarmed() {
-  auto state = std::make_shared<int>(0);
-  auto asked = std::make_shared<uint64_t>(0);
-  steps.until(
-      [=] {
-        if (*state == 2) return true;
-        if (*state == 0 && env->cycle > *asked + 8) {
-          *state = 1;
-          *asked = env->cycle;
-          apb.read(kRegInjCtrl, [=](uint32_t data, bool, int) { *state = (data & 1) ? 0 : 2; });
-        }
-        return false;
-      },
-      4000, "INJ_CTRL.ARM cleared by the block");
-}
-
 bool all_in(const std::vector<int>& round, Phase phase) {
   for (int index : round)
     if (upsets[index].phase < phase) return false;
@@ -958,7 +915,7 @@ void run_round(const std::vector<int>& round, int target, bool last) {
     printf("ROUND slices %02x landed at cycle %llu\n", slices, (unsigned long long)env->cycle);
     if (last) traffic_running = false;
   });
-  wait_disarmed();
+  wait_injected("INJ_CTRL.ARM cleared by the block", 4000);
   steps.until([=] { return all_in(round, kDelivered); }, 6000, "every upset row at its consumer");
   steps.call([=] { printf("ROUND slices %02x delivered at cycle %llu\n", slices, (unsigned long long)env->cycle); });
   steps.wait(16);
@@ -1087,23 +1044,7 @@ void setup_victim() {
 }
 
 TestCase scenario(const char* name, std::function<void()> setup) {
-  TestCase test{};
-  test.name      = name;
-  test.configure = [](Config& config) {
-    config.max_cycles = 40000;
-    config.watchdog   = 10000;
-  };
-  test.setup = [setup] {
-    steps.clear();
-    setup();
-    hold_until_steps_done(31);
-  };
-  test.each_cycle = [] {
-    run_upsets();
-    steps.run();
-  };
-  test.covers = {"DB_UNCORR counted"};
-  return test;
+  return scenario_frame(name, setup, {"DB_UNCORR counted"}, {40000, 10000}, nullptr, run_upsets, HookOrder::kBeforeSteps);
 }
 
 }  // namespace
@@ -1803,20 +1744,7 @@ void setup_write_retry() {
 }
 
 TestCase scenario(const char* name, std::function<void()> setup, std::vector<const char*> covers) {
-  TestCase test{};
-  test.name      = name;
-  test.configure = [](Config& config) {
-    config.max_cycles = 60000;
-    config.watchdog   = 12000;
-  };
-  test.setup = [setup] {
-    steps.clear();
-    setup();
-    hold_until_steps_done(31);
-  };
-  test.each_cycle = [] { steps.run(); };
-  test.covers     = covers;
-  return test;
+  return scenario_frame(name, setup, covers, {60000, 12000});
 }
 
 }  // namespace

@@ -11,6 +11,7 @@
 #include "Vcvh_top.h"
 #include "tb_io.h"
 #include "tb_ports.h"
+#include "tb_scenario.h"
 #include "tb_tests.h"
 
 namespace failed_lines {
@@ -171,20 +172,9 @@ void setup_flt_entries() {
 }
 
 void add_tests(std::vector<TestCase>& tests) {
-  TestCase test{};
-  test.name      = "err_flt_entries";
-  test.configure = [](Config& config) {
-    config.max_cycles = 200000;
-    config.watchdog   = 30000;
-  };
-  test.setup = [] {
-    steps.clear();
-    setup_flt_entries();
-    hold_until_steps_done(31);
-  };
-  test.each_cycle = [] { steps.run(); };
-  test.covers     = {"memory write failed into the failed-line table", "failed line written again", "poisoned CompData delivered"};
-  tests.push_back(test);
+  tests.push_back(scenario_frame("err_flt_entries", setup_flt_entries,
+                                 {"memory write failed into the failed-line table", "failed line written again", "poisoned CompData delivered"},
+                                 {200000, 30000}));
 }
 
 }  // namespace
@@ -361,23 +351,12 @@ void expect_count(int error, std::function<int()> expected, const char* name) {
   });
 }
 
-void common_configure(Config& config) {
-  config.max_cycles = 200000;
-  config.watchdog   = 30000;
-}
+constexpr Limits kLimits{200000, 30000};
+
+void common_configure(Config& config) { kLimits.apply(config); }
 
 TestCase scenario(const char* name, std::function<void()> setup, std::vector<const char*> covers = {}) {
-  TestCase test{};
-  test.name       = name;
-  test.configure  = common_configure;
-  test.setup      = [setup] {
-    steps.clear();
-    setup();
-    hold_until_steps_done(31);
-  };
-  test.each_cycle = [] { steps.run(); };
-  test.covers     = covers;
-  return test;
+  return scenario_frame(name, setup, covers, kLimits);
 }
 
 // ----------------------------------------------------------------------------

@@ -265,37 +265,12 @@ void setup_race_queued_write() {
 }
 
 void add_tests(std::vector<TestCase>& tests) {
-  TestCase dropped{};
-  dropped.name       = "dropped_holders";
-  dropped.configure  = [](Config& config) {
-    config.max_cycles = 200000;
-    config.watchdog   = 30000;
-  };
-  dropped.setup      = [] {
-    steps.clear();
-    setup_dropped_holders();
-    hold_until_steps_done(31);
-  };
-  dropped.each_cycle = [] { steps.run(); };
-  dropped.covers     = {"AtomicData", "Atomic on a held line", "I/O write snoop"};
-  tests.push_back(dropped);
-
-  TestCase queued{};
-  queued.name       = "race_queued_write";
-  queued.configure  = [](Config& config) {
-    config.max_cycles    = 200000;
-    config.watchdog      = 30000;
+  constexpr Limits limits{200000, 30000};
+  tests.push_back(scenario_frame("dropped_holders", setup_dropped_holders, {"AtomicData", "Atomic on a held line", "I/O write snoop"}, limits));
+  tests.push_back(scenario_frame("race_queued_write", setup_race_queued_write, {"AtomicData"}, limits, [](Config& config) {
     config.write_latency = 1500;
     config.mem_jitter    = 0;
-  };
-  queued.setup      = [] {
-    steps.clear();
-    setup_race_queued_write();
-    hold_until_steps_done(31);
-  };
-  queued.each_cycle = [] { steps.run(); };
-  queued.covers     = {"AtomicData"};
-  tests.push_back(queued);
+  }));
 }
 
 }  // namespace
@@ -452,23 +427,12 @@ uint64_t io_line(int slice, int index) {
 
 void wait_init() { steps.until([] { return env->crossbar.all_initialized(); }, 20000, "initialization"); }
 
-void common_configure(Config& config) {
-  config.max_cycles = 300000;
-  config.watchdog   = 30000;
-}
+constexpr Limits kLimits{300000, 30000};
+
+void common_configure(Config& config) { kLimits.apply(config); }
 
 TestCase scenario(const char* name, std::function<void()> setup, std::vector<const char*> covers = {}) {
-  TestCase test{};
-  test.name       = name;
-  test.configure  = common_configure;
-  test.setup      = [setup] {
-    steps.clear();
-    setup();
-    hold_until_steps_done(31);
-  };
-  test.each_cycle = [] { steps.run(); };
-  test.covers     = covers;
-  return test;
+  return scenario_frame(name, setup, covers, kLimits);
 }
 
 // Every atomic issued must have been answered by AtomicData

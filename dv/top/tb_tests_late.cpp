@@ -13,6 +13,7 @@
 #include "Vcvh_top.h"
 #include "tb_io.h"
 #include "tb_ports.h"
+#include "tb_scenario.h"
 #include "tb_tests.h"
 
 namespace {
@@ -550,24 +551,13 @@ void setup_cas_held() {
   });
 }
 
-void configure_late(Config& config) {
-  config.max_cycles = 60000;
-  config.watchdog   = 20000;
-  config.hold_prob  = 1.0;
-}
+constexpr Limits kLateLimits{60000, 20000};
+
+void configure_late(Config& config) { config.hold_prob = 1.0; }
 
 TestCase late_case(const char* name, First first, Behind behind, int slice, std::vector<const char*> covers, bool shared = false) {
-  TestCase test{};
-  test.name      = name;
-  test.configure = configure_late;
-  test.setup     = [=] {
-    steps.clear();
-    setup_late(name, first, behind, slice, shared);
-    hold_until_steps_done(31);
-  };
-  test.each_cycle = [] { steps.run(); };
-  test.covers     = covers;
-  return test;
+  auto setup = [=] { setup_late(name, first, behind, slice, shared); };
+  return scenario_frame(name, setup, covers, kLateLimits, configure_late);
 }
 
 }  // namespace
@@ -585,23 +575,11 @@ void add_late_tests(std::vector<TestCase>& tests) {
   tests.push_back(late_case("late_shared_atomic", First::Atomic, Behind::Dma, 7, {atomic_late}, true));
   tests.push_back(late_case("late_shared_dma", First::Dma, Behind::Atomic, 0, {"late SnpRespData to an I/O write snoop"}, true));
 
-  TestCase meet  = late_case("late_meet_owner", First::Atomic, Behind::None, 1, {"SnpUnique of an atomic or a partial I/O write"});
-  meet.setup     = [] {
-    steps.clear();
-    setup_meet_late(1);
-    hold_until_steps_done(31);
-  };
-  meet.configure = [](Config& config) {
+  auto configure_meet = [](Config& config) {
     configure_late(config);
     config.mem_jitter = 0;
   };
-  tests.push_back(meet);
-
-  TestCase cas = late_case("late_cas_held", First::Atomic, Behind::None, 3, {"atomic line written before its AtomicData"});
-  cas.setup    = [] {
-    steps.clear();
-    setup_cas_held();
-    hold_until_steps_done(31);
-  };
-  tests.push_back(cas);
+  tests.push_back(scenario_frame("late_meet_owner", [] { setup_meet_late(1); }, {"SnpUnique of an atomic or a partial I/O write"}, kLateLimits,
+                                 configure_meet));
+  tests.push_back(scenario_frame("late_cas_held", setup_cas_held, {"atomic line written before its AtomicData"}, kLateLimits, configure_late));
 }

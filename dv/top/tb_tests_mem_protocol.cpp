@@ -9,6 +9,7 @@
 
 #include "tb_io.h"
 #include "tb_proto.h"
+#include "tb_scenario.h"
 #include "tb_tests.h"
 #include "verilated.h"
 
@@ -256,5 +257,5 @@ void setup_stray() {
 // Registration
 // ----------------------------------------------------------------------------
 void add_mem_protocol_tests(std::vector<TestCase>& tests) {
-  tests.push_back(proto_scenario("mem_stray_rbeat", setup_stray, {"stray R beat on a buffer that a later read takes"}));
+  tests.push_back(scenario_frame("mem_stray_rbeat", setup_stray, {"stray R beat on a buffer that a later read takes"}));
 }

@@ -431,8 +431,6 @@ void setup_atomic_ack() {
 }
 
 void configure_atomic_ack(Config& config) {
-  config.max_cycles  = 200000;
-  config.watchdog    = 20000;
   config.hop_min     = 30;
   config.hop_max     = 30;
   config.mem_latency = 10;
@@ -441,7 +439,7 @@ void configure_atomic_ack(Config& config) {
 }
 
 void add_tests(std::vector<TestCase>& tests) {
-  tests.push_back(scenario("atomic_tracker_ack_due", setup_atomic_ack, nullptr, configure_atomic_ack,
+  tests.push_back(scenario("atomic_tracker_ack_due", setup_atomic_ack, nullptr, {200000, 20000}, configure_atomic_ack,
                            {"AtomicData", "atomic on a tracker whose CompAck was due"}));
 }
 
@@ -469,25 +467,6 @@ void wait_init() { steps.until([] { return env->crossbar.all_initialized(); }, 2
 
 uint64_t order_line(int slice, int group, int index) {
   return make_line(slice, (index * 7 + group * 61 + 5) % TB_SF_SETS, static_cast<uint64_t>(4100 + group));
-}
-
-TestCase scenario(const char* name, std::function<void()> setup, std::vector<const char*> covers) {
-  TestCase test{};
-  test.name      = name;
-  test.configure = [](Config& config) {
-    config.max_cycles  = 300000;
-    config.watchdog    = 30000;
-    config.cache_lines = 96;
-    config.wb_entries  = 8;
-  };
-  test.setup = [setup] {
-    steps.clear();
-    setup();
-    hold_until_steps_done(31);
-  };
-  test.each_cycle = [] { steps.run(); };
-  test.covers     = covers;
-  return test;
 }
 
 // ----------------------------------------------------------------------------
@@ -695,9 +674,16 @@ void setup_io_grant() {
   });
 }
 
+constexpr Limits kOrderLimits{300000, 30000};
+
+void configure_pass_ahead(Config& config) {
+  config.cache_lines = 96;
+  config.wb_entries  = 8;
+  config.hop_min     = 4;
+  config.hop_max     = 4;
+}
+
 void configure_io_grant(Config& config) {
-  config.max_cycles  = 300000;
-  config.watchdog    = 30000;
   config.cache_lines = 96;
   config.rsp_ready   = 0.2;
 }
@@ -708,19 +694,10 @@ void configure_io_grant(Config& config) {
 // Registration
 // ----------------------------------------------------------------------------
 void add_order_tests(std::vector<TestCase>& tests) {
-  TestCase test  = scenario("order_class_pass", setup_class_pass, {"request served ahead of an earlier request to its line", "RetryAck", "PCrdGrant"});
-  test.configure = [](Config& config) {
-    config.max_cycles  = 300000;
-    config.watchdog    = 30000;
-    config.cache_lines = 96;
-    config.wb_entries  = 8;
-    config.hop_min     = 4;
-    config.hop_max     = 4;
-  };
-  tests.push_back(test);
-  test           = scenario("order_io_grant", setup_io_grant, {"tracker of a Grant freed by a read during an I/O burst"});
-  test.configure = configure_io_grant;
-  tests.push_back(test);
+  tests.push_back(scenario_frame("order_class_pass", setup_class_pass, {"request served ahead of an earlier request to its line", "RetryAck", "PCrdGrant"},
+                                 kOrderLimits, configure_pass_ahead));
+  tests.push_back(
+      scenario_frame("order_io_grant", setup_io_grant, {"tracker of a Grant freed by a read during an I/O burst"}, kOrderLimits, configure_io_grant));
   configure_first::add_tests(tests);
   single_completion::add_tests(tests);
   port_log::add_tests(tests);

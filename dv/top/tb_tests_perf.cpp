@@ -571,13 +571,7 @@ int next_signal = 100000;
 struct Program {
   Core& core;
   Program& add(Operation::Kind kind, uint64_t line = 0, int word = 0, uint64_t value = 0, int count = 0) {
-    Operation operation;
-    operation.kind  = kind;
-    operation.line  = line;
-    operation.word  = word;
-    operation.value = value;
-    operation.count = count;
-    core.program.push_back(operation);
+    core.program.push_back(make_op(kind, line, word, value, count));
     return *this;
   }
   Program& load(uint64_t line, int word = 0) { return add(Operation::Load, line, word); }

@@ -588,7 +588,7 @@ void setup_sweep(bool data) {
 // Test table
 // ----------------------------------------------------------------------------
 TestCase scenario(const char* name, std::function<void()> setup, std::vector<const char*> covers = {"PROTO code 5 recorded"}) {
-  return proto_scenario(name, setup, covers);
+  return scenario_frame(name, setup, covers);
 }
 
 const WaitCase kWaitCases[] = {
@@ -1128,7 +1128,7 @@ void setup_victim_ack() {
 // Test table
 // ----------------------------------------------------------------------------
 TestCase scenario(const char* name, std::function<void()> setup, bool packed, const char* cover = "PROTO code 5 recorded") {
-  return proto_scenario(name, setup, {cover}, [packed](Config& config) {
+  return scenario_frame(name, setup, {cover}, {}, [packed](Config& config) {
     config.hop_min = kHop;
     config.hop_max = kHop;
     if (packed) config.pack_rsp = 1.0;
@@ -1227,24 +1227,9 @@ void setup_stray_buffer() {
 }
 
 void add_tests(std::vector<TestCase>& tests) {
-  TestCase stray{};
-  stray.name      = "proto_stray_buffer";
-  stray.configure = [](Config& config) {
-    config.max_cycles  = 100000;
-    config.watchdog    = 30000;
-    config.mem_latency = 800;
-  };
-  stray.setup = [] {
-    steps.clear();
-    setup_stray_buffer();
-    hold_until_steps_done(31);
-  };
-  stray.each_cycle = [] {
-    watch_read();
-    steps.run();
-  };
-  stray.covers = {"PROTO code 5 recorded", "PROTO code 6 recorded"};
-  tests.push_back(stray);
+  auto configure = [](Config& config) { config.mem_latency = 800; };
+  tests.push_back(scenario_frame("proto_stray_buffer", setup_stray_buffer, {"PROTO code 5 recorded", "PROTO code 6 recorded"}, {100000, 30000},
+                                 configure, watch_read, HookOrder::kBeforeSteps));
 }
 
 }  // namespace

@@ -9,6 +9,7 @@
 
 #include "tb_io.h"
 #include "tb_proto.h"
+#include "tb_scenario.h"
 #include "tb_tests.h"
 
 namespace {
@@ -329,8 +330,6 @@ void setup_low_entries() {
 }
 
 void configure_low_entries(Config& config) {
-  config.max_cycles  = 300000;
-  config.watchdog    = 30000;
   config.cache_lines = 64;
   config.wb_entries  = 16;
 }
@@ -341,6 +340,6 @@ void configure_low_entries(Config& config) {
 // Registration
 // ----------------------------------------------------------------------------
 void add_recall_compare_tests(std::vector<TestCase>& tests) {
-  tests.push_back(proto_scenario("recall_low_entries", setup_low_entries, {"SnpRecall", "request to a line in recall", "request to a line in recall in victim entry 0 to 3"},
-                                 configure_low_entries));
+  tests.push_back(scenario_frame("recall_low_entries", setup_low_entries, {"SnpRecall", "request to a line in recall", "request to a line in recall in victim entry 0 to 3"},
+                                 {300000, 30000}, configure_low_entries));
 }

@@ -680,8 +680,6 @@ void setup_ack_drain() {
 }
 
 void configure_ack_drain(Config& config) {
-  config.max_cycles = 200000;
-  config.watchdog   = 20000;
   config.hop_min    = 40;
   config.hop_max    = 40;
   config.mem_jitter = 0;
@@ -764,8 +762,6 @@ void setup_invset_delay() {
 }
 
 void configure_invset_delay(Config& config) {
-  config.max_cycles  = 100000;
-  config.watchdog    = 20000;
   config.hop_min     = 4;
   config.hop_max     = 4;
   config.write_delay = 300;
@@ -773,9 +769,9 @@ void configure_invset_delay(Config& config) {
 }
 
 void add_tests(std::vector<TestCase>& tests) {
-  tests.push_back(scenario("recover_ack_table_drain", setup_ack_drain, drain_cycle, configure_ack_drain,
+  tests.push_back(scenario("recover_ack_table_drain", setup_ack_drain, drain_cycle, {200000, 20000}, configure_ack_drain,
                            {"SnpInvalidateSet", "dirty line returned by set recovery"}));
-  tests.push_back(scenario("snoop_delay_invset", setup_invset_delay, delay_cycle, configure_invset_delay,
+  tests.push_back(scenario("snoop_delay_invset", setup_invset_delay, delay_cycle, {100000, 20000}, configure_invset_delay,
                            {"SnpInvalidateSet", "SnpInvalidateSet held by a delayed core for a store with permission"}));
 }
 

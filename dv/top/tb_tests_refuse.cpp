@@ -11,6 +11,7 @@
 #include "tb_io.h"
 #include "tb_ports.h"
 #include "tb_proto.h"
+#include "tb_scenario.h"
 #include "tb_tests.h"
 
 namespace {
@@ -963,7 +964,7 @@ void setup_sweep(int forger, const char* name) {
 // Test table
 // ----------------------------------------------------------------------------
 TestCase scenario(const char* name, std::function<void()> setup, std::vector<const char*> covers, int cache_lines = 8) {
-  return proto_scenario(name, setup, covers, [cache_lines](Config& config) { config.cache_lines = cache_lines; });
+  return scenario_frame(name, setup, covers, {}, [cache_lines](Config& config) { config.cache_lines = cache_lines; });
 }
 
 const PairCase kPairCases[] = {

@@ -221,15 +221,15 @@ void add_env_only(Config&) {
 // Registration
 // ----------------------------------------------------------------------------
 void add_requester_tests(std::vector<TestCase>& tests) {
-  TestCase test = proto_scenario("requester_ack_late", setup_late_ack, {"request sent before the CompAck of the previous one to its line"});
+  TestCase test = scenario_frame("requester_ack_late", setup_late_ack, {"request sent before the CompAck of the previous one to its line"});
   test.check    = single_completion::check_one_completion_each;
   tests.push_back(test);
 
-  test       = proto_scenario("requester_breach_txn", setup_breach_txn, {}, add_env_only);
+  test       = scenario_frame("requester_breach_txn", setup_breach_txn, {}, {}, add_env_only);
   test.check = check_breach_txn;
   tests.push_back(test);
 
-  test       = proto_scenario("requester_breach_ack", setup_breach_ack, {});
+  test       = scenario_frame("requester_breach_ack", setup_breach_ack, {});
   test.check = check_breach_ack;
   tests.push_back(test);
 }

@@ -9,6 +9,7 @@
 #include "Vcvh_top.h"
 #include "tb_io.h"
 #include "tb_ports.h"
+#include "tb_scenario.h"
 #include "tb_tests.h"
 
 namespace {
@@ -90,23 +91,13 @@ void setup_poison_reset() {
 // Registration
 // ----------------------------------------------------------------------------
 void add_reset_tests(std::vector<TestCase>& tests) {
-  TestCase test{};
-  test.name      = "reset_one_edge_poison";
-  test.configure = [](Config& config) {
-    config.max_cycles = 200000;
-    config.watchdog   = 30000;
-  };
-  test.setup = [] {
-    steps.clear();
-    setup_poison_reset();
-    hold_until_steps_done(31);
-  };
+  TestCase test = scenario_frame("reset_one_edge_poison", setup_poison_reset,
+                                 {"memory write failed with the failed-line table full", "reset of one clock edge", "reset with transactions in flight"},
+                                 {200000, 30000});
   test.after_reset = [] { hold_until_steps_done(31); };
-  test.each_cycle  = [] { steps.run(); };
   test.check       = [] {
     if (!after_done) env->fail("traffic after the reset did not complete");
   };
-  test.covers      = {"memory write failed with the failed-line table full", "reset of one clock edge", "reset with transactions in flight"};
   test.reset_edges = 1;
   tests.push_back(test);
 }
