@@ -97,6 +97,12 @@ UNIT_HOLD_MARGIN_cvh_victim       := 20
 # with its repair aiming at 0 ps, so it aims at 20 ps.
 UNIT_HOLD_MARGIN_cvh_sf_store     := 20
 
+# Setup repair aims at a margin in the units whose slack fell below zero in
+# detailed routing after it met at global routing. cvh_victim left +0.8 ps
+# after global routing and -9.9 ps at WC after detailed routing, on the path
+# from hold_la to hold_hit through the unit, so its repair aims at 30 ps.
+UNIT_SETUP_MARGIN_cvh_victim      := 30
+
 # Macro placement by hand; other units leave it to the flow's macro placer.
 # The fakeram7_64x256 has every pin on one short edge. In the third
 # cvh_sf_store run the macro placer turned the pin edges of two macro columns
@@ -171,6 +177,7 @@ export CVH_HOLD_BUFFER_PERCENT = $(UNIT_HOLD_BUFFERS_$(UNIT))
 export PRE_CTS_TCL             = $(CVH_PNR_DIR)/hold_repair.tcl
 export PRE_GLOBAL_ROUTE_TCL    = $(CVH_PNR_DIR)/hold_repair.tcl
 export HOLD_SLACK_MARGIN       = $(or $(UNIT_HOLD_MARGIN_$(UNIT)),0)
+export SETUP_SLACK_MARGIN      = $(or $(UNIT_SETUP_MARGIN_$(UNIT)),0)
 
 # ----------------------------------------------------------------------------
 # Reports
