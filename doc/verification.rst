@@ -583,7 +583,7 @@ table.
 Figure         Run                           Result                  Tree
 =============  ============================  ======================  ==========
 Lines          ``make test`` in              99.6 % (3,208 of        this tree
-               ``.ci/run``, 172 passed       3,222), met
+               ``.ci/run``, 190 passed       3,222), met
                ``sf256`` tests
 Branches       the same                      98.5 % (1,261 of        this tree
                                              1,280), met
@@ -1331,9 +1331,8 @@ cache are given in the following table.
 ========  ===============================  ====================================
 Cores     Machine                          Result
 ========  ===============================  ====================================
-8         carrying one layout run with     "328 passed, 0 failed", 1,252 s and
-          eight threads and ``make         3,924 CPU-seconds, peak 5.0 GB
-          synth``
+8         carrying one layout run with     "406 passed, 0 failed", 1,362 s and
+          eight threads                    4,014 CPU-seconds, peak 5.0 GB
 ========  ===============================  ====================================
 
 The run was not repeated on two cores for this tree.
@@ -1343,14 +1342,14 @@ The steps of the 8-core run are given in the following table.
 ================  ==========  ==========  ============================================
 Step              Wall-clock  CPU         Note
 ================  ==========  ==========  ============================================
-``make test``     639 s       2,560 s     unit suite 210 s, top-level builds 327 s,
-                                          top-level suite 312 s
-``make mutants``  317 s       613 s       82 rows
-``make lint``     692 s       155 s       at low priority
-``make elab``     102 s       105 s       at low priority
-``make formal``   455 s       484 s       six proofs with their covers and four
+``make test``     758 s       2,668 s     unit suite 173 s, top-level builds 352 s,
+                                          top-level suite 405 s
+``make mutants``  334 s       618 s       82 rows
+``make lint``     812 s       150 s       at low priority
+``make elab``     87 s        90 s        at low priority
+``make formal``   460 s       482 s       seven proofs with their covers and five
                                           wrapper simulations, ``JOBS=1``
-                                          (``cvh_sf`` 323 s)
+                                          (``cvh_sf`` 285 s)
 ================  ==========  ==========  ============================================
 
 Not run
@@ -1366,6 +1365,5 @@ The following checks were not run on this tree:
   rows were run on this tree and each was caught.
 - The top-level suite at 8 snoop-filter sets, at which only the slice proof
   and its wrapper simulation run.
-- ``make test`` and ``.ci/run`` with the reduced entries of section `Top-level
-  testbench`_ added. Those entries and the long entries were run with
-  ``run_tests.py --only``, so the CI figures above do not count them.
+- The long entries in ``make test`` with ``LONG=1``. They were run with
+  ``run_tests.py --only`` (section `Long entries`_).

@@ -157,12 +157,12 @@ Details are in the verification and implementation documents.
 | Far atomic on an unheld line, last R beat to AtomicData, with `m_dat` busy in 0.954 of the cycles, and in 0.984 with 224 reads in flight | 48 cycles, no tracker timeout | 18 cycles at most over 8 atomics in each, no timeout | `make test` (tests `atomic_mdat_busy`, `atomic_read_storm`) |
 | Far atomic and one-line partial DMA write on an unheld line, last R beat to AtomicData or BRESP, with `s_dat` busy in 0.926 of the cycles | 48 cycles | 31 cycles at most over 16 operations | `make test` (test `io_sdat_busy`) |
 | The same at one slice, with CompData streaming on `m_dat`, and against a burst of 96 WriteData beats on `s_dat` | 48 cycles | 16 to 18 cycles over 10 atomics with `m_dat` streaming, 29 cycles for an atomic and 27 for a partial I/O write against the burst | `make test` (unit tests `hop_mdat_busy`, `hop_sdat_busy`) |
-| Line, branch and expression coverage of the RTL at 256 sets | 90 % each | 99.6 % of lines (3,218 of 3,232), 98.5 % of branches (1,261 of 1,280) and 98.8 % of expressions (4,116 of 4,164) | `make coverage` |
-| Test plan points reached | every point | 138 of 138 | `make test` |
+| Line, branch and expression coverage of the RTL at 256 sets | 90 % each | 99.6 % of lines (3,208 of 3,222) and 98.5 % of branches (1,261 of 1,280) in `make test`; 98.8 % of expressions (4,116 of 4,164) in `make coverage` | `make test`, `make coverage` |
+| Test plan points reached | every point | 146 of 146 | `make test` |
 | Mutant rows | every row killed, or listed with its reason | 73 killed, 1 listed survivor (m59), 8 gone | `make mutants` |
 | Hazard exclusion and single ownership | proved with 2 cores and 4 sets | full proofs of the tracker (2 cores, lines in 2 sets, at 2 trackers and at 4 trackers with 2 CompAck entries and 2 line buffers), the snoop filter (2 cores, 4 sets, 2 trackers) and the read unit, met | `make formal` |
-| Proofs, covers and wrapper simulations in CI, `JOBS=1` | counted in the CI run below | 455 s and 484 CPU-seconds in `.ci/run`, every proof and cover passed | `make formal` |
-| CI run on a clean clone | about 7,000 CPU-seconds at most, well inside two hours on two cores | 3,924 CPU-seconds and 1,252 s on 8 cores beside a layout run and `make synth`, "328 passed, 0 failed", peak 5.0 GB. Not measured on two cores on this tree | `.ci/run` |
+| Proofs, covers and wrapper simulations in CI, `JOBS=1` | counted in the CI run below | 460 s and 482 CPU-seconds in `.ci/run`, every proof and cover passed | `make formal` |
+| CI run on a clean clone | about 7,000 CPU-seconds at most, well inside two hours on two cores | 4,014 CPU-seconds and 1,362 s on 8 cores beside a layout run, "406 passed, 0 failed", peak 5.0 GB. Not measured on two cores on this tree | `.ci/run` |
 | Protocol models, five sizes | every size passes | all five pass, 196 s | `make model` |
 | One slice at 8,192 sets and the whole top level at the release sizes, ASAP7 slow corner at 2604 ps before placement | slack 260 ps or more | slice 400,599 cells and 120 macros, +354.7 ps; whole top level 3,348,224 cells and 979 macros, +330.7 ps | `make synth` |
 | One slice at the layout configuration (16 trackers, 16 victim entries, 12 reads), ASAP7 slow corner at 2604 ps before placement | slack 260 ps or more | 183,471 cells and 54 macros, +627.9 ps | `make synth-layout` |
