@@ -408,53 +408,94 @@ variable for the limit, so ``syn/pnr/hold_repair.tcl`` passes
 of the units that ``syn/pnr/config.mk`` names. The fakeregfile and fakeram7
 macros ask 50 ps of hold at every input pin, so each short path into them is
 padded with buffers. The hold slack aim is the flow's ``HOLD_SLACK_MARGIN``,
-set per unit in ``syn/pnr/config.mk``.
+set per unit in ``syn/pnr/config.mk``. Setup repair aims at 0 ps in every
+unit but ``cvh_victim``, whose repair aims at 30 ps (``SETUP_SLACK_MARGIN``),
+because a run that met setup after global routing with +0.8 ps ended at
+-9.9 ps at WC after detailed routing.
 
 Results
 -------
 
 The figures of ``syn/pnr/report.py`` for the units laid out on this tree are
-given in the following table, with slack in picoseconds. Every unit in it has
-all nets routed and no DRC violation left by the detailed router.
+given in the following table, with slack in picoseconds, each timed with the
+budget table of this tree. Every unit in it has all nets routed and no DRC
+violation left by the detailed router.
 
 ===================  ======  =======  ===========  ========  ======  ========  ======  =======
 Unit                 Cells   Area     Utilization  WC setup  WC      BC setup  BC      Verdict
                              (um2)                           hold              hold
 ===================  ======  =======  ===========  ========  ======  ========  ======  =======
-``cvh_mem_rd``       16,735  2,090.0  34.2 %       -31.0     +31.1   +228.7    +11.2   miss
+``cvh_ingress``      24,626  3,273.7  40.4 %       +73.7     +22.8   +631.9    +8.1    pass
+``cvh_sf``           21,540  3,025.7  43.6 %       -20.7     +5.8    +161.8    +2.7    miss
+``cvh_victim``       25,301  3,434.5  42.4 %       +8.3      +40.8   +138.2    +1.5    pass
+``cvh_mem_rd``       16,735  2,090.0  34.2 %       +8.7      +31.1   +261.3    +11.2   pass
 ``cvh_homeop``       14,272  1,584.3  43.9 %       +101.9    +48.1   +205.9    +21.6   pass
+``cvh_databuf``      13,162  2,937.6  44.1 %       +396.9    +48.8   +722.2    +7.7    pass
 ``cvh_mem_wr``       10,820  1,432.8  44.4 %       +555.1    +24.2   +688.9    +9.8    pass
-``cvh_dsend``        10,109  1,286.6  44.4 %       +9.4      +49.0   +158.5    +15.1   pass
+``cvh_dsend``        10,109  1,286.6  44.4 %       +60.8     +49.0   +199.1    +15.1   pass
 ``cvh_io_in``        6,962   955.8    45.7 %       +590.5    +19.4   +690.8    +7.6    pass
-``cvh_hop_snpbuf``   5,923   1,445.2  44.7 %       +391.3    +44.5   +472.0    +18.9   pass
-``cvh_snoop``        7,123   630.1    26.0 %       +39.8     +48.6   +335.5    +15.3   pass
+``cvh_hop_snpbuf``   5,923   1,445.2  44.7 %       +348.3    +44.5   +429.0    +18.9   pass
+``cvh_snoop``        7,123   630.1    26.0 %       +68.8     +48.6   +351.8    +15.3   pass
 ``cvh_mem_flt``      2,694   375.6    42.3 %       +51.9     +45.1   +335.2    +22.0   pass
 ``cvh_hop_payload``  6,187   1,857.3  47.1 %       +523.1    +39.7   +766.3    +12.2   pass
-``cvh_recover``      2,751   253.6    5.4 %        +123.8    +73.8   +246.0    +33.0   pass
+``cvh_recover``      2,751   253.6    5.4 %        +27.8     +73.8   +150.0    +33.0   pass
 ``cvh_egress``       1,622   150.5    49.5 %       +236.2    +51.7   +346.2    +25.4   pass
 ===================  ======  =======  ===========  ========  ======  ========  ======  =======
 
-The runs were made one unit at a time with eight flow threads, on a machine of
-8 cores and 24 GB that also ran builds and tests for part of the time. They
-took 3 min (``cvh_egress``) to 13 min (``cvh_mem_rd``), and the largest peak
-was 7.7 GB (``cvh_mem_rd``).
+The last ``cvh_victim`` run and the second ``cvh_sf`` run were laid out with
+the budget table of this tree. The other units were laid out with the table that came
+before it, which widened only the worst paths through each unit by endpoint,
+and were timed again with this one by ``make pnr-retime``. Their RTL and
+floorplans are those of this tree. Timing them again moved the WC setup
+slack of ``cvh_mem_rd`` from -31.0 ps to +8.7 ps, of ``cvh_dsend`` from +9.4
+ps to +60.8 ps, of ``cvh_snoop`` from +39.8 ps to +68.8 ps, of
+``cvh_recover`` from +123.8 ps to +27.8 ps and of ``cvh_hop_snpbuf`` from
++391.3 ps to +348.3 ps, and left that of the others unchanged.
+``cvh_mem`` passes as its three sub-units.
 
-``cvh_mem_rd`` misses setup at WC by -31.0 ps on the path from ``bw_set`` to
-``bw_ways``, which passes through the unit from the busy-way query of
-``cvh_sf`` back to it. Its budgets leave that path 446 ps between its two
-crossings, and the routed unit takes 477 ps. ``cvh_mem`` therefore misses as
-well. ``cvh_dsend`` passes with +9.4 ps at WC on its path from
-``lb_data_req`` to ``lb_rd_row``, which also passes through the unit.
+The runs were made one unit at a time with eight flow threads, on a machine
+of 8 cores and 24 GB that also ran builds and tests. The runs of this tree
+are given in the following table, with their wall-clock time and the peak
+memory of their largest step.
+
+===========================  ==========  =======  ======================================
+Run                          Time        Peak     Result
+===========================  ==========  =======  ======================================
+``cvh_databuf``              415 s       6.7 GB   pass, continued from the global route
+                                                  of a run stopped before
+``cvh_victim``, first        3,058 s     10.2 GB  stopped by the kernel for lack of
+                                                  memory in detailed routing, beside
+                                                  the derivation of the budget table
+``cvh_ingress``              2,208 s     9.6 GB   pass
+``cvh_sf``, first            3,006 s     10.1 GB  -17.5 ps at WC with this table
+                                                  (-141.5 ps with the earlier one)
+``cvh_victim``, second       1,458 s     10.4 GB  -9.9 ps at WC, +0.8 ps after global
+                                                  routing
+``cvh_sf``, second           1,579 s     9.9 GB   -20.7 ps at WC
+``cvh_victim``, third        1,304 s     10.5 GB  pass, with setup repair aiming at 30 ps
+===========================  ==========  =======  ======================================
+
+Both ``cvh_sf`` runs miss setup at WC on the path from ``queue_count`` to
+``rcv_row_done``, which passes through the unit from the write queue of
+``cvh_sf_store`` to ``cvh_recover``. Its delay in the slice by unit is
+171 ps, and the budgets leave it 321 ps between its two crossings, its delay
+plus the 150 ps pad. The routed unit takes 338 ps (first run) and 359 ps
+(second run) on it. The second ``cvh_victim`` run missed in the same way on
+the path from ``hold_la`` to ``hold_hit``, which its budgets leave 561 ps and
+the routed unit took 571 ps, and the third passed with its setup repair
+aiming at 30 ps. Routing lengthened the path of ``cvh_mem_rd``
+from ``bw_set`` to ``bw_ways`` by 81 ps over its delay in the slice, and that
+of ``cvh_sf`` by 167 ps and 188 ps, so the 150 ps pad does not cover every
+path through a unit. A larger pad moves every budget of the table and was
+not tried.
 
 Units not laid out
 ------------------
 
-``cvh_tracker``, ``cvh_sf_store``, ``cvh_ingress``, ``cvh_sf``, ``cvh_victim``
-and ``cvh_databuf`` have not been laid out on this tree. ``cvh_mem`` passes
-only when all three of its sub-units pass. Earlier trees needed about 10 GB
-and more than two hours for the detailed route of ``cvh_tracker``, and
-22.5 GB and 1 h 46 min for ``cvh_sf_store``, which must therefore run alone on
-a machine of 24 GB.
+``cvh_tracker`` and ``cvh_sf_store`` have not been laid out on this tree.
+Earlier trees needed about 10 GB and more than two hours for the detailed
+route of ``cvh_tracker``, and 22.5 GB and 1 h 46 min for ``cvh_sf_store``,
+which must therefore run alone on a machine of 24 GB.
 
 Gate level
 ==========

@@ -169,20 +169,22 @@ Details are in the verification and implementation documents.
 | The same with 8 trackers, 16 victim entries and 8 reads | slack 260 ps or more | 163,312 cells and 54 macros, +605.7 ps | `make synth-layout` |
 | Largest unit at the layout configuration | 40,000 cells (one layout run) | 36,052 cells (`cvh_tracker`) | `make synth-layout` |
 | Gate-level netlist of the layout-configuration slice, in slice 0: cell functions, `smoke`, `random_shared`, reset from X in Icarus | every check passes | 4 passed, 0 failed, and the output of both tests the same as the RTL model's but for the netlist's own count | `make gl` |
-| Units of one slice laid out at 2604 ps, both corners, with the port budgets of `syn/pnr/budgets.sdc` | every unit passes | 10 of the 11 runs made on this tree pass, and 6 of the 17 runs (15 units, `cvh_mem` as its three sub-units) were not made, not met | `make pnr` |
+| Units of one slice laid out at 2604 ps, both corners, with the port budgets of `syn/pnr/budgets.sdc` | every unit passes | 12 of the 13 units laid out on this tree pass (14 of 15 runs, `cvh_mem` as its three sub-units), `cvh_sf` misses by -17.5 ps at best, and `cvh_tracker` and `cvh_sf_store` of the 15 units were not laid out, not met | `make pnr`, `make pnr-retime` |
 
 ## 6. Known issues
 
-This tree is not a release, because 6 of the 17 layout runs of the slice
-have not been made on it and `cvh_mem_rd` misses setup by -31.0 ps. Every item below is a missed target, an open proof, a check not
-run on this tree or a weakness found by review. The list of known failing
-tests holds the three entries of the row Reduced sizes, and no other item is a
+This tree is not a release, because `cvh_tracker` and `cvh_sf_store` have not
+been laid out on it and `cvh_sf` misses setup by -17.5 ps after two attempts.
+Every item below is a missed target, an open proof, a check not run on this
+tree or a weakness found by review. The list of known failing tests holds
+`dberr_home_rows` and `dberr_home_rows_l16` (row Data-buffer upsets at the top
+level) and the three entries of the row Reduced sizes, and no other item is a
 failing test.
 
 | Item | Reason |
 |---|---|
-| Layout of `cvh_mem_rd` | Its run on this tree misses setup at WC by -31.0 ps (hold and BC met, no DRC violation) on the path from `bw_set` to `bw_ways` through the unit, which its budgets leave 446 ps against 477 ps after routing, so `cvh_mem` misses too. One attempt. |
-| Layout of this tree | `cvh_tracker`, `cvh_sf_store`, `cvh_ingress`, `cvh_sf`, `cvh_victim` and `cvh_databuf` have not been laid out with the port budgets of this tree. `cvh_tracker` and `cvh_sf_store` need a machine of 24 GB alone, for about 10 GB and 22.5 GB in their detailed routes. |
+| Layout of `cvh_sf` | Two attempts miss setup at WC, with hold and BC met and no DRC violation: -17.5 ps at best (the first run, laid out with the earlier budget table and timed with this one) and -20.7 ps in the second, laid out with this table. Both miss on the path from `queue_count` to `rcv_row_done` through the unit, which the budgets leave 321 ps, its delay of 171 ps in the slice plus the 150 ps pad, and which the routed unit takes 338 ps and 359 ps. The pad of `syn/pnr/budgets.tcl` is short of the routing on this path. A larger pad moves every budget of the table and was not tried. |
+| Layout of this tree | `cvh_tracker` and `cvh_sf_store` have not been laid out on this tree. Each needs a machine of 24 GB alone for about two hours, for about 10 GB and 22.5 GB in their detailed routes. |
 | Tracker proof at small sizes only | The full proof is at 2 trackers with one CompAck entry and one line buffer, and at 4 trackers with 2 CompAck entries and 2 line buffers, both with one victim entry and 2 sets. The release and layout sizes are not proved. The larger size needs `m_res_ack_comp`, which the snoop-filter proof proves and `cvh_sf_chk` asserts in every simulation. |
 | Slice proof | Bounded to step 22 on a tree before the answer masks, and not run again. Two of its six broken copies were not caught in the time given and three were not run. |
 | Unit proof assumptions not asserted | The snoop-filter proof holds injection off and cuts the row decoder, and no unit guarantees either. The line compares and AXI read rules assumed by the tracker and read unit proofs are asserted in simulation only. |
