@@ -1,6 +1,6 @@
 # ============================================================================
 # Makefile
-# Lint, test, elaboration and model targets
+# Build, check, synthesis and layout targets
 # ============================================================================
 
 SHELL       := /bin/bash
@@ -23,9 +23,13 @@ export TMPDIR ?= /tmp
 # Wall-clock and CPU time of one command, printed after it
 timed = TIMEFORMAT="time $(1): %0R s, cpu %0U s user %0S s system" && time
 
-.PHONY: all lint lint-size test elab formal formal-sim formal-slice formal-slice-induction formal-slice-sim formal-slice-faults formal-faults model mutants synth synth-layout gl pnr pnr-budgets pnr-retime clean unit-build top-build top-suite check-files coverage coverage-report
+.PHONY: all ci lint lint-size test elab formal formal-sim formal-slice formal-slice-induction formal-slice-sim formal-slice-faults formal-faults model mutants test-faults synth synth-layout gl pnr pnr-budgets pnr-retime clean unit-build top-build top-suite check-files coverage coverage-report
 
 all: lint test elab
+
+# Continuous-integration run
+ci:
+	.ci/run
 
 # ----------------------------------------------------------------------------
 # Inputs
@@ -325,7 +329,8 @@ gl: check-files $(GL_NETLIST)
 # Layout of one slice unit by unit
 # ----------------------------------------------------------------------------
 # OpenROAD-flow-scripts at $(FLOW_HOME) on ASAP7, one unit of cvh_slice at a
-# time at the layout configuration, largest first, into build/pnr/<unit>.
+# time at the layout configuration, in the order of PNR_ALL_UNITS, into
+# build/pnr/<unit>.
 # UNITS=... names some of them; NUM_CORES comes from the environment. Every
 # unit runs even when one fails, then the report script judges them all.
 # cvh_mem has too many ports for one die and runs as its three sub-units,
