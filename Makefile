@@ -302,9 +302,10 @@ test-faults: ; python3 dv/top/run_test_faults.py --build $(BUILD_ABS)/test_fault
 # Synthesis and gate level
 # ----------------------------------------------------------------------------
 # The 8,192-set slice, the 256-set slice, the top level timed whole with eight
-# 8,192-set slices, and the report by unit at 256 sets
+# 8,192-set slices, and the report by unit at 256 sets. The report leaves out
+# the port budgets, which are derived at the layout configuration only.
 synth: check-files
-	syn/run_synth.sh $(BUILD_ABS)/syn
+	BUDGETS=0 syn/run_synth.sh $(BUILD_ABS)/syn
 
 # Reduced sizes only, with the report by unit at the layout configuration
 LAYOUT_CONFIG  := 256:TRACKERS=16,VICTIMS=16,MEM_READS=12

@@ -11,6 +11,7 @@ if [ $# -lt 1 ]; then
   echo "  UNITS=config runs the report by unit at that configuration (default 256)" >&2
   echo "  GLUE=0 leaves out the top level, which needs the 8192 configuration" >&2
   echo "  BY_UNIT=0 leaves out the report by unit" >&2
+  echo "  BUDGETS=0 leaves out the port budgets of the report by unit" >&2
   echo "  SLICES=0 with no config runs the report by unit alone" >&2
   exit 2
 fi
@@ -28,6 +29,7 @@ fi
 units_config=${UNITS:-256}
 glue=${GLUE:-1}
 by_unit=${BY_UNIT:-1}
+budgets=${BUDGETS:-1}
 period=2604
 placement_margin=260
 
@@ -386,7 +388,9 @@ cat "$out/units.txt"
 # Port budgets of the layout units from the same netlist. The layout runs use
 # the committed syn/pnr/budgets.sdc, so a difference is reported, not failed.
 rm -f "$out/budgets.sdc"
-if ! (cd "$root" && CVH_BUDGETS=$out/budgets.sdc timed "by_unit.budgets" "$out/time_budgets.txt" \
+if [ "$budgets" = 0 ]; then
+  echo "port budgets: not derived (BUDGETS=0)"
+elif ! (cd "$root" && CVH_BUDGETS=$out/budgets.sdc timed "by_unit.budgets" "$out/time_budgets.txt" \
   sta -no_init -no_splash -exit syn/pnr/budgets.tcl > "$out/budgets.log" 2>&1) \
   || [ ! -s "$out/budgets.sdc" ]; then
   echo "FAIL port budgets, see $out/budgets.log"
