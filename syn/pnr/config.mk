@@ -109,12 +109,8 @@ UNIT_SETUP_MARGIN_cvh_victim      := 30
 # to each other across the 4 um of their halos, in two channels (x 37 um to
 # 41 um and 177 um to 181 um). Global routing stopped with 1,547 overflows,
 # 1,013 of them on M6, the one horizontal layer left over the macros, and
-# 1,286 of them lay within 7 um of those two channels. The banks now stand in
-# four stacks whose pin edges face channels of 27 um and 56 um. The fourth run
-# took 393 hold buffers instead of 11,459 in its clock-tree step and routed
-# globally with no overflow (22.0 % usage, 970,505 um of wire), but its
-# detailed router grew past 12.6 GB at about 15 % of the first pass and was
-# stopped by the kernel for lack of memory.
+# 1,286 of them lay within 7 um of those two channels. Placed by hand, the
+# banks stand in blocks of two by two whose pin edges face one channel each.
 UNIT_MACROS_cvh_sf_store := $(CVH_PNR_DIR)/cvh_sf_store_macros.tcl
 
 ifeq ($(origin UNIT_PARAMS_$(UNIT)),undefined)
