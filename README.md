@@ -39,18 +39,18 @@ Coherence for Efficient Fences", sections 3.2 and 4.
 
 ## 2. Documents
 
-The documents are listed in the following table.
+The documents are kept in `doc/` and are listed in the following table.
 
 | Document | Contents |
 |---|---|
-| `doc/interface.rst` | the specification: ports, messages, protocol, races, errors, registers and performance targets |
-| `doc/architecture.rst` | units, pipelines, internal interfaces and budgets as built |
-| `doc/verification.rst` | testbenches, reference model, checkers, coverage, test plan gate, mutants, formal proofs and CI, with their results |
-| `doc/implementation.rst` | synthesis, timing constraints, port budgets of the layout units, layout and gate level, with their results |
-| `doc/testplan.rst` | the cover points of the test plan and the tests that reach them |
-| `doc/design_review.rst` | review findings, their fixes and the covering tests |
-| `doc/models.rst` | the two rumur models, their sizes, decisions and counterexamples |
-| `doc/registers.txt` | the register table from which `sw/gen_regs.py` generates `sw/cvh_regs.h` and `rtl/include/cvh_regs.vh` |
+| Corcovado-HN Interface Specification | the specification: ports, messages, protocol, races, errors, registers and performance targets |
+| Corcovado-HN Microarchitecture | units, pipelines, internal interfaces and budgets as built |
+| Corcovado-HN Verification | testbenches, reference model, checkers, coverage, test plan gate, mutants, formal proofs and CI, with their results |
+| Corcovado-HN Implementation | synthesis, timing constraints, port budgets of the layout units, layout and gate level, with their results |
+| Corcovado-HN Test Plan | the cover points of the test plan and the tests that reach them |
+| Corcovado-HN Design Review | review findings, their fixes and the covering tests |
+| Corcovado-HN Protocol Models | the two rumur models, their sizes, decisions and counterexamples |
+| Register table (`doc/registers.txt`) | the register table from which `sw/gen_regs.py` generates `sw/cvh_regs.h` and `rtl/include/cvh_regs.vh` |
 
 ## 3. Features
 
@@ -96,34 +96,40 @@ The documents are listed in the following table.
   controls of the scrubber, retries, timeouts and injection, two interrupts,
   and the identification registers ID and ID_SIZES.
 - Reduced slices for layout from the parameters `TRACKERS`, `VICTIMS` and
-  `MEM_READS` of `cvh_top`, linted and tested at 16, 16 and 12 and at 8, 16
-  and 8.
+  `MEM_READS` of `cvh_top`, linted at 16, 16 and 12 and at 8, 16 and 8, and
+  tested at the first in `make test` and at the second with `LONG=1`.
 
 ## 4. Build and test
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys
-with yices, Python 3 and ccache. `make model` needs rumur, `make synth` and
-`make synth-layout` need OpenSTA and the ASAP7 platform of
-OpenROAD-flow-scripts at `$FLOW_HOME`, `make pnr` needs the flow itself, and
-`make gl` needs Icarus Verilog. The test command is:
+with yices and bitwuzla, Python 3 and ccache. `make model` needs rumur,
+`make synth`, `make synth-layout` and `make pnr-budgets` need OpenSTA and the
+ASAP7 platform of OpenROAD-flow-scripts at `$FLOW_HOME`, `make pnr` needs the
+flow itself, and `make gl` needs Icarus Verilog. The test command is:
 
 ```
 make test
 ```
 
 `JOBS` sets the parallel jobs of `make test` and `make mutants` (default 2).
-`.ci/run` installs the packages it needs and runs `make test`, `make lint`,
-`make elab`, `make formal` and `make mutants`, and ends with "N passed, N
-failed". The make targets are listed in the following table.
+`make ci` runs `.ci/run`, which installs the packages it needs, runs `make
+test`, `make lint`, `make elab`, `make formal` and `make mutants`, and ends
+with "N passed, N failed", in which lint, elaboration, the formal proofs and
+the mutant table count as one test each. The tests listed as known failing
+are reported as XFAIL and are not counted, and a listed test that passes
+counts as a failure. The long entries are reported as SKIP and run only with
+`LONG=1`. The make targets are listed in the following table.
 
 | Target | What it runs |
 |---|---|
+| `make ci` | `.ci/run`, the CI run described above |
 | `make lint` | Verilator `-Wall` and slang on the design with its checkers, at the release sizes and at both reduced sizes |
 | `make test` | the unit benches and the top-level suite at 256 sets, 8,192 sets and the layout configuration, then the test plan and RTL coverage checks, and with `LONG=1` also the long entries and the 8-tracker build |
 | `make elab` | Yosys on the whole design and on one slice at 256 sets, failing on latches, loops, undriven or multiply driven nets |
 | `make coverage` | the top-level part of `make test` in `build/coverage`, with expression points added (outside CI) |
-| `make coverage-report` | the test plan and RTL figures again, from the last top-level run |
+| `make coverage-report` | the test plan and RTL figures again, from the last top-level run of `make test` (`TOP_BUILD=build/coverage` for that of `make coverage`) |
 | `make mutants` | every row of `dv/mutants/table.tsv` (deliberate test bugs), each applied to a copy and run against its test |
+| `make test-faults` | top-level tests against the broken unit copies of `dv/top/test_faults.tsv`, each of which must fail with its named assertion (outside CI) |
 | `make model` | both rumur protocol models (outside CI) |
 | `make formal` | the SymbiYosys proofs and covers of the building blocks and of the tracker, snoop filter and read unit, and their wrapper simulations (`formal-sim`) |
 | `make formal-faults` | the unit proofs against the broken copies of `dv/formal/unit_faults.tsv` (outside CI) |
@@ -131,7 +137,7 @@ failed". The make targets are listed in the following table.
 | `make formal-slice-induction` | the two k-induction attempts of the slice proof (outside CI) |
 | `make formal-slice-sim` | the slice proof wrapper in a random Verilator run of 20,000 cycles (outside CI) |
 | `make formal-slice-faults` | the slice proof against the broken copies of `dv/formal/slice_faults.tsv` (outside CI) |
-| `make synth` | Yosys synthesis to ASAP7 and OpenSTA timing of the slice and the top level at the release sizes (outside CI, hours) |
+| `make synth` | Yosys synthesis to ASAP7 and OpenSTA timing of the slice at 8,192 and 256 sets and of the top level at the release sizes, with the report by unit at 256 sets (outside CI, hours) |
 | `make synth-layout` | the same for the two reduced slices, with the report by unit at the layout configuration (outside CI) |
 | `make gl` | the layout-configuration netlist in slice 0 of the top-level testbench, the cell functions and the reset from X (outside CI) |
 | `make pnr-budgets` | the slice at the layout configuration synthesized by unit, and the port budgets of the layout units from it into `syn/pnr/budgets.sdc` (outside CI) |
@@ -140,10 +146,10 @@ failed". The make targets are listed in the following table.
 
 ## 5. Measured results
 
-The results of this tree are given in the following table. The targets are
-the requirements' figures, given in the Corcovado-HN Interface
-Specification, section Performance targets, where they concern the ports.
-Details are in the verification and implementation documents.
+The results of this tree are given in the following table. The targets of
+the port figures are those of the Corcovado-HN Interface Specification,
+section Performance targets. Details are in the Corcovado-HN Verification
+and the Corcovado-HN Implementation.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -162,47 +168,49 @@ Details are in the verification and implementation documents.
 | Mutant rows | every row killed, or listed with its reason | 73 killed, 1 listed survivor (m59), 8 gone | `make mutants` |
 | Hazard exclusion and single ownership | proved with 2 cores and 4 sets | full proofs of the tracker (2 cores, lines in 2 sets, at 2 trackers and at 4 trackers with 2 CompAck entries and 2 line buffers), the snoop filter (2 cores, 4 sets, 2 trackers) and the read unit, met | `make formal` |
 | Proofs, covers and wrapper simulations in CI, `JOBS=1` | counted in the CI run below | 460 s and 482 CPU-seconds in `.ci/run`, every proof and cover passed | `make formal` |
-| CI run on a clean clone | about 7,000 CPU-seconds at most, well inside two hours on two cores | 4,014 CPU-seconds and 1,362 s on 8 cores beside a layout run, "406 passed, 0 failed", peak 5.0 GB. Not measured on two cores on this tree | `.ci/run` |
+| CI run on a clean clone | about 7,000 CPU-seconds at most, well inside two hours on two cores | 4,014 CPU-seconds and 1,362 s on 8 cores beside a layout run, "406 passed, 0 failed", peak 5.0 GB. It was not measured on two cores on this tree | `make ci` |
 | Protocol models, five sizes | every size passes | all five pass, 196 s | `make model` |
 | One slice at 8,192 sets and the whole top level at the release sizes, ASAP7 slow corner at 2604 ps before placement | slack 260 ps or more | slice 400,599 cells and 120 macros, +354.7 ps; whole top level 3,348,224 cells and 979 macros, +330.7 ps | `make synth` |
 | One slice at the layout configuration (16 trackers, 16 victim entries, 12 reads), ASAP7 slow corner at 2604 ps before placement | slack 260 ps or more | 183,471 cells and 54 macros, +627.9 ps | `make synth-layout` |
 | The same with 8 trackers, 16 victim entries and 8 reads | slack 260 ps or more | 163,312 cells and 54 macros, +605.7 ps | `make synth-layout` |
 | Largest unit at the layout configuration | 40,000 cells (one layout run) | 36,052 cells (`cvh_tracker`) | `make synth-layout` |
 | Gate-level netlist of the layout-configuration slice, in slice 0: cell functions, `smoke`, `random_shared`, reset from X in Icarus | every check passes | 4 passed, 0 failed, and the output of both tests the same as the RTL model's but for the netlist's own count | `make gl` |
-| Units of one slice laid out at 2604 ps, both corners, with the port budgets of `syn/pnr/budgets.sdc` | every unit passes | 12 of the 13 units laid out on this tree pass (14 of 15 runs, `cvh_mem` as its three sub-units), `cvh_sf` misses by -17.5 ps at best, and `cvh_tracker` and `cvh_sf_store` of the 15 units were not laid out, not met | `make pnr`, `make pnr-retime` |
+| Units of one slice laid out at 2604 ps, both corners, with the port budgets of `syn/pnr/budgets.sdc` | every unit passes | 12 of the 13 units laid out on this tree pass (14 of 15 runs, `cvh_mem` as its three sub-units), `cvh_sf` misses setup by 17.5 ps at best, and `cvh_tracker` and `cvh_sf_store` of the 15 units were not laid out, not met | `make pnr`, `make pnr-retime` |
 
 ## 6. Known issues
 
 This tree is not a release, because `cvh_tracker` and `cvh_sf_store` have not
-been laid out on it and `cvh_sf` misses setup by -17.5 ps after two attempts.
+been laid out on it and `cvh_sf` misses setup by 17.5 ps after two attempts.
 Every item below is a missed target, an open proof, a check not run on this
 tree or a weakness found by review. The list of known failing tests holds
 `dberr_home_rows` and `dberr_home_rows_l16` (row Data-buffer upsets at the top
 level) and the three entries of the row Reduced sizes, and no other item is a
-failing test.
+failing test of `make test`. `make test-faults` fails on one row (row Unit
+input rules on broken driving units). The known issues are listed in the
+following table.
 
 | Item | Reason |
 |---|---|
-| Layout of `cvh_sf` | Two attempts miss setup at WC, with hold and BC met and no DRC violation: -17.5 ps at best (the first run, laid out with the earlier budget table and timed with this one) and -20.7 ps in the second, laid out with this table. Both miss on the path from `queue_count` to `rcv_row_done` through the unit, which the budgets leave 321 ps, its delay of 171 ps in the slice plus the 150 ps pad, and which the routed unit takes 338 ps and 359 ps. The pad of `syn/pnr/budgets.tcl` is short of the routing on this path. A larger pad moves every budget of the table and was not tried. |
+| Layout of `cvh_sf` | Setup at WC misses in both attempts, by 17.5 ps at best, with hold, BC and DRC met. The path from `queue_count` to `rcv_row_done` through the unit takes 338 ps and 359 ps after routing against the 321 ps its budgets leave (171 ps in the slice plus the 150 ps pad). A larger pad moves every budget of the table and was not tried. |
 | Layout of this tree | `cvh_tracker` and `cvh_sf_store` have not been laid out on this tree. Each needs a machine of 24 GB alone for about two hours, for about 10 GB and 22.5 GB in their detailed routes. |
 | Tracker proof at small sizes only | The full proof is at 2 trackers with one CompAck entry and one line buffer, and at 4 trackers with 2 CompAck entries and 2 line buffers, both with one victim entry and 2 sets. The release and layout sizes are not proved. The larger size needs `m_res_ack_comp`, which the snoop-filter proof proves and `cvh_sf_chk` asserts in every simulation. |
 | Slice proof | Bounded to step 22 on a tree before the answer masks, and not run again. Two of its six broken copies were not caught in the time given and three were not run. |
 | Unit proof assumptions not asserted | The snoop-filter proof holds injection off and cuts the row decoder, and no unit guarantees either. The line compares and AXI read rules assumed by the tracker and read unit proofs are asserted in simulation only. |
-| Unit input rules on broken driving units | 31 of the 35 `a_env_*` rules were seen to fire on a broken copy of their driving unit (`make test-faults`), the two rules added on this tree in runs of their own rows and the other 29 on earlier trees. `a_env_recover_start` did not fire in two attempts, so `make test-faults` fails on its row. `a_env_rsp_owed` and `a_env_ack_owed` cannot be broken by their driver, because the tracker refuses the same answers and records a protocol error, which turns both rules off. `a_env_res_snoop_some` has no row. |
+| Unit input rules on broken driving units | 31 of the 35 unit input rules (`a_env_*`, `a_trk_*`, `a_dsend_sent_asked` and `a_snoop_ack_asked`) were seen to fire on a broken copy of their driving unit (`make test-faults`), 29 of them on earlier trees. `a_env_recover_start` did not fire in two attempts, so the target fails on its row, and `a_env_rsp_owed`, `a_env_ack_owed` and `a_env_res_snoop_some` have no row, the first two because no broken driver can make them fire. |
 | Recall compare faults seen only by an assertion | `recall_low_entries` fails on each copy whose recall compare skips victim entry 0, 1, 2 or 3, but only through `a_recall_hit_any`, because the lookup's own recall compare makes the request wait and the ports show nothing. |
 | Forged SnpRespFwded | The tracker takes the Fwded flag of an answer to a snoop that forwards nothing as it comes, so a core that sets it wrongly leaves its tracker in the CompAck table waiting for a CompAck that no core owes. It was found by reading the RTL, and no test sends it. With `m_res_fwd_fallback` assumed, it is the only route by which the tracker proof was seen to reach a CompAck table entry that no core owes. |
 | Refused answers | A SnpRespData that arrives before its SnpRecall has gone out is accepted. A few other forged answers are recorded as code 4 rather than 5, or are covered by checkers only. |
 | Coverage | Measured on the 256-set build only, without toggle coverage. Expression points are measured by `make coverage` alone, outside CI. On this tree it reached 98.8 % of them and left 48 unreached, 38 of which have not been examined. |
 | Top-level mutant rows | They run on one combined copy, which was compared with single-row copies on four rows only. |
 | Mutant rows whose line is gone | Eight rows no longer find their text and are kept in the table as gone. |
-| Data-buffer upsets at the top level | Every reader of a line-buffer or victim row is upset at `sf256` and `l16` (tests `dberr_buffer`, `dberr_victim`, `dberr_recall`, `dberr_recovery`, `dberr_io_merge`, `dberr_home_copy`, `dberr_write_retry`). The line that a far atomic, a partial I/O write or an I/O read takes from SnpRespData, and the line of a full I/O write, cannot be upset, because INJ_CTRL with the line-buffer target does not land there (`dberr_home_rows` fails and is listed as known failing). RANDOM injection is not covered. |
+| Data-buffer upsets at the top level | Every reader of a line-buffer or victim row is upset at `sf256` and `l16` (tests `dberr_buffer`, `dberr_victim`, `dberr_recall`, `dberr_recovery`, `dberr_io_merge`, `dberr_home_copy`, `dberr_write_retry`). The line that a far atomic, a partial I/O write or an I/O read takes from SnpRespData, and the line of a full I/O write, cannot be upset, because INJ_CTRL with the line-buffer target does not land there (`dberr_home_rows` and `dberr_home_rows_l16` fail and are listed as known failing). RANDOM injection is not covered. |
 | Plan points reached only in this design's order | O6 is reached only by holding `m_rsp_ready` low, and F19 only on lines that keep a poisoned beat. |
 | Long entries | The long entries and the `l8` build (`LONG=1`) are outside CI. In one run of all 74 on this tree, every entry passed but the two `l8` entries of the known-failing list, and the two `sf256` entries ran on a build without coverage points. |
 | Reduced sizes | The corner, far atomic, I/O, completion and most answer tests run at the release sizes only. `throughput` has no reduced entry, because its target and its 48 reads in flight hold at the release sizes only. Three reduced entries fail because the case they must reach does not arise. In `order_io_grant_l16` the I/O reads of the burst hold the trackers the read class could take, and in `atomic_tracker_ack_due_l8` and `mem_read_retry_limit_full_l8` the class minimums leave the read class one tracker. |
 | Snoop data row error records | An error found in the snoop data rows of `cvh_hop_snpbuf` is recorded as a line-buffer error with the word, syndrome, beat and HTID of the line buffer's last read, so the record does not describe that row. Found by reading the RTL. |
-| Requester obligation 12 at the ports | A monitor checks both rules in every top-level test. Because the ports do not show why a CompAck is late, it reports a CompAck as waiting for a later request only when a later request of the core for the same line has waited 4,000 cycles behind it. A CompAck held behind a request to another line, or behind one not yet sent, is not told from a timed hold. The reference model also fails a `txn` used again before the CompAck of its previous request, which the rule allows, so the core models rest each `txn` and that reuse is not driven. The slice proof's core model sends no new request for a line while its CompAck is owed, so a request sent before that CompAck is covered by simulation only. |
+| Requester obligation 12 at the ports | A CompAck held behind a request to another line, or behind one not yet sent, cannot be told at the ports from a timed hold, so the monitor reports only a CompAck that a later request for the same line has waited 4,000 cycles behind. A `txn` used again before the CompAck of its previous request is not driven, because the reference model fails it. |
 | Requester wait limit of `hot_set_l8` | The test passes as listed (longest wait 11,791 cycles against 12,800), but seeds 85 to 88 reach up to 12,712, and with every reset shortened to one edge seed 84 reached 13,681. The limit is tight at the `l8` sizes. |
-| Late answers in the reference model | A SnpRespData can reach the home after the first answer to its SnpUnique has been used and the result written to memory, but never after a later operation on the line, so it carries the line as it was before the operation that snooped it. The model checks late answers to a far atomic against the line before the atomic and late answers to an I/O write against the line kept from before the write, and no other line. The `late_*` tests produce them on lines in O and in S with two holders, one of them late, and not with three or more holders or with a poisoned copy. |
+| Late answers in the reference model | The model checks a late SnpRespData only against the line as it was before the far atomic or I/O write that snooped it. The `late_*` tests produce late answers with two holders, one of them late, and not with three or more holders or with a poisoned copy. |
 | Whole top level timed with interface logic | `make synth` times the whole top level with the interface logic of the slice under each slice instance, which has not been compared with the complete slice netlist. |
 | Gate level | `make gl` puts the netlist in slice 0 only, because eight netlist slices did not build in the memory available, and runs two top-level tests on it. |
 | Home operations one at a time | `cvh_homeop` serves one far atomic or I/O line operation per slice at a time, 10 to 15 cycles each. No target covers their rate. |
