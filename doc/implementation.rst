@@ -34,7 +34,9 @@ without slices or the whole top level keeps less than 260 ps, or when its
 worst slack cannot be read, and the other steps still run and report. The top
 level without slices is judged only on the paths between its own flops,
 macros and ports, because the paths into and out of the black-box slices are
-untimed there and are judged in the whole top level.
+untimed there and are judged in the whole top level. The run by unit fails
+the target when its synthesis or its port budgets fail, and a difference from
+the committed table is only reported.
 
 Every slice is the same module, so it is mapped once. A path that crosses a
 slice boundary runs only through the interface logic, so step 4 times it as
@@ -61,9 +63,9 @@ Results
 The results are given in the following table, in which the ``l16`` sizes
 are 16 trackers, 16 victim entries and 12 reads and the ``l8`` sizes 8, 16
 and 8, both at 256 sets. ``make synth`` and ``make synth-layout`` were run on
-the RTL of this tree, before the changes of this tree to the testbench,
-checkers and layout scripts, none of which they read but ``budgets.tcl``.
-Every run keeps the 260 ps placement margin.
+the RTL of this tree. The testbench, checkers and layout scripts changed after
+these runs, and none of them affects the figures of this section. Every run
+keeps the 260 ps placement margin.
 
 =====================  =========  ======  ==========  ======================
 Run                    Cells      Macros  Worst       Make target
@@ -83,15 +85,15 @@ Slice, ``l8`` sizes    163,312    54      +605.7 ps   ``make synth-layout``
 
 The standard-cell area of the 8,192-set slice is 51,983 um2, and its macros
 take 315,664 um2. Its worst path runs from the pending index of the victim
-unit's reservation pick to its free count. In the ``l16`` slice the worst path runs from the
-``inj_interval`` input to the write data of a victim data RAM macro of
-``cvh_databuf``, and in the ``l8`` slice to a write-queue data flop of
-``cvh_sf_store``. The ``l16`` slice has 25,250 um2 of standard cells and
-27,410 um2 of macros. The
-whole top level counts eight slices and the top level, and its timing linked
-1,167,547 instances, of which each copy of the interface logic holds 128,011
-of the slice's cells. The worst path of the top level runs from the order
-FIFO of the I/O bridge's write side to ``s_axi_wready``.
+unit's reservation pick to its free count. In the ``l16`` slice the worst
+path runs from the ``inj_interval`` input to the write data of a victim data
+RAM macro of ``cvh_databuf``, and in the ``l8`` slice to a write-queue data
+flop of ``cvh_sf_store``. The ``l16`` slice has 25,250 um2 of standard cells
+and 27,410 um2 of macros. The whole top level counts eight slices and the top
+level, and its timing linked 1,167,547 instances, of which each copy of the
+interface logic holds 128,011 of the slice's cells. The worst path of the top
+level runs from the order FIFO of the I/O bridge's write side to
+``s_axi_wready``.
 
 The 8,192-set slice first missed the placement margin by 25 ps (+235.0 ps),
 on a path of 44 cells inside the ingress from the allocation register through
@@ -103,8 +105,9 @@ latency.
 Worst paths
 -----------
 
-The worst paths of the 8,192-set slice, grouped by the units of their start
-and end points, are given in the following table. A port is a slice port.
+The worst paths of the 8,192-set slice in ``make synth``, grouped by the
+units of their start and end points, are given in the following table. A port
+is a slice port.
 
 =============  ==============  ==================  ====================
 Start          End             Worst slack         Endpoints of the
@@ -122,9 +125,9 @@ port           ``u_databuf``   +677.9 ps           614
 ``u_victim``   ``u_snoop``     +708.7 ps           70
 =============  ==============  ==================  ====================
 
-The worst paths of the whole top level are given in the following table. A
-unit is marked as a slice or top-level unit, and a port is a top-level port.
-Each endpoint counts only its own worst path.
+The worst paths of the whole top level in ``make synth`` are given in the
+following table. A unit is marked as a slice or top-level unit, and a port is
+a top-level port. Each endpoint counts only its own worst path.
 
 =====================  ======================  ==================  ====================
 Start                  End                     Worst slack         Endpoints of the
@@ -143,18 +146,19 @@ top port               slice ``u_mem``         +1,219.9 ps         1,512
 slice ``u_databuf``    slice ``u_databuf``     +1,256.8 ps         64
 =====================  ======================  ==================  ====================
 
-The worst path out of every slice runs from the count register of the I/O
-intake (``u_io_in.count_reg``) into the issue register of the I/O bridge, with
-501.9 to 515.0 ps over the eight slices. The worst path into every slice runs
-from ``s_rsp_htid`` to the protocol error register of the snoop unit, with
-922.4 ps.
+In ``make synth`` the worst path out of every slice runs from the count
+register of the I/O intake (``u_io_in.count_reg``) into the issue register of
+the I/O bridge, with 501.9 to 515.0 ps over the eight slices. The worst path
+into every slice runs from ``s_rsp_htid`` to the protocol error register of
+the snoop unit, with 922.4 ps.
 
 Run times
 ---------
 
-The run time and peak memory of each step of the last runs are given in the
-following table. They were measured with ``/usr/bin/time -v`` on a machine of
-8 cores shared with a layout run and tests, at a load of about 7 to 14.
+The run time and peak memory of each step of the last ``make synth`` and
+``make synth-layout`` runs are given in the following table. They were
+measured with ``/usr/bin/time -v`` on a machine of 8 cores shared with a
+layout run and tests, at a load of about 7 to 14.
 
 ====================================  ==============  ============
 Step                                  Wall-clock      Peak memory
@@ -180,8 +184,8 @@ Slice and top level
 -------------------
 
 ``syn/cvh.sdc`` sets one clock of 2604 ps on ``clk`` and input and output
-delays of 30 % of the period on every other port. Paths from ``rst_n`` are not
-timed, because the reset tree is built at placement.
+delays of 30 % of the period on every other port. ``syn/sta.tcl`` leaves the
+paths from ``rst_n`` untimed, because the reset tree is built at placement.
 
 Layout units
 ------------
@@ -247,11 +251,12 @@ output bit of one unit. Both delays are rounded up to the picosecond, so the
 times left to the two sides of a net never add up to more than the period.
 
 The run by unit of ``make synth-layout`` derives the table again and reports
-whether it differs from the committed one. The layout runs use the committed
-table, whose sides add up whatever the RTL, so a unit that meets its budgets
-meets them against every neighbour that meets its own. The committed table
-was derived by the ``budgets.tcl`` of this tree from the netlist by unit of
-the last ``make synth-layout``, whose RTL is that of this tree.
+whether it differs from the committed one. ``make synth`` leaves the budgets
+out, because its run by unit is at the release sizes. The layout runs use the
+committed table, whose sides add up whatever the RTL, so a unit that meets its
+budgets meets them against every neighbour that meets its own. The committed
+table was derived by the ``budgets.tcl`` of this tree from the netlist by unit
+of the last ``make synth-layout``, whose RTL is that of this tree.
 
 Margins
 -------
@@ -262,7 +267,8 @@ of each unit in ``syn/pnr/budgets.sdc`` is given in the following table, with
 the count of budgets that have a margin and the port that has it. Untimed
 ports are not counted, nor are ports whose net the unit takes whole (a slice
 port or a net with no load), and a path through a unit counts at both of its
-ports. ``syn/pnr/budgets.tcl`` prints the smallest margin of each unit.
+ports. ``syn/pnr/budgets.tcl`` prints the smallest margin of each unit in
+``make synth-layout`` and ``make pnr-budgets``.
 
 ===================  =======  ========  ===========================
 Unit                 Budgets  Smallest  Port
@@ -287,7 +293,8 @@ Unit                 Budgets  Smallest  Port
 ``cvh_mem_flt``      91       767 ps    ``look_la``
 ===================  =======  ========  ===========================
 
-The slice by unit had a worst slack of +583.0 ps when the table was derived.
+The slice by unit had a worst slack of +583.0 ps when the table was derived,
+in the port budget step of ``make synth-layout`` and ``make pnr-budgets``.
 
 Layout
 ======
@@ -299,7 +306,7 @@ The slice at the layout configuration maps to more cells than one layout run
 takes, so ``make pnr`` lays it out unit by unit. Each unit that ``cvh_slice``
 instantiates is a run of its own of the stock OpenROAD flow at
 ``$FLOW_HOME`` on ASAP7, from synthesis to the final report, in
-``build/pnr/<unit>``. The runs follow each other, largest first, and
+``build/pnr/<unit>``. The runs follow the order of section `Floorplans`_, and
 ``syn/pnr/report.py`` reads the flow's reports into one table. ``cvh_mem`` is
 laid out as its three sub-units (``cvh_mem_rd``, ``cvh_mem_wr`` and
 ``cvh_mem_flt``), because its 4,147 ports did not fit one die. It holds only
@@ -396,11 +403,12 @@ Unit                 Utilization                           Hold      Hold
 
 A unit sized by its ports needs a die perimeter long enough for pin placement
 at the flow's spacing of two tracks, about 10.3 pins per micrometre on M4 and
-M5. ``cvh_mem_rd`` would have 2,928 slots for its 2,687 ports at 40 %, so it
-is placed at 30 % on a die of 82.3 um square with 3,368 slots. ``cvh_mem_wr``
-has 2,480 slots for 1,514 ports on 61.0 um, and ``cvh_mem_flt`` 1,352 slots
-for 96 ports on 34.0 um. The flow's ``place_pins`` command, run on the
-floorplan of each sub-unit alone, assigned every port.
+M5. At 40 % ``cvh_mem_rd`` would fill 2,687 of 2,928 slots, and ``cvh_mem`` as
+one unit at 33 % did not finish global routing with 4,147 of 4,308 slots
+filled, so ``cvh_mem_rd`` is placed at 30 % on a die of 82.3 um square with
+3,368 slots. ``cvh_mem_wr`` has 2,480 slots for 1,514 ports on 61.0 um, and
+``cvh_mem_flt`` 1,352 slots for 96 ports on 34.0 um. The flow's ``place_pins``
+command, run on the floorplan of each sub-unit alone, assigned every port.
 
 The flow stops hold repair at 20 % of the instances (RSZ-0060) and has no
 variable for the limit, so ``syn/pnr/hold_repair.tcl`` passes
@@ -453,10 +461,11 @@ ps to +60.8 ps, of ``cvh_snoop`` from +39.8 ps to +68.8 ps, of
 +391.3 ps to +348.3 ps, and left that of the others unchanged.
 ``cvh_mem`` passes as its three sub-units.
 
-The runs were made one unit at a time with eight flow threads, on a machine
-of 8 cores and 24 GB that also ran builds and tests. The runs of this tree
-are given in the following table, with their wall-clock time and the peak
-memory of their largest step.
+The ``make pnr`` runs of ``cvh_databuf``, ``cvh_victim``, ``cvh_ingress`` and
+``cvh_sf`` on this tree were made one unit at a time with eight flow threads,
+on a machine of 8 cores and 24 GB that also ran builds and tests. They are
+given in the following table, with their wall-clock time and the peak memory
+of their largest step.
 
 ===========================  ==========  =======  ======================================
 Run                          Time        Peak     Result
@@ -588,3 +597,5 @@ The following were not run on this tree:
 - The layout of ``cvh_tracker`` and ``cvh_sf_store``.
 - The complete slice netlist under all eight slices (``FULL_SLICES=1``), and
   the gate netlist in more than one slice.
+- The layout of the slice's own logic outside its units (2,133 cells), and of
+  the slice assembled from its units.
