@@ -317,7 +317,10 @@ The budget table sets maximum delays only, so hold repair is not affected.
 A unit passes when every net is routed, the detailed router leaves no DRC
 violation, and neither setup nor hold slack is negative at the slow (WC) or
 the fast (BC) corner at 2604 ps with the current budget table. ``make pnr`` fails when a unit misses, when
-its flow stops, or when a report, section or value is missing. For a unit
+its flow stops, or when a report, section or value is missing. A unit also
+fails when a step log of its last run is unfinished, shows that the step
+exited with an error or a signal, or is newer than the routed design, so
+that results left by an earlier run are not taken for current ones. For a unit
 without a final report, the table adds the figures of the last step that
 wrote timing and the step that stopped, and those figures never make a unit
 pass. ``make pnr`` resumes each unit where its files stop, so a change of the

@@ -7,7 +7,8 @@
 # A unit passes when every net is routed, the router leaves no DRC violation
 # and no setup or hold slack is negative at WC or at BC with the current
 # budget table. A missing report, section or value fails the run like a miss
-# does.
+# does, and so does a step log of the last run that shows a stop or is newer
+# than the routed unit.
 
 import hashlib
 import json
@@ -102,11 +103,20 @@ def unit_figures(pnr_dir, unit):
     fig["nets"] = int(match.group(1))
     fig["unrouted"] = int(match.group(2))
 
-    # Global route finished
-    path = os.path.join(logs, "5_1_grt.log")
-    text = read_text(path)
-    if not re.search(r"^Elapsed time:", text, re.M):
-        raise ReportError(f"missing section end of run in {path}")
+    # Every step of the last run finished before the routed unit was written.
+    # The final report and make pnr-retime write their logs (6_*) after it.
+    odb_time = os.path.getmtime(odb)
+    for name in sorted(os.listdir(logs)):
+        path = os.path.join(logs, name)
+        if name.endswith(".tmp.log"):
+            raise ReportError(f"unfinished step in {path}")
+        if not name.endswith(".log"):
+            continue
+        if re.search(r"^Command (exited with non-zero status|terminated by signal)",
+                     read_text(path), re.M):
+            raise ReportError(f"stopped step in {path}")
+        if not name.startswith("6_") and os.path.getmtime(path) > odb_time:
+            raise ReportError(f"{path} is newer than the routed unit")
 
     # Detailed-route DRC: the metric, the router's last count and the report
     path = os.path.join(logs, "5_2_route.json")
