@@ -338,6 +338,17 @@ PNR_ALL_UNITS := cvh_tracker cvh_sf_store cvh_ingress cvh_sf cvh_victim \
 PNR_UNITS     := $(or $(filter cvh_%,$(patsubst cvh_mem,$(PNR_MEM_UNITS),$(UNITS))),$(PNR_ALL_UNITS))
 PNR_DIR       := $(BUILD_ABS)/pnr
 
+# Inputs of a unit's layout. The flow's steps do not depend on them, so
+# every unit starts from an empty folder with the hashes of its inputs in
+# inputs.sha1, and report.py fails a unit whose inputs changed since. The
+# budget table is left out, because make pnr-retime times a routed unit
+# again after a change of it.
+PNR_INPUTS    := $(sort $(wildcard rtl/common/*.v)) \
+                 $(filter-out %/cvh_slice.v,$(sort $(wildcard rtl/slice/*.v))) \
+                 $(sort $(wildcard rtl/include/*.vh)) \
+                 $(addprefix syn/pnr/,config.mk cvh_unit.sdc hold_repair.tcl unit_checks.tcl \
+                   unit_ports.tcl cvh_sf_store_macros.tcl)
+
 # Port budgets of the layout units, from the slice synthesized by unit
 pnr-budgets: check-files
 	SLICES=0 GLUE=0 UNITS=$(LAYOUT_CONFIG) syn/run_synth.sh $(BUILD_ABS)/syn-budgets
@@ -358,6 +369,8 @@ pnr:
 	@status=0; for unit in $(PNR_UNITS); do \
 	  echo "pnr: $$unit (NUM_CORES=$${NUM_CORES:-all}), log $(PNR_DIR)/$$unit.log"; \
 	  start=$$(date +%s); \
+	  rm -rf $(PNR_DIR)/$$unit; mkdir -p $(PNR_DIR)/$$unit; \
+	  sha1sum $(PNR_INPUTS) > $(PNR_DIR)/$$unit/inputs.sha1; \
 	  if $(PNR_FLOW) > $(PNR_DIR)/$$unit.log 2>&1; then \
 	    $(PNR_RETIME); \
 	  else \

@@ -323,9 +323,16 @@ exited with an error or a signal, or is newer than the routed design, so
 that results left by an earlier run are not taken for current ones. For a unit
 without a final report, the table adds the figures of the last step that
 wrote timing and the step that stopped, and those figures never make a unit
-pass. ``make pnr`` resumes each unit where its files stop, so a change of the
-floorplan settings takes effect only after ``build/pnr/<unit>`` is removed. A
-change of the constraints starts the unit again from synthesis.
+pass.
+
+The flow's steps do not depend on the files in ``syn/pnr``, so ``make pnr``
+starts each unit from an empty folder and records the SHA-1 of its inputs in
+``build/pnr/<unit>/inputs.sha1``. The inputs are the RTL files that the flow
+reads, ``config.mk``, ``cvh_unit.sdc``, ``hold_repair.tcl``,
+``unit_checks.tcl``, ``unit_ports.tcl`` and ``cvh_sf_store_macros.tcl``. A
+unit whose inputs no longer match those hashes fails until it is laid out
+again. The budget table is not among them, because ``make pnr-retime`` times
+a routed unit again after a change of it.
 
 The flow synthesizes each unit with the slang frontend, ``-noabc`` and
 ``CVH_ASAP7`` defined, so that every array over 4,096 bits becomes a

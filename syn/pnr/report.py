@@ -8,7 +8,7 @@
 # and no setup or hold slack is negative at WC or at BC with the current
 # budget table. A missing report, section or value fails the run like a miss
 # does, and so does a step log of the last run that shows a stop or is newer
-# than the routed unit.
+# than the routed unit. A unit whose inputs changed since make pnr fails.
 
 import hashlib
 import json
@@ -18,6 +18,8 @@ import sys
 
 PLATFORM = "asap7"
 VARIANT = "base"
+PNR_SCRIPTS = os.path.dirname(os.path.abspath(__file__))
+ROOT = os.path.dirname(os.path.dirname(PNR_SCRIPTS))
 
 # Slice units laid out as several runs, each passing only when all its runs do
 SPLIT_UNITS = {
@@ -52,10 +54,9 @@ def number(metrics, key, path):
         raise ReportError(f"unparsed value {key}={metrics[key]!r} in {path}") from err
 
 
-def budgets_sha1():
-    path = os.path.join(os.path.dirname(os.path.abspath(__file__)), "budgets.sdc")
+def file_sha1(path):
     if not os.path.isfile(path):
-        raise ReportError(f"missing budget table {path}")
+        raise ReportError(f"missing file {path}")
     with open(path, "rb") as handle:
         return hashlib.sha1(handle.read()).hexdigest()
 
@@ -65,6 +66,18 @@ def unit_figures(pnr_dir, unit):
     logs = os.path.join(base, "logs", PLATFORM, unit, VARIANT)
     reports = os.path.join(base, "reports", PLATFORM, unit, VARIANT)
     fig = {}
+
+    # Inputs unchanged since make pnr started the unit
+    path = os.path.join(base, "inputs.sha1")
+    if not os.path.isfile(path):
+        raise ReportError(f"missing input hashes {path}, run make pnr")
+    lines = read_text(path).splitlines()
+    stamp = [re.fullmatch(r"([0-9a-f]{40}) [ *](.+)", line) for line in lines]
+    if not lines or not all(stamp):
+        raise ReportError(f"unparsed input hashes {path}")
+    for match in stamp:
+        if file_sha1(os.path.join(ROOT, match.group(2))) != match.group(1):
+            raise ReportError(f"{match.group(2)} changed since the layout, run make pnr")
 
     # Cells, area and utilization after the final stage
     path = os.path.join(logs, "6_report.json")
@@ -84,7 +97,7 @@ def unit_figures(pnr_dir, unit):
     match = re.search(r"^budgets ([0-9a-f]{40})$", text, re.M)
     if not match:
         raise ReportError(f"missing section budgets in {path}")
-    if match.group(1) != budgets_sha1():
+    if match.group(1) != file_sha1(os.path.join(PNR_SCRIPTS, "budgets.sdc")):
         raise ReportError(f"{path} was timed with another budget table")
     for corner in ("WC", "BC"):
         match = re.search(rf"^corner {corner} (\S+) (\S+) \S+ \S+$", text, re.M)
