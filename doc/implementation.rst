@@ -320,7 +320,10 @@ the fast (BC) corner at 2604 ps with the current budget table. ``make pnr`` fail
 its flow stops, or when a report, section or value is missing. A unit also
 fails when a step log of its last run is unfinished, shows that the step
 exited with an error or a signal, or is newer than the routed design, so
-that results left by an earlier run are not taken for current ones. For a unit
+that results left by an earlier run are not taken for current ones. A corner
+whose setup or hold slack is not a number or reaches 1,000,000 ps also fails,
+because OpenSTA gives a corner without a constrained path an infinite slack.
+For a unit
 without a final report, the table adds the figures of the last step that
 wrote timing and the step that stopped, and those figures never make a unit
 pass.

@@ -8,10 +8,12 @@
 # and no setup or hold slack is negative at WC or at BC with the current
 # budget table. A missing report, section or value fails the run like a miss
 # does, and so does a step log of the last run that shows a stop or is newer
-# than the routed unit. A unit whose inputs changed since make pnr fails.
+# than the routed unit. A unit whose inputs changed since make pnr fails, as
+# does a corner without a timed setup or hold path.
 
 import hashlib
 import json
+import math
 import os
 import re
 import sys
@@ -108,6 +110,13 @@ def unit_figures(pnr_dir, unit):
             fig[f"{corner}_hold"] = float(match.group(2))
         except ValueError as err:
             raise ReportError(f"unparsed slack at {corner} in {path}") from err
+
+        # OpenSTA gives a corner without a constrained path a slack of INF
+        # (1e30 s), which the report prints as a number of over 40 digits
+        for kind in ("setup", "hold"):
+            value = fig[f"{corner}_{kind}"]
+            if not math.isfinite(value) or abs(value) >= 1e6:
+                raise ReportError(f"no {kind} path timed at {corner} in {path}")
     path = os.path.join(reports, "6_unit_checks.rpt")
     text = read_text(path)
     match = re.search(r"^nets signal (\d+) unrouted (\d+)$", text, re.M)
