@@ -309,7 +309,9 @@ its units (2,133 cells) is not laid out.
 After its flow, each unit is timed again at both corners by
 ``syn/pnr/retime.tcl``, on the routed design with the parasitics extracted by
 the final report and the constraints read anew from ``cvh_unit.sdc`` and the
-current budget table. The report names the table by its SHA-1. ``make
+current budget table. The report names the table and ``cvh_unit.sdc`` by
+their SHA-1, and a unit timed with other files fails. The report of an
+earlier timing is deleted first, so a timing that stops leaves none. ``make
 pnr-retime`` repeats that timing alone after a change of the budget table, for
 units whose RTL and floorplan are unchanged, and takes about 10 s a unit.
 The budget table sets maximum delays only, so hold repair is not affected.

@@ -89,8 +89,8 @@ def unit_figures(pnr_dir, unit):
     fig["area"] = number(final, "finish__design__instance__area", path)
     fig["util"] = 100.0 * number(final, "finish__design__instance__utilization", path)
 
-    # Slack by corner with the current budget table, timed again on the
-    # routed unit after its flow (retime.tcl)
+    # Slack by corner with the current budget table and constraints, timed
+    # again on the routed unit after its flow (retime.tcl)
     path = os.path.join(reports, "6_retime.rpt")
     text = read_text(path)
     odb = os.path.join(base, "results", PLATFORM, unit, VARIANT, "6_final.odb")
@@ -101,6 +101,11 @@ def unit_figures(pnr_dir, unit):
         raise ReportError(f"missing section budgets in {path}")
     if match.group(1) != file_sha1(os.path.join(PNR_SCRIPTS, "budgets.sdc")):
         raise ReportError(f"{path} was timed with another budget table")
+    match = re.search(r"^sdc ([0-9a-f]{40})$", text, re.M)
+    if not match:
+        raise ReportError(f"missing section sdc in {path}")
+    if match.group(1) != file_sha1(os.path.join(PNR_SCRIPTS, "cvh_unit.sdc")):
+        raise ReportError(f"{path} was timed with another cvh_unit.sdc")
     for corner in ("WC", "BC"):
         match = re.search(rf"^corner {corner} (\S+) (\S+) \S+ \S+$", text, re.M)
         if not match:
