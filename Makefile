@@ -179,6 +179,7 @@ elab: check-files
 # and a run stopped there fails.
 SBY         ?= sby
 SBY_LIMIT   ?= 1800
+SIM_LIMIT   ?= 1800
 SLICE_SBY   := cvh_slice.sby
 FORMAL_SBY  := $(filter-out $(SLICE_SBY),$(notdir $(wildcard dv/formal/*.sby)))
 PROP_SIM    := rtl/common/cvh_fifo.v rtl/common/cvh_rr_arb.v rtl/slice/cvh_ingress_retry.v \
@@ -215,7 +216,8 @@ formal: formal-sim
 # The unit wrappers in random Verilator runs that keep their assumptions,
 # each built from its own sources into a folder of its own. Loops are unrolled
 # only up to four passes, which halves the snoop-filter build. Its run stays
-# at the default -Os, because at -O0 it takes a hundred times longer.
+# at the default -Os, because at -O0 it takes a hundred times longer. A run
+# passes when it exits with status 0 and prints PASS within SIM_LIMIT seconds.
 define run_prop_sim
   dir=$(BUILD_ABS)/formal/$(1); mkdir -p $$dir; rc=0; \
   TIMEFORMAT="time formal-sim $(2) build: %0R s, cpu %0U s user %0S s system"; \
@@ -226,9 +228,10 @@ define run_prop_sim
     tail -20 $$dir/build.log; echo "FAIL formal-sim $(2) build"; failed=$$((failed + 1)); \
   else \
     TIMEFORMAT="time formal-sim $(2) run: %0R s, cpu %0U s user %0S s system"; \
-    time $$dir/V$(2) > $$dir/run.log 2>&1 || true; \
+    time timeout --kill-after=30 $(SIM_LIMIT) $$dir/V$(2) > $$dir/run.log 2>&1 || rc=$$?; \
     grep -v '^- ' $$dir/run.log || true; \
-    grep -q '^PASS' $$dir/run.log || { echo "FAIL formal-sim $(2)"; failed=$$((failed + 1)); }; \
+    if [ $$rc -ne 0 ] || ! grep -q '^PASS' $$dir/run.log; then \
+      echo "FAIL formal-sim $(2), exit $$rc"; failed=$$((failed + 1)); fi; \
   fi
 endef
 

@@ -1276,7 +1276,9 @@ Wrapper simulations
 three unit proofs in Verilator with random inputs that keep their
 assumptions, which Verilator checks as assertions. The building blocks run
 4,000 cycles from a fixed seed with a reset every 200 cycles. A run fails on
-any assertion and when the events of its covers are never seen. The wrappers
+any assertion and when the events of its covers are never seen. It passes
+only when the simulator prints ``PASS`` and exits with status 0 within 1,800
+s (``SIM_LIMIT``). The wrappers
 are verilated with ``--unroll-count 4``. The assumptions that hold tags and
 the watched requester stable are disabled in reset, because the first
 ``$past`` sample of a simulation is zero.
