@@ -41,7 +41,7 @@ while read -r bench test seed options; do
   rc=$?
   child_cpu
   cpu=$(awk -v a="$before" -v b="$cpu_now" 'BEGIN { printf "%.1f", b - a }')
-  if [ $rc -eq 0 ] && grep -q "^PASS $test seed=$seed" "$log"; then
+  if [ $rc -eq 0 ] && grep -qE "^PASS $test seed=$seed( |$)" "$log"; then
     echo "PASS $bench $test seed=$seed (cpu $cpu s)"
     passed=$((passed + 1))
   else
@@ -51,5 +51,6 @@ while read -r bench test seed options; do
   fi
 done < "$list"
 
+[ $((passed + failed)) -gt 0 ] || { echo "FAIL no test in $list${only:+ named $only}"; failed=1; }
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]

@@ -44,6 +44,9 @@ for size in sf256 full l8; do
     echo "FAIL $size simulation ended early (exit $rc, log $log)"
     grep -m 6 -E '^(ERROR|%Error)|Assertion' "$log" | sed 's/^/    /'
     failed=$((failed + 1))
+  elif ! grep -q '^PASS ' "$log"; then
+    echo "FAIL $size simulation ran no test"
+    failed=$((failed + 1))
   fi
 done
 
