@@ -1055,8 +1055,9 @@ flags, and no unit guarantees either.
 
 Every property was seen to fail on a broken copy of its unit, listed in
 ``dv/formal/unit_faults.tsv`` as deliberate test bugs and run by ``make
-formal-faults`` with only the listed assertions kept. The tracker rows were
-caught by the ``pdr`` task at 2 trackers in 5 to 58 s each, the read unit
+formal-faults`` with only the listed assertions kept. A copy is caught only
+when one of its listed assertions fails under exactly that name. The tracker
+rows were caught by the ``pdr`` task at 2 trackers in 5 to 58 s each, the read unit
 rows by a bounded run of depth 20 in 110 s together, and the first two
 snoop-filter rows by ``bmc_deep`` in steps 6 and 11, in 25 s and 36 s of CPU
 time. The tracker row ``ack_write_entry0`` is the exception. That copy
@@ -1238,8 +1239,11 @@ solver process, that of the cover run, peaked at 2.7 GB.
 
 The broken copies of ``dv/formal/slice_faults.tsv`` are deliberate test bugs,
 applied to a copy of the tree in the build folder. ``make
-formal-slice-faults`` runs them with only the listed assertions kept. Their
-results are given in the following table.
+formal-slice-faults`` runs them with only the listed assertions kept. A copy
+whose run takes more than 3,600 s (``--timeout``) is missed, and a
+``cvh_slice.sby`` without the depth or the ``memory_map`` line that the
+runner rewrites fails the copy. The results of the copies are given in the
+following table.
 
 ======================  ============================  =======================  ==================
 Copy                    Fault                         Expected to fail         Result

@@ -48,7 +48,11 @@ def make_copy(row, work):
 
     # Bounded run of the listed assertions only
     sby = (work / "dv/formal/cvh_slice.sby").read_text()
-    sby = re.sub(r"^bmc: depth \d+$", f"bmc: depth {row['depth']}", sby, flags=re.M)
+    sby, found = re.subn(r"^bmc: depth \d+$", f"bmc: depth {row['depth']}", sby, flags=re.M)
+    if found != 1:
+        raise RuntimeError(f"bmc depth found {found} times in cvh_slice.sby")
+    if "memory_map\n" not in sby:
+        raise RuntimeError("no memory_map line in cvh_slice.sby")
     keep = " ".join(f"cvh_slice_prop/*{name}" for name in row["asserts"])
     sby = sby.replace("memory_map\n", "memory_map\nflatten\n"
                       f"select -set keep {keep}\n"
@@ -60,10 +64,14 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default=str(ROOT / "build" / "formal" / "faults"))
     parser.add_argument("--only", nargs="*")
+    parser.add_argument("--timeout", type=int, default=3600)
     arguments = parser.parse_args()
     rows = read_rows(FORMAL / "slice_faults.tsv")
     if arguments.only:
         rows = [row for row in rows if row["name"] in arguments.only]
+    if not rows:
+        print("no rows to run")
+        return 1
     build = pathlib.Path(arguments.build)
     build.mkdir(parents=True, exist_ok=True)
     caught = 0
@@ -76,9 +84,14 @@ def main():
             print(f"ERROR {row['name']}: {error}")
             continue
         log = build / f"{row['name']}.log"
-        with log.open("w") as output:
-            result = subprocess.run(["sby", "-f", "--prefix", str(work / "run"), "cvh_slice.sby", "bmc"],
-                                    cwd=work / "dv/formal", stdout=output, stderr=subprocess.STDOUT)
+        try:
+            with log.open("w") as output:
+                subprocess.run(["sby", "-f", "--prefix", str(work / "run"), "cvh_slice.sby", "bmc"],
+                               cwd=work / "dv/formal", stdout=output, stderr=subprocess.STDOUT,
+                               timeout=arguments.timeout)
+        except subprocess.TimeoutExpired:
+            print(f"MISSED {row['name']}: time-out after {arguments.timeout} s, see {log}")
+            continue
         text = log.read_text()
         failed = re.findall(r"Assert failed in \S+: (\S+)", text)
         status = re.search(r"DONE \((\w+), rc=\d+\)", text)

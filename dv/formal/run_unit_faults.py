@@ -109,7 +109,7 @@ def main():
             failed.update(name.split(".")[-1] for name in pattern.findall(text))
         status = re.findall(r"DONE \((\w+), rc=\d+\)", text)
         seconds = time.time() - started
-        listed = [name for name in failed if any(name.endswith(want) for want in row["asserts"])]
+        listed = [name for name in failed if name in row["asserts"]]
         if status and status[-1] == "FAIL" and listed:
             caught += 1
             print(f"CAUGHT {row['unit']} {row['name']} ({seconds:.0f} s): {', '.join(sorted(listed))}")
