@@ -673,7 +673,8 @@ text is found nowhere is reported as gone and kept in the table. A row is
 killed only when its test fails on the faulty copy, the cycle watchdog
 included. A build error, a wall-clock time-out or a missing result is no
 kill and fails the run, as does a survivor not listed with its reason in
-``dv/mutants/survivors.txt``.
+``dv/mutants/survivors.txt``. A row that leaves no result line at all, as
+when its runner is killed, also fails the run.
 
 ``make mutants`` runs ``dv/mutants/run.sh`` on every row. A fault in any unit
 renames code throughout the generated slice model, so a top-level copy of one

@@ -11,7 +11,7 @@ jobs=${JOBS:-2}
 table=$root/dv/mutants/table.tsv
 
 # Benches whose rows are run
-joined=${JOINED:-sf sf_full tracker homeop mem regs iobridge top}
+joined=${JOINED:-sf sf_full tracker homeop mem mem_pool2 regs iobridge top}
 
 # Rows to run, by index (m25 m28), else every row
 rows=${ROWS:-}
@@ -578,11 +578,23 @@ for file in "$out"/m*/nokill.txt "$out"/top/nokill.txt "$out"/top/run/*/nokill.t
   [ -f "$file" ] && cat "$file"
 done
 
+# A row left with no result line, as when its runner was killed, fails
+missing=0
+for index in $(seq "$(grep -vc '^#' "$table")"); do
+  if [ -n "$rows" ] && [[ " $rows " != *" m$index "* ]]; then
+    continue
+  fi
+  if ! grep -qE "^[A-Z ]{9}m$index " "$out/results.txt"; then
+    echo "no result: m$index"
+    missing=$((missing + 1))
+  fi
+done
+
 killed=$(grep -c '^KILLED' "$out/results.txt")
 survived=$(grep -c '^SURVIVED' "$out/results.txt")
 nokill=$(grep -c '^NO KILL' "$out/results.txt")
 # A row whose line has gone from the RTL leaves the table's count
 gone=$(grep -c '^STALE' "$out/results.txt")
 notrun=$(grep -c '^NOT RUN' "$out/results.txt")
-echo "mutants: $killed killed, $survived survived ($unlisted not listed), $nokill no kill, $gone line gone, $notrun not run (joined: $joined, top-level rows $top_mode, unit rows $unit_mode)"
-[ "$unlisted" -eq 0 ] && [ "$nokill" -eq 0 ]
+echo "mutants: $killed killed, $survived survived ($unlisted not listed), $nokill no kill, $gone line gone, $notrun not run, $missing no result (joined: $joined, top-level rows $top_mode, unit rows $unit_mode)"
+[ "$unlisted" -eq 0 ] && [ "$nokill" -eq 0 ] && [ "$missing" -eq 0 ]
