@@ -341,11 +341,11 @@ PNR_ALL_UNITS := cvh_tracker cvh_sf_store cvh_ingress cvh_sf cvh_victim \
 PNR_UNITS     := $(or $(filter cvh_%,$(patsubst cvh_mem,$(PNR_MEM_UNITS),$(UNITS))),$(PNR_ALL_UNITS))
 PNR_DIR       := $(BUILD_ABS)/pnr
 
-# Inputs of a unit's layout. The flow's steps do not depend on them, so
-# every unit starts from an empty folder with the hashes of its inputs in
-# inputs.sha1, and report.py fails a unit whose inputs changed since. The
-# budget table is left out, because make pnr-retime times a routed unit
-# again after a change of it.
+# Inputs of a unit's layout. The flow's steps do not depend on the include
+# files, config.mk or the Tcl scripts, so every unit starts from an empty
+# folder with the hashes of its inputs in inputs.sha1, and report.py fails a
+# unit whose inputs changed since. The budget table is left out, because
+# make pnr-retime times a routed unit again after a change of it.
 PNR_INPUTS    := $(sort $(wildcard rtl/common/*.v)) \
                  $(filter-out %/cvh_slice.v,$(sort $(wildcard rtl/slice/*.v))) \
                  $(sort $(wildcard rtl/include/*.vh)) \

@@ -318,26 +318,26 @@ The budget table sets maximum delays only, so hold repair is not affected.
 
 A unit passes when every net is routed, the detailed router leaves no DRC
 violation, and neither setup nor hold slack is negative at the slow (WC) or
-the fast (BC) corner at 2604 ps with the current budget table. ``make pnr`` fails when a unit misses, when
-its flow stops, or when a report, section or value is missing. A unit also
-fails when a step log of its last run is unfinished, shows that the step
-exited with an error or a signal, or is newer than the routed design, so
-that results left by an earlier run are not taken for current ones. A corner
-whose setup or hold slack is not a number or reaches 1,000,000 ps also fails,
-because OpenSTA gives a corner without a constrained path an infinite slack.
-For a unit
-without a final report, the table adds the figures of the last step that
-wrote timing and the step that stopped, and those figures never make a unit
-pass.
+the fast (BC) corner at 2604 ps with the current budget table. ``make pnr``
+fails when a unit misses, when its flow stops, or when a report, section or
+value is missing. A unit also fails when a step log of its last run is
+unfinished, shows that the step exited with an error or a signal, or is
+newer than the routed design, so that results left by an earlier run are not
+taken for current ones. A corner whose setup or hold slack is not a number
+or reaches 1,000,000 ps also fails, because OpenSTA gives a corner without a
+constrained path an infinite slack. For a unit without a final report, the
+table adds the figures of the last step that wrote timing and the step that
+stopped, and those figures never make a unit pass.
 
-The flow's steps do not depend on the files in ``syn/pnr``, so ``make pnr``
-starts each unit from an empty folder and records the SHA-1 of its inputs in
-``build/pnr/<unit>/inputs.sha1``. The inputs are the RTL files that the flow
-reads, ``config.mk``, ``cvh_unit.sdc``, ``hold_repair.tcl``,
-``unit_checks.tcl``, ``unit_ports.tcl`` and ``cvh_sf_store_macros.tcl``. A
-unit whose inputs no longer match those hashes fails until it is laid out
-again. The budget table is not among them, because ``make pnr-retime`` times
-a routed unit again after a change of it.
+The flow's steps do not depend on ``config.mk``, the Tcl scripts or the RTL
+include files, so ``make pnr`` starts each unit from an empty folder and
+records the SHA-1 of its inputs in ``build/pnr/<unit>/inputs.sha1``. The
+inputs are the RTL files that the flow reads, ``config.mk``,
+``cvh_unit.sdc``, ``hold_repair.tcl``, ``unit_checks.tcl``,
+``unit_ports.tcl`` and ``cvh_sf_store_macros.tcl``. A unit whose inputs no
+longer match those hashes fails until it is laid out again. The budget table
+is not among them, because ``make pnr-retime`` times a routed unit again
+after a change of it.
 
 The flow synthesizes each unit with the slang frontend, ``-noabc`` and
 ``CVH_ASAP7`` defined, so that every array over 4,096 bits becomes a

@@ -1058,8 +1058,8 @@ Every property was seen to fail on a broken copy of its unit, listed in
 ``dv/formal/unit_faults.tsv`` as deliberate test bugs and run by ``make
 formal-faults`` with only the listed assertions kept. A copy is caught only
 when one of its listed assertions fails under exactly that name. The tracker
-rows were caught by the ``pdr`` task at 2 trackers in 5 to 58 s each, the read unit
-rows by a bounded run of depth 20 in 110 s together, and the first two
+rows were caught by the ``pdr`` task at 2 trackers in 5 to 58 s each, the
+read unit rows by a bounded run of depth 20 in 110 s together, and the first two
 snoop-filter rows by ``bmc_deep`` in steps 6 and 11, in 25 s and 36 s of CPU
 time. The tracker row ``ack_write_entry0`` is the exception. That copy
 writes every release into CompAck entry 0, which changes nothing with one
