@@ -183,6 +183,7 @@ elab: check-files
 # and a run stopped there fails.
 SBY         ?= sby
 SBY_LIMIT   ?= 1800
+SIM_LIMIT   ?= 1800
 SLICE_SBY   := cvh_slice.sby
 FORMAL_SBY  := $(filter-out $(SLICE_SBY),$(notdir $(wildcard dv/formal/*.sby)))
 PROP_SIM    := rtl/common/cvh_fifo.v rtl/common/cvh_rr_arb.v rtl/slice/cvh_ingress_retry.v \
@@ -219,7 +220,8 @@ formal: formal-sim
 # The unit wrappers in random Verilator runs that keep their assumptions,
 # each built from its own sources into a folder of its own. Loops are unrolled
 # only up to four passes, which halves the snoop-filter build. Its run stays
-# at the default -Os, because at -O0 it takes a hundred times longer.
+# at the default -Os, because at -O0 it takes a hundred times longer. A run
+# passes when it exits with status 0 and prints PASS within SIM_LIMIT seconds.
 define run_prop_sim
   dir=$(BUILD_ABS)/formal/$(1); mkdir -p $$dir; rc=0; \
   TIMEFORMAT="time formal-sim $(2) build: %0R s, cpu %0U s user %0S s system"; \
@@ -230,9 +232,10 @@ define run_prop_sim
     tail -20 $$dir/build.log; echo "FAIL formal-sim $(2) build"; failed=$$((failed + 1)); \
   else \
     TIMEFORMAT="time formal-sim $(2) run: %0R s, cpu %0U s user %0S s system"; \
-    time $$dir/V$(2) > $$dir/run.log 2>&1 || true; \
+    time timeout --kill-after=30 $(SIM_LIMIT) $$dir/V$(2) > $$dir/run.log 2>&1 || rc=$$?; \
     grep -v '^- ' $$dir/run.log || true; \
-    grep -q '^PASS' $$dir/run.log || { echo "FAIL formal-sim $(2)"; failed=$$((failed + 1)); }; \
+    if [ $$rc -ne 0 ] || ! grep -q '^PASS' $$dir/run.log; then \
+      echo "FAIL formal-sim $(2), exit $$rc"; failed=$$((failed + 1)); fi; \
   fi
 endef
 
@@ -344,6 +347,17 @@ PNR_ALL_UNITS := cvh_tracker cvh_sf_store cvh_ingress cvh_sf cvh_victim \
 PNR_UNITS     := $(or $(filter cvh_%,$(patsubst cvh_mem,$(PNR_MEM_UNITS),$(UNITS))),$(PNR_ALL_UNITS))
 PNR_DIR       := $(BUILD_ABS)/pnr
 
+# Inputs of a unit's layout. The flow's steps do not depend on the include
+# files, config.mk or the Tcl scripts, so every unit starts from an empty
+# folder with the hashes of its inputs in inputs.sha1, and report.py fails a
+# unit whose inputs changed since. The budget table is left out, because
+# make pnr-retime times a routed unit again after a change of it.
+PNR_INPUTS    := $(sort $(wildcard rtl/common/*.v)) \
+                 $(filter-out %/cvh_slice.v,$(sort $(wildcard rtl/slice/*.v))) \
+                 $(sort $(wildcard rtl/include/*.vh)) \
+                 $(addprefix syn/pnr/,config.mk cvh_unit.sdc hold_repair.tcl unit_checks.tcl \
+                   unit_ports.tcl cvh_sf_store_macros.tcl)
+
 # Port budgets of the layout units, from the slice synthesized by unit
 pnr-budgets: check-files
 	SLICES=0 GLUE=0 UNITS=$(LAYOUT_CONFIG) syn/run_synth.sh $(BUILD_ABS)/syn-budgets
@@ -364,6 +378,8 @@ pnr:
 	@status=0; for unit in $(PNR_UNITS); do \
 	  echo "pnr: $$unit (NUM_CORES=$${NUM_CORES:-all}), log $(PNR_DIR)/$$unit.log"; \
 	  start=$$(date +%s); \
+	  rm -rf $(PNR_DIR)/$$unit; mkdir -p $(PNR_DIR)/$$unit; \
+	  sha1sum $(PNR_INPUTS) > $(PNR_DIR)/$$unit/inputs.sha1; \
 	  if $(PNR_FLOW) > $(PNR_DIR)/$$unit.log 2>&1; then \
 	    $(PNR_RETIME); \
 	  else \

@@ -673,7 +673,8 @@ text is found nowhere is reported as gone and kept in the table. A row is
 killed only when its test fails on the faulty copy, the cycle watchdog
 included. A build error, a wall-clock time-out or a missing result is no
 kill and fails the run, as does a survivor not listed with its reason in
-``dv/mutants/survivors.txt``.
+``dv/mutants/survivors.txt``. A row that leaves no result line at all, as
+when its runner is killed, also fails the run.
 
 ``make mutants`` runs ``dv/mutants/run.sh`` on every row. A fault in any unit
 renames code throughout the generated slice model, so a top-level copy of one
@@ -1055,9 +1056,10 @@ flags, and no unit guarantees either.
 
 Every property was seen to fail on a broken copy of its unit, listed in
 ``dv/formal/unit_faults.tsv`` as deliberate test bugs and run by ``make
-formal-faults`` with only the listed assertions kept. The tracker rows were
-caught by the ``pdr`` task at 2 trackers in 5 to 58 s each, the read unit
-rows by a bounded run of depth 20 in 110 s together, and the first two
+formal-faults`` with only the listed assertions kept. A copy is caught only
+when one of its listed assertions fails under exactly that name. The tracker
+rows were caught by the ``pdr`` task at 2 trackers in 5 to 58 s each, the
+read unit rows by a bounded run of depth 20 in 110 s together, and the first two
 snoop-filter rows by ``bmc_deep`` in steps 6 and 11, in 25 s and 36 s of CPU
 time. The tracker row ``ack_write_entry0`` is the exception. That copy
 writes every release into CompAck entry 0, which changes nothing with one
@@ -1238,8 +1240,11 @@ solver process, that of the cover run, peaked at 2.7 GB.
 
 The broken copies of ``dv/formal/slice_faults.tsv`` are deliberate test bugs,
 applied to a copy of the tree in the build folder. ``make
-formal-slice-faults`` runs them with only the listed assertions kept. Their
-results are given in the following table.
+formal-slice-faults`` runs them with only the listed assertions kept. A copy
+whose run takes more than 3,600 s (``--timeout``) is missed, and a
+``cvh_slice.sby`` without the depth or the ``memory_map`` line that the
+runner rewrites fails the copy. The results of the copies are given in the
+following table.
 
 ======================  ============================  =======================  ==================
 Copy                    Fault                         Expected to fail         Result
@@ -1276,7 +1281,9 @@ Wrapper simulations
 three unit proofs in Verilator with random inputs that keep their
 assumptions, which Verilator checks as assertions. The building blocks run
 4,000 cycles from a fixed seed with a reset every 200 cycles. A run fails on
-any assertion and when the events of its covers are never seen. The wrappers
+any assertion and when the events of its covers are never seen. It passes
+only when the simulator prints ``PASS`` and exits with status 0 within 1,800
+s (``SIM_LIMIT``). The wrappers
 are verilated with ``--unroll-count 4``. The assumptions that hold tags and
 the watched requester stable are disabled in reset, because the first
 ``$past`` sample of a simulation is zero.

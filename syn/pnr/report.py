@@ -7,16 +7,21 @@
 # A unit passes when every net is routed, the router leaves no DRC violation
 # and no setup or hold slack is negative at WC or at BC with the current
 # budget table. A missing report, section or value fails the run like a miss
-# does.
+# does, and so does a step log of the last run that shows a stop or is newer
+# than the routed unit. A unit whose inputs changed since make pnr fails, as
+# does a corner without a timed setup or hold path.
 
 import hashlib
 import json
+import math
 import os
 import re
 import sys
 
 PLATFORM = "asap7"
 VARIANT = "base"
+PNR_SCRIPTS = os.path.dirname(os.path.abspath(__file__))
+ROOT = os.path.dirname(os.path.dirname(PNR_SCRIPTS))
 
 # Slice units laid out as several runs, each passing only when all its runs do
 SPLIT_UNITS = {
@@ -51,10 +56,9 @@ def number(metrics, key, path):
         raise ReportError(f"unparsed value {key}={metrics[key]!r} in {path}") from err
 
 
-def budgets_sha1():
-    path = os.path.join(os.path.dirname(os.path.abspath(__file__)), "budgets.sdc")
+def file_sha1(path):
     if not os.path.isfile(path):
-        raise ReportError(f"missing budget table {path}")
+        raise ReportError(f"missing file {path}")
     with open(path, "rb") as handle:
         return hashlib.sha1(handle.read()).hexdigest()
 
@@ -65,6 +69,18 @@ def unit_figures(pnr_dir, unit):
     reports = os.path.join(base, "reports", PLATFORM, unit, VARIANT)
     fig = {}
 
+    # Inputs unchanged since make pnr started the unit
+    path = os.path.join(base, "inputs.sha1")
+    if not os.path.isfile(path):
+        raise ReportError(f"missing input hashes {path}, run make pnr")
+    lines = read_text(path).splitlines()
+    stamp = [re.fullmatch(r"([0-9a-f]{40}) [ *](.+)", line) for line in lines]
+    if not lines or not all(stamp):
+        raise ReportError(f"unparsed input hashes {path}")
+    for match in stamp:
+        if file_sha1(os.path.join(ROOT, match.group(2))) != match.group(1):
+            raise ReportError(f"{match.group(2)} changed since the layout, run make pnr")
+
     # Cells, area and utilization after the final stage
     path = os.path.join(logs, "6_report.json")
     final = read_json(path)
@@ -73,8 +89,8 @@ def unit_figures(pnr_dir, unit):
     fig["area"] = number(final, "finish__design__instance__area", path)
     fig["util"] = 100.0 * number(final, "finish__design__instance__utilization", path)
 
-    # Slack by corner with the current budget table, timed again on the
-    # routed unit after its flow (retime.tcl)
+    # Slack by corner with the current budget table and constraints, timed
+    # again on the routed unit after its flow (retime.tcl)
     path = os.path.join(reports, "6_retime.rpt")
     text = read_text(path)
     odb = os.path.join(base, "results", PLATFORM, unit, VARIANT, "6_final.odb")
@@ -83,8 +99,13 @@ def unit_figures(pnr_dir, unit):
     match = re.search(r"^budgets ([0-9a-f]{40})$", text, re.M)
     if not match:
         raise ReportError(f"missing section budgets in {path}")
-    if match.group(1) != budgets_sha1():
+    if match.group(1) != file_sha1(os.path.join(PNR_SCRIPTS, "budgets.sdc")):
         raise ReportError(f"{path} was timed with another budget table")
+    match = re.search(r"^sdc ([0-9a-f]{40})$", text, re.M)
+    if not match:
+        raise ReportError(f"missing section sdc in {path}")
+    if match.group(1) != file_sha1(os.path.join(PNR_SCRIPTS, "cvh_unit.sdc")):
+        raise ReportError(f"{path} was timed with another cvh_unit.sdc")
     for corner in ("WC", "BC"):
         match = re.search(rf"^corner {corner} (\S+) (\S+) \S+ \S+$", text, re.M)
         if not match:
@@ -94,6 +115,13 @@ def unit_figures(pnr_dir, unit):
             fig[f"{corner}_hold"] = float(match.group(2))
         except ValueError as err:
             raise ReportError(f"unparsed slack at {corner} in {path}") from err
+
+        # OpenSTA gives a corner without a constrained path a slack of INF
+        # (1e30 s), which the report prints as a number of over 40 digits
+        for kind in ("setup", "hold"):
+            value = fig[f"{corner}_{kind}"]
+            if not math.isfinite(value) or abs(value) >= 1e6:
+                raise ReportError(f"no {kind} path timed at {corner} in {path}")
     path = os.path.join(reports, "6_unit_checks.rpt")
     text = read_text(path)
     match = re.search(r"^nets signal (\d+) unrouted (\d+)$", text, re.M)
@@ -102,11 +130,20 @@ def unit_figures(pnr_dir, unit):
     fig["nets"] = int(match.group(1))
     fig["unrouted"] = int(match.group(2))
 
-    # Global route finished
-    path = os.path.join(logs, "5_1_grt.log")
-    text = read_text(path)
-    if not re.search(r"^Elapsed time:", text, re.M):
-        raise ReportError(f"missing section end of run in {path}")
+    # Every step of the last run finished before the routed unit was written.
+    # The final report and make pnr-retime write their logs (6_*) after it.
+    odb_time = os.path.getmtime(odb)
+    for name in sorted(os.listdir(logs)):
+        path = os.path.join(logs, name)
+        if name.endswith(".tmp.log"):
+            raise ReportError(f"unfinished step in {path}")
+        if not name.endswith(".log"):
+            continue
+        if re.search(r"^Command (exited with non-zero status|terminated by signal)",
+                     read_text(path), re.M):
+            raise ReportError(f"stopped step in {path}")
+        if not name.startswith("6_") and os.path.getmtime(path) > odb_time:
+            raise ReportError(f"{path} is newer than the routed unit")
 
     # Detailed-route DRC: the metric, the router's last count and the report
     path = os.path.join(logs, "5_2_route.json")
