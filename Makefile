@@ -356,7 +356,7 @@ PNR_INPUTS    := $(sort $(wildcard rtl/common/*.v)) \
                  $(filter-out %/cvh_slice.v,$(sort $(wildcard rtl/slice/*.v))) \
                  $(sort $(wildcard rtl/include/*.vh)) \
                  $(addprefix syn/pnr/,config.mk cvh_unit.sdc hold_repair.tcl unit_checks.tcl \
-                   unit_ports.tcl cvh_sf_store_macros.tcl)
+                   cvh_sf_store_macros.tcl)
 
 # Port budgets of the layout units, from the slice synthesized by unit
 pnr-budgets: check-files
@@ -379,7 +379,7 @@ pnr:
 	  echo "pnr: $$unit (NUM_CORES=$${NUM_CORES:-all}), log $(PNR_DIR)/$$unit.log"; \
 	  start=$$(date +%s); \
 	  rm -rf $(PNR_DIR)/$$unit; mkdir -p $(PNR_DIR)/$$unit; \
-	  sha1sum $(PNR_INPUTS) > $(PNR_DIR)/$$unit/inputs.sha1; \
+	  python3 syn/pnr/report.py --stamp $(PNR_DIR)/$$unit/inputs.sha1 $(PNR_INPUTS) || exit 1; \
 	  if $(PNR_FLOW) > $(PNR_DIR)/$$unit.log 2>&1; then \
 	    $(PNR_RETIME); \
 	  else \

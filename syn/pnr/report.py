@@ -4,6 +4,7 @@
 # Layout figures and verdict of each unit
 # ============================================================================
 # usage: report.py <pnr-dir> <unit> ...
+#        report.py --stamp <inputs.sha1> <file> ...
 # A unit passes when every net is routed, the router leaves no DRC violation
 # and no setup or hold slack is negative at WC or at BC with the current
 # budget table. A missing report, section or value fails the run like a miss
@@ -63,6 +64,26 @@ def file_sha1(path):
         return hashlib.sha1(handle.read()).hexdigest()
 
 
+# The flow settings and scripts are hashed without their comment and blank
+# lines, so that a comment edit does not call for a new layout. RTL files are
+# hashed whole.
+def input_sha1(path):
+    if not path.endswith((".mk", ".tcl", ".sdc")):
+        return file_sha1(path)
+    if not os.path.isfile(path):
+        raise ReportError(f"missing file {path}")
+    with open(path, "rb") as handle:
+        lines = [line for line in handle.read().splitlines()
+                 if line.strip() and not line.lstrip().startswith(b"#")]
+    return hashlib.sha1(b"\n".join(lines)).hexdigest()
+
+
+def write_stamp(path, inputs):
+    with open(path, "w", encoding="utf-8") as handle:
+        for name in inputs:
+            handle.write(f"{input_sha1(os.path.join(ROOT, name))}  {name}\n")
+
+
 def unit_figures(pnr_dir, unit):
     base = os.path.join(pnr_dir, unit)
     logs = os.path.join(base, "logs", PLATFORM, unit, VARIANT)
@@ -78,7 +99,7 @@ def unit_figures(pnr_dir, unit):
     if not lines or not all(stamp):
         raise ReportError(f"unparsed input hashes {path}")
     for match in stamp:
-        if file_sha1(os.path.join(ROOT, match.group(2))) != match.group(1):
+        if input_sha1(os.path.join(ROOT, match.group(2))) != match.group(1):
             raise ReportError(f"{match.group(2)} changed since the layout, run make pnr")
 
     # Cells, area and utilization after the final stage
@@ -256,6 +277,16 @@ def misses(fig):
 
 
 def main(argv):
+    if len(argv) >= 3 and argv[1] == "--stamp":
+        if len(argv) < 4:
+            print("usage: report.py --stamp <inputs.sha1> <file> ...", file=sys.stderr)
+            return 2
+        try:
+            write_stamp(argv[2], argv[3:])
+        except ReportError as err:
+            print(f"ERROR {err}", file=sys.stderr)
+            return 1
+        return 0
     if len(argv) < 3:
         print("usage: report.py <pnr-dir> <unit> ...", file=sys.stderr)
         return 2
