@@ -30,7 +30,7 @@ Bench                   Design under test                     Entries
                         holding core and the bridge port,
                         for far atomics and I/O line
                         operations
-``mem``, ``mem_pool2``  ``cvh_mem``, the second with a pool   3
+``mem``, ``mem_pool2``  ``cvh_mem``, the second with a pool   4
                         of two reads
 ``regs``                ``cvh_regs`` with the error units at  script
                         256 sets, 8,192 sets and the ``l8``
@@ -85,9 +85,8 @@ and ``set_misses``, ``race_evict_recall``, ``race_queued_write``,
 more than 10 CPU-seconds and are long (``recover_random_bp_l16``,
 ``recover_random_delay_l16``, ``recover_ack_table_drain_l16``,
 ``err_timeout_default_l16`` and ``err_inject_repeat_l16``). The other 54 run
-in CI and took 79 and 87 CPU-seconds together in two runs on this tree.
-Besides these, ``l16`` holds ``regs_id_l16``, ``dma_late_owner_l16``, six
-``refuse_*`` and ``proto_*`` answer tests, ``recall_low_entries_l16``,
+in CI. Besides these, ``l16`` holds ``regs_id_l16``, ``dma_late_owner_l16``,
+six ``refuse_*`` and ``proto_*`` answer tests, ``recall_low_entries_l16``,
 ``retry_queue_full_l16``, the six ``env_*_l16`` tests, ``reset_one_edge_l16``
 and ``reset_one_edge_poison_l16``, the data-buffer upset tests of recall,
 recovery, merge, copy and retry readers (``dberr_recall_l16`` to
@@ -96,9 +95,7 @@ recovery, merge, copy and retry readers (``dberr_recall_l16`` to
 (``exhaustion_full_set_l16``, ``flt_used_after_write_retry_l16``,
 ``mem_writeback_chain_l16``, ``dberr_syndrome_bits_l16`` and
 ``recover_live_victims_l16``) are in the list for the mutant rows that name
-them. Before those six upset tests were added, the 95 ``l16`` entries that
-run in CI took 206 CPU-seconds in one run, in which 94 passed and
-``order_io_grant_l16`` failed as listed.
+them.
 
 The ``l8`` build also runs the seven of those tests whose case depends on the
 tracker count, which sets the line buffers, the CompAck table and the
@@ -111,10 +108,11 @@ The other corner, far atomic, I/O, completion and answer tests run at the
 release sizes only, and so does ``throughput``. The specification applies the
 throughput target to the release sizes only, and its test conditions ask for
 48 reads in flight per slice, more than either reduced slice allows, so
-``throughput`` has no reduced entry. A trial run at ``l16`` (seed 65, not in
-the list) measured 0.198 requests per cycle in the slowest slice and 0.213 as
-the mean of eight, and failed its own check of the conditions, with 64.3 %
-snoop-filter hits against 70 % and at most 12 reads in flight.
+``throughput`` has no reduced entry. On an earlier tree a trial run at
+``l16`` (seed 65, not in the list) measured 0.198 requests per cycle in the
+slowest slice and 0.213 as the mean of eight, and failed its own check of the
+conditions, with 64.3 % snoop-filter hits against 70 % and at most 12 reads in
+flight. The trial was not repeated on this tree.
 ``order_class_pass`` keeps as many read fillers as the read class may take,
 which is every tracker less the minimums of the other three classes, and three
 more. That is 60 fillers at the release size, 12 at ``l16`` and 4 at ``l8``.
@@ -153,22 +151,26 @@ minimums leave the read class a single tracker. A copy of
 ``mem_read_retry_limit_full`` that prints the AR requests of slice 3 showed
 the eight reads that fill the limit at cycles 92 to 190, one more read at
 cycle 243 (the one failed attempt) and no other read until cycle 5,798, while
-the test's 372 misses, sent at once, waited for that tracker. The test limits
-of all three stay as they are, because none of them follows from a bound of
-the specification.
+the test's 372 misses, sent at once, waited for that tracker. The figures in
+the table and in this paragraph were taken on an earlier tree and were not
+taken again. On this tree ``order_io_grant_l16`` failed as listed in ``make
+coverage``, and the two ``l8`` entries in the run of the long entries. The
+test limits of all three stay as they are, because none of them follows from
+a bound of the specification.
 
-On a tree before the CompAck check of the line buffers, thirteen directed
-protocol tests were run at other seeds on the ``sf256`` model,
-``proto_second_dirty`` at seeds 1 to 30 and ``proto_recall_stranger`` with
-the eleven forged tracker answer and CompAck tests at seeds 1 to 10 each, and
-all 150 runs passed.
+On an earlier tree, before the CompAck check of the line buffers, thirteen
+directed protocol tests were run at seeds other than their own on the
+``sf256`` model, ``proto_second_dirty`` at seeds 1 to 30 and
+``proto_recall_stranger`` with the eleven forged tracker answer and CompAck
+tests at seeds 1 to 10 each, and all 150 runs passed. These runs were not
+repeated on this tree.
 
 Long entries
 ------------
 
 The 74 long entries were run once on this tree with ``LONG=1`` and
-``run_tests.py --only``, two at a time beside a layout run and the builds of
-other trees. The plan and RTL coverage checks are not part of such a run.
+``run_tests.py --only``, two at a time beside a layout run and other builds.
+The plan and RTL coverage checks are not part of such a run.
 The two ``sf256`` entries ran on a build without coverage points. The
 runner's wall-clock limit was raised to 1,800 s, and the longest entry
 (``random_recall_long``) took 341 s, inside the default of 600 s. 72 entries
@@ -276,8 +278,9 @@ holder has still to answer. No later request, DMA write or WriteBack of the
 line is looked up before that answer, because a transaction ends only once
 every snoop response has arrived and the next one on its line is looked up
 after that (Corcovado-HN Interface Specification, sections Completions and
-acknowledgements and Races of atomics and I/O accesses). A late answer therefore carries the line as it was before the
-operation that snooped it, and never a line that a later operation changed.
+acknowledgements and Races of atomics and I/O accesses). A late answer
+therefore carries the line as it was before the operation that snooped it,
+and never a line that a later operation changed.
 The model applies the new line of an atomic when the atomic retires, after its
 last answer, so the answers to its SnpUnique, and to a SnpUnique it shares
 with an I/O write while the order is open, are checked against the current
@@ -304,7 +307,8 @@ current line only failed those three and ``dma_late_owner``, and one that
 applied the new line of an atomic at its AtomicData failed the six tests with
 an atomic answered late. A copy of the tests in which the late answer carried
 the line written since was refused at ``s_dat`` by the model in all seven
-tests of one line.
+tests of one line. These were one-off runs on an earlier tree, and the copies
+are not kept as rows of a fault table.
 
 An atomic on an unheld line reads memory before it sends any message. When an
 I/O line operation also reads the line during the burst, the model gives the
@@ -359,12 +363,13 @@ a CompAck that the core holds for a time, which the core models do for as
 long as a test asks. Such a CompAck is found only by the watchdog, and only if
 it never arrives.
 
-In a run of the 217 ``sf256`` and ``l16`` entries that are not long, no check
-fired. The longest wait of a later request behind an owed CompAck was 392
-cycles, in ``requester_ack_late``, and the longest CompAck owed was 13,360
-cycles, in ``proto_ack_early_table``, whose core sent no later request for
-the line. A ``txn`` used again while a Fwd snoop names its request is reached
-by no test, because the core models rest each ``txn``.
+In a run on an earlier tree, whose list held 217 ``sf256`` and ``l16`` entries
+that are not long, no check fired. The longest wait of a later request behind
+an owed CompAck was 392 cycles, in ``requester_ack_late``, and the longest
+CompAck owed was 13,360 cycles, in ``proto_ack_early_table``, whose core sent
+no later request for the line. These figures were not taken again on this
+tree. A ``txn`` used again while a Fwd snoop names its request is reached by
+no test, because the core models rest each ``txn``.
 
 The rule is broken on purpose in two tests through a hook of the core model,
 which every other test leaves off. ``requester_breach_txn`` sends a ReadShared
@@ -425,7 +430,10 @@ cores, so they are no longer asserted once a slice has recorded a protocol
 error. Each of the eight assertions of the hit and AXI read checkers was seen
 to fire on a broken copy of the tree (a wrong ARLEN, a reused ARID, an RID or
 RLAST corrupted by the memory model, a compare that skips or misnames an
-entry). These copies were deliberate test bugs in a build folder.
+entry). These copies were deliberate test bugs in a build folder. Only
+``a_recall_hit_any`` is checked again by rows of ``dv/top/test_faults.tsv``
+(section `Input rules on their driving units`_), and the other copies were
+one-off runs, not kept as rows.
 
 Every assertion is disabled while ``rst_n`` is low, and a reset may last a
 single rising edge. A property that compares with the cycle before therefore
@@ -438,8 +446,8 @@ checker from the first cycle after release.
 Test limits
 -----------
 
-The top-level tests leave the gaps below, which the known issues of the
-README list in short.
+The top-level tests leave the gaps below, which are listed in short in
+Corcovado-HN, section Known issues.
 
 The 48-cycle bounds of a far atomic and of a one-line partial I/O write on a
 line held by no core are measured at the ports by ``atomic_mdat_busy``,
@@ -484,10 +492,11 @@ written. These tests, ``dberr_buffer`` and ``dberr_victim`` also run at
 
 ``dberr_home_rows`` arms an upset of the line buffer before a far atomic, a
 partial I/O write and an I/O read of a line that a core holds dirty, each of
-which takes its line from SnpRespData, and before two full I/O writes. None
-of them reads memory, and the injection never lands, so the test fails and is
-in the known-failing list. RANDOM injection and recall or recovery answers
-that already carry a poisoned beat are not covered.
+which takes its line from SnpRespData, and before two full I/O writes. None of
+them reads memory, and the injection never lands, so the test fails and is in
+the known-failing list. ``dberr_home_rows_l16`` fails in the same way at the
+``l16`` sizes. RANDOM injection and recall or recovery answers that already
+carry a poisoned beat are not covered.
 
 DB_CORR counts each row read. A far atomic and a partial I/O write may read
 an upset row twice, for the operation and for the copy into the victim entry,
@@ -516,6 +525,9 @@ A copy of ``cvh_victim_recall`` whose recall compare skips entry 0, 1, 2 or
 take the highest free entry, so the low entries are seldom used, and every
 lookup compares its line against the recalling entries again.
 ``cvh_victim_recall_hit_chk`` fired on copies that skip entry 14 or 15.
+These were one-off runs, not kept as rows. The copies that skip entries
+0 to 3 are kept as rows of ``dv/top/test_faults.tsv``, with
+``recall_low_entries`` as their test.
 ``cvh_mem_rd`` accepts an R beat for a buffer with no outstanding read, so a
 retrying beat would set the retry bit of a free buffer. Only a memory that
 breaks AXI reaches it, and no test sends one.
@@ -598,7 +610,7 @@ Plan points    ``make coverage``, 293        146 of 146 reached,     this tree
 =============  ============================  ======================  ==========
 
 ``make coverage`` ran with ``JOBS=3`` at low priority, beside a layout run
-and the builds of other trees. It took 2,489 s and 5,062 CPU-seconds, of
+and other builds. It took 2,489 s and 5,062 CPU-seconds, of
 which the three builds took 675 s and the tests 3,979 CPU-seconds. The
 largest process held 1.6 GB, and the whole run at most 2.8 GB in samples
 taken every 10 s. It ran 297 entries and left out the 74 long ones. 294
@@ -608,9 +620,10 @@ the model carries line points on 10 more lines, so the line totals of the
 two runs differ.
 
 The counts include the first reset, in which the registers hold random
-power-up values, so an arm or a term can be reached there alone. A trial with
-the counts cleared after the first reset lost 10 arms and gave 95.7 % of
-lines and 98.0 % of branches, on a tree before expression coverage.
+power-up values, so an arm or a term can be reached there alone. On an
+earlier tree, before expression points were added, a trial with the counts
+cleared after the first reset lost 10 arms and gave 95.7 % of lines and
+98.0 % of branches. The trial was not repeated on this tree.
 
 The expression run left 48 points unreached. Ten of them are given in the
 following table with the case that would reach them.
@@ -678,12 +691,13 @@ kill and fails the run, as does a survivor not listed with its reason in
 ``make mutants`` runs ``dv/mutants/run.sh`` on every row. A fault in any unit
 renames code throughout the generated slice model, so a top-level copy of one
 row would rebuild the whole model. The top-level rows therefore share one
-combined copy at the ``l16`` sizes, and the unit rows one combined copy per
-bench. ``dv/mutants/combine.py`` writes each row's line so that the faulty
-text applies only when a selector equals the row's index, and the selector is
-read from ``+mutant_select`` at time zero. It rewrites assignments and
-conditions as in the following examples, for row K. A row whose line has
-another form gets a build of its own.
+combined copy, built at each size that their tests' entries name (``l16`` for
+most), and the unit rows one combined copy per bench.
+``dv/mutants/combine.py`` writes each row's line so that the faulty text
+applies only when a selector equals the row's index, and the selector is read
+from ``+mutant_select`` at time zero. It rewrites assignments and conditions
+as in the following examples, for row K. A row whose line has another form
+gets a build of its own.
 
 ::
 
@@ -714,10 +728,10 @@ gone      8       m30, m32, m33, m34, m35, m42 and m62 after the memory port spl
                   the area changes, m13 after the CompAck check of the trackers
 ========  ======  ======================================================================
 
-The run took 221 s and 583 CPU-seconds. The combined top-level copy was
-checked against single-row copies on four rows only (m26, m36, m46 and m76),
-which cover both rewritten forms, a module instantiated many times and two
-rows in one block. Each was killed on both with the same test log.
+The combined top-level copy was checked against single-row copies on four rows
+only (m26, m36, m46 and m76), which cover both rewritten forms, a module
+instantiated many times and two rows in one block. Each was killed on both
+with the same test log.
 
 Formal proofs
 =============
@@ -773,8 +787,8 @@ detached line buffers (``cvh_mem_rd``). Each is proved alone, at a small
 size, with its inputs free under assumptions. Data values reach none of these
 properties, so timers, payload registers, line data, attempt counts and the
 row decoder's check bits are cut. The proofs and their covers run in ``make
-formal``. The results are given in the following table, with the CPU time
-of each unit.
+formal``. The results are given in the following table, with the time of
+each unit in ``make formal`` at ``JOBS=1``.
 
 ===============  ====================  ====================  =====  ==============================
 Unit             Size                  Kind                  Time   Result
@@ -798,7 +812,7 @@ Unit             Size                  Kind                  Time   Result
                                        with bitwuzla, and
                                        again by abc pdr
                                        outside CI
-``cvh_sf``       with                  full proof,           374 s  pass, with covers reaching a
+``cvh_sf``       with                  full proof,           285 s  pass, with covers reaching a
                  ``cvh_sf_store``, 4   k-induction at depth         shared and a unique write by
                  sets (one row per     1 in six ranked              step 14, the first step
                  bank), 2 trackers,    tasks with 20                checked, and a unique write
@@ -808,14 +822,10 @@ Unit             Size                  Kind                  Time   Result
 ===============  ====================  ====================  =====  ==============================
 
 For the read unit, ``abc pdr`` did not decide the proof in 20 minutes
-without the invariants or in 300 s with them. The read unit and
-snoop-filter times are those of ``make formal`` at ``JOBS=1`` in the
-two-core ``.ci/run`` (333 s of wall-clock time for the snoop filter). They
-were taken before ``a_res_ack_comp`` and ``a_res_fwd_fallback`` were added.
-On the present tree the snoop-filter ``control`` task alone took 24 s of CPU
-time, against 22 s before both, and all seven snoop-filter tasks of ``make
-formal`` together took 326 s of CPU time in one ``sby`` run. The tracker
-times are those of ``make formal`` at ``JOBS=1`` on the present tree, beside
+without the invariants or in 300 s with them. The snoop-filter time is that
+of the 8-core ``.ci/run`` of this tree (section `Continuous integration`_).
+The read unit time was taken in a two-core ``.ci/run`` on an earlier tree and
+was not taken again. The tracker times are CPU time on this tree, beside
 other work on the machine (65 s and 105 s of wall-clock time). The 4-tracker
 proof is ``dv/formal/cvh_tracker_wide.sby``, which ``make formal`` runs with
 its ``prove`` and ``cover`` tasks. Its ``pdr`` task is run by hand outside CI
@@ -897,15 +907,15 @@ Invariant              Relation
                        has marked its completion as sent
 =====================  ===========================================================
 
-With yices, k-induction at depth 3 at the larger size took 1,234 s of CPU
-time in a run of its own, and with bitwuzla 28 s. At depth 2 its induction
-step fails on ``a_inv_state_free``. The wrapper still allows a CompAck table
-entry that no core owes a CompAck, because it lets a core mark an answer to a
-snoop that forwards nothing as forwarded (the known issue "Forged
-SnpRespFwded"). A cover added to a copy of the wrapper at 2 trackers reached
-such an entry in step 8 without ``m_res_fwd_fallback`` and in step 12 with
-it. With a further assumption that allows the Fwded flag only on answers to
-SnpSharedFwd and SnpUniqueFwd, the cover was not reached within 20 steps.
+With yices, k-induction at depth 3 at the larger size took 1,234 s of CPU time
+in a run of its own, and with bitwuzla 28 s. At depth 2 its induction step
+fails on ``a_inv_state_free``. The wrapper still allows a CompAck table entry
+that no core owes a CompAck, because it lets a core mark an answer to a snoop
+that forwards nothing as forwarded (Corcovado-HN, section Known issues, item
+Forged SnpRespFwded). A cover added to a copy of the wrapper at 2 trackers
+reached such an entry in step 8 without ``m_res_fwd_fallback`` and in step 12
+with it. With a further assumption that allows the Fwded flag only on answers
+to SnpSharedFwd and SnpUniqueFwd, the cover was not reached within 20 steps.
 
 The snoop-filter wrapper is instantiated with 2 trackers, the fewest that
 elaborate because a tracker number has at least one bit, so no RTL change
@@ -1101,29 +1111,30 @@ whatever scope it names, so the other checkers cannot be switched off one by
 one. On the tree the six tests pass and check that the traffic they need
 reached the ports.
 
-Every row was run once in its present form. Of the 33 rows for the rules, 32
-failed their test with the expected rule, and in 14 of them another
-assertion fired first on the same fault. ``a_env_recover_start`` did not
-fire with either of two breaks of ``cvh_recover``: a recovery that skips its
-drain trips ``a_reserve_after_drain`` of the recovery checker, but in
-``env_recover_l16`` no looked-up tracker, CompAck entry or detached buffer
-held a line of the set when it was taken. ``a_env_rsp_owed`` and
-``a_env_ack_owed`` have no row. The tracker refuses a snoop answer or a
-CompAck that no core owes under the same condition and records a protocol
-error in the same cycle, and both rules are turned off once a slice has
-recorded one, so no broken driver can make them fire.
-``a_env_res_snoop_some`` has no row either. The rows of the two
-``cvh_sf_chk`` rules break the result register of ``cvh_sf``. In
-``env_res_ack_comp`` a WriteBack that goes ahead asks for CompAck, and in
-``env_res_fwd_fallback`` a ReadUnique or MakeUnique that forwards loses its
-fallback read. Each failed ``env_random_l16`` with its rule as the only
-failed assertion, in 334 s and 231 s with the build of the copy. The four
-rows ``recall_skip_entry0`` to ``recall_skip_entry3`` skip one victim entry
-in the recall compare of ``cvh_victim_recall``. Each failed
-``recall_low_entries`` at three seeds through ``a_recall_hit_any``, in runs
-made by hand before the runner existed. With the assertion stop lifted the
-four copies pass, because the lookup compares the line against the recalling
-entries again and makes the request wait.
+Every row was run once in its present form, the rows of the two ``cvh_sf_chk``
+rules on this tree and the others on earlier trees. Of the 33 rows for the
+rules, 32 failed their test with the expected rule, and in 14 of them another
+assertion fired first on the same fault. ``a_env_recover_start`` did not fire
+with either of two breaks of ``cvh_recover``, so ``make test-faults`` fails on
+its row. A recovery that skips its drain trips ``a_reserve_after_drain`` of
+the recovery checker, but in ``env_recover_l16`` no looked-up tracker, CompAck
+entry or detached buffer held a line of the set when it was taken.
+``a_env_rsp_owed`` and ``a_env_ack_owed`` have no row. The tracker refuses a
+snoop answer or a CompAck that no core owes under the same condition and
+records a protocol error in the same cycle, and both rules are turned off once
+a slice has recorded one, so no broken driver can make them fire.
+``a_env_res_snoop_some`` has no row either. The rows of the two ``cvh_sf_chk``
+rules break the result register of ``cvh_sf``. In ``env_res_ack_comp`` a
+WriteBack that goes ahead asks for CompAck, and in ``env_res_fwd_fallback`` a
+ReadUnique or MakeUnique that forwards loses its fallback read. Each failed
+``env_random_l16`` with its rule as the only failed assertion, in 334 s and
+231 s with the build of the copy. The four rows ``recall_skip_entry0`` to
+``recall_skip_entry3`` skip one victim entry in the recall compare of
+``cvh_victim_recall``. Each failed ``recall_low_entries`` at three seeds
+through ``a_recall_hit_any``, in runs outside ``make test-faults``, which has
+not run these rows. With the assertion stop lifted the four copies pass,
+because the lookup compares the line against the recalling entries again and
+makes the request wait.
 
 Slice proof
 -----------
@@ -1145,12 +1156,12 @@ stated by the specification.
 ===============  ====================================  ==========================================
 Item             Limit                                 Effect
 ===============  ====================================  ==========================================
-Transactions     one per core and line, from the       the specification does not say whether a
-                 request to its CompAck                core may send a second request to a line
-                                                       while it owes the CompAck of the first
-``txn``          the line number                       a core's outstanding ``txn`` values must
-                                                       be distinct, which the specification does
-                                                       not state
+Transactions     one per core and line, from the       a second request for a line before the
+                 request to its CompAck                CompAck of the first, which requester
+                                                       obligation 12 allows, is not covered
+``txn``          the line number                       a ``txn`` used again before the CompAck
+                                                       of its request, which requester
+                                                       obligation 12 allows, is not covered
 Operations       no atomics or I/O line operations,    far atomics and the I/O bridge are not
                  data and poison zero                  covered
 Errors           scrubber, injection and timeouts      no set recovery is reached
@@ -1286,23 +1297,23 @@ slice unit for 20,000 cycles at seed 7. It passes with 59 Grants, 144 snoops
 and 288 data beats, and both lines complete a Grant, its data and its
 CompAck. Its first run failed ``a_excl_port`` in cycle 19,512 on a fault of
 the core model, which had answered a snoop and sent a WriteBack of the same
-line in one cycle. The model now keeps them a cycle apart. This only forbids
-input sequences, so the bounded result above, taken before the change, holds
-for the current model as well.
+line in one cycle. The core model keeps them a cycle apart. This only forbids
+input sequences, so the bounded result above, taken without that rule, holds
+for this model as well.
 
 Protocol models
 ===============
 
-The two rumur models, their sizes, decisions and counterexamples are
-described in the Corcovado-HN Protocol Models. ``make model`` runs both,
-outside CI, at five sizes. On this tree every size passed in 196 s (msg_race
-1,159,448 states in 19 s, msg_recall 2,468,646 in 83 s, pipe_ack 65,374 in
-5 s, pipe_recover 316,572 in 21 s and pipe_queue 62,719 in 16 s). The message model's recall size runs
-without the silent drop of a clean copy, the pipeline model's recovery size
-leaves out WriteBack, and the write-queue bound is checked with 6 sets in 2
-banks. The message model names no tracker or line buffer, so the htid rules
-are checked only in the pipeline model. Neither model covers atomics, I/O or
-credits.
+The two rumur models, their sizes, decisions and counterexamples are described
+in the Corcovado-HN Protocol Models. ``make model`` runs both, outside CI, at
+five sizes. On this tree every size passed in 196 s (msg_race 1,159,448 states
+in 19 s, msg_recall 2,468,646 in 83 s, pipe_ack 65,374 in 5 s, pipe_recover
+316,572 in 21 s and pipe_queue 62,719 in 16 s). The message model's recall
+size runs without the silent drop of a clean copy, the pipeline model's
+recovery size leaves out WriteBack, and the write-queue bound is checked with
+6 sets in 2 banks. The message model names no tracker or line buffer, so the
+htid rules are checked only in the pipeline model. Neither model covers
+atomics, I/O or credits.
 
 Continuous integration
 ======================
@@ -1360,9 +1371,18 @@ The following checks were not run on this tree:
 - ``make formal-slice``, ``make formal-slice-induction`` and ``make
   formal-slice-faults`` (last run before the answer masks, and three slice
   fault copies never run).
-- ``make formal-faults`` for the read unit and snoop-filter rows (last run
-  before the first-beat and CompAck checks of the trackers). Its ten tracker
-  rows were run on this tree and each was caught.
+- ``make formal-faults``. Its read unit rows and its first two snoop-filter
+  rows were last run before the first-beat and CompAck checks of the
+  trackers. Its ten tracker rows at 2 trackers and ``ack_write_entry0`` were
+  last run before the tracker wrapper assumed ``m_res_fwd_fallback``, and
+  each was caught.
+- ``make test-faults``, whose rows other than the two of the ``cvh_sf_chk``
+  rules were last run on earlier trees. It has never run the four
+  ``recall_skip_entry*`` rows, and it fails on the row of
+  ``a_env_recover_start``.
+- ``make -C model counterexamples``, which rebuilds the eleven
+  counterexamples named by the Corcovado-HN Design Review.
+- ``.ci/run`` on two cores, against which the CI budget of two hours is set.
 - The top-level suite at 8 snoop-filter sets, at which only the slice proof
   and its wrapper simulation run.
 - The long entries in ``make test`` with ``LONG=1``. They were run with
