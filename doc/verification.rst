@@ -776,6 +776,8 @@ order, an arbiter whose mask keeps the last winner, a retry queue that puts a
 new core ahead of the granted one). The lemmas ``a_tag_order``,
 ``a_queued_once`` and ``a_slot_range`` concern the wrappers' own bookkeeping
 and were shown to fail on a copy of the wrapper with one assumption removed.
+These copies were one-off runs, not kept as rows of
+``dv/formal/unit_faults.tsv``.
 
 Unit proofs of hazard and ownership
 -----------------------------------
