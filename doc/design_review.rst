@@ -7,13 +7,13 @@ Corcovado-HN Design Review
 Result
 ======
 
-The plan of Corcovado-HN was reviewed before design work by reviewers who had
-no part in it and were given only the requirements and the plan. They worked
-concrete cases through it, among them operations meeting on one line, full
-queues, and errors and resets in mid-operation, recomputed its budgets, and
-reported only faults they could show with a failing case. A second review
-found six further cases. The fixes of both reviews are part of the
-interface specification or the microarchitecture.
+The plan of Corcovado-HN was reviewed before design work, with the
+requirements and the plan as the only input. Concrete cases were worked
+through it, among them operations meeting on one line, full queues, and errors
+and resets in mid-operation, its budgets were recomputed, and only faults
+shown by a failing case were reported. A second review found six further
+cases. The fixes of both reviews are part of the interface specification or
+the microarchitecture.
 
 The covering column names tests as the top-level and unit test lists do,
 with unit tests marked. Where no test covers a case yet, the planned test is
@@ -36,7 +36,7 @@ No.   Failing case                                  Severity  Fix               
       the second recalls the line the first has               would not meet the clock.                 trackers hold one set and way,
       just granted.
                                                                                                         and the cvh_sf unit proof
-                                                                                                        (full proof, k-induction):
+                                                                                                        (full proof, k-induction depth 1):
                                                                                                         a_one_pass_per_set
 2     A tracker waiting to be looked up again       high      Every lookup is compared with the victim  recall_request and random_recall,
       loses its line to a recall started by                   entries still recalling. On a match the   the message model with recall, and
@@ -46,8 +46,8 @@ No.   Failing case                                  Severity  Fix               
                                                                                                         and the cvh_tracker unit proof
                                                                                                         (full, k-induction depth 3):
                                                                                                         a_head_recall
-3     A core sends Evict of a line and then         high      Requester obligation 3: no new request    the crossbar-side assertion, on in
-      ReadUnique of it on another credit. The read            for a line while its WriteBack or Evict   every top-level test
+3     A core sends Evict of a line and then         high      Requester obligation 3: no new request    the check of the crossbar model,
+      ReadUnique of it on another credit. The read            for a line while its WriteBack or Evict   on in every top-level test
       is served first, and the late Evict removes             waits for Comp.
       the core from P while it holds the line in
       M.
@@ -103,9 +103,9 @@ No.   Failing case                                  Severity  Fix               
 14    A Grant that goes through the tracker flag,   medium    P4 loads the ``m_rsp`` output register    latency
       the 64-input arbiter and the egress stage               directly when it is free.
       leaves after 10 cycles, not 8.
-15    One slice is about 70,000 cells even at 256   medium    Widths are derived from ``SF_SETS``.      ``make synth`` cell count and
-      sets, past the 40,000-cell layout limit, and            Layout runs at further reduced sizes or   ``make pnr``
-      the row at 256 sets is wider than the plan              unit by unit, chosen from the
+15    One slice is about 70,000 cells even at 256   medium    Widths are derived from ``SF_SETS``.      ``make synth-layout`` cell count
+      sets, past the 40,000-cell layout limit, and            Layout runs at further reduced sizes or   by unit, and ``make pnr``, which
+      the row at 256 sets is wider than the plan              unit by unit, chosen from the             has not passed on this tree
       stated.                                                 synthesized cell count.
 ====  ============================================  ========  ========================================  ==================================
 
@@ -193,24 +193,23 @@ No.   Failing case                                  Severity  Fix               
       same window.
 25    Passes to three sets of one bank are issued   high      P0 issues a pass only while the queued    cex_queue_credits (model run),
       with the write queue empty. One pass reads              writes and the passes in P1 to P4 of the  sf_wqueue (unit) and the queue
-      the bank in the cycle the queue would drain,            bank are fewer than four. Two queue       overflow assertion of the snoop
-      and a later pass writes into the full queue,            slots then suffice, and an assertion      filter checker,
-      losing a row.                                           checks that none overflows.
+      the bank in the cycle the queue would drain,            bank are fewer than four. Two queue       overflow assertion of the
+      and a later pass writes into the full queue,            slots then suffice, and an assertion      snoop-filter store checker
+      losing a row.                                           checks that none overflows.               (``a_no_overflow``),
                                                                                                         and the cvh_sf unit proof
-                                                                                                        (full proof, k-induction):
+                                                                                                        (full proof, k-induction depth 1):
                                                                                                         a_queue_room
 ====  ============================================  ========  ========================================  ==================================
 
 Third review
 ============
 
-The changes made after the slice main path landed (the CompAck table,
-the shared snoop-filter write queue and scrubber, memory retries and the
-failed-line table, set recovery and the full-set retry, far atomics and I/O
-line operations, and the I/O bridge) were reviewed in the same way by a
-reviewer who had no part in them and was given the requirements, the
-specification and the microarchitecture. The findings are given in the
-following table.
+The changes that followed the slice main path (the CompAck table, the shared
+snoop-filter write queue and scrubber, memory retries and the failed-line
+table, set recovery and the full-set retry, far atomics and I/O line
+operations, and the I/O bridge) were reviewed in the same way, with the
+requirements, the specification and the microarchitecture as input. The
+findings are given in the following table.
 
 ====  ============================================  ========  ========================================  ==================================
 No.   Failing case                                  Severity  Fix                                       Covering test or run
@@ -232,9 +231,10 @@ No.   Failing case                                  Severity  Fix               
                                                               buffer keeps the line hazard and the
                                                               way until the CompAck.
                                                                                                         and the cvh_mem_rd unit proof
-                                                                                                        (full) of the line hold to the
-                                                                                                        CompAck, and the cvh_tracker unit
-                                                                                                        proof (full, k-induction depth 3):
+                                                                                                        (full proof, k-induction depth 2)
+                                                                                                        of the line hold to the CompAck,
+                                                                                                        and the cvh_tracker unit proof
+                                                                                                        (full, k-induction depth 3):
                                                                                                         a_head_lb and the Grant window
                                                                                                         assertions
 28    A tracker in the CompAck table is reused for  low       AtomicData waits while its tracker's      atomic_tracker_ack_due
@@ -274,7 +274,7 @@ No.   Failing case                                  Severity  Fix               
       then starts recovery. The drain, as the                 specification (step 2) and the DRAIN
       recovery sequence states it, sees no                    state of the microarchitecture name only
       looked-up tracker, and SnpInvalidateSet                 looked-up trackers and recalling victim
-      reaches the core while it holds the Grant               entries. Both now also name CompAck
+      reaches the core while it holds the Grant               entries. Both also name CompAck
       without data. The CompData would then give              table entries (row 26) and line buffers.
       it the line in E with no filter entry.
 ====  ============================================  ========  ========================================  ==================================
@@ -309,8 +309,8 @@ No.   Failing case                                  Severity  Fix               
       behind the new read, no read completes, so              enters the check stage within two
       the limit never frees and the slice hangs.              cycles.
 35    Three sets of one slice fail together and     low       A read of a set that the sequencer        recover_sf_uncorr_counted_once,
-      the third is found while both recovery slots            refuses counts nothing, and a read        sf_count_once,
-      are held. It is not marked, so the lookup               parked on a mark counts no corrected      sf_count_slots_full,
+      the third is found while both recovery slots            refuses counts nothing, and a read        and sf_count_once,
+      are held. It is not marked, so the lookup               parked on a mark counts no corrected      sf_count_slots_full and
       that finds it again after the first release,            entry either, so both entries are         sf_count_corrected_row (unit)
       and every scrub read of it, counts its                  counted by the read that marks the set.
       uncorrectable entry again. A corrected entry            The specification states the rule for
@@ -323,16 +323,17 @@ No.   Failing case                                  Severity  Fix               
 Review of the home operations' data waits
 =========================================
 
-The waits of the home sequencer for the two data ports it shares were
-reviewed against the landed RTL. The findings are given in the following
+The waits of the home sequencer for the two data ports it shares were reviewed
+against the RTL before the fixes. The findings are given in the following
 table. Finding 36 did not reproduce at the slice, because the slice already
-held the CompData picks while AtomicData was offered, but nothing specified
-or asserted the bound. The top-level tests ``atomic_mdat_busy`` and
+held the CompData picks while AtomicData was offered, but nothing specified or
+asserted the bound. The top-level tests ``atomic_mdat_busy`` and
 ``io_sdat_busy`` are written from the specification's bounds, and each
 assertion named was seen to fail on a copy of the RTL broken on purpose in the
 build folder (deliberate test bugs: the credit hold removed, credits returned
 during the hold, the hold kept until the next operation, and CompData picks
-left running while AtomicData waits).
+left running while AtomicData waits). These were one-off runs, not kept as
+rows of a fault table.
 
 ====  ============================================  ========  ========================================  ==================================
 No.   Failing case                                  Severity  Fix                                       Covering test or run
@@ -343,7 +344,7 @@ No.   Failing case                                  Severity  Fix               
       prevent for good. Every far atomic and I/O              high. The specification bounds a far      most 8 cycles with ``m_dat_ready``
       line operation of the slice would then                  atomic on an unheld line at 48 cycles     high
       stall behind it until the tracker timeout.              from its last R beat to AtomicData.
-      On the landed RTL AtomicData followed its
+      Before the fix, AtomicData followed its
       last R beat by 16 to 18 cycles under a
       CompData stream (``hop_mdat_busy``).
 37    The sequencer's victim data write yields to   medium    Once the write has lost 4 cycles, the     io_sdat_busy, hop_sdat_busy
@@ -353,7 +354,7 @@ No.   Failing case                                  Severity  Fix               
       busy for 96 cycles, and an atomic and a                 and the write waits at most 15 cycles.    cycles
       partial I/O write copied inside it                      Credits are held rather than
       completed 83 cycles after their last R beat             ``s_dat_ready``, because a credited beat
-      on the landed RTL (``hop_sdat_busy``).                  is never stalled. The specification
+      before the fix (``hop_sdat_busy``).                     is never stalled. The specification
       Under sustained WriteData the wait has no               bounds the atomic and a one-line
       bound.                                                  partial I/O write at 48 cycles from the
                                                               last R beat.
@@ -363,9 +364,9 @@ Read unit under a read storm
 ============================
 
 The top-level test ``atomic_read_storm`` found the case given in the
-following table on the landed RTL. The assertions named were seen to fail on
-a copy of the RTL with the old pick in the build folder (a deliberate test
-bug).
+following table on the RTL before the fix. The assertions named were seen to
+fail on a copy of the RTL with the old pick in the build folder (a deliberate
+test bug). This was a one-off run, not kept as a row of a fault table.
 
 ====  ============================================  ========  ========================================  ==================================
 No.   Failing case                                  Severity  Fix                                       Covering test or run
@@ -383,30 +384,32 @@ No.   Failing case                                  Severity  Fix               
       errors, against reason 1 of the
       specification's progress rules.
                                                                                                         and the cvh_mem_rd unit proof
-                                                                                                        (full): invariant i_trk, a new
-                                                                                                        read finds a free buffer
+                                                                                                        (full proof, k-induction depth 2):
+                                                                                                        invariant i_trk, a new read finds
+                                                                                                        a free buffer
 ====  ============================================  ========  ========================================  ==================================
 
 Formal harness
 ==============
 
-The model of the cores in the slice proof needs two rules that the
-specification does not state. They are given in the following table.
+The model of the cores in the slice proof raised the two cases given in the
+following table. Requester obligation 12 of the interface specification
+settles both.
 
 ====  ============================================  ========  ========================================  ==================================
 No.   Failing case                                  Severity  Fix                                       Covering test or run
 ====  ============================================  ========  ========================================  ==================================
-39    A core holds two transactions with one        low       Open. The specification should require    cvh_owner_chk and the slice proof
-      ``txn``. A Grant, CompData or Comp then                 a core's outstanding transactions to      assume it; no test sends a
-      cannot be matched to its request, and a                 carry distinct ``txn`` values. The        repeated ``txn``
-      checker that follows a Grant to its                     checker's Grant table and the proof's
-      CompAck by ``tgt`` and ``txn`` follows                  model of the cores rely on it.
+39    A core holds two transactions with one        low       Requester obligation 12: no ``txn`` of a  the requester monitor in every
+      ``txn``. A Grant, CompData or Comp then                 core is used by two requests that wait    top-level test and
+      cannot be matched to its request, and a                 for a completion. The checker's Grant     requester_breach_txn, and
+      checker that follows a Grant to its                     table and the slice proof's core model    cvh_owner_chk and the slice proof,
+      CompAck by ``tgt`` and ``txn`` follows                  rely on it.                               which assume it
       the wrong one.
-40    A core sends a second request to a line       low       Open. The specification should say        the slice proof excludes it; the
-      while it still owes the CompAck of the                  whether this is allowed. The slice        top-level testbench was not read
-      first. Nothing in the requester                         proof's core model allows one             for it
-      obligations forbids it, and the hazard                  transaction per core and line, from the
-      chain then orders the two requests of one               request to its CompAck.
+40    A core sends a second request to a line       low       Requester obligation 12 allows it. The    requester_ack_late,
+      while it still owes the CompAck of the                  slice proof's core model allows one       requester_ack_late_l16 (plan point
+      first. Nothing in the requester                         transaction per core and line, from the   O7) and requester_breach_ack
+      obligations forbids it, and the hazard                  request to its CompAck, so the proof
+      chain then orders the two requests of one               excludes the case.
       core.
 ====  ============================================  ========  ========================================  ==================================
 
@@ -415,9 +418,10 @@ Second dirty SnpRespData for one recall
 =======================================
 
 The top-level test ``proto_second_dirty``, written from the specification's
-protocol errors, found the case given in the following table on the landed
-RTL. The three assertions named were seen to fail at seed 145 on a copy of
-the RTL without the fix in the build folder (a deliberate test bug).
+protocol errors, found the case given in the following table on the RTL
+before the fix. The three assertions named were seen to fail at seed 145 on a
+copy of the RTL without the fix in the build folder (a deliberate test bug).
+This was a one-off run, not kept as a row of a fault table.
 
 ====  ============================================  ========  ========================================  ==================================
 No.   Failing case                                  Severity  Fix                                       Covering test or run
@@ -440,7 +444,8 @@ R beat with no read in flight
 The read unit of the memory port had the fault given in the following table.
 The unit test ``mem_stray_beat`` was seen to fail with 30 errors on a copy of
 the RTL without the fix in the build folder (a deliberate test bug), with the
-bound checkers left out so that the test ran to its end.
+bound checkers left out so that the test ran to its end. This was a one-off
+run, not kept as a row of a fault table.
 
 ====  ============================================  ========  ========================================  ==================================
 No.   Failing case                                  Severity  Fix                                       Covering test or run
@@ -462,7 +467,8 @@ Paths through the tracker
 The layout by unit found the fault given in the following table. The two
 assertions named were seen to fire on copies of the RTL in the build folder
 (deliberate test bugs), one that ignores the registered hold and one whose
-ingress pops the retry queue once in 64 cycles.
+ingress pops the retry queue once in 64 cycles. These were one-off runs, not
+kept as rows of a fault table.
 
 ====  ============================================  ========  ========================================  ==================================
 No.   Failing case                                  Severity  Fix                                       Covering test or run
@@ -488,7 +494,8 @@ in the build folder (a deliberate test bug), with missing AtomicData and I/O
 completions, and ``a_dat_snoop_line_whole`` was seen to fire there. The unit
 test ``hop_snoop_gap_repeat`` was seen to fail on a copy whose tracker held
 the first-beat verdict for a fixed two cycles, where ``a_first_one_answer``
-fired on a SnpResp taken between the beats.
+fired on a SnpResp taken between the beats. These were one-off runs, not kept
+as rows of a fault table.
 
 ====  ============================================  ========  ========================================  ==================================
 No.   Failing case                                  Severity  Fix                                       Covering test or run
@@ -510,9 +517,10 @@ End of a far atomic
 ===================
 
 The two faults of the AtomicData handshake given in the following table were
-found on the landed RTL. The top-level and unit tests named fail there, and
-each assertion named was seen to fire on a copy of the RTL outside the tree
-with its fix taken out (a deliberate test bug).
+found on the RTL before the fixes. The top-level and unit tests named fail
+there, and each assertion named was seen to fire on a copy of the RTL outside
+the tree with its fix taken out (a deliberate test bug). These were one-off
+runs, not kept as rows of a fault table.
 
 ====  ============================================  ========  ========================================  ==================================
 No.   Failing case                                  Severity  Fix                                       Covering test or run
@@ -548,7 +556,8 @@ edge. Two bound checkers stopped such a run at the first edge after release,
 as given in the following table. Both were seen to fire in
 ``reset_one_edge_poison`` at seed 233 on a copy of the tree with the former
 checkers, ``a_poison_sticky`` at the release size and
-``a_sf_wait_vic_known`` at ``l16``.
+``a_sf_wait_vic_known`` at ``l16``. These were one-off runs, not kept as rows
+of a fault table.
 
 ====  ============================================  ========  ========================================  ==================================
 No.   Failing case                                  Severity  Fix                                       Covering test or run
