@@ -7,6 +7,7 @@ import argparse
 import concurrent.futures
 import os
 import pathlib
+import re
 import subprocess
 import sys
 import threading
@@ -61,16 +62,19 @@ def run_one(build, entry, timeout, logs):
         timeout *= COVERAGE_SLOWDOWN
     started = time.time()
     cpu = 0.0
+    status = None
     try:
         output, status, cpu = run_timed(command, timeout, environment)
         passed = status == 0 and "RESULT PASS" in output
         if status is None:
             output += f"\nTIMEOUT after {timeout} s\n"
+        elif status < 0:
+            output += f"\ncrashed with signal {-status}\n"
     except OSError as error:
         output = f"cannot run {binary}: {error}\n"
         passed = False
     log.write_text(" ".join(command) + "\n" + output + f"CPU {cpu:.2f} s\n")
-    return name, seed, passed, time.time() - started, cpu, output
+    return name, seed, passed, status, time.time() - started, cpu, output
 
 
 def run_timed(command, timeout, environment):
@@ -93,8 +97,37 @@ def run_timed(command, timeout, environment):
     return output, None if expired else process.returncode, usage.ru_utime + usage.ru_stime
 
 
+# ----------------------------------------------------------------------------
+# Known failures
+# ----------------------------------------------------------------------------
 def known_failing():
-    return {fields[0]: " ".join(fields[1:]) for fields in read_list(CASES / "known_failing.txt")}
+    """Name: (quoted error text, reason) of each entry of known_failing.txt.
+    An entry without a quoted text gets None, so that its test fails."""
+    known = {}
+    for fields in read_list(CASES / "known_failing.txt"):
+        match = re.fullmatch(r'"([^"]+)"\s*(.*)', " ".join(fields[1:]))
+        known[fields[0]] = (match.group(1), match.group(2)) if match else (None, " ".join(fields[1:]))
+    return known
+
+
+def first_error(output, status):
+    """The line that says why the run failed. A time-out, crash or assertion
+    comes ahead of the ERROR lines, because it stopped the run."""
+    lines = output.splitlines()
+    stopped = [line for line in lines if line.startswith(("TIMEOUT after", "crashed with signal")) or "%Error" in line]
+    errors = [line for line in lines if line.startswith(("ERROR", "cannot"))]
+    return (stopped + errors + [f"exit status {status} and no error line"])[0]
+
+
+def fails_as_listed(output, status, text):
+    """True if the run ended in its own RESULT FAIL line, with no time-out,
+    crash or assertion, and its first ERROR line holds the listed text."""
+    if text is None or status != 1 or "%Error" in output:
+        return False
+    if not re.search(r"^RESULT FAIL ", output, re.MULTILINE):
+        return False
+    first = next((line for line in output.splitlines() if line.startswith("ERROR")), "")
+    return text in " ".join(first.split())
 
 
 # ----------------------------------------------------------------------------
@@ -200,28 +233,31 @@ def main():
             stale.unlink()
     for entry in order:
         data_file(build, entry[0]).unlink(missing_ok=True)
-    passed = failed = 0
+    passed = failed = expected = 0
     total_cpu = 0.0
     runs = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
         futures = [pool.submit(run_one, arguments.build, entry, arguments.timeout, logs) for entry in order]
         for entry, future in zip(order, futures):
-            name, seed, ok, seconds, cpu, output = future.result()
+            name, seed, ok, status, seconds, cpu, output = future.result()
             total_cpu += cpu
             runs.append((entry, ok))
-            if name in known:
-                if ok:
-                    print(f"XPASS {name} seed={seed} ({seconds:.0f} s, cpu {cpu:.1f} s) listed as failing: {known[name]}")
-                    failed += 1
-                else:
-                    print(f"XFAIL {name} seed={seed} ({seconds:.0f} s, cpu {cpu:.1f} s) {known[name]}")
-                continue
-            if ok:
-                print(f"PASS  {name} seed={seed} ({seconds:.0f} s, cpu {cpu:.1f} s)")
+            timing = f"({seconds:.0f} s, cpu {cpu:.1f} s)"
+            if ok and name in known:
+                print(f"XPASS {name} seed={seed} {timing} listed as failing: {known[name][1]}")
+                failed += 1
+            elif ok:
+                print(f"PASS  {name} seed={seed} {timing}")
                 passed += 1
+            elif name in known and fails_as_listed(output, status, known[name][0]):
+                print(f"XFAIL {name} seed={seed} {timing} {known[name][1]}")
+                expected += 1
+            elif name in known:
+                listed = f'"{known[name][0]}"' if known[name][0] else "no quoted error text"
+                print(f"FAIL  {name} seed={seed} {timing} {first_error(output, status)} (listed as failing with {listed})")
+                failed += 1
             else:
-                first_error = next((line for line in output.splitlines() if line.startswith(("ERROR", "TIMEOUT", "cannot"))), "")
-                print(f"FAIL  {name} seed={seed} ({seconds:.0f} s, cpu {cpu:.1f} s) {first_error}")
+                print(f"FAIL  {name} seed={seed} {timing} {first_error(output, status)}")
                 failed += 1
 
     print(f"cpu of the tests: {total_cpu:.0f} s")
@@ -233,6 +269,7 @@ def main():
         more_passed, more_failed = coverage_checks(build, runs, arguments.coverage)
         passed += more_passed
         failed += more_failed
+    print(f"{expected} known failures reported as XFAIL, not counted below")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 
