@@ -119,8 +119,14 @@ more. That is 60 fillers at the release size, 12 at ``l16`` and 4 at ``l8``.
 
 Each test has a cycle watchdog, and the runner gives it a wall-clock limit,
 five times longer on a build with coverage points. Tests that fail today are
-listed with their reason in ``dv/tests/cases/known_failing.txt``. On this tree
-it holds ``dberr_home_rows`` and ``dberr_home_rows_l16`` (section Test
+listed in ``dv/tests/cases/known_failing.txt``, each with its reason and the
+text of its first ERROR line in quotes, without the cycle. A listed test is
+reported as XFAIL and is not counted only if its run ends in its RESULT line
+with no time-out, assertion or crash, and its first ERROR line holds that
+text. Any other failure of a listed test counts as a FAIL with its first
+error, and a listed test that passes counts as a failure (XPASS). The runner
+prints the number of XFAIL results above its summary line. On this tree the
+list holds ``dberr_home_rows`` and ``dberr_home_rows_l16`` (section Test
 limits) and the three reduced entries given in the following table.
 
 ================================  ======================================  ==============================
@@ -153,10 +159,10 @@ the eight reads that fill the limit at cycles 92 to 190, one more read at
 cycle 243 (the one failed attempt) and no other read until cycle 5,798, while
 the test's 372 misses, sent at once, waited for that tracker. The figures in
 the table and in this paragraph were taken on an earlier tree and were not
-taken again. On this tree ``order_io_grant_l16`` failed as listed in ``make
-coverage``, and the two ``l8`` entries in the run of the long entries. The
-test limits of all three stay as they are, because none of them follows from
-a bound of the specification.
+taken again. On this tree all five listed tests failed with their listed
+first error in one run of ``run_tests.py --only`` with ``LONG=1``. The test
+limits of the three reduced entries stay as they are, because none of them
+follows from a bound of the specification.
 
 On an earlier tree, before the CompAck check of the line buffers, thirteen
 directed protocol tests were run at seeds other than their own on the

@@ -115,8 +115,9 @@ make test
 `make ci` runs `.ci/run`, which installs the packages it needs, runs `make
 test`, `make lint`, `make elab`, `make formal` and `make mutants`, and ends
 with "N passed, N failed", in which lint, elaboration, the formal proofs and
-the mutant table count as one test each. The tests listed as known failing
-are reported as XFAIL and are not counted, and a listed test that passes
+the mutant table count as one test each. A test listed as known failing is
+reported as XFAIL and is not counted only if it fails with the first error
+that its entry quotes, and a listed test that passes or fails otherwise
 counts as a failure. The long entries are reported as SKIP and run only with
 `LONG=1`. The make targets are listed in the following table.
 
