@@ -103,6 +103,14 @@ UNIT_HOLD_MARGIN_cvh_sf_store     := 20
 # from hold_la to hold_hit through the unit, so its repair aims at 30 ps.
 UNIT_SETUP_MARGIN_cvh_victim      := 30
 
+# cvh_tracker met setup and hold after global routing (+1.1 ps and +2.2 ps)
+# and ended at -8.5 ps of setup at WC, on the path from dfirst_src to
+# dfirst_taken through the unit, and at -9.2 ps of hold at BC, from alloc_trk
+# into the write address of a fakeregfile_32x46 macro, after detailed
+# routing. Its repair aims at the margins of cvh_victim.
+UNIT_SETUP_MARGIN_cvh_tracker     := 30
+UNIT_HOLD_MARGIN_cvh_tracker      := 20
+
 # Macro placement by hand; other units leave it to the flow's macro placer.
 # The fakeram7_64x256 has every pin on one short edge. In the third
 # cvh_sf_store run the macro placer turned the pin edges of two macro columns
