@@ -342,8 +342,9 @@ records the SHA-1 of its inputs in ``build/pnr/<unit>/inputs.sha1``. The
 inputs are the RTL files that the flow reads, ``config.mk``,
 ``cvh_unit.sdc``, ``hold_repair.tcl``, ``unit_checks.tcl`` and
 ``cvh_sf_store_macros.tcl``. The settings and scripts are hashed without
-their comment and blank lines, so that a comment edit does not call for a new
-layout. A unit whose inputs no longer match those hashes fails until it is
+their comment and blank lines, and ``config.mk`` also without the settings of
+other units (``UNIT_<NAME>_<unit>``), so that a comment edit or another
+unit's setting does not call for a new layout. A unit whose inputs no longer match those hashes fails until it is
 laid out again. The budget table
 is not among them, because ``make pnr-retime`` times a routed unit again
 after a change of it.

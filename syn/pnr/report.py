@@ -65,23 +65,32 @@ def file_sha1(path):
 
 
 # The flow settings and scripts are hashed without their comment and blank
-# lines, so that a comment edit does not call for a new layout. RTL files are
+# lines, so that a comment edit does not call for a new layout, and the
+# settings without those of other units (UNIT_<NAME>_<unit>). RTL files are
 # hashed whole.
-def input_sha1(path):
+def input_sha1(path, unit):
     if not path.endswith((".mk", ".tcl", ".sdc")):
         return file_sha1(path)
     if not os.path.isfile(path):
         raise ReportError(f"missing file {path}")
+    other = re.compile(rb"\s*UNIT_[A-Z]+(?:_[A-Z]+)*_(cvh_\w+)\s*[:?+]?=")
+    kept = []
     with open(path, "rb") as handle:
-        lines = [line for line in handle.read().splitlines()
-                 if line.strip() and not line.lstrip().startswith(b"#")]
-    return hashlib.sha1(b"\n".join(lines)).hexdigest()
+        for line in handle.read().splitlines():
+            if not line.strip() or line.lstrip().startswith(b"#"):
+                continue
+            match = other.match(line)
+            if match and match.group(1).decode() != unit:
+                continue
+            kept.append(line)
+    return hashlib.sha1(b"\n".join(kept)).hexdigest()
 
 
 def write_stamp(path, inputs):
+    unit = os.path.basename(os.path.dirname(os.path.abspath(path)))
     with open(path, "w", encoding="utf-8") as handle:
         for name in inputs:
-            handle.write(f"{input_sha1(os.path.join(ROOT, name))}  {name}\n")
+            handle.write(f"{input_sha1(os.path.join(ROOT, name), unit)}  {name}\n")
 
 
 def unit_figures(pnr_dir, unit):
@@ -99,7 +108,7 @@ def unit_figures(pnr_dir, unit):
     if not lines or not all(stamp):
         raise ReportError(f"unparsed input hashes {path}")
     for match in stamp:
-        if input_sha1(os.path.join(ROOT, match.group(2))) != match.group(1):
+        if input_sha1(os.path.join(ROOT, match.group(2)), unit) != match.group(1):
             raise ReportError(f"{match.group(2)} changed since the layout, run make pnr")
 
     # Cells, area and utilization after the final stage
