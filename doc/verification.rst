@@ -1357,8 +1357,8 @@ cache are given in the following table.
 ========  ===============================  ====================================
 Cores     Machine                          Result
 ========  ===============================  ====================================
-8         carrying one layout run with     "406 passed, 0 failed", 1,362 s and
-          eight threads                    4,014 CPU-seconds, peak 5.0 GB
+8         carrying one layout run with     "406 passed, 0 failed", 1,642 s and
+          eight threads                    4,393 CPU-seconds, peak 5.0 GB
 ========  ===============================  ====================================
 
 The run was not repeated on two cores for this tree.
@@ -1368,14 +1368,14 @@ The steps of the 8-core run are given in the following table.
 ================  ==========  ==========  ============================================
 Step              Wall-clock  CPU         Note
 ================  ==========  ==========  ============================================
-``make test``     758 s       2,668 s     unit suite 173 s, top-level builds 352 s,
-                                          top-level suite 405 s
-``make mutants``  334 s       618 s       82 rows
-``make lint``     812 s       150 s       at low priority
-``make elab``     87 s        90 s        at low priority
-``make formal``   460 s       482 s       seven proofs with their covers and five
+``make test``     905 s       2,898 s     unit suites 500 s, top-level builds 463 s,
+                                          top-level suite 441 s
+``make mutants``  429 s       655 s       82 rows
+``make lint``     1,000 s     164 s       at low priority
+``make elab``     107 s       111 s       at low priority
+``make formal``   530 s       559 s       seven proofs with their covers and five
                                           wrapper simulations, ``JOBS=1``
-                                          (``cvh_sf`` 285 s)
+                                          (``cvh_sf`` 343 s)
 ================  ==========  ==========  ============================================
 
 Not run
