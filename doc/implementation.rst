@@ -399,7 +399,7 @@ Unit                 Utilization                           Hold      Hold
                                                            buffers   slack
                                                                      aim
 ===================  ====================================  ========  ======
-``cvh_tracker``      40 %                                  20 %      0 ps
+``cvh_tracker``      40 %                                  20 %      20 ps
 ``cvh_sf_store``     45 %, banks placed by                 100 %     20 ps
                      ``cvh_sf_store_macros.tcl``
 ``cvh_ingress``      40 %                                  20 %      0 ps
@@ -435,9 +435,10 @@ of the units that ``syn/pnr/config.mk`` names. The fakeregfile and fakeram7
 macros ask 50 ps of hold at every input pin, so each short path into them is
 padded with buffers. The hold slack aim is the flow's ``HOLD_SLACK_MARGIN``,
 set per unit in ``syn/pnr/config.mk``. Setup repair aims at 0 ps in every
-unit but ``cvh_victim``, whose repair aims at 30 ps (``SETUP_SLACK_MARGIN``),
-because a run that met setup after global routing with +0.8 ps ended at
--9.9 ps at WC after detailed routing.
+unit but ``cvh_victim`` and ``cvh_tracker``, whose repair aims at 30 ps
+(``SETUP_SLACK_MARGIN``), because runs that met setup after global routing
+with +0.8 ps and +1.1 ps ended at -9.9 ps and -8.5 ps at WC after detailed
+routing.
 
 Results
 -------
@@ -447,43 +448,57 @@ given in the following table, with slack in picoseconds, each timed with the
 budget table of this tree. Every unit in it has all nets routed and no DRC
 violation left by the detailed router.
 
-===================  ======  =======  ===========  ========  ======  ========  ======  =======
-Unit                 Cells   Area     Utilization  WC setup  WC      BC setup  BC      Verdict
-                             (um2)                           hold              hold
-===================  ======  =======  ===========  ========  ======  ========  ======  =======
-``cvh_ingress``      24,626  3,273.7  40.4 %       +73.7     +22.8   +631.9    +8.1    pass
-``cvh_sf``           21,540  3,025.7  43.6 %       -20.7     +5.8    +161.8    +2.7    miss
-``cvh_victim``       25,301  3,434.5  42.4 %       +8.3      +40.8   +138.2    +1.5    pass
-``cvh_mem_rd``       16,735  2,090.0  34.2 %       +8.7      +31.1   +261.3    +11.2   pass
-``cvh_homeop``       14,272  1,584.3  43.9 %       +101.9    +48.1   +205.9    +21.6   pass
-``cvh_databuf``      13,162  2,937.6  44.1 %       +396.9    +48.8   +722.2    +7.7    pass
-``cvh_mem_wr``       10,820  1,432.8  44.4 %       +555.1    +24.2   +688.9    +9.8    pass
-``cvh_dsend``        10,109  1,286.6  44.4 %       +60.8     +49.0   +199.1    +15.1   pass
-``cvh_io_in``        6,962   955.8    45.7 %       +590.5    +19.4   +690.8    +7.6    pass
-``cvh_hop_snpbuf``   5,923   1,445.2  44.7 %       +348.3    +44.5   +429.0    +18.9   pass
-``cvh_snoop``        7,123   630.1    26.0 %       +68.8     +48.6   +351.8    +15.3   pass
-``cvh_mem_flt``      2,694   375.6    42.3 %       +51.9     +45.1   +335.2    +22.0   pass
-``cvh_hop_payload``  6,187   1,857.3  47.1 %       +523.1    +39.7   +766.3    +12.2   pass
-``cvh_recover``      2,751   253.6    5.4 %        +27.8     +73.8   +150.0    +33.0   pass
-``cvh_egress``       1,622   150.5    49.5 %       +236.2    +51.7   +346.2    +25.4   pass
-===================  ======  =======  ===========  ========  ======  ========  ======  =======
+===================  ======  ========  ===========  ========  ======  ========  ======  =======
+Unit                 Cells   Area      Utilization  WC setup  WC      BC setup  BC      Verdict
+                             (um2)                            hold              hold
+===================  ======  ========  ===========  ========  ======  ========  ======  =======
+``cvh_tracker``      35,832  4,946.0   42.9 %       +3.8      +48.5   +284.0    +4.9    pass
+``cvh_sf_store``     47,461  29,486.9  46.8 %       +35.7     +34.3   +336.5    +6.1    pass
+``cvh_ingress``      24,626  3,273.7   40.4 %       +73.7     +22.8   +631.9    +8.1    pass
+``cvh_sf``           21,540  3,025.7   43.6 %       -20.7     +5.8    +161.8    +2.7    miss
+``cvh_victim``       25,301  3,434.5   42.4 %       +8.3      +40.8   +138.2    +1.5    pass
+``cvh_mem_rd``       16,735  2,090.0   34.2 %       +8.7      +31.1   +261.3    +11.2   pass
+``cvh_homeop``       14,272  1,584.3   43.9 %       +101.9    +48.1   +205.9    +21.6   pass
+``cvh_databuf``      13,162  2,937.6   44.1 %       +396.9    +48.8   +722.2    +7.7    pass
+``cvh_mem_wr``       10,820  1,432.8   44.4 %       +555.1    +24.2   +688.9    +9.8    pass
+``cvh_dsend``        10,109  1,286.6   44.4 %       +60.8     +49.0   +199.1    +15.1   pass
+``cvh_io_in``        6,962   955.8     45.7 %       +590.5    +19.4   +690.8    +7.6    pass
+``cvh_hop_snpbuf``   5,923   1,445.2   44.7 %       +348.3    +44.5   +429.0    +18.9   pass
+``cvh_snoop``        7,123   630.1     26.0 %       +68.8     +48.6   +351.8    +15.3   pass
+``cvh_mem_flt``      2,694   375.6     42.3 %       +51.9     +45.1   +335.2    +22.0   pass
+``cvh_hop_payload``  6,187   1,857.3   47.1 %       +523.1    +39.7   +766.3    +12.2   pass
+``cvh_recover``      2,751   253.6     5.4 %        +27.8     +73.8   +150.0    +33.0   pass
+``cvh_egress``       1,622   150.5     49.5 %       +236.2    +51.7   +346.2    +25.4   pass
+===================  ======  ========  ===========  ========  ======  ========  ======  =======
 
-The last ``cvh_victim`` run and the second ``cvh_sf`` run were laid out with
-the budget table of this tree. The other units were laid out with the table that came
-before it, which widened only the worst paths through each unit by endpoint,
-and were timed again with this one by ``make pnr-retime``. Their RTL and
-floorplans are those of this tree. Timing them again moved the WC setup
-slack of ``cvh_mem_rd`` from -31.0 ps to +8.7 ps, of ``cvh_dsend`` from +9.4
-ps to +60.8 ps, of ``cvh_snoop`` from +39.8 ps to +68.8 ps, of
-``cvh_recover`` from +123.8 ps to +27.8 ps and of ``cvh_hop_snpbuf`` from
-+391.3 ps to +348.3 ps, and left that of the others unchanged.
-``cvh_mem`` passes as its three sub-units.
+``cvh_tracker``, ``cvh_sf_store``, the last ``cvh_victim`` run and the second
+``cvh_sf`` run were laid out with the budget table of this tree. The other
+units were laid out with the table that came before it, which widened only
+the worst paths through each unit by endpoint, and were timed again with this
+one by ``make pnr-retime``. Their RTL and floorplans are those of this tree.
+Timing them again moved the WC setup slack of ``cvh_mem_rd`` from -31.0 ps to
++8.7 ps, of ``cvh_dsend`` from +9.4 ps to +60.8 ps, of ``cvh_snoop`` from
++39.8 ps to +68.8 ps, of ``cvh_recover`` from +123.8 ps to +27.8 ps and of
+``cvh_hop_snpbuf`` from +391.3 ps to +348.3 ps, and left that of the others
+unchanged. ``cvh_mem`` passes as its three sub-units.
+
+``cvh_tracker`` and ``cvh_sf_store`` were judged by the ``report.py`` of this
+tree, with the input hashes, the step-log checks and the SDC hash. The other
+units were judged by the script of the tree before, which had none of these
+three checks, and their builds were not kept, so they were not judged again.
+The ``cvh_sf_store`` run was started before ``make pnr`` wrote input hashes,
+so its ``inputs.sha1`` was written after the run by the function of
+``report.py`` from the files of the commit it ran from, whose RTL and
+settings of that unit are those of this tree. It was then timed again by
+``make pnr-retime`` to write the SDC hash, with the same slack.
 
 The ``make pnr`` runs of ``cvh_databuf``, ``cvh_victim``, ``cvh_ingress`` and
 ``cvh_sf`` on this tree were made one unit at a time with eight flow threads,
-on a machine of 8 cores and 24 GB that also ran builds and tests. They are
-given in the following table, with their wall-clock time and the peak memory
-of their largest step.
+on a machine of 8 cores and 24 GB that also ran builds and tests. Those of
+``cvh_sf_store`` and ``cvh_tracker`` were made on a machine of the same size,
+``cvh_sf_store`` alone and ``cvh_tracker`` beside ``.ci/run`` in its first
+run and alone in its second. The runs are given in the following table, with
+their wall-clock time and the peak memory of their largest step.
 
 ===========================  ==========  =======  ======================================
 Run                          Time        Peak     Result
@@ -500,6 +515,16 @@ Run                          Time        Peak     Result
                                                   routing
 ``cvh_sf``, second           1,579 s     9.9 GB   -20.7 ps at WC
 ``cvh_victim``, third        1,304 s     10.5 GB  pass, with setup repair aiming at 30 ps
+``cvh_sf_store``, first      1,994 s     24.4 GB  stopped by the kernel for lack of
+                                                  memory in detailed routing, eight
+                                                  threads, alone on the machine
+``cvh_sf_store``, continued  3,292 s     23.4 GB  pass, continued from the global route
+                                                  of the first with five threads
+``cvh_tracker``, first       3,019 s     14.0 GB  -8.5 ps at WC and -9.2 ps of hold at
+                                                  BC, +1.1 ps and +2.2 ps after global
+                                                  routing
+``cvh_tracker``, second      2,313 s     14.1 GB  pass, with setup and hold repair aiming
+                                                  at 30 ps and 20 ps
 ===========================  ==========  =======  ======================================
 
 Both ``cvh_sf`` runs miss setup at WC on the path from ``queue_count`` to
@@ -510,19 +535,21 @@ plus the 150 ps pad. The routed unit takes 338 ps (first run) and 359 ps
 (second run) on it. The second ``cvh_victim`` run missed in the same way on
 the path from ``hold_la`` to ``hold_hit``, which its budgets leave 561 ps and
 the routed unit took 571 ps, and the third passed with its setup repair
-aiming at 30 ps. Routing lengthened the path of ``cvh_mem_rd``
-from ``bw_set`` to ``bw_ways`` by 81 ps over its delay in the slice, and that
-of ``cvh_sf`` by 167 ps and 188 ps, so the 150 ps pad does not cover every
-path through a unit. A larger pad moves every budget of the table and was
-not tried.
+aiming at 30 ps. The first ``cvh_tracker`` run missed in the same way on the
+path from ``dfirst_src`` to ``dfirst_taken``, which the routed unit took
+708 ps, and its hold miss lies on a port that drives the write address of a
+``fakeregfile_32x46`` macro, like those of ``cvh_victim``. Routing lengthened
+the path of ``cvh_mem_rd`` from ``bw_set`` to ``bw_ways`` by 81 ps over its
+delay in the slice, and that of ``cvh_sf`` by 167 ps and 188 ps, so the
+150 ps pad does not cover every path through a unit. A larger pad moves every
+budget of the table and was not tried. The path of ``cvh_sf`` could instead
+be shortened in the RTL by computing the room of each bank a cycle ahead into
+a register, which would change the budget table too, so every unit would be
+timed again and some laid out again.
 
-Units not laid out
-------------------
-
-``cvh_tracker`` and ``cvh_sf_store`` have not been laid out on this tree.
-Earlier trees needed about 10 GB and more than two hours for the detailed
-route of ``cvh_tracker``, and 22.5 GB and 1 h 46 min for ``cvh_sf_store``,
-which must therefore run alone on a machine of 24 GB.
+The detailed route of ``cvh_sf_store`` needs 23.4 GB with five threads and
+passed 24.4 GB with eight, so the unit must run alone on a machine of 24 GB
+with five threads or fewer.
 
 Gate level
 ==========
@@ -612,7 +639,6 @@ Not run
 
 The following were not run on this tree:
 
-- The layout of ``cvh_tracker`` and ``cvh_sf_store``.
 - The complete slice netlist under all eight slices (``FULL_SLICES=1``), and
   the gate netlist in more than one slice.
 - The layout of the slice's own logic outside its units (2,133 cells), and of

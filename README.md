@@ -176,12 +176,12 @@ and the Corcovado-HN Implementation.
 | The same with 8 trackers, 16 victim entries and 8 reads | slack 260 ps or more | 163,312 cells and 54 macros, +605.7 ps | `make synth-layout` |
 | Largest unit at the layout configuration | 40,000 cells (one layout run) | 36,052 cells (`cvh_tracker`) | `make synth-layout` |
 | Gate-level netlist of the layout-configuration slice, in slice 0: cell functions, `smoke`, `random_shared`, reset from X in Icarus | every check passes | 4 passed, 0 failed, and the output of both tests the same as the RTL model's but for the netlist's own count | `make gl` |
-| Units of one slice laid out at 2604 ps, both corners, with the port budgets of `syn/pnr/budgets.sdc` | every unit passes | 12 of the 13 units laid out on this tree pass (14 of 15 runs, `cvh_mem` as its three sub-units), `cvh_sf` misses setup by 17.5 ps at best, and `cvh_tracker` and `cvh_sf_store` of the 15 units were not laid out, not met | `make pnr`, `make pnr-retime` |
+| Units of one slice laid out at 2604 ps, both corners, with the port budgets of `syn/pnr/budgets.sdc` | every unit passes | 14 of the 15 units pass (16 of 17 runs, `cvh_mem` as its three sub-units), and `cvh_sf` misses setup by 17.5 ps at best after two attempts, not met | `make pnr`, `make pnr-retime` |
 
 ## 6. Known issues
 
-This tree is not a release, because `cvh_tracker` and `cvh_sf_store` have not
-been laid out on it and `cvh_sf` misses setup by 17.5 ps after two attempts.
+This tree is not a release, because `cvh_sf` misses setup by 17.5 ps after
+two layout attempts.
 Every item below is a missed target, an open proof, a check not run on this
 tree or a weakness found by review. The list of known failing tests holds
 `dberr_home_rows` and `dberr_home_rows_l16` (row Data-buffer upsets at the top
@@ -192,8 +192,9 @@ following table.
 
 | Item | Reason |
 |---|---|
-| Layout of `cvh_sf` | Setup at WC misses in both attempts, by 17.5 ps at best, with hold, BC and DRC met. The path from `queue_count` to `rcv_row_done` through the unit takes 338 ps and 359 ps after routing against the 321 ps its budgets leave (171 ps in the slice plus the 150 ps pad). A larger pad moves every budget of the table and was not tried. |
-| Layout of this tree | `cvh_tracker` and `cvh_sf_store` have not been laid out on this tree. Each needs a machine of 24 GB alone for about two hours, for about 10 GB and 22.5 GB in their detailed routes. |
+| Layout of `cvh_sf` | Setup at WC misses in both attempts, by 17.5 ps at best, with hold, BC and DRC met. The path from `queue_count` to `rcv_row_done` through the unit takes 338 ps and 359 ps after routing against the 321 ps its budgets leave (171 ps in the slice plus the 150 ps pad). A larger pad, or a register for the room of each bank in the RTL, changes every budget of the table, and neither was tried. |
+| Layout judged by two report scripts | `cvh_tracker` and `cvh_sf_store` were judged by the `syn/pnr/report.py` of this tree. The other 13 units were judged by the script of the tree before, without its input hashes, step-log checks and SDC hash, and their routed builds were not kept, so they were not judged again. The input hashes of the `cvh_sf_store` run were written after it, from the commit it ran from. |
+| Layout memory | The detailed route of `cvh_sf_store` needs 23.4 GB with five threads and passed 24.4 GB with eight, so it runs alone on a machine of 24 GB with five threads or fewer. |
 | Tracker proof at small sizes only | The full proof is at 2 trackers with one CompAck entry and one line buffer, and at 4 trackers with 2 CompAck entries and 2 line buffers, both with one victim entry and 2 sets. The release and layout sizes are not proved. The larger size needs `m_res_ack_comp`, which the snoop-filter proof proves and `cvh_sf_chk` asserts in every simulation. |
 | Slice proof | Bounded to step 22 on a tree before the answer masks, and not run again. Two of its six broken copies were not caught in the time given and three were not run. |
 | Unit proof assumptions not asserted | The snoop-filter proof holds injection off and cuts the row decoder, and no unit guarantees either. The line compares and AXI read rules assumed by the tracker and read unit proofs are asserted in simulation only. |
