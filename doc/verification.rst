@@ -1357,25 +1357,27 @@ cache are given in the following table.
 ========  ===============================  ====================================
 Cores     Machine                          Result
 ========  ===============================  ====================================
-8         carrying one layout run with     "406 passed, 0 failed", 1,642 s and
-          eight threads                    4,393 CPU-seconds, peak 5.0 GB
+8         alone                            "406 passed, 0 failed", 1,419 s and
+                                           5,528 CPU-seconds, peak 5.0 GB
 ========  ===============================  ====================================
 
-The run was not repeated on two cores for this tree.
+The run was not repeated on two cores for this tree. An earlier run on the
+same code beside a layout run with eight threads took 1,642 s and 4,393
+CPU-seconds.
 
 The steps of the 8-core run are given in the following table.
 
 ================  ==========  ==========  ============================================
 Step              Wall-clock  CPU         Note
 ================  ==========  ==========  ============================================
-``make test``     905 s       2,898 s     unit suites 500 s, top-level builds 463 s,
-                                          top-level suite 441 s
-``make mutants``  429 s       655 s       82 rows
-``make lint``     1,000 s     164 s       at low priority
-``make elab``     107 s       111 s       at low priority
-``make formal``   530 s       559 s       seven proofs with their covers and five
+``make test``     640 s       3,592 s     unit suites 372 s, top-level builds 345 s,
+                                          top-level suite 295 s
+``make mutants``  319 s       869 s       82 rows
+``make lint``     648 s       210 s       at low priority
+``make elab``     124 s       132 s       at low priority
+``make formal``   643 s       717 s       seven proofs with their covers and five
                                           wrapper simulations, ``JOBS=1``
-                                          (``cvh_sf`` 343 s)
+                                          (``cvh_sf`` 394 s)
 ================  ==========  ==========  ============================================
 
 Not run

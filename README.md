@@ -168,8 +168,8 @@ and the Corcovado-HN Implementation.
 | Test plan points reached | every point | 146 of 146 | `make test` |
 | Mutant rows | every row killed, or listed with its reason | 73 killed, 1 listed survivor (m59), 8 gone | `make mutants` |
 | Hazard exclusion and single ownership | proved with 2 cores and 4 sets | full proofs of the tracker (2 cores, lines in 2 sets, at 2 trackers and at 4 trackers with 2 CompAck entries and 2 line buffers), the snoop filter (2 cores, 4 sets, 2 trackers) and the read unit, met | `make formal` |
-| Proofs, covers and wrapper simulations in CI, `JOBS=1` | counted in the CI run below | 530 s and 559 CPU-seconds in `.ci/run`, every proof and cover passed | `make formal` |
-| CI run on a clean clone | about 7,000 CPU-seconds at most, well inside two hours on two cores | 4,393 CPU-seconds and 1,642 s on 8 cores beside a layout run, "406 passed, 0 failed", peak 5.0 GB. It was not measured on two cores on this tree | `make ci` |
+| Proofs, covers and wrapper simulations in CI, `JOBS=1` | counted in the CI run below | 643 s and 717 CPU-seconds in `.ci/run`, every proof and cover passed | `make formal` |
+| CI run on a clean clone | about 7,000 CPU-seconds at most, well inside two hours on two cores | 5,528 CPU-seconds and 1,419 s on 8 cores, "406 passed, 0 failed", peak 5.0 GB. It was not measured on two cores on this tree | `make ci` |
 | Protocol models, five sizes | every size passes | all five pass, 196 s | `make model` |
 | One slice at 8,192 sets and the whole top level at the release sizes, ASAP7 slow corner at 2604 ps before placement | slack 260 ps or more | slice 400,599 cells and 120 macros, +354.7 ps; whole top level 3,348,224 cells and 979 macros, +330.7 ps | `make synth` |
 | One slice at the layout configuration (16 trackers, 16 victim entries, 12 reads), ASAP7 slow corner at 2604 ps before placement | slack 260 ps or more | 183,471 cells and 54 macros, +627.9 ps | `make synth-layout` |
