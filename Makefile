@@ -333,14 +333,16 @@ gl: check-files $(GL_NETLIST)
 # Layout of one slice unit by unit
 # ----------------------------------------------------------------------------
 # OpenROAD-flow-scripts at $(FLOW_HOME) on ASAP7, one unit of cvh_slice at a
-# time at the layout configuration, in the order of PNR_ALL_UNITS, into
+# time at the layout configuration, in the order of PNR_ALL_UNITS (cvh_sf,
+# the unit with the least setup slack, first, then by size), into
 # build/pnr/<unit>.
-# UNITS=... names some of them; NUM_CORES comes from the environment. Every
+# UNITS=... names some of them; NUM_CORES comes from the environment, and
+# config.mk caps it for cvh_sf_store, whose detailed route is large. Every
 # unit runs even when one fails, then the report script judges them all.
 # cvh_mem has too many ports for one die and runs as its three sub-units,
 # which UNITS=cvh_mem also names.
 PNR_MEM_UNITS := cvh_mem_rd cvh_mem_wr cvh_mem_flt
-PNR_ALL_UNITS := cvh_tracker cvh_sf_store cvh_ingress cvh_sf cvh_victim \
+PNR_ALL_UNITS := cvh_sf cvh_tracker cvh_sf_store cvh_ingress cvh_victim \
                  cvh_mem_rd cvh_homeop cvh_databuf cvh_mem_wr cvh_dsend \
                  cvh_io_in cvh_hop_snpbuf cvh_snoop cvh_mem_flt cvh_hop_payload \
                  cvh_recover cvh_egress
@@ -376,7 +378,7 @@ pnr:
 	  echo "error: FLOW_HOME does not hold OpenROAD-flow-scripts"; exit 1; fi
 	@mkdir -p $(PNR_DIR)
 	@status=0; for unit in $(PNR_UNITS); do \
-	  echo "pnr: $$unit (NUM_CORES=$${NUM_CORES:-all}), log $(PNR_DIR)/$$unit.log"; \
+	  echo "pnr: $$unit (NUM_CORES=$${NUM_CORES:-all}, capped by config.mk), log $(PNR_DIR)/$$unit.log"; \
 	  start=$$(date +%s); \
 	  rm -rf $(PNR_DIR)/$$unit; mkdir -p $(PNR_DIR)/$$unit; \
 	  python3 syn/pnr/report.py --stamp $(PNR_DIR)/$$unit/inputs.sha1 $(PNR_INPUTS) || exit 1; \

@@ -111,6 +111,12 @@ UNIT_SETUP_MARGIN_cvh_victim      := 30
 UNIT_SETUP_MARGIN_cvh_tracker     := 30
 UNIT_HOLD_MARGIN_cvh_tracker      := 20
 
+# cvh_sf ended at -17.5 ps and -20.7 ps of setup at WC after detailed routing
+# in two runs with repair aiming at 0 ps, on the path from queue_count to
+# rcv_row_done through the unit, which routing made 167 ps and 188 ps longer
+# than its delay in the slice by unit. Its repair aims at 50 ps.
+UNIT_SETUP_MARGIN_cvh_sf          := 50
+
 # Macro placement by hand; other units leave it to the flow's macro placer.
 # The fakeram7_64x256 has every pin on one short edge. In the third
 # cvh_sf_store run the macro placer turned the pin edges of two macro columns
@@ -120,6 +126,18 @@ UNIT_HOLD_MARGIN_cvh_tracker      := 20
 # 1,286 of them lay within 7 um of those two channels. Placed by hand, the
 # banks stand in blocks of two by two whose pin edges face one channel each.
 UNIT_MACROS_cvh_sf_store := $(CVH_PNR_DIR)/cvh_sf_store_macros.tcl
+
+# Flow threads. The detailed route of cvh_sf_store took 23.4 GB with five
+# threads, and with eight it passed 24.4 GB and was stopped by the kernel for
+# lack of memory, on a machine of 24 GB. Its threads are capped at four, so
+# that plain make pnr runs it on such a machine. Other units take NUM_CORES
+# from the environment, or else every core (the flow's default).
+UNIT_THREADS_cvh_sf_store := 4
+ifneq ($(UNIT_THREADS_$(UNIT)),)
+  NUM_CORES := $(shell n='$(NUM_CORES)'; [ -n "$$n" ] || n=$$(nproc); \
+                 [ "$$n" -le $(UNIT_THREADS_$(UNIT)) ] || n=$(UNIT_THREADS_$(UNIT)); echo $$n)
+  export NUM_CORES
+endif
 
 ifeq ($(origin UNIT_PARAMS_$(UNIT)),undefined)
   $(error unknown UNIT $(UNIT): not a unit of cvh_slice)
