@@ -36,6 +36,13 @@ UNIT_PARAMS_cvh_hop_payload := TRACKERS 16
 UNIT_PARAMS_cvh_hop_snpbuf  := TRACKERS 16
 UNIT_PARAMS_cvh_homeop      := TRACKERS 16 VICTIMS 16
 
+# Units of the top level beside the slices: the error unit of each slice, and
+# the register block with the sizes that cvh_top passes it at the layout
+# configuration
+UNIT_PARAMS_cvh_err         :=
+UNIT_PARAMS_cvh_regs        := SF_SETS 256 MEM_READS 12 TRACKERS 16 VICTIMS 16
+UNIT_SOURCES_cvh_regs       := $(CVH_ROOT)/rtl/top/cvh_regs.v
+
 # Core utilization in percent of the core, macros included; units not listed
 # take UNIT_UTIL_DEFAULT. cvh_sf_store holds 16 fakeram7_64x256 banks (about
 # 24,900 um2 of its 28,000), which pack denser than standard cells.
@@ -151,7 +158,8 @@ export DESIGN_NICKNAME    = $(UNIT)
 # Sources
 # ----------------------------------------------------------------------------
 export VERILOG_FILES      = $(sort $(wildcard $(CVH_ROOT)/rtl/common/*.v)) \
-                            $(filter-out %/cvh_slice.v,$(sort $(wildcard $(CVH_ROOT)/rtl/slice/*.v)))
+                            $(filter-out %/cvh_slice.v,$(sort $(wildcard $(CVH_ROOT)/rtl/slice/*.v))) \
+                            $(UNIT_SOURCES_$(UNIT))
 export VERILOG_INCLUDE_DIRS = $(CVH_ROOT)/rtl/include
 export VERILOG_DEFINES    = -D CVH_ASAP7
 export VERILOG_TOP_PARAMS = $(UNIT_PARAMS_$(UNIT))
