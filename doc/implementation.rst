@@ -323,9 +323,19 @@ pnr-retime`` repeats that timing alone after a change of the budget table, for
 units whose RTL and floorplan are unchanged, and takes about 10 s a unit.
 The budget table sets maximum delays only, so hold repair is not affected.
 
-A unit passes when every net is routed, the detailed router leaves no DRC
-violation, and neither setup nor hold slack is negative at the slow (WC) or
-the fast (BC) corner at 2604 ps with the current budget table. ``make pnr``
+A unit passes when every signal net is routed to all of its pins, the detailed
+router leaves no DRC violation, and neither setup nor hold slack is negative
+at the slow (WC) or the fast (BC) corner at 2604 ps with the current budget
+table. ``unit_checks.tcl`` counts the signal nets of two or more pins that
+have no wire. ``retime.tcl`` also reads the open nets from the extracted
+parasitics with ``report_parasitic_annotation`` of OpenSTA, which follows the
+resistors of each net from its driver. A load that is not reached is a pin
+that the routing leaves off, and the net counts as partly routed. A driver
+with a load and no extracted network counts as unrouted, and the pins of both
+are listed in the log of the timing. That check was tried on the stock gcd
+design of the flow, where it reported no open net on the routed design and
+found a net whose wire was removed, and nets whose wire was cut so that a cell
+pin or a port was left off. ``make pnr``
 fails when a unit misses, when its flow stops, or when a report, section or
 value is missing. A unit also fails when a step log of its last run is
 unfinished, shows that the step exited with an error or a signal, or is
@@ -445,8 +455,11 @@ Results
 
 The figures of ``syn/pnr/report.py`` for the units laid out on this tree are
 given in the following table, with slack in picoseconds, each timed with the
-budget table of this tree. Every unit in it has all nets routed and no DRC
-violation left by the detailed router.
+budget table of this tree. Every unit in it has a wire on every signal net
+and no DRC violation left by the detailed router. These units were judged
+before ``retime.tcl`` counted partly routed nets, and that count was not run
+on them, so ``report.py`` fails a kept build of them until ``make
+pnr-retime`` times it again.
 
 ===================  ======  ========  ===========  ========  ======  ========  ======  =======
 Unit                 Cells   Area      Utilization  WC setup  WC      BC setup  BC      Verdict

@@ -5,12 +5,12 @@
 # ============================================================================
 # usage: report.py <pnr-dir> <unit> ...
 #        report.py --stamp <inputs.sha1> <file> ...
-# A unit passes when every net is routed, the router leaves no DRC violation
-# and no setup or hold slack is negative at WC or at BC with the current
-# budget table. A missing report, section or value fails the run like a miss
-# does, and so does a step log of the last run that shows a stop or is newer
-# than the routed unit. A unit whose inputs changed since make pnr fails, as
-# does a corner without a timed setup or hold path.
+# A unit passes when every net is routed to all its pins, the router leaves
+# no DRC violation and no setup or hold slack is negative at WC or at BC with
+# the current budget table. A missing report, section or value fails the run
+# like a miss does, and so does a step log of the last run that shows a stop
+# or is newer than the routed unit. A unit whose inputs changed since make pnr
+# fails, as does a corner without a timed setup or hold path.
 
 import hashlib
 import json
@@ -93,6 +93,19 @@ def write_stamp(path, inputs):
             handle.write(f"{input_sha1(os.path.join(ROOT, name), unit)}  {name}\n")
 
 
+# Open nets of the retime report, read from the extracted parasitics: driven
+# nets with a load that the routing leaves off (partly routed) and driven nets
+# with a load and no wire (unrouted)
+def open_nets(text, path):
+    match = re.search(r"^open\b.*$", text, re.M)
+    if not match:
+        raise ReportError(f"missing section open in {path}")
+    counts = re.fullmatch(r"open partly_routed (\d+) unrouted (\d+)", match.group(0))
+    if not counts:
+        raise ReportError(f"unparsed section open in {path}")
+    return int(counts.group(1)), int(counts.group(2))
+
+
 def unit_figures(pnr_dir, unit):
     base = os.path.join(pnr_dir, unit)
     logs = os.path.join(base, "logs", PLATFORM, unit, VARIANT)
@@ -152,13 +165,20 @@ def unit_figures(pnr_dir, unit):
             value = fig[f"{corner}_{kind}"]
             if not math.isfinite(value) or abs(value) >= 1e6:
                 raise ReportError(f"no {kind} path timed at {corner} in {path}")
+
+    # Open nets in the same report
+    fig["partly"], unrouted = open_nets(text, path)
+
+    # Signal nets without a wire in the routed design. Each count can find a
+    # net that the other does not (an undriven net, a wire that extraction
+    # left out), so the larger one is kept.
     path = os.path.join(reports, "6_unit_checks.rpt")
     text = read_text(path)
     match = re.search(r"^nets signal (\d+) unrouted (\d+)$", text, re.M)
     if not match:
         raise ReportError(f"missing section nets in {path}")
     fig["nets"] = int(match.group(1))
-    fig["unrouted"] = int(match.group(2))
+    fig["unrouted"] = max(int(match.group(2)), unrouted)
 
     # Every step of the last run finished before the routed unit was written.
     # The final report and make pnr-retime write their logs (6_*) after it.
@@ -276,6 +296,8 @@ def misses(fig):
     out = []
     if fig["unrouted"]:
         out.append(f"{fig['unrouted']} unrouted")
+    if fig["partly"]:
+        out.append(f"{fig['partly']} partly routed")
     if fig["drc"]:
         out.append(f"{fig['drc']} DRC")
     for corner in ("WC", "BC"):
@@ -303,7 +325,7 @@ def main(argv):
     head = (
         f"{'unit':<16} {'cells':>7} {'macros':>6} {'area um2':>9} {'util%':>6} "
         f"{'WC setup':>9} {'WC hold':>8} {'BC setup':>9} {'BC hold':>8} "
-        f"{'DRC':>5} {'unrouted':>8}  verdict"
+        f"{'DRC':>5} {'unrouted':>8} {'partly':>6}  verdict"
     )
     lines = [head]
     status = 0
@@ -329,7 +351,7 @@ def main(argv):
             f"{unit:<16} {fig['cells']:>7} {fig['macros']:>6} {fig['area']:>9.1f} "
             f"{fig['util']:>6.1f} {fig['WC_setup']:>9.1f} {fig['WC_hold']:>8.1f} "
             f"{fig['BC_setup']:>9.1f} {fig['BC_hold']:>8.1f} {fig['drc']:>5} "
-            f"{fig['unrouted']:>8}  {verdict}"
+            f"{fig['unrouted']:>8} {fig['partly']:>6}  {verdict}"
         )
 
     # A split unit is judged only when every one of its runs was named

@@ -222,5 +222,5 @@ following table.
 | Recovery timing at the ports | A recovery found by the scrubber is seen only by `irq_error`, whose delay the specification does not bound, so its measured time may be short by that delay. |
 | Snoop-filter injection count | `err_inject_repeat` bounds the snoop-filter writes from the lookups at the ports, because the specification does not say whether an unchanged entry is written. |
 | Protocol models | Neither rumur model covers atomics, I/O or credits, and the htid rules are checked in the pipeline model only. |
-| Check gaps in the flow scripts | Found by reading the scripts and left as they are. A difference between the budget table derived by `make synth-layout` and the committed one is reported, not failed. `budgets.tcl` only prints the through paths left shorter than their delay plus the pad, and drops unit pins it cannot time, whose ports then keep the even split of `cvh_unit.sdc`. Slew, capacitance, fanout and antenna counts are written by the flow but are not layout criteria. `unit_checks.tcl` counts only nets with no wire as unrouted, and whether the detailed router reports a partly routed net as a violation has not been checked. `make gl` does not map the netlist again after a change of `syn/cvh.sdc` or `syn/sta.tcl`. The period of 2604 ps is written in four files that nothing compares. |
+| Check gaps in the flow scripts | Found by reading the scripts and left as they are. A difference between the budget table derived by `make synth-layout` and the committed one is reported, not failed. `budgets.tcl` only prints the through paths left shorter than their delay plus the pad, and drops unit pins it cannot time, whose ports then keep the even split of `cvh_unit.sdc`. Slew, capacitance, fanout and antenna counts are written by the flow but are not layout criteria. Partly routed nets are found by `retime.tcl` from the extracted parasitics of driven nets, so a net without a driver is caught only when it has no wire at all (`unit_checks.tcl`). `make gl` does not map the netlist again after a change of `syn/cvh.sdc` or `syn/sta.tcl`. The period of 2604 ps is written in four files that nothing compares. |
 | Check gaps in the testbench scripts | Found by reading the scripts and left as they are. SVA cover properties are printed with their counts but not gated. Single-row mutant copies have no run on an unmutated copy to compare with. `coverage.py` skips a test plan table whose header it does not know without a notice. |
