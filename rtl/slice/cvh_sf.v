@@ -297,19 +297,42 @@ module cvh_sf #(
         (p3_valid_reg && p3_set_reg == set) || (p4_valid_reg && p4_set_reg == set);
   endfunction
 
-  // Rows per bank that are queued or will be queued by a pass in P1 to P4
-  reg     [BUDGET_W-1:0] bank_writes;
-  reg     [   BANKS-1:0] bank_room;
-  integer                b;
+  // Rows per bank that are queued or will be queued by a pass in P1 to P4.
+  // The room of a bank is found ahead for every queue count from the stage
+  // registers alone, and the count from the store only selects it. This keeps
+  // the count off the adder, on the critical path to rcv_row_done.
+  localparam COUNTS = 1 << CNT_W;
+
+  reg     [    BUDGET_W-1:0] bank_flight;
+  reg     [    BUDGET_W-1:0] bank_writes;
+  reg     [BANKS*COUNTS-1:0] bank_fits;
+  integer                    b;
+  integer                    queued;
   always @* begin
+    bank_flight = {BUDGET_W{1'b0}};
     bank_writes = {BUDGET_W{1'b0}};
     for (b = 0; b < BANKS; b = b + 1) begin
-      bank_writes = {{(BUDGET_W - CNT_W) {1'b0}}, queue_count[b*CNT_W+:CNT_W]}
+      bank_flight = {BUDGET_W{1'b0}}
           + {{(BUDGET_W - 1) {1'b0}}, p1_valid_reg && p1_set_reg[BANK_W-1:0] == b[BANK_W-1:0]}
           + {{(BUDGET_W - 1) {1'b0}}, p2_valid_reg && p2_set_reg[BANK_W-1:0] == b[BANK_W-1:0]}
           + {{(BUDGET_W - 1) {1'b0}}, p3_valid_reg && p3_set_reg[BANK_W-1:0] == b[BANK_W-1:0]}
           + {{(BUDGET_W - 1) {1'b0}}, p4_valid_reg && p4_set_reg[BANK_W-1:0] == b[BANK_W-1:0]};
-      bank_room[b] = (bank_writes < WRITE_BUDGET);
+      for (queued = 0; queued < COUNTS; queued = queued + 1) begin
+        bank_writes = {{(BUDGET_W - CNT_W) {1'b0}}, queued[CNT_W-1:0]} + bank_flight;
+        bank_fits[b*COUNTS+queued] = (bank_writes < WRITE_BUDGET);
+      end
+    end
+  end
+
+  // Queue count selects the room of its bank
+  reg     [COUNTS-1:0] fits;
+  reg     [ BANKS-1:0] bank_room;
+  integer              bank;
+  always @* begin
+    fits = {COUNTS{1'b0}};
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin
+      fits = bank_fits[bank*COUNTS+:COUNTS];
+      bank_room[bank] = fits[queue_count[bank*CNT_W+:CNT_W]];
     end
   end
 
