@@ -23,7 +23,7 @@ export TMPDIR ?= /tmp
 # Wall-clock and CPU time of one command, printed after it
 timed = TIMEFORMAT="time $(1): %0R s, cpu %0U s user %0S s system" && time
 
-.PHONY: all ci lint lint-size test elab formal formal-sim formal-slice formal-slice-induction formal-slice-sim formal-slice-faults formal-faults model mutants test-faults synth synth-layout gl pnr pnr-budgets pnr-retime clean unit-build top-build top-suite check-files coverage coverage-report
+.PHONY: all ci lint lint-size test elab formal formal-sim formal-slice formal-slice-induction formal-slice-sim formal-slice-faults formal-faults model mutants test-faults synth synth-layout gl pnr pnr-units pnr-budgets pnr-retime clean unit-build top-build top-suite check-files coverage coverage-report
 
 all: lint test elab
 
@@ -330,35 +330,40 @@ gl: check-files $(GL_NETLIST)
 	JOBS=$(JOBS) dv/gl/run_gl.sh $(BUILD_ABS)/gl $(GL_NETLIST)
 
 # ----------------------------------------------------------------------------
-# Layout of one slice unit by unit
+# Layout unit by unit
 # ----------------------------------------------------------------------------
-# OpenROAD-flow-scripts at $(FLOW_HOME) on ASAP7, one unit of cvh_slice at a
-# time at the layout configuration, in the order of PNR_ALL_UNITS (cvh_sf,
-# the unit with the least setup slack, first, then by size), into
-# build/pnr/<unit>.
-# UNITS=... names some of them; NUM_CORES comes from the environment, and
-# config.mk caps it for cvh_sf_store, whose detailed route is large. Every
-# unit runs even when one fails, then the report script judges them all.
+# OpenROAD-flow-scripts at $(FLOW_HOME) on ASAP7, one unit at a time at the
+# layout configuration, in the order of PNR_ALL_UNITS, into build/pnr/<unit>:
+# the units of cvh_slice, then the top-level units beside the slices. UNITS=...
+# names some of them; NUM_CORES comes from the environment, and config.mk caps
+# it for cvh_sf_store, whose detailed route is large. Every unit runs even
+# when one fails, then the report script judges them all, and without UNITS
+# also every block of cvh_top, failing a block that has no layout unit.
 # cvh_mem has too many ports for one die and runs as its three sub-units,
 # which UNITS=cvh_mem also names.
 PNR_MEM_UNITS := cvh_mem_rd cvh_mem_wr cvh_mem_flt
-PNR_ALL_UNITS := cvh_sf cvh_tracker cvh_sf_store cvh_ingress cvh_victim \
+PNR_ALL_UNITS := cvh_tracker cvh_sf_store cvh_ingress cvh_sf cvh_victim \
                  cvh_mem_rd cvh_homeop cvh_databuf cvh_mem_wr cvh_dsend \
                  cvh_io_in cvh_hop_snpbuf cvh_snoop cvh_mem_flt cvh_hop_payload \
-                 cvh_recover cvh_egress
-PNR_UNITS     := $(or $(filter cvh_%,$(patsubst cvh_mem,$(PNR_MEM_UNITS),$(UNITS))),$(PNR_ALL_UNITS))
+                 cvh_recover cvh_egress cvh_err cvh_regs
+PNR_UNITS     := $(or $(patsubst cvh_mem,$(PNR_MEM_UNITS),$(UNITS)),$(PNR_ALL_UNITS))
+PNR_UNKNOWN   := $(filter-out $(PNR_ALL_UNITS),$(PNR_UNITS))
+PNR_WHOLE     := $(if $(UNITS),,--whole)
 PNR_DIR       := $(BUILD_ABS)/pnr
 
 # Inputs of a unit's layout. The flow's steps do not depend on the include
 # files, config.mk or the Tcl scripts, so every unit starts from an empty
 # folder with the hashes of its inputs in inputs.sha1, and report.py fails a
-# unit whose inputs changed since. The budget table is left out, because
-# make pnr-retime times a routed unit again after a change of it.
+# unit whose inputs changed since, or whose hashes name other files. The
+# budget table is left out, because make pnr-retime times a routed unit
+# again after a change of it.
 PNR_INPUTS    := $(sort $(wildcard rtl/common/*.v)) \
                  $(filter-out %/cvh_slice.v,$(sort $(wildcard rtl/slice/*.v))) \
+                 $(sort $(wildcard rtl/top/*.v)) \
                  $(sort $(wildcard rtl/include/*.vh)) \
                  $(addprefix syn/pnr/,config.mk cvh_unit.sdc hold_repair.tcl unit_checks.tcl \
                    cvh_sf_store_macros.tcl)
+PNR_REPORT    = CVH_PNR_INPUTS="$(PNR_INPUTS)" python3 syn/pnr/report.py
 
 # Port budgets of the layout units, from the slice synthesized by unit
 pnr-budgets: check-files
@@ -373,7 +378,11 @@ PNR_RETIME = $(PNR_FLOW) run RUN_SCRIPT=$(abspath syn/pnr/retime.tcl) \
   RUN_LOG_NAME_STEM=6_retime > $(PNR_DIR)/$$unit.retime.log 2>&1 \
   || { echo "pnr: $$unit retime failed, see $(PNR_DIR)/$$unit.retime.log"; status=1; }
 
-pnr:
+pnr-units:
+	@if [ -n "$(PNR_UNKNOWN)" ]; then \
+	  echo "error: not a layout unit: $(PNR_UNKNOWN)"; exit 1; fi
+
+pnr: pnr-units
 	@if [ -z "$${FLOW_HOME:-}" ] || [ ! -f "$$FLOW_HOME/Makefile" ]; then \
 	  echo "error: FLOW_HOME does not hold OpenROAD-flow-scripts"; exit 1; fi
 	@mkdir -p $(PNR_DIR)
@@ -381,23 +390,23 @@ pnr:
 	  echo "pnr: $$unit (NUM_CORES=$${NUM_CORES:-all}, capped by config.mk), log $(PNR_DIR)/$$unit.log"; \
 	  start=$$(date +%s); \
 	  rm -rf $(PNR_DIR)/$$unit; mkdir -p $(PNR_DIR)/$$unit; \
-	  python3 syn/pnr/report.py --stamp $(PNR_DIR)/$$unit/inputs.sha1 $(PNR_INPUTS) || exit 1; \
+	  $(PNR_REPORT) --stamp $(PNR_DIR)/$$unit/inputs.sha1 || exit 1; \
 	  if $(PNR_FLOW) > $(PNR_DIR)/$$unit.log 2>&1; then \
 	    $(PNR_RETIME); \
 	  else \
 	    echo "pnr: $$unit flow failed, see $(PNR_DIR)/$$unit.log"; status=1; fi; \
 	  echo "pnr: $$unit took $$(( $$(date +%s) - start )) s"; \
 	done; \
-	python3 syn/pnr/report.py $(PNR_DIR) $(PNR_UNITS) || status=1; \
+	$(PNR_REPORT) $(PNR_WHOLE) $(PNR_DIR) $(PNR_UNITS) || status=1; \
 	exit $$status
 
 # Routed units timed again after a change of the budget table alone. A unit
 # whose RTL or floorplan changed needs make pnr instead.
-pnr-retime:
+pnr-retime: pnr-units
 	@status=0; for unit in $(PNR_UNITS); do \
 	  $(PNR_RETIME); \
 	done; \
-	python3 syn/pnr/report.py $(PNR_DIR) $(PNR_UNITS) || status=1; \
+	$(PNR_REPORT) $(PNR_WHOLE) $(PNR_DIR) $(PNR_UNITS) || status=1; \
 	exit $$status
 
 clean:

@@ -51,12 +51,14 @@ UNIT_SOURCES_cvh_regs       := $(CVH_ROOT)/rtl/top/cvh_regs.v
 # 330 um). cvh_mem as one unit (4,147 ports) asked for 398.1 um at 40 %
 # (PPL-0024), and at 33 % it filled 4,147 of 4,308 pin slots and did not
 # finish global routing. At 40 % cvh_mem_rd would fill 2,687 of 2,928 slots,
-# at 30 % it has 3,368.
+# at 30 % it has 3,368. cvh_regs has 573 ports on about 190 um2 of cells, so
+# it takes 25 % for a perimeter of about 120 um.
 UNIT_UTIL_DEFAULT        := 40
 UNIT_UTIL_cvh_sf_store   := 45
 UNIT_UTIL_cvh_snoop      := 20
 UNIT_UTIL_cvh_recover    := 4
 UNIT_UTIL_cvh_mem_rd     := 30
+UNIT_UTIL_cvh_regs       := 25
 
 # Hold buffers allowed in timing repair, in percent of the unit's instances;
 # other units keep the flow's limit of 20 %. The fakeregfile and fakeram7
@@ -118,10 +120,10 @@ UNIT_SETUP_MARGIN_cvh_victim      := 30
 UNIT_SETUP_MARGIN_cvh_tracker     := 30
 UNIT_HOLD_MARGIN_cvh_tracker      := 20
 
-# cvh_sf ended at -17.5 ps and -20.7 ps of setup at WC after detailed routing
-# in two runs with repair aiming at 0 ps, on the path from queue_count to
-# rcv_row_done through the unit, which routing made 167 ps and 188 ps longer
-# than its delay in the slice by unit. Its repair aims at 50 ps.
+# cvh_sf ended at -17.5 ps and -20.7 ps of setup at WC after detailed routing,
+# on the path from queue_count to rcv_row_done through the unit, which routing
+# made 167 ps and 188 ps longer than its delay in the slice by unit. Its
+# repair aims at 50 ps, and the queue count now only selects a bank's room.
 UNIT_SETUP_MARGIN_cvh_sf          := 50
 
 # Macro placement by hand; other units leave it to the flow's macro placer.

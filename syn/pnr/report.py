@@ -3,14 +3,17 @@
 # report.py
 # Layout figures and verdict of each unit
 # ============================================================================
-# usage: report.py <pnr-dir> <unit> ...
-#        report.py --stamp <inputs.sha1> <file> ...
+# usage: report.py [--whole] <pnr-dir> <unit> ...
+#        report.py --stamp <inputs.sha1>
+# CVH_PNR_INPUTS names the input files of a layout (make pnr sets it).
 # A unit passes when every net is routed to all its pins, the router leaves
-# no DRC violation and no setup or hold slack is negative at WC or at BC with
-# the current budget table. A missing report, section or value fails the run
-# like a miss does, and so does a step log of the last run that shows a stop
-# or is newer than the routed unit. A unit whose inputs changed since make pnr
-# fails, as does a corner without a timed setup or hold path.
+# no DRC violation, every endpoint is constrained at the one clock of 2604 ps,
+# and no setup or hold slack is negative at WC or at BC with the current
+# budget table. A missing report, section or value fails the run like a miss
+# does, and so does a step log of the last run that shows a stop or is newer
+# than the routed unit. A unit whose inputs changed since make pnr fails, as
+# does a corner without a timed setup or hold path. With --whole every block
+# of cvh_top is judged too, and a block without a layout unit fails.
 
 import hashlib
 import json
@@ -21,12 +24,27 @@ import sys
 
 PLATFORM = "asap7"
 VARIANT = "base"
+PERIOD_PS = 2604.0
 PNR_SCRIPTS = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.dirname(os.path.dirname(PNR_SCRIPTS))
 
 # Slice units laid out as several runs, each passing only when all its runs do
 SPLIT_UNITS = {
     "cvh_mem": ("cvh_mem_rd", "cvh_mem_wr", "cvh_mem_flt"),
+}
+
+# Blocks of cvh_top and the layout runs that cover them. The glue logic of
+# cvh_slice and cvh_top outside these blocks is not laid out.
+BLOCKS = {
+    "cvh_slice": (
+        "cvh_tracker", "cvh_sf_store", "cvh_ingress", "cvh_sf", "cvh_victim",
+        "cvh_mem_rd", "cvh_homeop", "cvh_databuf", "cvh_mem_wr", "cvh_dsend",
+        "cvh_io_in", "cvh_hop_snpbuf", "cvh_snoop", "cvh_mem_flt", "cvh_hop_payload",
+        "cvh_recover", "cvh_egress",
+    ),
+    "cvh_err": ("cvh_err",),
+    "cvh_regs": ("cvh_regs",),
+    "cvh_iobridge": (),
 }
 
 
@@ -86,6 +104,13 @@ def input_sha1(path, unit):
     return hashlib.sha1(b"\n".join(kept)).hexdigest()
 
 
+def layout_inputs():
+    names = os.environ.get("CVH_PNR_INPUTS", "").split()
+    if not names:
+        raise ReportError("CVH_PNR_INPUTS names no input files, run make pnr")
+    return names
+
+
 def write_stamp(path, inputs):
     unit = os.path.basename(os.path.dirname(os.path.abspath(path)))
     with open(path, "w", encoding="utf-8") as handle:
@@ -120,9 +145,16 @@ def unit_figures(pnr_dir, unit):
     stamp = [re.fullmatch(r"([0-9a-f]{40}) [ *](.+)", line) for line in lines]
     if not lines or not all(stamp):
         raise ReportError(f"unparsed input hashes {path}")
+    if [match.group(2) for match in stamp] != layout_inputs():
+        raise ReportError(f"{path} names other input files than make pnr, run make pnr")
     for match in stamp:
         if input_sha1(os.path.join(ROOT, match.group(2)), unit) != match.group(1):
             raise ReportError(f"{match.group(2)} changed since the layout, run make pnr")
+
+    # The hashes were written before the flow's first step
+    first = os.path.join(logs, "1_1_yosys_canonicalize.log")
+    if not os.path.isfile(first) or os.path.getmtime(path) > os.path.getmtime(first):
+        raise ReportError(f"{path} was not written before the flow started")
 
     # Cells, area and utilization after the final stage
     path = os.path.join(logs, "6_report.json")
@@ -149,6 +181,19 @@ def unit_figures(pnr_dir, unit):
         raise ReportError(f"missing section sdc in {path}")
     if match.group(1) != file_sha1(os.path.join(PNR_SCRIPTS, "cvh_unit.sdc")):
         raise ReportError(f"{path} was timed with another cvh_unit.sdc")
+    clocks = re.findall(r"^clock (\S+) (\S+)$", text, re.M)
+    if not clocks:
+        raise ReportError(f"missing section clock in {path}")
+    try:
+        periods = [(name, float(period)) for name, period in clocks]
+    except ValueError as err:
+        raise ReportError(f"unparsed clock period in {path}") from err
+    if periods != [("clk", PERIOD_PS)]:
+        raise ReportError(f"clocks {periods} in {path}, not clk at {PERIOD_PS:g} ps")
+    match = re.search(r"^unconstrained (\d+)$", text, re.M)
+    if not match:
+        raise ReportError(f"missing section unconstrained in {path}")
+    fig["unconstrained"] = int(match.group(1))
     for corner in ("WC", "BC"):
         match = re.search(rf"^corner {corner} (\S+) (\S+) \S+ \S+$", text, re.M)
         if not match:
@@ -300,26 +345,31 @@ def misses(fig):
         out.append(f"{fig['partly']} partly routed")
     if fig["drc"]:
         out.append(f"{fig['drc']} DRC")
+    if fig["unconstrained"]:
+        out.append(f"{fig['unconstrained']} unconstrained endpoints")
     for corner in ("WC", "BC"):
         for kind in ("setup", "hold"):
-            if fig[f"{corner}_{kind}"] < 0:
+            if math.copysign(1.0, fig[f"{corner}_{kind}"]) < 0:
                 out.append(f"{kind} at {corner}")
     return out
 
 
 def main(argv):
-    if len(argv) >= 3 and argv[1] == "--stamp":
-        if len(argv) < 4:
-            print("usage: report.py --stamp <inputs.sha1> <file> ...", file=sys.stderr)
+    if len(argv) >= 2 and argv[1] == "--stamp":
+        if len(argv) != 3:
+            print("usage: report.py --stamp <inputs.sha1>", file=sys.stderr)
             return 2
         try:
-            write_stamp(argv[2], argv[3:])
+            write_stamp(argv[2], layout_inputs())
         except ReportError as err:
             print(f"ERROR {err}", file=sys.stderr)
             return 1
         return 0
+    whole = len(argv) >= 2 and argv[1] == "--whole"
+    if whole:
+        argv = argv[:1] + argv[2:]
     if len(argv) < 3:
-        print("usage: report.py <pnr-dir> <unit> ...", file=sys.stderr)
+        print("usage: report.py [--whole] <pnr-dir> <unit> ...", file=sys.stderr)
         return 2
     pnr_dir, units = argv[1], argv[2:]
     head = (
@@ -355,13 +405,24 @@ def main(argv):
         )
 
     # A split unit is judged only when every one of its runs was named
-    for whole, parts in SPLIT_UNITS.items():
+    for split, parts in SPLIT_UNITS.items():
         if not all(part in verdicts for part in parts):
             continue
         failed = [part for part in parts if verdicts[part] != "pass"]
         verdict = "pass" if not failed else "MISS in " + ", ".join(failed)
-        lines.append(f"{whole:<16} runs {', '.join(parts)}  {verdict}")
-    lines.append(f"slack in ps at 2604 ps; {passed} of {len(units)} units pass")
+        lines.append(f"{split:<16} runs {', '.join(parts)}  {verdict}")
+
+    # Every block of cvh_top, when the whole design was asked for
+    if whole:
+        for block, runs in BLOCKS.items():
+            if not runs:
+                lines.append(f"{block:<16} not laid out, no layout unit  MISS")
+                status = 1
+                continue
+            failed = [run for run in runs if verdicts.get(run) != "pass"]
+            verdict = "pass" if not failed else "MISS in " + ", ".join(failed)
+            lines.append(f"{block:<16} {len(runs)} runs  {verdict}")
+    lines.append(f"slack in ps at {PERIOD_PS:g} ps; {passed} of {len(units)} units pass")
     text = "\n".join(lines) + "\n"
     sys.stdout.write(text)
     with open(os.path.join(pnr_dir, "report.txt"), "w", encoding="utf-8") as handle:

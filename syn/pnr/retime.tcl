@@ -90,20 +90,40 @@ foreach name $drivers(unannotated) {
   $pins finish
 }
 
-# Slack by corner
+# Endpoints without a timing constraint, such as a port without a budget or
+# a flop outside the clock. Each one would pass untimed.
+sta::redirect_string_begin
+check_setup -unconstrained_endpoints
+set check [sta::redirect_string_end]
+puts $check
+set unconstrained 0
+foreach line [split $check "\n"] {
+  if { [regexp {^Warning: There (?:are|is) (\d+) unconstrained endpoints?\.$} $line -> count] } {
+    set unconstrained $count
+  } elseif { [string trim $line] ne "" } {
+    error "retime.tcl: unparsed line of check_setup: $line"
+  }
+}
+
+# Slack by corner, with four decimals so that a slack just below zero keeps
+# its sign
 set budgets $::env(CVH_UNIT_BUDGETS)
 set handle [open $::env(REPORTS_DIR)/6_retime.rpt w]
 puts $handle "# corner setup_ws_ps hold_ws_ps setup_tns_ps hold_tns_ps"
 puts $handle "budgets [lindex [exec sha1sum $budgets] 0]"
 puts $handle "sdc [lindex [exec sha1sum $::env(SDC_FILE)] 0]"
+foreach clock [all_clocks] {
+  puts $handle [format "clock %s %.4f" [get_name $clock] [get_property $clock period]]
+}
 foreach corner $::env(CORNERS) {
-  puts $handle [format "corner %s %.2f %.2f %.2f %.2f" $corner \
+  puts $handle [format "corner %s %.4f %.4f %.4f %.4f" $corner \
     [sta::worst_slack -corner $corner -max] \
     [sta::worst_slack -corner $corner -min] \
     [sta::total_negative_slack -corner $corner -max] \
     [sta::total_negative_slack -corner $corner -min]]
 }
 puts $handle "open partly_routed [llength $drivers(partial)] unrouted $unrouted"
+puts $handle "unconstrained $unconstrained"
 close $handle
 
 report_checks -path_delay max -group_path_count 5 -format full_clock_expanded -digits 1 \
