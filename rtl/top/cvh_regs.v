@@ -224,11 +224,22 @@ module cvh_regs #(
   // Global read data
   wire [DATA_W-1:0] irq_status = {{(DATA_W - CLASSES) {1'b0}}, irq_raw_reg} & irq_enable_reg;
   wire [DATA_W-1:0] irq_raw = {{(DATA_W - CLASSES) {1'b0}}, irq_raw_reg};
+  // The slices' init done flags are registered here, because the slice may
+  // drive them late in the cycle and the read data leaves in the same cycle
+  reg  [SLICES-1:0] init_done_reg;
   reg  [DATA_W-1:0] init_status;
   always @* begin
     init_status                              = {DATA_W{1'b0}};
-    init_status[`CVH_INIT_STATUS_SLICE_DONE] = slice_init_done;
-    init_status[`CVH_INIT_STATUS_DONE]       = &slice_init_done;
+    init_status[`CVH_INIT_STATUS_SLICE_DONE] = init_done_reg;
+    init_status[`CVH_INIT_STATUS_DONE]       = &init_done_reg;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      init_done_reg <= {SLICES{1'b0}};
+    end else begin
+      init_done_reg <= slice_init_done;
+    end
   end
 
   always @* begin
@@ -272,7 +283,7 @@ module cvh_regs #(
   reg                window_done_reg;
   reg  [ DATA_W-1:0] window_rdata_reg;
 
-  wire               slice_ready = slice_init_done[addr_slice];
+  wire               slice_ready = init_done_reg[addr_slice];
   wire               window_start = s_apb_psel && window_hit && slice_ready && !window_busy_reg;
   wire               window_end = access && window_hit && window_done_reg;
 

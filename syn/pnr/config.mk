@@ -120,6 +120,10 @@ UNIT_SETUP_MARGIN_cvh_victim      := 30
 UNIT_SETUP_MARGIN_cvh_tracker     := 30
 UNIT_HOLD_MARGIN_cvh_tracker      := 20
 
+# cvh_err ended at -3.0 ps of hold at WC and -2.6 ps at BC after detailed
+# routing with its repair aiming at 0 ps, so it aims at 20 ps.
+UNIT_HOLD_MARGIN_cvh_err          := 20
+
 # cvh_sf ended at -17.5 ps and -20.7 ps of setup at WC after detailed routing,
 # on the path from queue_count to rcv_row_done through the unit, which routing
 # made 167 ps and 188 ps longer than its delay in the slice by unit. Its
