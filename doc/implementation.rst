@@ -252,11 +252,53 @@ times left to the two sides of a net never add up to more than the period.
 
 The run by unit of ``make synth-layout`` derives the table again and reports
 whether it differs from the committed one. ``make synth`` leaves the budgets
-out, because its run by unit is at the release sizes. The layout runs use the
-committed table, whose sides add up whatever the RTL, so a unit that meets its
-budgets meets them against every neighbour that meets its own. The committed
-table was derived by the ``budgets.tcl`` of this tree from the netlist by unit
-of the last ``make synth-layout``, whose RTL is that of this tree.
+out, because its run by unit is at 256 sets with the release tracker, victim
+and read counts. The layout runs use the committed table, whose sides add up
+whatever the RTL, so a unit that meets its budgets meets them against every
+neighbour that meets its own. A budget whose port the unit does not have stops
+the run. The committed table was derived by the ``budgets.tcl`` of this tree
+from the slice by unit with the RTL before the bank-room change of ``cvh_sf``
+(section `Results`_ of the layout) and before the registered init flags of
+``cvh_regs``. ``make pnr-budgets`` on the RTL of this tree, with the bank-room
+change, gave a table that differs in 12,361 of its 22,701 rows, spread over
+every unit. It was not adopted, because the committed table still adds up to
+the period on every net, and every unit laid out on this tree was laid out
+against it.
+
+Top-level units
+---------------
+
+``cvh_err`` and ``cvh_regs`` have no row in the table. Their budgets are set
+in ``cvh_unit.sdc`` by the neighbour of each port, as given in the following
+table in fractions of the period. ``syn/cvh.sdc`` gives the ports of the slice
+and of ``cvh_top`` 30 % outside, so a port on a top-level port keeps that
+30 %, and a port on a slice port takes the 70 % that the slice may use, which
+leaves the top-level unit 30 %. A net between the two units is split evenly.
+``inj_arm`` and ``inj_slices`` reach the slices, and ``inj_done`` comes back to
+``cvh_regs``, through a few gates of ``cvh_top``, which are given 5 %. A port
+without a rule, or a rule that matches no port, stops the run.
+
+============  ==========  ===============================================  =========
+Unit          Direction   Ports                                            Delay
+============  ==========  ===============================================  =========
+``cvh_err``   in          ``init_done``, ``err_reports``, ``status_*``     0.70
+``cvh_err``   in          ``win_*``                                        0.50
+``cvh_err``   out         ``win_rdata``, ``err_event``                     0.50
+``cvh_regs``  in, out     ``s_apb_*``, ``irq_*``                           0.30
+``cvh_regs``  in          ``slice_init_done``                              0.70
+``cvh_regs``  in          ``err_event``, ``win_rdata``                     0.50
+``cvh_regs``  out         ``win_*``                                        0.50
+``cvh_regs``  out         the other controls of the slices                 0.70
+``cvh_regs``  out         ``inj_arm``, ``inj_slices``                      0.75
+``cvh_regs``  in          ``inj_done``                                     0.75
+============  ==========  ===============================================  =========
+
+The first ``cvh_regs`` run missed setup by 235.6 ps at WC on the paths from
+``slice_init_done`` to ``s_apb_prdata``, which the INIT_STATUS read took
+through the unit in one cycle, with no time left between a slice port and a
+top-level port. ``cvh_regs`` now registers the init flags of the slices before
+the read data and the window start, so INIT_STATUS and a window access see a
+slice's initialization one cycle later.
 
 Margins
 -------
@@ -302,16 +344,27 @@ Layout
 Flow
 ----
 
-The slice at the layout configuration maps to more cells than one layout run
-takes, so ``make pnr`` lays it out unit by unit. Each unit that ``cvh_slice``
-instantiates is a run of its own of the stock OpenROAD flow at
-``$FLOW_HOME`` on ASAP7, from synthesis to the final report, in
-``build/pnr/<unit>``. The runs follow the order of section `Floorplans`_, and
+The design at the layout configuration maps to more cells than one layout
+run takes, so ``make pnr`` lays it out unit by unit from one ``config.mk`` and
+one ``cvh_unit.sdc``. Each unit that ``cvh_slice`` instantiates is a run of its
+own of the stock OpenROAD flow at ``$FLOW_HOME`` on ASAP7, from synthesis to
+the final report, in ``build/pnr/<unit>``, and so are the two top-level units
+beside the slices, ``cvh_err`` (one per slice, laid out once) and
+``cvh_regs``. The runs follow the order of section `Floorplans`_, and
 ``syn/pnr/report.py`` reads the flow's reports into one table. ``cvh_mem`` is
 laid out as its three sub-units (``cvh_mem_rd``, ``cvh_mem_wr`` and
 ``cvh_mem_flt``), because its 4,147 ports did not fit one die. It holds only
-their wires and passes when all three pass. The slice's own logic outside
-its units (2,133 cells) is not laid out.
+their wires and passes when all three pass.
+
+Without ``UNITS``, ``make pnr`` also judges every block of ``cvh_top``:
+``cvh_slice`` passes when its 17 runs pass, ``cvh_err`` and ``cvh_regs`` when
+their own run passes. ``cvh_iobridge`` has no layout unit and fails. The
+flow's synthesis maps it to 76,404 cells and 19 fakeregfile_64x64 macros with
+7,885 ports, most of them the line data of its eight slice slots, and its own
+module holds most of those cells, so neither one run nor its two sub-units
+(``cvh_iobridge_rd`` and ``cvh_iobridge_wr``) would cover it. The glue logic
+of ``cvh_slice`` (2,133 cells) and of ``cvh_top`` is not laid out. A name in
+``UNITS`` that is not a layout unit stops ``make pnr`` before any run.
 
 After its flow, each unit is timed again at both corners by
 ``syn/pnr/retime.tcl``, on the routed design with the parasitics extracted by
@@ -335,7 +388,10 @@ with a load and no extracted network counts as unrouted, and the pins of both
 are listed in the log of the timing. That check was tried on the stock gcd
 design of the flow, where it reported no open net on the routed design and
 found a net whose wire was removed, and nets whose wire was cut so that a cell
-pin or a port was left off. ``make pnr``
+pin or a port was left off. The timing also fails a unit with an endpoint
+that no constraint reaches (``check_setup -unconstrained_endpoints``), or
+with another clock than ``clk`` at 2604 ps, and its slacks are written with
+four decimals, so that a slack just below zero counts as negative. ``make pnr``
 fails when a unit misses, when its flow stops, or when a report, section or
 value is missing. A unit also fails when a step log of its last run is
 unfinished, shows that the step exited with an error or a signal, or is
@@ -348,14 +404,18 @@ stopped, and those figures never make a unit pass.
 
 The flow's steps do not depend on ``config.mk``, the Tcl scripts or the RTL
 include files, so ``make pnr`` starts each unit from an empty folder and
-records the SHA-1 of its inputs in ``build/pnr/<unit>/inputs.sha1``. The
-inputs are the RTL files that the flow reads, ``config.mk``,
+records the SHA-1 of its inputs in ``build/pnr/<unit>/inputs.sha1`` before
+the flow's first step. The inputs are the RTL files of ``rtl/common``,
+``rtl/slice`` (but ``cvh_slice.v``) and ``rtl/top``, the include files,
+``config.mk``,
 ``cvh_unit.sdc``, ``hold_repair.tcl``, ``unit_checks.tcl`` and
 ``cvh_sf_store_macros.tcl``. The settings and scripts are hashed without
 their comment and blank lines, and ``config.mk`` also without the settings of
 other units (``UNIT_<NAME>_<unit>``), so that a comment edit or another
-unit's setting does not call for a new layout. A unit whose inputs no longer match those hashes fails until it is
-laid out again. The budget table
+unit's setting does not call for a new layout. A unit whose inputs no longer
+match those hashes, whose hashes name other files than ``make pnr`` does, or
+whose hashes were written after the flow started fails until it is laid out
+again. The budget table
 is not among them, because ``make pnr-retime`` times a routed unit again
 after a change of it.
 
