@@ -3,8 +3,9 @@
 # Slack by corner and unrouted nets after routing
 # ============================================================================
 # Runs as the flow's POST_FINAL_REPORT_TCL on the routed design with its
-# extracted parasitics. The flow's own metrics hold the worst slack over both
-# corners only, so WC and BC are written apart here for report.py.
+# extracted parasitics. report.py reads the count of nets without a wire and
+# takes slack from the later timing of retime.tcl. The slack lines here are
+# the flow's own view of the same design.
 
 set handle [open $::env(REPORTS_DIR)/6_unit_checks.rpt w]
 puts $handle "# corner setup_ws_ps hold_ws_ps setup_tns_ps hold_tns_ps"
