@@ -1018,7 +1018,10 @@ queued rows and its passes in P1 to P4 are fewer than four. Because a bank
 that is not read always drains, this budget keeps at most two rows of one
 bank and three rows in all waiting, which is why three slots are enough. The
 bound checkers assert both bounds, the one per bank at ``cvh_sf`` and the
-total at ``cvh_sf_store``.
+total at ``cvh_sf_store``. The room of each bank is found from the stage
+registers for every possible queue count, and ``queue_count`` from the store
+only selects one, because the count is late and the room decides
+``rcv_row_done`` in the same cycle.
 
 A push writes the valid bit, bank, row and age bits of the lowest free slot.
 The data bits are loaded differently. Every slot that is free after the

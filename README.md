@@ -142,7 +142,7 @@ counts as a failure. The long entries are reported as SKIP and run only with
 | `make synth-layout` | the same for the two reduced slices, with the report by unit at the layout configuration (outside CI) |
 | `make gl` | the layout-configuration netlist in slice 0 of the top-level testbench, the cell functions and the reset from X (outside CI) |
 | `make pnr-budgets` | the slice at the layout configuration synthesized by unit, and the port budgets of the layout units from it into `syn/pnr/budgets.sdc` (outside CI) |
-| `make pnr` | the OpenROAD flow on ASAP7 for each unit of one slice at the layout configuration, or the units named in `UNITS` (outside CI, hours) |
+| `make pnr` | the OpenROAD flow on ASAP7 for each unit of one slice at the layout configuration and for the top-level units `cvh_err` and `cvh_regs`, one at a time, then a judgement of every block of `cvh_top`, or only the units named in `UNITS` (outside CI, about five hours on 8 cores) |
 | `make pnr-retime` | the routed units timed again at both corners with the current budget table, after a change of the table alone (outside CI) |
 
 ## 5. Measured results
@@ -180,8 +180,8 @@ and the Corcovado-HN Implementation.
 
 ## 6. Known issues
 
-This tree is not a release, because `cvh_sf` misses setup by 17.5 ps after
-two layout attempts.
+This tree is not a release, because `make pnr` fails: `cvh_iobridge` has no
+layout unit (row Layout of the I/O bridge)TBD_PNR_MISSES.
 Every item below is a missed target, an open proof, a check not run on this
 tree or a weakness found by review. The list of known failing tests holds
 `dberr_home_rows` and `dberr_home_rows_l16` (row Data-buffer upsets at the top
@@ -192,9 +192,10 @@ following table.
 
 | Item | Reason |
 |---|---|
-| Layout of `cvh_sf` | Setup at WC misses in both attempts, by 17.5 ps at best, with hold, BC and DRC met. The path from `queue_count` to `rcv_row_done` through the unit takes 338 ps and 359 ps after routing against the 321 ps its budgets leave (171 ps in the slice plus the 150 ps pad). A larger pad, or a register for the room of each bank in the RTL, changes every budget of the table, and neither was tried. |
-| Layout judged by two report scripts | `cvh_tracker` and `cvh_sf_store` were judged by the `syn/pnr/report.py` of this tree. The other 13 units were judged by the script of the tree before, without its input hashes, step-log checks and SDC hash, and their routed builds were not kept, so they were not judged again. The input hashes of the `cvh_sf_store` run were written after it, from the commit it ran from. |
-| Layout memory | The detailed route of `cvh_sf_store` needs 23.4 GB with five threads and passed 24.4 GB with eight, so it runs alone on a machine of 24 GB with five threads or fewer. |
+| Layout of the I/O bridge | `cvh_iobridge` is not laid out, and `make pnr` fails on it. The flow maps it to 76,404 cells and 19 macros with 7,885 ports, most of them the line data of its eight slice slots, in its own module, so it fits neither one run of 40,000 cells nor its two sub-units. Laying it out needs its slot logic split into units of the RTL. The glue logic of `cvh_slice` (2,133 cells) and of `cvh_top` is not laid out either. |
+TBD_PNR_ROWS| Layout memory | The detailed route of `cvh_sf_store` needed 23.4 GB with five threads and passed 24.4 GB with eight, so `config.mk` caps it at four threads. It must still run alone on a machine of 24 GB. |
+| Budget table of an earlier RTL | The committed port budgets were derived from the RTL before the bank-room change of `cvh_sf` and the registered init flags of `cvh_regs`. `make pnr-budgets` on this tree gives a table that differs in 12,361 of 22,701 rows, which was not adopted because every unit was laid out against the committed one, whose sides add up to the period whatever the RTL. |
+| Synthesis and gate level not run again | `make synth`, `make synth-layout` and `make gl` were not run on this tree. Their figures are those of the tree before the bank-room change of `cvh_sf` and the registered init flags of `cvh_regs`. |
 | Tracker proof at small sizes only | The full proof is at 2 trackers with one CompAck entry and one line buffer, and at 4 trackers with 2 CompAck entries and 2 line buffers, both with one victim entry and 2 sets. The release and layout sizes are not proved. The larger size needs `m_res_ack_comp`, which the snoop-filter proof proves and `cvh_sf_chk` asserts in every simulation. |
 | Slice proof | Bounded to step 22 on a tree before the answer masks, and not run again. Two of its six broken copies were not caught in the time given and three were not run. |
 | Unit proof assumptions not asserted | The snoop-filter proof holds injection off and cuts the row decoder, and no unit guarantees either. The line compares and AXI read rules assumed by the tracker and read unit proofs are asserted in simulation only. |
@@ -222,5 +223,5 @@ following table.
 | Recovery timing at the ports | A recovery found by the scrubber is seen only by `irq_error`, whose delay the specification does not bound, so its measured time may be short by that delay. |
 | Snoop-filter injection count | `err_inject_repeat` bounds the snoop-filter writes from the lookups at the ports, because the specification does not say whether an unchanged entry is written. |
 | Protocol models | Neither rumur model covers atomics, I/O or credits, and the htid rules are checked in the pipeline model only. |
-| Check gaps in the flow scripts | Found by reading the scripts and left as they are. A difference between the budget table derived by `make synth-layout` and the committed one is reported, not failed. `budgets.tcl` only prints the through paths left shorter than their delay plus the pad, and drops unit pins it cannot time, whose ports then keep the even split of `cvh_unit.sdc`. Slew, capacitance, fanout and antenna counts are written by the flow but are not layout criteria. Partly routed nets are found by `retime.tcl` from the extracted parasitics of driven nets, so a net without a driver is caught only when it has no wire at all (`unit_checks.tcl`). `make gl` does not map the netlist again after a change of `syn/cvh.sdc` or `syn/sta.tcl`. The period of 2604 ps is written in four files that nothing compares. |
+| Check gaps in the flow scripts | Found by reading the scripts and left as they are. A difference between the budget table derived by `make synth-layout` and the committed one is reported, not failed. `budgets.tcl` only prints the through paths left shorter than their delay plus the pad, drops unit pins it cannot time, whose ports then keep the even split of `cvh_unit.sdc`, and stops its path search at 100,000 paths without a notice. `sta.tcl`, `budgets.tcl` and `unit_ports.tcl` link without `-no_black_boxes`, so a missing module would be timed as a black box. `rst_n` is untimed in `make synth`. The libraries of each corner are not checked by `report.py`, and the flow's reports other than the step logs are not checked for age. Slew, capacitance, fanout and antenna counts are written by the flow but are not layout criteria. Partly routed nets are found by `retime.tcl` from the extracted parasitics of driven nets, so a net without a driver is caught only when it has no wire at all (`unit_checks.tcl`). `make gl` does not map the netlist again after a change of `syn/cvh.sdc` or `syn/sta.tcl`, and `make pnr` does not run the netlist test of `make gl`. The period of 2604 ps is written in five files, and only `report.py` compares its own with the clock of `cvh_unit.sdc`. |
 | Check gaps in the testbench scripts | Found by reading the scripts and left as they are. SVA cover properties are printed with their counts but not gated. Single-row mutant copies have no run on an unmutated copy to compare with. `coverage.py` skips a test plan table whose header it does not know without a notice. |
