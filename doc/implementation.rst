@@ -429,9 +429,12 @@ Floorplans
 
 The units are given in the following table, in the order in which ``make pnr``
 runs them, with the parameters that ``cvh_slice`` or ``cvh_mem`` passes them
-at the layout configuration and their size. The cells are those of the run by
-unit of ``make synth-layout`` on this tree. The largest unit,
-``cvh_tracker``, keeps below the 40,000 cells that one layout run takes.
+at the layout configuration and their size. The cells of the slice units are
+those of the run by unit of ``make synth-layout`` on the tree before the
+bank-room change of ``cvh_sf``, and those of ``cvh_err`` and ``cvh_regs`` (with
+the parameters of ``cvh_top``) those of the flow's own synthesis, before its
+repair steps. The largest unit, ``cvh_tracker``, keeps below the 40,000 cells
+that one layout run takes.
 
 ===================  ==============================  =======  ========================
 Unit                 Parameters                      Cells    Macros
@@ -458,6 +461,9 @@ Unit                 Parameters                      Cells    Macros
 ``cvh_recover``      SF_SETS 256, TRACKERS 16,       1,532    none
                      VICTIMS 16, ACKS 32
 ``cvh_egress``       TRACKERS 16, VICTIMS 16         959      none
+``cvh_err``          none                            8,917    none
+``cvh_regs``         SF_SETS 256, MEM_READS 12,      1,567    none
+                     TRACKERS 16, VICTIMS 16
 ===================  ==============================  =======  ========================
 
 The floorplan of each unit is given in the following table: the core
@@ -487,6 +493,8 @@ Unit                 Utilization                           Hold      Hold
 ``cvh_hop_payload``  40 %                                  100 %     10 ps
 ``cvh_recover``      4 %, set by its 2,922 ports           20 %      0 ps
 ``cvh_egress``       40 %                                  20 %      0 ps
+``cvh_err``          40 %                                  20 %      20 ps
+``cvh_regs``         25 %, set by its 573 ports            20 %      0 ps
 ===================  ====================================  ========  ======
 
 A unit sized by its ports needs a die perimeter long enough for pin placement
@@ -508,7 +516,12 @@ set per unit in ``syn/pnr/config.mk``. Setup repair aims at 0 ps in every
 unit but ``cvh_victim`` and ``cvh_tracker``, whose repair aims at 30 ps
 (``SETUP_SLACK_MARGIN``), because runs that met setup after global routing
 with +0.8 ps and +1.1 ps ended at -9.9 ps and -8.5 ps at WC after detailed
-routing.
+routing, and ``cvh_sf``, whose repair aims at 50 ps. The first ``cvh_err``
+run ended at -3.0 ps of hold at WC, so its hold repair aims at 20 ps.
+
+The flow runs with the cores of the machine or ``NUM_CORES``, but
+``config.mk`` caps ``cvh_sf_store`` at four threads, because its detailed
+route needed 23.4 GB with five threads and passed 24.4 GB with eight.
 
 Results
 -------
