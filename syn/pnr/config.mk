@@ -74,6 +74,11 @@ UNIT_HOLD_BUFFERS_cvh_sf_store    := 100
 UNIT_HOLD_BUFFERS_cvh_hop_snpbuf  := 100
 UNIT_HOLD_BUFFERS_cvh_databuf     := 100
 
+# cvh_err registers 1,231 bits of the slice's error reports straight from its
+# ports. With its hold repair aiming at 20 ps it stopped on the limit after
+# 2,102 buffers with -0.3 ps left.
+UNIT_HOLD_BUFFERS_cvh_err         := 100
+
 # Hold repair aims at 10 ps of slack in the units whose fakeregfile_32x46
 # macros take their write data from a port through a short select, because
 # detailed routing took up to 1.9 ps of the margin left by global routing
