@@ -493,7 +493,7 @@ Unit                 Utilization                           Hold      Hold
 ``cvh_hop_payload``  40 %                                  100 %     10 ps
 ``cvh_recover``      4 %, set by its 2,922 ports           20 %      0 ps
 ``cvh_egress``       40 %                                  20 %      0 ps
-``cvh_err``          40 %                                  20 %      20 ps
+``cvh_err``          40 %                                  100 %     20 ps
 ``cvh_regs``         25 %, set by its 573 ports            20 %      0 ps
 ===================  ====================================  ========  ======
 
@@ -517,7 +517,10 @@ unit but ``cvh_victim`` and ``cvh_tracker``, whose repair aims at 30 ps
 (``SETUP_SLACK_MARGIN``), because runs that met setup after global routing
 with +0.8 ps and +1.1 ps ended at -9.9 ps and -8.5 ps at WC after detailed
 routing, and ``cvh_sf``, whose repair aims at 50 ps. The first ``cvh_err``
-run ended at -3.0 ps of hold at WC, so its hold repair aims at 20 ps.
+run ended at -3.0 ps of hold at WC, so its hold repair aims at 20 ps. Its
+1,231 report flops take their data straight from its ports, and the second
+run stopped on the 20 % buffer limit after 2,102 hold buffers, so it may add
+as many as the limit of the macro units.
 
 The flow runs with the cores of the machine or ``NUM_CORES``, but
 ``config.mk`` caps ``cvh_sf_store`` at four threads, because its detailed
