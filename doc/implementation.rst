@@ -63,8 +63,10 @@ Results
 The results are given in the following table, in which the ``l16`` sizes
 are 16 trackers, 16 victim entries and 12 reads and the ``l8`` sizes 8, 16
 and 8, both at 256 sets. ``make synth`` and ``make synth-layout`` were run on
-the RTL of this tree. The testbench, checkers and layout scripts changed after
-these runs, and none of them affects the figures of this section. Every run
+the RTL of the tree before the bank-room change of ``cvh_sf`` and the
+registered init flags of ``cvh_regs``, and were not run again on this tree.
+The testbench, checkers and layout scripts changed after these runs, and none
+of them affects the figures of this section. Every run
 keeps the 260 ps placement margin.
 
 =====================  =========  ======  ==========  ======================
@@ -258,7 +260,7 @@ whatever the RTL, so a unit that meets its budgets meets them against every
 neighbour that meets its own. A budget whose port the unit does not have stops
 the run. The committed table was derived by the ``budgets.tcl`` of this tree
 from the slice by unit with the RTL before the bank-room change of ``cvh_sf``
-(section `Results`_ of the layout) and before the registered init flags of
+(section Results of Layout) and before the registered init flags of
 ``cvh_regs``. ``make pnr-budgets`` on the RTL of this tree, with the bank-room
 change, gave a table that differs in 12,361 of its 22,701 rows, spread over
 every unit. It was not adopted, because the committed table still adds up to
@@ -529,116 +531,105 @@ route needed 23.4 GB with five threads and passed 24.4 GB with eight.
 Results
 -------
 
-The figures of ``syn/pnr/report.py`` for the units laid out on this tree are
-given in the following table, with slack in picoseconds, each timed with the
-budget table of this tree. Every unit in it has a wire on every signal net
-and no DRC violation left by the detailed router. These units were judged
-before ``retime.tcl`` counted partly routed nets, and that count was not run
-on them, so ``report.py`` fails a kept build of them until ``make
-pnr-retime`` times it again.
+Every unit was laid out on the tree before the bank-room change of
+``cvh_sf`` and the registered init flags of ``cvh_regs``, with the budget
+table of this tree, and all but ``cvh_sf`` passed there. ``make pnr`` on this
+tree, whose changes reach every unit's input hashes, was started and could
+not be completed in the time available. The units that were laid out again
+on this tree are given in the following table, with the figures of the
+``syn/pnr/report.py`` of this tree, which passed each of them, and slack in
+picoseconds. Every unit in it has all nets routed to all their pins, no DRC
+violation left by the detailed router and no unconstrained endpoint.
 
 ===================  ======  ========  ===========  ========  ======  ========  ======  =======
 Unit                 Cells   Area      Utilization  WC setup  WC      BC setup  BC      Verdict
                              (um2)                            hold              hold
 ===================  ======  ========  ===========  ========  ======  ========  ======  =======
-``cvh_tracker``      35,832  4,946.0   42.9 %       +3.8      +48.5   +284.0    +4.9    pass
-``cvh_sf_store``     47,461  29,486.9  46.8 %       +35.7     +34.3   +336.5    +6.1    pass
-``cvh_ingress``      24,626  3,273.7   40.4 %       +73.7     +22.8   +631.9    +8.1    pass
-``cvh_sf``           21,540  3,025.7   43.6 %       -20.7     +5.8    +161.8    +2.7    miss
-``cvh_victim``       25,301  3,434.5   42.4 %       +8.3      +40.8   +138.2    +1.5    pass
-``cvh_mem_rd``       16,735  2,090.0   34.2 %       +8.7      +31.1   +261.3    +11.2   pass
-``cvh_homeop``       14,272  1,584.3   43.9 %       +101.9    +48.1   +205.9    +21.6   pass
-``cvh_databuf``      13,162  2,937.6   44.1 %       +396.9    +48.8   +722.2    +7.7    pass
-``cvh_mem_wr``       10,820  1,432.8   44.4 %       +555.1    +24.2   +688.9    +9.8    pass
-``cvh_dsend``        10,109  1,286.6   44.4 %       +60.8     +49.0   +199.1    +15.1   pass
-``cvh_io_in``        6,962   955.8     45.7 %       +590.5    +19.4   +690.8    +7.6    pass
-``cvh_hop_snpbuf``   5,923   1,445.2   44.7 %       +348.3    +44.5   +429.0    +18.9   pass
-``cvh_snoop``        7,123   630.1     26.0 %       +68.8     +48.6   +351.8    +15.3   pass
-``cvh_mem_flt``      2,694   375.6     42.3 %       +51.9     +45.1   +335.2    +22.0   pass
-``cvh_hop_payload``  6,187   1,857.3   47.1 %       +523.1    +39.7   +766.3    +12.2   pass
-``cvh_recover``      2,751   253.6     5.4 %        +27.8     +73.8   +150.0    +33.0   pass
+``cvh_sf``           21,837  3,050.7   43.5 %       +32.7     +19.6   +197.2    +6.3    pass
+``cvh_hop_snpbuf``   5,944   1,449.0   44.9 %       +347.4    +45.8   +428.0    +17.1   pass
+``cvh_mem_flt``      2,691   375.0     42.2 %       +61.3     +46.6   +335.5    +22.8   pass
+``cvh_recover``      2,751   253.7     5.4 %        +42.7     +78.5   +158.0    +36.1   pass
 ``cvh_egress``       1,622   150.5     49.5 %       +236.2    +51.7   +346.2    +25.4   pass
+``cvh_err``          13,634  1,875.4   50.3 %       +40.3     +43.9   +608.6    +18.8   pass
+``cvh_regs``         2,327   244.7     31.5 %       +383.2    +18.6   +581.4    +9.4    pass
 ===================  ======  ========  ===========  ========  ======  ========  ======  =======
 
-``cvh_tracker``, ``cvh_sf_store``, the last ``cvh_victim`` run and the second
-``cvh_sf`` run were laid out with the budget table of this tree. The other
-units were laid out with the table that came before it, which widened only
-the worst paths through each unit by endpoint, and were timed again with this
-one by ``make pnr-retime``. Their RTL and floorplans are those of this tree.
-Timing them again moved the WC setup slack of ``cvh_mem_rd`` from -31.0 ps to
-+8.7 ps, of ``cvh_dsend`` from +9.4 ps to +60.8 ps, of ``cvh_snoop`` from
-+39.8 ps to +68.8 ps, of ``cvh_recover`` from +123.8 ps to +27.8 ps and of
-``cvh_hop_snpbuf`` from +391.3 ps to +348.3 ps, and left that of the others
-unchanged. ``cvh_mem`` passes as its three sub-units.
+``cvh_sf`` missed setup at WC in two runs of the tree before, by 17.5 ps and
+20.7 ps, on the path from ``queue_count`` to ``rcv_row_done`` through the
+unit, which the budgets leave 321 ps (171 ps in the slice by unit plus the
+150 ps pad) and the routed unit took 338 ps and 359 ps. The path ran through
+the sum of the queued rows and the passes in P1 to P4 of each bank. A third
+run with its setup repair aiming at 50 ps ended global routing at -19.3 ps on
+the same path, on which the repair made no move, and was stopped. The room of
+each bank is now found from the stage registers for every queue count, and
+the count only selects it (section Write queue of the Corcovado-HN
+Microarchitecture). A Yosys equivalence check of the module before and after
+the change (``equiv_make``, ``equiv_simple``, ``equiv_induct``), run at 4,
+256 and 8,192 sets and not kept in the repository, proved every output and
+every register's next state equal. Mapped alone on the slow corner, the path
+fell from 347.9 ps to 233.4 ps. The run of this tree ended global routing at
++39.3 ps and detailed routing at +32.7 ps, and its worst path now runs from
+``inj_arm`` to ``row_wr_data``.
 
-``cvh_tracker`` and ``cvh_sf_store`` were judged by the ``report.py`` of this
-tree, with the input hashes, the step-log checks and the SDC hash. The other
-units were judged by the script of the tree before, which had none of these
-three checks, and their builds were not kept, so they were not judged again.
-The ``cvh_sf_store`` run was started before ``make pnr`` wrote input hashes,
-so its ``inputs.sha1`` was written after the run by the function of
-``report.py`` from the files of the commit it ran from, whose RTL and
-settings of that unit are those of this tree. It was then timed again by
-``make pnr-retime`` to write the SDC hash, with the same slack.
+The other slice units were not laid out again on this tree, so their input
+hashes do not match it and ``make pnr`` fails them until they are. They are
+``cvh_tracker``, ``cvh_sf_store``, ``cvh_ingress``, ``cvh_victim``,
+``cvh_mem_rd``, ``cvh_homeop``, ``cvh_databuf``, ``cvh_mem_wr``,
+``cvh_dsend``, ``cvh_io_in``, ``cvh_snoop`` and ``cvh_hop_payload``. Their RTL,
+settings and budgets are those with which each passed on the tree before, as
+given in the following table (``cvh_tracker`` and ``cvh_sf_store`` judged by
+that tree's ``report.py`` without the checks added here, the others laid out
+on an earlier table and timed again with this one by ``make pnr-retime``).
+``cvh_sf_store`` was started on this tree and stopped by hand in the third
+pass of its detailed route, after 1 h 45 min with four threads and 22 GB,
+with 3,477 violations left, to leave the machine to ``cvh_sf``.
 
-The ``make pnr`` runs of ``cvh_databuf``, ``cvh_victim``, ``cvh_ingress`` and
-``cvh_sf`` on this tree were made one unit at a time with eight flow threads,
-on a machine of 8 cores and 24 GB that also ran builds and tests. Those of
-``cvh_sf_store`` and ``cvh_tracker`` were made on a machine of the same size,
-``cvh_sf_store`` alone and ``cvh_tracker`` beside ``.ci/run`` in its first
-run and alone in its second. The runs are given in the following table, with
-their wall-clock time and the peak memory of their largest step.
+===================  ======  ========  ===========  ========  ======  ========  ======
+Unit                 Cells   Area      Utilization  WC setup  WC      BC setup  BC
+                             (um2)                            hold              hold
+===================  ======  ========  ===========  ========  ======  ========  ======
+``cvh_tracker``      35,832  4,946.0   42.9 %       +3.8      +48.5   +284.0    +4.9
+``cvh_sf_store``     47,461  29,486.9  46.8 %       +35.7     +34.3   +336.5    +6.1
+``cvh_ingress``      24,626  3,273.7   40.4 %       +73.7     +22.8   +631.9    +8.1
+``cvh_victim``       25,301  3,434.5   42.4 %       +8.3      +40.8   +138.2    +1.5
+``cvh_mem_rd``       16,735  2,090.0   34.2 %       +8.7      +31.1   +261.3    +11.2
+``cvh_homeop``       14,272  1,584.3   43.9 %       +101.9    +48.1   +205.9    +21.6
+``cvh_databuf``      13,162  2,937.6   44.1 %       +396.9    +48.8   +722.2    +7.7
+``cvh_mem_wr``       10,820  1,432.8   44.4 %       +555.1    +24.2   +688.9    +9.8
+``cvh_dsend``        10,109  1,286.6   44.4 %       +60.8     +49.0   +199.1    +15.1
+``cvh_io_in``        6,962   955.8     45.7 %       +590.5    +19.4   +690.8    +7.6
+``cvh_snoop``        7,123   630.1     26.0 %       +68.8     +48.6   +351.8    +15.3
+``cvh_hop_payload``  6,187   1,857.3   47.1 %       +523.1    +39.7   +766.3    +12.2
+===================  ======  ========  ===========  ========  ======  ========  ======
 
-===========================  ==========  =======  ======================================
-Run                          Time        Peak     Result
-===========================  ==========  =======  ======================================
-``cvh_databuf``              415 s       6.7 GB   pass, continued from the global route
-                                                  of a run stopped before
-``cvh_victim``, first        3,058 s     10.2 GB  stopped by the kernel for lack of
-                                                  memory in detailed routing, beside
-                                                  the derivation of the budget table
-``cvh_ingress``              2,208 s     9.6 GB   pass
-``cvh_sf``, first            3,006 s     10.1 GB  -17.5 ps at WC with this table
-                                                  (-141.5 ps with the earlier one)
-``cvh_victim``, second       1,458 s     10.4 GB  -9.9 ps at WC, +0.8 ps after global
-                                                  routing
-``cvh_sf``, second           1,579 s     9.9 GB   -20.7 ps at WC
-``cvh_victim``, third        1,304 s     10.5 GB  pass, with setup repair aiming at 30 ps
-``cvh_sf_store``, first      1,994 s     24.4 GB  stopped by the kernel for lack of
-                                                  memory in detailed routing, eight
-                                                  threads, alone on the machine
-``cvh_sf_store``, continued  3,292 s     23.4 GB  pass, continued from the global route
-                                                  of the first with five threads
-``cvh_tracker``, first       3,019 s     14.0 GB  -8.5 ps at WC and -9.2 ps of hold at
-                                                  BC, +1.1 ps and +2.2 ps after global
-                                                  routing
-``cvh_tracker``, second      2,313 s     14.1 GB  pass, with setup and hold repair aiming
-                                                  at 30 ps and 20 ps
-===========================  ==========  =======  ======================================
+The runs of this tree were made with ``make pnr UNITS=...`` from a clone of
+it, several units at a time when memory allowed, on a machine of 8 cores and
+24 GB that also ran builds, tests and ``.ci/run``. They are given in the
+following table with their wall-clock time.
 
-Both ``cvh_sf`` runs miss setup at WC on the path from ``queue_count`` to
-``rcv_row_done``, which passes through the unit from the write queue of
-``cvh_sf_store`` to ``cvh_recover``. Its delay in the slice by unit is
-171 ps, and the budgets leave it 321 ps between its two crossings, its delay
-plus the 150 ps pad. The routed unit takes 338 ps (first run) and 359 ps
-(second run) on it. The second ``cvh_victim`` run missed in the same way on
-the path from ``hold_la`` to ``hold_hit``, which its budgets leave 561 ps and
-the routed unit took 571 ps, and the third passed with its setup repair
-aiming at 30 ps. The first ``cvh_tracker`` run missed in the same way on the
-path from ``dfirst_src`` to ``dfirst_taken``, which the routed unit took
-708 ps, and its hold miss lies on a port that drives the write address of a
-``fakeregfile_32x46`` macro, like those of ``cvh_victim``. Routing lengthened
-the path of ``cvh_mem_rd`` from ``bw_set`` to ``bw_ways`` by 81 ps over its
-delay in the slice, and that of ``cvh_sf`` by 167 ps and 188 ps, so the
-150 ps pad does not cover every path through a unit. A larger pad moves every
-budget of the table and was not tried. The path of ``cvh_sf`` could instead
-be shortened in the RTL by computing the room of each bank a cycle ahead into
-a register, which would change the budget table too, so every unit would be
-timed again and some laid out again.
+===========================  ==========  ======================================
+Run                          Time        Result
+===========================  ==========  ======================================
+``cvh_regs``, first          402 s       -235.6 ps at WC on the paths from
+                                         ``slice_init_done`` to ``s_apb_prdata``
+``cvh_err``, first           1,595 s     -3.0 ps of hold at WC and -2.6 ps at BC
+``cvh_sf``, before the       about 24    -19.3 ps at WC after global routing,
+bank-room change             min         stopped in detailed routing
+``cvh_regs``, second         527 s       pass, with the init flags registered
+``cvh_mem_flt``              905 s       pass
+``cvh_egress``               483 s       pass
+``cvh_recover``              1,073 s     pass
+``cvh_hop_snpbuf``           1,829 s     pass
+``cvh_sf_store``             about 2 h   stopped in the third pass of detailed
+                             25 min      routing, 3,477 violations left
+``cvh_err``, second          264 s       stopped in the clock-tree step on the
+                                         hold buffer limit (RSZ-0060)
+``cvh_sf``                   3,201 s     pass
+``cvh_err``, third           3,039 s     pass, with up to 100 % hold buffers
+===========================  ==========  ======================================
 
-The detailed route of ``cvh_sf_store`` needs 23.4 GB with five threads and
-passed 24.4 GB with eight, so the unit must run alone on a machine of 24 GB
-with five threads or fewer.
+``cvh_sf_store`` must run alone on a machine of 24 GB. With four threads its
+detailed route held 22 GB.
 
 Gate level
 ==========
@@ -688,8 +679,10 @@ time limit (``GL_NETLIST_LIMIT``, ``GL_ICARUS_LIMIT``, ``GL_BUILD_LIMIT`` and
 Results
 -------
 
-The results of ``make gl JOBS=2`` on this tree are given in the following
-table. The netlist is that of ``make synth-layout`` on the same RTL, with
+The results of ``make gl JOBS=2`` on the tree before the bank-room change of
+``cvh_sf`` and the registered init flags of ``cvh_regs`` are given in the
+following table. It was not run again on this tree. The netlist is that of
+``make synth-layout`` on that RTL, with
 183,471 cells and 54 macros and a worst slack of +627.9 ps at the slow corner
 before placement, whose judged result the first step read. The run ended
 "4 passed, 0 failed" in 8 min 23 s with a peak of 3,011 MB, beside a layout
@@ -730,5 +723,9 @@ The following were not run on this tree:
 
 - The complete slice netlist under all eight slices (``FULL_SLICES=1``), and
   the gate netlist in more than one slice.
-- The layout of the slice's own logic outside its units (2,133 cells), and of
-  the slice assembled from its units.
+- The layout of the slice's own logic outside its units (2,133 cells), of
+  the slice assembled from its units, of ``cvh_iobridge`` and of the glue
+  logic of ``cvh_top``.
+- ``make synth``, ``make synth-layout``, ``make gl``, and ``make pnr`` of the
+  12 slice units listed in section Results of Layout, each of which ran on
+  the tree before the bank-room change of ``cvh_sf``.

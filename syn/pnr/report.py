@@ -421,7 +421,7 @@ def main(argv):
                 continue
             failed = [run for run in runs if verdicts.get(run) != "pass"]
             verdict = "pass" if not failed else "MISS in " + ", ".join(failed)
-            lines.append(f"{block:<16} {len(runs)} runs  {verdict}")
+            lines.append(f"{block:<16} {len(runs)} run{'s' if len(runs) > 1 else ''}  {verdict}")
     lines.append(f"slack in ps at {PERIOD_PS:g} ps; {passed} of {len(units)} units pass")
     text = "\n".join(lines) + "\n"
     sys.stdout.write(text)

@@ -176,12 +176,13 @@ and the Corcovado-HN Implementation.
 | The same with 8 trackers, 16 victim entries and 8 reads | slack 260 ps or more | 163,312 cells and 54 macros, +605.7 ps | `make synth-layout` |
 | Largest unit at the layout configuration | 40,000 cells (one layout run) | 36,052 cells (`cvh_tracker`) | `make synth-layout` |
 | Gate-level netlist of the layout-configuration slice, in slice 0: cell functions, `smoke`, `random_shared`, reset from X in Icarus | every check passes | 4 passed, 0 failed, and the output of both tests the same as the RTL model's but for the netlist's own count | `make gl` |
-| Units of one slice laid out at 2604 ps, both corners, with the port budgets of `syn/pnr/budgets.sdc` | every unit passes | 14 of the 15 units pass (16 of 17 runs, `cvh_mem` as its three sub-units), and `cvh_sf` misses setup by 17.5 ps at best after two attempts, not met | `make pnr`, `make pnr-retime` |
+| Layout units at 2604 ps, both corners, with the port budgets of `syn/pnr/budgets.sdc` and of `cvh_unit.sdc` | every block of `cvh_top` laid out and passing | not met. On this tree 7 of the 19 runs were laid out and all 7 pass: `cvh_sf` (+32.7 ps setup at WC, before it -17.5 ps at best), `cvh_err`, `cvh_regs`, `cvh_hop_snpbuf`, `cvh_mem_flt`, `cvh_recover` and `cvh_egress`. The other 12 slice units passed on the tree before the bank-room change of `cvh_sf` and were not laid out again, and `cvh_iobridge` has no layout unit, so `make pnr` fails | `make pnr` |
 
 ## 6. Known issues
 
 This tree is not a release, because `make pnr` fails: `cvh_iobridge` has no
-layout unit (row Layout of the I/O bridge)TBD_PNR_MISSES.
+layout unit (row Layout of the I/O bridge), and 12 slice units were not laid
+out again after the last RTL change (row Layout not repeated).
 Every item below is a missed target, an open proof, a check not run on this
 tree or a weakness found by review. The list of known failing tests holds
 `dberr_home_rows` and `dberr_home_rows_l16` (row Data-buffer upsets at the top
@@ -193,7 +194,8 @@ following table.
 | Item | Reason |
 |---|---|
 | Layout of the I/O bridge | `cvh_iobridge` is not laid out, and `make pnr` fails on it. The flow maps it to 76,404 cells and 19 macros with 7,885 ports, most of them the line data of its eight slice slots, in its own module, so it fits neither one run of 40,000 cells nor its two sub-units. Laying it out needs its slot logic split into units of the RTL. The glue logic of `cvh_slice` (2,133 cells) and of `cvh_top` is not laid out either. |
-TBD_PNR_ROWS| Layout memory | The detailed route of `cvh_sf_store` needed 23.4 GB with five threads and passed 24.4 GB with eight, so `config.mk` caps it at four threads. It must still run alone on a machine of 24 GB. |
+| Layout not repeated | The bank-room change of `cvh_sf` and the registered init flags of `cvh_regs` reach the input hashes of every unit. `cvh_tracker`, `cvh_sf_store`, `cvh_ingress`, `cvh_victim`, `cvh_mem_rd`, `cvh_homeop`, `cvh_databuf`, `cvh_mem_wr`, `cvh_dsend`, `cvh_io_in`, `cvh_snoop` and `cvh_hop_payload` passed on the tree before with the same RTL of their own and the same budgets, but were not laid out on this tree, so `make pnr` fails them. `cvh_sf_store` was started and stopped in its detailed route after 2 h 25 min for lack of time. A full `make pnr` takes about five hours on 8 cores. |
+| Layout memory | The detailed route of `cvh_sf_store` needed 23.4 GB with five threads and passed 24.4 GB with eight, so `config.mk` caps it at four threads. It must still run alone on a machine of 24 GB. |
 | Budget table of an earlier RTL | The committed port budgets were derived from the RTL before the bank-room change of `cvh_sf` and the registered init flags of `cvh_regs`. `make pnr-budgets` on this tree gives a table that differs in 12,361 of 22,701 rows, which was not adopted because every unit was laid out against the committed one, whose sides add up to the period whatever the RTL. |
 | Synthesis and gate level not run again | `make synth`, `make synth-layout` and `make gl` were not run on this tree. Their figures are those of the tree before the bank-room change of `cvh_sf` and the registered init flags of `cvh_regs`. |
 | Tracker proof at small sizes only | The full proof is at 2 trackers with one CompAck entry and one line buffer, and at 4 trackers with 2 CompAck entries and 2 line buffers, both with one victim entry and 2 sets. The release and layout sizes are not proved. The larger size needs `m_res_ack_comp`, which the snoop-filter proof proves and `cvh_sf_chk` asserts in every simulation. |
