@@ -600,15 +600,15 @@ table.
 =============  ============================  ======================  ==========
 Figure         Run                           Result                  Tree
 =============  ============================  ======================  ==========
-Lines          ``make test`` in              99.6 % (3,208 of        this tree
-               ``.ci/run``, 190 passed       3,222), met
+Lines          ``make test`` in              99.6 % (3,221 of        this tree
+               ``.ci/run``, 190 passed       3,235), met
                ``sf256`` tests
-Branches       the same                      98.5 % (1,261 of        this tree
-                                             1,280), met
+Branches       the same                      98.5 % (1,263 of        this tree
+                                             1,282), met
 Lines          ``make coverage``, 190        99.6 % (3,218 of        this tree
                passed ``sf256`` tests        3,232), met
-Branches       the same                      98.5 % (1,261 of        this tree
-                                             1,280), met
+Branches       the same                      98.5 % (1,263 of        this tree
+                                             1,282), met
 Expressions    the same                      98.8 % (4,116 of        this tree
                                              4,164), met
 Plan points    ``make coverage``, 293        146 of 146 reached,     this tree
@@ -1357,27 +1357,30 @@ cache are given in the following table.
 ========  ===============================  ====================================
 Cores     Machine                          Result
 ========  ===============================  ====================================
-8         alone                            "406 passed, 0 failed", 1,419 s and
-                                           5,528 CPU-seconds, peak 5.0 GB
+8         alone but for its first ten      "406 passed, 0 failed", 1,889 s and
+          minutes, beside a layout run     7,469 CPU-seconds, peak 5.0 GB
+          with two threads
 ========  ===============================  ====================================
 
-The run was not repeated on two cores for this tree. An earlier run on the
-same code beside a layout run with eight threads took 1,642 s and 4,393
-CPU-seconds.
+The run was not repeated on two cores for this tree. It is over the budget of
+about 7,000 CPU-seconds. The last run of the tree before took 5,528
+CPU-seconds alone on another machine, with 3,592 in ``make test``, and the
+growth has not been examined. An earlier run on this tree, beside two layout
+runs, took 2,404 s and 7,577 CPU-seconds.
 
 The steps of the 8-core run are given in the following table.
 
 ================  ==========  ==========  ============================================
 Step              Wall-clock  CPU         Note
 ================  ==========  ==========  ============================================
-``make test``     640 s       3,592 s     unit suites 372 s, top-level builds 345 s,
-                                          top-level suite 295 s
-``make mutants``  319 s       869 s       82 rows
-``make lint``     648 s       210 s       at low priority
-``make elab``     124 s       132 s       at low priority
-``make formal``   643 s       717 s       seven proofs with their covers and five
+``make test``     997 s       5,128 s     unit suites 307 s, register suite 221 s,
+                                          top-level suite 495 s
+``make mutants``  498 s       1,074 s     82 rows
+``make lint``     948 s       218 s       at low priority
+``make elab``     159 s       166 s       at low priority
+``make formal``   779 s       875 s       seven proofs with their covers and five
                                           wrapper simulations, ``JOBS=1``
-                                          (``cvh_sf`` 394 s)
+                                          (``cvh_sf`` 487 s)
 ================  ==========  ==========  ============================================
 
 Not run

@@ -164,12 +164,12 @@ and the Corcovado-HN Implementation.
 | Far atomic on an unheld line, last R beat to AtomicData, with `m_dat` busy in 0.954 of the cycles, and in 0.984 with 224 reads in flight | 48 cycles, no tracker timeout | 18 cycles at most over 8 atomics in each, no timeout | `make test` (tests `atomic_mdat_busy`, `atomic_read_storm`) |
 | Far atomic and one-line partial DMA write on an unheld line, last R beat to AtomicData or BRESP, with `s_dat` busy in 0.926 of the cycles | 48 cycles | 31 cycles at most over 16 operations | `make test` (test `io_sdat_busy`) |
 | The same at one slice, with CompData streaming on `m_dat`, and against a burst of 96 WriteData beats on `s_dat` | 48 cycles | 16 to 18 cycles over 10 atomics with `m_dat` streaming, 29 cycles for an atomic and 27 for a partial I/O write against the burst | `make test` (unit tests `hop_mdat_busy`, `hop_sdat_busy`) |
-| Line, branch and expression coverage of the RTL at 256 sets | 90 % each | 99.6 % of lines (3,208 of 3,222) and 98.5 % of branches (1,261 of 1,280) in `make test`; 98.8 % of expressions (4,116 of 4,164) in `make coverage` | `make test`, `make coverage` |
+| Line, branch and expression coverage of the RTL at 256 sets | 90 % each | 99.6 % of lines (3,221 of 3,235) and 98.5 % of branches (1,263 of 1,282) in `make test`; 98.8 % of expressions (4,116 of 4,164) in `make coverage` | `make test`, `make coverage` |
 | Test plan points reached | every point | 146 of 146 | `make test` |
 | Mutant rows | every row killed, or listed with its reason | 73 killed, 1 listed survivor (m59), 8 gone | `make mutants` |
 | Hazard exclusion and single ownership | proved with 2 cores and 4 sets | full proofs of the tracker (2 cores, lines in 2 sets, at 2 trackers and at 4 trackers with 2 CompAck entries and 2 line buffers), the snoop filter (2 cores, 4 sets, 2 trackers) and the read unit, met | `make formal` |
-| Proofs, covers and wrapper simulations in CI, `JOBS=1` | counted in the CI run below | 643 s and 717 CPU-seconds in `.ci/run`, every proof and cover passed | `make formal` |
-| CI run on a clean clone | about 7,000 CPU-seconds at most, well inside two hours on two cores | 5,528 CPU-seconds and 1,419 s on 8 cores, "406 passed, 0 failed", peak 5.0 GB. It was not measured on two cores on this tree | `make ci` |
+| Proofs, covers and wrapper simulations in CI, `JOBS=1` | counted in the CI run below | 779 s and 875 CPU-seconds in `.ci/run`, every proof and cover passed | `make formal` |
+| CI run on a clean clone | about 7,000 CPU-seconds at most, well inside two hours on two cores | not met: 7,469 CPU-seconds and 1,889 s on 8 cores, "406 passed, 0 failed", peak 5.0 GB, about its first ten minutes beside a layout run with two threads. It was not measured on two cores | `make ci` |
 | Protocol models, five sizes | every size passes | all five pass, 196 s | `make model` |
 | One slice at 8,192 sets and the whole top level at the release sizes, ASAP7 slow corner at 2604 ps before placement | slack 260 ps or more | slice 400,599 cells and 120 macros, +354.7 ps; whole top level 3,348,224 cells and 979 macros, +330.7 ps | `make synth` |
 | One slice at the layout configuration (16 trackers, 16 victim entries, 12 reads), ASAP7 slow corner at 2604 ps before placement | slack 260 ps or more | 183,471 cells and 54 macros, +627.9 ps | `make synth-layout` |
@@ -198,6 +198,7 @@ following table.
 | Layout memory | The detailed route of `cvh_sf_store` needed 23.4 GB with five threads and passed 24.4 GB with eight, so `config.mk` caps it at four threads. It must still run alone on a machine of 24 GB. |
 | Budget table of an earlier RTL | The committed port budgets were derived from the RTL before the bank-room change of `cvh_sf` and the registered init flags of `cvh_regs`. `make pnr-budgets` on this tree gives a table that differs in 12,361 of 22,701 rows, which was not adopted because every unit was laid out against the committed one, whose sides add up to the period whatever the RTL. |
 | Synthesis and gate level not run again | `make synth`, `make synth-layout` and `make gl` were not run on this tree. Their figures are those of the tree before the bank-room change of `cvh_sf` and the registered init flags of `cvh_regs`. |
+| CI budget | `.ci/run` took 7,469 CPU-seconds on this tree against about 7,000, of which `make test` took 5,128 against 3,592 in the last run of the tree before, whose runs were on another machine. The growth has not been examined, and the run was not repeated alone or on two cores, where it would take about an hour. |
 | Tracker proof at small sizes only | The full proof is at 2 trackers with one CompAck entry and one line buffer, and at 4 trackers with 2 CompAck entries and 2 line buffers, both with one victim entry and 2 sets. The release and layout sizes are not proved. The larger size needs `m_res_ack_comp`, which the snoop-filter proof proves and `cvh_sf_chk` asserts in every simulation. |
 | Slice proof | Bounded to step 22 on a tree before the answer masks, and not run again. Two of its six broken copies were not caught in the time given and three were not run. |
 | Unit proof assumptions not asserted | The snoop-filter proof holds injection off and cuts the row decoder, and no unit guarantees either. The line compares and AXI read rules assumed by the tracker and read unit proofs are asserted in simulation only. |
